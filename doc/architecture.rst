@@ -1,0 +1,368 @@
+Bridge microarchitecture
+========================
+
+Unit interfaces
+---------------
+
+This section fixes the signals between the units of one instance. Every
+width and encoding named here is a macro of ``rtl/glc_defines.vh``. Unless a
+row says otherwise, a channel is valid/ready: a transfer happens in a cycle
+in which both are high, the sender keeps its payload stable while valid is
+high and ready is low, and valid never waits for ready. Signals are named
+``<from>_<to>_<channel>_<field>`` with the unit abbreviations ``sp``, ``rt``,
+``ht``, ``dir``, ``msg``, ``rtr``, ``link``, ``regs``, ``pm`` and ``push``.
+Per-lane and per-link signals are packed vectors, element ``k`` in bits
+``[k*W +: W]``.
+
+Module names
+~~~~~~~~~~~~
+
+============================  =============================================
+Unit                          Top module (submodules carry the same prefix)
+============================  =============================================
+Socket port                   ``glc_sp``
+Requester tracker             ``glc_rt``
+Home tracker                  ``glc_ht``
+Directory                     ``glc_dir``
+Message layer                 ``glc_msg``
+Router                        ``glc_rtr``
+Link layer                    ``glc_link`` (three instances)
+Registers                     ``glc_regs``
+Power manager                 ``glc_pm``
+Push engine                   ``glc_push``
+Top                           ``glc_top``
+============================  =============================================
+
+Every unit has the ports ``clk`` and ``rst_n`` (synchronous, active low).
+Size-dependent widths come from ``GLC_PNR_SIZE``, which is defined for the
+layout build and left undefined for the full-size build.
+
+Common blocks
+~~~~~~~~~~~~~
+
+=========================  ===================================================
+Module                     Ports and behaviour
+=========================  ===================================================
+``glc_ram_1rw``            Parameters ``DEPTH``, ``WIDTH``. Ports ``clk``,
+                           ``ce``, ``we``, ``addr``, ``wdata``, ``rdata``.
+                           Read data appears the cycle after a read (``ce``
+                           high, ``we`` low) and holds until the next read.
+                           One read or one write a cycle, no write mask.
+``glc_ram_1r1w``           Parameters ``DEPTH``, ``WIDTH``. Ports ``clk``,
+                           ``we``, ``waddr``, ``wdata``, ``re``, ``raddr``,
+                           ``rdata``. Read data the cycle after ``re``. A read
+                           and a write to one address in one cycle return the
+                           old data.
+``glc_clock_gate``         Ports ``clk``, ``en``, ``test_en``, ``gclk``.
+``glc_fifo``               Parameters ``DEPTH``, ``WIDTH``. Ports ``clk``,
+                           ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
+                           ``out_valid``, ``out_ready``, ``out_data``,
+                           ``count``. Registered output, no combinational path
+                           from ``out_ready`` to ``in_ready``.
+``glc_arb_rr``             Parameter ``N``. Ports ``clk``, ``rst_n``, ``req``,
+                           ``advance``, ``grant`` (one-hot, combinational).
+                           The pointer moves past the winner when
+                           ``advance`` is high.
+``glc_arb_age``            Parameter ``N``. Matrix arbiter, oldest first,
+                           ties round-robin. Ports ``clk``, ``rst_n``,
+                           ``arrive`` (one-hot or zero, marks a requester as
+                           the newest), ``req``, ``advance``, ``grant``.
+``glc_crc32``              Function-style module. Port ``data``
+                           (``GLC_CRC_DATA_W`` bits), ``crc`` (32 bits).
+                           Combinational, equal to zlib's ``crc32`` over
+                           the 44 bytes ``data[8i+7:8i]`` for ``i`` from 0
+                           to 43, in that order.
+``glc_sync_pulse``         Not used. There is one clock domain.
+=========================  ===================================================
+
+RAMs over 4,096 bits are mapped onto the ASAP7 ``fakeram7`` and
+``fakeregfile`` macros inside the wrappers, tiled by depth and width. The
+macros' simulation models live in ``rtl/common/macros/``.
+
+Socket port and trackers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The socket port (SP) registers every socket channel in a skid register,
+checks the address half and home socket of ``s_req`` and ``s_snp``, steers
+inbound traffic by kind, and merges outbound traffic onto the socket's
+channels. Each outbound socket channel has a one-entry output register in
+the SP. The SP reports the socket's acceptance of an outbound message back
+to the unit that sent it with a ``done`` strobe, because the trackers must
+act on acceptance by the socket (CompAck, a consult's release, a snoop's
+wait), not on acceptance by the SP.
+
+Inbound, SP to RT and HT:
+
+=====================  ========  =============================================
+Channel                To        Fields
+=====================  ========  =============================================
+``sp_rt_req``          RT        ``op`` (``GLC_SREQ_*``), ``addr``, ``tag``
+                                 (the RT entry index)
+``sp_rt_rsp``          RT        ``op`` (``GLC_SRSP_SNP_*``), ``tag`` (snoop
+                                 slot)
+``sp_rt_dat``          RT        per lane ``k``: ``kind`` (``GLC_SDAT_WB`` or
+                                 ``GLC_SDAT_SNP``), ``tag``, ``beat``,
+                                 ``data``; ``valid`` and ``ready`` are
+                                 two-bit vectors
+``sp_ht_con``          HT        consult: ``op`` (``GLC_SSNP_*``), ``addr``,
+                                 ``tag`` (the socket's consult tag)
+``sp_ht_rsp``          HT        ``op`` (``GLC_SRSP_MEM_*``), ``tag`` (HT
+                                 entry)
+``sp_ht_dat``          HT        per lane: ``kind`` (``GLC_SDAT_MEM``),
+                                 ``tag``, ``beat``, ``data``
+=====================  ========  =============================================
+
+The two beats of a line arrive back to back on one lane, beat 0 first. The SP
+never splits a line across lanes or interleaves two lines on one lane.
+
+Outbound, RT and HT to SP. Each carries ``addr`` (the line address) in
+addition to the socket-visible fields, so that the SP can keep socket rule 6.
+
+=====================  ========  =============================================
+Channel                From      Fields
+=====================  ========  =============================================
+``rt_sp_rsp``          RT        ``op`` (``GLC_MRSP_*``), ``tag``, ``addr``
+``rt_sp_dat``          RT        per lane: ``kind`` (``GLC_MDAT_RD``), ``tag``,
+                                 ``beat``, ``data``, ``addr``
+``rt_sp_snp``          RT        ``op`` (``GLC_MSNP_*``), ``tag`` (snoop
+                                 slot), ``addr``
+``ht_sp_req``          HT        ``op`` (``GLC_MREQ_*``), ``tag`` (HT entry),
+                                 ``addr``
+``ht_sp_rsp``          HT        ``op`` (``GLC_MRSP_CONSULT_*``), ``tag``
+                                 (consult tag), ``addr``
+``ht_sp_dat``          HT        per lane: ``kind`` (``GLC_MDAT_CONSULT`` or
+                                 ``GLC_MDAT_MEM_WR``), ``tag``, ``beat``,
+                                 ``data``, ``addr``
+=====================  ========  =============================================
+
+Acceptance strobes, SP to the sending unit, one cycle after the socket takes
+the transfer: ``sp_rt_rsp_done`` (with ``sp_rt_rsp_done_tag``),
+``sp_rt_dat_done[1:0]`` (last beat only, with ``sp_rt_dat_done_tag``),
+``sp_rt_snp_done`` (with tag), ``sp_ht_req_done``, ``sp_ht_rsp_done``,
+``sp_ht_dat_done[1:0]``, each with its tag.
+
+Address errors are answered by the SP itself with ``GLC_MRSP_REQ_ERROR`` or
+``GLC_MRSP_CONSULT_ERROR`` on ``m_rsp``. A WriteBack in error has its data
+beats dropped by the SP. The SP raises ``sp_err_valid`` with ``sp_err_code``
+and ``sp_err_addr`` toward the registers.
+
+Tracker to message layer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each tracker has one channel per message class in each direction. A message
+has the fields ``dest`` (outbound) or ``src`` (inbound), ``op``, ``tag``,
+``addr``, ``flags`` and, on DAT channels, ``data`` (``GLC_LINE_W`` bits, beat
+0 in the low half). The message layer fills ``class`` from the channel and
+the routing fields from its tables. For DataS, DataM and CompUpgrade the
+``addr`` field carries the home tracker entry in its low eight bits (the
+``aux`` field) and the requester entry in ``tag``.
+
+=================  ====  ==================================================
+Channel            Dir   Messages
+=================  ====  ==================================================
+``rt_msg_req``     out   RdShared, RdOwn, Upgrade
+``rt_msg_rsp``     out   SnpRsp, CompAck, PushAck
+``rt_msg_dat``     out   SnpRspData, WriteBack
+``msg_rt_snp``     in    SnpShared, SnpInv
+``msg_rt_rsp``     in    CompUpgrade, WbAck, Retry, CreditGrant, ErrRsp
+``msg_rt_dat``     in    DataS, DataM, PushData
+``ht_msg_snp``     out   SnpShared, SnpInv
+``ht_msg_rsp``     out   CompUpgrade, WbAck, Retry, CreditGrant, ErrRsp
+``ht_msg_dat``     out   DataS, DataM, PushData
+``msg_ht_req``     in    RdShared, RdOwn, Upgrade
+``msg_ht_rsp``     in    SnpRsp, CompAck, PushAck
+``msg_ht_dat``     in    SnpRspData, WriteBack
+=================  ====  ==================================================
+
+Each channel moves at most one message a cycle. Inbound RSP and DAT
+channels may deassert ready only for a bounded time that does not depend on
+any other message arriving, because RSP and DAT must drain for the class
+order to stay deadlock free. The message layer never delivers a message to
+a tracker for the tracker's own socket; a request whose home is the own
+socket never reaches the network.
+
+Message layer to router
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The local port is three lanes wide. Injection lane ``k`` feeds only link
+output ``k`` and ejection lane ``k`` takes only from link input ``k``.
+Router flits are ``GLC_RFLIT_W`` bits, payload in the low 256 bits and the
+header above.
+
+=============================  ====  =========================================
+Signal                         Dir   Meaning
+=============================  ====  =========================================
+``msg_rtr_inj_valid[2:0]``     out   Flit on injection lane ``k``, driven
+                                     from the message layer's output register
+``msg_rtr_inj_flit``           out   ``3*GLC_RFLIT_W`` bits
+``rtr_msg_inj_free_valid``     in    One flit of lane ``k``'s input buffer
+``rtr_msg_inj_free_vc``              was freed, on VC ``vc`` (3 bits a lane)
+``rtr_msg_ej_valid[2:0]``      in    Flit on ejection lane ``k``, from the
+``rtr_msg_ej_flit``                  router's output register
+``msg_rtr_ej_free_valid``      out   One flit of the ejection buffer of lane
+``msg_rtr_ej_free_vc``               ``k`` was freed, on VC ``vc``
+=============================  ====  =========================================
+
+Injection uses the same credit rule as a link (see below) against the
+router's input buffer of ``GLC_BUF_FLITS`` flits per lane. Ejection has no
+shared pool: the message layer holds ``GLC_EJ_DEPTH`` flits per VC per lane,
+and the router starts a packet toward ejection lane ``k`` only when that VC
+has room for the whole packet.
+
+On injection the header's ``set`` is 0, and ``la_port`` and ``la_set`` come
+from the own route table entry for the destination in set 0. The flit goes
+on lane ``la_port``.
+
+Router to link layer
+~~~~~~~~~~~~~~~~~~~~
+
+=============================  ====  =========================================
+Signal                         Dir   Meaning
+=============================  ====  =========================================
+``link_rtr_valid[k]``          in    Good in-order payload flit from link
+``link_rtr_flit``                    ``k``. Combinational from the link's
+                                     receive register through its CRC and
+                                     sequence check. The router writes it to
+                                     its buffer or bypass in the same cycle.
+``rtr_link_free_valid[k]``     out   One flit of input buffer ``k`` was
+``rtr_link_free_vc``                 freed on VC ``vc``. The link returns it
+                                     upstream as a cumulative per-VC count.
+``rtr_link_valid[k]``          out   Flit for link ``k`` from the router's
+``rtr_link_flit``                    output register. The link always takes
+                                     it.
+``link_rtr_stall[k]``          in    Registered. While high the router grants
+                                     nothing toward link ``k``. The link
+                                     raises it while it has fewer than three
+                                     free places (replay buffer and a
+                                     two-flit holding queue), while it
+                                     replays, and while it is not up and
+                                     awake.
+``link_rtr_crd_valid[k]``      in    Credit return from the partner router:
+``link_rtr_crd_vc``                  ``num`` flits were freed on VC ``vc``
+``link_rtr_crd_num``                 (``GLC_CRD_W`` bits, the difference of
+                                     two cumulative counts)
+=============================  ====  =========================================
+
+Credit rule, used by every upstream sender (router output toward a link,
+message layer toward an injection lane). The sender tracks ``occ[v]``, the
+flits of VC ``v`` that it sent and that are not yet freed, and the shared
+use ``sum(max(0, occ[v] - GLC_VC_RESERVE))``. A packet of ``n`` flits on VC
+``v`` may start when ``occ[v] + n <= GLC_VC_RESERVE``, or when the shared use
+after the packet is at most ``GLC_BUF_FLITS - GLC_NVC * GLC_VC_RESERVE``.
+The whole packet then goes without a further check (virtual cut-through).
+
+The pass-through hop is four register stages: (1) link receive register,
+(2) CRC and sequence check, buffer write and allocation, with the bypass
+when the VC queue is empty, (3) switch traversal and lookahead route into
+the router output register, (4) control field, CRC and replay write into the
+link's transmit register.
+
+Routing tables
+~~~~~~~~~~~~~~
+
+A table entry for destination ``d`` and route set ``s`` is three bits
+``{next_set, port[1:0]}`` at bit ``(s*8 + d)*3`` of a 48-bit table. The own
+table is ``cfg_route_own``; the copies of the neighbors' tables are
+``cfg_route_nbr`` (three tables, neighbor on link ``k`` at ``[k*48 +: 48]``).
+A flit that arrives on a VC of set ``s`` with lookahead ``(la_port,
+la_set)`` leaves on port ``la_port`` in VC ``{la_set, class}``; at switch
+traversal the router replaces the lookahead with the entry of neighbor
+``la_port``'s table for ``(dest, la_set)``. A flit for ejection carries
+``la_port = 3``.
+
+Directory pipeline
+~~~~~~~~~~~~~~~~~~
+
+The HT issues at most one directory operation a cycle. An operation is a
+read-modify-write of a whole set and passes four stages.
+
+======  =====================================================================
+Stage   Work
+======  =====================================================================
+D0      Issue. Bank is ``set[1:0]``. The operation waits (issue stall) while
+        an earlier operation on the same set is in D1, D2 or D3, or while
+        its bank is written in the cycle in which it would read.
+D1      Bank read of all ways. The HT receives the set index and returns the
+        lock mask of the set: the ways whose line is held by an HT line-head
+        entry, combinational from the HT's set-index compare.
+D2      Compare tags, pick the way (hit, else first way with an empty vector
+        and no lock, else an LFSR pick among unlocked ways), apply the
+        operation's update to the entry, form the response.
+D3      Write the whole set back to its bank. Response to the HT.
+======  =====================================================================
+
+There is no bypass. The same-set stall is what orders two operations on one
+set, and it is exactly the behaviour that the pipeline model checks. An
+operation whose set has every way locked and that misses returns ``wait``,
+and the HT issues it again later.
+
+Operations (``dir_req_op``): ``LOOKUP`` applies the final state of the
+transaction kind given in ``dir_req_kind`` (RdShared, RdOwn, Upgrade,
+WriteBack, ConsultShared, ConsultOwn, Push, with the requester socket) and
+allocates a way on a miss; ``UPDATE`` changes an existing entry (clear one
+presence bit after a dropped push, confidence up or down after a push-used
+report). Because the HT holds a line until its transaction ends and the
+presence vector may be a superset of the holders, the final state of a
+transaction is written in its own lookup.
+
+Registers and events
+~~~~~~~~~~~~~~~~~~~~
+
+``glc_regs`` drives configuration to the units as ``cfg_*`` signals and
+counts events that the units report as one-cycle ``ev_*`` strobes (or levels
+for residency counts). Error reports are ``<unit>_err_valid``,
+``<unit>_err_code`` (4 bits) and ``<unit>_err_addr`` (line address). The
+register map itself is in ``doc/interface.rst`` section "Registers".
+
+==============================  =====  ==========================================
+Signal                          Width  Use
+==============================  =====  ==========================================
+``cfg_route_own``               48     Own route table (message layer)
+``cfg_route_nbr``               144    Neighbor table copies (router)
+``cfg_link_en``                 3      Link enable (link layer)
+``cfg_link_failed``             3      Links declared failed (link layer)
+``cfg_ht_rsv_sock``             4      HT entries reserved per socket
+``cfg_ht_rsv_push``             4      HT entries reserved for the push engine
+``cfg_ht_rsv_evict``            4      HT entries reserved for eviction
+``cfg_ht_shared``               9      HT shared pool size
+``cfg_trk_timeout``             24     Tracker timeout in cycles (0 = off)
+``cfg_replay_timeout``          16     Link replay timer in cycles
+``cfg_replay_limit``            8      Replays without ack progress
+``cfg_stby_idle``               16     Link standby idle timer in cycles
+``cfg_push_en``                 1      Push enable
+``cfg_push_thresh``             2      Confidence threshold for arming
+``cfg_push_delay_min``          13     Delay bounds and step in cycles
+``cfg_push_delay_max``          13
+``cfg_push_delay_step``         13
+``cfg_throttle_cap``            8      Unread-push bucket cap
+``cfg_throttle_leak``           8      Remote reads per bucket drain
+``cfg_quiesce``                 1      Quiesce request (power manager)
+``ev_link_tx_payload``          3      Payload flit sent, per link
+``ev_link_tx_idle``             3      Idle or command flit sent, per link
+``ev_link_rx_payload``          3      Good payload flit taken, per link
+``ev_link_crc_err``             3      Flit dropped for a bad CRC, per link
+``ev_link_replay``              3      Replay started, per link
+``ev_link_standby``             3      Level: link in standby this cycle
+``ev_link_down``                3      Level: link down
+``ev_ht_retry``                 1      Retry sent
+``ev_ht_remote_read``           1      Remote read served by the home
+``ev_push_issued``              1      PushData sent
+``ev_push_used``                1      Push reported used
+``ev_push_unread``              1      Push reported unread
+``ev_push_dropped``             1      Armed push dropped
+``ev_unit_en``                  16     Level: clock enable of each gated unit
+==============================  =====  ==========================================
+
+Error codes (``<unit>_err_code``): 1 request for the other half, 2 home
+socket outside the plane, 3 consult for the other half, 4 unexpected message
+at the HT, 5 unexpected message at the RT, 6 HT entry timeout, 7 RT entry
+timeout, 8 link replay limit reached, 9 link init failure, 10 link down.
+
+Power manager
+~~~~~~~~~~~~~
+
+Each unit reports ``<unit>_idle`` (nothing in flight, nothing to do) and
+receives its clock through a ``glc_clock_gate`` whose enable the power
+manager drives. Arrivals at a unit are seen in ungated skid registers, so an
+enable is raised one cycle before the unit must act. Quiesce reaches the SP
+(stop ``s_req`` and ``s_snp``) and the push engine as ``pm_quiesce``.

@@ -1,0 +1,40 @@
+# Build, lint and test of the bridge
+
+SEED ?= 1
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-fatal --error-limit 200 -Irtl
+RTL_F := rtl/glc.f
+LINT_TOPS ?= glc_top
+SIZES := full pnr
+size_def = $(if $(filter pnr,$(1)),-DGLC_PNR_SIZE,)
+
+# Every unit and top-level test adds itself to TESTS
+TESTS :=
+
+.PHONY: all lint test elab model clean
+all: lint test
+
+-include $(sort $(wildcard dv/tb/*/tb.mk))
+-include dv/harness/harness.mk
+-include dv/model/model.mk
+-include tools/tools.mk
+
+# Lint: each shipped build at both sizes, Verilator then slang; a warning fails
+lint:
+	@set -e; for size in $(SIZES); do for top in $(LINT_TOPS); do \
+	  def=$$( [ $$size = pnr ] && echo -DGLC_PNR_SIZE ); \
+	  echo "lint $$top ($$size)"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl $$def --top-module $$top rtl/lint/waivers.vlt -f $(RTL_F); \
+	  $(SLANG) -q --top $$top -Irtl $$def -f $(RTL_F) -Werror; \
+	done; done
+
+# Test: every registered test, summarised by dv/run_tests.sh
+test:
+	@SEED=$(SEED) MAKE="$(MAKE)" sh dv/run_tests.sh $(TESTS)
+
+clean:
+	rm -rf $(BUILD)

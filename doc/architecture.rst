@@ -434,7 +434,8 @@ Signal                          Width  Use
 Error codes (``<unit>_err_code``): 1 request for the other half, 2 home
 socket outside the plane, 3 consult for the other half, 4 unexpected message
 at the HT, 5 unexpected message at the RT, 6 HT entry timeout, 7 RT entry
-timeout, 8 link replay limit reached, 9 link init failure, 10 link down.
+timeout, 8 link replay limit reached, 9 link init failure, 10 link down, 11 request for a line homed at the own
+socket, 12 consult for a line homed elsewhere.
 
 Power manager
 ~~~~~~~~~~~~~

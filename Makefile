@@ -9,14 +9,18 @@ SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-fatal --error-limit 200 -Irtl
 RTL_F := rtl/glc.f
 LINT_TOPS ?= glc_top
+LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 SIZES := full pnr
 size_def = $(if $(filter pnr,$(1)),-DGLC_PNR_SIZE,)
 
 # Every unit and top-level test adds itself to TESTS
 TESTS :=
 
-.PHONY: all lint test elab model clean
+.PHONY: all ci lint test elab model mutants clean
 all: lint test
+
+# What CI runs
+ci: lint test elab mutants
 
 -include $(sort $(wildcard dv/tb/*/tb.mk))
 -include dv/harness/harness.mk
@@ -28,7 +32,7 @@ lint:
 	@set -e; for size in $(SIZES); do for top in $(LINT_TOPS); do \
 	  def=$$( [ $$size = pnr ] && echo -DGLC_PNR_SIZE ); \
 	  echo "lint $$top ($$size)"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl $$def --top-module $$top rtl/lint/waivers.vlt -f $(RTL_F); \
+	  $(VERILATOR) --lint-only -Wall -Irtl $$def --top-module $$top $(LINT_WAIVERS) -f $(RTL_F); \
 	  $(SLANG) -q --top $$top -Irtl $$def -f $(RTL_F) -Werror; \
 	done; done
 

@@ -1,0 +1,1 @@
+rtl/pm/glc_pm.v

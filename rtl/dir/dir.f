@@ -1,0 +1,1 @@
+rtl/dir/glc_dir.v

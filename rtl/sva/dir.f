@@ -1,0 +1,1 @@
+rtl/sva/dir_pipe_sva.sv

@@ -1,0 +1,1 @@
+rtl/regs/glc_regs.v

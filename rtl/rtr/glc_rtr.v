@@ -1,0 +1,323 @@
+// Four-port router: three links and the local port, eight VCs a port
+// Inputs (three link inputs, three injection lanes) each offer one VC a cycle,
+// and each output grants one input, both oldest first, in the cycle a flit
+// arrives. The next cycle moves the winners through the crossbar, writes the
+// next router's lookahead from the neighbor table copy, and loads the output
+// registers. A packet starts only when its output VC is free and the whole
+// packet fits downstream, and it holds that VC until its tail has gone.
+`include "glc_defines.vh"
+
+module glc_rtr (
+    input  wire                                               clk,
+    input  wire                                               rst_n,
+    input  wire [`GLC_NLINK*2*`GLC_NSOCK*(1+`GLC_PORT_W)-1:0] cfg_route_nbr,
+    // link side
+    input  wire [                             `GLC_NLINK-1:0] link_rtr_valid,
+    input  wire [                `GLC_NLINK*`GLC_RFLIT_W-1:0] link_rtr_flit,
+    output wire [                             `GLC_NLINK-1:0] rtr_link_free_valid,
+    output wire [                   `GLC_NLINK*`GLC_VC_W-1:0] rtr_link_free_vc,
+    output wire [                             `GLC_NLINK-1:0] rtr_link_valid,
+    output wire [                `GLC_NLINK*`GLC_RFLIT_W-1:0] rtr_link_flit,
+    input  wire [                             `GLC_NLINK-1:0] link_rtr_stall,
+    input  wire [                             `GLC_NLINK-1:0] link_rtr_crd_valid,
+    input  wire [                   `GLC_NLINK*`GLC_VC_W-1:0] link_rtr_crd_vc,
+    input  wire [                  `GLC_NLINK*`GLC_CRD_W-1:0] link_rtr_crd_num,
+    // injection lanes
+    input  wire [                             `GLC_NLINK-1:0] msg_rtr_inj_valid,
+    input  wire [                `GLC_NLINK*`GLC_RFLIT_W-1:0] msg_rtr_inj_flit,
+    output wire [                             `GLC_NLINK-1:0] rtr_msg_inj_free_valid,
+    output wire [                   `GLC_NLINK*`GLC_VC_W-1:0] rtr_msg_inj_free_vc,
+    // ejection lanes
+    output wire [                             `GLC_NLINK-1:0] rtr_msg_ej_valid,
+    output wire [                `GLC_NLINK*`GLC_RFLIT_W-1:0] rtr_msg_ej_flit,
+    input  wire [                             `GLC_NLINK-1:0] msg_rtr_ej_free_valid,
+    input  wire [                   `GLC_NLINK*`GLC_VC_W-1:0] msg_rtr_ej_free_vc,
+    output wire                                               rtr_idle
+);
+
+  localparam ENTRY_W = 1 + `GLC_PORT_W;
+  localparam TABLE_W = 2 * `GLC_NSOCK * ENTRY_W;
+  localparam NLINK = `GLC_NLINK;
+  localparam NIN = 2 * `GLC_NLINK;
+  localparam NOUT = 2 * `GLC_NLINK;
+  localparam NVC = `GLC_NVC;
+  localparam VC_W = `GLC_VC_W;
+  localparam PORT_W = `GLC_PORT_W;
+  localparam NPORT = `GLC_NPORT;
+  localparam RFLIT_W = `GLC_RFLIT_W;
+  localparam EJ_CNT_W = 3;
+
+  genvar i;
+  genvar j;
+
+  // Inputs 0 to 2 are the link inputs, 3 to 5 the injection lanes.
+  // Outputs 0 to 2 are the links, 3 to 5 the ejection lanes.
+  wire [        NIN-1:0] req_valid;
+  wire [ NIN*PORT_W-1:0] req_port;
+  wire [   NIN*VC_W-1:0] req_out_vc;
+  wire [        NIN-1:0] req_head;
+  wire [        NIN-1:0] req_tail;
+  wire [        NIN-1:0] req_two;
+  wire [        NIN-1:0] in_grant;
+  wire [NIN*RFLIT_W-1:0] st_flit;
+  wire [        NIN-1:0] in_empty;
+  wire [       NOUT-1:0] out_stall;
+  wire [   NOUT*NVC-1:0] out_held;
+  wire [   NOUT*NVC-1:0] out_fits_one;
+  wire [   NOUT*NVC-1:0] out_fits_two;
+  wire [       NOUT-1:0] out_empty;
+
+  assign out_stall = {{NLINK{1'b0}}, link_rtr_stall};
+
+  // Input ports
+  generate
+    for (i = 0; i < NIN; i = i + 1) begin : g_in
+      localparam LANE = i % NLINK;
+      wire               flit_valid;
+      wire [RFLIT_W-1:0] flit;
+      wire               free_valid;
+      wire [   VC_W-1:0] free_vc;
+
+      if (i < NLINK) begin : g_link
+        assign flit_valid = link_rtr_valid[i];
+        assign flit = link_rtr_flit[i*RFLIT_W+:RFLIT_W];
+        assign rtr_link_free_valid[i] = free_valid;
+        assign rtr_link_free_vc[i*VC_W+:VC_W] = free_vc;
+      end else begin : g_inj
+        assign flit_valid = msg_rtr_inj_valid[LANE];
+        assign flit = msg_rtr_inj_flit[LANE*RFLIT_W+:RFLIT_W];
+        assign rtr_msg_inj_free_valid[LANE] = free_valid;
+        assign rtr_msg_inj_free_vc[LANE*VC_W+:VC_W] = free_vc;
+      end
+
+      glc_rtr_in #(
+          .INJECT(i >= NLINK),
+          .LANE  (LANE)
+      ) u_in (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .in_valid     (flit_valid),
+          .in_flit      (flit),
+          .port_stall   ({out_stall[NLINK+LANE], out_stall[NLINK-1:0]}),
+          .port_held    ({out_held[(NLINK+LANE)*NVC+:NVC], out_held[NLINK*NVC-1:0]}),
+          .port_fits_one({out_fits_one[(NLINK+LANE)*NVC+:NVC], out_fits_one[NLINK*NVC-1:0]}),
+          .port_fits_two({out_fits_two[(NLINK+LANE)*NVC+:NVC], out_fits_two[NLINK*NVC-1:0]}),
+          .req_valid    (req_valid[i]),
+          .req_port     (req_port[i*PORT_W+:PORT_W]),
+          .req_out_vc   (req_out_vc[i*VC_W+:VC_W]),
+          .req_head     (req_head[i]),
+          .req_tail     (req_tail[i]),
+          .req_two      (req_two[i]),
+          .grant        (in_grant[i]),
+          .st_flit      (st_flit[i*RFLIT_W+:RFLIT_W]),
+          .free_valid   (free_valid),
+          .free_vc      (free_vc),
+          .empty        (in_empty[i])
+      );
+    end
+  endgenerate
+
+  // Output arbitration
+  // Link output j hears the three link inputs and injection lane j, in that
+  // order. Ejection lane k hears link input k alone.
+  wire [NLINK*NPORT-1:0] link_gnt;
+  wire [      NLINK-1:0] ej_gnt;
+  wire [       NOUT-1:0] win_valid;
+  wire [  NOUT*VC_W-1:0] win_out_vc;
+  wire [       NOUT-1:0] win_head;
+  wire [       NOUT-1:0] win_tail;
+  wire [       NOUT-1:0] win_two;
+
+  generate
+    for (j = 0; j < NLINK; j = j + 1) begin : g_link_arb
+      wire [NPORT-1:0] want;
+      wire [NPORT-1:0] gnt;
+      wire [NPORT-1:0] tail;
+      wire [NPORT*VC_W-1:0] vc;
+      wire [NPORT-1:0] head;
+      wire [NPORT-1:0] two;
+
+      for (i = 0; i < NLINK; i = i + 1) begin : g_src
+        assign want[i] = req_valid[i] & (req_port[i*PORT_W+:PORT_W] == j);
+        assign tail[i] = req_tail[i];
+        assign head[i] = req_head[i];
+        assign two[i] = req_two[i];
+        assign vc[i*VC_W+:VC_W] = req_out_vc[i*VC_W+:VC_W];
+      end
+      assign want[NLINK] = req_valid[NLINK+j];
+      assign tail[NLINK] = req_tail[NLINK+j];
+      assign head[NLINK] = req_head[NLINK+j];
+      assign two[NLINK] = req_two[NLINK+j];
+      assign vc[NLINK*VC_W+:VC_W] = req_out_vc[(NLINK+j)*VC_W+:VC_W];
+
+      // An input goes to the back of this output's order once its tail has gone
+      glc_arb_age #(
+          .N(NPORT)
+      ) u_arb (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .arrive (gnt & tail),
+          .req    (want),
+          .advance(|gnt),
+          .grant  (gnt)
+      );
+
+      assign link_gnt[j*NPORT+:NPORT] = gnt;
+      assign win_valid[j] = |gnt;
+      assign win_head[j] = |(gnt & head);
+      assign win_tail[j] = |(gnt & tail);
+      assign win_two[j] = |(gnt & two);
+      assign win_out_vc[j*VC_W+:VC_W] =
+          ({VC_W{gnt[0]}} & vc[0+:VC_W]) |
+          ({VC_W{gnt[1]}} & vc[VC_W+:VC_W]) |
+          ({VC_W{gnt[2]}} & vc[2*VC_W+:VC_W]) |
+          ({VC_W{gnt[3]}} & vc[3*VC_W+:VC_W]);
+    end
+
+    for (j = 0; j < NLINK; j = j + 1) begin : g_ej_arb
+      assign ej_gnt[j] = req_valid[j] & (req_port[j*PORT_W+:PORT_W] == `GLC_PORT_LOCAL);
+      assign win_valid[NLINK+j] = ej_gnt[j];
+      assign win_head[NLINK+j] = req_head[j];
+      assign win_tail[NLINK+j] = req_tail[j];
+      assign win_two[NLINK+j] = req_two[j];
+      assign win_out_vc[(NLINK+j)*VC_W+:VC_W] = req_out_vc[j*VC_W+:VC_W];
+    end
+
+    for (i = 0; i < NLINK; i = i + 1) begin : g_in_gnt
+      assign in_grant[i] = link_gnt[0*NPORT+i] | link_gnt[1*NPORT+i] | link_gnt[2*NPORT+i] | ej_gnt[i];
+      assign in_grant[NLINK+i] = link_gnt[i*NPORT+NLINK];
+    end
+  endgenerate
+
+  // Output VC hold and downstream space
+  generate
+    for (j = 0; j < NOUT; j = j + 1) begin : g_out
+      reg  [ NVC-1:0] held_reg;
+      reg  [ NVC-1:0] held_next;
+      wire [VC_W-1:0] vc = win_out_vc[j*VC_W+:VC_W];
+
+      always @(*) begin
+        held_next = held_reg;
+        if (win_valid[j] && win_head[j] && !win_tail[j]) held_next[vc] = 1'b1;
+        if (win_valid[j] && win_tail[j] && !win_head[j]) held_next[vc] = 1'b0;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) held_reg <= {NVC{1'b0}};
+        else held_reg <= held_next;
+      end
+
+      assign out_held[j*NVC+:NVC] = held_reg;
+
+      if (j < NLINK) begin : g_link_crd
+        glc_rtr_credit #(
+            .RESERVE(`GLC_VC_RESERVE),
+            .POOL   (`GLC_BUF_FLITS - NVC * `GLC_VC_RESERVE),
+            .CNT_W  (`GLC_CRD_W)
+        ) u_crd (
+            .clk         (clk),
+            .rst_n       (rst_n),
+            .charge_valid(win_valid[j] & win_head[j]),
+            .charge_vc   (vc),
+            .charge_two  (win_two[j]),
+            .ret_valid   (link_rtr_crd_valid[j]),
+            .ret_vc      (link_rtr_crd_vc[j*VC_W+:VC_W]),
+            .ret_num     (link_rtr_crd_num[j*`GLC_CRD_W+:`GLC_CRD_W]),
+            .fits_one    (out_fits_one[j*NVC+:NVC]),
+            .fits_two    (out_fits_two[j*NVC+:NVC]),
+            .empty       (out_empty[j])
+        );
+      end else begin : g_ej_crd
+        glc_rtr_credit #(
+            .RESERVE(`GLC_EJ_DEPTH),
+            .POOL   (0),
+            .CNT_W  (EJ_CNT_W)
+        ) u_crd (
+            .clk         (clk),
+            .rst_n       (rst_n),
+            .charge_valid(win_valid[j] & win_head[j]),
+            .charge_vc   (vc),
+            .charge_two  (win_two[j]),
+            .ret_valid   (msg_rtr_ej_free_valid[j-NLINK]),
+            .ret_vc      (msg_rtr_ej_free_vc[(j-NLINK)*VC_W+:VC_W]),
+            .ret_num     ({{(EJ_CNT_W - 1) {1'b0}}, 1'b1}),
+            .fits_one    (out_fits_one[j*NVC+:NVC]),
+            .fits_two    (out_fits_two[j*NVC+:NVC]),
+            .empty       (out_empty[j])
+        );
+      end
+    end
+  endgenerate
+
+  // Switch traversal
+  reg [       NOUT-1:0] st_valid_reg;
+  reg [NLINK*NPORT-1:0] st_sel_reg;
+  reg [       NOUT-1:0] out_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_valid_reg  <= {NOUT{1'b0}};
+      st_sel_reg    <= {(NLINK * NPORT) {1'b0}};
+      out_valid_reg <= {NOUT{1'b0}};
+    end else begin
+      st_valid_reg  <= win_valid;
+      st_sel_reg    <= link_gnt;
+      out_valid_reg <= st_valid_reg;
+    end
+  end
+
+  generate
+    for (j = 0; j < NLINK; j = j + 1) begin : g_st
+      wire [NPORT-1:0] sel = st_sel_reg[j*NPORT+:NPORT];
+      wire [RFLIT_W-1:0] flit;
+      wire [`GLC_HDR_W-1:0] hdr;
+      wire [`GLC_HDR_W-1:0] hdr_out;
+      wire [TABLE_W-1:0] table_nbr;
+      wire [ENTRY_W-1:0] entry;
+
+      assign flit = ({RFLIT_W{sel[0]}} & st_flit[0+:RFLIT_W]) |
+          ({RFLIT_W{sel[1]}} & st_flit[RFLIT_W+:RFLIT_W]) |
+          ({RFLIT_W{sel[2]}} & st_flit[2*RFLIT_W+:RFLIT_W]) |
+          ({RFLIT_W{sel[3]}} & st_flit[(NLINK+j)*RFLIT_W+:RFLIT_W]);
+      assign hdr = flit[`GLC_FL_HDR];
+
+      // Lookahead for the router behind link j
+      assign table_nbr = cfg_route_nbr[j*TABLE_W+:TABLE_W];
+      assign entry = table_nbr[{hdr[`GLC_H_LA_SET], hdr[`GLC_H_DEST]}*ENTRY_W+:ENTRY_W];
+
+      assign hdr_out = {
+        hdr[`GLC_HDR_W-1:`GLC_H_POS],
+        entry[ENTRY_W-1],
+        entry[PORT_W-1:0],
+        hdr[`GLC_H_LA_SET],
+        hdr[`GLC_H_SET-1:0]
+      };
+
+      reg [RFLIT_W-1:0] out_flit_reg;
+
+      always @(posedge clk) begin
+        out_flit_reg <= {hdr_out, flit[`GLC_FL_PAYLOAD]};
+      end
+
+      assign rtr_link_valid[j] = out_valid_reg[j];
+      assign rtr_link_flit[j*RFLIT_W+:RFLIT_W] = out_flit_reg;
+    end
+
+    // Ejected flits keep their header
+    for (j = 0; j < NLINK; j = j + 1) begin : g_ej
+      reg [RFLIT_W-1:0] out_flit_reg;
+
+      always @(posedge clk) begin
+        out_flit_reg <= st_flit[j*RFLIT_W+:RFLIT_W];
+      end
+
+      assign rtr_msg_ej_valid[j] = out_valid_reg[NLINK+j];
+      assign rtr_msg_ej_flit[j*RFLIT_W+:RFLIT_W] = out_flit_reg;
+    end
+  endgenerate
+
+  // Idle: nothing buffered, nothing in the pipeline, no packet half sent and
+  // every downstream credit back
+  assign rtr_idle = (&in_empty) & ~(|st_valid_reg) & ~(|out_valid_reg) & ~(|out_held) & (&out_empty);
+
+endmodule

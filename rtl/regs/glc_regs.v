@@ -236,18 +236,18 @@ module glc_regs (
         A_STRAP: begin
           read_value[2:0] = strap_socket_id;
           read_value[5:4] = strap_dim;
-          read_value[8] = strap_half;
+          read_value[8]   = strap_half;
         end
         A_CTRL: read_value[1:0] = {push_en_reg, quiesce_reg};
         A_STATUS: begin
-          read_value[0] = pm_quiesced;
+          read_value[0]   = pm_quiesced;
           read_value[6:4] = ev_link_down;
         end
         A_LINK_EN: read_value[2:0] = link_en_reg;
         A_LINK_FAILED: read_value[2:0] = link_failed_reg;
         A_HT_RSV: begin
-          read_value[3:0] = rsv_sock_reg;
-          read_value[11:8] = rsv_push_reg;
+          read_value[3:0]   = rsv_sock_reg;
+          read_value[11:8]  = rsv_push_reg;
           read_value[19:16] = rsv_evict_reg;
         end
         A_HT_SHARED: read_value[8:0] = shared_reg;
@@ -256,8 +256,8 @@ module glc_regs (
         A_REPLAY_LIMIT: read_value[7:0] = replay_limit_reg;
         A_STBY_IDLE: read_value[15:0] = stby_idle_reg;
         A_PUSH_CFG: begin
-          read_value[1:0] = push_thresh_reg;
-          read_value[15:8] = throttle_cap_reg;
+          read_value[1:0]   = push_thresh_reg;
+          read_value[15:8]  = throttle_cap_reg;
           read_value[23:16] = throttle_leak_reg;
         end
         A_PUSH_DELAY_MIN: read_value[12:0] = delay_min_reg;
@@ -299,7 +299,7 @@ module glc_regs (
   wire [DW-1:0] wdata = s_apb_pwdata;
   wire [DW/8-1:0] strb = s_apb_pstrb;
   wire [DW-1:0] wmask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-  wire [DW-1:0] wone = wdata & wmask;
+  wire [DW-1:0] write_ones = wdata & wmask;
 
   // Read-write fields
   reg [DW-1:0] merged;
@@ -337,8 +337,8 @@ module glc_regs (
         A_LINK_EN: link_en_reg <= merged[2:0];
         A_LINK_FAILED: link_failed_reg <= merged[2:0];
         A_HT_RSV: begin
-          rsv_sock_reg <= merged[3:0];
-          rsv_push_reg <= merged[11:8];
+          rsv_sock_reg  <= merged[3:0];
+          rsv_push_reg  <= merged[11:8];
           rsv_evict_reg <= merged[19:16];
         end
         A_HT_SHARED: shared_reg <= merged[8:0];
@@ -347,8 +347,8 @@ module glc_regs (
         A_REPLAY_LIMIT: replay_limit_reg <= merged[7:0];
         A_STBY_IDLE: stby_idle_reg <= merged[15:0];
         A_PUSH_CFG: begin
-          push_thresh_reg <= merged[1:0];
-          throttle_cap_reg <= merged[15:8];
+          push_thresh_reg   <= merged[1:0];
+          throttle_cap_reg  <= merged[15:8];
           throttle_leak_reg <= merged[23:16];
         end
         A_PUSH_DELAY_MIN: delay_min_reg <= merged[12:0];
@@ -366,9 +366,7 @@ module glc_regs (
     if (!rst_n) begin
       for (t = 0; t < NTABLE; t = t + 1) begin
         if (t == 0) route_reg[t*ROUTE_W+:ROUTE_W] <= ecube_table(strap_socket_id);
-        else
-          route_reg[t*ROUTE_W+:ROUTE_W] <=
-              ecube_table(strap_socket_id ^ (3'd1 << (t - 1)));
+        else route_reg[t*ROUTE_W+:ROUTE_W] <= ecube_table(strap_socket_id ^ (3'd1 << (t - 1)));
       end
     end else if (write && in_route) begin
       route_reg[route_index*ROUTE_SET_W+:ROUTE_SET_W] <= merged[ROUTE_SET_W-1:0];
@@ -379,7 +377,7 @@ module glc_regs (
   wire [NIRQ-1:0] err_vec = {link_err_valid, ht_err_valid, rt_err_valid, sp_err_valid};
   wire err_many = |(err_vec & (err_vec - 1'b1));
   wire info_write = write && addr == A_ERR_INFO;
-  wire keep = err_valid_reg && !(info_write && wone[0]);
+  wire keep = err_valid_reg && !(info_write && write_ones[0]);
 
   reg [2:0] first_unit;
   reg [ERR_CODE_W-1:0] first_code;
@@ -429,12 +427,12 @@ module glc_regs (
         err_addr_reg <= first_addr;
       end
       if ((|err_vec && keep) || err_many) err_overflow_reg <= 1'b1;
-      else if (info_write && wone[1]) err_overflow_reg <= 1'b0;
+      else if (info_write && write_ones[1]) err_overflow_reg <= 1'b0;
     end
   end
 
   // Interrupt status, a new report wins over a clear in the same cycle
-  wire [NIRQ-1:0] irq_clear = (write && addr == A_IRQ_STATUS) ? wone[NIRQ-1:0] : {NIRQ{1'b0}};
+  wire [NIRQ-1:0] irq_clear = (write && addr == A_IRQ_STATUS) ? write_ones[NIRQ-1:0] : {NIRQ{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -447,7 +445,7 @@ module glc_regs (
   end
 
   // Event counters
-  wire count_clear = write && addr == A_CTRL && wone[8];
+  wire count_clear = write && addr == A_CTRL && write_ones[8];
 
   integer w;
   reg [NCNT-1:0] event_next;

@@ -1,0 +1,524 @@
+`include "glc_defines.vh"
+
+// Link layer of one link. Every cycle the transmit register gets a payload
+// flit (new from the router, or replayed go-back-N from the replay RAM) or an
+// idle flit, and every flit carries the cumulative ack, one VC's cumulative
+// credit count and, on idle flits, a link command. The link trains with
+// init and init-ack after reset and again when replays stop making progress,
+// keeping its replay and sequence state, and is logged down if that fails.
+module glc_link (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // PHY
+    output wire                    phy_tx_valid,
+    output wire [ `GLC_FLIT_W-1:0] phy_tx_flit,
+    input  wire                    phy_rx_valid,
+    input  wire [ `GLC_FLIT_W-1:0] phy_rx_flit,
+    output wire                    phy_sleep,
+    input  wire                    phy_awake,
+    output wire                    phy_wake_out,
+    input  wire                    phy_wake_in,
+    // Router
+    output wire                    link_rtr_valid,
+    output wire [`GLC_RFLIT_W-1:0] link_rtr_flit,
+    input  wire                    rtr_link_free_valid,
+    input  wire [   `GLC_VC_W-1:0] rtr_link_free_vc,
+    input  wire                    rtr_link_valid,
+    input  wire [`GLC_RFLIT_W-1:0] rtr_link_flit,
+    output wire                    link_rtr_stall,
+    output wire                    link_rtr_crd_valid,
+    output wire [   `GLC_VC_W-1:0] link_rtr_crd_vc,
+    output wire [  `GLC_CRD_W-1:0] link_rtr_crd_num,
+    // Configuration
+    input  wire                    cfg_link_en,
+    input  wire                    cfg_link_failed,
+    input  wire [            15:0] cfg_replay_timeout,
+    input  wire [             7:0] cfg_replay_limit,
+    input  wire [            15:0] cfg_stby_idle,
+    // Events and errors
+    output wire                    ev_link_tx_payload,
+    output wire                    ev_link_tx_idle,
+    output wire                    ev_link_rx_payload,
+    output wire                    ev_link_crc_err,
+    output wire                    ev_link_replay,
+    output wire                    ev_link_standby,
+    output wire                    ev_link_down,
+    output wire                    link_err_valid,
+    output wire [             3:0] link_err_code,
+    output wire [`GLC_LADDR_W-1:0] link_err_addr,
+    output wire                    link_idle
+);
+
+  localparam SEQ_W = `GLC_SEQ_W;
+  localparam CRD_W = `GLC_CRD_W;
+  localparam IDX_W = `GLC_BUF_IDX_W;
+  localparam RFLIT_W = `GLC_RFLIT_W;
+  localparam [8:0] BUF_FLITS = `GLC_BUF_FLITS;
+  localparam [8:0] HOLD_FLITS = 9'd2;
+
+  localparam [1:0] STATE_OFF = 2'd0;
+  localparam [1:0] STATE_TRAIN = 2'd1;
+  localparam [1:0] STATE_UP = 2'd2;
+  localparam [1:0] STATE_DOWN = 2'd3;
+
+  localparam [3:0] ERR_REPLAY_LIMIT = 4'd8;
+  localparam [3:0] ERR_INIT_FAIL = 4'd9;
+  localparam [3:0] ERR_LINK_DOWN = 4'd10;
+
+  // Link state
+  reg  [               1:0] state_reg;
+  reg  [               1:0] state_next;
+  reg                       retrain_reg;
+  reg                       retrain_next;
+  reg  [              15:0] train_timer_reg;
+  reg  [              15:0] train_timer_next;
+  reg  [               7:0] train_tries_reg;
+  reg  [               7:0] train_tries_next;
+  reg                       err_valid_reg;
+  reg                       err_valid_next;
+  reg  [               3:0] err_code_reg;
+  reg  [               3:0] err_code_next;
+
+  // Sequence and replay state
+  reg  [         SEQ_W-1:0] next_seq_reg;
+  reg  [         SEQ_W-1:0] next_seq_next;
+  reg  [         SEQ_W-1:0] oldest_reg;
+  reg  [         SEQ_W-1:0] sent_seq_reg;
+  reg  [         SEQ_W-1:0] sent_seq_next;
+  reg                       replay_pending_reg;
+  reg                       replay_pending_next;
+  reg                       replay_active_reg;
+  reg                       replay_active_next;
+  reg  [         SEQ_W-1:0] read_ptr_reg;
+  reg  [         SEQ_W-1:0] read_ptr_next;
+  reg                       read_valid_reg;
+  reg                       read_valid_next;
+  reg  [         SEQ_W-1:0] read_seq_reg;
+  reg  [         SEQ_W-1:0] read_seq_next;
+  reg                       read_en;
+  reg  [         IDX_W-1:0] read_addr;
+  reg  [               7:0] replay_count_reg;
+  reg  [               7:0] replay_count_next;
+  reg                       retrained_reg;
+  reg                       retrained_next;
+  reg  [              15:0] replay_timer_reg;
+  reg  [              15:0] replay_timer_next;
+
+  // Commands owed to the partner
+  reg                       initack_pending_reg;
+  reg                       initack_pending_next;
+  reg                       replay_req_pending_reg;
+  reg                       replay_req_pending_next;
+
+  // Holding queue and stall
+  reg  [       RFLIT_W-1:0] hold0_reg;
+  reg  [       RFLIT_W-1:0] hold0_next;
+  reg  [       RFLIT_W-1:0] hold1_reg;
+  reg  [       RFLIT_W-1:0] hold1_next;
+  reg  [               1:0] hold_count_reg;
+  reg  [               1:0] hold_count_next;
+  reg                       stall_reg;
+  reg                       stall_next;
+  reg                       stall_d1_reg;
+
+  // Credit counts toward the partner
+  reg  [`GLC_NVC*CRD_W-1:0] crd_count_reg;
+  reg  [`GLC_NVC*CRD_W-1:0] crd_count_next;
+  reg  [     `GLC_VC_W-1:0] crd_vc_reg;
+
+  // Transmit register and events
+  reg                       tx_valid_reg;
+  reg  [   `GLC_FLIT_W-1:0] tx_flit_reg;
+  reg  [   `GLC_CTRL_W-1:0] tx_ctrl;
+  reg  [    `GLC_CMD_W-1:0] tx_cmd;
+  reg  [         SEQ_W-1:0] tx_seq;
+  reg  [       RFLIT_W-1:0] tx_data;
+  reg                       ev_tx_payload_reg;
+  reg                       ev_tx_idle_reg;
+  reg                       ev_rx_payload_reg;
+  reg                       ev_crc_err_reg;
+  reg                       ev_replay_reg;
+
+  wire                      rx_good;
+  wire [    `GLC_CMD_W-1:0] rx_cmd;
+  wire [         SEQ_W-1:0] rx_ack;
+  wire                      rx_crc_err;
+  wire                      rx_gap;
+  wire [         SEQ_W-1:0] rx_ack_out;
+  wire [       RFLIT_W-1:0] replay_rdata;
+  wire [    `GLC_CRC_W-1:0] tx_crc;
+
+  // A disabled or failed link is held in its reset state
+  wire                      link_clear = !cfg_link_en || cfg_link_failed;
+
+  glc_link_rx u_rx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .link_clear        (link_clear),
+      .phy_rx_valid      (phy_rx_valid),
+      .phy_rx_flit       (phy_rx_flit),
+      .link_rtr_valid    (link_rtr_valid),
+      .link_rtr_flit     (link_rtr_flit),
+      .link_rtr_crd_valid(link_rtr_crd_valid),
+      .link_rtr_crd_vc   (link_rtr_crd_vc),
+      .link_rtr_crd_num  (link_rtr_crd_num),
+      .rx_good           (rx_good),
+      .rx_cmd            (rx_cmd),
+      .rx_ack            (rx_ack),
+      .rx_crc_err        (rx_crc_err),
+      .rx_gap            (rx_gap),
+      .rx_ack_out        (rx_ack_out)
+  );
+
+  wire state_up = (state_reg == STATE_UP);
+  wire state_train = (state_reg == STATE_TRAIN);
+  wire tx_on = (state_up || state_train) && phy_awake;
+
+  // Ack from the partner
+  wire [SEQ_W-1:0] unacked = next_seq_reg - oldest_reg;
+  wire [SEQ_W-1:0] ack_oldest = rx_ack + 1'b1;
+  wire [SEQ_W-1:0] ack_advance = ack_oldest - oldest_reg;
+  wire ack_progress = rx_good && (ack_advance != {SEQ_W{1'b0}}) && (ack_advance <= unacked);
+  wire [SEQ_W-1:0] oldest_upd = ack_progress ? ack_oldest : oldest_reg;
+  wire has_unacked = (oldest_upd != next_seq_reg);
+
+  // Room for what the router may still send
+  // A replay, a command or training takes the transmitter away from the
+  // router only when the holding queue can absorb every flit that the router
+  // may already have granted, counted from the last two stall values.
+  wire [2:0] may_arrive = {1'b0, hold_count_reg} + {2'b0, rtr_link_valid} +
+      {2'b0, !stall_d1_reg} + {2'b0, !stall_reg};
+  wire quiet = (may_arrive <= 3'd2);
+
+  // Transmit choice
+  wire cmd_wanted = initack_pending_reg || (state_up && replay_req_pending_reg);
+  wire start_event = state_up && tx_on && replay_pending_reg && quiet;
+  wire limit_hit = (cfg_replay_limit != 8'd0) && (replay_count_reg >= cfg_replay_limit) &&
+      !ack_progress;
+  wire start_replay = start_event && !limit_hit;
+  wire start_retrain = start_event && limit_hit && !retrained_reg;
+  wire give_up = start_event && limit_hit && retrained_reg;
+  wire replay_started = start_replay && has_unacked;
+
+  wire send_replay = state_up && tx_on && read_valid_reg;
+  wire new_avail = (hold_count_reg != 2'd0) || rtr_link_valid;
+  wire slot_free = ({1'b0, unacked} < BUF_FLITS);
+  wire send_new = state_up && tx_on && !replay_active_reg && !send_replay &&
+      !(cmd_wanted && quiet) && !start_event && new_avail && slot_free;
+  wire send_idle = tx_on && !send_replay && !send_new;
+  wire [RFLIT_W-1:0] new_flit = (hold_count_reg != 2'd0) ? hold0_reg : rtr_link_flit;
+
+  wire initack_sent = send_idle && initack_pending_reg;
+  wire replay_req_sent = send_idle && state_up && !initack_pending_reg && replay_req_pending_reg;
+
+  // Commands owed
+  always @* begin
+    initack_pending_next = initack_pending_reg && !initack_sent;
+    if (rx_good && (rx_cmd == `GLC_CMD_INIT) && (state_up || state_train))
+      initack_pending_next = 1'b1;
+    replay_req_pending_next = (replay_req_pending_reg && !replay_req_sent) || rx_gap;
+  end
+
+  // Training, replay limit and link down
+  wire train_done = state_train && rx_good && (rx_cmd == `GLC_CMD_INIT_ACK);
+  wire train_expired = state_train && (cfg_replay_timeout != 16'd0) &&
+      (train_timer_reg >= cfg_replay_timeout);
+
+  always @* begin
+    state_next = state_reg;
+    retrain_next = retrain_reg;
+    train_timer_next = state_train ? train_timer_reg + 1'b1 : 16'd0;
+    train_tries_next = train_tries_reg;
+    err_valid_next = 1'b0;
+    err_code_next = err_code_reg;
+    case (state_reg)
+      STATE_OFF: begin
+        state_next = STATE_TRAIN;
+        retrain_next = 1'b0;
+        train_tries_next = 8'd0;
+      end
+      STATE_TRAIN: begin
+        if (train_done) begin
+          state_next = STATE_UP;
+        end else if (train_expired) begin
+          train_timer_next = 16'd0;
+          if (train_tries_reg >= cfg_replay_limit) begin
+            state_next = STATE_DOWN;
+            err_valid_next = 1'b1;
+            err_code_next = retrain_reg ? ERR_REPLAY_LIMIT : ERR_INIT_FAIL;
+          end else begin
+            train_tries_next = train_tries_reg + 1'b1;
+          end
+        end
+      end
+      STATE_UP: begin
+        if (!phy_awake) begin
+          state_next = STATE_DOWN;
+          err_valid_next = 1'b1;
+          err_code_next = ERR_LINK_DOWN;
+        end else if (give_up) begin
+          state_next = STATE_DOWN;
+          err_valid_next = 1'b1;
+          err_code_next = ERR_REPLAY_LIMIT;
+        end else if (start_retrain) begin
+          state_next = STATE_TRAIN;
+          retrain_next = 1'b1;
+          train_tries_next = 8'd0;
+        end
+      end
+      default: state_next = STATE_DOWN;
+    endcase
+  end
+
+  // Replay trigger, timer and count
+  wire replay_timer_run = state_up && has_unacked && !replay_active_reg && !replay_pending_reg;
+  wire replay_timer_expired = replay_timer_run && (cfg_replay_timeout != 16'd0) &&
+      (replay_timer_reg >= cfg_replay_timeout);
+  wire replay_request = state_up && rx_good && (rx_cmd == `GLC_CMD_REPLAY);
+  wire replay_trigger = replay_request || replay_timer_expired || train_done;
+
+  always @* begin
+    replay_pending_next = ((replay_pending_reg && !start_event) || replay_trigger) && has_unacked;
+
+    if (!replay_timer_run || ack_progress) replay_timer_next = 16'd0;
+    else if (replay_timer_reg == 16'hFFFF) replay_timer_next = replay_timer_reg;
+    else replay_timer_next = replay_timer_reg + 1'b1;
+
+    replay_count_next = replay_count_reg;
+    retrained_next = retrained_reg;
+    if (replay_started && (replay_count_reg != 8'hFF)) replay_count_next = replay_count_reg + 1'b1;
+    if (start_retrain) begin
+      replay_count_next = 8'd0;
+      retrained_next = 1'b1;
+    end
+    if (ack_progress) begin
+      replay_count_next = 8'd0;
+      retrained_next = 1'b0;
+    end
+  end
+
+  // Replay read pointer
+  // Reads pause for one cycle while a command is owed, so that the command
+  // finds a free transmit slot in the middle of a long replay.
+  wire hold_read = initack_pending_next || replay_req_pending_next;
+
+  always @* begin
+    replay_active_next = replay_active_reg;
+    read_ptr_next = read_ptr_reg;
+    read_valid_next = 1'b0;
+    read_seq_next = read_seq_reg;
+    read_en = 1'b0;
+    read_addr = read_ptr_reg[IDX_W-1:0];
+    if (start_replay) begin
+      read_en = has_unacked;
+      read_addr = oldest_upd[IDX_W-1:0];
+      read_valid_next = has_unacked;
+      read_seq_next = oldest_upd;
+      read_ptr_next = oldest_upd + 1'b1;
+      replay_active_next = has_unacked;
+    end else if (replay_active_reg) begin
+      read_en = (read_ptr_reg != next_seq_reg) && !hold_read;
+      read_valid_next = read_en;
+      read_seq_next = read_ptr_reg;
+      if (read_en) read_ptr_next = read_ptr_reg + 1'b1;
+      replay_active_next = (read_ptr_next != next_seq_reg) || read_valid_next;
+    end
+    if (state_next != STATE_UP) begin
+      replay_active_next = 1'b0;
+      read_valid_next = 1'b0;
+    end
+  end
+
+  // Sequence numbers
+  always @* begin
+    next_seq_next = send_new ? next_seq_reg + 1'b1 : next_seq_reg;
+    sent_seq_next = sent_seq_reg;
+    if (send_new) sent_seq_next = next_seq_reg + 1'b1;
+    if (send_replay) sent_seq_next = read_seq_reg + 1'b1;
+    if (replay_started) sent_seq_next = oldest_upd;
+  end
+
+  // Holding queue
+  wire hold_pop = send_new && (hold_count_reg != 2'd0);
+  wire hold_push = rtr_link_valid && !(send_new && (hold_count_reg == 2'd0));
+
+  always @* begin
+    hold0_next = hold0_reg;
+    hold1_next = hold1_reg;
+    hold_count_next = hold_count_reg;
+    if (hold_pop) begin
+      hold0_next = hold1_reg;
+      hold_count_next = hold_count_reg - 1'b1;
+    end
+    if (hold_push) begin
+      if (hold_count_next == 2'd0) hold0_next = rtr_link_flit;
+      else hold1_next = rtr_link_flit;
+      hold_count_next = hold_count_next + 1'b1;
+    end
+  end
+
+  // Stall toward the router
+  wire [SEQ_W-1:0] unacked_next = next_seq_next - oldest_upd;
+  wire [8:0] places_next = (BUF_FLITS - {1'b0, unacked_next}) +
+      (HOLD_FLITS - {7'd0, hold_count_next});
+
+  always @* begin
+    stall_next = (state_next != STATE_UP) || !phy_awake || replay_active_next ||
+        replay_pending_next || initack_pending_next || replay_req_pending_next ||
+        (places_next < 9'd3);
+  end
+
+  // Credit counts
+  always @* begin
+    crd_count_next = crd_count_reg;
+    if (rtr_link_free_valid) begin
+      crd_count_next[rtr_link_free_vc*CRD_W+:CRD_W] =
+          crd_count_reg[rtr_link_free_vc*CRD_W+:CRD_W] + 1'b1;
+    end
+  end
+
+  // Transmit flit
+  always @* begin
+    if (state_train) tx_cmd = initack_pending_reg ? `GLC_CMD_INIT_ACK : `GLC_CMD_INIT;
+    else if (initack_pending_reg) tx_cmd = `GLC_CMD_INIT_ACK;
+    else if (replay_req_pending_reg) tx_cmd = `GLC_CMD_REPLAY;
+    else tx_cmd = `GLC_CMD_NONE;
+
+    if (send_replay) tx_seq = read_seq_reg;
+    else if (send_new) tx_seq = next_seq_reg;
+    else if (replay_started) tx_seq = oldest_upd;
+    else tx_seq = sent_seq_reg;
+
+    if (send_replay) tx_data = replay_rdata;
+    else if (send_new) tx_data = new_flit;
+    else tx_data = {RFLIT_W{1'b0}};
+
+    tx_ctrl = {`GLC_CTRL_W{1'b0}};
+    tx_ctrl[`GLC_C_KIND] = send_idle ? `GLC_KIND_IDLE : `GLC_KIND_PAYLOAD;
+    tx_ctrl[`GLC_C_CMD] = send_idle ? tx_cmd : `GLC_CMD_NONE;
+    tx_ctrl[`GLC_C_SEQ] = tx_seq;
+    tx_ctrl[`GLC_C_ACK] = rx_ack_out;
+    tx_ctrl[`GLC_C_CRD_VC] = crd_vc_reg;
+    tx_ctrl[`GLC_C_CRD_CNT] = crd_count_reg[crd_vc_reg*CRD_W+:CRD_W];
+  end
+
+  glc_crc32 u_tx_crc (
+      .data({tx_ctrl, tx_data}),
+      .crc (tx_crc)
+  );
+
+  // Replay buffer
+  glc_ram_1r1w #(
+      .DEPTH(`GLC_BUF_FLITS),
+      .WIDTH(RFLIT_W)
+  ) u_replay_ram (
+      .clk  (clk),
+      .we   (send_new),
+      .waddr(next_seq_reg[IDX_W-1:0]),
+      .wdata(new_flit),
+      .re   (read_en),
+      .raddr(read_addr),
+      .rdata(replay_rdata)
+  );
+
+  // Control state
+  always @(posedge clk) begin
+    if (!rst_n || link_clear) begin
+      state_reg <= STATE_OFF;
+      retrain_reg <= 1'b0;
+      train_timer_reg <= 16'd0;
+      train_tries_reg <= 8'd0;
+      err_valid_reg <= 1'b0;
+      err_code_reg <= 4'd0;
+      next_seq_reg <= {SEQ_W{1'b0}};
+      oldest_reg <= {SEQ_W{1'b0}};
+      sent_seq_reg <= {SEQ_W{1'b0}};
+      replay_pending_reg <= 1'b0;
+      replay_active_reg <= 1'b0;
+      read_ptr_reg <= {SEQ_W{1'b0}};
+      read_valid_reg <= 1'b0;
+      read_seq_reg <= {SEQ_W{1'b0}};
+      replay_count_reg <= 8'd0;
+      retrained_reg <= 1'b0;
+      replay_timer_reg <= 16'd0;
+      initack_pending_reg <= 1'b0;
+      replay_req_pending_reg <= 1'b0;
+      hold_count_reg <= 2'd0;
+      stall_reg <= 1'b1;
+      stall_d1_reg <= 1'b1;
+      crd_count_reg <= {`GLC_NVC * CRD_W{1'b0}};
+      crd_vc_reg <= {`GLC_VC_W{1'b0}};
+      tx_valid_reg <= 1'b0;
+      ev_tx_payload_reg <= 1'b0;
+      ev_tx_idle_reg <= 1'b0;
+      ev_rx_payload_reg <= 1'b0;
+      ev_crc_err_reg <= 1'b0;
+      ev_replay_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      retrain_reg <= retrain_next;
+      train_timer_reg <= train_timer_next;
+      train_tries_reg <= train_tries_next;
+      err_valid_reg <= err_valid_next;
+      err_code_reg <= err_code_next;
+      next_seq_reg <= next_seq_next;
+      oldest_reg <= oldest_upd;
+      sent_seq_reg <= sent_seq_next;
+      replay_pending_reg <= replay_pending_next;
+      replay_active_reg <= replay_active_next;
+      read_ptr_reg <= read_ptr_next;
+      read_valid_reg <= read_valid_next;
+      read_seq_reg <= read_seq_next;
+      replay_count_reg <= replay_count_next;
+      retrained_reg <= retrained_next;
+      replay_timer_reg <= replay_timer_next;
+      initack_pending_reg <= initack_pending_next;
+      replay_req_pending_reg <= replay_req_pending_next;
+      hold_count_reg <= hold_count_next;
+      stall_reg <= stall_next;
+      stall_d1_reg <= stall_reg;
+      crd_count_reg <= crd_count_next;
+      if (tx_on) crd_vc_reg <= crd_vc_reg + 1'b1;
+      tx_valid_reg <= tx_on;
+      ev_tx_payload_reg <= send_new || send_replay;
+      ev_tx_idle_reg <= send_idle;
+      ev_rx_payload_reg <= link_rtr_valid;
+      ev_crc_err_reg <= rx_crc_err;
+      ev_replay_reg <= replay_started;
+    end
+  end
+
+  // Datapath
+  always @(posedge clk) begin
+    hold0_reg   <= hold0_next;
+    hold1_reg   <= hold1_next;
+    tx_flit_reg <= {tx_crc, tx_ctrl, tx_data};
+  end
+
+  assign phy_tx_valid = tx_valid_reg;
+  assign phy_tx_flit = tx_flit_reg;
+  assign link_rtr_stall = stall_reg;
+
+  // Standby is not used yet, so the PHY is never put to sleep and is
+  // expected to stay awake. A PHY that drops awake while the link is up
+  // takes the link down.
+  assign phy_sleep = 1'b0;
+  assign phy_wake_out = 1'b0;
+  assign ev_link_standby = 1'b0;
+
+  assign ev_link_tx_payload = ev_tx_payload_reg;
+  assign ev_link_tx_idle = ev_tx_idle_reg;
+  assign ev_link_rx_payload = ev_rx_payload_reg;
+  assign ev_link_crc_err = ev_crc_err_reg;
+  assign ev_link_replay = ev_replay_reg;
+  assign ev_link_down = (state_reg == STATE_DOWN);
+
+  assign link_err_valid = err_valid_reg;
+  assign link_err_code = err_code_reg;
+  assign link_err_addr = {`GLC_LADDR_W{1'b0}};
+
+  assign link_idle = !state_train && (unacked == {SEQ_W{1'b0}}) && (hold_count_reg == 2'd0) &&
+      !replay_active_reg && !replay_pending_reg && !initack_pending_reg &&
+      !replay_req_pending_reg && !rtr_link_valid && !link_rtr_valid && !rtr_link_free_valid;
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/link/glc_link_rx.v
+rtl/link/glc_link.v

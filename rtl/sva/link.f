@@ -1,0 +1,1 @@
+rtl/sva/link_sva.sv

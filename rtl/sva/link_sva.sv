@@ -1,0 +1,110 @@
+// Link layer checks
+
+`include "glc_defines.vh"
+
+module glc_link_sva (
+    input clk,
+    input rst_n,
+    input link_clear,
+    input phy_tx_valid,
+    input [`GLC_FLIT_W-1:0] phy_tx_flit,
+    input rtr_link_valid,
+    input stall_reg,
+    input send_new,
+    input [`GLC_SEQ_W-1:0] next_seq_reg,
+    input [`GLC_SEQ_W-1:0] unacked,
+    input [1:0] hold_count_reg,
+    input hold_push,
+    input hold_pop
+);
+
+  localparam SEQ_W = `GLC_SEQ_W;
+  localparam [SEQ_W:0] BUF_FLITS = `GLC_BUF_FLITS;
+
+  wire active = rst_n && !link_clear;
+
+  // Reference CRC, zlib bit order
+  function automatic [31:0] ref_crc(input [`GLC_CRC_DATA_W-1:0] data);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < `GLC_CRC_DATA_W / 8; i++) begin
+      crc = crc ^ {24'd0, data[8*i+:8]};
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  wire [`GLC_CTRL_W-1:0] tx_ctrl = phy_tx_flit[`GLC_FL_CTRL];
+  wire tx_payload = phy_tx_valid && (tx_ctrl[`GLC_C_KIND] == `GLC_KIND_PAYLOAD);
+  wire [SEQ_W-1:0] tx_seq = tx_ctrl[`GLC_C_SEQ];
+
+  // Sent flits
+  a_tx_crc :
+  assert property (@(posedge clk) disable iff (!active)
+      phy_tx_valid |-> phy_tx_flit[`GLC_FL_CRC] == ref_crc(
+      phy_tx_flit[`GLC_FL_CRC_DATA]
+  ));
+
+  // Highest sequence number sent so far
+  logic [SEQ_W-1:0] top_seq_reg;
+  logic top_valid_reg;
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      top_valid_reg <= 1'b0;
+      top_seq_reg   <= '0;
+    end else if (tx_payload && (!top_valid_reg || tx_seq == top_seq_reg + 1'b1)) begin
+      top_valid_reg <= 1'b1;
+      top_seq_reg   <= tx_seq;
+    end
+  end
+
+  // A payload flit is the next new one or a replay within the window
+  wire [SEQ_W-1:0] behind = top_seq_reg - tx_seq;
+  a_seq_monotonic :
+  assert property (@(posedge clk) disable iff (!active)
+      tx_payload && top_valid_reg |-> tx_seq == top_seq_reg + 1'b1 || {1'b0, behind} < BUF_FLITS);
+  a_seq_first :
+  assert property (@(posedge clk) disable iff (!active)
+      tx_payload && !top_valid_reg |-> tx_seq == '0);
+
+  // Replay buffer and holding queue
+  a_replay_bound :
+  assert property (@(posedge clk) disable iff (!active) {1'b0, unacked} <= BUF_FLITS);
+  a_replay_no_overflow :
+  assert property (@(posedge clk) disable iff (!active) send_new |-> {1'b0, unacked} < BUF_FLITS);
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (!active) send_new |=> next_seq_reg == $past(
+      next_seq_reg
+  ) + 1'b1);
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!active) hold_count_reg <= 2'd2);
+  a_hold_no_overflow :
+  assert property (@(posedge clk) disable iff (!active)
+      hold_push && !hold_pop |-> hold_count_reg < 2'd2);
+
+  // The router sends nothing that a stall two cycles earlier should have held
+  logic [1:0] stall_hist_reg;
+  always_ff @(posedge clk) begin
+    if (!active) stall_hist_reg <= 2'b11;
+    else stall_hist_reg <= {stall_hist_reg[0], stall_reg};
+  end
+  a_router_stall :
+  assert property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[1]);
+
+endmodule
+
+bind glc_link glc_link_sva u_link_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .link_clear    (link_clear),
+    .phy_tx_valid  (phy_tx_valid),
+    .phy_tx_flit   (phy_tx_flit),
+    .rtr_link_valid(rtr_link_valid),
+    .stall_reg     (stall_reg),
+    .send_new      (send_new),
+    .next_seq_reg  (next_seq_reg),
+    .unacked       (unacked),
+    .hold_count_reg(hold_count_reg),
+    .hold_push     (hold_push),
+    .hold_pop      (hold_pop)
+);

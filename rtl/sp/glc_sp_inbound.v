@@ -1,0 +1,418 @@
+// Socket port inbound side: skid registers, address checks and steering.
+// Address checks are made before the skid so that the request leaves the skid
+// with its error code already known. A WriteBack beat waits at its lane head
+// until its own s_req has been checked, because only then do we know whether
+// to pass it to the RT or drop it.
+`include "glc_defines.vh"
+
+module glc_sp_inbound (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`GLC_SOCK_W-1:0] strap_socket_id,
+    input wire [ `GLC_DIM_W-1:0] strap_dim,
+    input wire                   strap_half,
+    input wire                   pm_quiesce,
+
+    input  wire                      s_req_valid,
+    output wire                      s_req_ready,
+    input  wire [`GLC_SREQ_OP_W-1:0] s_req_op,
+    input  wire [  `GLC_LADDR_W-1:0] s_req_addr,
+    input  wire [    `GLC_TAG_W-1:0] s_req_tag,
+
+    input  wire                    s_snp_valid,
+    output wire                    s_snp_ready,
+    input  wire                    s_snp_op,
+    input  wire [`GLC_LADDR_W-1:0] s_snp_addr,
+    input  wire [  `GLC_TAG_W-1:0] s_snp_tag,
+
+    input  wire                      s_rsp_valid,
+    output wire                      s_rsp_ready,
+    input  wire [`GLC_SRSP_OP_W-1:0] s_rsp_op,
+    input  wire [    `GLC_TAG_W-1:0] s_rsp_tag,
+
+    input  wire                        s_dat0_valid,
+    output wire                        s_dat0_ready,
+    input  wire [`GLC_SDAT_KIND_W-1:0] s_dat0_kind,
+    input  wire [      `GLC_TAG_W-1:0] s_dat0_tag,
+    input  wire                        s_dat0_beat,
+    input  wire [     `GLC_BEAT_W-1:0] s_dat0_data,
+
+    input  wire                        s_dat1_valid,
+    output wire                        s_dat1_ready,
+    input  wire [`GLC_SDAT_KIND_W-1:0] s_dat1_kind,
+    input  wire [      `GLC_TAG_W-1:0] s_dat1_tag,
+    input  wire                        s_dat1_beat,
+    input  wire [     `GLC_BEAT_W-1:0] s_dat1_data,
+
+    output wire                      sp_rt_req_valid,
+    input  wire                      sp_rt_req_ready,
+    output wire [`GLC_SREQ_OP_W-1:0] sp_rt_req_op,
+    output wire [  `GLC_LADDR_W-1:0] sp_rt_req_addr,
+    output wire [    `GLC_TAG_W-1:0] sp_rt_req_tag,
+
+    output wire                      sp_rt_rsp_valid,
+    input  wire                      sp_rt_rsp_ready,
+    output wire [`GLC_SRSP_OP_W-1:0] sp_rt_rsp_op,
+    output wire [    `GLC_TAG_W-1:0] sp_rt_rsp_tag,
+
+    output wire [                   1:0] sp_rt_dat_valid,
+    input  wire [                   1:0] sp_rt_dat_ready,
+    output wire [2*`GLC_SDAT_KIND_W-1:0] sp_rt_dat_kind,
+    output wire [      2*`GLC_TAG_W-1:0] sp_rt_dat_tag,
+    output wire [                   1:0] sp_rt_dat_beat,
+    output wire [     2*`GLC_BEAT_W-1:0] sp_rt_dat_data,
+
+    output wire                    sp_ht_con_valid,
+    input  wire                    sp_ht_con_ready,
+    output wire                    sp_ht_con_op,
+    output wire [`GLC_LADDR_W-1:0] sp_ht_con_addr,
+    output wire [  `GLC_TAG_W-1:0] sp_ht_con_tag,
+
+    output wire                      sp_ht_rsp_valid,
+    input  wire                      sp_ht_rsp_ready,
+    output wire [`GLC_SRSP_OP_W-1:0] sp_ht_rsp_op,
+    output wire [    `GLC_TAG_W-1:0] sp_ht_rsp_tag,
+
+    output wire [                   1:0] sp_ht_dat_valid,
+    input  wire [                   1:0] sp_ht_dat_ready,
+    output wire [2*`GLC_SDAT_KIND_W-1:0] sp_ht_dat_kind,
+    output wire [      2*`GLC_TAG_W-1:0] sp_ht_dat_tag,
+    output wire [                   1:0] sp_ht_dat_beat,
+    output wire [     2*`GLC_BEAT_W-1:0] sp_ht_dat_data,
+
+    output wire                    err_req_valid,
+    input  wire                    err_req_ready,
+    output wire [  `GLC_TAG_W-1:0] err_req_tag,
+    output wire [`GLC_LADDR_W-1:0] err_req_addr,
+
+    output wire                    err_snp_valid,
+    input  wire                    err_snp_ready,
+    output wire [  `GLC_TAG_W-1:0] err_snp_tag,
+    output wire [`GLC_LADDR_W-1:0] err_snp_addr,
+
+    output wire                    sp_err_valid,
+    output wire [             3:0] sp_err_code,
+    output wire [`GLC_LADDR_W-1:0] sp_err_addr,
+
+    output wire in_idle
+);
+
+  localparam A = `GLC_LADDR_W;
+  localparam T = `GLC_TAG_W;
+  localparam KW = `GLC_SDAT_KIND_W;
+  localparam BW = `GLC_BEAT_W;
+  localparam ENTRIES = `GLC_RT_ENTRIES;
+  localparam IDX_W = `GLC_RT_IDX_W;
+
+  localparam [3:0] ERR_NONE = 4'd0;
+  localparam [3:0] ERR_REQ_HALF = 4'd1;
+  localparam [3:0] ERR_HOME_PLANE = 4'd2;
+  localparam [3:0] ERR_CON_HALF = 4'd3;
+  localparam [3:0] ERR_REQ_OWN_HOME = 4'd11;
+  localparam [3:0] ERR_CON_REMOTE_HOME = 4'd12;
+
+  localparam REQ_W = `GLC_SREQ_OP_W + A + T + 4;
+  localparam SNP_W = 1 + A + T + 4;
+  localparam RSP_W = `GLC_SRSP_OP_W + T;
+  localparam DAT_W = KW + T + 1 + BW;
+
+  // Address checks
+  function home_in_plane;
+    input [`GLC_SOCK_W-1:0] home;
+    input [`GLC_DIM_W-1:0] dim;
+    begin
+      case (dim)
+        2'd0: home_in_plane = (home == 3'd0);
+        2'd1: home_in_plane = (home[2:1] == 2'd0);
+        2'd2: home_in_plane = !home[2];
+        default: home_in_plane = 1'b1;
+      endcase
+    end
+  endfunction
+
+  wire req_half_ok = (^s_req_addr) == strap_half;
+  wire req_plane_ok = home_in_plane(s_req_addr[`GLC_HOME_MSB:`GLC_HOME_LSB], strap_dim);
+  wire req_own_home = s_req_addr[`GLC_HOME_MSB:`GLC_HOME_LSB] == strap_socket_id;
+  wire [3:0] req_code = !req_half_ok ? ERR_REQ_HALF :
+                        !req_plane_ok ? ERR_HOME_PLANE :
+                        req_own_home ? ERR_REQ_OWN_HOME : ERR_NONE;
+
+  wire snp_half_ok = (^s_snp_addr) == strap_half;
+  wire snp_plane_ok = home_in_plane(s_snp_addr[`GLC_HOME_MSB:`GLC_HOME_LSB], strap_dim);
+  wire snp_own_home = s_snp_addr[`GLC_HOME_MSB:`GLC_HOME_LSB] == strap_socket_id;
+  wire [3:0] snp_code = !snp_half_ok ? ERR_CON_HALF :
+                        !snp_plane_ok ? ERR_HOME_PLANE :
+                        !snp_own_home ? ERR_CON_REMOTE_HOME : ERR_NONE;
+
+  // Skid registers
+  wire req_skid_ready;
+  wire req_head_valid;
+  wire req_head_ready;
+  wire [REQ_W-1:0] req_head;
+
+  wire snp_skid_ready;
+  wire snp_head_valid;
+  wire snp_head_ready;
+  wire [SNP_W-1:0] snp_head;
+
+  wire rsp_head_valid;
+  wire rsp_head_ready;
+  wire [RSP_W-1:0] rsp_head;
+
+  wire [1:0] dat_head_valid;
+  wire [1:0] dat_head_ready;
+  wire [DAT_W-1:0] dat_head[0:1];
+
+  // Quiesce holds back new requests and consults only
+  assign s_req_ready = req_skid_ready && !pm_quiesce;
+  assign s_snp_ready = snp_skid_ready && !pm_quiesce;
+
+  glc_sp_skid #(
+      .WIDTH(REQ_W)
+  ) req_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s_req_valid && !pm_quiesce),
+      .in_ready(req_skid_ready),
+      .in_data({s_req_op, s_req_addr, s_req_tag, req_code}),
+      .out_valid(req_head_valid),
+      .out_ready(req_head_ready),
+      .out_data(req_head)
+  );
+
+  glc_sp_skid #(
+      .WIDTH(SNP_W)
+  ) snp_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s_snp_valid && !pm_quiesce),
+      .in_ready(snp_skid_ready),
+      .in_data({s_snp_op, s_snp_addr, s_snp_tag, snp_code}),
+      .out_valid(snp_head_valid),
+      .out_ready(snp_head_ready),
+      .out_data(snp_head)
+  );
+
+  glc_sp_skid #(
+      .WIDTH(RSP_W)
+  ) rsp_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s_rsp_valid),
+      .in_ready(s_rsp_ready),
+      .in_data({s_rsp_op, s_rsp_tag}),
+      .out_valid(rsp_head_valid),
+      .out_ready(rsp_head_ready),
+      .out_data(rsp_head)
+  );
+
+  glc_sp_skid #(
+      .WIDTH(DAT_W)
+  ) dat0_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s_dat0_valid),
+      .in_ready(s_dat0_ready),
+      .in_data({s_dat0_kind, s_dat0_tag, s_dat0_beat, s_dat0_data}),
+      .out_valid(dat_head_valid[0]),
+      .out_ready(dat_head_ready[0]),
+      .out_data(dat_head[0])
+  );
+
+  glc_sp_skid #(
+      .WIDTH(DAT_W)
+  ) dat1_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s_dat1_valid),
+      .in_ready(s_dat1_ready),
+      .in_data({s_dat1_kind, s_dat1_tag, s_dat1_beat, s_dat1_data}),
+      .out_valid(dat_head_valid[1]),
+      .out_ready(dat_head_ready[1]),
+      .out_data(dat_head[1])
+  );
+
+  // Request head
+  wire [`GLC_SREQ_OP_W-1:0] req_op = req_head[REQ_W-1-:`GLC_SREQ_OP_W];
+  wire [A-1:0] req_addr = req_head[T+4+:A];
+  wire [T-1:0] req_tag = req_head[4+:T];
+  wire [3:0] req_err = req_head[3:0];
+  wire req_is_wb = req_op == `GLC_SREQ_WRITE_BACK;
+
+  reg err_req_valid_reg;
+  reg [T-1:0] err_req_tag_reg;
+  reg [A-1:0] err_req_addr_reg;
+  wire err_req_free = !err_req_valid_reg || err_req_ready;
+  wire req_err_pop = req_head_valid && (req_err != ERR_NONE) && err_req_free;
+  wire req_fwd = sp_rt_req_valid && sp_rt_req_ready;
+
+  assign sp_rt_req_valid = req_head_valid && (req_err == ERR_NONE);
+  assign sp_rt_req_op = req_op;
+  assign sp_rt_req_addr = req_addr;
+  assign sp_rt_req_tag = req_tag;
+  assign req_head_ready = req_fwd || req_err_pop;
+
+  // Consult head
+  wire snp_op = snp_head[SNP_W-1];
+  wire [A-1:0] snp_addr = snp_head[T+4+:A];
+  wire [T-1:0] snp_tag = snp_head[4+:T];
+  wire [3:0] snp_err = snp_head[3:0];
+
+  reg err_snp_valid_reg;
+  reg [T-1:0] err_snp_tag_reg;
+  reg [A-1:0] err_snp_addr_reg;
+  wire err_snp_free = !err_snp_valid_reg || err_snp_ready;
+
+  // One error report a cycle, the request side first
+  wire snp_err_pop = snp_head_valid && (snp_err != ERR_NONE) && err_snp_free && !req_err_pop;
+
+  assign sp_ht_con_valid = snp_head_valid && (snp_err == ERR_NONE);
+  assign sp_ht_con_op = snp_op;
+  assign sp_ht_con_addr = snp_addr;
+  assign sp_ht_con_tag = snp_tag;
+  assign snp_head_ready = (sp_ht_con_valid && sp_ht_con_ready) || snp_err_pop;
+
+  // Error completions and report
+  reg sp_err_valid_reg;
+  reg [3:0] sp_err_code_reg;
+  reg [A-1:0] sp_err_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_req_valid_reg <= 1'b0;
+      err_snp_valid_reg <= 1'b0;
+      sp_err_valid_reg  <= 1'b0;
+    end else begin
+      if (req_err_pop) begin
+        err_req_valid_reg <= 1'b1;
+      end else if (err_req_ready) begin
+        err_req_valid_reg <= 1'b0;
+      end
+      if (snp_err_pop) begin
+        err_snp_valid_reg <= 1'b1;
+      end else if (err_snp_ready) begin
+        err_snp_valid_reg <= 1'b0;
+      end
+      sp_err_valid_reg <= req_err_pop || snp_err_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_err_pop) begin
+      err_req_tag_reg  <= req_tag;
+      err_req_addr_reg <= req_addr;
+    end
+    if (snp_err_pop) begin
+      err_snp_tag_reg  <= snp_tag;
+      err_snp_addr_reg <= snp_addr;
+    end
+    sp_err_code_reg <= req_err_pop ? req_err : snp_err;
+    sp_err_addr_reg <= req_err_pop ? req_addr : snp_addr;
+  end
+
+  assign err_req_valid = err_req_valid_reg;
+  assign err_req_tag   = err_req_tag_reg;
+  assign err_req_addr  = err_req_addr_reg;
+  assign err_snp_valid = err_snp_valid_reg;
+  assign err_snp_tag   = err_snp_tag_reg;
+  assign err_snp_addr  = err_snp_addr_reg;
+  assign sp_err_valid  = sp_err_valid_reg;
+  assign sp_err_code   = sp_err_code_reg;
+  assign sp_err_addr   = sp_err_addr_reg;
+
+  // Socket responses by opcode
+  wire [`GLC_SRSP_OP_W-1:0] rsp_op = rsp_head[RSP_W-1-:`GLC_SRSP_OP_W];
+  wire [T-1:0] rsp_tag = rsp_head[T-1:0];
+  wire rsp_to_rt = rsp_op <= `GLC_SRSP_SNP_S_DATA;
+  wire rsp_to_ht = (rsp_op == `GLC_SRSP_MEM_WR_DONE) || (rsp_op == `GLC_SRSP_MEM_RD_DONE);
+
+  // An opcode outside the table is dropped
+  assign sp_rt_rsp_valid = rsp_head_valid && rsp_to_rt;
+  assign sp_rt_rsp_op = rsp_op;
+  assign sp_rt_rsp_tag = rsp_tag;
+  assign sp_ht_rsp_valid = rsp_head_valid && rsp_to_ht;
+  assign sp_ht_rsp_op = rsp_op;
+  assign sp_ht_rsp_tag = rsp_tag;
+  assign rsp_head_ready = (rsp_to_rt && sp_rt_rsp_ready) || (rsp_to_ht && sp_ht_rsp_ready) ||
+      (!rsp_to_rt && !rsp_to_ht);
+
+  // WriteBack tags checked and waiting for their beats
+  reg [ENTRIES-1:0] wb_ok_reg;
+  reg [ENTRIES-1:0] wb_ok_next;
+  reg [ENTRIES-1:0] wb_drop_reg;
+  reg [ENTRIES-1:0] wb_drop_next;
+
+  wire [1:0] lane_wb_clear;
+  wire [1:0] lane_drop_clear;
+  wire [IDX_W-1:0] lane_index[0:1];
+
+  // Data lanes by kind
+  genvar k;
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_lane
+      wire [KW-1:0] kind = dat_head[k][DAT_W-1-:KW];
+      wire [T-1:0] tag = dat_head[k][BW+1+:T];
+      wire beat = dat_head[k][BW];
+      wire [BW-1:0] data = dat_head[k][BW-1:0];
+      wire is_wb = kind == `GLC_SDAT_WB;
+      wire is_snp = kind == `GLC_SDAT_SNP;
+      wire is_mem = kind == `GLC_SDAT_MEM;
+      wire wb_ok = wb_ok_reg[lane_index[k]];
+      wire wb_drop = wb_drop_reg[lane_index[k]];
+      wire to_rt = is_snp || (is_wb && wb_ok && !wb_drop);
+      wire drop = (is_wb && wb_drop) || (!is_wb && !is_snp && !is_mem);
+      wire rt_fire = sp_rt_dat_valid[k] && sp_rt_dat_ready[k];
+
+      assign lane_index[k] = tag[IDX_W-1:0];
+      assign sp_rt_dat_valid[k] = dat_head_valid[k] && to_rt;
+      assign sp_rt_dat_kind[k*KW+:KW] = kind;
+      assign sp_rt_dat_tag[k*T+:T] = tag;
+      assign sp_rt_dat_beat[k] = beat;
+      assign sp_rt_dat_data[k*BW+:BW] = data;
+      assign sp_ht_dat_valid[k] = dat_head_valid[k] && is_mem;
+      assign sp_ht_dat_kind[k*KW+:KW] = kind;
+      assign sp_ht_dat_tag[k*T+:T] = tag;
+      assign sp_ht_dat_beat[k] = beat;
+      assign sp_ht_dat_data[k*BW+:BW] = data;
+      assign dat_head_ready[k] = rt_fire || (is_mem && sp_ht_dat_ready[k]) || drop;
+      assign lane_wb_clear[k] = rt_fire && is_wb && beat;
+      assign lane_drop_clear[k] = dat_head_valid[k] && is_wb && wb_drop && beat;
+    end
+  endgenerate
+
+  // A dropped WriteBack waits for its beats before the tag can pass again
+  integer i;
+  always @(*) begin
+    wb_ok_next   = wb_ok_reg;
+    wb_drop_next = wb_drop_reg;
+    for (i = 0; i < 2; i = i + 1) begin
+      if (lane_wb_clear[i]) begin
+        wb_ok_next[lane_index[i]] = 1'b0;
+      end
+      if (lane_drop_clear[i]) begin
+        wb_drop_next[lane_index[i]] = 1'b0;
+      end
+    end
+    if (req_fwd && req_is_wb) begin
+      wb_ok_next[req_tag[IDX_W-1:0]] = 1'b1;
+    end
+    if (req_err_pop && req_is_wb) begin
+      wb_drop_next[req_tag[IDX_W-1:0]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_ok_reg   <= {ENTRIES{1'b0}};
+      wb_drop_reg <= {ENTRIES{1'b0}};
+    end else begin
+      wb_ok_reg   <= wb_ok_next;
+      wb_drop_reg <= wb_drop_next;
+    end
+  end
+
+  assign in_idle = !req_head_valid && !snp_head_valid && !rsp_head_valid && !(|dat_head_valid) &&
+      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_drop_reg);
+
+endmodule

@@ -1,0 +1,881 @@
+Bridge interface specification
+==============================
+
+One bridge instance sits between a socket and one plane of the cross-socket
+fabric. On the socket side it talks to the socket's caches and on-die home
+through eight valid/ready channels. On the plane side it drives three
+point-to-point links, one per cube dimension, through a PHY. Firmware reaches
+it over APB4. This document says what can be seen at those ports, so that a
+testbench and a reference model can be written from it without reading the
+RTL. The widths and encodings below are the macros of ``glc_defines.vh``.
+
+Plane and addresses
+-------------------
+
+A plane is a binary cube of dimension 1, 2 or 3, so it has 2, 4 or 8 sockets.
+The socket id is the cube coordinate, and link ``k`` joins the socket whose
+id differs in bit ``k``. Links ``k`` at or above the dimension are not used.
+Each die carries two instances, one per plane, and each instance owns the
+lines whose line-address parity equals its half strap.
+
+The physical address is 40 bits and a line is 64 bytes. All socket-side
+addresses are line addresses, physical address bits [39:6], 34 bits wide.
+Two properties of a line address matter:
+
+* The home socket is line address bits [33:31] (physical address bits
+  [39:37]).
+* The half is the XOR of all 34 bits of the line address.
+
+For example, physical address ``0x60_0102_8C40`` is line address
+``0x1_8004_0A31``. Its home is socket 3 and its parity is 0, so it belongs to
+the instance strapped to half 0 on socket 3.
+
+Lines whose home is this socket are called local lines, the others remote
+lines.
+
+Ports
+-----
+
+There is one clock and no parameter. Buses marked ``T`` are ``GLC_TAG_W``
+(8) bits and ``A`` is ``GLC_LADDR_W`` (34) bits.
+
+Clock, reset and straps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ====  =====  ==========================================
+Port                   Dir   Width  Meaning
+=====================  ====  =====  ==========================================
+``clk``                in    1      The only clock, 360 MHz
+``rst_n``              in    1      Synchronous reset, active low
+``strap_socket_id``    in    3      Socket id, below ``2**strap_dim``
+``strap_dim``          in    2      Cube dimension, 1 to 3 (0 is not allowed)
+``strap_half``         in    1      Address half owned by this instance
+=====================  ====  =====  ==========================================
+
+The straps must be stable from the start of reset onward.
+
+Socket port, socket to bridge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ====  =====  ==========================================
+Port                   Dir   Width  Meaning
+=====================  ====  =====  ==========================================
+``s_req_valid``        in    1      Request for a remote line
+``s_req_ready``        out   1
+``s_req_op``           in    2      Opcode, see `Socket opcodes`_
+``s_req_addr``         in    A      Line address
+``s_req_tag``          in    T      Requester tag
+``s_snp_valid``        in    1      Consult from the on-die home
+``s_snp_ready``        out   1
+``s_snp_op``           in    1      Consult kind
+``s_snp_addr``         in    A      Line address
+``s_snp_tag``          in    T      Consult tag
+``s_rsp_valid``        in    1      Answer to ``m_snp`` or ``m_req``
+``s_rsp_ready``        out   1
+``s_rsp_op``           in    3      Response opcode
+``s_rsp_tag``          in    T      Tag of the ``m_snp`` or ``m_req``
+``s_datK_valid``       in    1      Data lane ``K`` (0 or 1)
+``s_datK_ready``       out   1
+``s_datK_kind``        in    2      Data kind
+``s_datK_tag``         in    T      Tag of the owning transaction
+``s_datK_beat``        in    1      0 for the low half of the line, 1 for
+                                    the high half
+``s_datK_data``        in    256    Beat data
+=====================  ====  =====  ==========================================
+
+Socket port, bridge to socket
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ====  =====  ==========================================
+Port                   Dir   Width  Meaning
+=====================  ====  =====  ==========================================
+``m_req_valid``        out   1      Memory request for a local line
+``m_req_ready``        in    1
+``m_req_op``           out   2      Opcode
+``m_req_addr``         out   A      Line address
+``m_req_tag``          out   T      Home tracker entry
+``m_snp_valid``        out   1      Snoop of a remote line
+``m_snp_ready``        in    1
+``m_snp_op``           out   1      Snoop kind
+``m_snp_addr``         out   A      Line address
+``m_snp_tag``          out   T      Snoop slot
+``m_rsp_valid``        out   1      Completion of ``s_req`` or ``s_snp``
+``m_rsp_ready``        in    1
+``m_rsp_op``           out   3      Completion opcode
+``m_rsp_tag``          out   T      Tag of the ``s_req`` or ``s_snp``
+``m_datK_valid``       out   1      Data lane ``K`` (0 or 1)
+``m_datK_ready``       in    1
+``m_datK_kind``        out   2      Data kind
+``m_datK_tag``         out   T      Tag of the owning transaction
+``m_datK_beat``        out   1      0 for the low half, 1 for the high half
+``m_datK_data``        out   256    Beat data
+=====================  ====  =====  ==========================================
+
+A beat carries 32 bytes of the line. Beat 0 holds bytes 0 to 31 and beat 1
+bytes 32 to 63, with byte ``i`` of the beat in ``data[8i+7:8i]``.
+
+PHY ports
+~~~~~~~~~
+
+Each bus is three bits wide, or three flits wide, with link ``k`` in bit
+``k`` or in bits ``[k*384 +: 384]``.
+
+=====================  ====  =====  ==========================================
+Port                   Dir   Width  Meaning
+=====================  ====  =====  ==========================================
+``phy_tx_valid``       out   3      A flit is sent this cycle
+``phy_tx_flit``        out   1152   Transmit flits
+``phy_rx_valid``       in    3      A flit is received this cycle
+``phy_rx_flit``        in    1152   Receive flits
+``phy_sleep``          out   3      Asks the PHY to sleep
+``phy_awake``          in    3      The PHY is awake
+``phy_wake_out``       out   3      Out-of-band wake, to the partner's
+                                    ``phy_wake_in``
+``phy_wake_in``        in    3      Out-of-band wake from the partner
+=====================  ====  =====  ==========================================
+
+``phy_tx_valid`` is high in every cycle in which the link is enabled, not
+down and awake, including the cycles of link init.
+
+Registers and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ====  =====  ==========================================
+Port                   Dir   Width  Meaning
+=====================  ====  =====  ==========================================
+``s_apb_psel``         in    1      APB4 slave
+``s_apb_penable``      in    1
+``s_apb_pwrite``       in    1
+``s_apb_paddr``        in    12     Byte address
+``s_apb_pwdata``       in    32
+``s_apb_pstrb``        in    4
+``s_apb_pprot``        in    3      Ignored
+``s_apb_prdata``       out   32
+``s_apb_pready``       out   1
+``s_apb_pslverr``      out   1
+``irq``                out   1      Level interrupt
+=====================  ====  =====  ==========================================
+
+Socket port
+-----------
+
+Every channel is valid/ready. A transfer happens in a cycle in which both are
+high. The sender holds its payload stable while valid is high and ready is
+low, and never waits for ready before raising valid.
+
+The socket sends requests for remote lines of this half on ``s_req``, and its
+on-die home consults the bridge on ``s_snp`` about local lines of this half.
+The bridge sends requests to the on-die home on ``m_req`` on behalf of
+remote requesters, and snoops the socket's caches on ``m_snp`` for remote
+lines that the socket holds.
+
+Socket opcodes
+~~~~~~~~~~~~~~
+
+``s_req_op``:
+
+=====  ==============  ======================================================
+Value  Name            Meaning
+=====  ==============  ======================================================
+0      ``RD_SHARED``   Read a shared copy
+1      ``RD_OWN``      Read an owned (M) copy
+2      ``UPGRADE``     Turn the socket's S copy into M
+3      ``WRITE_BACK``  Write back an M copy, two ``WB`` data beats follow
+=====  ==============  ======================================================
+
+``s_snp_op``:
+
+=====  ===================  =================================================
+Value  Name                 Meaning
+=====  ===================  =================================================
+0      ``CONSULT_SHARED``   A local read. A remote owner must be downgraded
+                            to S.
+1      ``CONSULT_OWN``      A local write. Every remote copy must go.
+=====  ===================  =================================================
+
+``s_rsp_op``:
+
+=====  ==================  ==================================================
+Value  Name                Meaning
+=====  ==================  ==================================================
+0      ``SNP_I``           Snoop done, the socket now holds no copy
+1      ``SNP_S``           Snoop done, the socket keeps an S copy
+2      ``SNP_I_DATA``      As ``SNP_I``, with two ``SNP`` beats of dirty data
+3      ``SNP_S_DATA``      As ``SNP_S``, with two ``SNP`` beats of dirty data
+4      ``MEM_WR_DONE``     The ``m_req`` write is in memory
+5      ``MEM_RD_DONE``     The ``m_req`` read is done, two ``MEM`` beats
+6, 7   reserved            Never sent
+=====  ==================  ==================================================
+
+``s_datK_kind``:
+
+=====  ========  ===========================================================
+Value  Name      Carries
+=====  ========  ===========================================================
+0      ``WB``    WriteBack data, tag of the ``s_req``
+1      ``SNP``   Snoop data, tag of the ``m_snp``
+2      ``MEM``   Read data for an ``m_req``, tag of the ``m_req``
+3      reserved  Never sent
+=====  ========  ===========================================================
+
+``m_req_op``:
+
+=====  ==============  ======================================================
+Value  Name            Meaning
+=====  ==============  ======================================================
+0      ``RD_SHARED``   Return the current line and leave local copies at most
+                       S
+1      ``RD_OWN``      Return the current line and invalidate every local
+                       copy
+2      ``WR``          Write the two ``MEM_WR`` beats to memory
+3      reserved        Never sent
+=====  ==============  ======================================================
+
+``m_snp_op``:
+
+=====  ==========  ==========================================================
+Value  Name        Meaning
+=====  ==========  ==========================================================
+0      ``SHARED``  Keep at most an S copy. Answer ``SNP_S`` or ``SNP_I``,
+                   with data if the copy was dirty.
+1      ``INV``     Keep no copy. Answer ``SNP_I`` or ``SNP_I_DATA``.
+=====  ==========  ==========================================================
+
+``m_rsp_op``:
+
+=====  ===================  ================================================
+Value  Name                 Meaning
+=====  ===================  ================================================
+0      ``GRANT_S``          ``s_req`` granted in S, two ``RD`` beats
+1      ``GRANT_M``          ``s_req`` granted in M, two ``RD`` beats
+2      ``UPGRADE_DONE``     Upgrade granted in M without data
+3      ``WB_DONE``          WriteBack done
+4      ``REQ_ERROR``        ``s_req`` refused, see `Errors`_
+5      ``CONSULT_DONE``     Consult done, no data
+6      ``CONSULT_DATA``     Consult done, two ``CONSULT`` beats of dirty data
+                            recovered from a remote owner
+7      ``CONSULT_ERROR``    Consult refused, see `Errors`_
+=====  ===================  ================================================
+
+``m_datK_kind``:
+
+=====  ============  =======================================================
+Value  Name          Carries
+=====  ============  =======================================================
+0      ``RD``        Read data for an ``s_req``, tag of the ``s_req``
+1      ``CONSULT``   Dirty data for a consult, tag of the ``s_snp``
+2      ``MEM_WR``    Write data for an ``m_req`` ``WR``, tag of the
+                     ``m_req``
+3      reserved      Never sent
+=====  ============  =======================================================
+
+Transactions
+~~~~~~~~~~~~
+
+Every transaction is started by one transfer on a request channel and ends
+with exactly one completion on the opposite side.
+
+===============  ======================  ===================================
+Started on       Completed on            Data
+===============  ======================  ===================================
+``s_req``        ``m_rsp``               ``GRANT_S`` and ``GRANT_M`` bring
+                                         two ``m_dat`` beats of kind ``RD``.
+                                         A WriteBack sends two ``s_dat``
+                                         beats of kind ``WB``.
+``s_snp``        ``m_rsp``               ``CONSULT_DATA`` brings two
+                                         ``m_dat`` beats of kind
+                                         ``CONSULT``.
+``m_snp``        ``s_rsp``               The ``_DATA`` answers send two
+                                         ``s_dat`` beats of kind ``SNP``.
+``m_req``        ``s_rsp``               ``MEM_RD_DONE`` sends two ``s_dat``
+                                         beats of kind ``MEM``. A ``WR``
+                                         brings two ``m_dat`` beats of kind
+                                         ``MEM_WR``.
+===============  ======================  ===================================
+
+The order between a completion and its data beats is free, and so is the
+order between a WriteBack or ``WR`` request and its data beats. Neither side
+may make one of them wait for the acceptance of another. A transaction takes
+effect at the socket when its completion and all its data beats have been
+accepted.
+
+The grants for each ``s_req`` opcode are:
+
+==============  ===========================================================
+Request         Completion
+==============  ===========================================================
+``RD_SHARED``   ``GRANT_S`` with data
+``RD_OWN``      ``GRANT_M`` with data
+``UPGRADE``     ``UPGRADE_DONE``, or ``GRANT_M`` with data when the socket's
+                copy may have been lost on the way (see `Where requests
+                meet`_)
+``WRITE_BACK``  ``WB_DONE``
+any             ``REQ_ERROR`` without data
+==============  ===========================================================
+
+Remote grants are S or M, never E. A socket that holds a remote line in M must
+write it back before it drops it. S copies may be dropped silently, because the
+bridge's presence vector only has to cover the real holders.
+
+A consult's result means that the remote copies are now as the consult asked.
+After ``CONSULT_SHARED`` remote sharers may remain, and ``CONSULT_DONE`` does
+not say whether any do, so the on-die home must grant the local reader S,
+never E. A later local write then consults again with ``CONSULT_OWN``. Data
+that comes with ``CONSULT_DATA`` is the newest copy of the line and is dirty
+with respect to memory.
+
+Tags
+~~~~
+
+=================  ===========  ================  ==============================
+Tag                Chosen by    Range             Free for reuse when
+=================  ===========  ================  ==============================
+``s_req_tag``      socket       0 to 255 (0 to    its ``m_rsp`` and both ``RD``
+                                63 at layout      beats are accepted, and for a
+                                size)             WriteBack both ``WB`` beats
+``s_snp_tag``      on-die home  0 to 255          its ``m_rsp`` and both
+                                                  ``CONSULT`` beats are accepted
+``m_req_tag``      bridge       0 to 255 (0 to    its ``s_rsp`` and both ``MEM``
+                                63 at layout      beats are accepted
+                                size)
+``m_snp_tag``      bridge       0 to 31           its ``s_rsp`` and both
+                                                  ``SNP`` beats are accepted
+=================  ===========  ================  ==============================
+
+An ``s_req`` tag is the index of a requester tracker entry, so the socket must
+keep every tag of its outstanding requests distinct and inside the range. A
+tag in use or out of range is a protocol violation of the socket and its
+outcome is not defined. The same holds for a consult tag in use. Data beats
+are told apart by kind first, so an ``RD`` beat and a ``MEM_WR`` beat may carry
+the same tag value.
+
+Transaction rules
+~~~~~~~~~~~~~~~~~
+
+These rules bind both sides.
+
+* Every ``s_req`` gets exactly one ``m_rsp``. ``GRANT_S`` and ``GRANT_M`` come
+  with two ``m_dat`` beats of kind ``RD`` with the same tag, and a WriteBack
+  brings two ``s_dat`` beats of kind ``WB`` with its tag.
+* Every ``m_snp`` gets exactly one ``s_rsp`` of the ``SNP_*`` group. The
+  ``_DATA`` forms add two ``s_dat`` beats of kind ``SNP``.
+* Every ``m_req`` gets exactly one ``s_rsp``, ``MEM_RD_DONE`` with two
+  ``s_dat`` beats of kind ``MEM`` for a read, ``MEM_WR_DONE`` for a write.
+  A ``WR`` sends its two beats on ``m_dat`` with kind ``MEM_WR``.
+* Every ``s_snp`` gets exactly one ``m_rsp``: ``CONSULT_DONE``,
+  ``CONSULT_DATA`` with two ``m_dat`` beats of kind ``CONSULT``, or
+  ``CONSULT_ERROR``.
+* The two beats of a line are consecutive transfers on one lane, beat 0 first.
+  No other beat is sent on that lane between them, although cycles without a
+  transfer may come between them. A line is never split across the lanes.
+
+Socket rules
+~~~~~~~~~~~~
+
+The socket and its on-die home must keep six rules. The bridge relies on them
+to avoid deadlock and to keep ownership single.
+
+1. ``m_rsp`` and both ``m_dat`` lanes are accepted without waiting for any
+   other transfer on any channel.
+2. Every ``m_snp`` is answered, and every ``m_req`` completed, without waiting
+   for any ``s_req`` or ``s_snp`` that the socket has outstanding at the
+   bridge. This is what keeps a consult from deadlocking against a remote
+   request on the same line, where the bridge waits on ``m_req`` for line X
+   while the on-die home waits on a consult for X.
+3. The on-die home never consults the bridge about a line while it is serving
+   an ``m_req`` for that line.
+4. A line counts as received when its last data beat has been accepted. The
+   bridge sends the home's CompAck only after that, so a later snoop always
+   finds the line installed.
+5. The on-die home consults the bridge on every local read miss and every local
+   ownership request (S to M included) for a line of this half, because only
+   the bridge knows the remote copies.
+6. Messages about one line take effect at the socket in the order in which the
+   socket accepts them, whatever their channels. In particular the on-die
+   home applies an accepted consult result before it serves an ``m_req``
+   accepted after it.
+
+The bridge keeps its side of rule 6. While an earlier completion, data beat or
+snoop about a line is not yet accepted, it presents nothing further about that
+line toward the socket. The completion and the data beats of one transaction
+count as one message here, so they may be presented together. This wait is
+bounded by rules 1 and 2.
+
+Two data lanes
+~~~~~~~~~~~~~~
+
+Each direction has two independent 256-bit data lanes, ``dat0`` and ``dat1``.
+This is a departure from the socket interface that the customer specified,
+which has one data channel each way. One lane carries at most half a line a
+cycle, and that caps the links near 67% busy against the throughput target of
+85%. At 85% on all-to-all one-hop reads every socket moves 0.64 lines a cycle
+each way, which is 1.28 beats a cycle, so one lane is not enough and two are.
+
+Either lane may carry any line, and the choice of lane is free on both
+sides. The lanes are independent, and there is no order between lines on
+different lanes. Note that socket rule 1 covers both ``m_dat`` lanes, so a
+socket cannot leave one of them unserved.
+
+Where requests meet
+-------------------
+
+This section gives the outcome wherever two requests can meet on one line or
+one resource, or says that the order is free. The home tracker of the line's
+home instance is the only ordering point for a line once a remote socket is
+involved.
+
+Two sockets on one line
+   Requests from different sockets for one line are served one at a time in
+   the order in which they pass the home tracker's allocation stage. A request
+   that finds the line busy joins that line's queue. Each transaction holds
+   the line until its CompAck (or PushAck), until its last snoop answer and
+   memory write for a write-back or back-invalidation, or until the socket
+   accepts a consult's result. As a result a home never has two snoops for one
+   line outstanding at one socket, and no snoop overtakes a grant.
+
+One socket, two requests on one line
+   The requester tracker keeps at most one transaction per line. A second
+   ``s_req`` for a line that already has one outstanding is accepted and waits
+   in the tracker until the first completes.
+
+A consult against a remote request
+   Whichever of the two the home tracker allocates first is served first, and
+   the other waits in the line's queue. Socket rules 2, 3 and 6 keep this free
+   of deadlock. For example, a remote RdOwn allocated first sends ``m_req``
+   ``RD_OWN`` for line X, which the on-die home must serve even though its own
+   consult for X is waiting. The consult is then answered after the RdOwn's
+   CompAck, and it finds the remote owner in the directory.
+
+A snoop against the requester's own request
+   The requester tracker answers a home snoop through ``m_snp`` without waiting
+   for its own outstanding request on that line, which the home has ordered
+   after the snoop. It waits only until data that it is delivering to the
+   socket for that line has been accepted, so the snoop finds the line
+   installed. The socket answers with its current state (rule 2).
+
+A snoop against a write-back
+   If the requester tracker still holds the data of a WriteBack for the
+   snooped line, it answers SnpRspData from that copy without snooping the
+   socket. If the socket answers a snoop without data while a WriteBack of
+   that line has meanwhile been accepted, the bridge still answers SnpRspData
+   from the write-back copy. In both cases the home then treats the WriteBack
+   as stale, drops its data and answers WbAck, and the socket sees
+   ``WB_DONE`` as usual.
+
+An Upgrade whose copy was invalidated
+   An Upgrade that has not yet been sent to the home when a SnpInv of its line
+   is handled is sent as RdOwn. An Upgrade that reaches the home while its
+   requester is not in the presence vector gets DataM. In both cases the
+   socket sees ``GRANT_M`` with two ``RD`` beats instead of ``UPGRADE_DONE``.
+
+Retry and CreditGrant
+   A remote request that finds neither a reserved entry of its source nor a
+   free shared entry gets Retry, and the home adds one to that source's owed
+   count. Whenever an entry frees while some owed count is above zero, the
+   home reserves it for one owed source, chosen round-robin among the sources
+   with a count above zero, sends that source CreditGrant and lowers its
+   count. Each CreditGrant makes the requester resend its oldest retried
+   request, which then allocates. The socket sees only a longer wait.
+   Consults are never retried. They are held back on ``s_snp`` instead.
+
+A full directory set
+   A request whose directory set has every way held by an active home tracker
+   transaction waits until one of them ends.
+
+Router arbitration
+   Where flits from several inputs or VCs compete for one output, the oldest
+   local arrival goes first, and ties are broken round-robin. The order
+   between packets on different VCs is free, and so is the order of messages
+   that travel between different pairs of sockets.
+
+Data lanes
+   The order between lines on different data lanes is free in both
+   directions, within the bridge's rule 6 and the socket's rule 6.
+
+A CRC error on the second flit of a data packet
+   The receiver drops the flit and every later payload flit, and the packet is
+   replayed from that flit. Packets on other VCs may go ahead in the meantime.
+   The socket sees only a longer wait.
+
+A push against a demand read
+   Push is not built yet. As specified, a push is a home tracker transaction
+   on the line like any other, so it and the consumer's read are served in
+   allocation order. When the push reaches the head of the line's queue it
+   re-reads the directory, and it is cancelled if the writer no longer owns
+   the line, or if the consumer already holds the line or is queued on it. If
+   the consumer's own RdShared is outstanding when PushData arrives, the
+   consumer serves the socket from the push, answers PushAck after the socket
+   has accepted the last beat, and later acknowledges the DataS without
+   delivering it a second time.
+
+A push to a consumer with its own RdOwn, Upgrade or WriteBack outstanding
+   Push is not built yet. As specified, the consumer drops the push and PushAck
+   reports the drop, which clears the consumer's presence bit before the push
+   releases the line.
+
+A push-buffer hit against a snoop
+   Push is not built yet. As specified, a read served from the push buffer
+   counts as a requester transaction on the line until the socket accepts its
+   last beat, so a SnpInv for that line waits until then.
+
+Link
+----
+
+Every link carries 384-bit flits, one per cycle each way while it is up and
+awake. A flit holds the router's 320 bits (payload and header) and two fields
+that belong to the link hop, a 32-bit control field and a CRC.
+
+Flit format
+~~~~~~~~~~~
+
+=========  =========  =====================================================
+Bits       Field      Meaning
+=========  =========  =====================================================
+255:0      payload    A data beat, or zero in one-flit messages and idle
+                      flits
+319:256    header     Routing and message fields, zero in idle flits
+351:320    control    Link control field
+383:352    CRC        CRC-32 of bits 351:0
+=========  =========  =====================================================
+
+Header fields, bit positions within the header:
+
+=======  ============  =======================================================
+Bits     Field         Meaning
+=======  ============  =======================================================
+2:0      ``DEST``      Destination socket
+5:3      ``SRC``       Source socket
+7:6      ``CLASS``     0 REQ, 1 SNP, 2 RSP, 3 DAT
+8        ``SET``       Route set of the VC on this hop (VC is bits 8:6,
+                       ``set * 4 + class``)
+10:9     ``LA_PORT``   Output port at the receiving router (3 is the local
+                       port)
+11       ``LA_SET``    Route set on that output
+12       ``POS``       Flit position, 0 or 1 in a data packet, 0 otherwise
+15:13    ``OP``        Opcode within the class
+23:16    ``TAG``       Transaction tag
+57:24    ``ADDR``      Line address
+31:24    ``AUX``       Home tracker entry, in DataS, DataM and CompUpgrade
+                       only (overlaps the low bits of ``ADDR``)
+60:58    ``FLAGS``     Message flags
+63:61    reserved      Zero
+=======  ============  =======================================================
+
+Opcodes within each class:
+
+======  ===============  ===============  ===============  ================
+``OP``  REQ              SNP              RSP              DAT
+======  ===============  ===============  ===============  ================
+0       RdShared         SnpShared        SnpRsp           DataS
+1       RdOwn            SnpInv           CompAck          DataM
+2       Upgrade                           PushAck          SnpRspData
+3                                         CompUpgrade      WriteBack
+4                                         WbAck            PushData
+5                                         Retry
+6                                         CreditGrant
+7                                         ErrRsp
+======  ===============  ===============  ===============  ================
+
+REQ, SNP and RSP messages are one flit. DAT messages are two flits with the
+same header except ``POS``, carrying beat 0 in the flit with ``POS`` 0 and
+beat 1 in the other.
+
+``TAG`` carries the sender's own entry in a message that starts a transaction
+(a request, WriteBack, snoop or PushData), and the receiver's entry in a
+message that answers one. DataS, DataM and CompUpgrade carry the requester's
+entry in ``TAG`` and the home's entry in ``AUX``, and the CompAck that answers
+them carries the home's entry in ``TAG``. CreditGrant carries zero in ``TAG``
+and ``ADDR``. Every other message carries its line address in ``ADDR``.
+
+Flags:
+
+===  =============  =========================================================
+Bit  Name           Meaning
+===  =============  =========================================================
+0    ``SHARED``     SnpRsp and SnpRspData: the snooped socket keeps an S copy
+1    ``PUSH_USED``  SnpRsp and SnpRspData: the pushed copy had been read
+0    ``KEPT``       PushAck: the consumer kept the pushed line
+===  =============  =========================================================
+
+Control field, bit positions within the field:
+
+=======  ============  =====================================================
+Bits     Field         Meaning
+=======  ============  =====================================================
+1:0      ``KIND``      0 idle, 1 payload, 2 and 3 reserved and never sent
+4:2      ``CMD``       Link command, see below
+12:5     ``SEQ``       Sequence number of a payload flit, zero in idle flits
+20:13    ``ACK``       Sequence number of the last payload flit received good
+                       and in order
+23:21    ``CRD_VC``    VC whose credit count this flit carries
+31:24    ``CRD_CNT``   Flits freed on ``CRD_VC`` in the sender's input buffer
+                       since reset, modulo 256
+=======  ============  =====================================================
+
+Link commands:
+
+=====  ==============  =====================================================
+Value  Name            Meaning
+=====  ==============  =====================================================
+0      ``NONE``
+1      ``REPLAY``      Resend from the flit after ``ACK``
+2      ``STBY_REQ``    Standby request (reserved, not built)
+3      ``STBY_ACK``    Standby accepted (reserved, not built)
+4      ``STBY_NAK``    Standby refused (reserved, not built)
+5      ``AWAKE``       Answer to a wake (reserved, not built)
+6      ``INIT``        Link init
+7      ``INIT_ACK``    Link init answer
+=====  ==============  =====================================================
+
+A command may ride in any flit, idle or payload.
+
+CRC
+~~~
+
+The CRC is the standard CRC-32 of zlib's ``crc32`` function, computed over the
+44 bytes of flit bits 351:0, where byte ``i`` is bits ``[8i+7:8i]`` and
+bytes are taken from ``i = 0`` upward. The resulting 32-bit value is stored as
+an integer in bits 383:352, its least significant bit in bit 352. A PHY model
+can therefore check a flit with ``zlib.crc32(flit_bytes[0:44])`` and compare
+it with ``int.from_bytes(flit_bytes[44:48], "little")``, taking the flit as
+48 little-endian bytes.
+
+Worked example
+~~~~~~~~~~~~~~
+
+In a plane of four sockets, socket 2 reads line ``0x1_8004_0A31`` (home
+socket 3, half 0). Its RdShared leaves on link 0, because 2 and 3 differ in bit
+0. Socket 3 is the destination, so the lookahead names its local port. The
+flit looks like this on the wire:
+
+=============  ===========================================================
+Field          Value
+=============  ===========================================================
+payload        0
+``DEST``       3
+``SRC``        2
+``CLASS``      0 (REQ), ``SET`` 0
+``LA_PORT``    3, ``LA_SET`` 0
+``POS``        0
+``OP``         0 (RdShared)
+``TAG``        5 (requester entry)
+``ADDR``       ``0x1_8004_0A31``
+header         ``0x0180_040A_3105_0613``
+``KIND``       1 (payload), ``CMD`` 0
+``SEQ``        ``0x10``
+``ACK``        ``0x07``
+``CRD_VC``     2, ``CRD_CNT`` ``0x25``
+control        ``0x2540_E201``
+=============  ===========================================================
+
+Bytes 0 to 31 are zero, bytes 32 to 39 are ``13 06 05 31 0A 04 80 01`` and
+bytes 40 to 43 are ``01 E2 40 25``. zlib's ``crc32`` of these 44 bytes is
+``0x208C_71DC``, so bytes 44 to 47 are ``DC 71 8C 20``, and flit bits 383:256
+read ``0x208C_71DC_2540_E201_0180_040A_3105_0613``. An idle flit with ``ACK``
+``0x11``, ``CRD_VC`` 3 and ``CRD_CNT`` ``0x40`` has the control field
+``0x4062_2000`` and the CRC ``0x9A7E_6849``.
+
+Init
+~~~~
+
+After reset every enabled link that is not marked failed runs link init,
+sending idle flits in every cycle.
+
+1. It sends ``INIT`` in every flit until it receives a good flit carrying
+   ``INIT`` or ``INIT_ACK``.
+2. From then it sends ``INIT_ACK`` in every flit.
+3. It is up once it has received a good ``INIT_ACK`` and has sent ``INIT_ACK``
+   in at least 16 flits. From then it sends no init command.
+
+Before the first good ``INIT`` or ``INIT_ACK`` arrives, the receiver ignores
+everything else, so stale flits still in the PHY do no harm. After init from
+reset the first payload flit is sequence 0, ``ACK`` reads 255 until a payload
+flit has been received, and every cumulative credit count starts at 0. Init
+that has not finished within the replay limit times the replay timeout is an
+init failure (error 9) and the link stays down.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+* In every cycle the transmitter sends a payload flit if the router has one,
+  and otherwise an idle flit. Both kinds carry the current ``ACK`` and one
+  VC's cumulative credit count, with the VC advancing by one in every flit
+  sent, so a lost flit loses no credit.
+* Only payload flits take sequence numbers, which count up by one modulo 256,
+  and only they take a place in the 128-flit replay buffer. A flit leaves the
+  replay buffer when an ``ACK`` at or beyond its sequence number arrives.
+* The receiver takes ``ACK``, credit and command fields from every flit with a
+  good CRC, even from a payload flit that it drops as out of order.
+* Credits count flits freed in the receiving router's input buffer. A sender
+  starts a packet on a VC only when the whole packet fits, either in that
+  VC's 2 reserved places or in the shared part of the 128-flit buffer.
+
+Replay
+~~~~~~
+
+Replay is go-back-N.
+
+* The receiver drops a flit with a bad CRC and every later payload flit until
+  the expected sequence number arrives good.
+* It asks for replay once per gap, with ``REPLAY`` in one flit, and asks
+  again only after the gap has closed and a new one opened.
+* The transmitter replays from the flit after the received ``ACK`` when it
+  receives ``REPLAY``, and from its oldest unacknowledged flit when no ``ACK``
+  has advanced for the replay timeout while flits are unacknowledged. The
+  timer covers a lost ``REPLAY``.
+* While the replay buffer is full or a replay is running, the router sends
+  nothing toward that link.
+
+Replay limit, retrain and link down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmitter counts replays without ``ACK`` progress. The count clears
+whenever ``ACK`` advances, so random bit errors never reach the limit. When
+the count reaches the replay limit, error 8 is logged and the link retrains.
+It runs init again, but keeps its replay buffer, sequence numbers, ``ACK``
+and credit counts, so a transient fault loses nothing. A side that receives
+``INIT`` while up joins the retrain in the same way. After the retrain the
+transmitter replays from its oldest unacknowledged flit.
+
+If a retrain fails, error 10 is logged, the link goes down and the interrupt
+is raised. A down link sends nothing (``phy_tx_valid`` low) and ignores what
+it receives. A link that fails in traffic is fatal to the plane and needs a
+plane reset, because packets in its buffers and on routes through it are
+lost. A link known to be broken is declared failed by firmware at plane init,
+before any traffic, and the route tables then send traffic around it.
+
+Standby and wake
+~~~~~~~~~~~~~~~~
+
+Standby is reserved in the encoding (commands 2 to 5 and the sleep and wake
+pins) but not built yet. The link built today never requests standby, keeps
+``phy_sleep`` and ``phy_wake_out`` low, and answers a received ``STBY_REQ``
+with ``STBY_NAK``. The handshake below is the one that will be built.
+
+A link enters standby only when both sides agree and neither owes anything.
+Owing means having a payload flit to send, an unacknowledged flit, or an
+``ACK`` or credit count that the partner has not yet been sent.
+
+1. A side whose link has been idle for the standby idle timer sends
+   ``STBY_REQ`` in every flit until it is answered.
+2. The partner answers ``STBY_ACK`` if it owes nothing and ``STBY_NAK``
+   otherwise, and repeats its answer in every flit while ``STBY_REQ`` keeps
+   arriving. Two requests that cross count as agreement.
+3. The requesting side asserts ``phy_sleep`` when it receives ``STBY_ACK``.
+   The answering side asserts ``phy_sleep`` when flits stop arriving from its
+   partner. Both keep their sequence, ``ACK`` and credit state.
+
+Link commands are not sequenced, so the exchange must survive the loss of any
+one flit. For this reason a side that has sent or answered ``STBY_REQ``
+treats its partner as possibly asleep. Before it sends any payload flit, or
+when an ``ACK`` or credit becomes owed, it wakes the link:
+
+1. It deasserts ``phy_sleep`` and waits for ``phy_awake``.
+2. It raises ``phy_wake_out`` and holds it until it receives a good flit that
+   carries ``AWAKE``. No other flit counts as proof that the partner is awake,
+   because idle or standby flits may still be in flight from before.
+3. A sleeping side that sees ``phy_wake_in`` wakes its PHY and then sends
+   ``AWAKE`` in every flit while ``phy_wake_in`` is high.
+4. An awake side that sees ``phy_wake_in`` also answers with ``AWAKE``, and it
+   cancels its own pending standby entry, so it does not go to sleep on a
+   handshake that its partner has abandoned.
+
+Only after ``AWAKE`` arrives does the waking side drop ``phy_wake_out`` and
+send payload flits.
+
+Registers
+---------
+
+The APB4 slave has a 12-bit byte address space of 32-bit registers. It may
+insert wait states. The register map follows.
+
+.. include:: registers.rst
+
+``PSLVERR`` is returned, and a write has no effect, for:
+
+* an access to an address that no register occupies,
+* a write to a route table while the plane is not quiesced (the quiesced
+  status is not set).
+
+Errors
+------
+
+Every error that has a code is logged with its code and line address in the
+error log registers and raises ``irq`` until firmware clears it.
+
+====  ====================================  ==================================
+Code  Case                                  Action
+====  ====================================  ==================================
+1     ``s_req`` for a line of the other     ``REQ_ERROR`` on ``m_rsp``. The
+      half                                  data beats of a WriteBack are
+                                            accepted and dropped.
+2     ``s_req`` whose home socket is        As code 1
+      outside the plane
+11    ``s_req`` for a local line            As code 1
+3     ``s_snp`` for a line of the other     ``CONSULT_ERROR`` on ``m_rsp``
+      half
+12    ``s_snp`` for a remote line           ``CONSULT_ERROR`` on ``m_rsp``
+4     Unexpected message at the home        Dropped
+      tracker (an answer for an idle
+      entry, an unknown opcode, a request
+      for a line this instance does not
+      home)
+5     Unexpected message at the requester   Dropped
+      tracker, including an ``s_rsp`` or
+      ``s_dat`` for an idle snoop slot
+6     Home tracker entry older than the     Logged. The entry is not freed.
+      tracker timeout
+7     Requester tracker entry older than    Logged. The entry is not freed.
+      the tracker timeout
+8     Link replay limit reached             The link retrains
+9     Link init failure after reset         The link stays down until
+                                            firmware acts
+10    Link retrain failed in traffic        The link goes down. Fatal, the
+                                            plane must be reset.
+--    Directory set with every way held     No error. The request waits.
+====  ====================================  ==================================
+
+When an ``s_req`` fails more than one address check, the lowest code of 1, 2
+and 11, in that order, is logged. A request for a line that its home does not
+own can only follow from wrong route tables. The home logs code 4 and answers
+ErrRsp, and the requester completes the ``s_req`` with ``REQ_ERROR``.
+
+Reset
+-----
+
+``rst_n`` resets the whole instance. While it is low every ready output
+(``s_req_ready``, ``s_snp_ready``, ``s_rsp_ready``, ``s_dat0_ready``,
+``s_dat1_ready``) and ``s_apb_pready`` are low, every valid output and
+``irq`` are low, and ``phy_sleep`` and ``phy_wake_out`` are low.
+
+In the first cycle after reset every port follows the normal rules. A request
+accepted before its link is up waits until the link is up. The directory
+clears its sets after reset (512 cycles at full size, 64 at layout size), and
+home transactions and consults wait until it is done.
+
+The plane is reset as a whole, all its instances in the same cycles. Reset of
+one instance alone while its partners run is outside the supported use. Its
+partners then see no ``ACK`` for their unacknowledged flits, replay on the
+replay timeout, reach the replay limit (error 8) and retrain against a partner
+whose sequence state was lost, which ends in a link error. Transactions that
+involved the reset instance are lost.
+
+Performance targets
+-------------------
+
+These are the specification's figures, measured by the harness at 360 MHz.
+
+* A pass-through hop takes 4 cycles or fewer from ``phy_rx_flit`` to
+  ``phy_tx_flit``, uncontended.
+* A socket request reaches its first link flit in 6 cycles or fewer,
+  uncontended.
+* With all-to-all one-hop reads, PHY latency 24 and memory latency 100, at
+  least 85% of the flit slots in every link direction carry payload flits.
+* On the 8-socket halo workload at least 70% of neighbor reads of halo lines
+  hit the push buffer, their mean latency drops by at least 40% against a run
+  without push, and link flits per step do not rise. On random-share, unread
+  pushes stay below 2% of remote reads and link flits stay within 3% of a run
+  without push. Push is not built yet.
+* Within 1,000 cycles of the last transaction every link is in standby and
+  the clock-enable duty is below 5%. Standby and clock gating are not built
+  yet.

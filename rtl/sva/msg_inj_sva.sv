@@ -1,0 +1,77 @@
+// Outbound channel and injection lane checks
+
+`include "glc_defines.vh"
+
+module glc_msg_inj_sva #(
+    parameter NCHAN = 6
+) (
+    input clk,
+    input rst_n,
+    input [NCHAN-1:0] ch_valid,
+    input [NCHAN-1:0] ch_ready,
+    input [NCHAN*3-1:0] route,
+    input [`GLC_NLINK-1:0] msg_rtr_inj_valid,
+    input [`GLC_NLINK*`GLC_RFLIT_W-1:0] msg_rtr_inj_flit
+);
+
+  genvar c;
+  generate
+    for (c = 0; c < NCHAN; c = c + 1) begin : g_chan
+      // Senders hold a message until it is taken
+      a_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ch_valid[c] && !ch_ready[c] |=> ch_valid[c]);
+
+      // Own-socket messages never reach the network
+      a_not_local :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ch_valid[c] |-> route[c*3+:2] != `GLC_PORT_LOCAL);
+    end
+  endgenerate
+
+  genvar k;
+  generate
+    for (k = 0; k < `GLC_NLINK; k = k + 1) begin : g_lane
+      wire valid = msg_rtr_inj_valid[k];
+      wire [`GLC_HDR_W-1:0] header = msg_rtr_inj_flit[k*`GLC_RFLIT_W+`GLC_PAYLOAD_W+:`GLC_HDR_W];
+      wire is_dat = header[`GLC_H_CLASS] == `GLC_CLASS_DAT;
+      wire pos = header[`GLC_H_POS];
+      wire [`GLC_HDR_W-1:0] header_first = header & ~(64'd1 << 12);
+
+      a_control_single :
+      assert property (@(posedge clk) disable iff (!rst_n) valid && !is_dat |-> !pos);
+
+      a_set0 :
+      assert property (@(posedge clk) disable iff (!rst_n) valid |-> !header[`GLC_H_SET]);
+
+      a_lane :
+      assert property (@(posedge clk) disable iff (!rst_n) valid |-> header[`GLC_H_LA_PORT] == k);
+
+      // Data packets go out whole, second flit right behind the first
+      a_data_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid && is_dat && !pos |=> msg_rtr_inj_valid[k] && pos && is_dat &&
+          header_first == $past(
+          header
+      ));
+
+      a_data_second :
+      assert property (@(posedge clk) disable iff (!rst_n) valid && pos |-> $past(
+          valid && is_dat && !pos
+      ));
+    end
+  endgenerate
+
+endmodule
+
+bind glc_msg_inj glc_msg_inj_sva #(
+    .NCHAN(NCHAN)
+) u_msg_inj_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ch_valid(ch_valid),
+    .ch_ready(ch_ready),
+    .route(route),
+    .msg_rtr_inj_valid(msg_rtr_inj_valid),
+    .msg_rtr_inj_flit(msg_rtr_inj_flit)
+);

@@ -1,8 +1,9 @@
 // Socket port inbound side: skid registers, address checks and steering.
 // Address checks are made before the skid so that the request leaves the skid
-// with its error code already known. A WriteBack beat waits at its lane head
-// until its own s_req has been checked, because only then do we know whether
-// to pass it to the RT or drop it.
+// with its error code already known. WriteBack beats go to the RT as soon as
+// they arrive, and the WriteBack request itself waits in its skid until both
+// of its beats have gone. The RT therefore never sees a WriteBack without its
+// data, and beats that reach us after the request failed a check are dropped.
 `include "glc_defines.vh"
 
 module glc_sp_inbound (
@@ -233,12 +234,20 @@ module glc_sp_inbound (
       .out_data(dat_head[1])
   );
 
+  // WriteBack tags whose beats are in the RT, and tags whose beats we drop
+  reg [ENTRIES-1:0] wb_in_reg;
+  reg [ENTRIES-1:0] wb_in_next;
+  reg [ENTRIES-1:0] wb_drop_reg;
+  reg [ENTRIES-1:0] wb_drop_next;
+
   // Request head
   wire [`GLC_SREQ_OP_W-1:0] req_op = req_head[REQ_W-1-:`GLC_SREQ_OP_W];
   wire [A-1:0] req_addr = req_head[T+4+:A];
   wire [T-1:0] req_tag = req_head[4+:T];
   wire [3:0] req_err = req_head[3:0];
   wire req_is_wb = req_op == `GLC_SREQ_WRITE_BACK;
+  wire [IDX_W-1:0] req_index = req_tag[IDX_W-1:0];
+  wire req_data_in;
 
   reg err_req_valid_reg;
   reg [T-1:0] err_req_tag_reg;
@@ -247,11 +256,13 @@ module glc_sp_inbound (
   wire req_err_pop = req_head_valid && (req_err != ERR_NONE) && err_req_free;
   wire req_fwd = sp_rt_req_valid && sp_rt_req_ready;
 
-  assign sp_rt_req_valid = req_head_valid && (req_err == ERR_NONE);
+  assign sp_rt_req_valid = req_head_valid && (req_err == ERR_NONE) && req_data_in;
   assign sp_rt_req_op = req_op;
   assign sp_rt_req_addr = req_addr;
   assign sp_rt_req_tag = req_tag;
   assign req_head_ready = req_fwd || req_err_pop;
+
+  assign req_data_in = !req_is_wb || wb_in_reg[req_index];
 
   // Consult head
   wire snp_op = snp_head[SNP_W-1];
@@ -337,14 +348,9 @@ module glc_sp_inbound (
   assign rsp_head_ready = (rsp_to_rt && sp_rt_rsp_ready) || (rsp_to_ht && sp_ht_rsp_ready) ||
       (!rsp_to_rt && !rsp_to_ht);
 
-  // WriteBack tags checked and waiting for their beats
-  reg [ENTRIES-1:0] wb_ok_reg;
-  reg [ENTRIES-1:0] wb_ok_next;
-  reg [ENTRIES-1:0] wb_drop_reg;
-  reg [ENTRIES-1:0] wb_drop_next;
 
-  wire [1:0] lane_wb_clear;
-  wire [1:0] lane_drop_clear;
+  wire [1:0] lane_wb_last;
+  wire [1:0] lane_drop_last;
   wire [IDX_W-1:0] lane_index[0:1];
 
   // Data lanes by kind
@@ -358,10 +364,9 @@ module glc_sp_inbound (
       wire is_wb = kind == `GLC_SDAT_WB;
       wire is_snp = kind == `GLC_SDAT_SNP;
       wire is_mem = kind == `GLC_SDAT_MEM;
-      wire wb_ok = wb_ok_reg[lane_index[k]];
-      wire wb_drop = wb_drop_reg[lane_index[k]];
-      wire to_rt = is_snp || (is_wb && wb_ok && !wb_drop);
-      wire drop = (is_wb && wb_drop) || (!is_wb && !is_snp && !is_mem);
+      wire wb_drop = is_wb && wb_drop_reg[lane_index[k]];
+      wire to_rt = is_snp || (is_wb && !wb_drop);
+      wire drop = wb_drop || (!is_wb && !is_snp && !is_mem);
       wire rt_fire = sp_rt_dat_valid[k] && sp_rt_dat_ready[k];
 
       assign lane_index[k] = tag[IDX_W-1:0];
@@ -376,43 +381,43 @@ module glc_sp_inbound (
       assign sp_ht_dat_beat[k] = beat;
       assign sp_ht_dat_data[k*BW+:BW] = data;
       assign dat_head_ready[k] = rt_fire || (is_mem && sp_ht_dat_ready[k]) || drop;
-      assign lane_wb_clear[k] = rt_fire && is_wb && beat;
-      assign lane_drop_clear[k] = dat_head_valid[k] && is_wb && wb_drop && beat;
+      assign lane_wb_last[k] = rt_fire && is_wb && beat;
+      assign lane_drop_last[k] = dat_head_valid[k] && wb_drop && beat;
     end
   endgenerate
 
-  // A dropped WriteBack waits for its beats before the tag can pass again
+  // A failed WriteBack whose last beat already went needs no drop
   integer i;
   always @(*) begin
-    wb_ok_next   = wb_ok_reg;
+    wb_in_next   = wb_in_reg;
     wb_drop_next = wb_drop_reg;
     for (i = 0; i < 2; i = i + 1) begin
-      if (lane_wb_clear[i]) begin
-        wb_ok_next[lane_index[i]] = 1'b0;
+      if (lane_wb_last[i]) begin
+        wb_in_next[lane_index[i]] = 1'b1;
       end
-      if (lane_drop_clear[i]) begin
+      if (lane_drop_last[i]) begin
         wb_drop_next[lane_index[i]] = 1'b0;
       end
     end
-    if (req_fwd && req_is_wb) begin
-      wb_ok_next[req_tag[IDX_W-1:0]] = 1'b1;
+    if ((req_fwd || req_err_pop) && req_is_wb) begin
+      wb_in_next[req_index] = 1'b0;
     end
-    if (req_err_pop && req_is_wb) begin
-      wb_drop_next[req_tag[IDX_W-1:0]] = 1'b1;
+    if (req_err_pop && req_is_wb && !wb_in_reg[req_index]) begin
+      wb_drop_next[req_index] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wb_ok_reg   <= {ENTRIES{1'b0}};
+      wb_in_reg   <= {ENTRIES{1'b0}};
       wb_drop_reg <= {ENTRIES{1'b0}};
     end else begin
-      wb_ok_reg   <= wb_ok_next;
+      wb_in_reg   <= wb_in_next;
       wb_drop_reg <= wb_drop_next;
     end
   end
 
   assign in_idle = !req_head_valid && !snp_head_valid && !rsp_head_valid && !(|dat_head_valid) &&
-      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_drop_reg);
+      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) && !(|wb_drop_reg);
 
 endmodule

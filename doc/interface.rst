@@ -1,3 +1,4 @@
+==============================
 Bridge interface specification
 ==============================
 
@@ -10,7 +11,7 @@ testbench and a reference model can be written from it without reading the
 RTL. The widths and encodings below are the macros of ``glc_defines.vh``.
 
 Plane and addresses
--------------------
+===================
 
 A plane is a binary cube of dimension 1, 2 or 3, so it has 2, 4 or 8 sockets.
 The socket id is the cube coordinate, and link ``k`` joins the socket whose
@@ -34,13 +35,13 @@ Lines whose home is this socket are called local lines, the others remote
 lines.
 
 Ports
------
+=====
 
 There is one clock and no parameter. Buses marked ``T`` are ``GLC_TAG_W``
 (8) bits and ``A`` is ``GLC_LADDR_W`` (34) bits.
 
 Clock, reset and straps
-~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------
 
 =====================  ====  =====  ==========================================
 Port                   Dir   Width  Meaning
@@ -55,7 +56,7 @@ Port                   Dir   Width  Meaning
 The straps must be stable from the start of reset onward.
 
 Socket port, socket to bridge
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------------
 
 =====================  ====  =====  ==========================================
 Port                   Dir   Width  Meaning
@@ -84,7 +85,7 @@ Port                   Dir   Width  Meaning
 =====================  ====  =====  ==========================================
 
 Socket port, bridge to socket
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------------
 
 =====================  ====  =====  ==========================================
 Port                   Dir   Width  Meaning
@@ -115,7 +116,7 @@ A beat carries 32 bytes of the line. Beat 0 holds bytes 0 to 31 and beat 1
 bytes 32 to 63, with byte ``i`` of the beat in ``data[8i+7:8i]``.
 
 PHY ports
-~~~~~~~~~
+---------
 
 Each bus is three bits wide, or three flits wide, with link ``k`` in bit
 ``k`` or in bits ``[k*384 +: 384]``.
@@ -138,7 +139,7 @@ Port                   Dir   Width  Meaning
 down and awake, including the cycles of link init.
 
 Registers and interrupt
-~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------
 
 =====================  ====  =====  ==========================================
 Port                   Dir   Width  Meaning
@@ -157,7 +158,7 @@ Port                   Dir   Width  Meaning
 =====================  ====  =====  ==========================================
 
 Socket port
------------
+===========
 
 Every channel is valid/ready. A transfer happens in a cycle in which both are
 high. The sender holds its payload stable while valid is high and ready is
@@ -170,7 +171,7 @@ remote requesters, and snoops the socket's caches on ``m_snp`` for remote
 lines that the socket holds.
 
 Socket opcodes
-~~~~~~~~~~~~~~
+--------------
 
 ``s_req_op``:
 
@@ -270,7 +271,7 @@ Value  Name          Carries
 =====  ============  =======================================================
 
 Transactions
-~~~~~~~~~~~~
+------------
 
 Every transaction is started by one transfer on a request channel and ends
 with exactly one completion on the opposite side.
@@ -325,7 +326,7 @@ that comes with ``CONSULT_DATA`` is the newest copy of the line and is dirty
 with respect to memory.
 
 Tags
-~~~~
+----
 
 =================  ===========  ================  ==============================
 Tag                Chosen by    Range             Free for reuse when
@@ -350,7 +351,7 @@ are told apart by kind first, so an ``RD`` beat and a ``MEM_WR`` beat may carry
 the same tag value.
 
 Transaction rules
-~~~~~~~~~~~~~~~~~
+-----------------
 
 These rules bind both sides.
 
@@ -370,7 +371,7 @@ These rules bind both sides.
   transfer may come between them. A line is never split across the lanes.
 
 Socket rules
-~~~~~~~~~~~~
+------------
 
 The socket and its on-die home must keep six rules. The bridge relies on them
 to avoid deadlock and to keep ownership single.
@@ -402,7 +403,7 @@ count as one message here, so they may be presented together. This wait is
 bounded by rules 1 and 2.
 
 Two data lanes
-~~~~~~~~~~~~~~
+--------------
 
 Each direction has two independent 256-bit data lanes, ``dat0`` and ``dat1``.
 This is a departure from the socket interface that the customer specified,
@@ -417,7 +418,7 @@ different lanes. Note that socket rule 1 covers both ``m_dat`` lanes, so a
 socket cannot leave one of them unserved.
 
 Where requests meet
--------------------
+===================
 
 This section gives the outcome wherever two requests can meet on one line or
 one resource, or says that the order is free. The home tracker of the line's
@@ -519,14 +520,14 @@ A push-buffer hit against a snoop
    last beat, so a SnpInv for that line waits until then.
 
 Link
-----
+====
 
 Every link carries 384-bit flits, one per cycle each way while it is up and
 awake. A flit holds the router's 320 bits (payload and header) and two fields
 that belong to the link hop, a 32-bit control field and a CRC.
 
 Flit format
-~~~~~~~~~~~
+-----------
 
 =========  =========  =====================================================
 Bits       Field      Meaning
@@ -604,7 +605,8 @@ Bits     Field         Meaning
 =======  ============  =====================================================
 1:0      ``KIND``      0 idle, 1 payload, 2 and 3 reserved and never sent
 4:2      ``CMD``       Link command, see below
-12:5     ``SEQ``       Sequence number of a payload flit, zero in idle flits
+12:5     ``SEQ``       Sequence number of a payload flit, ignored in idle
+                       flits
 20:13    ``ACK``       Sequence number of the last payload flit received good
                        and in order
 23:21    ``CRD_VC``    VC whose credit count this flit carries
@@ -627,10 +629,12 @@ Value  Name            Meaning
 7      ``INIT_ACK``    Link init answer
 =====  ==============  =====================================================
 
-A command may ride in any flit, idle or payload.
+Commands ride only in idle flits, and a payload flit always carries
+``NONE``. A side that owes a command sends an idle flit for it at the next
+chance, holding back new payload flits for that cycle.
 
 CRC
-~~~
+---
 
 The CRC is the standard CRC-32 of zlib's ``crc32`` function, computed over the
 44 bytes of flit bits 351:0, where byte ``i`` is bits ``[8i+7:8i]`` and
@@ -641,7 +645,7 @@ it with ``int.from_bytes(flit_bytes[44:48], "little")``, taking the flit as
 48 little-endian bytes.
 
 Worked example
-~~~~~~~~~~~~~~
+--------------
 
 In a plane of four sockets, socket 2 reads line ``0x1_8004_0A31`` (home
 socket 3, half 0). Its RdShared leaves on link 0, because 2 and 3 differ in bit
@@ -676,26 +680,30 @@ read ``0x208C_71DC_2540_E201_0180_040A_3105_0613``. An idle flit with ``ACK``
 ``0x4062_2000`` and the CRC ``0x9A7E_6849``.
 
 Init
-~~~~
+----
 
-After reset every enabled link that is not marked failed runs link init,
-sending idle flits in every cycle.
+After reset every enabled link that is not marked failed trains, with
+``phy_tx_valid`` high and an idle flit in every cycle.
 
-1. It sends ``INIT`` in every flit until it receives a good flit carrying
-   ``INIT`` or ``INIT_ACK``.
-2. From then it sends ``INIT_ACK`` in every flit.
-3. It is up once it has received a good ``INIT_ACK`` and has sent ``INIT_ACK``
-   in at least 16 flits. From then it sends no init command.
+1. A training side sends ``INIT`` in its idle flits.
+2. Any side, training or up, that receives a good ``INIT`` answers with one
+   idle flit carrying ``INIT_ACK``. ``INIT_ACK`` itself is never answered.
+3. A training side is up once it receives a good ``INIT_ACK``.
 
-Before the first good ``INIT`` or ``INIT_ACK`` arrives, the receiver ignores
-everything else, so stale flits still in the PHY do no harm. After init from
-reset the first payload flit is sequence 0, ``ACK`` reads 255 until a payload
-flit has been received, and every cumulative credit count starts at 0. Init
-that has not finished within the replay limit times the replay timeout is an
-init failure (error 9) and the link stays down.
+If the answer to an ``INIT`` is lost, the next ``INIT`` is answered again, so
+the loss of any one flit only delays init. Until the first good ``INIT`` or
+``INIT_ACK`` arrives after reset, the receiver ignores every other flit, so
+stale flits still in the PHY do no harm. After init from reset the first
+payload flit is sequence 0, ``ACK`` reads 255 until a payload flit has been
+received, and every cumulative credit count starts at 0.
+
+Training that has not finished within the replay timeout starts again, and
+after as many further tries as the replay limit the link gives up. After
+reset this is an init failure (error 9), and the link stays down until
+firmware acts.
 
 Normal operation
-~~~~~~~~~~~~~~~~
+----------------
 
 * In every cycle the transmitter sends a payload flit if the router has one,
   and otherwise an idle flit. Both kinds carry the current ``ACK`` and one
@@ -711,7 +719,7 @@ Normal operation
   VC's 2 reserved places or in the shared part of the 128-flit buffer.
 
 Replay
-~~~~~~
+------
 
 Replay is go-back-N.
 
@@ -727,39 +735,44 @@ Replay is go-back-N.
   nothing toward that link.
 
 Replay limit, retrain and link down
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------------------
 
 The transmitter counts replays without ``ACK`` progress. The count clears
-whenever ``ACK`` advances, so random bit errors never reach the limit. When
-the count reaches the replay limit, error 8 is logged and the link retrains.
-It runs init again, but keeps its replay buffer, sequence numbers, ``ACK``
-and credit counts, so a transient fault loses nothing. A side that receives
-``INIT`` while up joins the retrain in the same way. After the retrain the
-transmitter replays from its oldest unacknowledged flit.
+whenever ``ACK`` advances, so random bit errors never reach the limit. When a
+replay is due and the count has reached the replay limit, the link retrains.
+It trains again as after reset, but keeps its replay buffer, sequence
+numbers, ``ACK`` and credit counts, so a transient fault loses nothing. The
+partner stays up and only answers the ``INIT`` flits. Once the retrain is
+done, the transmitter replays from its oldest unacknowledged flit.
 
-If a retrain fails, error 10 is logged, the link goes down and the interrupt
-is raised. A down link sends nothing (``phy_tx_valid`` low) and ignores what
-it receives. A link that fails in traffic is fatal to the plane and needs a
-plane reset, because packets in its buffers and on routes through it are
-lost. A link known to be broken is declared failed by firmware at plane init,
-before any traffic, and the route tables then send traffic around it.
+If the retrain does not finish, or the limit is reached again before ``ACK``
+has advanced, error 8 is logged and the link goes down. The link also goes
+down, with error 10, if the PHY drops ``phy_awake`` while the link is up,
+because standby is not built and the PHY must stay awake. A down link sends
+nothing (``phy_tx_valid`` low), ignores what it receives, and raises the
+interrupt through its error.
+
+A link that fails in traffic is fatal to the plane and needs a plane reset,
+because packets in its buffers and on routes through it are lost. A link known
+to be broken is declared failed by firmware at plane init, before any
+traffic, and the route tables then send traffic around it.
 
 Standby and wake
-~~~~~~~~~~~~~~~~
+----------------
 
 Standby is reserved in the encoding (commands 2 to 5 and the sleep and wake
 pins) but not built yet. The link built today never requests standby, keeps
-``phy_sleep`` and ``phy_wake_out`` low, and answers a received ``STBY_REQ``
-with ``STBY_NAK``. The handshake below is the one that will be built.
+``phy_sleep`` and ``phy_wake_out`` low, and ignores the standby commands. The
+handshake below is the one that will be built.
 
 A link enters standby only when both sides agree and neither owes anything.
 Owing means having a payload flit to send, an unacknowledged flit, or an
 ``ACK`` or credit count that the partner has not yet been sent.
 
 1. A side whose link has been idle for the standby idle timer sends
-   ``STBY_REQ`` in every flit until it is answered.
+   ``STBY_REQ`` in every idle flit until it is answered.
 2. The partner answers ``STBY_ACK`` if it owes nothing and ``STBY_NAK``
-   otherwise, and repeats its answer in every flit while ``STBY_REQ`` keeps
+   otherwise, and repeats its answer in every idle flit while ``STBY_REQ`` keeps
    arriving. Two requests that cross count as agreement.
 3. The requesting side asserts ``phy_sleep`` when it receives ``STBY_ACK``.
    The answering side asserts ``phy_sleep`` when flits stop arriving from its
@@ -775,7 +788,7 @@ when an ``ACK`` or credit becomes owed, it wakes the link:
    carries ``AWAKE``. No other flit counts as proof that the partner is awake,
    because idle or standby flits may still be in flight from before.
 3. A sleeping side that sees ``phy_wake_in`` wakes its PHY and then sends
-   ``AWAKE`` in every flit while ``phy_wake_in`` is high.
+   ``AWAKE`` in every idle flit while ``phy_wake_in`` is high.
 4. An awake side that sees ``phy_wake_in`` also answers with ``AWAKE``, and it
    cancels its own pending standby entry, so it does not go to sleep on a
    handshake that its partner has abandoned.
@@ -783,22 +796,14 @@ when an ``ACK`` or credit becomes owed, it wakes the link:
 Only after ``AWAKE`` arrives does the waking side drop ``phy_wake_out`` and
 send payload flits.
 
-Registers
----------
-
-The APB4 slave has a 12-bit byte address space of 32-bit registers. It may
-insert wait states. The register map follows.
-
 .. include:: registers.rst
 
-``PSLVERR`` is returned, and a write has no effect, for:
-
-* an access to an address that no register occupies,
-* a write to a route table while the plane is not quiesced (the quiesced
-  status is not set).
+``PSLVERR`` is returned, and a write has no effect, for an access to an
+address that no register occupies and for a write to a route table while the
+instance is not quiesced.
 
 Errors
-------
+======
 
 Every error that has a code is logged with its code and line address in the
 error log registers and raises ``irq`` until firmware clears it.
@@ -809,12 +814,13 @@ Code  Case                                  Action
 1     ``s_req`` for a line of the other     ``REQ_ERROR`` on ``m_rsp``. The
       half                                  data beats of a WriteBack are
                                             accepted and dropped.
-2     ``s_req`` whose home socket is        As code 1
-      outside the plane
+2     ``s_req`` or ``s_snp`` whose home     ``REQ_ERROR`` or
+      socket is outside the plane           ``CONSULT_ERROR``
 11    ``s_req`` for a local line            As code 1
 3     ``s_snp`` for a line of the other     ``CONSULT_ERROR`` on ``m_rsp``
       half
-12    ``s_snp`` for a remote line           ``CONSULT_ERROR`` on ``m_rsp``
+12    ``s_snp`` for a remote line in the    ``CONSULT_ERROR`` on ``m_rsp``
+      plane
 4     Unexpected message at the home        Dropped
       tracker (an answer for an idle
       entry, an unknown opcode, a request
@@ -827,21 +833,24 @@ Code  Case                                  Action
       tracker timeout
 7     Requester tracker entry older than    Logged. The entry is not freed.
       the tracker timeout
-8     Link replay limit reached             The link retrains
+8     Replay limit reached and the retrain  The link goes down. Fatal, the
+      did not restore progress              plane must be reset.
 9     Link init failure after reset         The link stays down until
                                             firmware acts
-10    Link retrain failed in traffic        The link goes down. Fatal, the
-                                            plane must be reset.
+10    PHY dropped ``phy_awake`` while the   The link goes down. Fatal, the
+      link was up                           plane must be reset.
 --    Directory set with every way held     No error. The request waits.
 ====  ====================================  ==================================
 
-When an ``s_req`` fails more than one address check, the lowest code of 1, 2
-and 11, in that order, is logged. A request for a line that its home does not
-own can only follow from wrong route tables. The home logs code 4 and answers
-ErrRsp, and the requester completes the ``s_req`` with ``REQ_ERROR``.
+An ``s_req`` that fails more than one address check is logged with the first
+failing check in the order half (1), plane (2), own home (11), and an
+``s_snp`` in the order half (3), plane (2), remote home (12). A request for a
+line that its home does not own can only follow from wrong route tables. The
+home logs code 4 and answers ErrRsp, and the requester completes the
+``s_req`` with ``REQ_ERROR``.
 
 Reset
------
+=====
 
 ``rst_n`` resets the whole instance. While it is low every ready output
 (``s_req_ready``, ``s_snp_ready``, ``s_rsp_ready``, ``s_dat0_ready``,
@@ -856,12 +865,13 @@ home transactions and consults wait until it is done.
 The plane is reset as a whole, all its instances in the same cycles. Reset of
 one instance alone while its partners run is outside the supported use. Its
 partners then see no ``ACK`` for their unacknowledged flits, replay on the
-replay timeout, reach the replay limit (error 8) and retrain against a partner
-whose sequence state was lost, which ends in a link error. Transactions that
-involved the reset instance are lost.
+replay timeout, reach the replay limit and retrain. The retrain cannot restore
+the sequence state that the reset instance lost, so the limit is reached again
+and the link goes down with error 8. Transactions that involved the reset
+instance are lost.
 
 Performance targets
--------------------
+===================
 
 These are the specification's figures, measured by the harness at 360 MHz.
 

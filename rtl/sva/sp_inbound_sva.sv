@@ -1,0 +1,109 @@
+// Socket port inbound checks
+
+`include "glc_defines.vh"
+
+module glc_sp_inbound_sva (
+    input clk,
+    input rst_n,
+    input pm_quiesce,
+    input s_req_ready,
+    input s_snp_ready,
+    input s_rsp_ready,
+    input s_dat0_ready,
+    input s_dat1_ready,
+    input sp_rt_req_valid,
+    input sp_rt_req_ready,
+    input [`GLC_SREQ_OP_W-1:0] sp_rt_req_op,
+    input [`GLC_LADDR_W-1:0] sp_rt_req_addr,
+    input [`GLC_TAG_W-1:0] sp_rt_req_tag,
+    input sp_ht_con_valid,
+    input sp_ht_con_ready,
+    input [`GLC_LADDR_W-1:0] sp_ht_con_addr,
+    input [`GLC_SOCK_W-1:0] strap_socket_id,
+    input [`GLC_DIM_W-1:0] strap_dim,
+    input strap_half,
+    input [`GLC_RT_ENTRIES-1:0] wb_in_reg,
+    input [`GLC_RT_ENTRIES-1:0] wb_drop_reg,
+    input sp_err_valid,
+    input [3:0] sp_err_code
+);
+
+  localparam IDX_W = `GLC_RT_IDX_W;
+
+  wire [`GLC_SOCK_W-1:0] req_home = sp_rt_req_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
+  wire [`GLC_SOCK_W-1:0] con_home = sp_ht_con_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
+  wire [3:0] plane_size = 4'd1 << strap_dim;
+
+  // Nothing accepted in reset
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !s_req_ready && !s_snp_ready && !s_rsp_ready && !s_dat0_ready && !s_dat1_ready);
+
+  // Quiesce stops requests and consults
+  a_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce |-> !s_req_ready && !s_snp_ready);
+
+  // Only checked requests and consults reach the trackers
+  a_req_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rt_req_valid |-> (^sp_rt_req_addr) == strap_half && {1'b0, req_home} < plane_size &&
+      req_home != strap_socket_id);
+  a_con_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_ht_con_valid |-> (^sp_ht_con_addr) == strap_half && {1'b0, con_home} < plane_size &&
+      con_home == strap_socket_id);
+
+  // A WriteBack reaches the RT after both of its beats
+  a_wb_after_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rt_req_valid && sp_rt_req_op == `GLC_SREQ_WRITE_BACK |-> wb_in_reg[sp_rt_req_tag[IDX_W-1:0]]);
+
+  // A tag is never both delivered and dropped
+  a_wb_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_in_reg & wb_drop_reg) == '0);
+
+  // Known error codes only
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_err_valid |-> sp_err_code inside {4'd1, 4'd2, 4'd3, 4'd11, 4'd12});
+
+  // Channels toward the trackers hold until taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rt_req_valid && !sp_rt_req_ready |=> sp_rt_req_valid && $stable(
+      {sp_rt_req_op, sp_rt_req_addr, sp_rt_req_tag}
+  ));
+  a_con_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_ht_con_valid && !sp_ht_con_ready |=> sp_ht_con_valid && $stable(
+      sp_ht_con_addr
+  ));
+
+endmodule
+
+bind glc_sp_inbound glc_sp_inbound_sva u_sp_inbound_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pm_quiesce(pm_quiesce),
+    .s_req_ready(s_req_ready),
+    .s_snp_ready(s_snp_ready),
+    .s_rsp_ready(s_rsp_ready),
+    .s_dat0_ready(s_dat0_ready),
+    .s_dat1_ready(s_dat1_ready),
+    .sp_rt_req_valid(sp_rt_req_valid),
+    .sp_rt_req_ready(sp_rt_req_ready),
+    .sp_rt_req_op(sp_rt_req_op),
+    .sp_rt_req_addr(sp_rt_req_addr),
+    .sp_rt_req_tag(sp_rt_req_tag),
+    .sp_ht_con_valid(sp_ht_con_valid),
+    .sp_ht_con_ready(sp_ht_con_ready),
+    .sp_ht_con_addr(sp_ht_con_addr),
+    .strap_socket_id(strap_socket_id),
+    .strap_dim(strap_dim),
+    .strap_half(strap_half),
+    .wb_in_reg(wb_in_reg),
+    .wb_drop_reg(wb_drop_reg),
+    .sp_err_valid(sp_err_valid),
+    .sp_err_code(sp_err_code)
+);

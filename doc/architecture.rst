@@ -383,6 +383,88 @@ report). Because the HT holds a line until its transaction ends and the
 presence vector may be a superset of the holders, the final state of a
 transaction is written in its own lookup.
 
+The HT and the directory are joined by the signals below. The operation and
+kind encodings are the ``GLC_DIR_*`` macros of ``rtl/dir/glc_dir_defines.vh``.
+``W`` is ``GLC_DIR_WAYS``.
+
+=============================  ====  =========================================
+Signal                         Dir   Meaning
+=============================  ====  =========================================
+``ht_dir_req_valid/ready``     in    Issue in D0. Ready depends on the set of
+                                     ``addr`` (same-set and bank stalls) and
+                                     is low during the reset sweep.
+``ht_dir_req_op``              in    ``LOOKUP`` or ``UPDATE``
+``ht_dir_req_kind``            in    Transaction kind, or the update
+                                     (``CLEAR``, ``CONF_UP``, ``CONF_DOWN``)
+``ht_dir_req_addr``            in    Line address
+``ht_dir_req_sock``            in    Requester (the own socket for a consult,
+                                     the consumer for a push, the socket to
+                                     clear for ``CLEAR``)
+``ht_dir_req_writer``          in    Producer of a push, else unused
+``ht_dir_req_entry``           in    HT entry, returned with the response
+``dir_ht_lock_valid/set``      out   D1 set index for the lock compare
+``ht_dir_lock_mask``           in    ``W`` bits, combinational in the same
+                                     cycle
+``dir_ht_rsp_valid``           out   D3 response, always taken by the HT
+``dir_ht_rsp_entry``           out   HT entry of the operation
+``dir_ht_rsp_wait``            out   Miss in a fully locked set, nothing was
+                                     written
+``dir_ht_rsp_hit/way``         out   Hit, and the way used (hit or allocated)
+``dir_ht_rsp_owned/vec``       out   State before the operation (zero on a
+                                     miss)
+``dir_ht_rsp_cancel``          out   Push that must not go ahead
+``dir_ht_rsp_victim_*``        out   ``valid``, ``addr``, ``owned`` and
+                                     ``vec`` of a replaced way with holders
+``dir_push_arm_*``             out   ``valid``, ``addr``, ``writer``,
+                                     ``reader`` in D3, no handshake
+=============================  ====  =========================================
+
+A way whose ``owned`` bit is set with an empty vector is invalid, because an
+owned line always has exactly one holder. After reset the directory writes
+this pattern into every way of every set, one set of each bank a cycle, and
+refuses operations until it is done (512 cycles at full size, 64 at the layout
+size). We chose the sweep over a flop per set because it costs a row counter
+instead of 2,048 flops and a wide read mux, and the HT has nothing to look up
+that early.
+
+A lookup allocates on a miss only for RdShared, RdOwn, Upgrade and
+ConsultOwn. ConsultShared, WriteBack and Push on a miss change nothing, since
+they have no remote copy to record. ``UPDATE`` on a miss is a no-op. The
+final state that a lookup writes, for requester ``R``, is:
+
+===================  ==========================================================
+Kind                 Final state
+===================  ==========================================================
+RdShared             ``R`` added, ``owned`` cleared (a previous owner stays as
+                     a sharer)
+RdOwn, Upgrade       Owned by ``R`` alone
+WriteBack            Emptied when ``R`` is the owner, else unchanged (stale)
+ConsultShared        ``owned`` cleared
+ConsultOwn           Emptied
+Push                 The consumer and a remote producer as sharers, when the
+                     producer still owns the line (a remote producer as the
+                     only holder, or the own socket as last writer with no
+                     remote owner) and the consumer holds no copy; otherwise
+                     unchanged and ``cancel`` is set
+===================  ==========================================================
+
+The predictor is trained in the same write. A hit RdShared from a socket
+other than the last writer raises confidence by one when that socket is the
+last reader, and otherwise lowers it by one and records the socket as last
+reader. An ownership grant (RdOwn, Upgrade or ConsultOwn, the last with the
+own socket as writer) to a socket other than the last writer lowers
+confidence and records the new writer. The arm output fires on an ownership
+grant when the written confidence is at or above ``cfg_push_thresh`` and the
+last reader differs from the writer. A newly allocated entry starts with the
+requester as both writer and reader and confidence 0, so it cannot arm.
+
+The victim of an allocation is the first way with an empty vector and no
+lock, else the first unlocked way at or after the position given by the low
+four bits of a 16-bit LFSR that steps every cycle. Only the second choice
+replaces holders, and then the victim's address, ``owned`` and vector are
+returned for a back-invalidation. Line-address bit 0 of the victim is
+rebuilt from the requester's address parity.
+
 Registers and events
 ~~~~~~~~~~~~~~~~~~~~
 

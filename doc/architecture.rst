@@ -1,6 +1,474 @@
 Bridge microarchitecture
 ========================
 
+One bridge instance joins a socket to one plane of up to eight sockets. On
+the socket side it answers the on-die home's consults about local lines and
+carries the socket's requests for remote lines to their homes. On the plane
+side it routes coherence messages over three credited links. Each die holds
+two instances, one per address half, and each is cabled into its own plane.
+The whole instance runs on one clock at 360 MHz (2,778 ps) with one
+synchronous reset, so there is no clock crossing inside it.
+
+The units are:
+
+=====================  ============  ==========================================
+Unit                   Prefix        Job
+=====================  ============  ==========================================
+Socket port            ``glc_sp``    Skid registers, address checks, steering,
+                                     ordered merge toward the socket
+Requester tracker      ``glc_rt``    This socket's requests to remote homes,
+                                     home snoops and their races (the push
+                                     buffer is planned, not built yet)
+Home tracker           ``glc_ht``    Transactions on local lines that involve
+                                     remote sockets
+Directory              ``glc_dir``   Remote caching of local lines
+Push engine            ``glc_push``  Planned, not built yet
+Message layer          ``glc_msg``   Packing and unpacking of flits
+Router                 ``glc_rtr``   Four ports, eight VCs each
+Link layer             ``glc_link``  Three copies, CRC, replay and credits
+Power manager          ``glc_pm``    Planned, not built yet, except quiesce
+Registers              ``glc_regs``  APB4 slave, configuration, counters
+Common blocks          ``glc_``      RAM wrappers, FIFOs, arbiters, CRC
+=====================  ============  ==========================================
+
+The port-level behaviour, the socket rules and the link format are in the
+Bridge interface specification.
+
+How a remote read flows
+-----------------------
+
+A short example ties the units together. Socket 2 reads a line homed at
+socket 3, in a plane of four sockets.
+
+1. The socket port takes the RdShared on ``s_req``, checks the half and the
+   home, and passes it to the requester tracker (RT).
+2. The RT allocates the entry named by the tag, checks that no other
+   transaction of its own is on the line, and hands the request to the message
+   layer, which looks up the first hop (link 0) and packs a one-flit REQ.
+3. The router of socket 2 sends it on link 0, where the link layer adds the
+   control field and CRC.
+4. At socket 3 the link checks CRC and sequence, and the router ejects the
+   flit to the message layer, which gives it to the home tracker (HT).
+5. The HT allocates an entry, compares the line against all active entries,
+   looks the line up in the directory, and sends ``m_req RD_SHARED`` to the
+   on-die home. The directory entry gains socket 2 in its vector.
+6. Memory data comes back on ``s_dat``, goes into the HT's line buffer, and
+   leaves as a two-flit DataS.
+7. At socket 2 the RT puts the line into its line buffer and delivers it on
+   ``m_rsp`` and ``m_dat``. When the socket has accepted the last beat, the RT
+   sends CompAck, and the HT frees the entry and the line.
+
+Every remote transaction has this shape. Snoops go out from step 5 when the
+directory shows remote copies that must change, and consults enter the HT
+from the socket port instead of from the link.
+
+Socket port
+-----------
+
+The socket port (SP) holds every socket channel in a skid register, so the
+socket sees a registered ready and the trackers see a registered request. It
+checks the half and the home socket of every ``s_req`` and ``s_snp`` and
+answers a failed check itself with an error completion, logging the code and
+address. A WriteBack is passed on only once its two data beats are in, which
+keeps the RT from ever holding a half-written line slot.
+
+Outbound, the SP merges the RT's and HT's messages onto the socket's
+channels, one output register per channel. It keeps the bridge's side of
+socket rule 6 by comparing the line of each candidate against the lines still
+waiting for acceptance on the other channels. A message whose line is
+pending elsewhere waits, and others go past it. Because the trackers must act
+on the socket's acceptance rather than the SP's (CompAck, a consult's
+release, a snoop's wait), the SP returns a ``done`` strobe with the tag when
+the socket takes the transfer.
+
+Requester tracker
+-----------------
+
+The RT has 256 entries, indexed directly by the socket's ``s_req`` tag, in
+four banks of 64. An entry follows one request from the socket to its home
+and back, holding the line slot that its data will land in. Since every entry
+owns its slot, RSP and DAT messages from the network can always be taken
+without waiting, which is what the class order needs.
+
+A new request compares its line against all active entries in the allocation
+stage. The RT keeps at most one transaction per line, so a second request
+for the same line is parked until the first completes.
+
+Home snoops arrive in one of 32 snoop slots, which are also the ``m_snp``
+tags. The rule is to answer a snoop without waiting for the RT's own request
+on that line, because the home has ordered the snoop ahead of it. The only
+wait is for data that the RT is still delivering to the socket for that line,
+so that the snoop finds the line installed. Three races need care:
+
+* A WriteBack whose data the RT still holds. The RT answers SnpRspData from
+  that copy and does not snoop the socket. The same holds when the socket
+  answers a snoop without data because it wrote the line back meanwhile, so
+  dirty data is never lost between the two.
+* An Upgrade not yet sent when a SnpInv for its line is handled. It is sent
+  as RdOwn instead, because the socket no longer has the copy it meant to
+  upgrade.
+* A request that got Retry. The RT keeps retried requests in age order and
+  resends the oldest one on every CreditGrant, so every Retry is matched by
+  exactly one resend.
+
+WriteBack data stays in the RT until WbAck, so that a crossing snoop can be
+answered from it.
+
+The push buffer is planned but not built yet. It will hold 64 pushed lines,
+with tags in flops and data in a 64 by 512 macro, and serve the socket's
+RdShared misses from there. A hit counts as an RT transaction on its line
+until the socket accepts the last beat. RdOwn drops a pushed line and goes to
+the home, and an Upgrade that hits takes the pushed data and completes with
+``GRANT_M``. A push that arrives while the RT has its own RdOwn, Upgrade or
+WriteBack outstanding on the line is dropped, and PushAck reports the drop.
+
+Home tracker
+------------
+
+The HT has 256 entries for transactions on local lines that involve a remote
+socket: remote requests, consults, pushes and back-invalidations. The entries
+sit in four banks of 64 that match the line buffer banks.
+
+Allocation
+~~~~~~~~~~
+
+Entries are split by source. Each of the eight sockets, the push engine and
+directory eviction has a reserve, and the rest form a shared pool, with the
+split in registers (by default 12 per socket, 8 for push, 8 for eviction and
+144 shared). A remote request that finds neither a reserved nor a shared
+entry gets Retry, and the HT adds one to its source's owed count. When an
+entry frees while some count is above zero, the HT holds it for the next owed
+source in round-robin order, sends CreditGrant and lowers the count. Consults
+are not retried. The SP holds ``s_snp`` back while no entry is free.
+
+Per-line order
+~~~~~~~~~~~~~~
+
+A new transaction compares its line against every active entry in one stage.
+If the line is busy, the entry joins the line's queue, a linked list through
+the entries, and waits until every earlier transaction on the line is done.
+Only the head of a queue talks to the directory, the socket and the network.
+A transaction holds its line until its CompAck or PushAck, until the last
+snoop answer and memory write of a write-back or back-invalidation, or until
+the socket has accepted a consult's result and its data. Holding a consult
+until acceptance is what keeps a stale "no remote copies" answer from being
+applied after a later remote RdOwn (socket rule 6 does the rest).
+
+Serving a transaction
+~~~~~~~~~~~~~~~~~~~~~
+
+The head issues one directory lookup, which returns the current holders and
+already writes the state that the transaction will leave. The HT then sends
+the snoops the directory asks for, collects their answers, and reads or
+writes memory through ``m_req``. Some cases worth knowing:
+
+* RdShared with a remote owner snoops the owner to S. Dirty data is written to
+  memory through ``m_req WR`` and also forwarded in DataS. An owner that
+  answers without data means ``m_req`` reads memory.
+* RdOwn with a remote dirty owner forwards that data in DataM and makes no
+  memory read, because the memory read could land in the same line slot
+  after the snoop data and overwrite it. A remote owner means no local cache
+  holds the line, so memory is not needed.
+* Upgrade gets CompUpgrade if the requester is still in the vector, and DataM
+  otherwise, since its copy was invalidated while the Upgrade travelled.
+* WriteBack from the owner goes to memory. A WriteBack from a socket that is
+  no longer the owner is stale. Its data is dropped and it still gets WbAck.
+* A consult that misses the directory answers at once. Otherwise the HT
+  snoops the remote copies and answers on ``m_rsp`` when the last answer is
+  in, with ``m_dat`` if a remote owner had dirty data.
+
+Every entry has a 512-bit slot in the HT line buffer. At full throughput the
+buffer sees 1.28 accesses a cycle, so it is split into the four banks, each
+two 64 by 256 single-port macros (one per beat). A beat that finds its bank
+busy waits in a staging register. The RT line buffer is organised the same
+way.
+
+An entry older than the tracker timeout is logged and raises the interrupt,
+but it is not freed, because freeing it could hand out a line that is still
+in use.
+
+Directory
+---------
+
+The directory records only remote caching of this instance's lines. It has
+32K entries in 2048 sets of 16 ways, spread over four banks of 512 sets by
+set index bits [1:0]. An entry is 39 bits:
+
+=======  ==========  =====================================================
+Bits     Field       Meaning
+=======  ==========  =====================================================
+1:0      conf        Producer-consumer confidence
+4:2      reader      Last reader socket
+7:5      writer      Last writer socket
+15:8     vector      One-hot owner, or sharers
+16       owned       The vector names an owner
+38:17    tag         Line address bits above the set index
+=======  ==========  =====================================================
+
+The set index is line address bits [11:1]. Bit 0 is not stored, because the
+half strap fixes the parity of the whole address, so bit 0 follows from the
+other bits. This is why the tag fits in 22 bits. An entry whose vector is
+empty is kept, because its writer, reader and confidence still train the
+push predictor.
+
+The banks are single-port and have no write mask, so every operation reads a
+whole set (16 ways, 624 bits), decides, and writes the whole set back. The
+four stages D0 to D3 are in the section "Directory pipeline" below. Two
+operations on one set never overlap: the second waits at issue until the
+first has written back. There is no bypass, and the stall costs little
+because four banks give four accesses a cycle against the 1.28 needed. After
+reset the
+directory writes every set empty, which takes 512 cycles, one per set of a
+bank, and it refuses operations until it is done.
+
+A transaction writes its final directory state in its own lookup, because
+the HT holds the line until the transaction ends and the vector may be a
+superset of the real holders. Later corrections (a dropped push clearing a
+bit, confidence moving after a push report) are separate UPDATE operations.
+
+Victim choice
+~~~~~~~~~~~~~
+
+When a lookup misses in a full set, a victim way is chosen in D2:
+
+1. the first way whose vector is empty, else
+2. an LFSR pick among the remaining ways.
+
+Every way whose line has an active HT entry is excluded from both choices,
+whether or not its vector is empty. The HT supplies this as a lock mask in D1,
+built from the set-index compare of its line-head entries. The exclusion
+covers empty vectors too, because a line with an active transaction can have
+an empty vector for a while, and its entry must not be reused under it. This
+happens after a dropped push has cleared the consumer's bit, or when a
+ConsultOwn has removed every remote copy while its snoops are still out. If every way of the
+set is locked, the lookup returns ``wait`` and the HT issues it again later.
+
+A victim with holders starts a back-invalidation from the eviction reserve.
+The new line takes the way at once, and the victim's address stays locked
+by the back-invalidation entry until its snoops and any memory write are
+done. A victim armed in the push engine will be disarmed.
+
+Push engine
+-----------
+
+The push engine is planned but not built yet. It will keep the halo lines of
+a producer-consumer pattern moving to their reader before the reader asks.
+
+The predictor lives in the directory entry. A RdShared by R after a write by
+W records R as last reader, and confidence rises when the same writer and
+reader repeat. When the home grants ownership to W and confidence is at the
+threshold, the engine arms the line in one of 32 slots with the reader's
+current delay (64 to 4,096 cycles). On expiry it enters a push into the HT
+from the push reserve. The HT re-reads the directory and cancels the push if
+the writer no longer owns the line, or the reader already holds it or is
+queued on it. Otherwise it takes a shared copy from the writer, writes dirty
+data to memory, sends PushData, and adds the reader as a sharer. A pushed
+copy is always shared.
+
+The consumer's PushAck says whether it kept the line, and a later SnpInv
+reports whether the pushed copy was read. A used push raises confidence and an
+unused one lowers it and lengthens that consumer's delay. A throttle bucket
+fills by one for every issued push, empties by one for every used report, and
+drains by one for every 128 remote reads that the home serves (register). We
+charge at issue because the RT drops unread lines silently, so most unread
+pushes would never be reported. Quiesce and the idle timer drop every armed
+push, so a timer never starts traffic during a table change or holds the
+instance awake.
+
+Message layer
+-------------
+
+The message layer turns tracker messages into router flits and back. A REQ,
+SNP or RSP message is one flit, and a DAT message two flits with the same
+header. Outbound, it looks the destination up in the own route table, which
+names the first hop, and writes the flit straight into the injection
+register of that hop's lane. Each lane has its own credit counters for its
+input buffer in the router. Inbound, each ejection lane fills per-VC queues
+of four flits in flops, and the DAT queues release a message only when both
+its flits are in. The queues merge round-robin onto the tracker channels,
+with RSP and DAT steered to the RT or the HT by opcode.
+
+The local port is three lanes wide each way because one-hop traffic at 85%
+needs 2.55 flits a cycle in and out of the socket. Lane ``k`` serves link
+``k`` only, so the message layer already knows its lane from the first hop.
+
+Router
+------
+
+The router has four ports (links 0 to 2 and the local port 3) with eight VCs
+each, one per class and route set. A packet keeps its class and takes the set
+that the route table names, so its output VC is fixed and VC allocation is
+only a check that the VC is free.
+
+Each input port has a 128-flit buffer in a 1R1W macro, shared by its VCs with
+2 flits reserved per VC. The per-VC queues are linked lists in flops. The
+upstream side counts occupancy per VC and for the shared part, and starts a
+packet only when the whole packet fits (virtual cut-through). A data packet
+whose second flit is held up by a replay therefore blocks only its own VC.
+
+Allocation is separable and fused. Each input offers one VC and each output
+picks one input, in both cases the oldest local arrival first, with ties
+broken round-robin. The age comparison is a matrix of all pairs, because a
+comparator tree would not fit behind the CRC check in one stage. A head flit
+holds its output VC until its tail has gone.
+
+The pass-through pipeline has four stages:
+
+1. link receive register,
+2. CRC and sequence check, buffer write and allocation, with a bypass when
+   the VC queue is empty,
+3. switch traversal and lookahead route into the router output register,
+4. control field, CRC and replay write into the link's transmit register.
+
+Routing uses lookahead. The header names the output port and set at the
+receiving router, and at switch traversal the router replaces it from its
+copy of that neighbor's table. Set 0 is ascending e-cube order, the reset
+default. A failed link in dimension ``d`` is routed around by firmware. At
+the two routers whose set-0 hop would use it, the hop goes on dimension
+``(d+1) mod n`` into set 1 instead, and set 1 is dimension order with ``d``
+first and the rest ascending. Nothing returns from set 1 to set 0, so the
+channel dependency graph stays acyclic.
+
+For example, with the link between sockets 3 and 7 failed (``d`` = 2) in the
+8-socket cube, a packet from 0 to 7 goes 0, 1, 3 in set 0, detours to 2 on
+dimension 0 into set 1, then crosses dimension 2 to 6 and dimension 0 to 7.
+That is five hops, the longest detour in the cube.
+
+Link layer
+----------
+
+There are three copies, one per link. Every cycle the transmitter loads its
+register with a new payload flit, a replayed one, or an idle flit, and every
+flit carries the cumulative ack and one VC's cumulative credit count, the VC
+rotating by one a flit. Commands ride on idle flits. Only payload flits take
+sequence numbers and places in the 128-flit replay buffer (a 1R1W macro of
+the 320 router bits, with control and CRC formed again on every send).
+
+Replay is go-back-N. The receiver drops a bad flit and every later payload
+flit until the expected one arrives, and asks for replay once per gap. The
+transmitter also replays when no ack has advanced for the replay timeout. The
+replay count clears on every ack progress, so only a link that stops making
+progress reaches the limit. It then retrains with its state kept, and goes
+down if that does not help. The link raises a registered stall toward the
+router while it has fewer than three free places, while it replays or trains,
+and while it owes a command, so the router never sends a flit that the link
+cannot hold.
+
+Standby and wake are reserved in the encoding but not built yet. The link
+keeps its PHY awake and never requests standby. The planned handshake is in
+the Bridge interface specification, section "Standby and wake".
+
+Power manager
+-------------
+
+Only quiesce is built. It stops ``s_req`` and ``s_snp`` at the SP, keeps
+serving remote requests and snoops, and reports quiesced when the SP, the
+trackers, the message layer, the router and the links are idle. Firmware
+sets quiesce on every instance of the plane before it polls any of them, and
+the state holds until firmware releases it. Route tables can be written only
+while quiesced.
+
+The rest is planned but not built yet. It will turn idle signals into clock-gate enables for each
+tracker bank, directory bank, the line and push buffers, the push engine,
+the router and each link, count enabled cycles per unit, and run the standby
+policy. An enable must rise one cycle before an event needs it, so arrivals
+are seen in ungated skid registers.
+
+Registers
+---------
+
+The register block is an APB4 slave that drives the configuration of every
+unit and counts the events that the harness reports: payload and idle flits
+per link, CRC errors, replays, pushes issued, used, unread and dropped,
+retries, standby cycles and enabled cycles per unit. Errors from the units
+land in one error log with a code and a line address, and raise the
+interrupt. The map is generated from one register description, which also
+produces the register header that software includes.
+
+Common blocks
+-------------
+
+RAMs sit behind two wrappers, one single-port and one 1R1W, each with a
+behavioral model and a mapping onto the ASAP7 macros. The flow refuses a
+memory over 4,096 bits, so the wrappers map every larger array onto the
+``fakeram7`` and ``fakeregfile`` macros, tiled by depth and width. The other
+common blocks are the clock-gate wrapper, a FIFO, a round-robin arbiter, an
+age-matrix arbiter and the CRC-32 block.
+
+Budgets
+-------
+
+Latency
+~~~~~~~
+
+A pass-through hop is the four router stages above, which meets the
+specification's limit of four cycles exactly. A socket request takes six
+register stages to the link pins: socket skid, RT allocation with its line
+and push-buffer match, message packing into the injection register,
+allocation, switch traversal, and the transmit register. Six is also the
+limit, so nothing can be added on this path.
+
+Throughput
+~~~~~~~~~~
+
+Take all-to-all one-hop reads on eight sockets. A read costs RdShared and
+CompAck on one link direction and two data flits on the other, so each link
+direction carries 4 flits for every read between its two sockets. 85% busy
+therefore needs 0.2125 reads a cycle per ordered pair, and each socket issues
+and serves 3 x 0.2125, about 0.64 reads a cycle. From there:
+
+=========================  ===============  ==================================
+Resource                   Needed a cycle   Provided a cycle
+=========================  ===============  ==================================
+Local port flits, each     2.55             3 (three lanes)
+way
+Socket data beats, each    1.28             2 (two lanes)
+way
+Line buffer accesses,      1.28             4 (four banks)
+each tracker
+Directory bank accesses    1.28             4 (four banks)
+HT inbound messages        1.28             3 (one channel per class)
+=========================  ===============  ==================================
+
+From request to CompAck a read takes about 190 cycles at PHY latency 24 and
+memory latency 100, so by Little's law each tracker holds about
+0.64 x 190, or 122 entries, against 256. The ack round trip at PHY latency 48
+is about 105 flits, under the 128-flit replay buffer, and the credit loop
+needs about the same share of the 128-flit input buffer.
+
+On the halo workload a line costs SnpInv, SnpRsp, RdShared, two data flits
+and CompAck without push, 6 flits a step, and SnpInv, SnpRsp, two PushData
+flits and PushAck with push, 5 flits, so push must not add link traffic.
+
+Idle
+~~~~
+
+The default standby idle timer of 256 cycles plus a handshake of about two
+PHY latencies stays under the 1,000-cycle limit. Armed pushes are dropped
+when the instance goes idle, so they can neither keep the push engine
+clocked nor wake a link later.
+
+Memories
+~~~~~~~~
+
+The layout build (``GLC_PNR_SIZE``) uses 4K directory entries, 64 tracker
+entries and 32-flit router and replay buffers.
+
+======================  ==========================  ==========================  ==========
+Memory                  Full size                   Layout size                 Type
+======================  ==========================  ==========================  ==========
+Directory               4 banks of 512 by 624       4 banks of 64 by 672        1RW
+                        (tag 22 bits)               (tag 25 bits)
+Router input buffers    6 of 128 by 320 (3 link     6 of 32 by 320              1R1W
+                        inputs, 3 injection lanes)
+Replay buffers          3 of 128 by 320             3 of 32 by 320              1R1W
+HT line buffer          4 banks of 64 by 512        4 banks of 16 by 512        1RW, two
+                                                                                by 256
+                                                                                per bank
+RT line buffer          4 banks of 64 by 512        4 banks of 16 by 512        as HT
+Push buffer             64 by 512, tags in flops    not built                   1RW
+======================  ==========================  ==========================  ==========
+
 Unit interfaces
 ---------------
 

@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had no part in it.
+They worked concrete cases through it, recomputed its budgets and reported
+only faults that they could show with a failing case. Every finding below
+changed the plan. A second review of the changed plan found R1 to R5, which
+were settled as shown. No test exists yet for any row, so the last column
+names the planned test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A consult is answered and frees its line. The socket then accepts the
+       ``m_req`` of a later remote RdOwn before the consult result, serves
+       it, and applies the stale "no remote copies" afterwards. Two writers.
+     - high
+     - The consult holds its line until the socket accepts its result and
+       data. Socket rule 6 makes the on-die home apply an accepted result
+       before a later ``m_req``.
+     - Test not written yet. Planned: directed top-level test with
+       ``m_rsp`` held not ready while a remote RdOwn to the same line
+       arrives.
+   * - DR2
+     - A push-buffer hit is still streaming its beats when a SnpInv for the
+       line is accepted. The socket answers invalid, then installs the stale
+       S copy.
+     - high
+     - A push-buffer hit is an RT transaction on its line until the last
+       beat is accepted, and the snoop waits for it. The same holds for
+       PushAck when a push meets the consumer's own read.
+     - Planned, feature not built: push-buffer hit with ``m_dat`` stalled
+       and a SnpInv to the same line.
+   * - DR3
+     - A consumer drops a pushed line whose presence bit stays set. Its later
+       RdOwn, or an Upgrade whose copy was lost before a push re-added the
+       bit, gets a grant without data.
+     - high
+     - RdOwn is always answered with DataM. PushAck says kept or dropped, and
+       a drop clears the bit. An Upgrade that hits the push buffer completes
+       with the pushed data.
+     - Test not written yet for RdOwn. Planned, feature not built for the
+       push sequences: one directed test per sequence.
+   * - DR4
+     - RdOwn against a remote dirty owner. A memory read through ``m_req``
+       lands in the line slot after the snoop data and overwrites it.
+     - medium
+     - With dirty data from a remote owner, DataM carries it and no memory
+       read is made.
+     - Test not written yet. Planned: directed test with a remote M owner,
+       then RdOwn from a third socket, data checked by the reference model.
+   * - DR5
+     - One source gets Retry for three lines, but the home records the
+       source once, so one CreditGrant comes back and two requests wait
+       forever. A retried WriteBack also blocks its line.
+     - high
+     - Owed count per source, one CreditGrant per Retry, round-robin among
+       owed sources. Each grant resends the source's oldest retried request.
+     - Test not written yet. Planned: directed test that fills the shared
+       pool from one source with several lines, and a random test with a
+       tiny pool.
+   * - DR6
+     - The standby answer is lost to a CRC error. One side sleeps, the other
+       later sends without waking it and replays until the link goes down.
+     - high
+     - Commands repeat until answered. A side that took part in a standby
+       exchange wakes its partner out of band and waits before sending.
+     - Planned, feature not built: link-pair test with an error forced on
+       each standby command flit.
+   * - DR7
+     - At a bit error rate of 1e-6 a busy link replays about every 3,000
+       cycles, so a replay count that never clears reaches any limit and
+       takes a healthy link down for good.
+     - high
+     - The count is of replays without ack progress and clears on progress.
+       A link at the limit retrains with its state kept. Failed links are
+       declared before traffic, and a permanent failure in traffic is fatal.
+     - Test not written yet. Planned: long random run at ``--ber 1e-6``, and
+       a link-pair test of retrain with flits in the replay buffer.
+   * - DR8
+     - A push timer expires during quiesce and its push starts traffic while
+       firmware rewrites the route tables.
+     - medium
+     - Quiesce drops armed pushes and holds push issue until released.
+     - Planned, feature not built: quiesce with armed pushes, table rewrite,
+       release.
+   * - DR9
+     - The router's local port moves one flit a cycle, but one-hop traffic at
+       85% needs 2.55 flits a cycle in and out of the socket, so links stop
+       near 33%.
+     - high
+     - The local port is three lanes each way, lane ``k`` serving link ``k``
+       only, and the message layer and trackers handle several messages a
+       cycle.
+     - Test not written yet. Planned: all-to-all one-hop throughput run.
+   * - DR10
+     - Single-port line buffers see a write and a read per line, 1.28
+       accesses a cycle at 85% against one.
+     - high
+     - Each line buffer is four banks of 64 entries, each two 64 by 256
+       macros.
+     - Test not written yet. Planned: the throughput run, and a line-buffer
+       bank-conflict unit test.
+   * - DR11
+     - The socket interface has one 256-bit data channel each way, which
+       carries at most half a line a cycle and caps the links at 67%.
+     - high
+     - A second 256-bit data lane each way, stated as a departure with its
+       reason in the interface specification and the README.
+     - Test not written yet. Planned: the throughput run.
+   * - DR12
+     - On random-share the RT drops most unread pushes silently, so a
+       throttle fed only by unused reports never sees them, and unread pushes
+       reach about 22% of remote reads against 2%.
+     - high
+     - The bucket fills on every issued push, empties on every used report,
+       and drains by one per 128 remote reads served.
+     - Planned, feature not built: random-share push run with both push
+       targets measured.
+   * - DR13
+     - A push armed by the last write of a burst fires up to 4,096 cycles
+       later, keeping the push engine clocked and waking a link after the
+       1,000-cycle idle window.
+     - medium
+     - The instance idle timer drops armed pushes.
+     - Planned, feature not built: idle-after-burst power run after a
+       trained halo burst.
+   * - R1
+     - A WriteBack crosses a snoop at the socket port. The snoop reaches the
+       socket, which has meanwhile written the line back and answers without
+       data. The home takes the WriteBack as stale, and the dirty data is
+       lost.
+     - high
+     - If the socket answers a snoop without data while a WriteBack of that
+       line has been accepted, the bridge answers SnpRspData from the
+       write-back copy, and the home treats the WriteBack as stale.
+     - Test not written yet. Planned: directed top-level test with a remote
+       SnpInv whose ``m_snp`` is accepted just before the socket's WriteBack
+       of the line, data checked by the reference model.
+   * - R2
+     - After a push has served a read, an Upgrade waiting on the line is
+       granted without data although the socket's copy is no longer valid.
+     - high
+     - An Upgrade not yet sent when a SnpInv of its line is handled goes out
+       as RdOwn. An Upgrade that reaches the home without its requester in
+       the vector gets DataM. A push to a consumer with its own Upgrade
+       outstanding is dropped.
+     - Test not written yet for the Upgrade rules. Planned: directed test
+       with a SnpInv handled while the Upgrade waits in the RT, and one with
+       the Upgrade crossing the SnpInv on the link. Planned, feature not
+       built for the push sequence.
+   * - R3
+     - A directory entry whose vector is empty is chosen as victim while its
+       line is being pushed, so the push's sharer is never recorded.
+     - high
+     - Every way whose line has an active home-tracker entry is excluded from
+       both victim choices, whether or not its vector is empty.
+     - Test not written yet. Planned: directory unit test that fills a set
+       with locked empty-vector ways and checks that none is chosen. Planned,
+       feature not built for the push sequence.
+   * - R4
+     - A snoop of a pushed line is answered from an older write-back copy
+       that the consumer's RT still holds, so stale data reaches the home.
+     - high
+     - A push to a consumer with its own RdOwn, Upgrade or WriteBack
+       outstanding on the line is dropped, and PushAck reports the drop.
+     - Planned, feature not built: push to a consumer with a WriteBack in
+       flight, then a SnpInv of the line.
+   * - R5
+     - A wake arrives during the standby handshake. The awake side finishes
+       its standby entry anyway, and its partner, taking any flit as proof,
+       sends to a sleeping side.
+     - high
+     - An awake side answers a wake with AWAKE and cancels its pending
+       standby entry. The waking side holds wake until AWAKE arrives and
+       accepts no other flit as proof.
+     - Planned, feature not built: link-pair test with wake raised in every
+       cycle of the standby handshake.

@@ -69,8 +69,8 @@ The socket port (SP) holds every socket channel in a skid register, so the
 socket sees a registered ready and the trackers see a registered request. It
 checks the half and the home socket of every ``s_req`` and ``s_snp`` and
 answers a failed check itself with an error completion, logging the code and
-address. A WriteBack is passed on only once its two data beats are in, which
-keeps the RT from ever holding a half-written line slot.
+address. WriteBack beats go to the RT as they arrive, and the WriteBack
+request itself follows only when both beats are in.
 
 Outbound, the SP merges the RT's and HT's messages onto the socket's
 channels, one output register per channel. It keeps the bridge's side of

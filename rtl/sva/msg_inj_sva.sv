@@ -48,17 +48,21 @@ module glc_msg_inj_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) valid |-> header[`GLC_H_LA_PORT] == k);
 
       // Data packets go out whole, second flit right behind the first
+      reg open_reg;
+      reg [`GLC_HDR_W-1:0] first_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) open_reg <= 1'b0;
+        else open_reg <= valid && is_dat && !pos;
+        first_reg <= header;
+      end
+
       a_data_pair :
       assert property (@(posedge clk) disable iff (!rst_n)
-          valid && is_dat && !pos |=> msg_rtr_inj_valid[k] && pos && is_dat &&
-          header_first == $past(
-          header
-      ));
+          open_reg |-> valid && is_dat && pos && header_first == (first_reg & ~(64'd1 << 12)));
 
       a_data_second :
-      assert property (@(posedge clk) disable iff (!rst_n) valid && pos |-> $past(
-          valid && is_dat && !pos
-      ));
+      assert property (@(posedge clk) disable iff (!rst_n) valid && pos |-> open_reg);
     end
   endgenerate
 

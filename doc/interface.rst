@@ -839,7 +839,7 @@ Code  Case                                  Action
                                             firmware acts
 10    PHY dropped ``phy_awake`` while the   The link goes down. Fatal, the
       link was up                           plane must be reset.
---    Directory set with every way held     No error. The request waits.
+none  Directory set with every way held     No error. The request waits.
 ====  ====================================  ==================================
 
 An ``s_req`` that fails more than one address check is logged with the first

@@ -553,61 +553,61 @@ Top-level ports
 ``glc_top`` has these ports and no parameters (the size comes from
 ``GLC_PNR_SIZE``). ``T`` is ``GLC_TAG_W``, ``A`` is ``GLC_LADDR_W``.
 
-=====================================  =====  =====  =================================
-Port                                   Dir    Width  Meaning
-=====================================  =====  =====  =================================
-``clk``                                in     1      The only clock
-``rst_n``                              in     1      Synchronous reset, active low
-``strap_socket_id``                    in     3      This socket's cube coordinate
-``strap_dim``                          in     2      Cube dimension, 1 to 3
-``strap_half``                         in     1      Address half owned (line parity)
-``s_req_valid/ready``                  in/out 1
-``s_req_op``                           in     2      ``GLC_SREQ_*``
-``s_req_addr``                         in     A      Line address
-``s_req_tag``                          in     T      Below ``GLC_RT_ENTRIES``
-``s_snp_valid/ready``                  in/out 1      Consults
-``s_snp_op``                           in     1      ``GLC_SSNP_*``
-``s_snp_addr``                         in     A
-``s_snp_tag``                          in     T
-``s_rsp_valid/ready``                  in/out 1
-``s_rsp_op``                           in     3      ``GLC_SRSP_*``
-``s_rsp_tag``                          in     T      ``m_snp`` or ``m_req`` tag
-``s_dat0_*``, ``s_dat1_*``             in     --     Two lanes: ``valid``, ``ready``
-                                                     (out), ``kind`` (2), ``tag`` (T),
-                                                     ``beat`` (1), ``data`` (256)
-``m_req_valid/ready``                  out/in 1
-``m_req_op``                           out    2      ``GLC_MREQ_*``
-``m_req_addr``                         out    A
-``m_req_tag``                          out    T
-``m_snp_valid/ready``                  out/in 1
-``m_snp_op``                           out    1      ``GLC_MSNP_*``
-``m_snp_addr``                         out    A
-``m_snp_tag``                          out    T
-``m_rsp_valid/ready``                  out/in 1
-``m_rsp_op``                           out    3      ``GLC_MRSP_*``
-``m_rsp_tag``                          out    T
-``m_dat0_*``, ``m_dat1_*``             out    --     Two lanes: ``valid``, ``ready`` (in),
-                                                     ``kind`` (2), ``tag`` (T), ``beat``
-                                                     (1), ``data`` (256)
-``phy_tx_valid``                       out    3      Per link, high every cycle the link
-                                                     is up and awake
-``phy_tx_flit``                        out    1152   Link ``k`` at ``[k*384 +: 384]``
-``phy_rx_valid``                       in     3
-``phy_rx_flit``                        in     1152
-``phy_sleep``                          out    3      Asks the PHY to sleep
-``phy_awake``                          in     3      The PHY is awake
-``phy_wake_out``                       out    3      Out-of-band wake to the partner
-``phy_wake_in``                        in     3      Out-of-band wake from the partner
-``s_apb_psel/penable/pwrite``          in     1      APB4 slave
-``s_apb_paddr``                        in     12
-``s_apb_pwdata``                       in     32
-``s_apb_pstrb``                        in     4
-``s_apb_pprot``                        in     3
-``s_apb_prdata``                       out    32
-``s_apb_pready``                       out    1
-``s_apb_pslverr``                      out    1
-``irq``                                out    1      Level interrupt
-=====================================  =====  =====  =================================
+=====================================  ======  =====  =================================
+Port                                   Dir     Width  Meaning
+=====================================  ======  =====  =================================
+``clk``                                in      1      The only clock
+``rst_n``                              in      1      Synchronous reset, active low
+``strap_socket_id``                    in      3      This socket's cube coordinate
+``strap_dim``                          in      2      Cube dimension, 1 to 3
+``strap_half``                         in      1      Address half owned (line parity)
+``s_req_valid/ready``                  in/out  1
+``s_req_op``                           in      2      ``GLC_SREQ_*``
+``s_req_addr``                         in      A      Line address
+``s_req_tag``                          in      T      Below ``GLC_RT_ENTRIES``
+``s_snp_valid/ready``                  in/out  1      Consults
+``s_snp_op``                           in      1      ``GLC_SSNP_*``
+``s_snp_addr``                         in      A
+``s_snp_tag``                          in      T
+``s_rsp_valid/ready``                  in/out  1
+``s_rsp_op``                           in      3      ``GLC_SRSP_*``
+``s_rsp_tag``                          in      T      ``m_snp`` or ``m_req`` tag
+``s_dat0_*``, ``s_dat1_*``             in      --     Two lanes: ``valid``, ``ready``
+                                                      (out), ``kind`` (2), ``tag`` (T),
+                                                      ``beat`` (1), ``data`` (256)
+``m_req_valid/ready``                  out/in  1
+``m_req_op``                           out     2      ``GLC_MREQ_*``
+``m_req_addr``                         out     A
+``m_req_tag``                          out     T
+``m_snp_valid/ready``                  out/in  1
+``m_snp_op``                           out     1      ``GLC_MSNP_*``
+``m_snp_addr``                         out     A
+``m_snp_tag``                          out     T
+``m_rsp_valid/ready``                  out/in  1
+``m_rsp_op``                           out     3      ``GLC_MRSP_*``
+``m_rsp_tag``                          out     T
+``m_dat0_*``, ``m_dat1_*``             out     --     Two lanes: ``valid``, ``ready`` (in),
+                                                      ``kind`` (2), ``tag`` (T), ``beat``
+                                                      (1), ``data`` (256)
+``phy_tx_valid``                       out     3      Per link, high every cycle the link
+                                                      is up and awake
+``phy_tx_flit``                        out     1152   Link ``k`` at ``[k*384 +: 384]``
+``phy_rx_valid``                       in      3
+``phy_rx_flit``                        in      1152
+``phy_sleep``                          out     3      Asks the PHY to sleep
+``phy_awake``                          in      3      The PHY is awake
+``phy_wake_out``                       out     3      Out-of-band wake to the partner
+``phy_wake_in``                        in      3      Out-of-band wake from the partner
+``s_apb_psel/penable/pwrite``          in      1      APB4 slave
+``s_apb_paddr``                        in      12
+``s_apb_pwdata``                       in      32
+``s_apb_pstrb``                        in      4
+``s_apb_pprot``                        in      3
+``s_apb_prdata``                       out     32
+``s_apb_pready``                       out     1
+``s_apb_pslverr``                      out     1
+``irq``                                out     1      Level interrupt
+=====================================  ======  =====  =================================
 
 Socket-side transaction rules, in short (``doc/interface.rst`` has them in
 full): ``s_req`` tags are RT entry indices and are not reused until the

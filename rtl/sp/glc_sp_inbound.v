@@ -386,11 +386,13 @@ module glc_sp_inbound (
     end
   endgenerate
 
-  // A failed WriteBack whose last beat already went needs no drop
+  // A failed WriteBack whose last beat has gone, or goes now, needs no drop
   integer i;
+  reg req_last_now;
   always @(*) begin
     wb_in_next   = wb_in_reg;
     wb_drop_next = wb_drop_reg;
+    req_last_now = 1'b0;
     for (i = 0; i < 2; i = i + 1) begin
       if (lane_wb_last[i]) begin
         wb_in_next[lane_index[i]] = 1'b1;
@@ -398,11 +400,14 @@ module glc_sp_inbound (
       if (lane_drop_last[i]) begin
         wb_drop_next[lane_index[i]] = 1'b0;
       end
+      if (lane_wb_last[i] && (lane_index[i] == req_index)) begin
+        req_last_now = 1'b1;
+      end
     end
     if ((req_fwd || req_err_pop) && req_is_wb) begin
       wb_in_next[req_index] = 1'b0;
     end
-    if (req_err_pop && req_is_wb && !wb_in_reg[req_index]) begin
+    if (req_err_pop && req_is_wb && !wb_in_reg[req_index] && !req_last_now) begin
       wb_drop_next[req_index] = 1'b1;
     end
   end

@@ -34,11 +34,14 @@ module glc_sp_inbound_sva (
   wire [`GLC_SOCK_W-1:0] con_home = sp_ht_con_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
   wire [3:0] plane_size = 4'd1 << strap_dim;
 
-  // Nothing accepted in reset
+  // Nothing accepted in reset, from the second reset edge on
+  reg reset_edge_seen;
+  initial reset_edge_seen = 1'b0;
+  always @(posedge clk) reset_edge_seen <= !rst_n;
+
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !s_req_ready && !s_snp_ready && !s_rsp_ready && !s_dat0_ready && !s_dat1_ready);
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |->
+      !s_req_ready && !s_snp_ready && !s_rsp_ready && !s_dat0_ready && !s_dat1_ready);
 
   // Quiesce stops requests and consults
   a_quiesce :

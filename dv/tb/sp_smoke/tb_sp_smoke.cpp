@@ -1,0 +1,755 @@
+// Socket port bring-up bench: random traffic on every channel with random stalls
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vglc_sp.h"
+
+#ifdef GLC_PNR_SIZE
+const int kRtEntries = 64;
+#else
+const int kRtEntries = 256;
+#endif
+const int kBeatWords = 8;
+const int kAddrBits = 34;
+const int kSocket = 1;
+const int kDim = 2;
+const int kHalf = 0;
+
+// Socket and bridge encodings
+enum { SREQ_RD_SHARED = 0, SREQ_RD_OWN = 1, SREQ_UPGRADE = 2, SREQ_WRITE_BACK = 3 };
+enum { SRSP_SNP_I = 0, SRSP_SNP_S_DATA = 3, SRSP_MEM_WR_DONE = 4, SRSP_MEM_RD_DONE = 5 };
+enum { SDAT_WB = 0, SDAT_SNP = 1, SDAT_MEM = 2 };
+enum { MRSP_GRANT_S = 0, MRSP_GRANT_M = 1, MRSP_UPGRADE_DONE = 2, MRSP_WB_DONE = 3 };
+enum { MRSP_REQ_ERROR = 4, MRSP_CONSULT_DONE = 5, MRSP_CONSULT_DATA = 6, MRSP_CONSULT_ERROR = 7 };
+enum { MDAT_RD = 0, MDAT_CONSULT = 1, MDAT_MEM_WR = 2 };
+
+static std::mt19937_64 rng;
+static int errors = 0;
+static uint64_t cycle = 0;
+
+#define CHECK(cond, ...)                                   \
+  do {                                                     \
+    if (!(cond)) {                                         \
+      if (errors < 20) {                                   \
+        std::printf("cycle %llu: ", (unsigned long long)cycle); \
+        std::printf(__VA_ARGS__);                          \
+        std::printf("\n");                                 \
+      }                                                    \
+      errors++;                                            \
+    }                                                      \
+  } while (0)
+
+static bool chance(int percent) { return int(rng() % 100) < percent; }
+
+static uint64_t get_bits(const uint32_t *words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+static void set_bits(uint32_t *words, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    words[bit / 32] &= ~(1u << (bit % 32));
+    words[bit / 32] |= uint32_t((value >> i) & 1u) << (bit % 32);
+  }
+}
+
+static int parity(uint64_t addr) { return __builtin_popcountll(addr) & 1; }
+
+// A line address with the given home and half
+static uint64_t make_line(int home, int half) {
+  uint64_t addr = rng() & ((1ull << 31) - 1);
+  addr |= uint64_t(home) << 31;
+  if (parity(addr) != half) addr ^= 1;
+  return addr;
+}
+
+static int pick_remote_home() {
+  int home;
+  do {
+    home = int(rng() % (1 << kDim));
+  } while (home == kSocket);
+  return home;
+}
+
+struct Msg {
+  int op;
+  int tag;
+  uint64_t addr;
+  bool operator==(const Msg &other) const {
+    return op == other.op && tag == other.tag && addr == other.addr;
+  }
+};
+
+struct Beat {
+  int kind;
+  int tag;
+  int beat;
+  uint32_t data[kBeatWords];
+  uint64_t addr;
+  bool optional;
+  bool same(const Beat &other) const {
+    if (kind != other.kind || tag != other.tag || beat != other.beat) return false;
+    for (int i = 0; i < kBeatWords; i++)
+      if (data[i] != other.data[i]) return false;
+    return true;
+  }
+};
+
+static void make_line_beats(std::deque<Beat> &queue, int kind, int tag, uint64_t addr,
+                            bool optional, std::deque<Beat> *copy) {
+  for (int b = 0; b < 2; b++) {
+    Beat beat;
+    beat.kind = kind;
+    beat.tag = tag;
+    beat.beat = b;
+    beat.addr = addr;
+    beat.optional = optional;
+    for (int i = 0; i < kBeatWords; i++) beat.data[i] = uint32_t(rng());
+    queue.push_back(beat);
+    if (copy) copy->push_back(beat);
+  }
+}
+
+struct ErrLog {
+  int code;
+  uint64_t addr;
+};
+
+// Transaction key for the line order check at the socket
+struct Presented {
+  std::string key;
+  uint64_t addr;
+};
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int traffic_cycles = 20000;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
+    if (arg.rfind("--cycles=", 0) == 0) traffic_cycles = std::atoi(arg.c_str() + 9);
+  }
+  rng.seed(seed);
+  Vglc_sp *top = new Vglc_sp;
+
+  // Socket side drive queues
+  std::deque<Msg> s_req_q, s_snp_q, s_rsp_q;
+  std::deque<Beat> s_dat_q[2];
+
+  // Inbound expectations
+  std::deque<Msg> exp_rt_req, exp_ht_con, exp_rt_rsp, exp_ht_rsp;
+  std::deque<Beat> exp_rt_dat[2], exp_ht_dat[2];
+  std::deque<Msg> exp_err_req, exp_err_snp;
+  std::vector<ErrLog> exp_err_log;
+  std::vector<int> wb_beats_seen(kRtEntries, 0);
+
+  // Tags of the socket
+  std::vector<int> req_tag_busy(kRtEntries, 0);
+  std::vector<bool> req_tag_retired(kRtEntries, false);
+  std::set<int> con_tag_busy;
+
+  // Bridge side drive queues, with the copies expected at the socket
+  std::deque<Msg> rt_rsp_q, rt_snp_q, ht_req_q, ht_rsp_q;
+  std::deque<Beat> rt_dat_q[2], ht_dat_q[2];
+  std::deque<Msg> exp_m_rsp_rt, exp_m_rsp_ht, exp_m_snp, exp_m_req;
+  std::deque<Beat> exp_m_dat_rt[2], exp_m_dat_ht[2];
+  std::vector<uint64_t> rt_lines, ht_lines;
+  for (int i = 0; i < 4; i++) rt_lines.push_back(make_line(pick_remote_home(), kHalf));
+  for (int i = 0; i < 4; i++) ht_lines.push_back(make_line(kSocket, kHalf));
+  std::set<int> rt_tag_busy, ht_tag_busy, con_out_busy, snp_slot_busy;
+  std::vector<int> rt_wait(256, 0), con_wait(256, 0), ht_wait(256, 0);
+
+  // Socket-side lane state for the line order check
+  bool lane_mid[2] = {false, false};
+  Presented lane_open[2];
+
+  int expect_rt_rsp_done = -1, expect_ht_rsp_done = -1, expect_snp_done = -1,
+      expect_req_done = -1;
+  int expect_rt_dat_done[2] = {-1, -1}, expect_ht_dat_done[2] = {-1, -1};
+
+  long counts[16] = {0};
+  const int total_cycles = traffic_cycles + 3000;
+  bool drained = false;
+
+  top->strap_socket_id = kSocket;
+  top->strap_dim = kDim;
+  top->strap_half = kHalf;
+  top->rst_n = 0;
+  top->clk = 0;
+  for (int i = 0; i < 8; i++) {
+    top->clk = 0;
+    top->eval();
+    top->clk = 1;
+    top->eval();
+  }
+  top->rst_n = 1;
+
+  for (cycle = 0; cycle < uint64_t(total_cycles); cycle++) {
+    bool traffic = cycle < uint64_t(traffic_cycles);
+
+    // New socket requests, some of them failing a check
+    if (traffic && chance(15) && s_req_q.size() < 4) {
+      int tag = int(rng() % kRtEntries);
+      if (!req_tag_busy[tag] && !req_tag_retired[tag]) {
+        Msg msg;
+        msg.op = int(rng() % 4);
+        msg.tag = tag;
+        int kind = int(rng() % 20);
+        int code = 0;
+        if (kind == 0) {
+          msg.addr = make_line(pick_remote_home(), 1 - kHalf);
+          code = 1;
+        } else if (kind == 1) {
+          msg.addr = make_line(4 + int(rng() % 4), kHalf);
+          code = 2;
+        } else if (kind == 2) {
+          msg.addr = make_line(kSocket, kHalf);
+          code = 11;
+        } else {
+          msg.addr = make_line(pick_remote_home(), kHalf);
+        }
+        req_tag_busy[tag] = msg.op == SREQ_WRITE_BACK ? 3 : 1;
+        s_req_q.push_back(msg);
+        if (code) {
+          exp_err_req.push_back({MRSP_REQ_ERROR, tag, msg.addr});
+          exp_err_log.push_back({code, msg.addr});
+        } else {
+          exp_rt_req.push_back(msg);
+        }
+        if (msg.op == SREQ_WRITE_BACK) {
+          int lane = int(rng() % 2);
+          make_line_beats(s_dat_q[lane], SDAT_WB, tag, msg.addr, code != 0, nullptr);
+          for (int b = 0; b < 2; b++) {
+            Beat copy = s_dat_q[lane][s_dat_q[lane].size() - 2 + b];
+            exp_rt_dat[lane].push_back(copy);
+          }
+          // A tag of a failed WriteBack is not reused in this run
+          if (code) req_tag_retired[tag] = true;
+        }
+      }
+    }
+
+    // New consults
+    if (traffic && chance(8) && s_snp_q.size() < 4) {
+      int tag = int(rng() % 256);
+      if (!con_tag_busy.count(tag)) {
+        Msg msg;
+        msg.op = int(rng() % 2);
+        msg.tag = tag;
+        int kind = int(rng() % 16);
+        int code = 0;
+        if (kind == 0) {
+          msg.addr = make_line(kSocket, 1 - kHalf);
+          code = 3;
+        } else if (kind == 1) {
+          msg.addr = make_line(4 + int(rng() % 4), kHalf);
+          code = 2;
+        } else if (kind == 2) {
+          msg.addr = make_line(pick_remote_home(), kHalf);
+          code = 12;
+        } else {
+          msg.addr = make_line(kSocket, kHalf);
+        }
+        con_tag_busy.insert(tag);
+        s_snp_q.push_back(msg);
+        if (code) {
+          exp_err_snp.push_back({MRSP_CONSULT_ERROR, tag, msg.addr});
+          exp_err_log.push_back({code, msg.addr});
+        } else {
+          exp_ht_con.push_back(msg);
+        }
+      }
+    }
+
+    // Socket responses and their data
+    if (traffic && chance(10) && s_rsp_q.size() < 4) {
+      Msg msg;
+      msg.op = int(rng() % 6);
+      msg.tag = int(rng() % 256);
+      msg.addr = 0;
+      s_rsp_q.push_back(msg);
+      if (msg.op <= SRSP_SNP_S_DATA)
+        exp_rt_rsp.push_back(msg);
+      else
+        exp_ht_rsp.push_back(msg);
+      if (msg.op == 2 || msg.op == 3 || msg.op == SRSP_MEM_RD_DONE) {
+        int lane = int(rng() % 2);
+        bool to_rt = msg.op != SRSP_MEM_RD_DONE;
+        make_line_beats(s_dat_q[lane], to_rt ? SDAT_SNP : SDAT_MEM, msg.tag, 0, false,
+                        to_rt ? &exp_rt_dat[lane] : &exp_ht_dat[lane]);
+      }
+    }
+
+    // RT traffic toward the socket, on a few lines to make them meet
+    if (traffic && chance(12)) {
+      int tag = int(rng() % 256);
+      if (!rt_tag_busy.count(tag)) {
+        Msg msg;
+        msg.tag = tag;
+        msg.addr = rt_lines[rng() % rt_lines.size()];
+        msg.op = int(rng() % 4);
+        rt_tag_busy.insert(tag);
+        rt_rsp_q.push_back(msg);
+        exp_m_rsp_rt.push_back(msg);
+        rt_wait[tag] = 1;
+        if (msg.op == MRSP_GRANT_S || msg.op == MRSP_GRANT_M) {
+          int lane = int(rng() % 2);
+          make_line_beats(rt_dat_q[lane], MDAT_RD, tag, msg.addr, false, &exp_m_dat_rt[lane]);
+          rt_wait[tag] = 2;
+        }
+      }
+    }
+    if (traffic && chance(5)) {
+      int slot = int(rng() % 32);
+      if (!snp_slot_busy.count(slot)) {
+        Msg msg;
+        msg.op = int(rng() % 2);
+        msg.tag = slot;
+        msg.addr = rt_lines[rng() % rt_lines.size()];
+        snp_slot_busy.insert(slot);
+        rt_snp_q.push_back(msg);
+        exp_m_snp.push_back(msg);
+      }
+    }
+
+    // HT traffic toward the socket
+    if (traffic && chance(6)) {
+      int tag = int(rng() % 128);
+      if (!con_out_busy.count(tag)) {
+        Msg msg;
+        msg.tag = tag;
+        msg.addr = ht_lines[rng() % ht_lines.size()];
+        msg.op = MRSP_CONSULT_DONE + int(rng() % 2);
+        con_out_busy.insert(tag);
+        ht_rsp_q.push_back(msg);
+        exp_m_rsp_ht.push_back(msg);
+        con_wait[tag] = 1;
+        if (msg.op == MRSP_CONSULT_DATA) {
+          int lane = int(rng() % 2);
+          make_line_beats(ht_dat_q[lane], MDAT_CONSULT, tag, msg.addr, false,
+                          &exp_m_dat_ht[lane]);
+          con_wait[tag] = 2;
+        }
+      }
+    }
+    if (traffic && chance(8)) {
+      int tag = 128 + int(rng() % 128);
+      if (!ht_tag_busy.count(tag)) {
+        Msg msg;
+        msg.tag = tag;
+        msg.addr = ht_lines[rng() % ht_lines.size()];
+        msg.op = int(rng() % 3);
+        ht_tag_busy.insert(tag);
+        ht_req_q.push_back(msg);
+        exp_m_req.push_back(msg);
+        ht_wait[tag] = 1;
+        if (msg.op == 2) {
+          int lane = int(rng() % 2);
+          make_line_beats(ht_dat_q[lane], MDAT_MEM_WR, tag, msg.addr, false,
+                          &exp_m_dat_ht[lane]);
+          ht_wait[tag] = 2;
+        }
+      }
+    }
+
+    // Drive the socket side
+    top->s_req_valid = !s_req_q.empty();
+    if (!s_req_q.empty()) {
+      top->s_req_op = s_req_q.front().op;
+      top->s_req_tag = s_req_q.front().tag;
+      top->s_req_addr = s_req_q.front().addr;
+    }
+    top->s_snp_valid = !s_snp_q.empty();
+    if (!s_snp_q.empty()) {
+      top->s_snp_op = s_snp_q.front().op;
+      top->s_snp_tag = s_snp_q.front().tag;
+      top->s_snp_addr = s_snp_q.front().addr;
+    }
+    top->s_rsp_valid = !s_rsp_q.empty();
+    if (!s_rsp_q.empty()) {
+      top->s_rsp_op = s_rsp_q.front().op;
+      top->s_rsp_tag = s_rsp_q.front().tag;
+    }
+    top->s_dat0_valid = !s_dat_q[0].empty();
+    if (!s_dat_q[0].empty()) {
+      const Beat &b = s_dat_q[0].front();
+      top->s_dat0_kind = b.kind;
+      top->s_dat0_tag = b.tag;
+      top->s_dat0_beat = b.beat;
+      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = b.data[i];
+    }
+    top->s_dat1_valid = !s_dat_q[1].empty();
+    if (!s_dat_q[1].empty()) {
+      const Beat &b = s_dat_q[1].front();
+      top->s_dat1_kind = b.kind;
+      top->s_dat1_tag = b.tag;
+      top->s_dat1_beat = b.beat;
+      for (int i = 0; i < kBeatWords; i++) top->s_dat1_data[i] = b.data[i];
+    }
+    top->pm_quiesce = traffic && (cycle % 2000) >= 1900;
+
+    // Drive the bridge side
+    int stall = drained ? 0 : 30;
+    top->sp_rt_req_ready = !chance(stall);
+    top->sp_rt_rsp_ready = !chance(stall);
+    top->sp_rt_dat_ready = (chance(stall) ? 0 : 1) | (chance(stall) ? 0 : 2);
+    top->sp_ht_con_ready = !chance(stall);
+    top->sp_ht_rsp_ready = !chance(stall);
+    top->sp_ht_dat_ready = (chance(stall) ? 0 : 1) | (chance(stall) ? 0 : 2);
+
+    top->rt_sp_rsp_valid = !rt_rsp_q.empty();
+    if (!rt_rsp_q.empty()) {
+      top->rt_sp_rsp_op = rt_rsp_q.front().op;
+      top->rt_sp_rsp_tag = rt_rsp_q.front().tag;
+      top->rt_sp_rsp_addr = rt_rsp_q.front().addr;
+    }
+    top->rt_sp_snp_valid = !rt_snp_q.empty();
+    if (!rt_snp_q.empty()) {
+      top->rt_sp_snp_op = rt_snp_q.front().op;
+      top->rt_sp_snp_tag = rt_snp_q.front().tag;
+      top->rt_sp_snp_addr = rt_snp_q.front().addr;
+    }
+    top->ht_sp_req_valid = !ht_req_q.empty();
+    if (!ht_req_q.empty()) {
+      top->ht_sp_req_op = ht_req_q.front().op;
+      top->ht_sp_req_tag = ht_req_q.front().tag;
+      top->ht_sp_req_addr = ht_req_q.front().addr;
+    }
+    top->ht_sp_rsp_valid = !ht_rsp_q.empty();
+    if (!ht_rsp_q.empty()) {
+      top->ht_sp_rsp_op = ht_rsp_q.front().op;
+      top->ht_sp_rsp_tag = ht_rsp_q.front().tag;
+      top->ht_sp_rsp_addr = ht_rsp_q.front().addr;
+    }
+    {
+      uint32_t kind_rt = 0, kind_ht = 0, tag_rt = 0, tag_ht = 0, beat_rt = 0, beat_ht = 0;
+      uint32_t valid_rt = 0, valid_ht = 0;
+      for (int k = 0; k < 2; k++) {
+        if (!rt_dat_q[k].empty()) {
+          const Beat &b = rt_dat_q[k].front();
+          valid_rt |= 1u << k;
+          kind_rt |= uint32_t(b.kind) << (2 * k);
+          tag_rt |= uint32_t(b.tag) << (8 * k);
+          beat_rt |= uint32_t(b.beat) << k;
+          for (int i = 0; i < kBeatWords; i++) top->rt_sp_dat_data[k * kBeatWords + i] = b.data[i];
+          set_bits(top->rt_sp_dat_addr.data(), k * kAddrBits, kAddrBits, b.addr);
+        }
+        if (!ht_dat_q[k].empty()) {
+          const Beat &b = ht_dat_q[k].front();
+          valid_ht |= 1u << k;
+          kind_ht |= uint32_t(b.kind) << (2 * k);
+          tag_ht |= uint32_t(b.tag) << (8 * k);
+          beat_ht |= uint32_t(b.beat) << k;
+          for (int i = 0; i < kBeatWords; i++) top->ht_sp_dat_data[k * kBeatWords + i] = b.data[i];
+          set_bits(top->ht_sp_dat_addr.data(), k * kAddrBits, kAddrBits, b.addr);
+        }
+      }
+      top->rt_sp_dat_valid = valid_rt;
+      top->rt_sp_dat_kind = kind_rt;
+      top->rt_sp_dat_tag = tag_rt;
+      top->rt_sp_dat_beat = beat_rt;
+      top->ht_sp_dat_valid = valid_ht;
+      top->ht_sp_dat_kind = kind_ht;
+      top->ht_sp_dat_tag = tag_ht;
+      top->ht_sp_dat_beat = beat_ht;
+    }
+    int socket_stall = drained ? 0 : 25;
+    top->m_req_ready = !chance(socket_stall);
+    top->m_snp_ready = !chance(socket_stall);
+    top->m_rsp_ready = !chance(socket_stall);
+    top->m_dat0_ready = !chance(socket_stall);
+    top->m_dat1_ready = !chance(socket_stall);
+
+    top->clk = 0;
+    top->eval();
+
+    // Done strobes expected from the previous cycle
+    CHECK(top->sp_rt_rsp_done == (expect_rt_rsp_done >= 0), "sp_rt_rsp_done %d", top->sp_rt_rsp_done);
+    if (expect_rt_rsp_done >= 0)
+      CHECK(top->sp_rt_rsp_done_tag == expect_rt_rsp_done, "sp_rt_rsp_done_tag");
+    CHECK(top->sp_ht_rsp_done == (expect_ht_rsp_done >= 0), "sp_ht_rsp_done");
+    if (expect_ht_rsp_done >= 0)
+      CHECK(top->sp_ht_rsp_done_tag == expect_ht_rsp_done, "sp_ht_rsp_done_tag");
+    CHECK(top->sp_rt_snp_done == (expect_snp_done >= 0), "sp_rt_snp_done");
+    if (expect_snp_done >= 0) CHECK(top->sp_rt_snp_done_tag == expect_snp_done, "sp_rt_snp_done_tag");
+    CHECK(top->sp_ht_req_done == (expect_req_done >= 0), "sp_ht_req_done");
+    if (expect_req_done >= 0) CHECK(top->sp_ht_req_done_tag == expect_req_done, "sp_ht_req_done_tag");
+    for (int k = 0; k < 2; k++) {
+      CHECK(((top->sp_rt_dat_done >> k) & 1) == (expect_rt_dat_done[k] >= 0), "sp_rt_dat_done[%d]", k);
+      if (expect_rt_dat_done[k] >= 0)
+        CHECK(((top->sp_rt_dat_done_tag >> (8 * k)) & 0xff) == unsigned(expect_rt_dat_done[k]),
+              "sp_rt_dat_done_tag[%d]", k);
+      CHECK(((top->sp_ht_dat_done >> k) & 1) == (expect_ht_dat_done[k] >= 0), "sp_ht_dat_done[%d]", k);
+      if (expect_ht_dat_done[k] >= 0)
+        CHECK(((top->sp_ht_dat_done_tag >> (8 * k)) & 0xff) == unsigned(expect_ht_dat_done[k]),
+              "sp_ht_dat_done_tag[%d]", k);
+    }
+    for (int tag : {expect_rt_rsp_done})
+      if (tag >= 0 && --rt_wait[tag] == 0) rt_tag_busy.erase(tag);
+    for (int k = 0; k < 2; k++)
+      if (expect_rt_dat_done[k] >= 0 && --rt_wait[expect_rt_dat_done[k]] == 0)
+        rt_tag_busy.erase(expect_rt_dat_done[k]);
+    if (expect_ht_rsp_done >= 0 && --con_wait[expect_ht_rsp_done] == 0)
+      con_out_busy.erase(expect_ht_rsp_done);
+    if (expect_req_done >= 0 && --ht_wait[expect_req_done] == 0) ht_tag_busy.erase(expect_req_done);
+    for (int k = 0; k < 2; k++) {
+      if (expect_ht_dat_done[k] < 0) continue;
+      int tag = expect_ht_dat_done[k];
+      // Consult tags are below 128 and memory request tags above
+      if (tag < 128) {
+        if (--con_wait[tag] == 0) con_out_busy.erase(tag);
+      } else if (--ht_wait[tag] == 0) {
+        ht_tag_busy.erase(tag);
+      }
+    }
+    if (expect_snp_done >= 0) snp_slot_busy.erase(expect_snp_done);
+    expect_rt_rsp_done = expect_ht_rsp_done = expect_snp_done = expect_req_done = -1;
+    expect_rt_dat_done[0] = expect_rt_dat_done[1] = expect_ht_dat_done[0] = expect_ht_dat_done[1] = -1;
+
+    // What the socket sees now, matched against what each unit sent
+    std::vector<Presented> presented;
+    int rsp_source = -1;
+    if (top->m_rsp_valid) {
+      Msg got = {top->m_rsp_op, top->m_rsp_tag, 0};
+      std::deque<Msg> *sources[4] = {&exp_m_rsp_rt, &exp_m_rsp_ht, &exp_err_req, &exp_err_snp};
+      for (int s = 0; s < 4 && rsp_source < 0; s++)
+        if (!sources[s]->empty() && sources[s]->front().op == got.op &&
+            sources[s]->front().tag == got.tag)
+          rsp_source = s;
+      CHECK(rsp_source >= 0, "m_rsp op %d tag %d matches no unit", got.op, got.tag);
+      if (rsp_source == 0) presented.push_back({"R" + std::to_string(got.tag), exp_m_rsp_rt.front().addr});
+      if (rsp_source == 1) presented.push_back({"C" + std::to_string(got.tag), exp_m_rsp_ht.front().addr});
+    }
+    if (top->m_snp_valid) {
+      CHECK(!exp_m_snp.empty(), "unexpected m_snp");
+      if (!exp_m_snp.empty()) {
+        Msg want = exp_m_snp.front();
+        Msg got = {top->m_snp_op, top->m_snp_tag, top->m_snp_addr};
+        CHECK(got == want, "m_snp op %d tag %d", got.op, got.tag);
+        presented.push_back({"S" + std::to_string(got.tag), got.addr});
+      }
+    }
+    if (top->m_req_valid) {
+      CHECK(!exp_m_req.empty(), "unexpected m_req");
+      if (!exp_m_req.empty()) {
+        Msg got = {top->m_req_op, top->m_req_tag, top->m_req_addr};
+        CHECK(got == exp_m_req.front(), "m_req op %d tag %d", got.op, got.tag);
+      }
+    }
+    int lane_source[2] = {-1, -1};
+    for (int k = 0; k < 2; k++) {
+      bool valid = k ? top->m_dat1_valid : top->m_dat0_valid;
+      if (!valid) {
+        if (lane_mid[k]) presented.push_back(lane_open[k]);
+        continue;
+      }
+      Beat got;
+      got.kind = k ? top->m_dat1_kind : top->m_dat0_kind;
+      got.tag = k ? top->m_dat1_tag : top->m_dat0_tag;
+      got.beat = k ? top->m_dat1_beat : top->m_dat0_beat;
+      for (int i = 0; i < kBeatWords; i++) got.data[i] = k ? top->m_dat1_data[i] : top->m_dat0_data[i];
+      if (!exp_m_dat_rt[k].empty() && exp_m_dat_rt[k].front().same(got)) lane_source[k] = 0;
+      else if (!exp_m_dat_ht[k].empty() && exp_m_dat_ht[k].front().same(got)) lane_source[k] = 1;
+      CHECK(lane_source[k] >= 0, "m_dat%d kind %d tag %d beat %d matches no unit", k, got.kind, got.tag, got.beat);
+      if (lane_source[k] >= 0) {
+        const Beat &want = lane_source[k] ? exp_m_dat_ht[k].front() : exp_m_dat_rt[k].front();
+        const char *prefix = want.kind == MDAT_RD ? "R" : want.kind == MDAT_CONSULT ? "C" : "W";
+        presented.push_back({prefix + std::to_string(want.tag), want.addr});
+      }
+    }
+
+    // Nothing further about a line while an older message of another transaction waits
+    for (size_t a = 0; a < presented.size(); a++)
+      for (size_t b = a + 1; b < presented.size(); b++)
+        CHECK(presented[a].addr != presented[b].addr || presented[a].key == presented[b].key,
+              "line %llx presented for %s and %s together", (unsigned long long)presented[a].addr,
+              presented[a].key.c_str(), presented[b].key.c_str());
+
+    // Inbound channels toward the trackers
+    if (top->sp_rt_req_valid && top->sp_rt_req_ready) {
+      Msg got = {top->sp_rt_req_op, top->sp_rt_req_tag, top->sp_rt_req_addr};
+      CHECK(!exp_rt_req.empty() && got == exp_rt_req.front(), "sp_rt_req op %d tag %d", got.op, got.tag);
+      if (!exp_rt_req.empty()) exp_rt_req.pop_front();
+      if (got.op == SREQ_WRITE_BACK) {
+        CHECK(wb_beats_seen[got.tag] == 2, "WriteBack tag %d before its beats", got.tag);
+        wb_beats_seen[got.tag] = 0;
+      }
+      req_tag_busy[got.tag]--;
+      counts[0]++;
+    }
+    if (top->sp_ht_con_valid && top->sp_ht_con_ready) {
+      Msg got = {top->sp_ht_con_op, top->sp_ht_con_tag, top->sp_ht_con_addr};
+      CHECK(!exp_ht_con.empty() && got == exp_ht_con.front(), "sp_ht_con tag %d", got.tag);
+      if (!exp_ht_con.empty()) exp_ht_con.pop_front();
+      con_tag_busy.erase(got.tag);
+      counts[1]++;
+    }
+    if (top->sp_rt_rsp_valid && top->sp_rt_rsp_ready) {
+      Msg got = {top->sp_rt_rsp_op, top->sp_rt_rsp_tag, 0};
+      CHECK(!exp_rt_rsp.empty() && got == exp_rt_rsp.front(), "sp_rt_rsp op %d tag %d", got.op, got.tag);
+      if (!exp_rt_rsp.empty()) exp_rt_rsp.pop_front();
+      counts[2]++;
+    }
+    if (top->sp_ht_rsp_valid && top->sp_ht_rsp_ready) {
+      Msg got = {top->sp_ht_rsp_op, top->sp_ht_rsp_tag, 0};
+      CHECK(!exp_ht_rsp.empty() && got == exp_ht_rsp.front(), "sp_ht_rsp op %d tag %d", got.op, got.tag);
+      if (!exp_ht_rsp.empty()) exp_ht_rsp.pop_front();
+      counts[3]++;
+    }
+    for (int k = 0; k < 2; k++) {
+      for (int unit = 0; unit < 2; unit++) {
+        unsigned valid = unit ? top->sp_ht_dat_valid : top->sp_rt_dat_valid;
+        unsigned ready = unit ? top->sp_ht_dat_ready : top->sp_rt_dat_ready;
+        if (!((valid & ready) >> k & 1)) continue;
+        Beat got;
+        got.kind = ((unit ? top->sp_ht_dat_kind : top->sp_rt_dat_kind) >> (2 * k)) & 3;
+        got.tag = ((unit ? top->sp_ht_dat_tag : top->sp_rt_dat_tag) >> (8 * k)) & 0xff;
+        got.beat = ((unit ? top->sp_ht_dat_beat : top->sp_rt_dat_beat) >> k) & 1;
+        for (int i = 0; i < kBeatWords; i++)
+          got.data[i] = unit ? top->sp_ht_dat_data[k * kBeatWords + i] : top->sp_rt_dat_data[k * kBeatWords + i];
+        std::deque<Beat> &want = unit ? exp_ht_dat[k] : exp_rt_dat[k];
+        while (!want.empty() && want.front().optional && !want.front().same(got)) want.pop_front();
+        CHECK(!want.empty() && want.front().same(got), "sp_%s_dat%d kind %d tag %d beat %d",
+              unit ? "ht" : "rt", k, got.kind, got.tag, got.beat);
+        if (!want.empty()) want.pop_front();
+        if (!unit && got.kind == SDAT_WB) wb_beats_seen[got.tag]++;
+        counts[4 + unit]++;
+      }
+    }
+
+    // Error completions and reports
+    if (top->sp_err_valid) {
+      bool found = false;
+      for (size_t i = 0; i < exp_err_log.size(); i++) {
+        if (exp_err_log[i].code == top->sp_err_code && exp_err_log[i].addr == top->sp_err_addr) {
+          exp_err_log.erase(exp_err_log.begin() + i);
+          found = true;
+          break;
+        }
+      }
+      CHECK(found, "sp_err code %d addr %llx", top->sp_err_code, (unsigned long long)top->sp_err_addr);
+      counts[6]++;
+    }
+
+    // Socket side handshakes
+    bool s_req_fire = top->s_req_valid && top->s_req_ready;
+    bool s_snp_fire = top->s_snp_valid && top->s_snp_ready;
+    bool s_rsp_fire = top->s_rsp_valid && top->s_rsp_ready;
+    bool s_dat_fire[2] = {top->s_dat0_valid && top->s_dat0_ready, top->s_dat1_valid && top->s_dat1_ready};
+    if (top->pm_quiesce) CHECK(!top->s_req_ready && !top->s_snp_ready, "ready under quiesce");
+    bool m_rsp_fire = top->m_rsp_valid && top->m_rsp_ready;
+    bool m_snp_fire = top->m_snp_valid && top->m_snp_ready;
+    bool m_req_fire = top->m_req_valid && top->m_req_ready;
+    bool m_dat_fire[2] = {top->m_dat0_valid && top->m_dat0_ready, top->m_dat1_valid && top->m_dat1_ready};
+    bool rt_rsp_fire = top->rt_sp_rsp_valid && top->rt_sp_rsp_ready;
+    bool rt_snp_fire = top->rt_sp_snp_valid && top->rt_sp_snp_ready;
+    bool ht_req_fire = top->ht_sp_req_valid && top->ht_sp_req_ready;
+    bool ht_rsp_fire = top->ht_sp_rsp_valid && top->ht_sp_rsp_ready;
+    unsigned rt_dat_fire = top->rt_sp_dat_valid & top->rt_sp_dat_ready;
+    unsigned ht_dat_fire = top->ht_sp_dat_valid & top->ht_sp_dat_ready;
+
+    if (m_rsp_fire && rsp_source >= 0) {
+      std::deque<Msg> *sources[4] = {&exp_m_rsp_rt, &exp_m_rsp_ht, &exp_err_req, &exp_err_snp};
+      if (rsp_source == 0) expect_rt_rsp_done = sources[0]->front().tag;
+      if (rsp_source == 1) expect_ht_rsp_done = sources[1]->front().tag;
+      if (rsp_source == 2) req_tag_busy[sources[2]->front().tag]--;
+      if (rsp_source == 3) con_tag_busy.erase(sources[3]->front().tag);
+      sources[rsp_source]->pop_front();
+      counts[7]++;
+    }
+    if (m_snp_fire && !exp_m_snp.empty()) {
+      expect_snp_done = exp_m_snp.front().tag;
+      exp_m_snp.pop_front();
+      counts[8]++;
+    }
+    if (m_req_fire && !exp_m_req.empty()) {
+      expect_req_done = exp_m_req.front().tag;
+      exp_m_req.pop_front();
+      counts[9]++;
+    }
+    for (int k = 0; k < 2; k++) {
+      if (!m_dat_fire[k] || lane_source[k] < 0) continue;
+      std::deque<Beat> &q = lane_source[k] ? exp_m_dat_ht[k] : exp_m_dat_rt[k];
+      const Beat &b = q.front();
+      const char *prefix = b.kind == MDAT_RD ? "R" : b.kind == MDAT_CONSULT ? "C" : "W";
+      lane_mid[k] = b.beat == 0;
+      lane_open[k] = {prefix + std::to_string(b.tag), b.addr};
+      if (b.beat == 1) {
+        if (lane_source[k]) expect_ht_dat_done[k] = b.tag;
+        else expect_rt_dat_done[k] = b.tag;
+      }
+      q.pop_front();
+      counts[10]++;
+    }
+
+    top->clk = 1;
+    top->eval();
+
+    if (s_req_fire) s_req_q.pop_front();
+    for (int k = 0; k < 2; k++)
+      if (s_dat_fire[k] && s_dat_q[k].front().kind == SDAT_WB) req_tag_busy[s_dat_q[k].front().tag]--;
+    if (s_snp_fire) s_snp_q.pop_front();
+    if (s_rsp_fire) s_rsp_q.pop_front();
+    for (int k = 0; k < 2; k++)
+      if (s_dat_fire[k]) s_dat_q[k].pop_front();
+    if (rt_rsp_fire) rt_rsp_q.pop_front();
+    if (rt_snp_fire) rt_snp_q.pop_front();
+    if (ht_req_fire) ht_req_q.pop_front();
+    if (ht_rsp_fire) ht_rsp_q.pop_front();
+    for (int k = 0; k < 2; k++) {
+      if (rt_dat_fire >> k & 1) rt_dat_q[k].pop_front();
+      if (ht_dat_fire >> k & 1) ht_dat_q[k].pop_front();
+    }
+
+    if (!traffic && !drained) drained = true;
+    if (errors >= 20) break;
+  }
+
+  // Everything delivered and the port idle
+  auto pending_required = [](const std::deque<Beat> &q) {
+    for (const Beat &b : q)
+      if (!b.optional) return true;
+    return false;
+  };
+  CHECK(exp_rt_req.empty() && exp_ht_con.empty() && exp_rt_rsp.empty() && exp_ht_rsp.empty(),
+        "inbound messages left: req %zu con %zu rsp %zu/%zu", exp_rt_req.size(), exp_ht_con.size(),
+        exp_rt_rsp.size(), exp_ht_rsp.size());
+  for (int k = 0; k < 2; k++)
+    CHECK(!pending_required(exp_rt_dat[k]) && exp_ht_dat[k].empty(), "inbound beats left on lane %d", k);
+  CHECK(exp_m_rsp_rt.empty() && exp_m_rsp_ht.empty() && exp_err_req.empty() && exp_err_snp.empty(),
+        "m_rsp left: rt %zu ht %zu err %zu/%zu", exp_m_rsp_rt.size(), exp_m_rsp_ht.size(),
+        exp_err_req.size(), exp_err_snp.size());
+  CHECK(exp_m_snp.empty() && exp_m_req.empty(), "m_snp or m_req left");
+  for (int k = 0; k < 2; k++)
+    CHECK(exp_m_dat_rt[k].empty() && exp_m_dat_ht[k].empty(), "m_dat%d beats left", k);
+  CHECK(exp_err_log.empty(), "%zu error reports missing", exp_err_log.size());
+  CHECK(top->sp_idle, "sp_idle low after drain");
+
+  std::printf("sp_smoke seed %llu: %d cycles\n", (unsigned long long)seed, int(cycle));
+  std::printf("  inbound: %ld requests, %ld consults, %ld rt rsp, %ld ht rsp, %ld rt beats, %ld ht beats\n",
+              counts[0], counts[1], counts[2], counts[3], counts[4], counts[5]);
+  std::printf("  outbound: %ld m_rsp, %ld m_snp, %ld m_req, %ld m_dat beats, %ld error reports\n",
+              counts[7], counts[8], counts[9], counts[10], counts[6]);
+  top->final();
+  delete top;
+  if (errors) {
+    std::printf("FAIL: %d mismatches\n", errors);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

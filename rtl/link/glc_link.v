@@ -109,6 +109,8 @@ module glc_link (
   reg                       initack_pending_next;
   reg                       replay_req_pending_reg;
   reg                       replay_req_pending_next;
+  reg  [              15:0] initack_holdoff_reg;
+  reg  [              15:0] initack_holdoff_next;
 
   // Holding queue and stall
   reg  [       RFLIT_W-1:0] hold0_reg;
@@ -212,11 +214,20 @@ module glc_link (
   wire replay_req_sent = send_idle && state_up && !initack_pending_reg && replay_req_pending_reg;
 
   // Commands owed
+  // A retraining partner sends init in every flit. While up we answer at
+  // most once per half replay timeout, so that the answers cannot starve
+  // our own traffic and replays.
+  wire init_seen = rx_good && (rx_cmd == `GLC_CMD_INIT);
+  wire initack_due = state_train || (state_up && (initack_holdoff_reg == 16'd0));
+
   always @* begin
     initack_pending_next = initack_pending_reg && !initack_sent;
-    if (rx_good && (rx_cmd == `GLC_CMD_INIT) && (state_up || state_train))
-      initack_pending_next = 1'b1;
+    if (init_seen && initack_due) initack_pending_next = 1'b1;
     replay_req_pending_next = (replay_req_pending_reg && !replay_req_sent) || rx_gap;
+
+    if (initack_sent) initack_holdoff_next = {1'b0, cfg_replay_timeout[15:1]};
+    else if (initack_holdoff_reg != 16'd0) initack_holdoff_next = initack_holdoff_reg - 1'b1;
+    else initack_holdoff_next = initack_holdoff_reg;
   end
 
   // Training, replay limit and link down
@@ -443,6 +454,7 @@ module glc_link (
       replay_timer_reg <= 16'd0;
       initack_pending_reg <= 1'b0;
       replay_req_pending_reg <= 1'b0;
+      initack_holdoff_reg <= 16'd0;
       hold_count_reg <= 2'd0;
       stall_reg <= 1'b1;
       stall_d1_reg <= 1'b1;
@@ -474,6 +486,7 @@ module glc_link (
       replay_timer_reg <= replay_timer_next;
       initack_pending_reg <= initack_pending_next;
       replay_req_pending_reg <= replay_req_pending_next;
+      initack_holdoff_reg <= initack_holdoff_next;
       hold_count_reg <= hold_count_next;
       stall_reg <= stall_next;
       stall_d1_reg <= stall_reg;

@@ -1,0 +1,825 @@
+// Two link layers joined by a PHY model, with a router model on each side
+
+#include <zlib.h>
+
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vglc_link.h"
+#include "verilated.h"
+
+#ifndef TB_BUF_FLITS
+#define TB_BUF_FLITS 128
+#endif
+
+namespace {
+
+const int kBufFlits = TB_BUF_FLITS;
+const int kNumVc = 8;
+const int kVcReserve = 2;
+const int kFlitWords = 12;
+const int kRouterWords = 10;
+
+const int kKindIdle = 0;
+const int kKindPayload = 1;
+const int kCmdReplay = 1;
+const int kCmdInit = 6;
+const int kCmdInitAck = 7;
+
+using Flit = std::array<uint32_t, kFlitWords>;
+using RouterFlit = std::array<uint32_t, kRouterWords>;
+
+std::mt19937_64 rng;
+uint64_t cycle = 0;
+int failures = 0;
+
+#define CHECK(cond, ...)                                                  \
+  do {                                                                    \
+    if (!(cond)) {                                                        \
+      if (failures < 20) {                                                \
+        std::printf("ERROR cycle %" PRIu64 ": ", cycle);                  \
+        std::printf(__VA_ARGS__);                                         \
+        std::printf("\n");                                                \
+      }                                                                   \
+      failures++;                                                         \
+    }                                                                     \
+  } while (0)
+
+uint64_t rand_below(uint64_t n) { return n ? rng() % n : 0; }
+bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
+
+uint32_t mix(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return static_cast<uint32_t>(x);
+}
+
+// Control field
+struct Ctrl {
+  int kind, cmd, seq, ack, crd_vc, crd_cnt;
+};
+
+Ctrl decode(const Flit& f) {
+  uint32_t c = f[10];
+  return Ctrl{static_cast<int>(c & 3),          static_cast<int>((c >> 2) & 7),
+              static_cast<int>((c >> 5) & 0xff), static_cast<int>((c >> 13) & 0xff),
+              static_cast<int>((c >> 21) & 7),   static_cast<int>(c >> 24)};
+}
+
+// zlib CRC over bytes data[8i+7:8i] of the first 352 bits
+bool crc_good(const Flit& f) {
+  unsigned char bytes[44];
+  for (int i = 0; i < 44; i++) bytes[i] = static_cast<unsigned char>(f[i / 4] >> (8 * (i % 4)));
+  uLong crc = crc32(0L, Z_NULL, 0);
+  crc = crc32(crc, bytes, 44);
+  return static_cast<uint32_t>(crc) == f[11];
+}
+
+// Router flit contents: payload words carry an identity and a checkable pattern
+struct FlitId {
+  uint32_t epoch;
+  int side, vc;
+  uint32_t count;
+  int pos, two;
+};
+
+RouterFlit make_flit(const FlitId& id) {
+  RouterFlit f;
+  f[0] = id.count;
+  f[1] = (id.epoch << 16) | (static_cast<uint32_t>(id.side) << 8) | static_cast<uint32_t>(id.vc);
+  for (int i = 2; i < 8; i++) f[i] = mix((static_cast<uint64_t>(id.epoch) << 48) ^ (static_cast<uint64_t>(id.side) << 40) ^
+                                         (static_cast<uint64_t>(id.vc) << 36) ^ (static_cast<uint64_t>(id.count) << 4) ^ i);
+  uint32_t hdr = mix(id.count * 7919ULL + id.vc) & ~0x00003fc0u;
+  hdr |= static_cast<uint32_t>(id.vc) << 6;
+  hdr |= static_cast<uint32_t>(id.pos) << 12;
+  hdr |= static_cast<uint32_t>(id.two) << 13;
+  f[8] = hdr;
+  f[9] = mix(id.count ^ 0xabcdef);
+  return f;
+}
+
+uint64_t key_of(const RouterFlit& f) {
+  return (static_cast<uint64_t>(f[1] >> 16) << 40) | (static_cast<uint64_t>((f[8] >> 6) & 7) << 32) | f[0];
+}
+uint64_t key_of(const Flit& f) {
+  RouterFlit r;
+  std::copy(f.begin(), f.begin() + kRouterWords, r.begin());
+  return key_of(r);
+}
+
+// PHY, one direction: fixed latency, seeded bit errors, forced errors
+struct Phy {
+  int latency = 24;
+  double ber = 0.0;
+  std::function<bool(const Ctrl&, const Flit&)> force;
+  std::deque<std::pair<bool, Flit>> line;
+  uint64_t bits_to_error = UINT64_MAX;
+  uint64_t corrupted = 0;
+
+  void set_ber(double b) {
+    ber = b;
+    corrupted = 0;
+    bits_to_error = b > 0 ? draw_gap() : UINT64_MAX;
+  }
+  uint64_t draw_gap() { return std::geometric_distribution<uint64_t>(ber)(rng); }
+
+  void push(bool valid, Flit f) {
+    if (valid) {
+      bool hit = false;
+      if (force && force(decode(f), f)) {
+        int bit = static_cast<int>(rand_below(384));
+        f[bit / 32] ^= 1u << (bit % 32);
+        hit = true;
+      }
+      uint64_t pos = 0;
+      while (ber > 0 && bits_to_error < 384 - pos) {
+        pos += bits_to_error;
+        f[pos / 32] ^= 1u << (pos % 32);
+        pos++;
+        bits_to_error = draw_gap();
+        hit = true;
+      }
+      if (ber > 0 && bits_to_error != UINT64_MAX) bits_to_error -= (384 - pos);
+      if (hit) corrupted++;
+    }
+    line.emplace_back(valid, f);
+  }
+  void set_latency(int l) {
+    latency = l;
+    line.assign(latency, std::make_pair(false, Flit{}));
+  }
+  // The flit pushed in cycle c is at the front in cycle c + latency
+  std::pair<bool, Flit> out() const { return line.front(); }
+  void advance() {
+    while (static_cast<int>(line.size()) > latency) line.pop_front();
+  }
+};
+
+// Router toward a link: sends packets of 1 and 2 flits under the credit rule
+struct Sender {
+  int side = 0;
+  uint32_t epoch = 0;
+  int occ[kNumVc] = {};
+  uint32_t count[kNumVc] = {};
+  bool second_due[kNumVc] = {};
+  double load = 0.8;
+  bool stop_new = false;
+  bool valid[2] = {false, false};
+  RouterFlit flit[2];
+  FlitId id[2];
+  uint64_t flits_sent = 0;
+  uint64_t epoch_sent = 0;
+
+  void reset(uint32_t new_epoch) {
+    epoch = new_epoch;
+    epoch_sent = 0;
+    for (int v = 0; v < kNumVc; v++) {
+      occ[v] = 0;
+      count[v] = 0;
+      second_due[v] = false;
+    }
+    valid[0] = valid[1] = false;
+  }
+
+  int shared_use() const {
+    int s = 0;
+    for (int v = 0; v < kNumVc; v++) s += std::max(0, occ[v] - kVcReserve);
+    return s;
+  }
+  bool may_start(int v, int n) const {
+    if (occ[v] + n <= kVcReserve) return true;
+    int after = shared_use() - std::max(0, occ[v] - kVcReserve) + std::max(0, occ[v] + n - kVcReserve);
+    return after <= kBufFlits - kNumVc * kVcReserve;
+  }
+  bool busy() const {
+    for (int v = 0; v < kNumVc; v++)
+      if (second_due[v]) return true;
+    return valid[0] || valid[1];
+  }
+
+  // Called once a cycle with the stall seen this cycle; the grant reaches the link two cycles later
+  void step(bool stall) {
+    valid[1] = valid[0];
+    flit[1] = flit[0];
+    id[1] = id[0];
+    valid[0] = false;
+    if (stall) return;
+    int pick = -1;
+    int two = 0;
+    int pos = 0;
+    std::vector<int> due;
+    for (int v = 0; v < kNumVc; v++)
+      if (second_due[v]) due.push_back(v);
+    if (!due.empty() && (stop_new || chance(0.7))) {
+      pick = due[rand_below(due.size())];
+      pos = 1;
+      two = 1;
+    } else if (!stop_new && chance(load)) {
+      int v = static_cast<int>(rand_below(kNumVc));
+      int n = chance(0.5) ? 2 : 1;
+      if (!second_due[v] && may_start(v, n)) {
+        pick = v;
+        two = n == 2;
+        pos = 0;
+      }
+    }
+    if (pick < 0) return;
+    FlitId fid{epoch, side, pick, count[pick]++, pos, two};
+    second_due[pick] = two && pos == 0;
+    occ[pick]++;
+    flits_sent++;
+    epoch_sent++;
+    valid[0] = true;
+    flit[0] = make_flit(fid);
+    id[0] = fid;
+  }
+
+  void credit(int v, int num) {
+    occ[v] -= num;
+    CHECK(occ[v] >= 0, "side %d: credit return of %d on VC %d beyond the flits sent", side, num, v);
+  }
+};
+
+// Router behind a link: takes every flit, frees buffer slots after random delays
+struct Receiver {
+  int side = 0;
+  uint32_t epoch = 0;
+  uint32_t expect[kNumVc] = {};
+  bool expect_second[kNumVc] = {};
+  int occ[kNumVc] = {};
+  int total = 0;
+  int max_delay = 8;
+  std::multimap<uint64_t, int> frees;
+  uint64_t flits_taken = 0;
+  uint64_t epoch_taken = 0;
+
+  void reset(uint32_t new_epoch) {
+    epoch = new_epoch;
+    epoch_taken = 0;
+    for (int v = 0; v < kNumVc; v++) {
+      expect[v] = 0;
+      expect_second[v] = false;
+      occ[v] = 0;
+    }
+    total = 0;
+    frees.clear();
+  }
+
+  void take(const RouterFlit& f) {
+    int vc = static_cast<int>((f[8] >> 6) & 7);
+    int pos = static_cast<int>((f[8] >> 12) & 1);
+    int two = static_cast<int>((f[8] >> 13) & 1);
+    uint32_t id_epoch = f[1] >> 16;
+    int id_side = static_cast<int>((f[1] >> 8) & 0xff);
+    int id_vc = static_cast<int>(f[1] & 0xff);
+    CHECK(id_epoch == epoch, "side %d: flit from epoch %u after reset to epoch %u", side, id_epoch, epoch);
+    CHECK(id_side == 1 - side && id_vc == vc, "side %d: flit identity side %d VC %d in header VC %d", side, id_side,
+          id_vc, vc);
+    CHECK(f[0] == expect[vc], "side %d VC %d: got flit %u, expected %u (loss, duplicate or reorder)", side, vc, f[0],
+          expect[vc]);
+    FlitId fid{epoch, 1 - side, vc, f[0], pos, two};
+    RouterFlit ref = make_flit(fid);
+    CHECK(ref == f, "side %d VC %d flit %u: contents differ", side, vc, f[0]);
+    CHECK(pos == (expect_second[vc] ? 1 : 0), "side %d VC %d flit %u: packet position %d out of order", side, vc, f[0],
+          pos);
+    expect_second[vc] = two && pos == 0;
+    expect[vc] = f[0] + 1;
+    occ[vc]++;
+    total++;
+    CHECK(total <= kBufFlits, "side %d: input buffer holds %d flits, more than %d", side, total, kBufFlits);
+    frees.emplace(cycle + 1 + rand_below(max_delay + 1), vc);
+    flits_taken++;
+    epoch_taken++;
+  }
+
+  // At most one free a cycle
+  int free_due() {
+    if (frees.empty() || frees.begin()->first > cycle) return -1;
+    int vc = frees.begin()->second;
+    frees.erase(frees.begin());
+    occ[vc]--;
+    total--;
+    return vc;
+  }
+};
+
+struct Stats {
+  uint64_t rx_lat_sum = 0, rx_lat_n = 0, rx_lat_min = UINT64_MAX, rx_lat_max = 0;
+  uint64_t tx_lat_min = UINT64_MAX, tx_lat_max = 0, tx_lat_sum = 0, tx_lat_n = 0;
+  uint64_t rtt_sum = 0, rtt_n = 0, rtt_max = 0;
+  uint64_t payload_tx = 0, idle_tx = 0, crc_errs = 0, replays = 0, bad_delivered = 0;
+  uint64_t full_cycles = 0;
+};
+
+struct Bench {
+  VerilatedContext* ctx;
+  std::unique_ptr<Vglc_link> dut[2];
+  Phy phy[2];  // phy[s] carries side s to side 1-s
+  Sender snd[2];
+  Receiver rcv[2];
+  Stats st;
+  bool rst[2] = {true, true};
+  bool en[2] = {true, true};
+  int timeout = 200;
+  int limit[2] = {4, 4};
+  uint32_t epoch = 1;
+  bool measure = true;
+  bool trace = false;
+  bool errors_expected = false;
+  int err_code_seen[2] = {0, 0};
+  uint64_t err_count[2] = {0, 0};
+  uint64_t crc_ev[2] = {0, 0};
+  uint64_t bad_in[2] = {0, 0};
+
+  // Observation state per side
+  std::map<uint64_t, uint64_t> delivered[2];  // flit key -> cycle a good copy reached the PHY pins
+  std::map<uint64_t, uint64_t> offered[2];    // flit key -> cycle the router offered it
+  uint64_t new_seq[2] = {0, 0};               // new payload flits sent since reset
+  uint64_t acked[2] = {0, 0};
+  std::vector<uint64_t> tx_time[2];
+  bool new_seen[2] = {false, false};
+  int last_new_seq[2] = {0, 0};
+  int init_tx_after_up[2] = {0, 0};
+  bool seen_up[2] = {false, false};
+  bool rx_synced[2] = {false, false};
+  bool was_rst[2] = {false, false};
+
+  explicit Bench(VerilatedContext* c) : ctx(c) {
+    for (int s = 0; s < 2; s++) {
+      dut[s] = std::make_unique<Vglc_link>(ctx, s ? "b" : "a");
+      snd[s].side = s;
+      rcv[s].side = s;
+      tx_time[s].resize(256);
+      phy[s].set_latency(24);
+    }
+    for (int s = 0; s < 2; s++) reset_models(s);
+  }
+
+  void reset_models(int s) {
+    snd[s].reset(epoch);
+    rcv[1 - s].reset(epoch);
+    delivered[1 - s].clear();
+    offered[s].clear();
+    new_seq[s] = 0;
+    acked[s] = 0;
+    new_seen[s] = false;
+    seen_up[s] = false;
+    rx_synced[1 - s] = false;
+  }
+
+  void drive(int s) {
+    Vglc_link& d = *dut[s];
+    d.rst_n = !rst[s];
+    d.cfg_link_en = en[s];
+    d.cfg_link_failed = 0;
+    d.cfg_replay_timeout = timeout;
+    d.cfg_replay_limit = limit[s];
+    d.cfg_stby_idle = 256;
+    d.phy_awake = 1;
+    d.phy_wake_in = 0;
+    auto in = phy[1 - s].out();
+    d.phy_rx_valid = in.first;
+    for (int i = 0; i < kFlitWords; i++) d.phy_rx_flit[i] = in.second[i];
+    d.rtr_link_valid = snd[s].valid[1];
+    for (int i = 0; i < kRouterWords; i++) d.rtr_link_flit[i] = snd[s].flit[1][i];
+    int fv = rst[s] ? -1 : rcv[s].free_due();
+    d.rtr_link_free_valid = fv >= 0;
+    d.rtr_link_free_vc = fv >= 0 ? fv : 0;
+  }
+
+  // What reached side s's PHY pins this cycle
+  void observe_rx(int s) {
+    auto in = phy[1 - s].out();
+    if (!in.first || rst[s] || !en[s]) return;
+    const Flit& f = in.second;
+    if (!crc_good(f)) {
+      bad_in[s]++;
+      return;
+    }
+    Ctrl c = decode(f);
+    if (c.kind == kKindPayload) {
+      delivered[s][key_of(f)] = cycle;
+    }
+    if (c.kind == kKindIdle && (c.cmd == kCmdInit || c.cmd == kCmdInitAck)) rx_synced[s] = true;
+    // Ack round trip of side s's own flits
+    if (new_seen[s] && rx_synced[s]) {
+      uint64_t outstanding = new_seq[s] - acked[s];
+      uint64_t adv = static_cast<uint64_t>((c.ack + 1 - static_cast<int>(acked[s] & 0xff)) & 0xff);
+      if (adv != 0 && adv <= outstanding) {
+        for (uint64_t k = 0; k < adv; k++) {
+          uint64_t rtt = cycle - tx_time[s][(acked[s] + k) & 0xff];
+          if (measure) {
+            st.rtt_sum += rtt;
+            st.rtt_n++;
+            st.rtt_max = std::max(st.rtt_max, rtt);
+          }
+        }
+        acked[s] += adv;
+      }
+    }
+  }
+
+  void observe_tx(int s) {
+    Vglc_link& d = *dut[s];
+    bool valid = d.phy_tx_valid;
+    Flit f;
+    for (int i = 0; i < kFlitWords; i++) f[i] = d.phy_tx_flit[i];
+    // The first reset cycle still shows the last flit before reset
+    if (rst[s] && was_rst[s]) CHECK(!valid, "side %d sends while in reset", s);
+    was_rst[s] = rst[s];
+    if (rst[s]) valid = false;
+    if (valid) {
+      CHECK(crc_good(f), "side %d sent a flit with a bad CRC", s);
+      Ctrl c = decode(f);
+      if (trace && c.kind == kKindIdle && c.cmd != 0)
+        std::printf("trace %" PRIu64 " side %d sends command %d\n", cycle, s, c.cmd);
+      if (c.kind == kKindPayload) {
+        st.payload_tx++;
+        if (!new_seen[s] || c.seq == ((last_new_seq[s] + 1) & 0xff)) {
+          if (new_seen[s] || c.seq == 0) {
+            tx_time[s][c.seq] = cycle;
+            new_seq[s]++;
+            last_new_seq[s] = c.seq;
+            new_seen[s] = true;
+          }
+        }
+        auto it = offered[s].find(key_of(f));
+        if (it != offered[s].end()) {
+          uint64_t lat = cycle - it->second;
+          if (measure) {
+            st.tx_lat_min = std::min(st.tx_lat_min, lat);
+            st.tx_lat_max = std::max(st.tx_lat_max, lat);
+            st.tx_lat_sum += lat;
+            st.tx_lat_n++;
+          }
+          offered[s].erase(it);
+        }
+      } else {
+        st.idle_tx++;
+        if (c.cmd == kCmdInit && seen_up[s]) init_tx_after_up[s]++;
+      }
+      if (c.kind == kKindPayload || c.cmd == 0) seen_up[s] = true;
+      if (new_seen[s] && new_seq[s] - acked[s] >= static_cast<uint64_t>(kBufFlits)) st.full_cycles++;
+    }
+    phy[s].push(valid, f);
+  }
+
+  void observe_router(int s) {
+    Vglc_link& d = *dut[s];
+    if (rst[s]) return;
+    if (d.link_rtr_valid) {
+      RouterFlit f;
+      for (int i = 0; i < kRouterWords; i++) f[i] = d.link_rtr_flit[i];
+      auto it = delivered[s].find(key_of(f));
+      CHECK(it != delivered[s].end(), "side %d gave the router a flit that never arrived intact", s);
+      if (it != delivered[s].end()) {
+        uint64_t lat = cycle - it->second;
+        if (measure) {
+          st.rx_lat_sum += lat;
+          st.rx_lat_n++;
+          st.rx_lat_min = std::min(st.rx_lat_min, lat);
+          st.rx_lat_max = std::max(st.rx_lat_max, lat);
+        }
+        delivered[s].erase(it);
+      }
+      rcv[s].take(f);
+    }
+    if (d.link_rtr_crd_valid) snd[s].credit(d.link_rtr_crd_vc, d.link_rtr_crd_num);
+    if (d.ev_link_crc_err) crc_ev[s]++;
+    if (d.ev_link_replay) st.replays++;
+    if (trace && d.ev_link_replay) std::printf("trace %" PRIu64 " side %d replays\n", cycle, s);
+    if (d.link_err_valid) {
+      err_count[s]++;
+      err_code_seen[s] = d.link_err_code;
+      CHECK(errors_expected, "side %d logged link error %d", s, d.link_err_code);
+    }
+    if (snd[s].valid[1]) offered[s][key_of(snd[s].flit[1])] = cycle;
+  }
+
+  void tick() {
+    for (int s = 0; s < 2; s++) {
+      dut[s]->clk = 0;
+      drive(s);
+      dut[s]->eval();
+    }
+    for (int s = 0; s < 2; s++) {
+      observe_router(s);
+      observe_rx(s);
+      observe_tx(s);
+    }
+    for (int s = 0; s < 2; s++) {
+      bool stall = rst[s] || dut[s]->link_rtr_stall;
+      snd[s].step(stall);
+    }
+    for (int s = 0; s < 2; s++) {
+      dut[s]->clk = 1;
+      dut[s]->eval();
+    }
+    for (int s = 0; s < 2; s++) phy[s].advance();
+    cycle++;
+    ctx->timeInc(1);
+  }
+
+  bool drained() const {
+    for (int s = 0; s < 2; s++) {
+      if (snd[s].busy()) return false;
+      if (!rcv[s].frees.empty()) return false;
+      for (int v = 0; v < kNumVc; v++)
+        if (snd[s].occ[v] != 0) return false;
+      if (new_seq[s] != acked[s]) return false;
+      if (snd[s].epoch_sent != rcv[1 - s].epoch_taken) return false;
+    }
+    return true;
+  }
+
+  // Stop new packets, finish the open ones and wait for every credit and ack
+  bool drain(const char* phase, uint64_t limit_cycles) {
+    snd[0].stop_new = snd[1].stop_new = true;
+    uint64_t start = cycle;
+    while (!drained()) {
+      if (cycle - start > limit_cycles) {
+        CHECK(false, "%s: watchdog, not drained after %" PRIu64 " cycles", phase, limit_cycles);
+        for (int s = 0; s < 2; s++)
+          std::printf("  side %d: sent %" PRIu64 " taken by partner %" PRIu64 " occ0 %d unacked %" PRIu64
+                      " stall %d down %d\n",
+                      s, snd[s].epoch_sent, rcv[1 - s].epoch_taken, snd[s].occ[0], new_seq[s] - acked[s],
+                      dut[s]->link_rtr_stall, dut[s]->ev_link_down);
+        snd[0].stop_new = snd[1].stop_new = false;
+        return false;
+      }
+      tick();
+    }
+    for (int i = 0; i < 40; i++) tick();
+    snd[0].stop_new = snd[1].stop_new = false;
+    return true;
+  }
+
+  void run(uint64_t n) {
+    for (uint64_t i = 0; i < n; i++) tick();
+  }
+
+  void reset_both(int cycles) {
+    epoch++;
+    rst[0] = rst[1] = true;
+    for (int s = 0; s < 2; s++) reset_models(s);
+    run(cycles);
+    rst[0] = rst[1] = false;
+    for (int s = 0; s < 2; s++) crc_ev[s] = bad_in[s] = 0;
+  }
+
+  void set_latency(int ab, int ba) {
+    phy[0].set_latency(ab);
+    phy[1].set_latency(ba);
+    timeout = ab + ba + 64;
+  }
+
+  bool wait_up(uint64_t limit_cycles) {
+    uint64_t start = cycle;
+    while (dut[0]->link_rtr_stall || dut[1]->link_rtr_stall) {
+      if (cycle - start > limit_cycles) return false;
+      tick();
+    }
+    return true;
+  }
+
+  void check_crc_events(const char* phase) {
+    for (int s = 0; s < 2; s++)
+      CHECK(crc_ev[s] == bad_in[s], "%s: side %d counted %" PRIu64 " CRC errors for %" PRIu64 " bad flits", phase, s,
+            crc_ev[s], bad_in[s]);
+  }
+};
+
+int random_latency() { return 8 + static_cast<int>(rand_below(41)); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++)
+    if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[i + 1], nullptr, 0);
+  rng.seed(seed);
+  std::printf("link pair test, seed %" PRIu64 ", replay buffer %d flits\n", seed, kBufFlits);
+
+  Bench b(ctx.get());
+  b.trace = std::getenv("TB_TRACE") != nullptr;
+  uint64_t total_sent = 0;
+  auto phase_done = [&](const char* name) {
+    uint64_t sent = b.snd[0].flits_sent + b.snd[1].flits_sent;
+    std::printf("%-24s cycle %8" PRIu64 "  flits %8" PRIu64 "  replays %5" PRIu64 "  failures %d\n", name, cycle,
+                sent - total_sent, b.st.replays, failures);
+    total_sent = sent;
+  };
+
+  // Start from the random state, reset, and train
+  b.set_latency(random_latency(), random_latency());
+  b.reset_both(4);
+  CHECK(b.wait_up(4000), "initial training did not finish");
+  b.run(20000);
+  b.drain("basic", 20000);
+  b.check_crc_events("basic");
+  int clean_ab = b.phy[0].latency;
+  int clean_ba = b.phy[1].latency;
+  phase_done("basic traffic");
+  Stats clean = b.st;
+  b.measure = false;
+
+  // Error on the second flit of two-flit packets
+  int second_hits = 0;
+  b.phy[0].force = [&](const Ctrl& c, const Flit& f) {
+    bool hit = c.kind == kKindPayload && ((f[8] >> 12) & 1) && second_hits < 40 && chance(0.2);
+    if (hit) second_hits++;
+    return hit;
+  };
+  b.run(15000);
+  b.drain("second flit", 20000);
+  b.phy[0].force = nullptr;
+  CHECK(second_hits > 0, "no second flit was hit");
+  phase_done("second flit errors");
+
+  // Errors on idle flits, which carry acks and credits
+  b.snd[0].load = 0.15;
+  b.snd[1].load = 0.15;
+  for (int s = 0; s < 2; s++)
+    b.phy[s].force = [](const Ctrl& c, const Flit&) { return c.kind == kKindIdle && chance(0.4); };
+  b.run(15000);
+  b.drain("idle errors", 30000);
+  for (int s = 0; s < 2; s++) b.phy[s].force = nullptr;
+  b.snd[0].load = b.snd[1].load = 0.8;
+  phase_done("idle flit errors");
+
+  // Lost replay requests: every request is dropped, so each replay comes from the timer
+  uint64_t replays_before = b.st.replays;
+  for (int s = 0; s < 2; s++)
+    b.phy[s].force = [](const Ctrl& c, const Flit&) {
+      return (c.kind == kKindIdle && c.cmd == kCmdReplay) || (c.kind == kKindPayload && chance(0.002));
+    };
+  b.run(20000);
+  b.drain("replay timeouts", 30000);
+  for (int s = 0; s < 2; s++) b.phy[s].force = nullptr;
+  CHECK(b.st.replays > replays_before, "no replay from the timer");
+  phase_done("replay timeouts");
+
+  // Errors on some replay requests only
+  for (int s = 0; s < 2; s++)
+    b.phy[s].force = [](const Ctrl& c, const Flit&) {
+      return (c.kind == kKindIdle && c.cmd == kCmdReplay && chance(0.5)) || (c.kind == kKindPayload && chance(0.003));
+    };
+  b.run(20000);
+  b.drain("replay request errors", 30000);
+  for (int s = 0; s < 2; s++) b.phy[s].force = nullptr;
+  b.check_crc_events("errors");
+  phase_done("replay request errors");
+
+  // Full replay buffer: acks toward side a are lost for a while
+  b.reset_both(3);
+  b.set_latency(48, 48);
+  b.timeout = 1500;
+  CHECK(b.wait_up(4000), "training after reset did not finish");
+  uint64_t full_before = b.st.full_cycles;
+  b.snd[0].load = 1.0;
+  b.rcv[1].max_delay = 2;
+  b.run(2000);
+  uint64_t lose_until = cycle + 600;
+  b.phy[1].force = [&](const Ctrl&, const Flit&) { return cycle < lose_until; };
+  b.run(3000);
+  b.phy[1].force = nullptr;
+  b.drain("full replay buffer", 30000);
+  CHECK(b.st.full_cycles > full_before, "the replay buffer never filled");
+  std::printf("  cycles with a full replay buffer: %" PRIu64 "\n", b.st.full_cycles - full_before);
+  b.snd[0].load = 0.8;
+  b.rcv[1].max_delay = 8;
+  phase_done("full replay buffer");
+
+  // Long run at a bit error rate of 1e-6
+  b.set_latency(random_latency(), random_latency());
+  b.reset_both(3);
+  CHECK(b.wait_up(4000), "training after reset did not finish");
+  b.phy[0].set_ber(1e-6);
+  b.phy[1].set_ber(1e-6);
+  b.snd[0].load = b.snd[1].load = 0.9;
+  b.run(400000);
+  uint64_t ber_hits[2] = {b.phy[0].corrupted, b.phy[1].corrupted};
+  b.phy[0].set_ber(0);
+  b.phy[1].set_ber(0);
+  b.drain("ber", 30000);
+  for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down at a bit error rate of 1e-6", s);
+  std::printf("  corrupted flits a->b %" PRIu64 ", b->a %" PRIu64 "\n", ber_hits[0], ber_hits[1]);
+  CHECK(ber_hits[0] > 0 && ber_hits[1] > 0, "no bit error was injected");
+  phase_done("bit errors 1e-6");
+
+  // Retrain with flits in the replay buffer: a->b fails until side a retrains
+  b.snd[0].load = 1.0;
+  b.run(500);
+  bool forcing = true;
+  // Acks toward side b ride on the broken direction too, so side b gets a
+  // higher limit to let side a reach its own first
+  b.limit[1] = 16;
+  int init_before[2] = {b.init_tx_after_up[0], b.init_tx_after_up[1]};
+  b.phy[0].force = [&](const Ctrl&, const Flit&) { return forcing; };
+  uint64_t start = cycle;
+  auto retrained = [&](int s) { return b.init_tx_after_up[s] > init_before[s]; };
+  while (!retrained(0) && !retrained(1) && cycle - start < 20000) b.tick();
+  CHECK(retrained(0) || retrained(1), "neither side retrained");
+  for (int s = 0; s < 2; s++)
+    if (retrained(s)) CHECK(b.new_seq[s] != b.acked[s], "side %d retrained with an empty replay buffer", s);
+  std::printf("  retrain after %" PRIu64 " cycles of errors, side a %s, side b %s\n", cycle - start,
+              retrained(0) ? "retrained" : "did not", retrained(1) ? "retrained" : "did not");
+  CHECK(retrained(0), "side a did not retrain first");
+  forcing = false;
+  b.phy[0].force = nullptr;
+  b.limit[1] = 4;
+  b.snd[0].load = 0.8;
+  b.run(3000);
+  b.drain("retrain", 30000);
+  for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down after a retrain", s);
+  phase_done("retrain");
+
+  // Retrain that fails: the link is logged down and stays down
+  b.errors_expected = true;
+  b.err_code_seen[0] = 0;
+  b.phy[0].force = [](const Ctrl&, const Flit&) { return true; };
+  start = cycle;
+  while (!b.dut[0]->ev_link_down && cycle - start < 40000) b.tick();
+  b.run(4);
+  CHECK(b.dut[0]->ev_link_down, "side a never went down");
+  CHECK(b.err_code_seen[0] == 8, "side a logged code %d instead of 8", b.err_code_seen[0]);
+  b.run(2000);
+  CHECK(b.dut[0]->ev_link_down && !b.dut[0]->phy_tx_valid && b.dut[0]->link_rtr_stall,
+        "side a did not stay down");
+  b.phy[0].force = nullptr;
+  b.errors_expected = false;
+  phase_done("retrain failure");
+
+  // Init failure: the partner is disabled
+  b.reset_both(3);
+  b.en[1] = false;
+  b.errors_expected = true;
+  b.err_code_seen[0] = 0;
+  start = cycle;
+  while (!b.dut[0]->ev_link_down && cycle - start < 40000) {
+    b.tick();
+    CHECK(!b.dut[1]->phy_tx_valid && b.dut[1]->link_rtr_stall, "disabled side sent or took traffic");
+  }
+  b.run(4);
+  CHECK(b.err_code_seen[0] == 9, "side a logged code %d instead of 9", b.err_code_seen[0]);
+  b.errors_expected = false;
+  b.en[1] = true;
+  phase_done("init failure");
+
+  // Reset in mid-traffic with stale flits on the wires; side b leaves reset
+  // exactly when side a's first init flit reaches it
+  b.set_latency(random_latency(), random_latency());
+  b.reset_both(3);
+  CHECK(b.wait_up(4000), "training after reset did not finish");
+  b.run(5000);
+  b.epoch++;
+  b.rst[0] = b.rst[1] = true;
+  b.reset_models(0);
+  b.reset_models(1);
+  b.run(3);
+  b.rst[0] = false;
+  // Side a's first flit leaves its transmit register two cycles after reset
+  b.run(2 + b.phy[0].latency);
+  b.rst[1] = false;
+  {
+    auto in = b.phy[0].out();
+    CHECK(in.first && decode(in.second).cmd == kCmdInit, "no init flit at side b in its first cycle after reset");
+  }
+  CHECK(b.wait_up(4000), "training after a mid-traffic reset did not finish");
+  b.run(20000);
+  b.drain("reset in traffic", 20000);
+  b.check_crc_events("all");
+  phase_done("reset in traffic");
+
+  std::printf("receive pins to router: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.rx_lat_min,
+              clean.rx_lat_max, clean.rx_lat_n ? double(clean.rx_lat_sum) / clean.rx_lat_n : 0.0);
+  std::printf("router to transmit pins: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.tx_lat_min,
+              clean.tx_lat_max, clean.tx_lat_n ? double(clean.tx_lat_sum) / clean.tx_lat_n : 0.0);
+  std::printf("ack round trip: mean %.1f max %" PRIu64 " cycles at latency %d + %d\n",
+              clean.rtt_n ? double(clean.rtt_sum) / clean.rtt_n : 0.0, clean.rtt_max, clean_ab, clean_ba);
+  CHECK(clean.rx_lat_n > 0 && clean.rx_lat_min == 1 && clean.rx_lat_max == 1,
+        "receive path is not one register stage");
+  CHECK(clean.tx_lat_n > 0 && clean.tx_lat_min == 1, "transmit path has no one-cycle pass");
+  std::printf("flits sent %" PRIu64 ", payload flits on the wire %" PRIu64 ", idle %" PRIu64 ", replays %" PRIu64
+              "\n",
+              total_sent, b.st.payload_tx, b.st.idle_tx, b.st.replays);
+  std::printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
+  for (int s = 0; s < 2; s++) b.dut[s]->final();
+  return failures ? 1 : 0;
+}

@@ -496,7 +496,7 @@ module glc_regs (
 
   // Outputs
   assign s_apb_prdata = rdata_reg;
-  assign s_apb_pready = ready_reg;
+  assign s_apb_pready = ready_reg && rst_n;
   assign s_apb_pslverr = error_reg && access;
 
   assign cfg_route_own = route_reg[0+:ROUTE_W];

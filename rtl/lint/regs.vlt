@@ -7,3 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/glc_regs.v" -match "*'write_ones'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/glc_regs.v" -match "*'merged'*"
 // Unused bit positions of the event vector belong to unmapped counter words
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/glc_regs.v" -match "*'event_next'*"
+// Checkers are named after their unit, not their module
+lint_off -rule DECLFILENAME -file "*rtl/sva/regs_*"

@@ -6,14 +6,14 @@ REGS_TB_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial 
   -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module glc_regs -CFLAGS -O1 \
   -CFLAGS -I$(CURDIR)/sw
 
-$(BUILD)/tb_regs/full/Vglc_regs: $(REGS_TB_SRC) sw/glc_regs.h rtl/regs/glc_regs.v
+$(BUILD)/tb_regs/full/Vglc_regs: $(REGS_TB_SRC) sw/glc_regs.h rtl/regs/glc_regs.v rtl/sva/regs_apb_sva.sv
 	mkdir -p $(dir $@)
-	verilator $(REGS_TB_FLAGS) --Mdir $(dir $@) -f rtl/regs/regs.f $(abspath $(REGS_TB_SRC))
+	verilator $(REGS_TB_FLAGS) --Mdir $(dir $@) -f rtl/regs/regs.f -f rtl/sva/regs.f $(abspath $(REGS_TB_SRC))
 
-$(BUILD)/tb_regs/pnr/Vglc_regs: $(REGS_TB_SRC) sw/glc_regs.h rtl/regs/glc_regs.v
+$(BUILD)/tb_regs/pnr/Vglc_regs: $(REGS_TB_SRC) sw/glc_regs.h rtl/regs/glc_regs.v rtl/sva/regs_apb_sva.sv
 	mkdir -p $(dir $@)
 	verilator $(REGS_TB_FLAGS) -DGLC_PNR_SIZE -CFLAGS -DGLC_PNR_SIZE --Mdir $(dir $@) \
-	  -f rtl/regs/regs.f $(abspath $(REGS_TB_SRC))
+	  -f rtl/regs/regs.f -f rtl/sva/regs.f $(abspath $(REGS_TB_SRC))
 
 .PHONY: test-regs
 test-regs: $(BUILD)/tb_regs/full/Vglc_regs $(BUILD)/tb_regs/pnr/Vglc_regs

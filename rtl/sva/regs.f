@@ -1,0 +1,1 @@
+rtl/sva/regs_apb_sva.sv

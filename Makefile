@@ -25,6 +25,7 @@ ci: lint test elab mutants
 -include $(sort $(wildcard dv/tb/*/tb.mk))
 -include dv/harness/harness.mk
 -include dv/model/model.mk
+-include dv/mutants/mutants.mk
 -include tools/tools.mk
 
 # Lint: each shipped build at both sizes, Verilator then slang; a warning fails

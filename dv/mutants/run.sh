@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Runs every mutant of an enabled unit against its test, each in a copy of the tree.
+# A mutant is killed when its test fails; a build error or a wall-clock
+# time-out is reported and is not a kill.
+set -uo pipefail
+build=${BUILD:-build}/mutants
+jobs=${JOBS:-2}
+limit=${MUTANT_TIMEOUT:-900}
+table=dv/mutants/mutants.tsv
+mkdir -p "$build"
+rm -f "$build"/*.result
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local dir=$build/$id
+  rm -rf "$dir"
+  mkdir -p "$dir/tree"
+  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$dir/tree"
+  if [ "$(sed -n "${line}p" "$dir/tree/$file")" != "$old" ]; then
+    echo "$id GONE $file:$line no longer holds the drawn text" >"$build/$id.result"
+    return
+  fi
+  NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+    "$dir/tree/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/tree/$file"
+  if ! (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Irtl -f rtl/glc.f --top-module glc_top >"../lint.log" 2>&1); then
+    echo "$id NOBUILD $file:$line" >"$build/$id.result"
+    return
+  fi
+  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build >"../test.log" 2>&1)
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "$id TIMEOUT $test" >"$build/$id.result"
+  elif [ $rc -ne 0 ]; then
+    echo "$id KILLED $test" >"$build/$id.result"
+    rm -rf "$dir/tree"
+  else
+    echo "$id SURVIVED $test" >"$build/$id.result"
+  fi
+}
+export -f run_one
+export build limit
+
+# Rows of the units whose own tests pass
+grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do
+  if grep -qx "$unit" dv/mutants/enabled_units.txt; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  fi
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+
+killed=0
+bad=0
+for result in "$build"/*.result; do
+  [ -e "$result" ] || continue
+  cat "$result"
+  read -r id verdict _ <"$result"
+  case $verdict in
+    KILLED) killed=$((killed + 1)) ;;
+    *)
+      if grep -q "^$id	" dv/mutants/waivers.tsv 2>/dev/null; then
+        echo "  waived: $(grep "^$id	" dv/mutants/waivers.tsv | cut -f2)"
+      else
+        bad=$((bad + 1))
+      fi
+      ;;
+  esac
+done
+echo "mutants: $killed killed, $bad not killed"
+[ "$bad" -eq 0 ]

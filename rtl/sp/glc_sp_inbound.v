@@ -262,6 +262,21 @@ module glc_sp_inbound (
   assign sp_rt_req_tag = req_tag;
   assign req_head_ready = req_fwd || req_err_pop;
 
+  // WriteBacks accepted from the socket and not yet passed on
+  reg [1:0] wb_held_reg;
+  wire wb_accept = s_req_valid && s_req_ready && (s_req_op == `GLC_SREQ_WRITE_BACK);
+  wire wb_leave = req_head_ready && req_is_wb;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_held_reg <= 2'd0;
+    end else if (wb_accept && !wb_leave) begin
+      wb_held_reg <= wb_held_reg + 2'd1;
+    end else if (!wb_accept && wb_leave) begin
+      wb_held_reg <= wb_held_reg - 2'd1;
+    end
+  end
+
   assign req_data_in = !req_is_wb || wb_in_reg[req_index];
 
   // Consult head
@@ -338,14 +353,19 @@ module glc_sp_inbound (
   wire rsp_to_rt = rsp_op <= `GLC_SRSP_SNP_S_DATA;
   wire rsp_to_ht = (rsp_op == `GLC_SRSP_MEM_WR_DONE) || (rsp_op == `GLC_SRSP_MEM_RD_DONE);
 
-  // An opcode outside the table is dropped
-  assign sp_rt_rsp_valid = rsp_head_valid && rsp_to_rt;
+  // A snoop answer without data waits until every WriteBack that the socket
+  // sent before it has reached the RT, so that the RT can still answer the
+  // home from the write-back copy. An opcode outside the table is dropped.
+  wire rsp_no_data = (rsp_op == `GLC_SRSP_SNP_I) || (rsp_op == `GLC_SRSP_SNP_S);
+  wire rsp_hold = rsp_no_data && (wb_held_reg != 2'd0);
+
+  assign sp_rt_rsp_valid = rsp_head_valid && rsp_to_rt && !rsp_hold;
   assign sp_rt_rsp_op = rsp_op;
   assign sp_rt_rsp_tag = rsp_tag;
   assign sp_ht_rsp_valid = rsp_head_valid && rsp_to_ht;
   assign sp_ht_rsp_op = rsp_op;
   assign sp_ht_rsp_tag = rsp_tag;
-  assign rsp_head_ready = (rsp_to_rt && sp_rt_rsp_ready) || (rsp_to_ht && sp_ht_rsp_ready) ||
+  assign rsp_head_ready = (sp_rt_rsp_valid && sp_rt_rsp_ready) || (rsp_to_ht && sp_ht_rsp_ready) ||
       (!rsp_to_rt && !rsp_to_ht);
 
 
@@ -423,6 +443,6 @@ module glc_sp_inbound (
   end
 
   assign in_idle = !req_head_valid && !snp_head_valid && !rsp_head_valid && !(|dat_head_valid) &&
-      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) && !(|wb_drop_reg);
+      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) && !(|wb_drop_reg) && (wb_held_reg == 2'd0);
 
 endmodule

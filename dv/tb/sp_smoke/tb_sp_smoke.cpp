@@ -156,6 +156,8 @@ int main(int argc, char **argv) {
   std::deque<Msg> exp_err_req, exp_err_snp;
   std::vector<ErrLog> exp_err_log;
   std::vector<int> wb_beats_seen(kRtEntries, 0);
+  long wb_ok_accepted = 0, wb_ok_forwarded = 0;
+  std::deque<long> rsp_wb_mark;
 
   // Tags of the socket
   std::vector<int> req_tag_busy(kRtEntries, 0);
@@ -587,6 +589,7 @@ int main(int argc, char **argv) {
       if (got.op == SREQ_WRITE_BACK) {
         CHECK(wb_beats_seen[got.tag] == 2, "WriteBack tag %d before its beats", got.tag);
         wb_beats_seen[got.tag] = 0;
+        wb_ok_forwarded++;
       }
       req_tag_busy[got.tag]--;
       counts[0]++;
@@ -602,6 +605,12 @@ int main(int argc, char **argv) {
       Msg got = {top->sp_rt_rsp_op, top->sp_rt_rsp_tag, 0};
       CHECK(!exp_rt_rsp.empty() && got == exp_rt_rsp.front(), "sp_rt_rsp op %d tag %d", got.op, got.tag);
       if (!exp_rt_rsp.empty()) exp_rt_rsp.pop_front();
+      // An answer without data comes after every WriteBack sent before it
+      if (!rsp_wb_mark.empty()) {
+        if (got.op <= 1)
+          CHECK(wb_ok_forwarded >= rsp_wb_mark.front(), "snoop answer overtook a WriteBack");
+        rsp_wb_mark.pop_front();
+      }
       counts[2]++;
     }
     if (top->sp_ht_rsp_valid && top->sp_ht_rsp_ready) {
@@ -699,6 +708,12 @@ int main(int argc, char **argv) {
     top->clk = 1;
     top->eval();
 
+    if (s_req_fire && s_req_q.front().op == SREQ_WRITE_BACK) {
+      uint64_t addr = s_req_q.front().addr;
+      int home = int(addr >> 31) & 7;
+      if (parity(addr) == kHalf && home < (1 << kDim) && home != kSocket) wb_ok_accepted++;
+    }
+    if (s_rsp_fire && s_rsp_q.front().op <= SRSP_SNP_S_DATA) rsp_wb_mark.push_back(wb_ok_accepted);
     if (s_req_fire) s_req_q.pop_front();
     for (int k = 0; k < 2; k++)
       if (s_dat_fire[k] && s_dat_q[k].front().kind == SDAT_WB) req_tag_busy[s_dat_q[k].front().tag]--;

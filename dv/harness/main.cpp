@@ -1,0 +1,175 @@
+// Plane harness: command line, run loop and summary
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "plane.h"
+#include "workloads.h"
+
+using namespace glc;
+
+namespace {
+
+void usage() {
+  std::printf(
+      "usage: glc_harness [--sockets 2|4|8] [--workload random-share|halo|all-to-all|idle-after-burst]\n"
+      "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
+      "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
+      "                   [--ready-low P] [--scenario NAME] [--reg-table FILE]\n"
+      "scenarios: plane2 reset latency dr1 dr2 dr3 dr4 dr5 dr11 regs\n");
+}
+
+[[noreturn]] void fail(const std::string& message) {
+  std::fprintf(stderr, "glc_harness: %s\n", message.c_str());
+  std::exit(2);
+}
+
+uint64_t number(const char* text, const char* option) {
+  char* end = nullptr;
+  uint64_t value = std::strtoull(text, &end, 0);
+  if (!*text || *end) fail(std::string("bad number for ") + option + ": " + text);
+  return value;
+}
+
+RunOptions parse(int argc, char** argv) {
+  RunOptions options;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    auto value = [&]() -> const char* {
+      if (i + 1 >= argc) fail("missing value for " + arg);
+      return argv[++i];
+    };
+    if (arg == "--sockets") {
+      options.sockets = static_cast<int>(number(value(), "--sockets"));
+      if (options.sockets != 2 && options.sockets != 4 && options.sockets != 8) {
+        fail("--sockets must be 2, 4 or 8 (a cube of dimension 1 to 3), not " + std::to_string(options.sockets));
+      }
+    } else if (arg == "--workload") {
+      options.workload = value();
+    } else if (arg == "--scenario") {
+      options.scenario = value();
+    } else if (arg == "--steps") {
+      options.steps = number(value(), "--steps");
+    } else if (arg == "--phy-lat") {
+      options.phyLatency = static_cast<int>(number(value(), "--phy-lat"));
+      if (options.phyLatency < 8 || options.phyLatency > 48) fail("--phy-lat must be 8 to 48");
+    } else if (arg == "--seed") {
+      options.seed = number(value(), "--seed");
+    } else if (arg == "--no-push") {
+      options.push = false;
+    } else if (arg == "--fail-link") {
+      std::string spec = value();
+      size_t colon = spec.find(':');
+      if (colon == std::string::npos) fail("--fail-link takes SOCKET:LINK");
+      options.failSocket = static_cast<int>(number(spec.substr(0, colon).c_str(), "--fail-link"));
+      options.failLink = static_cast<int>(number(spec.substr(colon + 1).c_str(), "--fail-link"));
+    } else if (arg == "--ber") {
+      options.ber = std::atof(value());
+      if (options.ber < 0 || options.ber > 1e-2) fail("--ber must be between 0 and 0.01");
+    } else if (arg == "--report") {
+      std::string what = value();
+      if (what != "power") fail("--report takes power");
+      options.reportPower = true;
+    } else if (arg == "--max-cycles") {
+      options.maxCycles = number(value(), "--max-cycles");
+    } else if (arg == "--txn-bound") {
+      options.txnBound = number(value(), "--txn-bound");
+    } else if (arg == "--ready-low") {
+      options.readyLow = std::atof(value());
+    } else if (arg == "--reg-table") {
+      options.regTable = value();
+    } else if (arg == "--help" || arg == "-h") {
+      usage();
+      std::exit(0);
+    } else {
+      usage();
+      fail("unknown option " + arg);
+    }
+  }
+  int dim = options.sockets == 8 ? 3 : options.sockets == 4 ? 2 : 1;
+  if (options.failLink >= 0) {
+    if (dim < 2) fail("--fail-link needs 4 or 8 sockets, a 2-socket plane has no detour");
+    if (options.failSocket < 0 || options.failSocket >= options.sockets || options.failLink >= dim) {
+      fail("--fail-link names a link outside the plane");
+    }
+  }
+  return options;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  RunOptions options = parse(argc, argv);
+  std::string error;
+  std::unique_ptr<Scenario> scenario = makeScenario(options, &error);
+  if (!scenario) fail(error);
+
+  PlaneConfig config;
+  config.sockets = options.sockets;
+  config.phyLatency = options.phyLatency;
+  config.ber = options.ber;
+  config.seed = options.seed;
+  config.failSocket = options.failSocket;
+  config.failLink = options.failLink;
+  config.txnBound = options.failLink >= 0 ? options.txnBound * 3 : options.txnBound;
+  config.socket.readyLow = options.readyLow;
+  config.pushBuilt = GLC_PUSH_BUILT;
+  config.standbyBuilt = GLC_STANDBY_BUILT;
+  config.gatingBuilt = GLC_GATING_BUILT;
+  scenario->tune(config);
+  if (options.maxCycles == 0) options.maxCycles = 200000 + options.steps * 4000;
+
+  Errors errors;
+  Plane plane(config, errors);
+  std::printf("glc_harness: %d sockets, %s, %llu steps, PHY latency %d, seed %llu%s%s\n", options.sockets,
+              options.scenario.empty() ? options.workload.c_str() : ("scenario " + options.scenario).c_str(),
+              (unsigned long long)options.steps, options.phyLatency, (unsigned long long)options.seed,
+              options.push ? "" : ", no push", options.failLink >= 0 ? ", failed link" : "");
+
+  // Reset, firmware set-up, then traffic
+  plane.reset(16);
+  plane.run(16);
+  if (!options.push) {
+    for (int i = 0; i < options.sockets; ++i) plane.apb(i, true, kRegCtrl, 0);
+  }
+  if (options.failLink >= 0) {
+    std::printf("declaring link %d:%d failed\n", options.failSocket, options.failLink);
+    plane.declareFailedLink();
+  }
+  scenario->begin(plane);
+  plane.measure(options.scenario != "dr11");
+
+  uint64_t firstError = 0;
+  bool watchdog = false;
+  while (!(scenario->done(plane) && plane.quiet())) {
+    plane.tick();
+    scenario->tick(plane);
+    if (errors.count() && !firstError) firstError = plane.cycle();
+    if (firstError && plane.cycle() > firstError + 2000) break;
+    if (plane.cycle() >= options.maxCycles) {
+      errors.report(plane.cycle(), "watchdog: run passed --max-cycles %llu", (unsigned long long)options.maxCycles);
+      watchdog = true;
+      break;
+    }
+  }
+  uint64_t endOfTraffic = plane.cycle();
+  if (!errors.count()) {
+    // Drain: every payload flit must reach its receiver
+    plane.run(4 * options.phyLatency + 400);
+  }
+  if (!watchdog) plane.finalChecks();
+  scenario->finish(plane);
+  plane.report(options.reportPower);
+
+  uint64_t requests = 0;
+  for (int i = 0; i < options.sockets; ++i) {
+    requests += plane.socket(i).stats().requestsIssued + plane.socket(i).stats().consultsIssued;
+  }
+  std::printf("\nglc_harness: %s sockets=%d %s=%s seed=%llu cycles=%llu traffic-end=%llu requests=%llu errors=%d%s%s\n",
+              errors.count() ? "FAIL" : "PASS", options.sockets, options.scenario.empty() ? "workload" : "scenario",
+              options.scenario.empty() ? options.workload.c_str() : options.scenario.c_str(),
+              (unsigned long long)options.seed, (unsigned long long)plane.cycle(),
+              (unsigned long long)endOfTraffic, (unsigned long long)requests, errors.count(),
+              errors.count() ? " first: " : "", errors.first().c_str());
+  return errors.count() ? 1 : 0;
+}

@@ -1,0 +1,54 @@
+// PHY model
+#include "phy.h"
+
+#include <cmath>
+
+namespace glc {
+
+namespace {
+constexpr int kSleepDelay = 4;
+constexpr int kWakeDelay = 16;
+}  // namespace
+
+void PhyLane::configure(int latency, double ber, uint64_t seed, uint64_t stream) {
+  ring_.assign(latency, Slot());
+  flitErrorRate_ = ber > 0 ? 1.0 - std::pow(1.0 - ber, kFlitBits) : 0.0;
+  rng_ = Rng(seed, stream);
+}
+
+void PhyLane::clear() {
+  for (Slot& slot : ring_) slot.valid = false;
+}
+
+// A flit sent at cycle t is seen by the partner at cycle t + latency. The
+// bit error, if any, is applied after the transmit-side CRC check.
+void PhyLane::push(uint64_t cycle, bool valid, const Flit& flit) {
+  Slot& slot = ring_[cycle % ring_.size()];
+  slot.valid = valid;
+  slot.flit = flit;
+  if (valid && flitErrorRate_ > 0 && rng_.chance(flitErrorRate_)) {
+    slot.flit.flip(static_cast<int>(rng_.below(kFlitBits)));
+    counts.corrupted++;
+  }
+}
+
+bool PhyLane::pop(uint64_t cycle, Flit* flit) const {
+  const Slot& slot = ring_[cycle % ring_.size()];
+  if (slot.valid) *flit = slot.flit;
+  return slot.valid;
+}
+
+// The PHY falls asleep a few cycles after sleep is asked and needs longer
+// to wake once the request drops
+void PhyEnd::step(bool sleepRequest) {
+  if (awake_ == !sleepRequest) {
+    timer_ = 0;
+    return;
+  }
+  if (++timer_ >= (awake_ ? kSleepDelay : kWakeDelay)) {
+    awake_ = !awake_;
+    timer_ = 0;
+  }
+}
+
+}  // namespace glc

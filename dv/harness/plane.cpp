@@ -1,0 +1,441 @@
+// One plane of bridge instances joined through PHY models
+#include "plane.h"
+
+#include <algorithm>
+#include <cstring>
+
+namespace glc {
+
+Plane::Plane(const PlaneConfig& config, Errors& errors)
+    : config_(config),
+      dim_(config.sockets == 8 ? 3 : config.sockets == 4 ? 2 : 1),
+      errors_(errors),
+      ref_(config.sockets, config.socket.half, errors),
+      checks_(errors) {
+  // Random initial state of every register, seeded
+  context_.reset(new VerilatedContext);
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(config.seed & 0x7fffffff));
+  context_->assertOn(true);
+
+  std::vector<Socket*> raw;
+  for (int i = 0; i < config_.sockets; ++i) {
+    std::string name = "socket" + std::to_string(i);
+    tops_.emplace_back(new Vglc_top(context_.get(), name.c_str()));
+    SocketConfig socketConfig = config_.socket;
+    socketConfig.id = i;
+    socketConfig.sockets = config_.sockets;
+    socketConfig.seed = config_.seed;
+    sockets_.emplace_back(new Socket(socketConfig, ref_, errors_, checks_));
+    raw.push_back(sockets_.back().get());
+  }
+  checks_.attach(raw);
+
+  lanes_.assign(config_.sockets, std::vector<PhyLane>(kLinks));
+  ends_.assign(config_.sockets, std::vector<PhyEnd>(kLinks));
+  wires_.assign(config_.sockets, std::vector<WakeWire>(kLinks));
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int k = 0; k < kLinks; ++k) {
+      lanes_[i][k].configure(config_.phyLatency, config_.ber, config_.seed, 1000 + i * 8 + k);
+      wires_[i][k].configure(config_.phyLatency);
+    }
+  }
+  apb_.resize(config_.sockets);
+
+  for (int i = 0; i < config_.sockets; ++i) {
+    Vglc_top& t = *tops_[i];
+    t.strap_socket_id = i;
+    t.strap_dim = dim_;
+    t.strap_half = config_.socket.half;
+    t.clk = 0;
+    t.rst_n = 0;
+    t.phy_awake = 0x7;
+  }
+}
+
+Plane::~Plane() {
+  for (auto& t : tops_) t->final();
+}
+
+bool Plane::linkUsed(int socket, int link) const {
+  if (link >= dim_) return false;
+  int partner = socket ^ (1 << link);
+  bool cut = (socket == config_.failSocket || partner == config_.failSocket) &&
+             link == config_.failLink;
+  return !cut;
+}
+
+// Whole-plane reset: every instance in the same cycles, and the sockets,
+// PHYs and checkers with them. Memory keeps its contents.
+void Plane::reset(int cycles) {
+  resetLeft_ = cycles;
+  resetEdges_ = 0;
+  for (auto& socket : sockets_) socket->planeReset(cycle_);
+  ref_.planeReset([this](uint64_t line) { return sockets_[homeOf(line)]->memoryStamp(line); });
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int k = 0; k < kLinks; ++k) {
+      lanes_[i][k].clear();
+      lanes_[i][k].monitor.reset();
+      ends_[i][k].reset();
+      wires_[i][k].clear();
+    }
+    apb_[i] = ApbPort();
+  }
+}
+
+void Plane::tick() {
+  bool inReset = resetLeft_ > 0;
+  for (int i = 0; i < config_.sockets; ++i) {
+    Vglc_top& t = *tops_[i];
+    t.rst_n = !inReset;
+    sockets_[i]->drive(t, cycle_, inReset);
+    drivePhy(i);
+    ApbPort& port = apb_[i];
+    t.s_apb_psel = port.active;
+    t.s_apb_penable = port.active && port.access;
+    t.s_apb_pwrite = port.write;
+    t.s_apb_paddr = port.addr;
+    t.s_apb_pwdata = port.data;
+    t.s_apb_pstrb = port.strobe;
+    t.s_apb_pprot = 0;
+  }
+  for (auto& t : tops_) {
+    t->clk = 0;
+    t->eval();
+  }
+  for (int i = 0; i < config_.sockets; ++i) {
+    Vglc_top& t = *tops_[i];
+    if (inReset && resetEdges_ >= 1) checkResetOutputs(i);
+    sockets_[i]->sample(t, cycle_, inReset);
+    samplePhy(i, inReset);
+    ApbPort& port = apb_[i];
+    if (port.active && port.access && !inReset && t.s_apb_pready) {
+      port.result.done = true;
+      port.result.error = t.s_apb_pslverr;
+      port.result.data = t.s_apb_prdata;
+      port.active = false;
+    } else if (port.active) {
+      port.access = true;
+    }
+  }
+  for (auto& t : tops_) {
+    t->clk = 1;
+    t->eval();
+  }
+  if (inReset) {
+    --resetLeft_;
+    ++resetEdges_;
+  }
+  for (auto& socket : sockets_) socket->advance(cycle_);
+  checks_.endOfCycle(cycle_);
+  if ((cycle_ & 255) == 0) {
+    for (auto& socket : sockets_) socket->checkTimeouts(cycle_, config_.txnBound);
+  }
+  ++cycle_;
+}
+
+// While rst_n is low no port may accept, and nothing may be offered
+void Plane::checkResetOutputs(int i) {
+  const Vglc_top& t = *tops_[i];
+  if (t.s_req_ready || t.s_snp_ready || t.s_rsp_ready || t.s_dat0_ready || t.s_dat1_ready ||
+      t.s_apb_pready) {
+    errors_.report(cycle_, "socket %d: a ready output is high during reset", i);
+  }
+  if (t.m_req_valid || t.m_snp_valid || t.m_rsp_valid || t.m_dat0_valid || t.m_dat1_valid ||
+      t.phy_tx_valid || t.irq || t.phy_sleep || t.phy_wake_out) {
+    errors_.report(cycle_, "socket %d: a valid, irq, sleep or wake output is high during reset", i);
+  }
+}
+
+void Plane::drivePhy(int i) {
+  Vglc_top& t = *tops_[i];
+  unsigned valid = 0, awake = 0, wake = 0;
+  for (int k = 0; k < kLinks; ++k) {
+    Flit flit;
+    bool present = false;
+    if (linkUsed(i, k)) {
+      int partner = i ^ (1 << k);
+      PhyLane& lane = lanes_[partner][k];
+      present = lane.pop(cycle_, &flit);
+      if (present && !ends_[i][k].awake()) {
+        if (flit.kind() == kKindPayload) lane.counts.lostAsleep++;
+        present = false;
+      }
+      if (present) {
+        char name[48];
+        snprintf(name, sizeof name, "link %d->%d (dimension %d)", partner, i, k);
+        bool taken = lane.monitor.received(flit, cycle_, errors_, name);
+        if (taken && flit.dest() == i && flit.msgClass() == kClassDat && flit.op() == kOpPushData &&
+            flit.pos() == 0) {
+          sockets_[i]->notePushArrived(flit.addr());
+        }
+        for (auto& hook : hooks_) hook(i, k, false, flit);
+      }
+      if (wires_[partner][k].output(cycle_)) wake |= 1u << k;
+    }
+    if (present) valid |= 1u << k;
+    if (ends_[i][k].awake()) awake |= 1u << k;
+    for (int w = 0; w < kFlitWords; ++w) t.phy_rx_flit[k * kFlitWords + w] = present ? flit.w[w] : 0;
+  }
+  t.phy_rx_valid = valid;
+  t.phy_awake = awake;
+  t.phy_wake_in = wake;
+}
+
+void Plane::samplePhy(int i, bool inReset) {
+  Vglc_top& t = *tops_[i];
+  for (int k = 0; k < kLinks; ++k) {
+    if (!linkUsed(i, k)) {
+      lanes_[i][k].push(cycle_, false, Flit());
+      continue;
+    }
+    PhyLane& lane = lanes_[i][k];
+    bool valid = !inReset && ((t.phy_tx_valid >> k) & 1);
+    Flit flit;
+    for (int w = 0; w < kFlitWords; ++w) flit.w[w] = t.phy_tx_flit[k * kFlitWords + w];
+    if (valid && !ends_[i][k].awake()) {
+      if (flit.kind() == kKindPayload) {
+        errors_.report(cycle_, "socket %d link %d: payload flit sent while the PHY is asleep", i, k);
+      }
+      valid = false;
+    }
+    if (valid) {
+      if (flit.computeCrc() != flit.crcField()) {
+        errors_.report(cycle_, "socket %d link %d: transmitted flit has CRC %08x, zlib gives %08x",
+                       i, k, flit.crcField(), flit.computeCrc());
+      }
+      bool payload = flit.kind() == kKindPayload;
+      if (measuring_) {
+        lane.counts.payload += payload;
+        lane.counts.idle += !payload;
+      }
+      if (payload) lastLinkActivity_ = cycle_;
+      char name[48];
+      snprintf(name, sizeof name, "link %d->%d (dimension %d)", i, i ^ (1 << k), k);
+      bool fresh = payload && lane.monitor.sent(flit, cycle_, errors_, name);
+      if (fresh && flit.src() == i && flit.pos() == 0) {
+        int cls = flit.msgClass(), op = flit.op();
+        if (cls == kClassRsp && op == kOpRetry) ++retries_;
+        if (cls == kClassRsp && op == 6) ++creditGrants_;
+        if (cls == kClassReq && op == kOpRdShared) sockets_[i]->noteReadSent(flit.addr());
+        if (cls == kClassDat && op == kOpPushData) {
+          ++pushesIssued_;
+          checks_.pushSeen(flit.addr(), flit.dest(), cycle_);
+        }
+      }
+      for (auto& hook : hooks_) hook(i, k, true, flit);
+    }
+    if (measuring_) lane.counts.cycles++;
+    lane.push(cycle_, valid, flit);
+    ends_[i][k].step((t.phy_sleep >> k) & 1);
+    if (!ends_[i][k].awake()) lane.counts.asleepCycles++;
+    wires_[i][k].input(cycle_, (t.phy_wake_out >> k) & 1);
+  }
+}
+
+bool Plane::quiet() const {
+  for (const auto& socket : sockets_) {
+    if (!socket->quiet()) return false;
+  }
+  return true;
+}
+
+uint64_t Plane::lastActivity() const {
+  uint64_t last = lastLinkActivity_;
+  for (const auto& socket : sockets_) last = std::max(last, socket->stats().lastActivity);
+  return last;
+}
+
+ApbResult Plane::apb(int instance, bool write, uint32_t addr, uint32_t data, uint32_t strobe) {
+  ApbPort& port = apb_[instance];
+  port = ApbPort();
+  port.active = true;
+  port.write = write;
+  port.addr = addr;
+  port.data = data;
+  port.strobe = write ? strobe : 0;
+  for (int wait = 0; wait < 32 && !port.result.done; ++wait) tick();
+  if (!port.result.done) {
+    errors_.report(cycle_, "socket %d: APB %s of 0x%03x got no PREADY in 32 cycles", instance,
+                   write ? "write" : "read", addr);
+    port.active = false;
+  }
+  return port.result;
+}
+
+// Route tables. Set 0 is ascending e-cube. Around a failed link in dimension
+// L, the two routers at its ends go one hop on dimension (L+1) mod n into
+// set 1, which crosses L first and then the rest in ascending order.
+uint32_t Plane::routeWord(int owner, int set, int sockets, int failSocket, int failLink) {
+  int dim = sockets == 8 ? 3 : sockets == 4 ? 2 : 1;
+  uint32_t word = 0;
+  for (int dest = 0; dest < 8; ++dest) {
+    int diff = owner ^ dest;
+    int port = 3, nextSet = set;
+    if (diff) {
+      int lowest = __builtin_ctz(diff);
+      if (failLink < 0) {
+        port = lowest;
+        nextSet = 0;
+      } else if (set == 0) {
+        bool atFailure = lowest == failLink && (owner == failSocket || (owner ^ (1 << failLink)) == failSocket);
+        port = atFailure ? (failLink + 1) % dim : lowest;
+        nextSet = atFailure ? 1 : 0;
+      } else {
+        port = (diff >> failLink) & 1 ? failLink : lowest;
+        nextSet = 1;
+      }
+    } else if (failLink < 0) {
+      nextSet = 0;
+    }
+    word |= static_cast<uint32_t>((nextSet << 2) | port) << (3 * dest);
+  }
+  return word;
+}
+
+// Firmware: declare the failed link, quiesce, rewrite every route table,
+// release. Returns false if the plane never reports quiesced.
+bool Plane::declareFailedLink() {
+  int s = config_.failSocket, l = config_.failLink;
+  int partner = s ^ (1 << l);
+  for (int i : {s, partner}) {
+    apb(i, true, kRegLinkFailed, 1u << l);
+  }
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, 0x3);
+  for (int i = 0; i < config_.sockets; ++i) {
+    bool quiesced = false;
+    for (int poll = 0; poll < 200 && !quiesced; ++poll) {
+      ApbResult r = apb(i, false, kRegStatus, 0);
+      quiesced = r.done && (r.data & 1);
+      if (!r.done) break;
+      run(20);
+    }
+    if (!quiesced) {
+      errors_.report(cycle_, "socket %d never reports quiesced after the quiesce request", i);
+      return false;
+    }
+  }
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int set = 0; set < 2; ++set) {
+      uint32_t own = routeWord(i, set, config_.sockets, s, l);
+      ApbResult r = apb(i, true, kRegRouteOwn + 4 * set, own);
+      if (r.error) errors_.report(cycle_, "socket %d: route table write refused while quiesced", i);
+      for (int k = 0; k < kLinks; ++k) {
+        uint32_t copy = routeWord(i ^ (1 << k), set, config_.sockets, s, l);
+        apb(i, true, 0x088 + 8 * k + 4 * set, copy);
+      }
+    }
+  }
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, 0x2);
+  return true;
+}
+
+double Plane::utilization(int socket, int link) const {
+  const LinkCounts& c = lanes_[socket][link].counts;
+  return c.cycles ? static_cast<double>(c.payload) / c.cycles : 0.0;
+}
+
+void Plane::finalChecks() {
+  for (auto& socket : sockets_) {
+    if (!socket->quiet()) errors_.report(cycle_, "unfinished at the end: %s", socket->describeOutstanding().c_str());
+  }
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int k = 0; k < dim_; ++k) {
+      if (!linkUsed(i, k)) continue;
+      const LinkMonitor& m = lanes_[i][k].monitor;
+      if (m.missing()) {
+        errors_.report(cycle_, "link %d->%d: %llu payload flits sent were never taken in order", i,
+                       i ^ (1 << k), (unsigned long long)m.missing());
+      }
+    }
+  }
+}
+
+static void latencyLine(int hops, std::vector<uint32_t> values) {
+  std::sort(values.begin(), values.end());
+  double sum = 0;
+  for (uint32_t v : values) sum += v;
+  size_t n = values.size();
+  std::printf("  %4d  %7zu  %5u  %7.1f  %5u  %5u  %5u\n", hops, n, values.front(), sum / n,
+              values[n / 2], values[(n * 9) / 10], values.back());
+}
+
+void Plane::report(bool power) {
+  std::printf("\nLink flits (transmit side, measured window)\n");
+  std::printf("  link      payload       idle   util  replays  corrupted\n");
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int k = 0; k < dim_; ++k) {
+      if (!linkUsed(i, k)) {
+        std::printf("  %d->%d     failed\n", i, i ^ (1 << k));
+        continue;
+      }
+      const PhyLane& lane = lanes_[i][k];
+      std::printf("  %d->%d  %11llu  %9llu  %5.1f%%  %7llu  %9llu\n", i, i ^ (1 << k),
+                  (unsigned long long)lane.counts.payload, (unsigned long long)lane.counts.idle,
+                  100.0 * utilization(i, k), (unsigned long long)lane.monitor.replayed(),
+                  (unsigned long long)lane.counts.corrupted);
+    }
+  }
+
+  std::printf("\nPushes\n");
+  if (!config_.pushBuilt) {
+    std::printf("  issued not built, used not built, left unread not built\n");
+  } else {
+    uint64_t used = 0;
+    for (auto& socket : sockets_) used += socket->stats().pushUsed;
+    std::printf("  issued %llu, used %llu, left unread %llu\n", (unsigned long long)pushesIssued_,
+                (unsigned long long)used,
+                (unsigned long long)(pushesIssued_ > used ? pushesIssued_ - used : 0));
+  }
+  std::printf("  pushed-copy check: %s\n",
+              config_.pushBuilt ? (std::to_string(checks_.pushChecks()) + " pushes checked").c_str()
+                                : "not built");
+
+  std::printf("\nRead latency by hop count (cycles, s_req accepted to completion)\n");
+  std::printf("  hops    count    min     mean    p50    p90    max\n");
+  std::map<int, std::vector<uint32_t>> merged;
+  for (auto& socket : sockets_) {
+    for (auto& entry : socket->stats().readLatency) {
+      merged[entry.first].insert(merged[entry.first].end(), entry.second.begin(), entry.second.end());
+    }
+  }
+  if (merged.empty()) std::printf("  no reads completed\n");
+  for (auto& entry : merged) latencyLine(entry.first, entry.second);
+
+  std::printf("\nStandby residency\n");
+  if (!config_.standbyBuilt) {
+    std::printf("  not built\n");
+  } else {
+    for (int i = 0; i < config_.sockets; ++i) {
+      for (int k = 0; k < dim_; ++k) {
+        if (!linkUsed(i, k)) continue;
+        std::printf("  socket %d link %d: %.1f%% of %llu cycles asleep\n", i, k,
+                    100.0 * lanes_[i][k].counts.asleepCycles / std::max<uint64_t>(1, cycle_),
+                    (unsigned long long)cycle_);
+      }
+    }
+  }
+
+  std::printf("\nClock-enable duty per unit\n");
+  if (!config_.gatingBuilt) {
+    std::printf("  not built\n");
+  } else {
+    for (int i = 0; i < config_.sockets; ++i) {
+      ApbResult cycles = apb(i, false, kRegCycles, 0);
+      std::printf("  socket %d:", i);
+      for (int u = 0; u < 16; ++u) {
+        ApbResult enabled = apb(i, false, kRegUnitEn + 4 * u, 0);
+        std::printf(" %.1f%%", cycles.data ? 100.0 * enabled.data / cycles.data : 0.0);
+      }
+      std::printf("\n");
+    }
+  }
+  if (power) {
+    std::printf("\nIdle after the last transaction (cycle %llu)\n",
+                (unsigned long long)lastActivity());
+    std::printf("  standby within 1,000 cycles: %s\n",
+                config_.standbyBuilt ? "see residency above" : "not built");
+  }
+}
+
+}  // namespace glc

@@ -1,0 +1,128 @@
+// One plane: bridge instances, their sockets and the PHYs between them
+#pragma once
+
+#include <functional>
+#include <memory>
+#include <vector>
+
+#include "../ref/ref_model.h"
+#include "Vglc_top.h"
+#include "common.h"
+#include "monitors.h"
+#include "phy.h"
+#include "socket.h"
+#include "verilated.h"
+
+namespace glc {
+
+struct PlaneConfig {
+  int sockets = 2;
+  int phyLatency = 24;
+  double ber = 0;
+  uint64_t seed = 1;
+  int failSocket = -1;
+  int failLink = -1;
+  uint64_t txnBound = 20000;
+  SocketConfig socket;
+  bool pushBuilt = false;
+  bool standbyBuilt = false;
+  bool gatingBuilt = false;
+};
+
+// Register offsets used by the harness
+enum Register : uint32_t {
+  kRegId = 0x000,
+  kRegStrap = 0x004,
+  kRegCtrl = 0x008,
+  kRegStatus = 0x00c,
+  kRegLinkEn = 0x010,
+  kRegLinkFailed = 0x014,
+  kRegHtRsv = 0x018,
+  kRegHtShared = 0x01c,
+  kRegErrInfo = 0x040,
+  kRegRouteOwn = 0x080,  // set 0, set 1 at +4, neighbor k at 0x088 + 8k
+  kRegCycles = 0x178,
+  kRegUnitEn = 0x180,
+};
+
+struct ApbResult {
+  bool done = false;
+  bool error = false;
+  uint32_t data = 0;
+};
+
+class Plane {
+ public:
+  explicit Plane(const PlaneConfig& config, Errors& errors);
+  ~Plane();
+
+  void tick();
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) tick();
+  }
+  void reset(int cycles);
+  bool declareFailedLink();
+
+  uint64_t cycle() const { return cycle_; }
+  int sockets() const { return config_.sockets; }
+  int dimension() const { return dim_; }
+  const PlaneConfig& config() const { return config_; }
+  Socket& socket(int i) { return *sockets_[i]; }
+  Vglc_top& top(int i) { return *tops_[i]; }
+  RefModel& ref() { return ref_; }
+  Errors& errors() { return errors_; }
+  bool quiet() const;
+  uint64_t lastActivity() const;
+
+  ApbResult apb(int instance, bool write, uint32_t addr, uint32_t data, uint32_t strobe = 0xf);
+
+  using FlitHook = std::function<void(int socket, int link, bool transmit, const Flit& flit)>;
+  void onFlit(FlitHook hook) { hooks_.push_back(std::move(hook)); }
+  void measure(bool on) { measuring_ = on; }
+  uint64_t retries() const { return retries_; }
+  uint64_t creditGrants() const { return creditGrants_; }
+  uint64_t pushesIssued() const { return pushesIssued_; }
+  PhyLane& lane(int socket, int link) { return lanes_[socket][link]; }
+  bool linkUsed(int socket, int link) const;
+  double utilization(int socket, int link) const;
+
+  void finalChecks();
+  void report(bool power);
+
+  static uint32_t routeWord(int owner, int set, int sockets, int failSocket, int failLink);
+
+ private:
+  struct ApbPort {
+    bool active = false;
+    bool access = false;
+    bool write = false;
+    uint32_t addr = 0, data = 0, strobe = 0;
+    ApbResult result;
+  };
+
+  void drivePhy(int i);
+  void samplePhy(int i, bool inReset);
+  void checkResetOutputs(int i);
+
+  PlaneConfig config_;
+  int dim_;
+  Errors& errors_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::vector<std::unique_ptr<Vglc_top>> tops_;
+  RefModel ref_;
+  PlaneChecks checks_;
+  std::vector<std::unique_ptr<Socket>> sockets_;
+  std::vector<std::vector<PhyLane>> lanes_;  // transmit lane of [socket][link]
+  std::vector<std::vector<PhyEnd>> ends_;
+  std::vector<std::vector<WakeWire>> wires_;
+  std::vector<ApbPort> apb_;
+  std::vector<FlitHook> hooks_;
+  uint64_t cycle_ = 0;
+  int resetLeft_ = 0;
+  int resetEdges_ = 0;
+  bool measuring_ = false;
+  uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0;
+  uint64_t lastLinkActivity_ = 0;
+};
+
+}  // namespace glc

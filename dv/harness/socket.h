@@ -1,0 +1,254 @@
+// Socket model behind one bridge instance: cores, caches, on-die home, memory
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <set>
+#include <unordered_map>
+#include <vector>
+
+#include "../ref/ref_model.h"
+#include "Vglc_top.h"
+#include "common.h"
+#include "monitors.h"
+
+namespace glc {
+
+enum class Mesi : uint8_t { I, S, E, M };
+
+enum class OpKind { Read, Write, Flush };
+
+struct CoreOp {
+  OpKind kind;
+  uint64_t line;
+  int delay = 0;  // idle cycles before the op starts
+};
+
+struct SocketConfig {
+  int id = 0;
+  int sockets = 2;
+  int half = 0;
+  int cores = 4;
+  int coreCapacity = 4;
+  int remoteCapacity = 6;
+  int coreOutstanding = 1;
+  int memLatency = 100;
+  int hitLatency = 8;
+  int writeLatency = 20;
+  double readyLow = 0.2;
+  int reqTags = 64;
+  int consultTags = 32;
+  uint64_t seed = 1;
+};
+
+// Outbound channel indices for forced backpressure
+enum Channel { kChMreq, kChMsnp, kChMrsp, kChMdat0, kChMdat1, kChannels };
+
+struct Presented {
+  bool valid = false;
+  int op = 0;
+  int tag = 0;
+  uint64_t line = 0;
+};
+
+class Socket {
+ public:
+  Socket(const SocketConfig& config, RefModel& ref, Errors& errors, PlaneChecks& checks);
+
+  // One cycle: inputs, transfers at the clock edge, then the model's own work
+  void drive(Vglc_top& top, uint64_t cycle, bool inReset);
+  void sample(const Vglc_top& top, uint64_t cycle, bool inReset);
+  void advance(uint64_t cycle);
+  void planeReset(uint64_t cycle);
+
+  // Workload side
+  void enqueue(int core, const CoreOp& op) { cores_[core].queue.push_back(op); }
+  bool quiet() const;
+  bool coresIdle() const;
+  void issueRaw(int op, uint64_t line);  // a request that bypasses the caches
+  void issueRawConsult(int op, uint64_t line);
+  uint64_t requestAcceptedAt() const { return lastAccepted_; }
+  void holdReady(Channel channel, uint64_t untilCycle) { holdUntil_[channel] = untilCycle; }
+  const Presented& presented(Channel channel) const { return presented_[channel]; }
+  uint64_t memoryStamp(uint64_t line) const;
+  void setMemory(uint64_t line, uint64_t stamp) { memory_[line] = stamp; }
+  void checkTimeouts(uint64_t cycle, uint64_t bound);
+  std::string describeOutstanding() const;
+
+  // Holder queries for the plane checks
+  Mesi coreState(int core, uint64_t line) const;
+  Mesi socketState(uint64_t line) const;  // remote-homed lines only
+  bool holds(uint64_t line, bool onlyWriter) const;
+  void touchedLines(std::vector<uint64_t>& out) { out.insert(out.end(), touched_.begin(), touched_.end()); touched_.clear(); }
+
+  // Link observations for push accounting
+  void notePushArrived(uint64_t line) { pushArrived_.insert(line); }
+  void noteReadSent(uint64_t line) { readSent_.insert(line); }
+
+  int id() const { return config_.id; }
+  int cores() const { return config_.cores; }
+  SocketStats& stats() { return stats_; }
+  const SocketStats& stats() const { return stats_; }
+
+ private:
+  struct CacheEntry {
+    uint64_t line;
+    Mesi state;
+    uint64_t stamp;
+    uint64_t used;
+  };
+  struct Active {
+    CoreOp op;
+    bool done = false;
+    uint64_t doneAt = 0;
+  };
+  struct Core {
+    std::vector<CacheEntry> cache;
+    std::deque<CoreOp> queue;
+    std::vector<Active> active;
+    uint64_t readyAt = 0;
+  };
+  struct Miss {
+    int core;
+    bool own;
+  };
+  struct Agent {
+    // Socket-level copy of a remote-homed line
+    Mesi state = Mesi::I;
+    uint64_t stamp = 0;
+    uint64_t used = 0;
+    int reqTag = -1;
+    int wbTag = -1;
+    uint64_t wbStamp = 0;
+    bool wbSurrendered = false;
+    // Home side of a local line
+    int consultTag = -1;
+    std::deque<Miss> waiting;
+  };
+  struct Outstanding {
+    int op;
+    uint64_t line;
+    uint64_t issued;
+    uint64_t accepted = 0;
+    bool rspSeen = false;
+    int rspOp = 0;
+    int beats = 0;
+    LineData data{};
+    bool raw = false;
+    bool timedOut = false;
+  };
+  struct MemWrite {
+    bool reqSeen = false;
+    uint64_t line = 0;
+    int beats = 0;
+    LineData data{};
+    uint64_t since = 0;
+    bool timedOut = false;
+  };
+  struct ReqMsg {
+    int op;
+    uint64_t line;
+    int tag;
+  };
+  struct RspMsg {
+    int op;
+    int tag;
+  };
+  struct DatLine {
+    int kind;
+    int tag;
+    LineData data;
+    int beat = 0;
+  };
+  struct Beat {
+    int kind, tag, beat;
+    LineData data;
+  };
+
+  bool isHome(uint64_t line) const { return homeOf(line) == config_.id; }
+  uint64_t newStamp();
+  uint64_t& memory(uint64_t line);
+
+  // Core caches
+  CacheEntry* find(int core, uint64_t line);
+  void install(int core, uint64_t line, Mesi state, uint64_t stamp, uint64_t cycle);
+  void dropFromCore(int core, uint64_t line);
+  void invalidateCores(uint64_t line, int keep);
+  void downgradeCores(uint64_t line);
+  void finishOp(int core, uint64_t line, uint64_t doneAt);
+
+  // Line agents
+  void startOps(uint64_t cycle);
+  void miss(int core, uint64_t line, bool own, uint64_t cycle);
+  void runAgent(uint64_t line, uint64_t cycle);
+  void serveRemote(uint64_t line, const Miss& miss, uint64_t cycle, uint64_t latency);
+  void flush(uint64_t line, uint64_t cycle);
+  void writeBack(uint64_t line, uint64_t cycle);
+  void fitRemote(uint64_t cycle);
+  int allocTag(std::deque<int>& pool);
+
+  // Inbound messages
+  void onBeat(const Beat& beat, uint64_t cycle);
+  void onResponse(int op, int tag, uint64_t cycle);
+  void onMemRequest(int op, uint64_t line, int tag, uint64_t cycle);
+  void onSnoop(int op, uint64_t line, int tag, uint64_t cycle);
+  void tryCompleteRequest(int tag, uint64_t cycle);
+  void tryCompleteConsult(int tag, uint64_t cycle);
+  void tryCompleteMemWrite(int tag, uint64_t cycle);
+  void requestDone(int tag, const Outstanding& request, uint64_t cycle);
+  void consultDone(int tag, const Outstanding& consult, uint64_t cycle);
+  void sendLine(int kind, int tag, const LineData& data);
+  void at(uint64_t cycle, std::function<void()> action) { timed_.emplace(cycle, std::move(action)); }
+
+  // Line order: the bridge must present nothing new about a line while an
+  // earlier message about it is unaccepted
+  void orderPresent(uint64_t line, uint64_t txn, int parts, uint64_t cycle, const char* what);
+  void orderAccept(uint64_t line, uint64_t txn, uint64_t cycle);
+  uint64_t lineOfOutbound(int channel, int kindOrOp, int tag, bool* known) const;
+
+  SocketConfig config_;
+  RefModel& ref_;
+  Errors& errors_;
+  PlaneChecks& checks_;
+  Rng rng_;
+  uint64_t stampCounter_ = 0;
+  uint64_t now_ = 0;
+
+  std::vector<Core> cores_;
+  std::unordered_map<uint64_t, Agent> agents_;
+  std::unordered_map<uint64_t, uint64_t> memory_;
+  std::set<uint64_t> touched_;
+  std::set<uint64_t> resident_;  // remote lines held at socket level
+  std::set<uint64_t> blocked_;   // lines waiting for a free tag
+
+  std::deque<int> reqPool_, consultPool_;
+  std::map<int, Outstanding> requests_, consults_;
+  std::map<int, MemWrite> memWrites_;
+  std::multimap<uint64_t, std::function<void()>> timed_;
+
+  std::deque<ReqMsg> sReq_, sSnp_;
+  std::deque<RspMsg> sRsp_;
+  std::deque<DatLine> sDat_[2];
+
+  bool ready_[kChannels] = {};
+  uint64_t holdUntil_[kChannels] = {};
+  Presented presented_[kChannels];
+  ChannelWatch watch_[kChannels];
+
+  // Transfers seen at the edge, applied in advance()
+  std::vector<Beat> inBeats_;
+  std::vector<RspMsg> inRsp_;
+  std::vector<ReqMsg> inReq_, inSnp_;
+
+  std::map<uint64_t, std::map<uint64_t, int>> open_;  // line -> txn -> parts left
+  uint64_t snoopSerial_ = 0;
+  uint64_t lastAccepted_ = 0;
+  std::map<int, uint64_t> snoopTxn_;
+
+  std::set<uint64_t> pushArrived_, readSent_;
+  SocketStats stats_;
+};
+
+}  // namespace glc

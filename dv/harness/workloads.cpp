@@ -1,0 +1,702 @@
+// Workloads and directed scenarios
+#include "workloads.h"
+
+#include <fstream>
+#include <sstream>
+
+namespace glc {
+
+namespace {
+
+void access(Plane& plane, int socket, int core, OpKind kind, uint64_t line, int delay = 0) {
+  plane.socket(socket).enqueue(core, CoreOp{kind, line, delay});
+}
+
+// Random initial memory contents, known to the reference model
+void seedLine(Plane& plane, uint64_t line, Rng& rng) {
+  uint64_t stamp = 0xee00000000000000ULL | rng.below(1ULL << 40);
+  plane.socket(homeOf(line)).setMemory(line, stamp);
+  plane.ref().setMemory(line, stamp);
+}
+
+bool coresIdle(Plane& plane) {
+  for (int i = 0; i < plane.sockets(); ++i) {
+    if (!plane.socket(i).coresIdle()) return false;
+  }
+  return true;
+}
+
+// Random reads, writes and flushes on a small set of lines with many homes
+void enqueueRandomShare(Plane& plane, Rng& rng, uint64_t steps, int linesPerHome) {
+  std::vector<uint64_t> lines;
+  for (int home = 0; home < plane.sockets(); ++home) {
+    for (int j = 0; j < linesPerHome; ++j) {
+      uint64_t line = lineAddress(home, 0x1000 + rng.below(1 << 20), 0);
+      seedLine(plane, line, rng);
+      lines.push_back(line);
+    }
+  }
+  for (int s = 0; s < plane.sockets(); ++s) {
+    for (int c = 0; c < plane.socket(s).cores(); ++c) {
+      for (uint64_t n = 0; n < steps; ++n) {
+        uint64_t pick = rng.below(100);
+        OpKind kind = pick < 50 ? OpKind::Read : pick < 85 ? OpKind::Write : OpKind::Flush;
+        access(plane, s, c, kind, lines[rng.below(lines.size())], static_cast<int>(rng.below(40)));
+      }
+    }
+  }
+}
+
+class RandomShare : public Scenario {
+ public:
+  explicit RandomShare(const RunOptions& options) : options_(options), rng_(options.seed, 7) {}
+  void begin(Plane& plane) override {
+    enqueueRandomShare(plane, rng_, options_.steps, plane.sockets() == 2 ? 4 : 3);
+  }
+  void tick(Plane&) override {}
+  bool done(Plane& plane) override { return coresIdle(plane); }
+
+ protected:
+  RunOptions options_;
+  Rng rng_;
+};
+
+// Idle after a burst: the run goes on for a while once the burst is done
+class IdleAfterBurst : public RandomShare {
+ public:
+  using RandomShare::RandomShare;
+  void tick(Plane& plane) override {
+    if (!burstDone_ && coresIdle(plane) && plane.quiet()) {
+      burstDone_ = true;
+      idleUntil_ = plane.cycle() + 3000;
+    }
+  }
+  bool done(Plane& plane) override { return burstDone_ && plane.cycle() >= idleUntil_; }
+
+ private:
+  bool burstDone_ = false;
+  uint64_t idleUntil_ = 0;
+};
+
+// Halo exchange: each socket writes its halo lines, barrier, each neighbor
+// reads them, barrier, next step
+class Halo : public Scenario {
+ public:
+  explicit Halo(const RunOptions& options) : options_(options), rng_(options.seed, 8) {}
+  void tune(PlaneConfig& config) override { config.socket.coreCapacity = 8; }
+  void begin(Plane& plane) override {
+    for (int s = 0; s < plane.sockets(); ++s) {
+      for (int k = 0; k < plane.dimension(); ++k) {
+        for (int j = 0; j < 2; ++j) {
+          uint64_t line = lineAddress(s, 0x4000 + k * 16 + j, 0);
+          seedLine(plane, line, rng_);
+          halo_[s][k].push_back(line);
+        }
+      }
+    }
+  }
+  void tick(Plane& plane) override {
+    if (step_ >= options_.steps || !coresIdle(plane)) return;
+    if (writing_) {
+      for (int s = 0; s < plane.sockets(); ++s) {
+        for (int k = 0; k < plane.dimension(); ++k) {
+          for (uint64_t line : halo_[s][k]) access(plane, s, 0, OpKind::Write, line);
+        }
+      }
+    } else {
+      for (int s = 0; s < plane.sockets(); ++s) {
+        for (int k = 0; k < plane.dimension(); ++k) {
+          for (uint64_t line : halo_[s ^ (1 << k)][k]) access(plane, s, 1, OpKind::Read, line);
+        }
+      }
+      ++step_;
+    }
+    writing_ = !writing_;
+  }
+  bool done(Plane& plane) override { return step_ >= options_.steps && coresIdle(plane); }
+
+ private:
+  RunOptions options_;
+  Rng rng_;
+  std::vector<uint64_t> halo_[kMaxSockets][kLinks];
+  uint64_t step_ = 0;
+  bool writing_ = true;
+};
+
+// One-hop reads between every neighbor pair, many in flight, no sharing
+class AllToAll : public Scenario {
+ public:
+  explicit AllToAll(const RunOptions& options) : options_(options) {}
+  void tune(PlaneConfig& config) override {
+    config.socket.cores = 8;
+    config.socket.coreOutstanding = 24;
+    config.socket.reqTags = 224;
+    config.socket.remoteCapacity = 64;
+  }
+  void begin(Plane& plane) override {
+    for (int s = 0; s < plane.sockets(); ++s) {
+      for (uint64_t n = 0; n < options_.steps; ++n) {
+        int neighbor = s ^ (1 << (n % plane.dimension()));
+        uint64_t line = lineAddress(neighbor, (static_cast<uint64_t>(s) << 20) + n, 0);
+        access(plane, s, static_cast<int>(n % plane.socket(s).cores()), OpKind::Read, line);
+      }
+    }
+  }
+  void tick(Plane&) override {}
+  bool done(Plane& plane) override { return coresIdle(plane); }
+
+ protected:
+  RunOptions options_;
+};
+
+// Steps that run one after another, each once the plane is quiet
+class Script : public Scenario {
+ public:
+  void tick(Plane& plane) override {
+    react(plane);
+    if (next_ < steps_.size() && plane.cycle() >= waitUntil_ && plane.quiet()) steps_[next_++](plane);
+  }
+  bool done(Plane& plane) override { return next_ >= steps_.size() && plane.cycle() >= waitUntil_; }
+
+ protected:
+  using Step = std::function<void(Plane&)>;
+  virtual void react(Plane&) {}
+  void add(Step step) { steps_.push_back(std::move(step)); }
+  void pause(uint64_t cycles) {
+    add([this, cycles](Plane& plane) { waitUntil_ = plane.cycle() + cycles; });
+  }
+  std::vector<Step> steps_;
+  size_t next_ = 0;
+  uint64_t waitUntil_ = 0;
+};
+
+// Two sockets end to end: refused requests, then each grant and consult
+// kind once in order, then random sharing. Every kind must be seen.
+class PlaneTwo : public Script {
+ public:
+  explicit PlaneTwo(const RunOptions& options) : options_(options), rng_(options.seed, 9) {}
+  void begin(Plane& plane) override {
+    uint64_t x = lineAddress(0, 0x2001, 0), y = lineAddress(1, 0x2002, 0);
+    seedLine(plane, x, rng_);
+    seedLine(plane, y, rng_);
+    add([](Plane& p) { p.socket(1).issueRaw(kSreqRdShared, lineAddress(5, 0x10, 0)); });
+    add([](Plane& p) { p.socket(1).issueRaw(kSreqRdShared, lineAddress(0, 0x11, 1)); });
+    add([](Plane& p) { p.socket(1).issueRaw(kSreqRdOwn, lineAddress(1, 0x12, 0)); });
+    add([](Plane& p) { p.socket(0).issueRawConsult(kConsultShared, lineAddress(1, 0x13, 0)); });
+    add([](Plane& p) { p.socket(0).issueRawConsult(kConsultOwn, lineAddress(0, 0x14, 1)); });
+    add([=](Plane& p) { access(p, 1, 0, OpKind::Read, x); });    // RdShared
+    add([=](Plane& p) { access(p, 1, 0, OpKind::Write, x); });   // Upgrade
+    add([=](Plane& p) { access(p, 0, 0, OpKind::Read, x); });    // ConsultShared, dirty
+    add([=](Plane& p) { access(p, 0, 1, OpKind::Write, x); });   // ConsultOwn
+    add([=](Plane& p) { access(p, 1, 2, OpKind::Write, x); });   // RdOwn
+    add([=](Plane& p) { access(p, 1, 2, OpKind::Flush, x); });   // WriteBack
+    add([=](Plane& p) { access(p, 0, 3, OpKind::Read, x); });    // ConsultShared, clean
+    add([=](Plane& p) { access(p, 0, 0, OpKind::Write, y); });   // RdOwn of the other home
+    add([=](Plane& p) { access(p, 1, 0, OpKind::Read, y); });    // ConsultShared, dirty
+    add([this](Plane& p) { enqueueRandomShare(p, rng_, options_.steps, 4); });
+  }
+  void finish(Plane& plane) override {
+    const int wanted[] = {kGrantS, kGrantM, kUpgradeDone, kWbDone, kReqError, kConsultDone, kConsultData, kConsultError};
+    for (int op : wanted) {
+      if (plane.ref().completions(op) == 0) {
+        plane.errors().report(plane.cycle(), "plane2: no %s completion was seen", mrspName(op));
+      }
+    }
+  }
+
+ private:
+  RunOptions options_;
+  Rng rng_;
+};
+
+// Whole-plane reset in mid-traffic, with a request and a consult waiting
+// on s_req and s_snp in the first cycle after reset
+class ResetScenario : public RandomShare {
+ public:
+  using RandomShare::RandomShare;
+  void begin(Plane& plane) override {
+    RandomShare::begin(plane);
+    resetAt_ = plane.cycle() + 1500 + rng_.below(1500);
+  }
+  void tick(Plane& plane) override {
+    if (done_ || plane.cycle() < resetAt_) return;
+    done_ = true;
+    std::printf("plane reset at cycle %llu\n", (unsigned long long)plane.cycle());
+    plane.reset(12);
+    access(plane, 1, 0, OpKind::Read, lineAddress(0, 0x3001, 0));
+    access(plane, 0, 1, OpKind::Write, lineAddress(0, 0x3002, 0));
+  }
+  bool done(Plane& plane) override { return done_ && coresIdle(plane); }
+
+ private:
+  uint64_t resetAt_ = 0;
+  bool done_ = false;
+};
+
+// Uncontended latency at the pins: s_req to first flit, and a pass-through
+// hop from phy_rx to phy_tx at an intermediate socket
+class Latency : public Script {
+ public:
+  void tune(PlaneConfig& config) override { config.socket.readyLow = 0; }
+  void begin(Plane& plane) override {
+    plane.onFlit([this, &plane](int socket, int link, bool transmit, const Flit& flit) {
+      if (flit.kind() != kKindPayload || flit.pos() != 0) return;
+      uint64_t key = (static_cast<uint64_t>(flit.src()) << 60) | (static_cast<uint64_t>(flit.msgClass()) << 56) |
+                     (static_cast<uint64_t>(flit.op()) << 52) | (static_cast<uint64_t>(flit.tag()) << 40) | flit.addr();
+      if (!transmit) {
+        arrived_[key * 8 + socket] = plane.cycle();
+        return;
+      }
+      if (flit.src() == socket && flit.addr() == line_ && flit.msgClass() == kClassReq && !firstFlit_) {
+        firstFlit_ = plane.cycle();
+      }
+      auto it = arrived_.find(key * 8 + socket);
+      if (it != arrived_.end()) {
+        uint64_t hop = plane.cycle() - it->second;
+        hops_.push_back(hop);
+        if (hop > 4) {
+          plane.errors().report(plane.cycle(), "pass-through at socket %d onto link %d took %llu cycles, limit 4",
+                                socket, link, (unsigned long long)hop);
+        }
+        arrived_.erase(it);
+      }
+    });
+    pause(1200);  // link init and directory clear
+    for (int n = 0; n < 6; ++n) {
+      add([this, n](Plane& p) {
+        line_ = lineAddress(3, 0x5000 + n, 0);
+        firstFlit_ = 0;
+        accepted_ = 0;
+        p.socket(0).issueRaw(n % 2 ? kSreqRdOwn : kSreqRdShared, line_);
+        watching_ = true;
+      });
+      add([this](Plane& p) { check(p); });
+    }
+  }
+  void react(Plane& plane) override {
+    if (watching_ && !accepted_ && plane.socket(0).requestAcceptedAt()) accepted_ = plane.socket(0).requestAcceptedAt();
+  }
+  void check(Plane& plane) {
+    watching_ = false;
+    if (!accepted_ || !firstFlit_) {
+      plane.errors().report(plane.cycle(), "latency: request or its first flit was not seen");
+      return;
+    }
+    uint64_t cycles = firstFlit_ - accepted_;
+    requestLatency_.push_back(cycles);
+    if (cycles > 6) {
+      plane.errors().report(plane.cycle(), "s_req accepted at %llu reached phy_tx at %llu: %llu cycles, limit 6",
+                            (unsigned long long)accepted_, (unsigned long long)firstFlit_,
+                            (unsigned long long)cycles);
+    }
+  }
+  void finish(Plane& plane) override {
+    if (hops_.empty()) plane.errors().report(plane.cycle(), "latency: no pass-through hop was measured");
+    uint64_t worstHop = 0, worstRequest = 0;
+    for (uint64_t h : hops_) worstHop = std::max(worstHop, h);
+    for (uint64_t r : requestLatency_) worstRequest = std::max(worstRequest, r);
+    std::printf("latency: %zu pass-through hops, worst %llu cycles; %zu requests, worst %llu cycles to the first flit\n",
+                hops_.size(), (unsigned long long)worstHop, requestLatency_.size(),
+                (unsigned long long)worstRequest);
+  }
+
+ private:
+  uint64_t line_ = 0, firstFlit_ = 0, accepted_ = 0;
+  bool watching_ = false;
+  std::map<uint64_t, uint64_t> arrived_;
+  std::vector<uint64_t> hops_, requestLatency_;
+};
+
+// DR1: the consult result is held on m_rsp while a remote RdOwn arrives
+class DesignReview1 : public Script {
+ public:
+  void begin(Plane& plane) override {
+    for (int n = 0; n < 6; ++n) {
+      uint64_t x = lineAddress(0, 0x6000 + n, 0);
+      add([=](Plane& p) { access(p, 1, 0, OpKind::Read, x); });
+      add([=](Plane& p) {
+        line_ = x;
+        hold_ = 100 + 60 * n;
+        p.socket(0).holdReady(kChMrsp, UINT64_MAX);
+        armed_ = true;
+        access(p, 0, 0, OpKind::Write, x);
+      });
+    }
+    (void)plane;
+  }
+  void react(Plane& plane) override {
+    const Presented& rsp = plane.socket(0).presented(kChMrsp);
+    if (armed_ && rsp.valid && rsp.line == line_ && rsp.op >= kConsultDone) {
+      armed_ = false;
+      ++reached_;
+      access(plane, 1, 1, OpKind::Write, line_);
+      plane.socket(0).holdReady(kChMrsp, plane.cycle() + hold_);
+    }
+  }
+  void finish(Plane& plane) override {
+    if (reached_ == 0) plane.errors().report(plane.cycle(), "DR1: no consult result was ever held");
+  }
+
+ private:
+  uint64_t line_ = 0, hold_ = 0;
+  bool armed_ = false;
+  int reached_ = 0;
+};
+
+// DR2 and DR3 need a push to reach socket 1 first
+class PushScript : public Script {
+ public:
+  void begin(Plane& plane) override {
+    plane.onFlit([this](int socket, int, bool transmit, const Flit& flit) {
+      if (!transmit && socket == 1 && flit.kind() == kKindPayload && flit.msgClass() == kClassDat &&
+          flit.op() == kOpPushData && flit.pos() == 0 && flit.dest() == 1) {
+        ++pushes_;
+      }
+    });
+  }
+
+ protected:
+  // Training: the home socket writes and socket 1 reads, several times
+  void train(uint64_t line) {
+    for (int n = 0; n < 8; ++n) {
+      add([=](Plane& p) { access(p, 0, 0, OpKind::Write, line); });
+      add([=](Plane& p) { access(p, 1, 0, OpKind::Read, line); });
+    }
+    add([=](Plane& p) { access(p, 0, 0, OpKind::Write, line); });
+    pause(5000);
+  }
+
+  void needPush(Plane& plane, const char* name) {
+    if (pushes_ == 0) {
+      plane.errors().report(plane.cycle(), "%s: no push reached socket 1, so the case was not reached", name);
+      next_ = steps_.size();
+    }
+    pushes_ = 0;
+  }
+  int pushes_ = 0;
+};
+
+class DesignReview2 : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    uint64_t x = lineAddress(0, 0x6100, 0);
+    train(x);
+    add([this](Plane& p) { needPush(p, "DR2"); });
+    add([=](Plane& p) {
+      line_ = x;
+      p.socket(1).holdReady(kChMdat0, UINT64_MAX);
+      p.socket(1).holdReady(kChMdat1, UINT64_MAX);
+      armed_ = true;
+      access(p, 1, 0, OpKind::Read, x);
+    });
+  }
+  void react(Plane& plane) override {
+    if (!armed_) return;
+    Socket& consumer = plane.socket(1);
+    bool offered = (consumer.presented(kChMrsp).valid && consumer.presented(kChMrsp).line == line_) ||
+                   (consumer.presented(kChMdat0).valid && consumer.presented(kChMdat0).line == line_) ||
+                   (consumer.presented(kChMdat1).valid && consumer.presented(kChMdat1).line == line_);
+    if (!offered) return;
+    armed_ = false;
+    reached_ = true;
+    access(plane, 0, 1, OpKind::Write, line_);
+    consumer.holdReady(kChMdat0, plane.cycle() + 300);
+    consumer.holdReady(kChMdat1, plane.cycle() + 300);
+  }
+  void finish(Plane& plane) override {
+    if (!reached_) plane.errors().report(plane.cycle(), "DR2: the push-buffer hit was never stalled");
+  }
+
+ private:
+  uint64_t line_ = 0;
+  bool armed_ = false, reached_ = false;
+};
+
+class DesignReview3 : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    // RdOwn after a push: must come with data
+    uint64_t a = lineAddress(0, 0x6200, 0);
+    train(a);
+    add([this](Plane& p) { needPush(p, "DR3 RdOwn"); });
+    add([=](Plane& p) { access(p, 1, 0, OpKind::Write, a); });
+
+    // Upgrade that hits the push buffer: completes with the pushed data
+    uint64_t c = lineAddress(0, 0x6201, 0);
+    train(c);
+    add([this](Plane& p) { needPush(p, "DR3 Upgrade"); });
+    add([=](Plane& p) { access(p, 1, 0, OpKind::Read, c); });
+    add([this, c](Plane& p) {
+      upgradesWithData_ = p.socket(1).stats().upgradeWithData;
+      access(p, 1, 0, OpKind::Write, c);
+    });
+    add([this](Plane& p) {
+      if (p.socket(1).stats().upgradeWithData == upgradesWithData_) {
+        p.errors().report(p.cycle(), "DR3: an Upgrade that hit the push buffer completed without data");
+      }
+    });
+
+    // Upgrade racing the producer's write, at several offsets
+    uint64_t b = lineAddress(0, 0x6202, 0);
+    for (int offset = 0; offset < 8; ++offset) {
+      add([=](Plane& p) { access(p, 1, 0, OpKind::Read, b); });
+      add([=](Plane& p) {
+        access(p, 1, 0, OpKind::Write, b);
+        access(p, 0, 0, OpKind::Write, b, offset * 4);
+      });
+    }
+  }
+ private:
+  uint64_t upgradesWithData_ = 0;
+};
+
+// DR4: RdOwn from a third socket against a remote dirty owner; the home
+// must not read memory for it
+class DesignReview4 : public Script {
+ public:
+  void begin(Plane&) override {
+    for (int n = 0; n < 6; ++n) {
+      uint64_t x = lineAddress(0, 0x6300 + n, 0);
+      int owner = 1 + n % 3, requester = 1 + (n + 1) % 3;
+      add([=](Plane& p) { access(p, owner, 0, OpKind::Write, x); });
+      add([=](Plane& p) {
+        reads_ = p.socket(0).stats().memRequests[kMreqRdShared] + p.socket(0).stats().memRequests[kMreqRdOwn];
+        access(p, requester, 1, OpKind::Write, x);
+      });
+      add([=](Plane& p) {
+        uint64_t now = p.socket(0).stats().memRequests[kMreqRdShared] + p.socket(0).stats().memRequests[kMreqRdOwn];
+        if (now != reads_) {
+          p.errors().report(p.cycle(), "DR4: RdOwn of line 0x%09llx against a dirty owner read memory %llu times",
+                            (unsigned long long)x, (unsigned long long)(now - reads_));
+        }
+        access(p, owner, 2, OpKind::Read, x);
+      });
+    }
+  }
+
+ private:
+  uint64_t reads_ = 0;
+};
+
+// DR5: a tiny home tracker pool, flooded from every remote socket with
+// ownership reads and write-backs of distinct lines
+class DesignReview5 : public Script {
+ public:
+  explicit DesignReview5(const RunOptions& options) : options_(options), rng_(options.seed, 10) {}
+  void tune(PlaneConfig& config) override {
+    config.socket.cores = 8;
+    config.socket.coreOutstanding = 8;
+    config.socket.reqTags = 128;
+    config.socket.remoteCapacity = 256;
+  }
+  void begin(Plane& plane) override {
+    for (int i = 0; i < plane.sockets(); ++i) {
+      plane.apb(i, true, kRegHtRsv, 0x010101);
+      plane.apb(i, true, kRegHtShared, 2);
+    }
+    add([](Plane& p) {
+      for (int s = 1; s < p.sockets(); ++s) {
+        for (int c = 0; c < 8; ++c) {
+          for (int n = 0; n < 8; ++n) {
+            uint64_t line = lineAddress(0, 0x7000 + s * 256 + c * 16 + n, 0);
+            access(p, s, c, n % 2 ? OpKind::Read : OpKind::Write, line);
+          }
+          for (int n = 0; n < 8; n += 2) access(p, s, c, OpKind::Flush, lineAddress(0, 0x7000 + s * 256 + c * 16 + n, 0));
+        }
+      }
+    });
+    add([this](Plane& p) { enqueueRandomShare(p, rng_, options_.steps, 3); });
+  }
+  void finish(Plane& plane) override {
+    std::printf("DR5: %llu Retry, %llu CreditGrant\n", (unsigned long long)plane.retries(),
+                (unsigned long long)plane.creditGrants());
+    if (plane.retries() == 0) plane.errors().report(plane.cycle(), "DR5: no Retry was sent, case not reached");
+    if (plane.retries() != plane.creditGrants()) {
+      plane.errors().report(plane.cycle(), "DR5: %llu Retry answered by %llu CreditGrant",
+                            (unsigned long long)plane.retries(), (unsigned long long)plane.creditGrants());
+    }
+  }
+
+ private:
+  RunOptions options_;
+  Rng rng_;
+};
+
+// DR11: all-to-all one-hop reads keep every link direction 85% busy
+class Throughput : public AllToAll {
+ public:
+  using AllToAll::AllToAll;
+  void begin(Plane& plane) override {
+    AllToAll::begin(plane);
+    start_ = plane.cycle() + 3000;
+    stop_ = start_ + 5000;
+  }
+  void tick(Plane& plane) override { plane.measure(plane.cycle() >= start_ && plane.cycle() < stop_); }
+  void finish(Plane& plane) override {
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int k = 0; k < plane.dimension(); ++k) {
+        double busy = plane.utilization(i, k);
+        if (busy < 0.85) {
+          plane.errors().report(plane.cycle(), "DR11: link %d->%d carried payload in %.1f%% of slots, target 85%%",
+                                i, i ^ (1 << k), 100.0 * busy);
+        }
+      }
+    }
+  }
+
+ private:
+  uint64_t start_ = 0, stop_ = 0;
+};
+
+// Registers through APB at the top
+class Registers : public Script {
+ public:
+  explicit Registers(const RunOptions& options) : options_(options) {}
+  void begin(Plane& plane) override {
+    std::ifstream table(options_.regTable);
+    if (!table) {
+      plane.errors().report(plane.cycle(), "regs: cannot open %s", options_.regTable.c_str());
+      return;
+    }
+    std::string text;
+    while (std::getline(table, text)) {
+      if (text.empty() || text[0] == '#') continue;
+      std::istringstream fields(text);
+      Entry entry;
+      std::string offset, mask, value;
+      fields >> offset >> mask >> value >> entry.name;
+      entry.offset = std::stoul(offset, nullptr, 0);
+      entry.mask = std::stoul(mask, nullptr, 0);
+      entry.value = value;
+      entries_.push_back(entry);
+    }
+    add([this](Plane& p) { checkResetValues(p); });
+    add([this](Plane& p) { checkErrors(p); });
+    add([this](Plane& p) { checkQuiesce(p); });
+    add([](Plane& p) {
+      p.reset(8);
+      p.run(8);
+      ApbResult id = p.apb(0, false, kRegId, 0);
+      if (!id.done || id.data != 0x474c4301) {
+        p.errors().report(p.cycle(), "regs: ID read in the first cycle after reset gave 0x%08x", id.data);
+      }
+    });
+  }
+
+ private:
+  struct Entry {
+    uint32_t offset, mask;
+    std::string value, name;
+  };
+
+  static uint32_t strapValue(const std::string& kind, int socket, int dim, int half) {
+    int table = -1, set = 0;
+    if (kind == "strap") return socket | (dim << 4) | (half << 8);
+    if (kind == "link_en") return (1u << dim) - 1;
+    if (kind.rfind("route_own_s", 0) == 0) {
+      table = socket;
+      set = kind.back() - '0';
+    }
+    if (kind.rfind("route_nbr", 0) == 0) {
+      table = socket ^ (1 << (kind[9] - '0'));
+      set = kind.back() - '0';
+    }
+    if (table < 0) return 0;
+    uint32_t word = 0;
+    for (int dest = 0; dest < 8; ++dest) {
+      int diff = table ^ dest;
+      word |= static_cast<uint32_t>(diff ? __builtin_ctz(diff) : 3) << (3 * dest);
+    }
+    (void)set;
+    return word;
+  }
+
+  void checkResetValues(Plane& p) {
+    for (int i = 0; i < p.sockets(); ++i) {
+      for (const Entry& entry : entries_) {
+        uint32_t expected = isdigit(entry.value[0]) ? std::stoul(entry.value, nullptr, 0)
+                                                    : strapValue(entry.value, i, p.dimension(), 0);
+        ApbResult r = p.apb(i, false, entry.offset, 0);
+        if (!r.done) return;
+        if (r.error || (r.data & entry.mask) != expected) {
+          p.errors().report(p.cycle(), "regs: socket %d %s (0x%03x) reads 0x%08x%s, reset value 0x%08x", i,
+                            entry.name.c_str(), entry.offset, r.data & entry.mask, r.error ? " with PSLVERR" : "",
+                            expected);
+        }
+      }
+    }
+  }
+
+  void checkErrors(Plane& p) {
+    for (uint32_t addr : {0x04cu, 0x0a0u, 0x118u, 0x200u, 0xffcu, 0x002u}) {
+      ApbResult r = p.apb(0, false, addr, 0);
+      if (r.done && !r.error) p.errors().report(p.cycle(), "regs: read of unmapped 0x%03x gave no PSLVERR", addr);
+      r = p.apb(0, true, addr, 0xffffffff);
+      if (r.done && !r.error) p.errors().report(p.cycle(), "regs: write of unmapped 0x%03x gave no PSLVERR", addr);
+    }
+    uint32_t before = p.apb(0, false, kRegRouteOwn, 0).data;
+    ApbResult w = p.apb(0, true, kRegRouteOwn, before ^ 0x7);
+    if (w.done && !w.error) p.errors().report(p.cycle(), "regs: route table write outside quiesce gave no PSLVERR");
+    uint32_t after = p.apb(0, false, kRegRouteOwn, 0).data;
+    if (after != before) p.errors().report(p.cycle(), "regs: refused route table write changed it");
+
+    // Read-write field and byte strobes
+    ApbResult r = p.apb(0, true, 0x034, 0x1234, 0x1);
+    r = p.apb(0, false, 0x034, 0);
+    if (r.done && (r.data & 0x1fff) != 0x34) {
+      p.errors().report(p.cycle(), "regs: PUSH_DELAY_MIN written 0x34 through byte 0 reads 0x%04x", r.data);
+    }
+    p.apb(0, true, 0x034, 0x40);
+  }
+
+  void checkQuiesce(Plane& p) {
+    for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, 0x3);
+    bool quiesced = false;
+    for (int poll = 0; poll < 100 && !quiesced; ++poll) {
+      ApbResult r = p.apb(0, false, kRegStatus, 0);
+      if (!r.done) break;
+      quiesced = r.data & 1;
+    }
+    if (!quiesced) {
+      p.errors().report(p.cycle(), "regs: STATUS.QUIESCED never set after the quiesce request");
+    } else {
+      uint32_t own = p.apb(0, false, kRegRouteOwn, 0).data;
+      ApbResult w = p.apb(0, true, kRegRouteOwn, own);
+      if (w.error) p.errors().report(p.cycle(), "regs: route table write refused while quiesced");
+    }
+    for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, 0x2);
+  }
+
+  RunOptions options_;
+  std::vector<Entry> entries_;
+};
+
+}  // namespace
+
+std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* error) {
+  const std::string& name = options.scenario;
+  if (name.empty()) {
+    if (options.workload == "random-share") return std::unique_ptr<Scenario>(new RandomShare(options));
+    if (options.workload == "halo") return std::unique_ptr<Scenario>(new Halo(options));
+    if (options.workload == "all-to-all") return std::unique_ptr<Scenario>(new AllToAll(options));
+    if (options.workload == "idle-after-burst") return std::unique_ptr<Scenario>(new IdleAfterBurst(options));
+    *error = "unknown workload '" + options.workload + "' (random-share, halo, all-to-all, idle-after-burst)";
+    return nullptr;
+  }
+  if (name == "plane2") return std::unique_ptr<Scenario>(new PlaneTwo(options));
+  if (name == "reset") return std::unique_ptr<Scenario>(new ResetScenario(options));
+  if (name == "latency") return std::unique_ptr<Scenario>(new Latency());
+  if (name == "dr1") return std::unique_ptr<Scenario>(new DesignReview1());
+  if (name == "dr2") return std::unique_ptr<Scenario>(new DesignReview2());
+  if (name == "dr3") return std::unique_ptr<Scenario>(new DesignReview3());
+  if (name == "dr4") return std::unique_ptr<Scenario>(new DesignReview4());
+  if (name == "dr5") return std::unique_ptr<Scenario>(new DesignReview5(options));
+  if (name == "dr11") return std::unique_ptr<Scenario>(new Throughput(options));
+  if (name == "regs") return std::unique_ptr<Scenario>(new Registers(options));
+  *error = "unknown scenario '" + name + "'";
+  return nullptr;
+}
+
+}  // namespace glc

@@ -1,0 +1,41 @@
+// Workloads and directed scenarios that drive a plane
+#pragma once
+
+#include <memory>
+#include <string>
+
+#include "plane.h"
+
+namespace glc {
+
+struct RunOptions {
+  int sockets = 2;
+  std::string workload = "random-share";
+  std::string scenario;
+  uint64_t steps = 200;
+  int phyLatency = 24;
+  uint64_t seed = 1;
+  bool push = true;
+  int failSocket = -1;
+  int failLink = -1;
+  double ber = 0;
+  bool reportPower = false;
+  uint64_t maxCycles = 0;
+  uint64_t txnBound = 20000;
+  double readyLow = 0.2;
+  std::string regTable = "dv/tests/cases/reg_reset.txt";
+};
+
+class Scenario {
+ public:
+  virtual ~Scenario() = default;
+  virtual void tune(PlaneConfig&) {}
+  virtual void begin(Plane&) {}
+  virtual void tick(Plane&) = 0;
+  virtual bool done(Plane&) = 0;
+  virtual void finish(Plane&) {}
+};
+
+std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* error);
+
+}  // namespace glc

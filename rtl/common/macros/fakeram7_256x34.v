@@ -1,0 +1,24 @@
+// Simulation model of the ASAP7 single-port macro fakeram7_256x34
+module fakeram7_256x34 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [33:0] wd_in,
+    output wire [33:0] rd_out
+);
+
+  glc_macro_sp_model #(
+      .DEPTH (256),
+      .WIDTH (34),
+      .ADDR_W(8)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,24 @@
+// Simulation model of the ASAP7 single-port macro fakeram7_64x25
+module fakeram7_64x25 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 5:0] addr_in,
+    input  wire [24:0] wd_in,
+    output wire [24:0] rd_out
+);
+
+  glc_macro_sp_model #(
+      .DEPTH (64),
+      .WIDTH (25),
+      .ADDR_W(6)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -160,11 +160,9 @@ module glc_rtr_in #(
   reg             pop_here;
   reg             push_here;
   reg             append;
-  reg             promote;
 
   always @(*) begin
-    append  = 1'b0;
-    promote = 1'b0;
+    append = 1'b0;
     for (v = 0; v < NVC; v = v + 1) begin
       pop_here  = unload & (pick_vc == v[VC_W-1:0]);
       push_here = write & (in_vc == v[VC_W-1:0]);
@@ -177,7 +175,6 @@ module glc_rtr_in #(
       tail_next[v] = push_here ? free_head_reg : tail_reg[v];
 
       if (push_here && remain != {CNT_W{1'b0}}) append = 1'b1;
-      if (pop_here && cand_tail[v] && remain != {CNT_W{1'b0}}) promote = 1'b1;
     end
   end
 
@@ -200,17 +197,19 @@ module glc_rtr_in #(
   end
 
   // Age order
-  // A packet that becomes the head of an empty queue is the newest. When a
-  // tail leaves and its queue still holds a packet, that VC also goes to the
-  // back, and the arrival wins if both happen in one cycle.
+  // A head that finds no flit of its VC waiting makes that VC the newest,
+  // also when it leaves at once through the bypass. Otherwise a VC goes to the
+  // back when its tail leaves. Both can happen in one cycle on different VCs,
+  // and then the arrival is recorded, so the VC just served keeps its place
+  // for one more packet at most.
   wire in_remain_zero;
 
   assign in_remain_zero = count_reg[in_vc] == {{(CNT_W - 1) {1'b0}}, unload & (pick_vc == in_vc)};
 
   always @(*) begin
     vc_onehot = {NVC{1'b0}};
-    if (in_valid && in_head && !bypass && in_remain_zero) vc_onehot[in_vc] = 1'b1;
-    else if (promote) vc_onehot[pick_vc] = 1'b1;
+    if (in_valid && in_head && in_remain_zero) vc_onehot[in_vc] = 1'b1;
+    else if (grant && req_tail) vc_onehot[pick_vc] = 1'b1;
   end
 
   assign arrive = vc_onehot;

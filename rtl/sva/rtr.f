@@ -1,0 +1,3 @@
+rtl/sva/rtr_in_sva.sv
+rtl/sva/rtr_credit_sva.sv
+rtl/sva/rtr_sva.sv

@@ -1,0 +1,61 @@
+// Downstream occupancy checks
+
+`include "glc_defines.vh"
+
+module glc_rtr_credit_sva #(
+    parameter RESERVE = 2,
+    parameter POOL    = 0,
+    parameter CNT_W   = 8
+) (
+    input clk,
+    input rst_n,
+    input charge_valid,
+    input [`GLC_VC_W-1:0] charge_vc,
+    input ret_valid,
+    input [`GLC_VC_W-1:0] ret_vc,
+    input [CNT_W-1:0] ret_num,
+    input [`GLC_NVC*CNT_W-1:0] occs
+);
+
+  localparam SUM_W = CNT_W + 4;
+
+  logic [SUM_W-1:0] total;
+  logic [SUM_W-1:0] shared;
+  always_comb begin
+    total  = '0;
+    shared = '0;
+    for (int v = 0; v < `GLC_NVC; v++) begin
+      total += SUM_W'(occs[v*CNT_W+:CNT_W]);
+      if (occs[v*CNT_W+:CNT_W] > RESERVE) shared += SUM_W'(occs[v*CNT_W+:CNT_W]) - SUM_W'(RESERVE);
+    end
+  end
+
+  wire [CNT_W-1:0] ret_occ = occs[ret_vc*CNT_W+:CNT_W];
+
+  // A return never exceeds what was sent, and the pool never overfills
+  a_return_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid |-> ret_num <= ret_occ + ((charge_valid && charge_vc == ret_vc) ? 2 : 0));
+  a_pool_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) shared <= SUM_W'(POOL));
+  a_total_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) total <= SUM_W'(POOL + `GLC_NVC * RESERVE));
+
+endmodule
+
+bind glc_rtr_credit glc_rtr_credit_sva #(
+    .RESERVE(RESERVE),
+    .POOL   (POOL),
+    .CNT_W  (CNT_W)
+) u_rtr_credit_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .charge_valid(charge_valid),
+    .charge_vc(charge_vc),
+    .ret_valid(ret_valid),
+    .ret_vc(ret_vc),
+    .ret_num(ret_num),
+    .occs({
+      occ_reg[7], occ_reg[6], occ_reg[5], occ_reg[4], occ_reg[3], occ_reg[2], occ_reg[1], occ_reg[0]
+    })
+);

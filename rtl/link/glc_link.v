@@ -184,6 +184,11 @@ module glc_link (
   wire [SEQ_W-1:0] oldest_upd = ack_progress ? ack_oldest : oldest_reg;
   wire has_unacked = (oldest_upd != next_seq_reg);
 
+  // A replay starts from the registered oldest flit and ignores an ack that
+  // arrives in the same cycle. This keeps the receive CRC out of the
+  // transmit path, and the extra flits are dropped as duplicates.
+  wire replay_from_reg = (unacked != {SEQ_W{1'b0}});
+
   // Room for what the router may still send
   // A replay, a command or training takes the transmitter away from the
   // router only when the holding queue can absorb every flit that the router
@@ -195,12 +200,11 @@ module glc_link (
   // Transmit choice
   wire cmd_wanted = initack_pending_reg || (state_up && replay_req_pending_reg);
   wire start_event = state_up && tx_on && replay_pending_reg && quiet;
-  wire limit_hit = (cfg_replay_limit != 8'd0) && (replay_count_reg >= cfg_replay_limit) &&
-      !ack_progress;
+  wire limit_hit = (cfg_replay_limit != 8'd0) && (replay_count_reg >= cfg_replay_limit);
   wire start_replay = start_event && !limit_hit;
   wire start_retrain = start_event && limit_hit && !retrained_reg;
   wire give_up = start_event && limit_hit && retrained_reg;
-  wire replay_started = start_replay && has_unacked;
+  wire replay_started = start_replay && replay_from_reg;
 
   wire send_replay = state_up && tx_on && read_valid_reg;
   wire new_avail = (hold_count_reg != 2'd0) || rtr_link_valid;
@@ -321,12 +325,12 @@ module glc_link (
     read_en = 1'b0;
     read_addr = read_ptr_reg[IDX_W-1:0];
     if (start_replay) begin
-      read_en = has_unacked;
-      read_addr = oldest_upd[IDX_W-1:0];
-      read_valid_next = has_unacked;
-      read_seq_next = oldest_upd;
-      read_ptr_next = oldest_upd + 1'b1;
-      replay_active_next = has_unacked;
+      read_en = replay_from_reg;
+      read_addr = oldest_reg[IDX_W-1:0];
+      read_valid_next = replay_from_reg;
+      read_seq_next = oldest_reg;
+      read_ptr_next = oldest_reg + 1'b1;
+      replay_active_next = replay_from_reg;
     end else if (replay_active_reg) begin
       read_en = (read_ptr_reg != next_seq_reg) && !hold_read;
       read_valid_next = read_en;
@@ -346,7 +350,7 @@ module glc_link (
     sent_seq_next = sent_seq_reg;
     if (send_new) sent_seq_next = next_seq_reg + 1'b1;
     if (send_replay) sent_seq_next = read_seq_reg + 1'b1;
-    if (replay_started) sent_seq_next = oldest_upd;
+    if (replay_started) sent_seq_next = oldest_reg;
   end
 
   // Holding queue
@@ -397,7 +401,7 @@ module glc_link (
 
     if (send_replay) tx_seq = read_seq_reg;
     else if (send_new) tx_seq = next_seq_reg;
-    else if (replay_started) tx_seq = oldest_upd;
+    else if (replay_started) tx_seq = oldest_reg;
     else tx_seq = sent_seq_reg;
 
     if (send_replay) tx_data = replay_rdata;

@@ -1,4 +1,5 @@
-# Link pair: two link layers through a PHY model, router models on both sides
+# Link pair: two link layers through a PHY model, router models on both
+# sides, at the full size and at the layout size (32-flit replay buffer)
 
 TESTS += test-link
 
@@ -6,15 +7,21 @@ TB_LINK_DIR := $(BUILD)/tb_link
 TB_LINK_LISTS := rtl/common/common.f rtl/link/link.f rtl/sva/link.f
 TB_LINK_RTL := $(shell cat $(TB_LINK_LISTS) 2>/dev/null)
 TB_LINK_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
-  -O1 --threads 1 -Wno-fatal -Irtl --top-module glc_link \
-  -CFLAGS "-O1 -DTB_BUF_FLITS=128" -LDFLAGS -lz
+  -O1 --threads 1 -Wno-fatal -Irtl --top-module glc_link -LDFLAGS -lz
 
-$(TB_LINK_DIR)/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
-	@mkdir -p $(TB_LINK_DIR)
-	$(VERILATOR) $(TB_LINK_FLAGS) --Mdir $(TB_LINK_DIR) -o tb_link \
-	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp >$(TB_LINK_DIR)/build.log 2>&1 \
-	  || { tail -n 30 $(TB_LINK_DIR)/build.log; exit 1; }
+$(TB_LINK_DIR)/full/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TB_LINK_FLAGS) -CFLAGS "-O1 -DTB_BUF_FLITS=128" --Mdir $(@D) -o tb_link \
+	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp >$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; exit 1; }
+
+$(TB_LINK_DIR)/pnr/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TB_LINK_FLAGS) -DGLC_PNR_SIZE -CFLAGS "-O1 -DTB_BUF_FLITS=32" --Mdir $(@D) -o tb_link \
+	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp >$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; exit 1; }
 
 .PHONY: test-link
-test-link: $(TB_LINK_DIR)/tb_link
-	$(TB_LINK_DIR)/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+test-link: $(TB_LINK_DIR)/full/tb_link $(TB_LINK_DIR)/pnr/tb_link
+	$(TB_LINK_DIR)/full/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)

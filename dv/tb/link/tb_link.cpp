@@ -816,6 +816,10 @@ int main(int argc, char** argv) {
   CHECK(clean.rx_lat_n > 0 && clean.rx_lat_min == 1 && clean.rx_lat_max == 1,
         "receive path is not one register stage");
   CHECK(clean.tx_lat_n > 0 && clean.tx_lat_min == 1, "transmit path has no one-cycle pass");
+  // Every flit carries the ack, so without errors the loop is the two PHY
+  // latencies plus the receive register, the ack update and the transmit register
+  CHECK(clean.rtt_n > 0 && clean.rtt_max <= static_cast<uint64_t>(clean_ab + clean_ba + 3),
+        "ack round trip %" PRIu64 " above %d", clean.rtt_max, clean_ab + clean_ba + 3);
   std::printf("flits sent %" PRIu64 ", payload flits on the wire %" PRIu64 ", idle %" PRIu64 ", replays %" PRIu64
               "\n",
               total_sent, b.st.payload_tx, b.st.idle_tx, b.st.replays);

@@ -2,7 +2,7 @@
 
 HARNESS := $(BUILD)/glc_harness
 HARNESS_OBJ := $(BUILD)/harness
-HARNESS_SOURCES := $(sort $(wildcard dv/harness/*.cpp)) dv/ref/ref_model.cpp
+HARNESS_SOURCES := $(sort $(wildcard dv/harness/*.cpp dv/ref/*.cpp))
 HARNESS_HEADERS := $(wildcard dv/harness/*.h dv/ref/*.h)
 HARNESS_RTL := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 HARNESS_SVA := $(foreach f,$(sort $(wildcard rtl/sva/*.f)),-f $(f))
@@ -31,9 +31,11 @@ harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 
 TESTS += test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
+TESTS += test-harness-standin
 
 .PHONY: test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 .PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
+.PHONY: test-harness-standin
 
 test-plane2: $(HARNESS)
 	$(HARNESS) $(call harness_args,plane2) --seed $(SEED)
@@ -70,3 +72,8 @@ test-dr11: $(HARNESS)
 
 test-top-regs: $(HARNESS)
 	$(HARNESS) $(call harness_args,top-regs) --seed $(SEED)
+
+# The socket models and checkers against the stand-in bridge of dv/ref, with
+# no RTL in the loop: this checks the testbench, not the design
+test-harness-standin: $(HARNESS)
+	$(HARNESS) $(call harness_args,standin) --seed $(SEED)

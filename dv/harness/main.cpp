@@ -15,7 +15,7 @@ void usage() {
       "usage: glc_harness [--sockets 2|4|8] [--workload random-share|halo|all-to-all|idle-after-burst]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
-      "                   [--ready-low P] [--scenario NAME] [--reg-table FILE]\n"
+      "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
       "scenarios: plane2 reset latency dr1 dr2 dr3 dr4 dr5 dr11 regs\n");
 }
 
@@ -76,6 +76,8 @@ RunOptions parse(int argc, char** argv) {
       options.txnBound = number(value(), "--txn-bound");
     } else if (arg == "--ready-low") {
       options.readyLow = std::atof(value());
+    } else if (arg == "--stand-in") {
+      options.standIn = true;
     } else if (arg == "--reg-table") {
       options.regTable = value();
     } else if (arg == "--help" || arg == "-h") {
@@ -113,6 +115,7 @@ int main(int argc, char** argv) {
   config.failLink = options.failLink;
   config.txnBound = options.failLink >= 0 ? options.txnBound * 3 : options.txnBound;
   config.socket.readyLow = options.readyLow;
+  config.standIn = options.standIn;
   config.pushBuilt = GLC_PUSH_BUILT;
   config.standbyBuilt = GLC_STANDBY_BUILT;
   config.gatingBuilt = GLC_GATING_BUILT;

@@ -18,10 +18,14 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   context_->randSeed(static_cast<int>(config.seed & 0x7fffffff));
   context_->assertOn(true);
 
+  if (config_.standIn) {
+    standIn_.reset(new IdealBridge(config_.sockets, config_.socket.half, config_.seed, config_.phyLatency));
+    pins_.resize(config_.sockets);
+  }
   std::vector<Socket*> raw;
   for (int i = 0; i < config_.sockets; ++i) {
     std::string name = "socket" + std::to_string(i);
-    tops_.emplace_back(new Vglc_top(context_.get(), name.c_str()));
+    if (!standIn_) tops_.emplace_back(new Vglc_top(context_.get(), name.c_str()));
     SocketConfig socketConfig = config_.socket;
     socketConfig.id = i;
     socketConfig.sockets = config_.sockets;
@@ -42,7 +46,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   }
   apb_.resize(config_.sockets);
 
-  for (int i = 0; i < config_.sockets; ++i) {
+  for (int i = 0; i < static_cast<int>(tops_.size()); ++i) {
     Vglc_top& t = *tops_[i];
     t.strap_socket_id = i;
     t.strap_dim = dim_;
@@ -81,9 +85,37 @@ void Plane::reset(int cycles) {
     }
     apb_[i] = ApbPort();
   }
+  if (standIn_) standIn_->reset();
+}
+
+// The same cycle against the stand-in bridge: its outputs, the sockets'
+// inputs, the transfers seen by both, then the model work
+void Plane::tickStandIn() {
+  bool inReset = resetLeft_ > 0;
+  for (int i = 0; i < config_.sockets; ++i) {
+    standIn_->drive(i, pins_[i], cycle_);
+    sockets_[i]->drive(pins_[i], cycle_, inReset);
+    if (inReset) {
+      pins_[i].s_req_ready = pins_[i].s_snp_ready = pins_[i].s_rsp_ready = 0;
+      pins_[i].s_dat0_ready = pins_[i].s_dat1_ready = 0;
+    }
+  }
+  for (int i = 0; i < config_.sockets; ++i) {
+    sockets_[i]->sample(pins_[i], cycle_, inReset);
+    if (!inReset) standIn_->sample(i, pins_[i], cycle_);
+  }
+  if (inReset) --resetLeft_;
+  standIn_->advance(cycle_);
+  for (auto& socket : sockets_) socket->advance(cycle_);
+  checks_.endOfCycle(cycle_);
+  if ((cycle_ & 255) == 0) {
+    for (auto& socket : sockets_) socket->checkTimeouts(cycle_, config_.txnBound);
+  }
+  ++cycle_;
 }
 
 void Plane::tick() {
+  if (standIn_) return tickStandIn();
   bool inReset = resetLeft_ > 0;
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
@@ -247,6 +279,10 @@ uint64_t Plane::lastActivity() const {
 }
 
 ApbResult Plane::apb(int instance, bool write, uint32_t addr, uint32_t data, uint32_t strobe) {
+  if (standIn_) {
+    tick();
+    return ApbResult{true, false, 0};
+  }
   ApbPort& port = apb_[instance];
   port = ApbPort();
   port.active = true;

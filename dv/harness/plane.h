@@ -27,6 +27,7 @@ struct PlaneConfig {
   bool pushBuilt = false;
   bool standbyBuilt = false;
   bool gatingBuilt = false;
+  bool standIn = false;  // socket models against the stand-in bridge, no RTL
 };
 
 // Register offsets used by the harness
@@ -100,6 +101,7 @@ class Plane {
     ApbResult result;
   };
 
+  void tickStandIn();
   void drivePhy(int i);
   void samplePhy(int i, bool inReset);
   void checkResetOutputs(int i);
@@ -116,6 +118,8 @@ class Plane {
   std::vector<std::vector<PhyEnd>> ends_;
   std::vector<std::vector<WakeWire>> wires_;
   std::vector<ApbPort> apb_;
+  std::unique_ptr<IdealBridge> standIn_;
+  std::vector<BridgePins> pins_;
   std::vector<FlitHook> hooks_;
   uint64_t cycle_ = 0;
   int resetLeft_ = 0;

@@ -54,7 +54,8 @@ uint64_t Socket::memoryStamp(uint64_t line) const {
 
 // Inputs for this cycle
 
-void Socket::drive(Vglc_top& top, uint64_t cycle, bool) {
+template <class Pins>
+void Socket::drive(Pins& top, uint64_t cycle, bool) {
   top.s_req_valid = !sReq_.empty();
   if (!sReq_.empty()) {
     top.s_req_op = sReq_.front().op;
@@ -115,7 +116,8 @@ void Socket::drive(Vglc_top& top, uint64_t cycle, bool) {
 
 // Transfers at the clock edge
 
-void Socket::sample(const Vglc_top& top, uint64_t cycle, bool inReset) {
+template <class Pins>
+void Socket::sample(const Pins& top, uint64_t cycle, bool inReset) {
   if (inReset) {
     for (auto& watch : watch_) watch.reset();
     for (auto& p : presented_) p.valid = false;
@@ -221,6 +223,11 @@ void Socket::sample(const Vglc_top& top, uint64_t cycle, bool inReset) {
   }
   if (active) stats_.lastActivity = cycle;
 }
+
+template void Socket::drive<Vglc_top>(Vglc_top&, uint64_t, bool);
+template void Socket::drive<BridgePins>(BridgePins&, uint64_t, bool);
+template void Socket::sample<Vglc_top>(const Vglc_top&, uint64_t, bool);
+template void Socket::sample<BridgePins>(const BridgePins&, uint64_t, bool);
 
 // The order rule: a new message about a line while another transaction on
 // that line still has a message unaccepted toward the socket

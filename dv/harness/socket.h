@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "../ref/ref_model.h"
+#include "../ref/ideal_bridge.h"
 #include "Vglc_top.h"
 #include "common.h"
 #include "monitors.h"
@@ -58,8 +59,11 @@ class Socket {
   Socket(const SocketConfig& config, RefModel& ref, Errors& errors, PlaneChecks& checks);
 
   // One cycle: inputs, transfers at the clock edge, then the model's own work
-  void drive(Vglc_top& top, uint64_t cycle, bool inReset);
-  void sample(const Vglc_top& top, uint64_t cycle, bool inReset);
+  // Pins is the Verilated glc_top or the stand-in's BridgePins
+  template <class Pins>
+  void drive(Pins& top, uint64_t cycle, bool inReset);
+  template <class Pins>
+  void sample(const Pins& top, uint64_t cycle, bool inReset);
   void advance(uint64_t cycle);
   void planeReset(uint64_t cycle);
 

@@ -23,6 +23,7 @@ struct RunOptions {
   uint64_t maxCycles = 0;
   uint64_t txnBound = 20000;
   double readyLow = 0.2;
+  bool standIn = false;
   std::string regTable = "dv/tests/cases/reg_reset.txt";
 };
 

@@ -74,6 +74,7 @@ bool Plane::linkUsed(int socket, int link) const {
 void Plane::reset(int cycles) {
   resetLeft_ = cycles;
   resetEdges_ = 0;
+  resetReported_.assign(config_.sockets, false);
   for (auto& socket : sockets_) socket->planeReset(cycle_);
   ref_.planeReset([this](uint64_t line) { return sockets_[homeOf(line)]->memoryStamp(line); });
   for (int i = 0; i < config_.sockets; ++i) {
@@ -166,9 +167,12 @@ void Plane::tick() {
   ++cycle_;
 }
 
-// While rst_n is low no port may accept, and nothing may be offered
+// While rst_n is low no port may accept, and nothing may be offered.
+// Reported once per socket and reset.
 void Plane::checkResetOutputs(int i) {
+  if (resetReported_[i]) return;
   const Vglc_top& t = *tops_[i];
+  int before = errors_.count();
   if (t.s_req_ready || t.s_snp_ready || t.s_rsp_ready || t.s_dat0_ready || t.s_dat1_ready ||
       t.s_apb_pready) {
     errors_.report(cycle_, "socket %d: a ready output is high during reset", i);
@@ -177,6 +181,7 @@ void Plane::checkResetOutputs(int i) {
       t.phy_tx_valid || t.irq || t.phy_sleep || t.phy_wake_out) {
     errors_.report(cycle_, "socket %d: a valid, irq, sleep or wake output is high during reset", i);
   }
+  resetReported_[i] = errors_.count() != before;
 }
 
 void Plane::drivePhy(int i) {

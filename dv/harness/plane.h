@@ -124,6 +124,7 @@ class Plane {
   uint64_t cycle_ = 0;
   int resetLeft_ = 0;
   int resetEdges_ = 0;
+  std::vector<bool> resetReported_;
   bool measuring_ = false;
   uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0;
   uint64_t lastLinkActivity_ = 0;

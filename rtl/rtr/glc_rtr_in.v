@@ -255,6 +255,9 @@ module glc_rtr_in #(
   end
 
   // Flit buffer
+  // Every arrival is written to the free-list head and every pick is read, so
+  // the RAM pins wait for neither output arbitration. A bypassed flit leaves
+  // its copy in a slot that stays free, and a read that loses is ignored.
   wire [`GLC_RFLIT_W-1:0] ram_rdata;
 
   glc_ram_1r1w #(
@@ -262,10 +265,10 @@ module glc_rtr_in #(
       .WIDTH(`GLC_RFLIT_W)
   ) u_buf (
       .clk  (clk),
-      .we   (write),
+      .we   (in_valid),
       .waddr(free_head_reg),
       .wdata(in_flit),
-      .re   (unload),
+      .re   (req_valid),
       .raddr(freed_slot),
       .rdata(ram_rdata)
   );

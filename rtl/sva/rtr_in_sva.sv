@@ -42,7 +42,7 @@ module glc_rtr_in_sva #(
   a_grant_req :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> req_valid);
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> free_count_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> free_count_reg != 0);
   a_bypass_arrival :
   assert property (@(posedge clk) disable iff (!rst_n) bypass |-> in_valid && in_vc == pick_vc && !queued[pick_vc]);
   a_unload_queued :

@@ -2,8 +2,8 @@
 // Flits wait in a shared 1R1W buffer, chained into one list per VC, with a
 // free list through the same chain flops. A flit whose VC queue is empty may
 // win allocation in its arrival cycle and then skips the buffer through the
-// bypass register. Every cycle the port offers one VC to the outputs, the one
-// whose current packet reached the head of its queue first.
+// bypass register. Every cycle the port offers one VC to the outputs, oldest
+// packet first by a matrix of arrival order.
 `include "glc_defines.vh"
 
 module glc_rtr_in #(
@@ -201,7 +201,7 @@ module glc_rtr_in #(
   // also when it leaves at once through the bypass. Otherwise a VC goes to the
   // back when its tail leaves. Both can happen in one cycle on different VCs,
   // and then the arrival is recorded, so the VC just served keeps its place
-  // for one more packet at most.
+  // until its next tail leaves.
   wire in_remain_zero;
 
   assign in_remain_zero = count_reg[in_vc] == {{(CNT_W - 1) {1'b0}}, unload & (pick_vc == in_vc)};

@@ -814,7 +814,8 @@ A flit that arrives on a VC of set ``s`` with lookahead ``(la_port,
 la_set)`` leaves on port ``la_port`` in VC ``{la_set, class}``; at switch
 traversal the router replaces the lookahead with the entry of neighbor
 ``la_port``'s table for ``(dest, la_set)``. A flit for ejection carries
-``la_port = 3``.
+``la_port = 3`` and keeps its arrival VC, which is the VC its ejection
+credit is counted on.
 
 Directory pipeline
 ~~~~~~~~~~~~~~~~~~

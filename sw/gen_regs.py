@@ -40,7 +40,8 @@ The access types are:
 Route table entries are three bits ``{next_set, port}``. They reset to
 ascending e-cube for the socket id strap in both route sets: destination
 ``d`` of table owner ``i`` gets port ``k``, the lowest bit in which ``d``
-and ``i`` differ, with next set 0, and ``d = i`` gets port 3. The own table
+and ``i`` differ, and ``d = i`` gets port 3. The next set is 0 in set 0 and
+1 in set 1, because a packet never returns from set 1 to set 0. The own table
 uses the strap itself and neighbor copy ``k`` uses the strap with bit ``k``
 inverted. Link enable resets to the links below the dimension strap, so a
 two-socket plane starts with link 0 only.

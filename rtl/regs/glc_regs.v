@@ -133,7 +133,8 @@ module glc_regs (
 
   localparam [DW-1:0] ID_VALUE = 32'h474C_4301;
 
-  // Ascending e-cube entry: the lowest differing bit names the port
+  // Ascending e-cube entry: the lowest differing bit names the port. Set 1
+  // entries keep next set 1, because nothing may return from set 1 to set 0.
   function [2:0] ecube_entry;
     input [`GLC_SOCK_W-1:0] own;
     input [`GLC_SOCK_W-1:0] dest;
@@ -153,7 +154,7 @@ module glc_regs (
     begin
       for (d = 0; d < `GLC_NSOCK; d = d + 1) begin
         ecube_table[d*3+:3] = ecube_entry(own, d[`GLC_SOCK_W-1:0]);
-        ecube_table[ROUTE_SET_W+d*3+:3] = ecube_entry(own, d[`GLC_SOCK_W-1:0]);
+        ecube_table[ROUTE_SET_W+d*3+:3] = ecube_entry(own, d[`GLC_SOCK_W-1:0]) | 3'b100;
       end
     end
   endfunction

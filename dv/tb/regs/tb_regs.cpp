@@ -143,6 +143,7 @@ static void model_reset() {
         int owner = strap_id;
         if (reg.compare(0, 9, "ROUTE_NBR") == 0) owner ^= 1 << (reg[9] - '0');
         v = uint32_t(ecube(owner, d));
+        if (reg.find("_S1") != std::string::npos) v |= 4u;
       }
       value |= (v << f->lsb) & field_mask(*f);
     }

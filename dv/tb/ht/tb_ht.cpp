@@ -1,0 +1,1816 @@
+// Home tracker and directory testbench
+#include <verilated.h>
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_ht_top.h"
+
+#ifdef GLC_PNR_SIZE
+const int kHtEntries = 64;
+const int kSetBits = 8;
+const int kRtTags = 64;
+const int kRsvSock = 4, kRsvPush = 4, kRsvEvict = 4, kShared = 24;
+#else
+const int kHtEntries = 256;
+const int kSetBits = 11;
+const int kRtTags = 256;
+const int kRsvSock = 12, kRsvPush = 8, kRsvEvict = 8, kShared = 144;
+#endif
+const int kSockets = 8;
+const int kWays = 16;
+
+// Link opcodes
+enum { REQ_RD_SHARED = 0, REQ_RD_OWN = 1, REQ_UPGRADE = 2, REQ_WRITE_BACK = 3 };
+enum { SNP_SHARED = 0, SNP_INV = 1 };
+enum { RSP_SNP_RSP = 0, RSP_COMP_ACK = 1, RSP_PUSH_ACK = 2, RSP_COMP_UPGRADE = 3 };
+enum { RSP_WB_ACK = 4, RSP_RETRY = 5, RSP_CREDIT_GRANT = 6, RSP_ERR_RSP = 7 };
+enum { DAT_DATA_S = 0, DAT_DATA_M = 1, DAT_SNP_RSP_DATA = 2, DAT_WRITE_BACK = 3, DAT_PUSH_DATA = 4 };
+enum { FLAG_SHARED = 1 };
+
+// Socket encodings
+enum { CON_SHARED = 0, CON_OWN = 1 };
+enum { MREQ_RD_SHARED = 0, MREQ_RD_OWN = 1, MREQ_WR = 2 };
+enum { SRSP_MEM_WR_DONE = 4, SRSP_MEM_RD_DONE = 5 };
+enum { SDAT_MEM = 2 };
+enum { MRSP_CONSULT_DONE = 5, MRSP_CONSULT_DATA = 6, MRSP_CONSULT_ERROR = 7 };
+enum { MDAT_CONSULT = 1, MDAT_MEM_WR = 2 };
+
+static const char *kReqName[4] = {"RdShared", "RdOwn", "Upgrade", "WriteBack"};
+
+static Vtb_ht_top *top;
+static std::mt19937_64 rng;
+static uint64_t cycle = 0;
+static int errors = 0;
+static uint64_t run_seed = 1;
+static uint64_t trace_line = ~0ull;
+
+// Message log of one line, for reducing a failure
+#define TRACE(line, ...)                                             \
+  do {                                                               \
+    if ((line) == trace_line) {                                      \
+      std::printf("  trace %llu: ", (unsigned long long)cycle);      \
+      std::printf(__VA_ARGS__);                                      \
+      std::printf("\n");                                             \
+    }                                                                \
+  } while (0)
+static int home_id = 0;
+static int half = 0;
+
+#define CHECK(cond, ...)                                         \
+  do {                                                           \
+    if (!(cond)) {                                               \
+      if (errors < 40) {                                         \
+        std::printf("ERROR cycle %llu: ", (unsigned long long)cycle); \
+        std::printf(__VA_ARGS__);                                \
+        std::printf("\n");                                       \
+      }                                                          \
+      errors++;                                                  \
+    }                                                            \
+  } while (0)
+
+static bool chance(int percent) { return int(rng() % 100) < percent; }
+static int pick(int lo, int hi) { return lo + int(rng() % uint64_t(hi - lo + 1)); }
+
+// Line data: the stamp in the first two words, the rest derived from it
+using Line = std::array<uint32_t, 16>;
+
+static uint32_t mix32(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return uint32_t(x);
+}
+
+static Line line_of(uint64_t stamp) {
+  Line data;
+  data[0] = uint32_t(stamp);
+  data[1] = uint32_t(stamp >> 32);
+  for (int i = 2; i < 16; i++) data[i] = mix32(stamp * 16 + i);
+  return data;
+}
+
+static uint64_t stamp_of(const Line &data) { return data[0] | uint64_t(data[1]) << 32; }
+static bool well_formed(const Line &data) { return line_of(stamp_of(data)) == data; }
+
+static uint64_t next_stamp = 1ull << 40;
+static uint64_t new_stamp() { return next_stamp++; }
+
+// Addresses
+static int parity(uint64_t addr) { return __builtin_popcountll(addr) & 1; }
+static int home_of(uint64_t line) { return int(line >> 31) & 7; }
+static uint64_t set_of(uint64_t line) { return (line >> 1) & ((1ull << kSetBits) - 1); }
+
+static uint64_t make_addr(int home, uint64_t tag, uint64_t set) {
+  uint64_t addr = (uint64_t(home) << 31) | (tag << (kSetBits + 1)) | (set << 1);
+  addr &= (1ull << 34) - 1;
+  if (parity(addr) != half) addr ^= 1;
+  return addr;
+}
+
+static uint64_t random_line(int home) {
+  uint64_t tag = rng() & ((1ull << (30 - kSetBits)) - 1);
+  return make_addr(home, tag, rng() & ((1ull << kSetBits) - 1));
+}
+
+// Statistics
+struct Stats {
+  uint64_t requests[4] = {};
+  uint64_t consults[2] = {};
+  uint64_t grants_s = 0, grants_m = 0, comp_upgrades = 0, wb_acks = 0, stale_wbs = 0;
+  uint64_t upgrade_lost = 0, upgrade_datam_with_copy = 0;
+  uint64_t retries = 0, retries_sent = 0, credit_grants = 0, retry_events = 0, remote_read_events = 0;
+  uint64_t snoops[2] = {}, snoop_data = 0;
+  uint64_t mreq[3] = {};
+  uint64_t consult_data = 0;
+  uint64_t victims = 0, victim_snoops = 0, dir_waits = 0;
+  uint64_t errors_seen = 0;
+  uint64_t max_latency = 0;
+};
+static Stats stats;
+
+// Messages between the home tracker and the network
+struct Msg {
+  int sock = 0;
+  int op = 0;
+  int tag = 0;
+  uint64_t addr = 0;
+  int flags = 0;
+  Line data{};
+  uint64_t due = 0;
+  uint64_t sent = 0;
+  bool resend = false;
+};
+
+enum { CLS_REQ = 0, CLS_RSP = 1, CLS_DAT = 2 };
+enum { OUT_SNP = 0, OUT_RSP = 1, OUT_DAT = 2 };
+
+// Knobs of the running phase
+struct Knobs {
+  bool traffic = false;
+  std::vector<int> sources;
+  std::vector<uint64_t> lines;
+  int req_percent = 5;
+  int consult_percent = 3;
+  int max_out = 6;
+  int drop_percent = 10;
+  int write_percent = 40;
+  int wb_percent = 40;
+  int local_write_percent = 5;
+  int ready_percent = 70;
+  int valid_percent = 80;
+  int net_delay = 12;
+  int answer_delay = 20;
+  int ack_delay = 20;
+  int mem_min = 4, mem_max = 60;
+};
+static Knobs knobs;
+
+// Cache model
+enum State { I = 0, S = 1, M = 2 };
+static const char *kStateName[3] = {"I", "S", "M"};
+
+struct CacheLine {
+  State state = I;
+  uint64_t stamp = 0;
+};
+
+struct Request {
+  int op = 0;
+  uint64_t line = 0;
+  uint64_t first = 0;
+  bool retried = false;
+  bool resend = false;
+  uint64_t grant_sent = 0;
+  uint64_t retry_sent = 0;
+  uint64_t wb_stamp = 0;
+  bool wb_snooped = false;
+  bool wb_acked = false;
+  bool expect_err = false;
+};
+
+struct Remote {
+  std::map<uint64_t, CacheLine> cache;
+  std::map<int, Request> out;
+  std::map<uint64_t, int> line_tag;
+  std::deque<int> retried;
+  std::vector<int> free_tags;
+  std::set<uint64_t> snooping;
+  std::vector<std::pair<uint64_t, int>> accepted;  // HT acceptances: cycle, tag
+};
+static Remote remotes[kSockets];
+
+// The on-die home of socket H
+struct Consult {
+  int op = 0;
+  uint64_t line = 0;
+  uint64_t issued = 0;
+  bool rsp = false;
+  int rsp_op = 0;
+  int beats = 0;
+  Line data{};
+  bool finished = false;
+};
+
+struct MemReq {
+  int op = 0;
+  uint64_t line = 0;
+  bool req_in = false;
+  int beats = 0;
+  Line data{};
+  bool rsp_taken = false;
+  int beats_taken = 0;
+  uint64_t accepted = 0;
+};
+
+static std::map<uint64_t, uint64_t> memory;   // newest value the on-die home holds
+static std::map<uint64_t, uint64_t> latest;   // newest value anywhere
+static std::map<uint64_t, State> local_state;
+static std::map<int, Consult> consults;
+static std::set<uint64_t> consult_lines;
+static std::vector<int> consult_free;
+static std::map<int, MemReq> mreqs;
+static std::map<uint64_t, int> mreq_lines;
+
+static uint64_t mem_value(uint64_t line) {
+  auto it = memory.find(line);
+  if (it == memory.end()) {
+    memory[line] = line;
+    latest[line] = line;
+    return line;
+  }
+  return it->second;
+}
+
+static uint64_t latest_value(uint64_t line) {
+  mem_value(line);
+  return latest[line];
+}
+
+// Holds: no other message about a line may appear while it is held
+struct GrantHold {
+  int sock;
+  int entry;
+  uint64_t since;
+  bool shared;
+};
+static std::map<uint64_t, GrantHold> grant_hold;
+static std::map<uint64_t, int> consult_hold;  // line to consult tag
+
+// Back-invalidations
+struct BackInv {
+  uint64_t since;
+  std::set<int> need_snoop;
+};
+static std::map<uint64_t, BackInv> backinv;
+
+static int expected_errs = 0;
+
+// Inbound network channels, one FIFO per source
+struct NetIn {
+  std::deque<Msg> fifo[kSockets];
+  bool holding = false;
+  Msg cur;
+};
+static NetIn net_in[3];
+
+// Outbound network deliveries, per class and destination
+static std::deque<Msg> net_out[3][kSockets];
+
+// Socket-side drivers
+struct Beat {
+  int kind, tag, beat;
+  Line data;
+  uint64_t due;
+};
+static std::deque<Msg> con_fifo;
+static bool con_holding = false;
+static Msg con_cur;
+static std::vector<Msg> srsp_pending;
+static bool srsp_holding = false;
+static Msg srsp_cur;
+static std::deque<Beat> lane_fifo[2];
+static bool lane_holding[2] = {};
+static Beat lane_cur[2];
+
+// Done strobes for the next cycle
+static bool done_req = false, done_rsp = false;
+static int done_req_tag = 0, done_rsp_tag = 0;
+static bool done_dat[2] = {};
+static int done_dat_tag[2] = {};
+static std::vector<std::function<void()>> after_done;
+
+// Outbound beat order per lane
+struct LaneTrack {
+  bool mid = false;
+  int kind = 0, tag = 0;
+};
+static LaneTrack out_lane[2];
+
+// Forced stalls for directed cases
+static bool hold_sp_rsp = false;
+
+static bool in_reset = false;
+
+// ---------------------------------------------------------------------------
+// Bit helpers
+
+static void put_line(VlWide<16> &wide, const Line &data) {
+  for (int i = 0; i < 16; i++) wide[i] = data[i];
+}
+
+static Line get_line(const VlWide<16> &wide) {
+  Line data;
+  for (int i = 0; i < 16; i++) data[i] = wide[i];
+  return data;
+}
+
+static Line get_beat_line(const VlWide<16> &wide, int lane) {
+  Line data{};
+  for (int i = 0; i < 8; i++) data[i] = wide[lane * 8 + i];
+  return data;
+}
+
+static uint64_t get_wide(const uint32_t *words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+// ---------------------------------------------------------------------------
+// Coherence checks
+
+static std::string holders(uint64_t line) {
+  std::string text;
+  for (int s = 0; s < kSockets; s++) {
+    auto it = remotes[s].cache.find(line);
+    State st = it == remotes[s].cache.end() ? I : it->second.state;
+    if (s == home_id) st = local_state.count(line) ? local_state[line] : I;
+    text += kStateName[st];
+  }
+  return text;
+}
+
+static State remote_state(int sock, uint64_t line) {
+  auto it = remotes[sock].cache.find(line);
+  return it == remotes[sock].cache.end() ? I : it->second.state;
+}
+
+static void check_line(uint64_t line, const char *where) {
+  int writers = 0, readers = 0;
+  for (int s = 0; s < kSockets; s++) {
+    State st = s == home_id ? (local_state.count(line) ? local_state[line] : I) : remote_state(s, line);
+    if (st == M) writers++;
+    if (st == S) readers++;
+  }
+  CHECK(writers <= 1 && !(writers == 1 && readers > 0),
+        "line %09llx has %d writers and %d readers after %s (states %s, socket %d is home)",
+        (unsigned long long)line, writers, readers, where, holders(line).c_str(), home_id);
+}
+
+// A message about a held line must wait for the hold to end
+static void check_holds(uint64_t line, const char *what, bool allow_wr, int own_consult) {
+  auto grant = grant_hold.find(line);
+  if (grant != grant_hold.end() && !(allow_wr && grant->second.shared)) {
+    CHECK(false, "%s for line %09llx while its grant to socket %d (entry %d, cycle %llu) waits for CompAck",
+          what, (unsigned long long)line, grant->second.sock, grant->second.entry,
+          (unsigned long long)grant->second.since);
+  }
+  auto con = consult_hold.find(line);
+  if (con != consult_hold.end() && con->second != own_consult && !allow_wr) {
+    CHECK(false, "%s for line %09llx while the result of consult %d is not yet accepted",
+          what, (unsigned long long)line, con->second);
+  }
+}
+
+// Before a line is served again, its back-invalidation must be complete
+static void check_backinv_done(uint64_t line, const char *what) {
+  auto it = backinv.find(line);
+  if (it == backinv.end()) return;
+  std::string left;
+  for (int s : it->second.need_snoop) left += " " + std::to_string(s);
+  CHECK(it->second.need_snoop.empty(),
+        "%s for line %09llx evicted at cycle %llu before its holders%s were snooped", what,
+        (unsigned long long)line, (unsigned long long)it->second.since, left.c_str());
+  CHECK(memory[line] == latest[line],
+        "%s for line %09llx evicted at cycle %llu before its dirty data %llx reached memory (memory %llx)",
+        what, (unsigned long long)line, (unsigned long long)it->second.since,
+        (unsigned long long)latest[line], (unsigned long long)memory[line]);
+  backinv.erase(it);
+}
+
+// ---------------------------------------------------------------------------
+// Remote requesters
+
+static void send(int cls, int sock, Msg msg, int delay) {
+  std::deque<Msg> &fifo = net_in[cls].fifo[sock];
+  msg.sock = sock;
+  msg.due = cycle + delay;
+  if (!fifo.empty() && fifo.back().due > msg.due) msg.due = fifo.back().due;
+  fifo.push_back(msg);
+}
+
+static int alloc_tag(int sock) {
+  Remote &r = remotes[sock];
+  if (r.free_tags.empty()) return -1;
+  int index = int(rng() % r.free_tags.size());
+  int tag = r.free_tags[index];
+  r.free_tags.erase(r.free_tags.begin() + index);
+  return tag;
+}
+
+static void free_request(int sock, int tag) {
+  Remote &r = remotes[sock];
+  auto it = r.out.find(tag);
+  uint64_t latency = cycle - it->second.first;
+  if (latency > stats.max_latency) stats.max_latency = latency;
+  r.line_tag.erase(it->second.line);
+  r.out.erase(it);
+  r.free_tags.push_back(tag);
+}
+
+static void send_request(int sock, int tag, bool resend, int delay) {
+  Request &req = remotes[sock].out[tag];
+  Msg msg;
+  msg.op = req.op;
+  msg.tag = tag;
+  msg.addr = req.line;
+  msg.resend = resend;
+  if (req.op == REQ_WRITE_BACK) {
+    msg.op = DAT_WRITE_BACK;
+    msg.data = line_of(req.wb_stamp);
+    send(CLS_DAT, sock, msg, delay);
+  } else {
+    send(CLS_REQ, sock, msg, delay);
+  }
+}
+
+// Start a request; returns the tag or -1
+static int issue(int sock, int op, uint64_t line, int delay = -1) {
+  Remote &r = remotes[sock];
+  if (r.line_tag.count(line)) return -1;
+  int tag = alloc_tag(sock);
+  if (tag < 0) return -1;
+  Request req;
+  req.op = op;
+  req.line = line;
+  req.first = cycle;
+  if (op == REQ_WRITE_BACK) {
+    CacheLine &entry = r.cache[line];
+    req.wb_stamp = entry.stamp;
+    entry.state = I;
+  }
+  r.out[tag] = req;
+  r.line_tag[line] = tag;
+  TRACE(line, "socket %d sends %s tag %d", sock, kReqName[op], tag);
+  stats.requests[op]++;
+  send_request(sock, tag, false, delay < 0 ? pick(1, knobs.net_delay) : delay);
+  return tag;
+}
+
+static void remote_write(int sock, uint64_t line) {
+  CacheLine &entry = remotes[sock].cache[line];
+  entry.stamp = new_stamp();
+  latest[line] = entry.stamp;
+}
+
+static void remote_activity(int sock) {
+  Remote &r = remotes[sock];
+  if (!r.retried.empty() || int(r.out.size()) >= knobs.max_out || knobs.lines.empty()) return;
+  uint64_t line = knobs.lines[rng() % knobs.lines.size()];
+  if (r.line_tag.count(line)) return;
+  mem_value(line);
+  State st = remote_state(sock, line);
+  if (st == I) {
+    issue(sock, chance(60) ? REQ_RD_SHARED : REQ_RD_OWN, line);
+  } else if (st == S) {
+    int roll = pick(0, 99);
+    if (roll < knobs.drop_percent) {
+      r.cache[line].state = I;
+    } else if (roll < 60) {
+      issue(sock, REQ_UPGRADE, line);
+    } else if (roll < 75) {
+      issue(sock, REQ_RD_OWN, line);
+    }
+  } else {
+    if (chance(knobs.write_percent)) remote_write(sock, line);
+    else if (chance(knobs.wb_percent)) issue(sock, REQ_WRITE_BACK, line);
+  }
+}
+
+// A snoop reaches a remote cache
+static void remote_snoop(int sock, const Msg &msg) {
+  Remote &r = remotes[sock];
+  uint64_t line = msg.addr;
+  stats.snoops[msg.op & 1]++;
+  TRACE(line, "socket %d gets snoop opcode %d tag %d in state %s", sock, msg.op, msg.tag,
+        kStateName[remote_state(sock, line)]);
+  CHECK(msg.op == SNP_SHARED || msg.op == SNP_INV, "unknown snoop opcode %d to socket %d", msg.op, sock);
+  CHECK(!r.snooping.count(line), "second snoop for line %09llx outstanding at socket %d",
+        (unsigned long long)line, sock);
+  r.snooping.insert(line);
+
+  auto bi = backinv.find(line);
+  if (bi != backinv.end()) {
+    CHECK(msg.op == SNP_INV, "back-invalidation of line %09llx snoops socket %d with SnpShared",
+          (unsigned long long)line, sock);
+    if (bi->second.need_snoop.erase(sock)) stats.victim_snoops++;
+  }
+
+  Msg answer;
+  answer.tag = msg.tag;
+  answer.addr = line;
+  bool with_data = false;
+  auto wb = r.line_tag.find(line);
+  CacheLine &entry = r.cache[line];
+  if (wb != r.line_tag.end() && r.out[wb->second].op == REQ_WRITE_BACK) {
+    // The write-back copy answers, and the socket keeps nothing
+    Request &req = r.out[wb->second];
+    req.wb_snooped = true;
+    with_data = true;
+    answer.data = line_of(req.wb_stamp);
+  } else if (entry.state == M) {
+    bool clean = entry.stamp == mem_value(line);
+    with_data = !clean || chance(50);
+    answer.data = line_of(entry.stamp);
+    if (msg.op == SNP_SHARED && chance(50)) {
+      entry.state = S;
+      answer.flags = FLAG_SHARED;
+    } else {
+      entry.state = I;
+    }
+  } else if (entry.state == S) {
+    if (msg.op == SNP_SHARED && chance(70)) answer.flags = FLAG_SHARED;
+    else entry.state = I;
+  }
+  check_line(line, "a snoop answer");
+  if (with_data) {
+    stats.snoop_data++;
+    answer.op = DAT_SNP_RSP_DATA;
+    send(CLS_DAT, sock, answer, pick(1, knobs.answer_delay));
+  } else {
+    answer.op = RSP_SNP_RSP;
+    send(CLS_RSP, sock, answer, pick(1, knobs.answer_delay));
+  }
+}
+
+static void send_comp_ack(int sock, int entry, uint64_t line) {
+  Msg ack;
+  ack.op = RSP_COMP_ACK;
+  ack.tag = entry;
+  ack.addr = line;
+  send(CLS_RSP, sock, ack, pick(1, knobs.ack_delay));
+}
+
+// A grant, WbAck, Retry, CreditGrant or ErrRsp reaches a remote requester
+static void remote_response(int sock, int cls, const Msg &msg) {
+  Remote &r = remotes[sock];
+  if (msg.op == RSP_CREDIT_GRANT && cls == OUT_RSP) {
+    stats.credit_grants++;
+    CHECK(msg.tag == 0 && msg.addr == 0, "CreditGrant to socket %d carries tag %d addr %llx", sock,
+          msg.tag, (unsigned long long)msg.addr);
+    CHECK(!r.retried.empty(), "CreditGrant to socket %d without an owed Retry", sock);
+    if (r.retried.empty()) return;
+    int tag = r.retried.front();
+    r.retried.pop_front();
+    Request &req = r.out[tag];
+    req.retried = false;
+    req.resend = true;
+    req.grant_sent = msg.sent;
+    send_request(sock, tag, true, pick(1, knobs.net_delay));
+    return;
+  }
+
+  auto it = r.out.find(msg.tag);
+  if (it == r.out.end()) {
+    CHECK(false, "%s opcode %d to socket %d for tag %d with no request outstanding",
+          cls == OUT_RSP ? "RSP" : "DAT", msg.op, sock, msg.tag);
+    return;
+  }
+  Request &req = it->second;
+  uint64_t line = req.line;
+  TRACE(line, "socket %d gets %s opcode %d for tag %d", sock, cls == OUT_RSP ? "RSP" : "DAT", msg.op, msg.tag);
+  CHECK(!req.retried, "answer opcode %d to socket %d tag %d while the request waits for CreditGrant",
+        msg.op, sock, msg.tag);
+
+  if (cls == OUT_RSP && msg.op == RSP_RETRY) {
+    stats.retries++;
+    CHECK(msg.addr == line, "Retry to socket %d tag %d names line %09llx, request was for %09llx", sock,
+          msg.tag, (unsigned long long)msg.addr, (unsigned long long)line);
+    // The entry held for a CreditGrant may go to another request of the same
+    // socket that was already on its way, so only a resend with no such
+    // request since its last Retry must allocate
+    if (req.resend) {
+      bool excused = false;
+      for (auto &acc : r.accepted)
+        if (acc.first >= req.retry_sent && acc.second != msg.tag) excused = true;
+      CHECK(excused, "resend of %s tag %d from socket %d for line %09llx after its CreditGrant (sent cycle %llu) got Retry",
+            kReqName[req.op], msg.tag, sock, (unsigned long long)line, (unsigned long long)req.grant_sent);
+    }
+    req.retried = true;
+    req.resend = false;
+    req.retry_sent = msg.sent;
+    r.retried.push_back(msg.tag);
+    return;
+  }
+  if (cls == OUT_RSP && msg.op == RSP_ERR_RSP) {
+    CHECK(req.expect_err, "ErrRsp to socket %d for %s of line %09llx", sock, kReqName[req.op],
+          (unsigned long long)line);
+    free_request(sock, msg.tag);
+    return;
+  }
+  CHECK(!req.expect_err, "request for line %09llx homed elsewhere was not refused (opcode %d)",
+        (unsigned long long)line, msg.op);
+  if (cls == OUT_RSP && msg.op == RSP_WB_ACK) {
+    stats.wb_acks++;
+    CHECK(req.op == REQ_WRITE_BACK, "WbAck to socket %d for %s tag %d", sock, kReqName[req.op], msg.tag);
+    CHECK(msg.addr == line, "WbAck to socket %d names line %09llx, WriteBack was for %09llx", sock,
+          (unsigned long long)msg.addr, (unsigned long long)line);
+    if (req.wb_snooped) stats.stale_wbs++;
+    free_request(sock, msg.tag);
+    return;
+  }
+
+  int entry = int(msg.addr & 0xff);
+  CacheLine &cache = r.cache[line];
+  State before = cache.state;
+  if (cls == OUT_RSP && msg.op == RSP_COMP_UPGRADE) {
+    stats.comp_upgrades++;
+    CHECK(req.op == REQ_UPGRADE, "CompUpgrade to socket %d for %s of line %09llx", sock,
+          kReqName[req.op], (unsigned long long)line);
+    CHECK(before == S, "CompUpgrade to socket %d for line %09llx whose copy is gone (state %s)", sock,
+          (unsigned long long)line, kStateName[before]);
+    cache.state = M;
+    CHECK(cache.stamp == latest_value(line), "upgraded copy of line %09llx at socket %d is stale",
+          (unsigned long long)line, sock);
+  } else if (cls == OUT_DAT && (msg.op == DAT_DATA_S || msg.op == DAT_DATA_M)) {
+    bool shared = msg.op == DAT_DATA_S;
+    if (shared) stats.grants_s++;
+    else stats.grants_m++;
+    CHECK(shared == (req.op == REQ_RD_SHARED) && req.op != REQ_WRITE_BACK,
+          "%s to socket %d for %s of line %09llx", shared ? "DataS" : "DataM", sock, kReqName[req.op],
+          (unsigned long long)line);
+    if (req.op == REQ_UPGRADE) {
+      if (before == I) stats.upgrade_lost++;
+      else stats.upgrade_datam_with_copy++;
+    }
+    CHECK(well_formed(msg.data), "grant data for line %09llx to socket %d is corrupt",
+          (unsigned long long)line, sock);
+    CHECK(stamp_of(msg.data) == latest_value(line),
+          "%s for line %09llx to socket %d carries %llx, newest is %llx (memory %llx)",
+          shared ? "DataS" : "DataM", (unsigned long long)line, sock,
+          (unsigned long long)stamp_of(msg.data), (unsigned long long)latest_value(line),
+          (unsigned long long)memory[line]);
+    cache.state = shared ? S : M;
+    cache.stamp = stamp_of(msg.data);
+  } else {
+    CHECK(false, "unexpected opcode %d on %s to socket %d", msg.op, cls == OUT_RSP ? "RSP" : "DAT", sock);
+    return;
+  }
+  check_line(line, "a grant");
+  free_request(sock, msg.tag);
+  send_comp_ack(sock, entry, line);
+}
+
+// ---------------------------------------------------------------------------
+// The on-die home
+
+static int issue_consult(int op, uint64_t line) {
+  if (consult_lines.count(line) || mreq_lines.count(line) || consult_free.empty()) return -1;
+  int index = int(rng() % consult_free.size());
+  int tag = consult_free[index];
+  consult_free.erase(consult_free.begin() + index);
+  mem_value(line);
+  Consult con;
+  con.op = op;
+  con.line = line;
+  con.issued = cycle;
+  consults[tag] = con;
+  consult_lines.insert(line);
+  stats.consults[op]++;
+  TRACE(line, "consult %d opcode %d issued", tag, op);
+  Msg msg;
+  msg.op = op;
+  msg.tag = tag;
+  msg.addr = line;
+  msg.due = cycle + 1;
+  con_fifo.push_back(msg);
+  return tag;
+}
+
+static void home_activity() {
+  if (!knobs.lines.empty() && chance(knobs.consult_percent)) {
+    uint64_t line = knobs.lines[rng() % knobs.lines.size()];
+    State st = local_state.count(line) ? local_state[line] : I;
+    if (st == I) issue_consult(chance(50) ? CON_SHARED : CON_OWN, line);
+    else if (st == S && chance(50)) issue_consult(CON_OWN, line);
+    else if (st == S) local_state[line] = I;
+  }
+  for (auto &entry : local_state) {
+    if (entry.second == M && chance(knobs.local_write_percent)) {
+      uint64_t stamp = new_stamp();
+      memory[entry.first] = stamp;
+      latest[entry.first] = stamp;
+    }
+  }
+}
+
+static void consult_finish(int tag) {
+  Consult &con = consults[tag];
+  uint64_t line = con.line;
+  check_backinv_done(line, "consult result");
+  for (int s = 0; s < kSockets; s++) {
+    if (s == home_id) continue;
+    State st = remote_state(s, line);
+    if (con.op == CON_OWN)
+      CHECK(st == I, "ConsultOwn %d of line %09llx answered while socket %d holds it in %s", tag,
+            (unsigned long long)line, s, kStateName[st]);
+    else
+      CHECK(st != M, "ConsultShared %d of line %09llx answered while socket %d owns it", tag,
+            (unsigned long long)line, s);
+  }
+  if (con.rsp_op == MRSP_CONSULT_DATA) {
+    stats.consult_data++;
+    CHECK(well_formed(con.data), "consult %d data for line %09llx is corrupt", tag, (unsigned long long)line);
+    CHECK(stamp_of(con.data) == latest_value(line),
+          "CONSULT_DATA %d for line %09llx carries %llx, newest is %llx", tag, (unsigned long long)line,
+          (unsigned long long)stamp_of(con.data), (unsigned long long)latest_value(line));
+    memory[line] = stamp_of(con.data);
+  } else {
+    CHECK(mem_value(line) == latest_value(line),
+          "CONSULT_DONE %d for line %09llx while the newest data %llx is not in memory (%llx)", tag,
+          (unsigned long long)line, (unsigned long long)latest[line], (unsigned long long)memory[line]);
+  }
+  State &local = local_state[line];
+  if (con.op == CON_OWN) local = M;
+  else if (local == I) local = S;
+  check_line(line, "a consult result");
+  con.finished = true;
+}
+
+static void consult_release(int tag) {
+  Consult &con = consults[tag];
+  consult_hold.erase(con.line);
+  consult_lines.erase(con.line);
+  consults.erase(tag);
+  consult_free.push_back(tag);
+}
+
+static void consult_progress(int tag) {
+  Consult &con = consults[tag];
+  bool complete = con.rsp && (con.rsp_op != MRSP_CONSULT_DATA || con.beats == 2);
+  if (complete && !con.finished) consult_finish(tag);
+}
+
+static void mem_read_answer(int tag, uint64_t stamp) {
+  int delay = pick(knobs.mem_min, knobs.mem_max);
+  Msg rsp;
+  rsp.op = SRSP_MEM_RD_DONE;
+  rsp.tag = tag;
+  rsp.due = cycle + delay + pick(0, 3);
+  srsp_pending.push_back(rsp);
+  int lane = pick(0, 1);
+  Line data = line_of(stamp);
+  for (int b = 0; b < 2; b++) {
+    Beat beat;
+    beat.kind = SDAT_MEM;
+    beat.tag = tag;
+    beat.beat = b;
+    for (int i = 0; i < 8; i++) beat.data[i] = data[b * 8 + i];
+    beat.due = cycle + delay;
+    lane_fifo[lane].push_back(beat);
+  }
+}
+
+static void mem_write_progress(int tag) {
+  MemReq &req = mreqs[tag];
+  if (!req.req_in || req.beats != 2) return;
+  uint64_t line = req.line;
+  CHECK(well_formed(req.data), "MEM_WR data for line %09llx is corrupt", (unsigned long long)line);
+  // Old data may land while a remote owner has newer, because that owner still has to write it back
+  bool owned = false;
+  for (int s = 0; s < kSockets; s++) if (s != home_id && remote_state(s, line) == M) owned = true;
+  CHECK(owned || stamp_of(req.data) == latest_value(line),
+        "MEM_WR of line %09llx writes %llx, newest is %llx (stale data written)", (unsigned long long)line,
+        (unsigned long long)stamp_of(req.data), (unsigned long long)latest_value(line));
+  memory[line] = stamp_of(req.data);
+  req.beats = 3;
+  Msg rsp;
+  rsp.op = SRSP_MEM_WR_DONE;
+  rsp.tag = tag;
+  rsp.due = cycle + pick(knobs.mem_min, knobs.mem_max);
+  srsp_pending.push_back(rsp);
+}
+
+static void mem_release_check(int tag) {
+  MemReq &req = mreqs[tag];
+  bool done = req.op == MREQ_WR ? req.rsp_taken : (req.rsp_taken && req.beats_taken == 2);
+  if (!done) return;
+  if (--mreq_lines[req.line] == 0) mreq_lines.erase(req.line);
+  mreqs.erase(tag);
+}
+
+// ---------------------------------------------------------------------------
+// Stable payload while valid waits for ready
+
+struct Stability {
+  bool pending = false;
+  std::vector<uint64_t> payload;
+};
+static Stability stable_out[7];
+
+static bool check_stable(int index, const char *name, bool valid, bool ready, const std::vector<uint64_t> &payload) {
+  Stability &st = stable_out[index];
+  bool fresh = !st.pending;
+  if (st.pending) {
+    CHECK(valid, "%s dropped valid before ready", name);
+    if (valid) CHECK(payload == st.payload, "%s changed its payload while waiting for ready", name);
+  }
+  st.pending = valid && !ready;
+  st.payload = payload;
+  return fresh && valid;
+}
+
+// ---------------------------------------------------------------------------
+// One clock cycle
+
+static void drive() {
+  // Network to the home tracker
+  CData *valid[3] = {&top->msg_ht_req_valid, &top->msg_ht_rsp_valid, &top->msg_ht_dat_valid};
+  for (int c = 0; c < 3; c++) {
+    NetIn &in = net_in[c];
+    if (!in.holding && !in_reset && chance(knobs.valid_percent)) {
+      std::vector<int> ready;
+      for (int s = 0; s < kSockets; s++)
+        if (!in.fifo[s].empty() && in.fifo[s].front().due <= cycle) ready.push_back(s);
+      if (!ready.empty()) {
+        int s = ready[rng() % ready.size()];
+        in.cur = in.fifo[s].front();
+        in.fifo[s].pop_front();
+        in.holding = true;
+      }
+    }
+    *valid[c] = in.holding && !in_reset;
+  }
+  top->msg_ht_req_src = net_in[0].cur.sock;
+  top->msg_ht_req_op = net_in[0].cur.op;
+  top->msg_ht_req_tag = net_in[0].cur.tag;
+  top->msg_ht_req_addr = net_in[0].cur.addr;
+  top->msg_ht_req_flags = net_in[0].cur.flags;
+  top->msg_ht_rsp_src = net_in[1].cur.sock;
+  top->msg_ht_rsp_op = net_in[1].cur.op;
+  top->msg_ht_rsp_tag = net_in[1].cur.tag;
+  top->msg_ht_rsp_addr = net_in[1].cur.addr;
+  top->msg_ht_rsp_flags = net_in[1].cur.flags;
+  top->msg_ht_dat_src = net_in[2].cur.sock;
+  top->msg_ht_dat_op = net_in[2].cur.op;
+  top->msg_ht_dat_tag = net_in[2].cur.tag;
+  top->msg_ht_dat_addr = net_in[2].cur.addr;
+  top->msg_ht_dat_flags = net_in[2].cur.flags;
+  put_line(top->msg_ht_dat_data, net_in[2].cur.data);
+
+  // Readiness of the network and the socket
+  top->ht_msg_snp_ready = chance(knobs.ready_percent);
+  top->ht_msg_rsp_ready = chance(knobs.ready_percent);
+  top->ht_msg_dat_ready = chance(knobs.ready_percent);
+  top->ht_sp_req_ready = chance(knobs.ready_percent);
+  top->ht_sp_rsp_ready = !hold_sp_rsp && chance(knobs.ready_percent);
+  top->ht_sp_dat_ready = (chance(knobs.ready_percent) ? 1 : 0) | (chance(knobs.ready_percent) ? 2 : 0);
+
+  // Consults
+  if (!con_holding && !in_reset && !con_fifo.empty() && con_fifo.front().due <= cycle &&
+      chance(knobs.valid_percent)) {
+    con_cur = con_fifo.front();
+    con_fifo.pop_front();
+    con_holding = true;
+  }
+  top->sp_ht_con_valid = con_holding && !in_reset;
+  top->sp_ht_con_op = con_cur.op;
+  top->sp_ht_con_addr = con_cur.addr;
+  top->sp_ht_con_tag = con_cur.tag;
+
+  // Memory answers
+  if (!srsp_holding && !in_reset && chance(knobs.valid_percent)) {
+    for (size_t i = 0; i < srsp_pending.size(); i++) {
+      if (srsp_pending[i].due <= cycle) {
+        srsp_cur = srsp_pending[i];
+        srsp_pending.erase(srsp_pending.begin() + i);
+        srsp_holding = true;
+        break;
+      }
+    }
+  }
+  top->sp_ht_rsp_valid = srsp_holding && !in_reset;
+  top->sp_ht_rsp_op = srsp_cur.op;
+  top->sp_ht_rsp_tag = srsp_cur.tag;
+
+  int dat_valid = 0, kinds = 0, tags = 0, beats = 0;
+  for (int lane = 0; lane < 2; lane++) {
+    if (!lane_holding[lane] && !in_reset && !lane_fifo[lane].empty() &&
+        lane_fifo[lane].front().due <= cycle && chance(knobs.valid_percent)) {
+      lane_cur[lane] = lane_fifo[lane].front();
+      lane_fifo[lane].pop_front();
+      lane_holding[lane] = true;
+    }
+    if (lane_holding[lane] && !in_reset) dat_valid |= 1 << lane;
+    kinds |= lane_cur[lane].kind << (2 * lane);
+    tags |= lane_cur[lane].tag << (8 * lane);
+    beats |= lane_cur[lane].beat << lane;
+    for (int i = 0; i < 8; i++) top->sp_ht_dat_data[lane * 8 + i] = lane_cur[lane].data[i];
+  }
+  top->sp_ht_dat_valid = dat_valid;
+  top->sp_ht_dat_kind = kinds;
+  top->sp_ht_dat_tag = tags;
+  top->sp_ht_dat_beat = beats;
+
+  // Done strobes of the previous cycle's acceptances
+  top->sp_ht_req_done = done_req && !in_reset;
+  top->sp_ht_req_done_tag = done_req_tag;
+  top->sp_ht_rsp_done = done_rsp && !in_reset;
+  top->sp_ht_rsp_done_tag = done_rsp_tag;
+  top->sp_ht_dat_done = in_reset ? 0 : ((done_dat[0] ? 1 : 0) | (done_dat[1] ? 2 : 0));
+  top->sp_ht_dat_done_tag = done_dat_tag[0] | (done_dat_tag[1] << 8);
+}
+
+struct Fired {
+  bool in[3] = {};
+  bool con = false, srsp = false, lane[2] = {};
+  bool out[3] = {};
+  Msg out_msg[3];
+  bool req = false, rsp = false, dat[2] = {};
+  int req_op = 0, req_tag = 0, rsp_op = 0, rsp_tag = 0;
+  uint64_t req_addr = 0, rsp_addr = 0;
+  int dat_kind[2] = {}, dat_tag[2] = {}, dat_beat[2] = {};
+  uint64_t dat_addr[2] = {};
+  Line dat_data[2];
+  bool err = false, victim = false;
+  int err_code = 0;
+  uint64_t err_addr = 0, victim_addr = 0;
+  int victim_vec = 0;
+  bool retry_ev = false, read_ev = false, dir_wait = false;
+};
+
+// Line named by a grant or CompUpgrade, from the requester's own record
+static bool grant_line(int dest, int tag, uint64_t &line) {
+  auto it = remotes[dest].out.find(tag);
+  if (it == remotes[dest].out.end()) return false;
+  line = it->second.line;
+  return true;
+}
+
+static Fired sample() {
+  Fired f;
+  f.in[0] = top->msg_ht_req_valid && top->msg_ht_req_ready;
+  f.in[1] = top->msg_ht_rsp_valid && top->msg_ht_rsp_ready;
+  f.in[2] = top->msg_ht_dat_valid && top->msg_ht_dat_ready;
+  f.con = top->sp_ht_con_valid && top->sp_ht_con_ready;
+  f.srsp = top->sp_ht_rsp_valid && top->sp_ht_rsp_ready;
+  for (int lane = 0; lane < 2; lane++)
+    f.lane[lane] = ((top->sp_ht_dat_valid & top->sp_ht_dat_ready) >> lane) & 1;
+
+  if (in_reset) return f;
+
+  // Network outputs
+  struct OutView {
+    bool valid, ready;
+    int dest, op, tag, flags;
+    uint64_t addr;
+  } view[3] = {
+      {bool(top->ht_msg_snp_valid), bool(top->ht_msg_snp_ready), top->ht_msg_snp_dest, top->ht_msg_snp_op,
+       top->ht_msg_snp_tag, top->ht_msg_snp_flags, top->ht_msg_snp_addr},
+      {bool(top->ht_msg_rsp_valid), bool(top->ht_msg_rsp_ready), top->ht_msg_rsp_dest, top->ht_msg_rsp_op,
+       top->ht_msg_rsp_tag, top->ht_msg_rsp_flags, top->ht_msg_rsp_addr},
+      {bool(top->ht_msg_dat_valid), bool(top->ht_msg_dat_ready), top->ht_msg_dat_dest, top->ht_msg_dat_op,
+       top->ht_msg_dat_tag, top->ht_msg_dat_flags, top->ht_msg_dat_addr},
+  };
+  static const char *kOutName[3] = {"ht_msg_snp", "ht_msg_rsp", "ht_msg_dat"};
+  Line dat_line = get_line(top->ht_msg_dat_data);
+  for (int c = 0; c < 3; c++) {
+    OutView &v = view[c];
+    std::vector<uint64_t> payload = {uint64_t(v.dest), uint64_t(v.op), uint64_t(v.tag), uint64_t(v.flags), v.addr};
+    if (c == OUT_DAT) payload.insert(payload.end(), dat_line.begin(), dat_line.end());
+    bool fresh = check_stable(c, kOutName[c], v.valid, v.ready, payload);
+    if (fresh) {
+      CHECK(v.dest != home_id, "%s sends opcode %d to its own socket %d", kOutName[c], v.op, v.dest);
+      uint64_t line = 0;
+      if (c == OUT_SNP) {
+        check_holds(v.addr, v.op ? "SnpInv" : "SnpShared", false, -1);
+      } else if (c == OUT_RSP && v.op == RSP_COMP_UPGRADE && grant_line(v.dest, v.tag, line)) {
+        check_holds(line, "CompUpgrade", false, -1);
+        check_backinv_done(line, "CompUpgrade");
+        grant_hold[line] = {v.dest, int(v.addr & 0xff), cycle, false};
+      } else if (c == OUT_RSP && v.op == RSP_WB_ACK) {
+        check_holds(v.addr, "WbAck", false, -1);
+      } else if (c == OUT_DAT && (v.op == DAT_DATA_S || v.op == DAT_DATA_M) && grant_line(v.dest, v.tag, line)) {
+        check_holds(line, v.op == DAT_DATA_S ? "DataS" : "DataM", false, -1);
+        check_backinv_done(line, v.op == DAT_DATA_S ? "DataS" : "DataM");
+        grant_hold[line] = {v.dest, int(v.addr & 0xff), cycle, v.op == DAT_DATA_S};
+      }
+    }
+    if (v.valid && v.ready) {
+      f.out[c] = true;
+      Msg &m = f.out_msg[c];
+      m.sock = v.dest;
+      m.op = v.op;
+      m.tag = v.tag;
+      m.addr = v.addr;
+      m.flags = v.flags;
+      m.sent = cycle;
+      if (c == OUT_DAT) m.data = dat_line;
+    }
+  }
+
+  // Socket outputs
+  {
+    std::vector<uint64_t> payload = {top->ht_sp_req_op, top->ht_sp_req_tag, top->ht_sp_req_addr};
+    bool fresh = check_stable(3, "ht_sp_req", top->ht_sp_req_valid, top->ht_sp_req_ready, payload);
+    if (fresh) {
+      uint64_t line = top->ht_sp_req_addr;
+      bool wr = top->ht_sp_req_op == MREQ_WR;
+      check_holds(line, wr ? "m_req WR" : "m_req read", wr, -1);
+      if (!wr) check_backinv_done(line, "m_req read");
+    }
+    if (top->ht_sp_req_valid && top->ht_sp_req_ready) {
+      f.req = true;
+      f.req_op = top->ht_sp_req_op;
+      f.req_tag = top->ht_sp_req_tag;
+      f.req_addr = top->ht_sp_req_addr;
+    }
+  }
+  {
+    std::vector<uint64_t> payload = {top->ht_sp_rsp_op, top->ht_sp_rsp_tag, top->ht_sp_rsp_addr};
+    bool fresh = check_stable(4, "ht_sp_rsp", top->ht_sp_rsp_valid, top->ht_sp_rsp_ready, payload);
+    if (fresh) {
+      uint64_t line = top->ht_sp_rsp_addr;
+      check_holds(line, "consult result", false, top->ht_sp_rsp_tag);
+      consult_hold[line] = top->ht_sp_rsp_tag;
+    }
+    if (top->ht_sp_rsp_valid && top->ht_sp_rsp_ready) {
+      f.rsp = true;
+      f.rsp_op = top->ht_sp_rsp_op;
+      f.rsp_tag = top->ht_sp_rsp_tag;
+      f.rsp_addr = top->ht_sp_rsp_addr;
+    }
+  }
+  for (int lane = 0; lane < 2; lane++) {
+    bool valid = (top->ht_sp_dat_valid >> lane) & 1;
+    bool ready = (top->ht_sp_dat_ready >> lane) & 1;
+    int kind = (top->ht_sp_dat_kind >> (2 * lane)) & 3;
+    int tag = (top->ht_sp_dat_tag >> (8 * lane)) & 0xff;
+    int beat = (top->ht_sp_dat_beat >> lane) & 1;
+    uint64_t addr = get_wide(top->ht_sp_dat_addr.data(), 34 * lane, 34);
+    Line data = get_beat_line(top->ht_sp_dat_data, lane);
+    std::vector<uint64_t> payload = {uint64_t(kind), uint64_t(tag), uint64_t(beat), addr};
+    payload.insert(payload.end(), data.begin(), data.begin() + 8);
+    check_stable(5 + lane, lane ? "ht_sp_dat1" : "ht_sp_dat0", valid, ready, payload);
+    if (valid && ready) {
+      f.dat[lane] = true;
+      f.dat_kind[lane] = kind;
+      f.dat_tag[lane] = tag;
+      f.dat_beat[lane] = beat;
+      f.dat_addr[lane] = addr;
+      f.dat_data[lane] = data;
+    }
+  }
+
+  f.err = top->ht_err_valid;
+  f.err_code = top->ht_err_code;
+  f.err_addr = top->ht_err_addr;
+  f.victim = top->mon_dir_victim_valid;
+  f.victim_addr = top->mon_dir_victim_addr;
+  f.victim_vec = top->mon_dir_victim_vec;
+  f.retry_ev = top->ev_ht_retry;
+  f.read_ev = top->ev_ht_remote_read;
+  f.dir_wait = top->mon_dir_rsp_valid && top->mon_dir_rsp_wait;
+  return f;
+}
+
+// Acceptances by the home tracker of what we sent
+static void process_inbound(const Fired &f) {
+  for (int c = 0; c < 3; c++) {
+    if (!f.in[c]) continue;
+    NetIn &in = net_in[c];
+    in.holding = false;
+    Msg &m = in.cur;
+    TRACE(m.addr, "home tracker takes %s opcode %d from socket %d tag %d", c == CLS_REQ ? "REQ" : c == CLS_RSP ? "RSP" : "DAT",
+          m.op, m.sock, m.tag);
+    Remote &r = remotes[m.sock];
+    if (c == CLS_REQ || (c == CLS_DAT && m.op == DAT_WRITE_BACK)) {
+      r.accepted.push_back({cycle, m.tag});
+      if (r.accepted.size() > 256) r.accepted.erase(r.accepted.begin(), r.accepted.begin() + 128);
+    }
+    if (c == CLS_RSP && m.op == RSP_COMP_ACK) {
+      auto it = grant_hold.find(m.addr);
+      if (it != grant_hold.end() && it->second.sock == m.sock && it->second.entry == m.tag) grant_hold.erase(it);
+    }
+    if ((c == CLS_RSP && m.op == RSP_SNP_RSP) || (c == CLS_DAT && m.op == DAT_SNP_RSP_DATA))
+      r.snooping.erase(m.addr);
+  }
+  if (f.con) con_holding = false;
+  if (f.srsp) {
+    srsp_holding = false;
+    auto it = mreqs.find(srsp_cur.tag);
+    if (it != mreqs.end()) {
+      it->second.rsp_taken = true;
+      mem_release_check(srsp_cur.tag);
+    }
+  }
+  for (int lane = 0; lane < 2; lane++) {
+    if (!f.lane[lane]) continue;
+    lane_holding[lane] = false;
+    auto it = mreqs.find(lane_cur[lane].tag);
+    if (it != mreqs.end()) {
+      it->second.beats_taken++;
+      mem_release_check(lane_cur[lane].tag);
+    }
+  }
+}
+
+static void process_outbound(const Fired &f) {
+  for (int c = 0; c < 3; c++) {
+    if (!f.out[c]) continue;
+    Msg m = f.out_msg[c];
+    uint64_t named = m.addr;
+    if ((c == OUT_DAT && m.op <= DAT_DATA_M) || (c == OUT_RSP && m.op == RSP_COMP_UPGRADE)) grant_line(m.sock, m.tag, named);
+    TRACE(named, "home tracker sends %s opcode %d to socket %d tag %d addr %llx", c == OUT_SNP ? "SNP" : c == OUT_RSP ? "RSP" : "DAT",
+          m.op, m.sock, m.tag, (unsigned long long)m.addr);
+    if (c == OUT_RSP && m.op == RSP_RETRY) stats.retries_sent++;
+    if (c == OUT_RSP && m.op == RSP_WB_ACK && m.sock < kSockets) {
+      auto it = remotes[m.sock].out.find(m.tag);
+      if (it != remotes[m.sock].out.end()) it->second.wb_acked = true;
+    }
+    CHECK(m.sock != home_id && m.sock < kSockets, "message to socket %d", m.sock);
+    if (m.sock == home_id) continue;
+    std::deque<Msg> &fifo = net_out[c][m.sock];
+    m.due = cycle + pick(1, knobs.net_delay);
+    if (!fifo.empty() && fifo.back().due > m.due) m.due = fifo.back().due;
+    fifo.push_back(m);
+  }
+
+  // m_req
+  if (f.req) {
+    done_req = true;
+    done_req_tag = f.req_tag;
+    uint64_t line = f.req_addr;
+    TRACE(line, "m_req opcode %d tag %d accepted, memory %llx local %s", f.req_op, f.req_tag,
+          (unsigned long long)mem_value(line), kStateName[local_state.count(line) ? local_state[line] : I]);
+    CHECK(f.req_op <= MREQ_WR, "m_req opcode %d", f.req_op);
+    CHECK(home_of(line) == home_id && parity(line) == half, "m_req for line %09llx not homed here",
+          (unsigned long long)line);
+    CHECK(!mreqs.count(f.req_tag) || !mreqs[f.req_tag].req_in, "m_req tag %d reused before its answer was taken",
+          f.req_tag);
+    stats.mreq[f.req_op & 3]++;
+    MemReq &req = mreqs[f.req_tag];
+    req.op = f.req_op;
+    req.line = line;
+    req.req_in = true;
+    req.accepted = cycle;
+    mreq_lines[line]++;
+    if (f.req_op == MREQ_WR) {
+      mem_write_progress(f.req_tag);
+    } else {
+      State &local = local_state[line];
+      if (f.req_op == MREQ_RD_OWN) local = I;
+      else if (local == M) local = S;
+      mem_read_answer(f.req_tag, mem_value(line));
+    }
+  } else {
+    done_req = false;
+  }
+
+  // Consult results
+  if (f.rsp) {
+    done_rsp = true;
+    done_rsp_tag = f.rsp_tag;
+    auto it = consults.find(f.rsp_tag);
+    if (it == consults.end() || it->second.rsp) {
+      CHECK(false, "consult result opcode %d for idle consult tag %d", f.rsp_op, f.rsp_tag);
+    } else {
+      Consult &con = it->second;
+      TRACE(con.line, "consult %d result opcode %d accepted", f.rsp_tag, f.rsp_op);
+      CHECK(f.rsp_op == MRSP_CONSULT_DONE || f.rsp_op == MRSP_CONSULT_DATA,
+            "consult %d of line %09llx answered with opcode %d", f.rsp_tag, (unsigned long long)con.line, f.rsp_op);
+      CHECK(f.rsp_addr == con.line, "consult %d result names line %09llx, consult was for %09llx", f.rsp_tag,
+            (unsigned long long)f.rsp_addr, (unsigned long long)con.line);
+      con.rsp = true;
+      con.rsp_op = f.rsp_op;
+      consult_progress(f.rsp_tag);
+      int tag = f.rsp_tag;
+      after_done.push_back([tag]() {
+        auto c = consults.find(tag);
+        if (c != consults.end() && c->second.finished) consult_release(tag);
+      });
+    }
+  } else {
+    done_rsp = false;
+  }
+
+  // Data toward the socket
+  for (int lane = 0; lane < 2; lane++) {
+    done_dat[lane] = false;
+    if (!f.dat[lane]) continue;
+    int kind = f.dat_kind[lane], tag = f.dat_tag[lane], beat = f.dat_beat[lane];
+    LaneTrack &track = out_lane[lane];
+    if (track.mid) {
+      CHECK(beat == 1 && kind == track.kind && tag == track.tag,
+            "ht_sp_dat%d beat %d kind %d tag %d interleaves a line of kind %d tag %d", lane, beat, kind, tag,
+            track.kind, track.tag);
+      track.mid = false;
+      done_dat[lane] = true;
+      done_dat_tag[lane] = tag;
+    } else {
+      CHECK(beat == 0, "ht_sp_dat%d starts a line with beat 1 (kind %d tag %d)", lane, kind, tag);
+      track.mid = true;
+      track.kind = kind;
+      track.tag = tag;
+    }
+    if (kind == MDAT_CONSULT) {
+      auto it = consults.find(tag);
+      if (it == consults.end()) {
+        CHECK(false, "CONSULT beat for idle consult tag %d", tag);
+        continue;
+      }
+      Consult &con = it->second;
+      CHECK(f.dat_addr[lane] == con.line, "CONSULT beat of consult %d names line %09llx", tag,
+            (unsigned long long)f.dat_addr[lane]);
+      for (int i = 0; i < 8; i++) con.data[beat * 8 + i] = f.dat_data[lane][i];
+      con.beats++;
+      CHECK(con.beats <= 2, "consult %d got more than two beats", tag);
+      consult_progress(tag);
+      if (beat == 1)
+        after_done.push_back([tag]() {
+          auto c = consults.find(tag);
+          if (c != consults.end() && c->second.finished) consult_release(tag);
+        });
+    } else if (kind == MDAT_MEM_WR) {
+      MemReq &req = mreqs[tag];
+      if (req.req_in) CHECK(f.dat_addr[lane] == req.line, "MEM_WR beat of m_req %d names line %09llx", tag,
+                            (unsigned long long)f.dat_addr[lane]);
+      for (int i = 0; i < 8; i++) req.data[beat * 8 + i] = f.dat_data[lane][i];
+      req.beats++;
+      if (!req.req_in) req.line = f.dat_addr[lane];
+      mem_write_progress(tag);
+    } else {
+      CHECK(false, "ht_sp_dat%d carries kind %d", lane, kind);
+    }
+  }
+}
+
+static void process_events(const Fired &f) {
+  if (f.retry_ev) stats.retry_events++;
+  if (f.read_ev) stats.remote_read_events++;
+  if (f.dir_wait) stats.dir_waits++;
+  if (f.err) {
+    stats.errors_seen++;
+    if (f.err_code == 4 && expected_errs > 0) {
+      expected_errs--;
+    } else {
+      CHECK(false, "unexpected ht_err code %d for line %09llx", f.err_code, (unsigned long long)f.err_addr);
+    }
+  }
+  if (f.victim) {
+    stats.victims++;
+    uint64_t line = f.victim_addr;
+    CHECK(home_of(line) == home_id && parity(line) == half, "victim line %09llx is not a local line of this half",
+          (unsigned long long)line);
+    BackInv bi;
+    bi.since = cycle;
+    for (int s = 0; s < kSockets; s++) {
+      if ((f.victim_vec >> s) & 1) bi.need_snoop.insert(s);
+      if (s == home_id) continue;
+      bool holds = remote_state(s, line) != I;
+      auto wb = remotes[s].line_tag.find(line);
+      if (wb != remotes[s].line_tag.end() && remotes[s].out[wb->second].op == REQ_WRITE_BACK &&
+          !remotes[s].out[wb->second].wb_acked)
+        holds = true;
+      CHECK(!holds || ((f.victim_vec >> s) & 1),
+            "victim line %09llx leaves the directory without socket %d, which holds it (vector %02x)",
+            (unsigned long long)line, s, f.victim_vec);
+    }
+    CHECK(!((f.victim_vec >> home_id) & 1), "victim vector %02x names the home socket", f.victim_vec);
+    backinv[line] = bi;
+  }
+}
+
+static void deliver() {
+  for (int c = 0; c < 3; c++) {
+    for (int s = 0; s < kSockets; s++) {
+      std::deque<Msg> &fifo = net_out[c][s];
+      while (!fifo.empty() && fifo.front().due <= cycle) {
+        Msg m = fifo.front();
+        fifo.pop_front();
+        if (c == OUT_SNP) remote_snoop(s, m);
+        else remote_response(s, c, m);
+      }
+    }
+  }
+}
+
+static void reset_models();
+
+static void step() {
+  top->clk = 0;
+  drive();
+  top->eval();
+  Fired f = sample();
+  top->clk = 1;
+  top->eval();
+
+  // The strobes of the last cycle are now seen by the tracker
+  std::vector<std::function<void()>> pending;
+  pending.swap(after_done);
+  if (!in_reset) {
+    process_inbound(f);
+    process_outbound(f);
+    process_events(f);
+    for (auto &fn : pending) fn();
+  }
+  cycle++;
+  if (errors >= 40) {
+    std::printf("FAIL: stopped after %d errors (seed %llu)\n", errors, (unsigned long long)run_seed);
+    std::exit(1);
+  }
+  if (in_reset) return;
+  deliver();
+  if (knobs.traffic) {
+    for (int s : knobs.sources) if (chance(knobs.req_percent)) remote_activity(s);
+    home_activity();
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Phase helpers
+
+static bool quiet() {
+  for (int s = 0; s < kSockets; s++) {
+    if (!remotes[s].out.empty() || !remotes[s].snooping.empty()) return false;
+    for (int c = 0; c < 3; c++)
+      if (!net_in[c].fifo[s].empty() || !net_out[c][s].empty()) return false;
+  }
+  for (int c = 0; c < 3; c++) if (net_in[c].holding) return false;
+  return consults.empty() && mreqs.empty() && con_fifo.empty() && srsp_pending.empty() &&
+         !srsp_holding && lane_fifo[0].empty() && lane_fifo[1].empty() && !lane_holding[0] &&
+         !lane_holding[1] && grant_hold.empty() && consult_hold.empty();
+}
+
+static void dump_outstanding() {
+  int shown = 0;
+  for (int s = 0; s < kSockets; s++) {
+    for (auto &entry : remotes[s].out) {
+      if (shown++ < 12)
+        std::printf("  socket %d tag %d %s line %09llx since cycle %llu%s\n", s, entry.first,
+                    kReqName[entry.second.op], (unsigned long long)entry.second.line,
+                    (unsigned long long)entry.second.first, entry.second.retried ? " (waiting for CreditGrant)" : "");
+    }
+  }
+  for (auto &entry : consults)
+    if (shown++ < 16)
+      std::printf("  consult %d %s line %09llx since cycle %llu%s\n", entry.first,
+                  entry.second.op ? "ConsultOwn" : "ConsultShared", (unsigned long long)entry.second.line,
+                  (unsigned long long)entry.second.issued, entry.second.rsp ? " (answered)" : "");
+  for (auto &entry : mreqs)
+    if (shown++ < 20)
+      std::printf("  m_req %d op %d line %09llx accepted cycle %llu\n", entry.first, entry.second.op,
+                  (unsigned long long)entry.second.line, (unsigned long long)entry.second.accepted);
+}
+
+// Every transaction must finish within this many cycles
+const uint64_t kWatchdog = 40000;
+
+static void watchdog() {
+  for (int s = 0; s < kSockets; s++)
+    for (auto &entry : remotes[s].out)
+      if (cycle - entry.second.first > kWatchdog) {
+        CHECK(false, "%s tag %d from socket %d for line %09llx not finished after %llu cycles",
+              kReqName[entry.second.op], entry.first, s, (unsigned long long)entry.second.line,
+              (unsigned long long)kWatchdog);
+        entry.second.first = cycle;
+      }
+  for (auto &entry : consults)
+    if (cycle - entry.second.issued > kWatchdog) {
+      CHECK(false, "consult %d for line %09llx not finished after %llu cycles", entry.first,
+            (unsigned long long)entry.second.line, (unsigned long long)kWatchdog);
+      entry.second.issued = cycle;
+    }
+}
+
+static bool drain(const char *phase, uint64_t bound = 3 * kWatchdog) {
+  bool traffic = knobs.traffic;
+  knobs.traffic = false;
+  uint64_t start = cycle;
+  while (!quiet() && cycle - start < bound) {
+    step();
+    if ((cycle & 255) == 0) watchdog();
+  }
+  bool drained = quiet();
+  if (drained) {
+    for (int i = 0; i < 20; i++) step();
+  } else {
+    CHECK(false, "%s did not drain within %llu cycles", phase, (unsigned long long)bound);
+    dump_outstanding();
+  }
+  knobs.traffic = traffic;
+  return drained;
+}
+
+static void run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) {
+    step();
+    if ((cycle & 255) == 0) watchdog();
+  }
+}
+
+static void end_checks(const char *phase) {
+  for (int s = 0; s < kSockets; s++)
+    CHECK(remotes[s].retried.empty(), "%s: socket %d still owed %zu CreditGrants", phase, s,
+          remotes[s].retried.size());
+  for (auto &entry : backinv) {
+    std::string left;
+    for (int s : entry.second.need_snoop) left += " " + std::to_string(s);
+    CHECK(entry.second.need_snoop.empty(), "%s: victim line %09llx (cycle %llu) never snooped at%s", phase,
+          (unsigned long long)entry.first, (unsigned long long)entry.second.since, left.c_str());
+  }
+  backinv.clear();
+  for (auto &entry : memory) {
+    uint64_t line = entry.first;
+    bool owned = false;
+    for (int s = 0; s < kSockets; s++) if (s != home_id && remote_state(s, line) == M) owned = true;
+    if (!owned)
+      CHECK(entry.second == latest[line], "%s: line %09llx has %llx in memory, newest is %llx", phase,
+            (unsigned long long)line, (unsigned long long)entry.second, (unsigned long long)latest[line]);
+  }
+  CHECK(stats.retry_events == stats.retries_sent, "%s: %llu Retry events against %llu Retry messages", phase,
+        (unsigned long long)stats.retry_events, (unsigned long long)stats.retries_sent);
+  CHECK(expected_errs == 0, "%s: %d expected error reports missing", phase, expected_errs);
+  CHECK(top->ht_idle && top->dir_idle, "%s: nothing in flight, but ht_idle %d dir_idle %d", phase, top->ht_idle,
+        top->dir_idle);
+}
+
+static void print_stats(const char *phase, uint64_t start) {
+  std::printf("%s: %llu cycles\n", phase, (unsigned long long)(cycle - start));
+  std::printf("  requests RdShared %llu RdOwn %llu Upgrade %llu WriteBack %llu\n",
+              (unsigned long long)stats.requests[0], (unsigned long long)stats.requests[1],
+              (unsigned long long)stats.requests[2], (unsigned long long)stats.requests[3]);
+  std::printf("  consults shared %llu own %llu, with data %llu\n", (unsigned long long)stats.consults[0],
+              (unsigned long long)stats.consults[1], (unsigned long long)stats.consult_data);
+  std::printf("  grants DataS %llu DataM %llu CompUpgrade %llu WbAck %llu (stale %llu), Upgrade to DataM %llu"
+              " (copy lost) %llu (copy kept)\n",
+              (unsigned long long)stats.grants_s, (unsigned long long)stats.grants_m,
+              (unsigned long long)stats.comp_upgrades, (unsigned long long)stats.wb_acks,
+              (unsigned long long)stats.stale_wbs, (unsigned long long)stats.upgrade_lost,
+              (unsigned long long)stats.upgrade_datam_with_copy);
+  std::printf("  snoops shared %llu inv %llu, with data %llu\n", (unsigned long long)stats.snoops[0],
+              (unsigned long long)stats.snoops[1], (unsigned long long)stats.snoop_data);
+  std::printf("  m_req RD_SHARED %llu RD_OWN %llu WR %llu\n", (unsigned long long)stats.mreq[0],
+              (unsigned long long)stats.mreq[1], (unsigned long long)stats.mreq[2]);
+  std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu\n",
+              (unsigned long long)stats.retries, (unsigned long long)stats.credit_grants,
+              (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events);
+  std::printf("  back-invalidations %llu (victim snoops %llu), directory waits %llu, longest request %llu cycles\n",
+              (unsigned long long)stats.victims, (unsigned long long)stats.victim_snoops,
+              (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency);
+}
+
+static void set_config(int rsv_sock, int rsv_push, int rsv_evict, int shared) {
+  top->cfg_ht_rsv_sock = rsv_sock;
+  top->cfg_ht_rsv_push = rsv_push;
+  top->cfg_ht_rsv_evict = rsv_evict;
+  top->cfg_ht_shared = shared;
+}
+
+static void reset_models() {
+  for (int s = 0; s < kSockets; s++) {
+    Remote &r = remotes[s];
+    r = Remote();
+    for (int t = 0; t < kRtTags; t++) r.free_tags.push_back(t);
+    for (int c = 0; c < 3; c++) {
+      net_in[c].fifo[s].clear();
+      net_out[c][s].clear();
+    }
+  }
+  for (int c = 0; c < 3; c++) net_in[c].holding = false;
+  consults.clear();
+  consult_lines.clear();
+  consult_free.clear();
+  for (int t = 0; t < 256; t++) consult_free.push_back(t);
+  mreqs.clear();
+  mreq_lines.clear();
+  con_fifo.clear();
+  con_holding = false;
+  srsp_pending.clear();
+  srsp_holding = false;
+  for (int lane = 0; lane < 2; lane++) {
+    lane_fifo[lane].clear();
+    lane_holding[lane] = false;
+    out_lane[lane] = LaneTrack();
+  }
+  done_req = done_rsp = false;
+  done_dat[0] = done_dat[1] = false;
+  after_done.clear();
+  grant_hold.clear();
+  consult_hold.clear();
+  backinv.clear();
+  for (auto &st : stable_out) st = Stability();
+  for (auto &entry : local_state) entry.second = I;
+  // A plane reset loses every cached copy, dirty ones included
+  for (auto &entry : latest) entry.second = memory[entry.first];
+}
+
+static void apply_reset(int cycles) {
+  in_reset = true;
+  top->rst_n = 0;
+  for (int i = 0; i < cycles; i++) step();
+  reset_models();
+  // Retry decisions cut short by the reset have no message
+  stats.retry_events = 0;
+  stats.retries_sent = 0;
+  top->rst_n = 1;
+  in_reset = false;
+}
+
+static std::vector<int> remote_ids() {
+  std::vector<int> ids;
+  for (int s = 0; s < kSockets; s++) if (s != home_id) ids.push_back(s);
+  return ids;
+}
+
+static int other(int k) { return (home_id + 1 + k) % kSockets; }
+
+static void wait_quiet(const char *what) {
+  if (!drain(what, 20000)) std::printf("  (%s)\n", what);
+}
+
+// ---------------------------------------------------------------------------
+// Phase 1: directed flows on an empty directory
+
+static void phase_directed() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  knobs.traffic = false;
+  int a = other(0), b = other(1), c = other(2);
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 12; i++) lines.push_back(make_addr(home_id, 0x100 + i, (3 * i + 5) % (1 << kSetBits)));
+
+  // Each flow once
+  issue(a, REQ_RD_SHARED, lines[0]);
+  wait_quiet("RdShared");
+  issue(b, REQ_RD_OWN, lines[1]);
+  wait_quiet("RdOwn");
+  issue(a, REQ_RD_SHARED, lines[2]);
+  wait_quiet("RdShared before Upgrade");
+  issue(a, REQ_UPGRADE, lines[2]);
+  wait_quiet("Upgrade");
+  CHECK(remote_state(a, lines[2]) == M, "Upgrade of line %09llx left socket %d in %s",
+        (unsigned long long)lines[2], a, kStateName[remote_state(a, lines[2])]);
+  remote_write(b, lines[1]);
+  issue(b, REQ_WRITE_BACK, lines[1]);
+  wait_quiet("WriteBack");
+  CHECK(memory[lines[1]] == latest[lines[1]], "WriteBack of line %09llx did not reach memory",
+        (unsigned long long)lines[1]);
+  issue_consult(CON_SHARED, lines[3]);
+  wait_quiet("ConsultShared on a miss");
+  issue_consult(CON_OWN, lines[0]);
+  wait_quiet("ConsultOwn against a sharer");
+  remote_write(a, lines[2]);
+  issue_consult(CON_SHARED, lines[2]);
+  wait_quiet("ConsultShared against a dirty owner");
+  local_state[lines[0]] = I;
+
+  // RdShared against a dirty remote owner
+  issue(b, REQ_RD_OWN, lines[4]);
+  wait_quiet("RdOwn before RdShared");
+  remote_write(b, lines[4]);
+  uint64_t writes = stats.mreq[MREQ_WR];
+  issue(a, REQ_RD_SHARED, lines[4]);
+  wait_quiet("RdShared against a dirty owner");
+  CHECK(stats.mreq[MREQ_WR] == writes + 1, "RdShared against a dirty owner wrote memory %llu times",
+        (unsigned long long)(stats.mreq[MREQ_WR] - writes));
+
+  // DR3: the Upgrade travels while its copy is invalidated
+  issue(a, REQ_RD_SHARED, lines[5]);
+  issue(c, REQ_RD_SHARED, lines[5]);
+  wait_quiet("sharers before DR3");
+  uint64_t lost = stats.upgrade_lost;
+  issue(c, REQ_RD_OWN, lines[5]);
+  issue(a, REQ_UPGRADE, lines[5], 400);
+  wait_quiet("DR3");
+  CHECK(stats.upgrade_lost == lost + 1, "DR3: the Upgrade whose copy was invalidated did not get DataM");
+  CHECK(remote_state(a, lines[5]) == M && remote_state(c, lines[5]) == I, "DR3: final states %s",
+        holders(lines[5]).c_str());
+
+  // DR4: RdOwn against a remote dirty owner
+  issue(b, REQ_RD_OWN, lines[6]);
+  wait_quiet("owner before DR4");
+  remote_write(b, lines[6]);
+  uint64_t reads = stats.mreq[MREQ_RD_SHARED] + stats.mreq[MREQ_RD_OWN];
+  issue(c, REQ_RD_OWN, lines[6]);
+  wait_quiet("DR4");
+  CHECK(stats.mreq[MREQ_RD_SHARED] + stats.mreq[MREQ_RD_OWN] == reads,
+        "DR4: RdOwn against a dirty owner read memory");
+  CHECK(remote_state(c, lines[6]) == M, "DR4: requester holds %s", kStateName[remote_state(c, lines[6])]);
+
+  // DR1: a consult result held while a remote RdOwn of the line arrives
+  uint64_t dr1 = lines[7];
+  hold_sp_rsp = true;
+  int con = issue_consult(CON_OWN, dr1);
+  uint64_t limit = cycle + 2000;
+  while (!top->ht_sp_rsp_valid && cycle < limit) step();
+  CHECK(top->ht_sp_rsp_valid, "DR1: ConsultOwn %d on an empty line was not answered", con);
+  issue(b, REQ_RD_OWN, dr1, 1);
+  uint64_t held = cycle;
+  while (cycle < held + 300) {
+    step();
+    CHECK(!(top->ht_sp_req_valid && top->ht_sp_req_addr == dr1),
+          "DR1: m_req for line %09llx presented while ConsultOwn %d is not accepted", (unsigned long long)dr1, con);
+  }
+  hold_sp_rsp = false;
+  wait_quiet("DR1");
+  CHECK(remote_state(b, dr1) == M && local_state[dr1] == I, "DR1: final states %s", holders(dr1).c_str());
+
+  // Unexpected messages
+  Msg stray;
+  stray.op = RSP_COMP_ACK;
+  stray.tag = kHtEntries - 1;
+  stray.addr = lines[8];
+  expected_errs++;
+  send(CLS_RSP, a, stray, 1);
+  run(200);
+  CHECK(expected_errs == 0, "CompAck for idle entry %d was not logged as error 4", kHtEntries - 1);
+  expected_errs = 0;
+  int tag = issue(c, REQ_RD_SHARED, make_addr(other(3), 0x55, 7));
+  if (tag >= 0) remotes[c].out[tag].expect_err = true;
+  expected_errs++;
+  wait_quiet("request homed elsewhere");
+  run(50);
+
+  end_checks("directed");
+  print_stats("directed flows", start);
+}
+
+// DR5: one source runs out of its reserve and the shared pool
+static void phase_dr5() {
+  uint64_t start = cycle;
+  stats = Stats();
+  Stats before = stats;
+  knobs = Knobs();
+  knobs.mem_min = 200;
+  knobs.mem_max = 300;
+  set_config(2, 1, 2, 2);
+  run(10);
+  int a = other(0);
+  for (int i = 0; i < 10; i++) issue(a, i % 3 == 2 ? REQ_RD_OWN : REQ_RD_SHARED, make_addr(home_id, 0x200 + i, 40 + i), 1);
+  drain("DR5");
+  uint64_t retries = stats.retries - before.retries;
+  uint64_t grants = stats.credit_grants - before.credit_grants;
+  CHECK(retries >= 6, "DR5: 10 requests against 4 entries got only %llu Retries", (unsigned long long)retries);
+  CHECK(grants == retries, "DR5: %llu Retries against %llu CreditGrants", (unsigned long long)retries,
+        (unsigned long long)grants);
+  end_checks("DR5");
+  print_stats("DR5", start);
+}
+
+// Phase 2: random traffic on a few lines with a tiny shared pool
+static void phase_random(uint64_t cycles) {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(1, 1, 2, 2);
+  knobs.traffic = true;
+  knobs.sources = remote_ids();
+  int count = pick(4, 16);
+  for (int i = 0; i < count; i++) knobs.lines.push_back(random_line(home_id));
+  knobs.req_percent = 8;
+  knobs.consult_percent = 4;
+  knobs.max_out = 4;
+  run(cycles);
+  knobs.traffic = false;
+  drain("random traffic");
+  end_checks("random traffic");
+  std::printf("random traffic on %d lines\n", count);
+  print_stats("random traffic", start);
+}
+
+// Phase 3: one directory set overfilled, so victims with holders are back-invalidated
+static void phase_backinv(uint64_t cycles) {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+  knobs.traffic = true;
+  knobs.sources = remote_ids();
+  uint64_t set = rng() & ((1ull << kSetBits) - 1);
+  for (int i = 0; i < 3 * kWays; i++) knobs.lines.push_back(make_addr(home_id, 0x400 + 7 * i, set));
+  knobs.req_percent = 10;
+  knobs.consult_percent = 3;
+  knobs.drop_percent = 2;
+  knobs.wb_percent = 10;
+  knobs.max_out = 6;
+  uint64_t victims = stats.victims;
+  run(cycles);
+  knobs.traffic = false;
+  drain("back-invalidation");
+  CHECK(stats.victims > victims, "back-invalidation: %d lines in set %llx held remotely, but no victim had holders",
+        3 * kWays, (unsigned long long)set);
+  end_checks("back-invalidation");
+  print_stats("back-invalidation", start);
+}
+
+// Phase 4: reset in mid-traffic, then a request in the first cycle after it
+static void phase_reset(uint64_t cycles) {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+  knobs.traffic = true;
+  knobs.sources = remote_ids();
+  for (int i = 0; i < 8; i++) knobs.lines.push_back(random_line(home_id));
+  knobs.req_percent = 10;
+  run(cycles / 2);
+  apply_reset(6);
+
+  // First cycle after reset
+  int a = other(0);
+  uint64_t first = knobs.lines[0];
+  int tag = issue(a, REQ_RD_OWN, first, 0);
+  net_in[CLS_REQ].cur = net_in[CLS_REQ].fifo[a].front();
+  net_in[CLS_REQ].fifo[a].pop_front();
+  net_in[CLS_REQ].holding = true;
+  int con = issue_consult(CON_SHARED, knobs.lines[1]);
+  con_cur = con_fifo.front();
+  con_fifo.pop_front();
+  con_holding = true;
+  uint64_t after = cycle;
+  knobs.traffic = false;
+  drain("requests after reset", 20000);
+  std::printf("reset: RdOwn tag %d and consult %d presented in cycle %llu after reset\n", tag, con,
+              (unsigned long long)after);
+  knobs.traffic = true;
+  run(cycles / 2);
+  knobs.traffic = false;
+  drain("traffic after reset");
+  end_checks("reset");
+  print_stats("reset", start);
+}
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  uint64_t length = 20000;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoull(argv[i] + 7, nullptr, 16);
+    if (!std::strncmp(argv[i], "+cycles=", 8)) length = std::strtoull(argv[i] + 8, nullptr, 0);
+  }
+  top = new Vtb_ht_top;
+
+  rng.seed(seed * 0x9E3779B97F4A7C15ull + 1);
+  home_id = int(rng() % kSockets);
+  half = int(rng() & 1);
+  std::printf("seed %llu: home socket %d, half %d, %d entries\n", (unsigned long long)seed, home_id, half, kHtEntries);
+  top->strap_socket_id = home_id;
+  top->strap_dim = 3;
+  top->strap_half = half;
+  top->cfg_trk_timeout = 0x100000;
+  top->cfg_push_thresh = 3;
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+  reset_models();
+  apply_reset(10);
+
+  // Each phase draws from its own stream
+  rng.seed(seed * 1000 + 1);
+  phase_directed();
+  rng.seed(seed * 1000 + 5);
+  phase_dr5();
+  rng.seed(seed * 1000 + 2);
+  phase_random(length);
+  rng.seed(seed * 1000 + 3);
+  phase_backinv(length);
+  rng.seed(seed * 1000 + 4);
+  phase_reset(length);
+
+  top->final();
+  delete top;
+  if (errors) {
+    std::printf("FAIL: %d errors (seed %llu)\n", errors, (unsigned long long)seed);
+    return 1;
+  }
+  std::printf("PASS (seed %llu, %llu cycles)\n", (unsigned long long)seed, (unsigned long long)cycle);
+  return 0;
+}

@@ -1,0 +1,334 @@
+// Home tracker and directory joined for the unit testbench
+`include "glc_defines.vh"
+`include "dir/glc_dir_defines.vh"
+
+module tb_ht_top (
+    input clk,
+    input rst_n,
+    input [`GLC_SOCK_W-1:0] strap_socket_id,
+    input [1:0] strap_dim,
+    input strap_half,
+
+    // Configuration
+    input [3:0] cfg_ht_rsv_sock,
+    input [3:0] cfg_ht_rsv_push,
+    input [3:0] cfg_ht_rsv_evict,
+    input [8:0] cfg_ht_shared,
+    input [23:0] cfg_trk_timeout,
+    input [`GLC_DIR_CONF_W-1:0] cfg_push_thresh,
+
+    // Consults
+    input sp_ht_con_valid,
+    output sp_ht_con_ready,
+    input sp_ht_con_op,
+    input [`GLC_LADDR_W-1:0] sp_ht_con_addr,
+    input [`GLC_TAG_W-1:0] sp_ht_con_tag,
+
+    // Memory answers
+    input sp_ht_rsp_valid,
+    output sp_ht_rsp_ready,
+    input [`GLC_SRSP_OP_W-1:0] sp_ht_rsp_op,
+    input [`GLC_TAG_W-1:0] sp_ht_rsp_tag,
+
+    input [1:0] sp_ht_dat_valid,
+    output [1:0] sp_ht_dat_ready,
+    input [2*`GLC_SDAT_KIND_W-1:0] sp_ht_dat_kind,
+    input [2*`GLC_TAG_W-1:0] sp_ht_dat_tag,
+    input [1:0] sp_ht_dat_beat,
+    input [2*`GLC_BEAT_W-1:0] sp_ht_dat_data,
+
+    // Toward the socket
+    output ht_sp_req_valid,
+    input ht_sp_req_ready,
+    output [`GLC_MREQ_OP_W-1:0] ht_sp_req_op,
+    output [`GLC_TAG_W-1:0] ht_sp_req_tag,
+    output [`GLC_LADDR_W-1:0] ht_sp_req_addr,
+
+    output ht_sp_rsp_valid,
+    input ht_sp_rsp_ready,
+    output [`GLC_MRSP_OP_W-1:0] ht_sp_rsp_op,
+    output [`GLC_TAG_W-1:0] ht_sp_rsp_tag,
+    output [`GLC_LADDR_W-1:0] ht_sp_rsp_addr,
+
+    output [1:0] ht_sp_dat_valid,
+    input [1:0] ht_sp_dat_ready,
+    output [2*`GLC_MDAT_KIND_W-1:0] ht_sp_dat_kind,
+    output [2*`GLC_TAG_W-1:0] ht_sp_dat_tag,
+    output [1:0] ht_sp_dat_beat,
+    output [2*`GLC_BEAT_W-1:0] ht_sp_dat_data,
+    output [2*`GLC_LADDR_W-1:0] ht_sp_dat_addr,
+
+    // Acceptance strobes
+    input sp_ht_req_done,
+    input [`GLC_TAG_W-1:0] sp_ht_req_done_tag,
+    input sp_ht_rsp_done,
+    input [`GLC_TAG_W-1:0] sp_ht_rsp_done_tag,
+    input [1:0] sp_ht_dat_done,
+    input [2*`GLC_TAG_W-1:0] sp_ht_dat_done_tag,
+
+    // From the network
+    input msg_ht_req_valid,
+    output msg_ht_req_ready,
+    input [`GLC_SOCK_W-1:0] msg_ht_req_src,
+    input [`GLC_OP_W-1:0] msg_ht_req_op,
+    input [`GLC_TAG_W-1:0] msg_ht_req_tag,
+    input [`GLC_LADDR_W-1:0] msg_ht_req_addr,
+    input [`GLC_FLAGS_W-1:0] msg_ht_req_flags,
+
+    input msg_ht_rsp_valid,
+    output msg_ht_rsp_ready,
+    input [`GLC_SOCK_W-1:0] msg_ht_rsp_src,
+    input [`GLC_OP_W-1:0] msg_ht_rsp_op,
+    input [`GLC_TAG_W-1:0] msg_ht_rsp_tag,
+    input [`GLC_LADDR_W-1:0] msg_ht_rsp_addr,
+    input [`GLC_FLAGS_W-1:0] msg_ht_rsp_flags,
+
+    input msg_ht_dat_valid,
+    output msg_ht_dat_ready,
+    input [`GLC_SOCK_W-1:0] msg_ht_dat_src,
+    input [`GLC_OP_W-1:0] msg_ht_dat_op,
+    input [`GLC_TAG_W-1:0] msg_ht_dat_tag,
+    input [`GLC_LADDR_W-1:0] msg_ht_dat_addr,
+    input [`GLC_FLAGS_W-1:0] msg_ht_dat_flags,
+    input [`GLC_LINE_W-1:0] msg_ht_dat_data,
+
+    // To the network
+    output ht_msg_snp_valid,
+    input ht_msg_snp_ready,
+    output [`GLC_SOCK_W-1:0] ht_msg_snp_dest,
+    output [`GLC_OP_W-1:0] ht_msg_snp_op,
+    output [`GLC_TAG_W-1:0] ht_msg_snp_tag,
+    output [`GLC_LADDR_W-1:0] ht_msg_snp_addr,
+    output [`GLC_FLAGS_W-1:0] ht_msg_snp_flags,
+
+    output ht_msg_rsp_valid,
+    input ht_msg_rsp_ready,
+    output [`GLC_SOCK_W-1:0] ht_msg_rsp_dest,
+    output [`GLC_OP_W-1:0] ht_msg_rsp_op,
+    output [`GLC_TAG_W-1:0] ht_msg_rsp_tag,
+    output [`GLC_LADDR_W-1:0] ht_msg_rsp_addr,
+    output [`GLC_FLAGS_W-1:0] ht_msg_rsp_flags,
+
+    output ht_msg_dat_valid,
+    input ht_msg_dat_ready,
+    output [`GLC_SOCK_W-1:0] ht_msg_dat_dest,
+    output [`GLC_OP_W-1:0] ht_msg_dat_op,
+    output [`GLC_TAG_W-1:0] ht_msg_dat_tag,
+    output [`GLC_LADDR_W-1:0] ht_msg_dat_addr,
+    output [`GLC_FLAGS_W-1:0] ht_msg_dat_flags,
+    output [`GLC_LINE_W-1:0] ht_msg_dat_data,
+
+    // Events and errors
+    output ev_ht_retry,
+    output ev_ht_remote_read,
+    output ht_err_valid,
+    output [3:0] ht_err_code,
+    output [`GLC_LADDR_W-1:0] ht_err_addr,
+    output ht_idle,
+    output dir_idle,
+
+    // Directory responses, observed
+    output mon_dir_rsp_valid,
+    output mon_dir_rsp_wait,
+    output mon_dir_victim_valid,
+    output [`GLC_LADDR_W-1:0] mon_dir_victim_addr,
+    output mon_dir_victim_owned,
+    output [`GLC_NSOCK-1:0] mon_dir_victim_vec
+);
+
+  // Home tracker to directory
+  wire dir_req_valid;
+  wire dir_req_ready;
+  wire dir_req_op;
+  wire [`GLC_DIR_KIND_W-1:0] dir_req_kind;
+  wire [`GLC_LADDR_W-1:0] dir_req_addr;
+  wire [`GLC_SOCK_W-1:0] dir_req_sock;
+  wire [`GLC_SOCK_W-1:0] dir_req_writer;
+  wire [`GLC_HT_IDX_W-1:0] dir_req_entry;
+  wire dir_lock_valid;
+  wire [`GLC_DIR_SET_W-1:0] dir_lock_set;
+  wire [`GLC_DIR_WAYS-1:0] dir_lock_mask;
+  wire dir_rsp_valid;
+  wire [`GLC_HT_IDX_W-1:0] dir_rsp_entry;
+  wire dir_rsp_wait;
+  wire dir_rsp_hit;
+  wire [`GLC_DIR_WAY_W-1:0] dir_rsp_way;
+  wire dir_rsp_owned;
+  wire [`GLC_NSOCK-1:0] dir_rsp_vec;
+  wire dir_rsp_cancel;
+  wire dir_rsp_victim_valid;
+  wire [`GLC_LADDR_W-1:0] dir_rsp_victim_addr;
+  wire dir_rsp_victim_owned;
+  wire [`GLC_NSOCK-1:0] dir_rsp_victim_vec;
+  wire dir_arm_valid;
+  wire [`GLC_LADDR_W-1:0] dir_arm_addr;
+  wire [`GLC_SOCK_W-1:0] dir_arm_writer;
+  wire [`GLC_SOCK_W-1:0] dir_arm_reader;
+
+  glc_ht u_ht (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_socket_id(strap_socket_id),
+      .strap_dim(strap_dim),
+      .strap_half(strap_half),
+      .cfg_ht_rsv_sock(cfg_ht_rsv_sock),
+      .cfg_ht_rsv_push(cfg_ht_rsv_push),
+      .cfg_ht_rsv_evict(cfg_ht_rsv_evict),
+      .cfg_ht_shared(cfg_ht_shared),
+      .cfg_trk_timeout(cfg_trk_timeout),
+      .sp_ht_con_valid(sp_ht_con_valid),
+      .sp_ht_con_ready(sp_ht_con_ready),
+      .sp_ht_con_op(sp_ht_con_op),
+      .sp_ht_con_addr(sp_ht_con_addr),
+      .sp_ht_con_tag(sp_ht_con_tag),
+      .sp_ht_rsp_valid(sp_ht_rsp_valid),
+      .sp_ht_rsp_ready(sp_ht_rsp_ready),
+      .sp_ht_rsp_op(sp_ht_rsp_op),
+      .sp_ht_rsp_tag(sp_ht_rsp_tag),
+      .sp_ht_dat_valid(sp_ht_dat_valid),
+      .sp_ht_dat_ready(sp_ht_dat_ready),
+      .sp_ht_dat_kind(sp_ht_dat_kind),
+      .sp_ht_dat_tag(sp_ht_dat_tag),
+      .sp_ht_dat_beat(sp_ht_dat_beat),
+      .sp_ht_dat_data(sp_ht_dat_data),
+      .ht_sp_req_valid(ht_sp_req_valid),
+      .ht_sp_req_ready(ht_sp_req_ready),
+      .ht_sp_req_op(ht_sp_req_op),
+      .ht_sp_req_tag(ht_sp_req_tag),
+      .ht_sp_req_addr(ht_sp_req_addr),
+      .ht_sp_rsp_valid(ht_sp_rsp_valid),
+      .ht_sp_rsp_ready(ht_sp_rsp_ready),
+      .ht_sp_rsp_op(ht_sp_rsp_op),
+      .ht_sp_rsp_tag(ht_sp_rsp_tag),
+      .ht_sp_rsp_addr(ht_sp_rsp_addr),
+      .ht_sp_dat_valid(ht_sp_dat_valid),
+      .ht_sp_dat_ready(ht_sp_dat_ready),
+      .ht_sp_dat_kind(ht_sp_dat_kind),
+      .ht_sp_dat_tag(ht_sp_dat_tag),
+      .ht_sp_dat_beat(ht_sp_dat_beat),
+      .ht_sp_dat_data(ht_sp_dat_data),
+      .ht_sp_dat_addr(ht_sp_dat_addr),
+      .sp_ht_req_done(sp_ht_req_done),
+      .sp_ht_req_done_tag(sp_ht_req_done_tag),
+      .sp_ht_rsp_done(sp_ht_rsp_done),
+      .sp_ht_rsp_done_tag(sp_ht_rsp_done_tag),
+      .sp_ht_dat_done(sp_ht_dat_done),
+      .sp_ht_dat_done_tag(sp_ht_dat_done_tag),
+      .msg_ht_req_valid(msg_ht_req_valid),
+      .msg_ht_req_ready(msg_ht_req_ready),
+      .msg_ht_req_src(msg_ht_req_src),
+      .msg_ht_req_op(msg_ht_req_op),
+      .msg_ht_req_tag(msg_ht_req_tag),
+      .msg_ht_req_addr(msg_ht_req_addr),
+      .msg_ht_req_flags(msg_ht_req_flags),
+      .msg_ht_rsp_valid(msg_ht_rsp_valid),
+      .msg_ht_rsp_ready(msg_ht_rsp_ready),
+      .msg_ht_rsp_src(msg_ht_rsp_src),
+      .msg_ht_rsp_op(msg_ht_rsp_op),
+      .msg_ht_rsp_tag(msg_ht_rsp_tag),
+      .msg_ht_rsp_addr(msg_ht_rsp_addr),
+      .msg_ht_rsp_flags(msg_ht_rsp_flags),
+      .msg_ht_dat_valid(msg_ht_dat_valid),
+      .msg_ht_dat_ready(msg_ht_dat_ready),
+      .msg_ht_dat_src(msg_ht_dat_src),
+      .msg_ht_dat_op(msg_ht_dat_op),
+      .msg_ht_dat_tag(msg_ht_dat_tag),
+      .msg_ht_dat_addr(msg_ht_dat_addr),
+      .msg_ht_dat_flags(msg_ht_dat_flags),
+      .msg_ht_dat_data(msg_ht_dat_data),
+      .ht_msg_snp_valid(ht_msg_snp_valid),
+      .ht_msg_snp_ready(ht_msg_snp_ready),
+      .ht_msg_snp_dest(ht_msg_snp_dest),
+      .ht_msg_snp_op(ht_msg_snp_op),
+      .ht_msg_snp_tag(ht_msg_snp_tag),
+      .ht_msg_snp_addr(ht_msg_snp_addr),
+      .ht_msg_snp_flags(ht_msg_snp_flags),
+      .ht_msg_rsp_valid(ht_msg_rsp_valid),
+      .ht_msg_rsp_ready(ht_msg_rsp_ready),
+      .ht_msg_rsp_dest(ht_msg_rsp_dest),
+      .ht_msg_rsp_op(ht_msg_rsp_op),
+      .ht_msg_rsp_tag(ht_msg_rsp_tag),
+      .ht_msg_rsp_addr(ht_msg_rsp_addr),
+      .ht_msg_rsp_flags(ht_msg_rsp_flags),
+      .ht_msg_dat_valid(ht_msg_dat_valid),
+      .ht_msg_dat_ready(ht_msg_dat_ready),
+      .ht_msg_dat_dest(ht_msg_dat_dest),
+      .ht_msg_dat_op(ht_msg_dat_op),
+      .ht_msg_dat_tag(ht_msg_dat_tag),
+      .ht_msg_dat_addr(ht_msg_dat_addr),
+      .ht_msg_dat_flags(ht_msg_dat_flags),
+      .ht_msg_dat_data(ht_msg_dat_data),
+      .ht_dir_req_valid(dir_req_valid),
+      .dir_ht_req_ready(dir_req_ready),
+      .ht_dir_req_op(dir_req_op),
+      .ht_dir_req_kind(dir_req_kind),
+      .ht_dir_req_addr(dir_req_addr),
+      .ht_dir_req_sock(dir_req_sock),
+      .ht_dir_req_writer(dir_req_writer),
+      .ht_dir_req_entry(dir_req_entry),
+      .dir_ht_lock_valid(dir_lock_valid),
+      .dir_ht_lock_set(dir_lock_set),
+      .ht_dir_lock_mask(dir_lock_mask),
+      .dir_ht_rsp_valid(dir_rsp_valid),
+      .dir_ht_rsp_entry(dir_rsp_entry),
+      .dir_ht_rsp_wait(dir_rsp_wait),
+      .dir_ht_rsp_hit(dir_rsp_hit),
+      .dir_ht_rsp_way(dir_rsp_way),
+      .dir_ht_rsp_owned(dir_rsp_owned),
+      .dir_ht_rsp_vec(dir_rsp_vec),
+      .dir_ht_rsp_cancel(dir_rsp_cancel),
+      .dir_ht_rsp_victim_valid(dir_rsp_victim_valid),
+      .dir_ht_rsp_victim_addr(dir_rsp_victim_addr),
+      .dir_ht_rsp_victim_owned(dir_rsp_victim_owned),
+      .dir_ht_rsp_victim_vec(dir_rsp_victim_vec),
+      .ev_ht_retry(ev_ht_retry),
+      .ev_ht_remote_read(ev_ht_remote_read),
+      .ht_err_valid(ht_err_valid),
+      .ht_err_code(ht_err_code),
+      .ht_err_addr(ht_err_addr),
+      .ht_idle(ht_idle)
+  );
+
+  glc_dir u_dir (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_socket_id(strap_socket_id),
+      .ht_dir_req_valid(dir_req_valid),
+      .dir_ht_req_ready(dir_req_ready),
+      .ht_dir_req_op(dir_req_op),
+      .ht_dir_req_kind(dir_req_kind),
+      .ht_dir_req_addr(dir_req_addr),
+      .ht_dir_req_sock(dir_req_sock),
+      .ht_dir_req_writer(dir_req_writer),
+      .ht_dir_req_entry(dir_req_entry),
+      .dir_ht_lock_valid(dir_lock_valid),
+      .dir_ht_lock_set(dir_lock_set),
+      .ht_dir_lock_mask(dir_lock_mask),
+      .dir_ht_rsp_valid(dir_rsp_valid),
+      .dir_ht_rsp_entry(dir_rsp_entry),
+      .dir_ht_rsp_wait(dir_rsp_wait),
+      .dir_ht_rsp_hit(dir_rsp_hit),
+      .dir_ht_rsp_way(dir_rsp_way),
+      .dir_ht_rsp_owned(dir_rsp_owned),
+      .dir_ht_rsp_vec(dir_rsp_vec),
+      .dir_ht_rsp_cancel(dir_rsp_cancel),
+      .dir_ht_rsp_victim_valid(dir_rsp_victim_valid),
+      .dir_ht_rsp_victim_addr(dir_rsp_victim_addr),
+      .dir_ht_rsp_victim_owned(dir_rsp_victim_owned),
+      .dir_ht_rsp_victim_vec(dir_rsp_victim_vec),
+      .cfg_push_thresh(cfg_push_thresh),
+      .dir_push_arm_valid(dir_arm_valid),
+      .dir_push_arm_addr(dir_arm_addr),
+      .dir_push_arm_writer(dir_arm_writer),
+      .dir_push_arm_reader(dir_arm_reader),
+      .dir_idle(dir_idle)
+  );
+
+  assign mon_dir_rsp_valid = dir_rsp_valid;
+  assign mon_dir_rsp_wait = dir_rsp_wait;
+  assign mon_dir_victim_valid = dir_rsp_valid & dir_rsp_victim_valid;
+  assign mon_dir_victim_addr = dir_rsp_victim_addr;
+  assign mon_dir_victim_owned = dir_rsp_victim_owned;
+  assign mon_dir_victim_vec = dir_rsp_victim_vec;
+
+endmodule

@@ -136,7 +136,7 @@ struct Stats {
   uint64_t snoops[2] = {}, snoop_data = 0;
   uint64_t mreq[3] = {};
   uint64_t consult_data = 0;
-  uint64_t victims = 0, victim_snoops = 0, dir_waits = 0;
+  uint64_t victims = 0, victims_dirty = 0, victim_snoops = 0, dir_waits = 0;
   uint64_t errors_seen = 0;
   uint64_t max_latency = 0;
 };
@@ -168,6 +168,7 @@ struct Knobs {
   int max_out = 6;
   int drop_percent = 10;
   int write_percent = 40;
+  int own_percent = 40;
   int wb_percent = 40;
   int local_write_percent = 5;
   int ready_percent = 70;
@@ -498,7 +499,7 @@ static void remote_activity(int sock) {
   mem_value(line);
   State st = remote_state(sock, line);
   if (st == I) {
-    issue(sock, chance(60) ? REQ_RD_SHARED : REQ_RD_OWN, line);
+    issue(sock, chance(knobs.own_percent) ? REQ_RD_OWN : REQ_RD_SHARED, line);
   } else if (st == S) {
     int roll = pick(0, 99);
     if (roll < knobs.drop_percent) {
@@ -1304,6 +1305,7 @@ static void process_events(const Fired &f) {
             (unsigned long long)line, s, f.victim_vec);
     }
     CHECK(!((f.victim_vec >> home_id) & 1), "victim vector %02x names the home socket", f.victim_vec);
+    if (latest_value(line) != mem_value(line)) stats.victims_dirty++;
     backinv[line] = bi;
   }
 }
@@ -1482,8 +1484,8 @@ static void print_stats(const char *phase, uint64_t start) {
   std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu\n",
               (unsigned long long)stats.retries, (unsigned long long)stats.credit_grants,
               (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events);
-  std::printf("  back-invalidations %llu (victim snoops %llu), directory waits %llu, longest request %llu cycles\n",
-              (unsigned long long)stats.victims, (unsigned long long)stats.victim_snoops,
+  std::printf("  back-invalidations %llu (dirty %llu, victim snoops %llu), directory waits %llu, longest request %llu cycles\n",
+              (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
               (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency);
 }
 
@@ -1626,6 +1628,20 @@ static void phase_directed() {
         "DR4: RdOwn against a dirty owner read memory");
   CHECK(remote_state(c, lines[6]) == M, "DR4: requester holds %s", kStateName[remote_state(c, lines[6])]);
 
+  // A WriteBack overtaken by a snoop is stale, so only the RdShared writes memory
+  uint64_t wb_line = lines[9];
+  issue(b, REQ_RD_OWN, wb_line);
+  wait_quiet("owner before the stale WriteBack");
+  remote_write(b, wb_line);
+  writes = stats.mreq[MREQ_WR];
+  uint64_t stale = stats.stale_wbs;
+  issue(b, REQ_WRITE_BACK, wb_line, 300);
+  issue(c, REQ_RD_SHARED, wb_line, 1);
+  wait_quiet("stale WriteBack");
+  CHECK(stats.stale_wbs == stale + 1, "stale WriteBack: the snoop did not reach the write-back copy");
+  CHECK(stats.mreq[MREQ_WR] == writes + 1, "stale WriteBack: memory written %llu times, once expected",
+        (unsigned long long)(stats.mreq[MREQ_WR] - writes));
+
   // DR1: a consult result held while a remote RdOwn of the line arrives
   uint64_t dr1 = lines[7];
   hold_sp_rsp = true;
@@ -1721,6 +1737,8 @@ static void phase_backinv(uint64_t cycles) {
   knobs.consult_percent = 3;
   knobs.drop_percent = 2;
   knobs.wb_percent = 10;
+  knobs.own_percent = 50;
+  knobs.write_percent = 80;
   knobs.max_out = 6;
   uint64_t victims = stats.victims;
   run(cycles);

@@ -1,0 +1,18 @@
+# Clock and port budgets of the bridge, used from synthesis to sign-off
+
+set clock_period 2778
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port budgets
+# The logic outside a port gets 30% of the period on either side. The fastest
+# path outside still takes 56 ps into an input, and the receiving flop needs
+# 28 ps of hold after the edge, hence the negative minimum output delay.
+set io_max_delay [expr {0.3 * $clock_period}]
+set input_min_delay 56
+set output_min_delay -28
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $io_max_delay $data_inputs
+set_input_delay -clock clk -min $input_min_delay $data_inputs
+set_output_delay -clock clk -max $io_max_delay [all_outputs]
+set_output_delay -clock clk -min $output_min_delay [all_outputs]

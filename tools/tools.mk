@@ -13,3 +13,5 @@ elab:
 	    $(GATESYN) lint --top $$top --rules chip --no-latches --blackbox glc_clock_gate -I rtl $$def -f $(RTL_F); \
 	  done; \
 	done
+
+-include tools/synth.mk

@@ -318,6 +318,7 @@ static std::vector<std::function<void()>> after_done;
 struct LaneTrack {
   bool mid = false;
   int kind = 0, tag = 0;
+  uint64_t line = 0, since = 0;
 };
 static LaneTrack out_lane[2];
 
@@ -851,6 +852,51 @@ static bool check_stable(int index, const char *name, bool valid, bool ready, co
 // ---------------------------------------------------------------------------
 // One clock cycle
 
+// The socket port's side of socket rule 6: a message about a line waits
+// while an earlier one about that line is not yet accepted. A completion and
+// its own data beats count as one message.
+struct SocketOut {
+  bool pending = false;
+  uint64_t line = 0, since = 0;
+  int key = 0;
+};
+static uint64_t out_since[4];
+static bool out_seen[4];
+
+static void socket_order(bool blocked[4]) {
+  SocketOut outs[4];
+  bool valid[4] = {bool(top->ht_sp_req_valid), bool(top->ht_sp_rsp_valid), bool(top->ht_sp_dat_valid & 1),
+                   bool(top->ht_sp_dat_valid & 2)};
+  for (int i = 0; i < 4; i++) {
+    if (valid[i] && !out_seen[i]) {
+      out_seen[i] = true;
+      out_since[i] = cycle;
+    }
+  }
+  outs[0] = {valid[0], uint64_t(top->ht_sp_req_addr), out_since[0], 0x100 | top->ht_sp_req_tag};
+  outs[1] = {valid[1], uint64_t(top->ht_sp_rsp_addr), out_since[1], 0x200 | top->ht_sp_rsp_tag};
+  for (int lane = 0; lane < 2; lane++) {
+    SocketOut &o = outs[2 + lane];
+    int kind = (top->ht_sp_dat_kind >> (2 * lane)) & 3;
+    int tag = (top->ht_sp_dat_tag >> (8 * lane)) & 0xff;
+    if (out_lane[lane].mid) {
+      o = {true, out_lane[lane].line, out_lane[lane].since,
+           (out_lane[lane].kind == MDAT_MEM_WR ? 0x100 : 0x200) | out_lane[lane].tag};
+    } else {
+      o = {valid[2 + lane], get_wide(top->ht_sp_dat_addr.data(), 34 * lane, 34), out_since[2 + lane],
+           (kind == MDAT_MEM_WR ? 0x100 : 0x200) | tag};
+    }
+  }
+  for (int a = 0; a < 4; a++) {
+    blocked[a] = false;
+    if (!valid[a]) continue;
+    for (int b = 0; b < 4; b++) {
+      if (b == a || !outs[b].pending || outs[b].line != outs[a].line || outs[b].key == outs[a].key) continue;
+      if (outs[b].since < outs[a].since || (outs[b].since == outs[a].since && b < a)) blocked[a] = true;
+    }
+  }
+}
+
 static void drive() {
   // Network to the home tracker
   CData *valid[3] = {&top->msg_ht_req_valid, &top->msg_ht_rsp_valid, &top->msg_ht_dat_valid};
@@ -890,9 +936,12 @@ static void drive() {
   top->ht_msg_snp_ready = chance(knobs.ready_percent);
   top->ht_msg_rsp_ready = chance(knobs.ready_percent);
   top->ht_msg_dat_ready = chance(knobs.ready_percent);
-  top->ht_sp_req_ready = chance(knobs.ready_percent);
-  top->ht_sp_rsp_ready = !hold_sp_rsp && chance(knobs.ready_percent);
-  top->ht_sp_dat_ready = (chance(knobs.ready_percent) ? 1 : 0) | (chance(knobs.ready_percent) ? 2 : 0);
+  bool blocked[4];
+  socket_order(blocked);
+  top->ht_sp_req_ready = !blocked[0] && chance(knobs.ready_percent);
+  top->ht_sp_rsp_ready = !blocked[1] && !hold_sp_rsp && chance(knobs.ready_percent);
+  top->ht_sp_dat_ready = (!blocked[2] && chance(knobs.ready_percent) ? 1 : 0) |
+                         (!blocked[3] && chance(knobs.ready_percent) ? 2 : 0);
 
   // Consults
   if (!con_holding && !in_reset && !con_fifo.empty() && con_fifo.front().due <= cycle &&
@@ -1164,6 +1213,11 @@ static void process_outbound(const Fired &f) {
     fifo.push_back(m);
   }
 
+  if (f.req) out_seen[0] = false;
+  if (f.rsp) out_seen[1] = false;
+  for (int lane = 0; lane < 2; lane++)
+    if (f.dat[lane]) out_seen[2 + lane] = false;
+
   // m_req
   if (f.req) {
     done_req = true;
@@ -1240,6 +1294,8 @@ static void process_outbound(const Fired &f) {
       track.mid = true;
       track.kind = kind;
       track.tag = tag;
+      track.line = f.dat_addr[lane];
+      track.since = out_since[2 + lane];
     }
     if (kind == MDAT_CONSULT) {
       auto it = consults.find(tag);
@@ -1529,6 +1585,7 @@ static void reset_models() {
   consult_hold.clear();
   backinv.clear();
   for (auto &st : stable_out) st = Stability();
+  for (int i = 0; i < 4; i++) out_seen[i] = false;
   for (auto &entry : local_state) entry.second = I;
   // A plane reset loses every cached copy, dirty ones included
   for (auto &entry : latest) entry.second = memory[entry.first];

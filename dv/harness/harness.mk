@@ -32,10 +32,12 @@ harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 TESTS += test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
 TESTS += test-harness-standin
+TESTS += test-r1 test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 .PHONY: test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 .PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
 .PHONY: test-harness-standin
+.PHONY: test-r1 test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 test-plane2: $(HARNESS)
 	$(HARNESS) $(call harness_args,plane2) --seed $(SEED)
@@ -73,7 +75,22 @@ test-dr11: $(HARNESS)
 test-top-regs: $(HARNESS)
 	$(HARNESS) $(call harness_args,top-regs) --seed $(SEED)
 
+test-r1: $(HARNESS)
+	$(HARNESS) $(call harness_args,r1) --seed $(SEED)
+
+test-r3: $(HARNESS)
+	$(HARNESS) $(call harness_args,r3) --seed $(SEED)
+
 # The socket models and checkers against the stand-in bridge of dv/ref, with
 # no RTL in the loop: this checks the testbench, not the design
 test-harness-standin: $(HARNESS)
 	$(HARNESS) $(call harness_args,standin) --seed $(SEED)
+
+test-model-fix-a: $(HARNESS)
+	$(HARNESS) $(call harness_args,model-fix-a) --seed $(SEED)
+
+test-model-fix-b: $(HARNESS)
+	$(HARNESS) $(call harness_args,model-fix-b) --seed $(SEED)
+
+test-model-pipeline: $(HARNESS)
+	$(HARNESS) $(call harness_args,model-pipeline) --seed $(SEED)

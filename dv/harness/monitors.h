@@ -35,6 +35,7 @@ struct SocketStats {
   uint64_t upgradeWithData = 0;
   uint64_t memRequests[4] = {};
   uint64_t snoops = 0;
+  uint64_t snoopsAfterWriteBack = 0;
 };
 
 class PlaneChecks {

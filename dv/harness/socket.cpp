@@ -335,6 +335,8 @@ void Socket::planeReset(uint64_t) {
   inSnp_.clear();
   open_.clear();
   snoopTxn_.clear();
+  heldMemory_.clear();
+  memoryHolds_.clear();
   pushArrived_.clear();
   readSent_.clear();
   for (auto& watch : watch_) watch.reset();
@@ -351,7 +353,34 @@ bool Socket::coresIdle() const {
 bool Socket::quiet() const {
   return coresIdle() && requests_.empty() && consults_.empty() && memWrites_.empty() &&
          timed_.empty() && sReq_.empty() && sSnp_.empty() && sRsp_.empty() && sDat_[0].empty() &&
-         sDat_[1].empty();
+         sDat_[1].empty() && heldMemory_.empty();
+}
+
+void Socket::holdMemory(uint64_t line, bool on) {
+  if (on) {
+    memoryHolds_.insert(line);
+    return;
+  }
+  memoryHolds_.erase(line);
+  auto it = heldMemory_.find(line);
+  if (it == heldMemory_.end()) return;
+  for (auto& answer : it->second) at(now_, std::move(answer));
+  heldMemory_.erase(it);
+}
+
+// The s_req of the line's WriteBack and both of its beats have been accepted
+bool Socket::writeBackTaken(uint64_t line) const {
+  auto agent = agents_.find(line);
+  if (agent == agents_.end() || agent->second.wbTag < 0) return false;
+  int tag = agent->second.wbTag;
+  auto request = requests_.find(tag);
+  if (request == requests_.end() || !request->second.accepted) return false;
+  for (const auto& lane : sDat_) {
+    for (const DatLine& data : lane) {
+      if (data.kind == kSdatWb && data.tag == tag) return false;
+    }
+  }
+  return true;
 }
 
 // Core caches
@@ -902,10 +931,15 @@ void Socket::onMemRequest(int op, uint64_t line, int tag, uint64_t cycle) {
   }
   LineData data = makeLine(line, memory(line));
   orderAccept(line, kTxnMemory | tag, cycle);
-  at(cycle + config_.memLatency, [this, tag, data]() {
+  auto answer = [this, tag, data]() {
     sRsp_.push_back({kSrspMemRdDone, tag});
     sendLine(kSdatMem, tag, data);
-  });
+  };
+  if (memoryHolds_.count(line)) {
+    heldMemory_[line].push_back(answer);
+    return;
+  }
+  at(cycle + config_.memLatency, answer);
 }
 
 void Socket::tryCompleteMemWrite(int tag, uint64_t cycle) {
@@ -932,7 +966,9 @@ void Socket::onSnoop(int op, uint64_t line, int tag, uint64_t cycle) {
   int rsp = kSrspSnpI;
   bool withData = false;
   uint64_t stamp = 0;
-  if (agent.wbTag >= 0 && !agent.wbSurrendered) {
+  bool gone = wbLeavesCache_ && writeBackTaken(line);
+  if (gone) stats_.snoopsAfterWriteBack++;
+  if (agent.wbTag >= 0 && !agent.wbSurrendered && !gone) {
     // Write-back not yet taken by the bridge: the data goes with the answer
     rsp = kSrspSnpIData;
     withData = true;

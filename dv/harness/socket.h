@@ -75,6 +75,10 @@ class Socket {
   void issueRawConsult(int op, uint64_t line);
   uint64_t requestAcceptedAt() const { return lastAccepted_; }
   void holdReady(Channel channel, uint64_t untilCycle) { holdUntil_[channel] = untilCycle; }
+  void holdMemory(uint64_t line, bool on);
+  bool memoryHeld(uint64_t line) const { return heldMemory_.count(line) && !heldMemory_.at(line).empty(); }
+  void snoopAfterWriteBack(bool on) { wbLeavesCache_ = on; }
+  bool writeBackTaken(uint64_t line) const;
   const Presented& presented(Channel channel) const { return presented_[channel]; }
   uint64_t memoryStamp(uint64_t line) const;
   void setMemory(uint64_t line, uint64_t stamp) { memory_[line] = stamp; }
@@ -253,6 +257,12 @@ class Socket {
 
   std::set<uint64_t> pushArrived_, readSent_;
   SocketStats stats_;
+
+  // Directed races: memory answers parked per line, and a cache that gives
+  // up its copy once the bridge has taken the whole WriteBack
+  std::map<uint64_t, std::vector<std::function<void()>>> heldMemory_;
+  std::set<uint64_t> memoryHolds_;
+  bool wbLeavesCache_ = false;
 };
 
 }  // namespace glc

@@ -1,7 +1,9 @@
 // Workloads and directed scenarios
 #include "workloads.h"
 
+#include <algorithm>
 #include <fstream>
+#include <set>
 #include <sstream>
 
 namespace glc {
@@ -154,7 +156,8 @@ class Script : public Scenario {
  public:
   void tick(Plane& plane) override {
     react(plane);
-    if (next_ < steps_.size() && plane.cycle() >= waitUntil_ && plane.quiet()) steps_[next_++](plane);
+    bool settled = settled_ ? settled_(plane) : plane.quiet();
+    if (next_ < steps_.size() && plane.cycle() >= waitUntil_ && settled) steps_[next_++](plane);
   }
   bool done(Plane& plane) override { return next_ >= steps_.size() && plane.cycle() >= waitUntil_; }
 
@@ -168,6 +171,7 @@ class Script : public Scenario {
   std::vector<Step> steps_;
   size_t next_ = 0;
   uint64_t waitUntil_ = 0;
+  std::function<bool(Plane&)> settled_;  // when to start the next step, quiet if empty
 };
 
 // Two sockets end to end: refused requests, then each grant and consult
@@ -480,6 +484,334 @@ class DesignReview4 : public Script {
   uint64_t reads_ = 0;
 };
 
+// R1: the owner writes the line back while the home's snoop waits on its
+// m_snp, then answers that snoop without data. The bridge must answer from
+// the write-back copy, so the reader and everyone after it see the owner's
+// data. The reader is a remote socket, or with consult the home itself.
+class RaceWriteBack : public Script {
+ public:
+  RaceWriteBack(const RunOptions& options, bool consult) : rng_(options.seed, 11), consult_(consult) {}
+  void begin(Plane& plane) override {
+    for (int i = 0; i < plane.sockets(); ++i) plane.socket(i).snoopAfterWriteBack(true);
+    int remotes = plane.sockets() - 1;
+    for (int n = 0; n < 6; ++n) {
+      uint64_t x = lineAddress(0, (consult_ ? 0x6480 : 0x6400) + n, 0);
+      seedLine(plane, x, rng_);
+      int owner = 1 + n % remotes, reader = consult_ ? 0 : 1 + (n + 1) % remotes;
+      int third = 1 + (n + 2) % remotes;
+      add([=](Plane& p) { access(p, owner, 0, OpKind::Write, x); });
+      add([=](Plane& p) {
+        line_ = x;
+        owner_ = owner;
+        written_ = p.ref().latest(x);
+        answered_ = p.socket(owner).stats().snoopsAfterWriteBack;
+        p.socket(owner).holdReady(kChMsnp, UINT64_MAX);
+        phase_ = kWaitSnoop;
+        deadline_ = p.cycle() + 6000;
+        access(p, reader, 0, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        if (p.socket(owner).stats().snoopsAfterWriteBack == answered_) {
+          p.errors().report(p.cycle(), "write-back race: socket %d never answered a snoop of line 0x%09llx after its "
+                            "WriteBack was taken, so the case was not reached", owner, (unsigned long long)x);
+        } else {
+          ++reached_;
+        }
+        access(p, 0, 0, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        uint64_t stored = p.socket(0).memoryStamp(x);
+        if (stored != written_) {
+          p.errors().report(p.cycle(), "write-back race: line 0x%09llx holds version %016llx at its home after the home's "
+                            "read, the owner wrote %016llx", (unsigned long long)x,
+                            (unsigned long long)stored, (unsigned long long)written_);
+        }
+        access(p, third, 0, OpKind::Read, x);
+        access(p, owner, 2, OpKind::Read, x);
+      });
+    }
+  }
+  void react(Plane& plane) override {
+    if (phase_ == kWaitSnoop) {
+      const Presented& snoop = plane.socket(owner_).presented(kChMsnp);
+      if (snoop.valid && snoop.line == line_) {
+        access(plane, owner_, 1, OpKind::Flush, line_);
+        phase_ = kWaitWriteBack;
+        deadline_ = plane.cycle() + 4000;
+      } else if (plane.cycle() >= deadline_) {
+        plane.errors().report(plane.cycle(), "write-back race: no snoop of line 0x%09llx reached socket %d",
+                              (unsigned long long)line_, owner_);
+        plane.socket(owner_).holdReady(kChMsnp, 0);
+        phase_ = kIdle;
+      }
+    } else if (phase_ == kWaitWriteBack) {
+      bool taken = plane.socket(owner_).writeBackTaken(line_);
+      if (!taken && plane.cycle() < deadline_) return;
+      if (!taken) {
+        plane.errors().report(plane.cycle(), "write-back race: the WriteBack of line 0x%09llx was not taken within 4000 "
+                              "cycles while its snoop waited", (unsigned long long)line_);
+      }
+      plane.socket(owner_).holdReady(kChMsnp, 0);
+      phase_ = kIdle;
+    }
+  }
+  void finish(Plane&) override {
+    std::printf("%s: %d of 6 crossings reached\n", consult_ ? "consult" : "remote read", reached_);
+  }
+
+ private:
+  enum Phase { kIdle, kWaitSnoop, kWaitWriteBack };
+  Rng rng_;
+  bool consult_;
+  Phase phase_ = kIdle;
+  uint64_t line_ = 0, written_ = 0, answered_ = 0, deadline_ = 0;
+  int owner_ = 0, reached_ = 0;
+};
+
+// R3: a directory set full of lines with remote sharers, one of them kept
+// busy by a transaction, then a run of misses on further lines of the set.
+// Each miss evicts a way with holders, and the busy line must never be the
+// one. The set index is line address bits [11:1], so lines 2,048 indices
+// apart share a set at both sizes.
+class RaceVictim : public Script {
+ public:
+  explicit RaceVictim(const RunOptions& options)
+      : misses_(static_cast<int>(options.steps)), rng_(options.seed, 12) {}
+  void tune(PlaneConfig& config) override {
+    config.socket.remoteCapacity = 512;
+    config.socket.coreCapacity = 8;
+  }
+  void begin(Plane& plane) override {
+    for (int variant = 0; variant < 2; ++variant) {
+      std::vector<uint64_t> lines;
+      uint64_t base = variant ? 0x2a5 : 0x15a;
+      for (int k = 0; k < 16 + misses_; ++k) lines.push_back(lineAddress(0, base + 2048ULL * k, 0));
+      for (uint64_t line : lines) seedLine(plane, line, rng_);
+
+      // Fill: socket 1 owns each line, then socket 2 reads it, so both share
+      add([=](Plane& p) {
+        for (int k = 0; k < 16; ++k) access(p, 1, k % 4, OpKind::Write, lines[k]);
+      });
+      add([=](Plane& p) {
+        for (int k = 0; k < 16; ++k) access(p, 2, k % 4, OpKind::Read, lines[k]);
+      });
+
+      // Lock the first line with a transaction that does not end on its own
+      add([=](Plane& p) {
+        lines_ = lines;
+        variant_ = variant;
+        if (variant == 0) {
+          p.socket(0).holdReady(kChMrsp, UINT64_MAX);
+          access(p, 0, 0, OpKind::Read, lines[0]);
+        } else {
+          p.socket(0).holdMemory(lines[0], true);
+          access(p, 3, 0, OpKind::Read, lines[0]);
+        }
+        deadline_ = p.cycle() + 8000;
+        reported_ = false;
+        settled_ = [this](Plane& q) { return locked(q); };
+      });
+
+      // Misses, one at a time, from the two sharers in turn
+      for (int k = 16; k < 16 + misses_; ++k) {
+        add([=](Plane& p) {
+          if (k == 16) {
+            watching_ = true;
+            settled_ = [](Plane& q) { return q.socket(1).quiet() && q.socket(2).quiet(); };
+          }
+          access(p, 1 + k % 2, 0, OpKind::Read, lines[k]);
+        });
+      }
+
+      // Release the lock, then read every line from elsewhere
+      add([=](Plane& p) {
+        watching_ = false;
+        settled_ = nullptr;
+        if (variant == 0) {
+          p.socket(0).holdReady(kChMrsp, 0);
+        } else {
+          p.socket(0).holdMemory(lines[0], false);
+        }
+        std::printf("R3 %s lock: %zu lines of the set back-invalidated during %d misses\n",
+                    variant ? "memory-read" : "consult", evicted_.size(), misses_);
+        if (evicted_.empty()) {
+          p.errors().report(p.cycle(), "R3: no back-invalidation was seen in the full set, case not reached");
+        }
+        evicted_.clear();
+      });
+      add([=](Plane& p) {
+        for (size_t k = 0; k < lines.size(); ++k) access(p, 3, k % 4, OpKind::Read, lines[k]);
+      });
+      add([=](Plane& p) {
+        for (size_t k = 0; k < lines.size(); ++k) access(p, 0, k % 4, OpKind::Read, lines[k]);
+      });
+      add([=](Plane& p) {
+        access(p, 1, 0, OpKind::Write, lines[0]);
+        access(p, 2, 0, OpKind::Read, lines[0], 400);
+      });
+    }
+  }
+
+  void react(Plane& plane) override {
+    if (!watching_) return;
+    for (int s = 1; s < plane.sockets(); ++s) {
+      const Presented& snoop = plane.socket(s).presented(kChMsnp);
+      if (!snoop.valid || snoop.op != kMsnpInv) continue;
+      if (snoop.line == lines_[0]) {
+        if (!reported_) {
+          plane.errors().report(plane.cycle(),
+                                "R3: SnpInv of line 0x%09llx at socket %d while its %s is active",
+                                (unsigned long long)snoop.line, s,
+                                variant_ ? "RdShared from socket 3" : "consult from the home");
+        }
+        reported_ = true;
+      } else if (std::find(lines_.begin(), lines_.end(), snoop.line) != lines_.end()) {
+        evicted_.insert(snoop.line);
+      }
+    }
+  }
+
+ private:
+  // The lock is in place once the consult result waits on m_rsp, or the
+  // memory read of the line is parked at the home
+  bool locked(Plane& plane) {
+    bool held = variant_ == 0 ? plane.socket(0).presented(kChMrsp).valid
+                              : plane.socket(0).memoryHeld(lines_[0]);
+    if (held) return true;
+    if (plane.cycle() >= deadline_) {
+      plane.errors().report(plane.cycle(), "R3: the lock on line 0x%09llx never took hold",
+                            (unsigned long long)lines_[0]);
+      return true;
+    }
+    return false;
+  }
+
+  int misses_;
+  Rng rng_;
+  int variant_ = 0;
+  std::vector<uint64_t> lines_;
+  std::set<uint64_t> evicted_;
+  bool watching_ = false, reported_ = false;
+  uint64_t deadline_ = 0;
+};
+
+// An Upgrade that got Retry, then a SnpInv of its line at the requester
+// before the CreditGrant. The resent request must leave as RdOwn, and the
+// socket must get M with the current data. Tiny pools make the Retry happen:
+// one reserved entry per socket and one shared, both taken by two reads of
+// socket 1 whose memory answers are parked at the home.
+class RetriedUpgrade : public Script {
+ public:
+  void begin(Plane& plane) override {
+    for (int i = 0; i < plane.sockets(); ++i) {
+      plane.apb(i, true, kRegHtRsv, 0x010101);
+      plane.apb(i, true, kRegHtShared, 1);
+    }
+    plane.onFlit([this](int socket, int, bool transmit, const Flit& flit) {
+      if (flit.kind() != kKindPayload || flit.pos() != 0 || flit.addr() != line_) return;
+      if (!transmit && socket == 1 && flit.dest() == 1 && flit.msgClass() == kClassRsp &&
+          flit.op() == kOpRetry) {
+        ++retries_;
+      }
+      if (transmit && socket == 1 && flit.src() == 1 && flit.msgClass() == kClassReq && snooped_) {
+        ++resent_;
+        if (flit.op() != kOpRdOwn) badOp_ = flit.op();
+      }
+    });
+    for (int n = 0; n < 4; ++n) {
+      uint64_t x = lineAddress(0, 0x6600 + n, 0);
+      uint64_t z1 = lineAddress(0, 0x6610 + 2 * n, 0), z2 = lineAddress(0, 0x6611 + 2 * n, 0);
+      add([=](Plane& p) { access(p, 2, 0, OpKind::Write, x); });
+      add([=](Plane& p) { access(p, 1, 0, OpKind::Read, x); });
+      add([=](Plane& p) {
+        line_ = x;
+        retries_ = resent_ = 0;
+        badOp_ = -1;
+        snooped_ = false;
+        p.socket(0).holdMemory(z1, true);
+        p.socket(0).holdMemory(z2, true);
+        access(p, 1, 1, OpKind::Read, z1);
+        access(p, 1, 2, OpKind::Read, z2);
+        deadline_ = p.cycle() + 6000;
+        settled_ = [=](Plane& q) {
+          return (q.socket(0).memoryHeld(z1) && q.socket(0).memoryHeld(z2)) || q.cycle() >= deadline_;
+        };
+      });
+      add([=](Plane& p) {
+        access(p, 1, 0, OpKind::Write, x);
+        deadline_ = p.cycle() + 6000;
+        settled_ = [this](Plane& q) { return retries_ > 0 || q.cycle() >= deadline_; };
+      });
+      add([=](Plane& p) {
+        if (retries_ == 0) {
+          p.errors().report(p.cycle(), "retried Upgrade: no Retry reached socket 1 for line 0x%09llx, "
+                            "case not reached", (unsigned long long)x);
+        }
+        snooped_ = true;
+        access(p, 3, 0, OpKind::Write, x);
+        settled_ = [](Plane& q) { return q.socket(3).coresIdle() && q.socket(2).quiet(); };
+      });
+      add([=](Plane& p) {
+        settled_ = nullptr;
+        p.socket(0).holdMemory(z1, false);
+        p.socket(0).holdMemory(z2, false);
+      });
+      add([=](Plane& p) {
+        if (resent_ == 0) {
+          p.errors().report(p.cycle(), "retried Upgrade: socket 1 sent no request for line 0x%09llx after "
+                            "the SnpInv", (unsigned long long)x);
+        }
+        if (badOp_ >= 0) {
+          p.errors().report(p.cycle(), "retried Upgrade: socket 1 resent line 0x%09llx with request op %d, "
+                            "not RdOwn, after a SnpInv of the line", (unsigned long long)x, badOp_);
+        }
+        access(p, 0, 0, OpKind::Read, x);
+        access(p, 2, 1, OpKind::Read, x);
+      });
+    }
+  }
+
+ private:
+  uint64_t line_ = ~0ULL, deadline_ = 0;
+  int retries_ = 0, resent_ = 0, badOp_ = -1;
+  bool snooped_ = false;
+};
+
+// Random reads, writes and flushes from every socket on more lines than one
+// directory set holds, so that victim choices keep meeting new requests for
+// lines that have just been evicted or are about to be
+class SetThrash : public Scenario {
+ public:
+  explicit SetThrash(const RunOptions& options) : options_(options), rng_(options.seed, 13) {}
+  void tune(PlaneConfig& config) override {
+    config.socket.coreOutstanding = 2;
+    config.socket.remoteCapacity = 64;
+    config.socket.coreCapacity = 8;
+  }
+  void begin(Plane& plane) override {
+    std::vector<uint64_t> lines;
+    for (int k = 0; k < 24; ++k) {
+      lines.push_back(lineAddress(0, 0x0c3 + 2048ULL * k, 0));
+      seedLine(plane, lines.back(), rng_);
+    }
+    for (int s = 0; s < plane.sockets(); ++s) {
+      for (int c = 0; c < plane.socket(s).cores(); ++c) {
+        for (uint64_t n = 0; n < options_.steps; ++n) {
+          uint64_t pick = rng_.below(100);
+          OpKind kind = pick < 55 ? OpKind::Read : pick < 85 ? OpKind::Write : OpKind::Flush;
+          access(plane, s, c, kind, lines[rng_.below(lines.size())], static_cast<int>(rng_.below(12)));
+        }
+      }
+    }
+  }
+  void tick(Plane&) override {}
+  bool done(Plane& plane) override { return coresIdle(plane); }
+
+ private:
+  RunOptions options_;
+  Rng rng_;
+};
+
 // DR5: a tiny home tracker pool, flooded from every remote socket with
 // ownership reads and write-backs of distinct lines
 class DesignReview5 : public Script {
@@ -694,6 +1026,11 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "dr4") return std::unique_ptr<Scenario>(new DesignReview4());
   if (name == "dr5") return std::unique_ptr<Scenario>(new DesignReview5(options));
   if (name == "dr11") return std::unique_ptr<Scenario>(new Throughput(options));
+  if (name == "r1") return std::unique_ptr<Scenario>(new RaceWriteBack(options, false));
+  if (name == "model-fix-a") return std::unique_ptr<Scenario>(new RaceWriteBack(options, true));
+  if (name == "model-fix-b") return std::unique_ptr<Scenario>(new RetriedUpgrade());
+  if (name == "model-pipeline") return std::unique_ptr<Scenario>(new SetThrash(options));
+  if (name == "r3") return std::unique_ptr<Scenario>(new RaceVictim(options));
   if (name == "regs") return std::unique_ptr<Scenario>(new Registers(options));
   *error = "unknown scenario '" + name + "'";
   return nullptr;

@@ -1,6 +1,8 @@
 // Stand-in plane of bridges at the socket ports
 #include "ideal_bridge.h"
 
+#include <algorithm>
+
 namespace glc {
 
 IdealBridge::IdealBridge(int sockets, int half, uint64_t seed, int delay)
@@ -10,6 +12,8 @@ void IdealBridge::reset() {
   ports_.assign(sockets_, Port());
   dir_.clear();
   arriving_.clear();
+  sets_.clear();
+  retry_.clear();
 }
 
 static void putBeat(std::array<uint32_t, 8>& pins, const LineData& data, int beat) {
@@ -151,7 +155,13 @@ void IdealBridge::sample(int socket, const BridgePins& pins, uint64_t cycle) {
       if (it != port.writeBacks.end()) {
         getBeat(wires, it->second->wbData, beat);
         it->second->wbBeats |= 1 << beat;
-        if (it->second->wbBeats == 3 && it->second->wbWaiting) step(it->second);
+        auto wb = it->second;
+        if (wb->wbBeats == 3 && wb->snoopWaiting >= 0) {
+          int slot = wb->snoopWaiting;
+          wb->snoopWaiting = -1;
+          onSnoopAnswer(socket, slot);
+        }
+        if (wb->wbBeats == 3 && wb->wbWaiting) step(wb);
       } else {
         getBeat(wires, port.earlyWb[tag].second, beat);
         port.earlyWb[tag].first |= 1 << beat;
@@ -174,6 +184,11 @@ void IdealBridge::advance(uint64_t cycle) {
     arriving_.erase(arriving_.begin());
     arrive(txn);
   }
+  while (!retry_.empty() && retry_.begin()->first <= cycle) {
+    auto txn = retry_.begin()->second;
+    retry_.erase(retry_.begin());
+    start(txn);
+  }
 }
 
 // Address checks first, then the line's queue
@@ -192,11 +207,66 @@ void IdealBridge::arrive(std::shared_ptr<Txn> txn) {
   if (dir.queue.size() == 1) start(txn);
 }
 
+// A directory entry for the line, evicting a way that no active
+// transaction holds. False when every way of the set is held.
+bool IdealBridge::place(std::shared_ptr<Txn> txn) {
+  const size_t kWays = 16;
+  std::vector<uint64_t>& ways = sets_[(txn->line >> 1) & 2047];
+  if (std::find(ways.begin(), ways.end(), txn->line) != ways.end()) return true;
+  if (ways.size() < kWays) {
+    ways.push_back(txn->line);
+    return true;
+  }
+  auto locked = [this](uint64_t line) {
+    auto it = dir_.find(line);
+    return it != dir_.end() && !it->second.queue.empty();
+  };
+  auto held = [this](uint64_t line) {
+    auto it = dir_.find(line);
+    return it != dir_.end() && (it->second.owner >= 0 || it->second.sharers);
+  };
+  int victim = -1;
+  for (size_t w = 0; w < kWays && victim < 0; ++w) {
+    if (!locked(ways[w]) && !held(ways[w])) victim = static_cast<int>(w);
+  }
+  size_t first = rng_.below(kWays);
+  for (size_t i = 0; i < kWays && victim < 0; ++i) {
+    size_t w = (first + i) % kWays;
+    if (!locked(ways[w])) victim = static_cast<int>(w);
+  }
+  if (victim < 0) return false;
+  uint64_t old = ways[victim];
+  ways[victim] = txn->line;
+  if (held(old)) {
+    auto evict = std::make_shared<Txn>();
+    evict->evict = true;
+    evict->src = homeOf(old);
+    evict->line = old;
+    dir_[old].queue.push_back(evict);
+    start(evict);
+  }
+  return true;
+}
+
 void IdealBridge::start(std::shared_ptr<Txn> txn) {
   Dir& dir = dir_[txn->line];
   int src = txn->src;
   bool read = !txn->consult && txn->op == kSreqRdShared;
   bool own = !txn->consult && (txn->op == kSreqRdOwn || txn->op == kSreqUpgrade);
+  if (txn->evict) {
+    txn->phase = 1;
+    unsigned holders = dir.sharers | (dir.owner >= 0 ? 1u << dir.owner : 0);
+    for (int s = 0; s < sockets_; ++s) {
+      if ((holders >> s) & 1) snoop(txn, s, kMsnpInv);
+    }
+    if (txn->snoopsLeft == 0) step(txn);
+    return;
+  }
+  bool allocates = read || own || (txn->consult && txn->op == kConsultOwn);
+  if (allocates && !place(txn)) {
+    retry_.emplace(now_ + 8, txn);
+    return;
+  }
   txn->srcWasSharer = (dir.sharers >> src) & 1;
   txn->phase = 1;
   if (!txn->consult && txn->op == kSreqWriteBack) {
@@ -230,6 +300,20 @@ void IdealBridge::onSnoopAnswer(int socket, int slot) {
   bool withData = rsp->second == kSrspSnpIData || rsp->second == kSrspSnpSData;
   if (withData && port.snoopData[slot].first != 3) return;
   auto txn = port.snoops[slot];
+
+  // No data, but a WriteBack of the line has been taken: answer from its copy
+  if (!withData && dir_[txn->line].owner == socket) {
+    for (auto& entry : port.writeBacks) {
+      auto wb = entry.second;
+      if (wb->line != txn->line) continue;
+      if (wb->wbBeats != 3) {
+        wb->snoopWaiting = slot;
+        return;
+      }
+      withData = true;
+      port.snoopData[slot] = {3, wb->wbData};
+    }
+  }
   Dir& dir = dir_[txn->line];
   bool keeps = rsp->second == kSrspSnpS || rsp->second == kSrspSnpSData;
   if (dir.owner == socket) dir.owner = -1;
@@ -278,6 +362,15 @@ void IdealBridge::onMemAnswer(int socket, int tag) {
 void IdealBridge::step(std::shared_ptr<Txn> txn) {
   Dir& dir = dir_[txn->line];
   int src = txn->src;
+  if (txn->evict) {
+    if (txn->phase == 1 && txn->haveData) {
+      txn->phase = 2;
+      memory(txn, kMreqWr);
+      return;
+    }
+    release(txn);
+    return;
+  }
   if (txn->consult) {
     if (txn->op == kConsultOwn) {
       dir.owner = -1;
@@ -345,6 +438,11 @@ void IdealBridge::sendData(int socket, int kind, int tag, const LineData& data) 
 void IdealBridge::finish(std::shared_ptr<Txn> txn) {
   ports_[txn->src].grants.erase(txn->tag + (txn->consult ? 256 : 0));
   if (txn->phase == 9) return;
+  release(txn);
+}
+
+// The line is free for the next transaction in its queue
+void IdealBridge::release(std::shared_ptr<Txn> txn) {
   Dir& dir = dir_[txn->line];
   dir.queue.pop_front();
   if (!dir.queue.empty()) start(dir.queue.front());

@@ -60,6 +60,8 @@ class IdealBridge {
     int memBeats = 0;
     bool memDone = false;
     int phase = 0;
+    bool evict = false;    // back-invalidation of a directory victim
+    int snoopWaiting = -1;  // snoop slot answered without data before these WB beats
   };
   struct Dir {
     int owner = -1;
@@ -102,6 +104,8 @@ class IdealBridge {
   void sendData(int socket, int kind, int tag, const LineData& data);
   void onSnoopAnswer(int socket, int slot);
   void onMemAnswer(int socket, int tag);
+  bool place(std::shared_ptr<Txn> txn);
+  void release(std::shared_ptr<Txn> txn);
 
   int sockets_, half_, delay_;
   Rng rng_;
@@ -109,6 +113,10 @@ class IdealBridge {
   std::vector<Port> ports_;
   std::map<uint64_t, Dir> dir_;
   std::multimap<uint64_t, std::shared_ptr<Txn>> arriving_;
+
+  // Directory capacity: 2,048 sets of 16 ways, set index line bits [11:1]
+  std::map<uint64_t, std::vector<uint64_t>> sets_;
+  std::multimap<uint64_t, std::shared_ptr<Txn>> retry_;
 };
 
 }  // namespace glc

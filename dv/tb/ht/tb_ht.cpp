@@ -136,7 +136,7 @@ struct Stats {
   uint64_t snoops[2] = {}, snoop_data = 0;
   uint64_t mreq[3] = {};
   uint64_t consult_data = 0;
-  uint64_t victims = 0, victims_dirty = 0, victim_snoops = 0, dir_waits = 0;
+  uint64_t lookups = 0, victims = 0, victims_dirty = 0, victim_snoops = 0, dir_waits = 0;
   uint64_t errors_seen = 0;
   uint64_t max_latency = 0;
 };
@@ -1014,6 +1014,11 @@ struct Fired {
   uint64_t err_addr = 0, victim_addr = 0;
   int victim_vec = 0;
   bool retry_ev = false, read_ev = false, dir_wait = false;
+  bool dir_req = false, dir_rsp = false;
+  int dir_req_op = 0, dir_req_kind = 0, dir_req_sock = 0, dir_req_entry = 0;
+  uint64_t dir_req_addr = 0;
+  int dir_rsp_entry = 0, dir_rsp_vec = 0;
+  bool dir_rsp_hit = false, dir_rsp_owned = false;
 };
 
 // Line named by a grant or CompUpgrade, from the requester's own record
@@ -1148,6 +1153,17 @@ static Fired sample() {
   f.retry_ev = top->ev_ht_retry;
   f.read_ev = top->ev_ht_remote_read;
   f.dir_wait = top->mon_dir_rsp_valid && top->mon_dir_rsp_wait;
+  f.dir_req = top->mon_dir_req_fire;
+  f.dir_req_op = top->mon_dir_req_op;
+  f.dir_req_kind = top->mon_dir_req_kind;
+  f.dir_req_sock = top->mon_dir_req_sock;
+  f.dir_req_entry = top->mon_dir_req_entry;
+  f.dir_req_addr = top->mon_dir_req_addr;
+  f.dir_rsp = top->mon_dir_rsp_valid && !top->mon_dir_rsp_wait;
+  f.dir_rsp_entry = top->mon_dir_rsp_entry;
+  f.dir_rsp_hit = top->mon_dir_rsp_hit;
+  f.dir_rsp_owned = top->mon_dir_rsp_owned;
+  f.dir_rsp_vec = top->mon_dir_rsp_vec;
   return f;
 }
 
@@ -1329,7 +1345,42 @@ static void process_outbound(const Fired &f) {
   }
 }
 
+// Directory lookups in flight, by home tracker entry
+struct DirOp {
+  int op = 0, kind = 0;
+  uint64_t line = 0;
+};
+static std::map<int, DirOp> dir_ops;
+
+// The vector may name more sockets than hold the line, never fewer, and a
+// remote M copy must be the recorded owner
+static void check_lookup(const DirOp &op, bool hit, bool owned, int vec) {
+  stats.lookups++;
+  for (int s = 0; s < kSockets; s++) {
+    if (s == home_id) continue;
+    State st = remote_state(s, op.line);
+    CHECK(st == I || ((vec >> s) & 1),
+          "lookup kind %d of line %09llx returns vector %02x (hit %d) without socket %d, which holds it in %s", op.kind,
+          (unsigned long long)op.line, vec, hit, s, kStateName[st]);
+    CHECK(st != M || (owned && vec == (1 << s)),
+          "lookup kind %d of line %09llx returns owned %d vector %02x, but socket %d holds it in M", op.kind,
+          (unsigned long long)op.line, owned, vec, s);
+  }
+}
+
 static void process_events(const Fired &f) {
+  if (f.dir_rsp) {
+    auto it = dir_ops.find(f.dir_rsp_entry);
+    CHECK(it != dir_ops.end(), "directory answers entry %d, which has no operation in flight", f.dir_rsp_entry);
+    if (it != dir_ops.end()) {
+      if (it->second.op == 0) check_lookup(it->second, f.dir_rsp_hit, f.dir_rsp_owned, f.dir_rsp_vec);
+      dir_ops.erase(it);
+    }
+  } else if (f.dir_wait) {
+    dir_ops.erase(f.dir_rsp_entry);
+  }
+  if (f.dir_req) dir_ops[f.dir_req_entry] = {f.dir_req_op, f.dir_req_kind, f.dir_req_addr};
+
   if (f.retry_ev) stats.retry_events++;
   if (f.read_ev) stats.remote_read_events++;
   if (f.dir_wait) stats.dir_waits++;
@@ -1540,8 +1591,8 @@ static void print_stats(const char *phase, uint64_t start) {
   std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu\n",
               (unsigned long long)stats.retries, (unsigned long long)stats.credit_grants,
               (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events);
-  std::printf("  back-invalidations %llu (dirty %llu, victim snoops %llu), directory waits %llu, longest request %llu cycles\n",
-              (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
+  std::printf("  lookups %llu, back-invalidations %llu (dirty %llu, victim snoops %llu), directory waits %llu, longest request %llu cycles\n",
+              (unsigned long long)stats.lookups, (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
               (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency);
 }
 
@@ -1584,6 +1635,7 @@ static void reset_models() {
   grant_hold.clear();
   consult_hold.clear();
   backinv.clear();
+  dir_ops.clear();
   for (auto &st : stable_out) st = Stability();
   for (int i = 0; i < 4; i++) out_seen[i] = false;
   for (auto &entry : local_state) entry.second = I;

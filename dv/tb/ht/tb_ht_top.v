@@ -127,9 +127,19 @@ module tb_ht_top (
     output ht_idle,
     output dir_idle,
 
-    // Directory responses, observed
+    // Directory traffic, observed
+    output mon_dir_req_fire,
+    output mon_dir_req_op,
+    output [`GLC_DIR_KIND_W-1:0] mon_dir_req_kind,
+    output [`GLC_LADDR_W-1:0] mon_dir_req_addr,
+    output [`GLC_SOCK_W-1:0] mon_dir_req_sock,
+    output [`GLC_HT_IDX_W-1:0] mon_dir_req_entry,
     output mon_dir_rsp_valid,
+    output [`GLC_HT_IDX_W-1:0] mon_dir_rsp_entry,
     output mon_dir_rsp_wait,
+    output mon_dir_rsp_hit,
+    output mon_dir_rsp_owned,
+    output [`GLC_NSOCK-1:0] mon_dir_rsp_vec,
     output mon_dir_victim_valid,
     output [`GLC_LADDR_W-1:0] mon_dir_victim_addr,
     output mon_dir_victim_owned,
@@ -324,8 +334,18 @@ module tb_ht_top (
       .dir_idle(dir_idle)
   );
 
+  assign mon_dir_req_fire = dir_req_valid & dir_req_ready;
+  assign mon_dir_req_op = dir_req_op;
+  assign mon_dir_req_kind = dir_req_kind;
+  assign mon_dir_req_addr = dir_req_addr;
+  assign mon_dir_req_sock = dir_req_sock;
+  assign mon_dir_req_entry = dir_req_entry;
   assign mon_dir_rsp_valid = dir_rsp_valid;
+  assign mon_dir_rsp_entry = dir_rsp_entry;
   assign mon_dir_rsp_wait = dir_rsp_wait;
+  assign mon_dir_rsp_hit = dir_rsp_hit;
+  assign mon_dir_rsp_owned = dir_rsp_owned;
+  assign mon_dir_rsp_vec = dir_rsp_vec;
   assign mon_dir_victim_valid = dir_rsp_valid & dir_rsp_victim_valid;
   assign mon_dir_victim_addr = dir_rsp_victim_addr;
   assign mon_dir_victim_owned = dir_rsp_victim_owned;

@@ -1900,8 +1900,10 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   uint64_t length = 20000;
+  int phases = 15;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+phases=", 8)) phases = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoull(argv[i] + 7, nullptr, 16);
     if (!std::strncmp(argv[i], "+cycles=", 8)) length = std::strtoull(argv[i] + 8, nullptr, 0);
   }
@@ -1921,16 +1923,24 @@ int main(int argc, char **argv) {
   apply_reset(10);
 
   // Each phase draws from its own stream
-  rng.seed(seed * 1000 + 1);
-  phase_directed();
-  rng.seed(seed * 1000 + 5);
-  phase_dr5();
-  rng.seed(seed * 1000 + 2);
-  phase_random(length);
-  rng.seed(seed * 1000 + 3);
-  phase_backinv(length);
-  rng.seed(seed * 1000 + 4);
-  phase_reset(length);
+  if (phases & 1) {
+    rng.seed(seed * 1000 + 1);
+    phase_directed();
+    rng.seed(seed * 1000 + 5);
+    phase_dr5();
+  }
+  if (phases & 2) {
+    rng.seed(seed * 1000 + 2);
+    phase_random(length);
+  }
+  if (phases & 4) {
+    rng.seed(seed * 1000 + 3);
+    phase_backinv(length);
+  }
+  if (phases & 8) {
+    rng.seed(seed * 1000 + 4);
+    phase_reset(length);
+  }
 
   top->final();
   delete top;

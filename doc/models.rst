@@ -1,0 +1,253 @@
+===============
+Protocol models
+===============
+
+Two Murphi models check the coherence protocol before and beside the RTL. The
+message model (``dv/model/glc_msg.m``) runs the whole cross-socket protocol
+at the message level with three sockets and two lines. The pipeline model
+(``dv/model/glc_pipe.m``) runs the home tracker's allocation stage and the
+directory pipeline cycle by cycle. ``make model`` generates both verifiers
+with rumur, compiles them with ``cc -O2 -mcx16 -pthread`` and runs each on
+two threads with a five-minute limit. A run that finds an error, crashes or
+runs out of time fails the target.
+
+Message model
+=============
+
+Line 0 is homed on socket 0 and line 1 on socket 1, so socket 2 is only ever
+a requester. Each socket has one cache per line, kept as MESI. For its own
+line this is the local cache behind the on-die home, and for the other line it
+is the socket's cache behind its requester tracker (RT). Remote sockets only
+hold S or M, since the home grants only DataS and DataM. Data is a write
+counter kept modulo 2. A write needs M or E and flips the value, and every
+valid copy must hold the last written value. Because writes can always be
+left out of a trace, any stale read that needs more writes to show also shows
+with one, so two values are enough.
+
+What is modelled
+----------------
+
+=====================  ==========================================================
+Part                   Behaviour in the model
+=====================  ==========================================================
+Home tracker (HT)      One queue per line in arrival order, only the head is
+                       served. The head holds the line until CompAck or
+                       PushAck, until its last snoop answer for a write-back or
+                       back-invalidation, or until the consult result is applied.
+Pool                   Shared pool of 1, no socket reserves, one reserve each
+                       for the push engine and eviction. A request or WriteBack
+                       that finds no entry gets Retry and raises its source's
+                       owed count. A freed shared entry goes round-robin to an
+                       owed source with CreditGrant, and the resent request
+                       takes it. Consults wait for a free shared entry.
+Directory              One way per line. Present, owned flag and a 3-bit vector.
+                       A victim choice by another line of the set can take the
+                       way whenever the line has no HT entry (fix d). With
+                       holders, it starts a back-invalidation from the eviction
+                       reserve that keeps the line locked until done.
+Push                   One slot per line. It can be armed with any remote reader
+                       while the writer owns the line, and it expires or is
+                       dropped at any time. The HT cancels a push whose writer
+                       no longer owns the line, whose reader holds it or whose
+                       reader is queued on it.
+RT                     At most one transaction per line, retried requests
+                       resent on CreditGrant, write-back copy held until WbAck,
+                       one push-buffer entry per line (hit, drop at any time,
+                       Upgrade takes it), and snoops forwarded to the socket.
+On-die home            ConsultShared on a local read miss, ConsultOwn on a local
+                       ownership request (also from S), silent local eviction
+                       with write to memory from M.
+=====================  ==========================================================
+
+The settled fixes are all in. Fixes a, b and c can be switched off with the
+constants ``FixSnoopFromWriteBack``, ``FixUpgradeToRdOwn`` and
+``FixPushDropOnOwnRequest``, while d and e are fixed.
+
+Properties
+----------
+
+* One writer or many readers per line, counting socket caches, the home's
+  local cache and push-buffer entries, so a pushed copy must be shared.
+* Every valid copy, push-buffer entries included, holds the last written value.
+* The presence vector covers every remote holder (socket copy or push-buffer
+  entry). During a back-invalidation, the entry's outstanding snoops stand in
+  for the vector.
+* A remote M holder is the recorded owner.
+* A message that the receiving state does not expect is an error, and so is
+  a second message of one type for one line and socket in flight.
+* Deadlock. The environment may start draining at any time, after which no
+  socket starts anything new. A draining state with work still in flight and
+  no enabled rule is reported as a deadlock.
+
+Decisions
+---------
+
+These are the choices that the model makes where the plan leaves room. Each
+one holds for the RTL unless noted.
+
+1. The network delivers messages in any order, across classes and within a
+   class. The single exception is that a CreditGrant is never delivered before
+   a Retry for the same socket and line that is still in flight. This is the
+   only place where the protocol relies on per-class order (both are RSP from
+   the home to the requester). Without it, a grant can arrive before its Retry
+   and the RT would see a grant with nothing to resend.
+2. Transfers across the socket port are atomic. A grant, a push-buffer hit
+   and a consult result are applied to the socket in one step, and ``m_req``
+   is served in one step (socket rules 2, 4 and 6). The only split transfer is
+   ``m_snp``, which the socket may answer after it has issued other requests
+   on ``s_req``, because that is where the write-back race lives.
+3. The bridge sends no grant, CompUpgrade or PushData toward a socket while a
+   snoop for that line is unanswered there.
+4. A remote M copy is always dirty, so every snoop of an M holder returns
+   SnpRspData.
+5. The home's local cache may take E after ConsultShared when no remote copy
+   is left, and E to M is silent.
+6. The predictor is replaced by a free choice. A line may be armed whenever its
+   writer owns it, with any remote reader other than the writer. This covers
+   every arm that the real predictor can make and more.
+7. A back-invalidation is started by a victim choice made for some other line
+   of the set. That other line is not modelled, so when the real line comes
+   back, the other line leaves the way with no holders of its own.
+8. A push reaching an RT whose own RdShared is outstanding is served to the
+   socket at once, PushAck reports kept, and the later DataS is acked without
+   a second delivery. A push reaching an idle RT is kept or dropped freely,
+   which stands for a full push buffer.
+9. A socket does not silently drop an S copy while its own Upgrade for that
+   line is outstanding.
+
+What was cut
+------------
+
+With both lines in one run the state space is the product of two
+independent systems, because in this model the lines share no tracker entry,
+pool, queue or socket resource (each home has exactly one line). ``make
+model`` therefore checks line 0 alone. Line 1 is the same system with sockets
+0 and 1 swapped. Also left out are the owed count above one (it needs two
+lines with one home), more than one push-buffer entry per line, the
+predictor's confidence and delay, and livelock other than a draining state
+with nothing enabled.
+
+Pipeline model
+==============
+
+The pipeline model follows section "Directory pipeline" of the
+microarchitecture document. It has two sets of one way each, two lines per
+set and two banks (bank is the set index modulo the bank count), and four
+transactions in all. Every stage register is kept: the allocation register,
+the operation in D0, D1, D2 and D3 with the set data read in D1 and the lock
+bit of the set's way. Each cycle the tracker may offer one line head for issue,
+with the issue stall exactly as the contract states it (an earlier operation
+on the set in D1, D2 or D3, or an operation on the same bank in D2). A head
+issues a LOOKUP and may later issue one UPDATE. A lookup that misses a set
+whose way is locked gets ``wait`` and issues again. A miss that replaces a way
+with holders starts a back-invalidation head on the victim line at the D3
+response. There is no bypass.
+
+A reference copy of each set is updated when an operation decides in D2. The
+model checks that the set read in D1 equals the reference when the operation
+decides, so every lookup reads the set after every earlier write to it and no
+update is lost. It also checks that a bank is never read and written in one
+cycle, that a victim line has no active HT entry, and that two transactions
+never hold one line. A liveness property checks that every transaction
+completes. ``make model`` runs the model with two banks and again with both
+sets in one bank, so that the bank stall is exercised on its own.
+
+Results
+=======
+
+==========================  =============  ===========================================
+Run                         States         Result
+==========================  =============  ===========================================
+Message model, line 0       10,749,808     No error, 234 s on two threads
+Fix a off                   98,176         Data value invariant fails
+Fix b off                   10,096,192     No error
+Fix c off                   57,513         One writer or many readers fails
+Pipeline, contract          under 50,000   Victim line has an active HT entry
+Pipeline, contract, 1 bank  under 50,000   Victim line has an active HT entry
+Pipeline, victim guard      744,041        No error, liveness holds
+==========================  =============  ===========================================
+
+The pipeline run of ``make model`` fails on the contract as written, so
+``make model`` fails until the contract is changed (``make -k model`` still
+runs the one-bank case). The counterexample and a candidate fix are below. ``make model-extra`` runs the fix-off runs and the
+guarded pipeline.
+
+Counterexamples
+===============
+
+Fix a off (write-back against snoop)
+------------------------------------
+
+Socket 1 takes line 0 in M with RdOwn and writes it. The on-die home of
+socket 0 misses and sends ConsultShared, and the HT sends SnpShared to
+socket 1. Before socket 1 accepts the snoop it writes the line back, and the
+RT accepts the WriteBack. The socket then answers the snoop with no data, the
+RT passes on a SnpRsp without data, and the HT answers the consult from
+memory, which is stale. The WriteBack arrives later and is dropped as stale,
+so the write is lost.
+
+Directed test: hold ``m_snp`` not ready at the requester socket while it
+issues a WriteBack of the same M line, then release it. The consult result
+must carry the written data.
+
+Fix b off (Upgrade after SnpInv)
+--------------------------------
+
+The model finds no failure. A retried Upgrade that is resent after a SnpInv
+reaches a home where the requester is no longer in the vector, so fix e
+answers it with DataM. A push cannot put the requester back in the vector
+meanwhile, because fix c drops it. Fix b still saves the RT from relying on
+the home for this, and the test below checks that it is built.
+
+Directed test: an Upgrade gets Retry, a SnpInv for the line is handled, then
+the CreditGrant arrives. The RT must send RdOwn and the socket must get M with
+the current data.
+
+Fix c off (push during own request)
+-----------------------------------
+
+Socket 2 sends RdOwn for line 0. Before it arrives, the home's local cache takes
+the line in E, a push with socket 0 as writer and socket 2 as reader is armed
+and expires, and it passes its cancel check because the RdOwn is not queued
+yet. The push downgrades the local copy, sends PushData to socket 2 and adds
+it to the vector. Socket 2 keeps the push. The RdOwn is then served without
+snooping socket 2 (it is the requester), and socket 2 gets M while its push
+buffer still holds a shared copy of the line. A later write at socket 2 leaves
+that copy stale.
+
+Directed test: a push to a consumer whose RdOwn or Upgrade for the line is in
+flight. PushAck must report the drop, the home must clear the consumer's bit,
+and no push-buffer hit may follow the grant.
+
+Pipeline (victim chosen after the lock was taken)
+-------------------------------------------------
+
+Lines 0 and 1 share set 0. A transaction on line 1 allocates the way and
+leaves holders. A lookup for line 0 is issued and reaches D1. In that cycle
+the transaction on line 1 finishes and a new transaction on line 1 is in the
+allocation stage. The lock taken in D1 sees no active entry on line 1, the
+new transaction becomes line head at the edge, and in D2 the lookup picks
+line 1 as victim. Line 1 now has a live transaction that will miss in its own
+lookup, while the back-invalidation of line 1's holders only starts at the D3
+response. The same window is open for the two cycles from D2 to the D3
+response even with the lock taken in D2.
+
+Candidate fix, checked with ``VictimGuard`` on: take the lock in D2, and hold
+a new transaction in the allocation stage while its line is the victim in D2
+or D3, so that it joins the back-invalidation's queue. With this the pipeline
+model passes, with two banks and with one.
+
+Directed test: fill a set, then in one cycle let the CompAck of a line in that
+set free its entry and a new request for the same line enter allocation,
+while a missing lookup to the set is in D1 and the LFSR points at that line's
+way.
+
+Notes for the designers
+-----------------------
+
+Removing the D3 term of the same-set stall does not make the model fail. An
+operation issued while another on its set is in D3 reads in the next cycle,
+after the write has landed. The term costs a cycle on back-to-back operations
+to one set and is not needed for correctness. The D2 same-set term is covered
+by the bank term, since one set lies in one bank. Removing the D1 term or the
+bank term fails at once.

@@ -1,0 +1,65 @@
+# Protocol models
+
+MODEL_DIR := dv/model
+MODEL_BUILD := build/model
+MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 2
+MODEL_CFLAGS := -O2 -mcx16 -pthread
+MODEL_RUMUR := rumur --threads $(MODEL_THREADS) --set-capacity 2000000000 --pack-state off
+
+# $(1) name, $(2) source, $(3) sed edits, $(4) deadlock mode
+define model_run
+	@mkdir -p $(MODEL_BUILD)
+	sed -e '' $(3) $(2) > $(MODEL_BUILD)/$(1).m
+	@if cmp -s $(2) $(MODEL_BUILD)/$(1).m && [ -n "$(strip $(3))" ]; then \
+	  echo "$(1): configuration edit did not apply"; exit 1; fi
+	$(MODEL_RUMUR) --deadlock-detection $(4) --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	cc $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c
+	@status=0; timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$?; \
+	grep -E "states, .* rules fired" $(MODEL_BUILD)/$(1).log || true; \
+	if [ $$status -eq 124 ]; then echo "$(1): FAIL, out of time after $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	if [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_BUILD)/$(1).log; then \
+	  grep -E "failed|Assertion|deadlock" $(MODEL_BUILD)/$(1).log | head -3; \
+	  echo "$(1): FAIL, see $(MODEL_BUILD)/$(1).log"; exit 1; fi; \
+	echo "$(1): pass"
+endef
+
+# The two lines share no tracker, pool or queue in the message model, so the
+# run checks line 0 alone. Line 1 is the same system with sockets 0 and 1 swapped.
+MODEL_MSG_EDIT := -e 's/^  NumLines: 2;/  NumLines: 1;/'
+
+.PHONY: model model-msg model-pipe model-pipe-one-bank model-extra $(MODEL_EXTRA)
+
+model: model-msg model-pipe model-pipe-one-bank
+
+model-msg:
+	$(call model_run,glc_msg,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT),stuck)
+
+model-pipe:
+	$(call model_run,glc_pipe,$(MODEL_DIR)/glc_pipe.m,,off)
+
+model-pipe-one-bank:
+	$(call model_run,glc_pipe_one_bank,$(MODEL_DIR)/glc_pipe.m,-e 's/^  NumBanks: 2;/  NumBanks: 1;/',off)
+
+# Each settled fix switched off in turn, and the pipeline with the victim
+# guard. The fix-off runs are expected to fail and none of these is part of
+# the model target.
+MODEL_EXTRA := model-no-fix-a model-no-fix-b model-no-fix-c model-pipe-guard
+
+model-extra:
+	-@$(MAKE) --no-print-directory model-no-fix-a
+	-@$(MAKE) --no-print-directory model-no-fix-b
+	-@$(MAKE) --no-print-directory model-no-fix-c
+	-@$(MAKE) --no-print-directory model-pipe-guard
+
+model-no-fix-a:
+	$(call model_run,glc_msg_no_fix_a,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT) -e 's/^  FixSnoopFromWriteBack: true;/  FixSnoopFromWriteBack: false;/',stuck)
+
+model-no-fix-b:
+	$(call model_run,glc_msg_no_fix_b,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT) -e 's/^  FixUpgradeToRdOwn: true;/  FixUpgradeToRdOwn: false;/',stuck)
+
+model-no-fix-c:
+	$(call model_run,glc_msg_no_fix_c,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT) -e 's/^  FixPushDropOnOwnRequest: true;/  FixPushDropOnOwnRequest: false;/',stuck)
+
+model-pipe-guard:
+	$(call model_run,glc_pipe_guard,$(MODEL_DIR)/glc_pipe.m,-e 's/^  VictimGuard: false;/  VictimGuard: true;/',off)

@@ -446,7 +446,17 @@ module glc_regs (
   end
 
   // Event counters
-  wire count_clear = write && addr == A_CTRL && write_ones[8];
+  // The clear is decided in the setup phase and registered, because the
+  // select and address inputs arrive late and the clear fans out to every
+  // counter bit. The access phase always follows a setup with no wait state,
+  // so the registered clear falls in the same cycle as the write.
+  reg count_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) count_clear_reg <= 1'b0;
+    else
+      count_clear_reg <= setup && s_apb_pwrite && !reject && addr == A_CTRL && wdata[8] && strb[1];
+  end
 
   integer w;
   reg [NCNT-1:0] event_next;
@@ -484,7 +494,7 @@ module glc_regs (
         end
 
         always @(posedge clk) begin
-          if (!rst_n || count_clear) count_reg <= {DW{1'b0}};
+          if (!rst_n || count_clear_reg) count_reg <= {DW{1'b0}};
           else if (event_reg) count_reg <= count_reg + 1'b1;
         end
 

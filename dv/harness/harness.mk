@@ -32,12 +32,12 @@ harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 TESTS += test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
 TESTS += test-harness-standin
-TESTS += test-r1 test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
+TESTS += test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 .PHONY: test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 .PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
 .PHONY: test-harness-standin
-.PHONY: test-r1 test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
+.PHONY: test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 test-plane2: $(HARNESS)
 	$(HARNESS) $(call harness_args,plane2) --seed $(SEED)
@@ -77,6 +77,9 @@ test-top-regs: $(HARNESS)
 
 test-r1: $(HARNESS)
 	$(HARNESS) $(call harness_args,r1) --seed $(SEED)
+
+test-r2-upgrade: $(HARNESS)
+	$(HARNESS) $(call harness_args,r2-upgrade) --seed $(SEED)
 
 test-r3: $(HARNESS)
 	$(HARNESS) $(call harness_args,r3) --seed $(SEED)

@@ -16,7 +16,7 @@ void usage() {
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
-      "scenarios: plane2 reset latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r3\n"
+      "scenarios: plane2 reset latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline\n");
 }
 

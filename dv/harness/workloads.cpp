@@ -777,6 +777,42 @@ class RetriedUpgrade : public Script {
   bool snooped_ = false;
 };
 
+// Upgrades that cross a SnpInv of their line on the link: two sharers
+// upgrade together, or one upgrades while a third socket takes ownership,
+// with the second request started 0 to 45 cycles later. An Upgrade whose copy
+// was invalidated on the way must complete with GRANT_M and the current data.
+class CrossedUpgrade : public Script {
+ public:
+  explicit CrossedUpgrade(const RunOptions& options) : rng_(options.seed, 14) {}
+  void begin(Plane& plane) override {
+    for (int n = 0; n < 32; ++n) {
+      uint64_t x = lineAddress(0, 0x6700 + n, 0);
+      seedLine(plane, x, rng_);
+      int offset = 3 * (n / 2 % 16);
+      add([=](Plane& p) { access(p, 3, 0, OpKind::Write, x); });
+      add([=](Plane& p) {
+        access(p, 1, 0, OpKind::Read, x);
+        access(p, 2, 0, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        access(p, 1, 1, OpKind::Write, x);
+        access(p, n % 2 ? 3 : 2, 1, OpKind::Write, x, offset);
+      });
+      add([=](Plane& p) { access(p, 0, 0, OpKind::Read, x); });
+    }
+  }
+  void finish(Plane& plane) override {
+    uint64_t withData = plane.socket(1).stats().upgradeWithData + plane.socket(2).stats().upgradeWithData;
+    std::printf("crossed Upgrade: %llu Upgrades completed with GRANT_M\n", (unsigned long long)withData);
+    if (withData == 0) {
+      plane.errors().report(plane.cycle(), "crossed Upgrade: no Upgrade lost its copy on the way, case not reached");
+    }
+  }
+
+ private:
+  Rng rng_;
+};
+
 // Random reads, writes and flushes from every socket on more lines than one
 // directory set holds, so that victim choices keep meeting new requests for
 // lines that have just been evicted or are about to be
@@ -1027,6 +1063,7 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "dr5") return std::unique_ptr<Scenario>(new DesignReview5(options));
   if (name == "dr11") return std::unique_ptr<Scenario>(new Throughput(options));
   if (name == "r1") return std::unique_ptr<Scenario>(new RaceWriteBack(options, false));
+  if (name == "r2-upgrade") return std::unique_ptr<Scenario>(new CrossedUpgrade(options));
   if (name == "model-fix-a") return std::unique_ptr<Scenario>(new RaceWriteBack(options, true));
   if (name == "model-fix-b") return std::unique_ptr<Scenario>(new RetriedUpgrade());
   if (name == "model-pipeline") return std::unique_ptr<Scenario>(new SetThrash(options));

@@ -1,0 +1,12 @@
+`verilator_config
+// Requester tracker waivers
+// Checker files are named rtl/sva/<unit>_*.sv while their modules carry the glc_ prefix
+lint_off -rule DECLFILENAME -file "*rtl/sva/rt_*.sv"
+// Messages carry the home in the line address, so the own socket id is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*strap_socket_id*"
+// Snoops wait on the socket's answer, not on the acceptance of m_snp
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*sp_rt_snp_done*"
+// No message toward the requester tracker carries flags until push is built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*msg_rt_*_flags*"
+// At the layout size a tag is wider than the entry index, and the top bits are zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*_tag*"

@@ -1,0 +1,7 @@
+rtl/rt/glc_rt_pick.v
+rtl/rt/glc_rt_retry.v
+rtl/rt/glc_rt_timeout.v
+rtl/rt/glc_rt_linebuf.v
+rtl/rt/glc_rt_deliver.v
+rtl/rt/glc_rt_snoop.v
+rtl/rt/glc_rt.v

@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*sp_rt_snp_done*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*msg_rt_*_flags*"
 // At the layout size a tag is wider than the entry index, and the top bits are zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*_tag*"
+// The checkers read only the fields that they check
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sva/rt_*.sv"

@@ -1,0 +1,2 @@
+rtl/sva/rt_sva.sv
+rtl/sva/rt_snoop_sva.sv

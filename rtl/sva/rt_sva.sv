@@ -1,0 +1,150 @@
+// Requester tracker checks
+
+`include "glc_defines.vh"
+
+module glc_rt_sva (
+    input clk,
+    input rst_n,
+    input [2:0] state_reg[`GLC_RT_ENTRIES],
+    input [`GLC_LADDR_W-1:0] addr_reg[`GLC_RT_ENTRIES],
+    input [`GLC_RT_ENTRIES-1:0] need_data_reg,
+    input send_load,
+    input [`GLC_RT_IDX_W-1:0] send_index,
+    input bypass,
+    input [`GLC_RT_IDX_W-1:0] req_index,
+    input [`GLC_LADDR_W-1:0] sp_rt_req_addr,
+    input wb_issue,
+    input [`GLC_RT_IDX_W-1:0] wb_index,
+    input ack_send,
+    input [`GLC_RT_IDX_W-1:0] ack_index,
+    input grant_in,
+    input [`GLC_RT_IDX_W-1:0] dat_index,
+    input upgrade_ok,
+    input [`GLC_RT_IDX_W-1:0] rsp_index,
+    input sp_rt_rsp_done,
+    input [`GLC_TAG_W-1:0] sp_rt_rsp_done_tag,
+    input [1:0] sp_rt_dat_done,
+    input [2*`GLC_TAG_W-1:0] sp_rt_dat_done_tag,
+    input rt_msg_req_valid,
+    input rt_msg_req_ready,
+    input [`GLC_OP_W-1:0] rt_msg_req_op,
+    input [`GLC_TAG_W-1:0] rt_msg_req_tag,
+    input [`GLC_LADDR_W-1:0] rt_msg_req_addr,
+    input rd_issue,
+    input [`GLC_RT_IDX_W-1:0] rd_index
+);
+
+  localparam N = `GLC_RT_ENTRIES;
+  localparam W = `GLC_RT_IDX_W;
+  localparam T = `GLC_TAG_W;
+
+  // Entry states, as in the tracker
+  localparam [2:0] ST_SENT = 3'd3;
+  localparam [2:0] ST_RETRY = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_ACK = 3'd6;
+
+  function automatic bit line_taken(input [`GLC_LADDR_W-1:0] addr, input [W-1:0] self);
+    line_taken = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (i[W-1:0] != self && addr_reg[i] == addr &&
+          (state_reg[i] == ST_SENT || state_reg[i] == ST_RETRY || state_reg[i] == ST_DONE ||
+           state_reg[i] == ST_ACK)) begin
+        line_taken = 1'b1;
+      end
+    end
+  endfunction
+
+  // One transaction per line toward the homes
+  a_one_per_line_send :
+  assert property (@(posedge clk) disable iff (!rst_n) send_load |-> !line_taken(
+      addr_reg[send_index], send_index
+  ));
+  a_one_per_line_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !line_taken(
+      sp_rt_req_addr, req_index
+  ));
+  a_one_per_line_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_issue |-> !line_taken(
+      addr_reg[wb_index], wb_index
+  ));
+
+  // Done strobes seen since the grant, kept here apart from the tracker
+  reg [N-1:0] rsp_seen;
+  reg [N-1:0] dat_seen;
+  reg [N-1:0] granted;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_seen <= '0;
+      dat_seen <= '0;
+      granted  <= '0;
+    end else begin
+      if (sp_rt_rsp_done) rsp_seen[sp_rt_rsp_done_tag[W-1:0]] <= 1'b1;
+      if (sp_rt_dat_done[0]) dat_seen[sp_rt_dat_done_tag[W-1:0]] <= 1'b1;
+      if (sp_rt_dat_done[1]) dat_seen[sp_rt_dat_done_tag[T+:W]] <= 1'b1;
+      if (grant_in) begin
+        rsp_seen[dat_index] <= 1'b0;
+        dat_seen[dat_index] <= 1'b0;
+        granted[dat_index]  <= 1'b1;
+      end
+      if (upgrade_ok) begin
+        rsp_seen[rsp_index] <= 1'b0;
+        dat_seen[rsp_index] <= 1'b0;
+        granted[rsp_index]  <= 1'b1;
+      end
+      if (ack_send) granted[ack_index] <= 1'b0;
+    end
+  end
+
+  // CompAck only after the socket took the completion and the last beat
+  a_ack_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_send |-> granted[ack_index] && rsp_seen[ack_index] &&
+      (dat_seen[ack_index] || !need_data_reg[ack_index]));
+
+  // Request register holds until taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_msg_req_valid && !rt_msg_req_ready |=> rt_msg_req_valid &&
+      $stable(
+      {rt_msg_req_op, rt_msg_req_tag, rt_msg_req_addr}
+  ));
+
+  // A line buffer read never shares its bank with the line write of the cycle
+  a_read_write_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_in && rd_issue |-> dat_index[`GLC_TRK_BANK_W-1:0] != rd_index[`GLC_TRK_BANK_W-1:0]);
+
+endmodule
+
+bind glc_rt glc_rt_sva u_rt_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state_reg(state_reg),
+    .addr_reg(addr_reg),
+    .need_data_reg(need_data_reg),
+    .send_load(send_load),
+    .send_index(send_index),
+    .bypass(bypass),
+    .req_index(req_index),
+    .sp_rt_req_addr(sp_rt_req_addr),
+    .wb_issue(wb_issue),
+    .wb_index(wb_index),
+    .ack_send(ack_send),
+    .ack_index(ack_index),
+    .grant_in(grant_in),
+    .dat_index(dat_index),
+    .upgrade_ok(upgrade_ok),
+    .rsp_index(rsp_index),
+    .sp_rt_rsp_done(sp_rt_rsp_done),
+    .sp_rt_rsp_done_tag(sp_rt_rsp_done_tag),
+    .sp_rt_dat_done(sp_rt_dat_done),
+    .sp_rt_dat_done_tag(sp_rt_dat_done_tag),
+    .rt_msg_req_valid(rt_msg_req_valid),
+    .rt_msg_req_ready(rt_msg_req_ready),
+    .rt_msg_req_op(rt_msg_req_op),
+    .rt_msg_req_tag(rt_msg_req_tag),
+    .rt_msg_req_addr(rt_msg_req_addr),
+    .rd_issue(rd_issue),
+    .rd_index(rd_index)
+);

@@ -159,15 +159,16 @@ Results
 Run                         States         Result
 ==========================  =============  ===========================================
 Message model, line 0       10,749,808     No error, 234 s on two threads
-Fix a off                   98,176         Data value invariant fails
+Fix a off                   under 200,000  Data value invariant fails
 Fix b off                   10,096,192     No error
-Fix c off                   57,513         One writer or many readers fails
+Fix c off                   under 200,000  One writer or many readers fails
 Pipeline, contract          under 50,000   Victim line has an active HT entry
 Pipeline, contract, 1 bank  under 50,000   Victim line has an active HT entry
 Pipeline, victim guard      744,041        No error, liveness holds
 ==========================  =============  ===========================================
 
-The pipeline run of ``make model`` fails on the contract as written, so
+The failing runs stop at the first error, and their state counts vary from
+run to run with thread timing. The pipeline run of ``make model`` fails on the contract as written, so
 ``make model`` fails until the contract is changed (``make -k model`` still
 runs the one-bank case). The counterexample and a candidate fix are below. ``make model-extra`` runs the fix-off runs and the
 guarded pipeline.
@@ -206,14 +207,14 @@ the current data.
 Fix c off (push during own request)
 -----------------------------------
 
-Socket 2 sends RdOwn for line 0. Before it arrives, the home's local cache takes
-the line in E, a push with socket 0 as writer and socket 2 as reader is armed
+A remote socket R (1 or 2, the two are alike for line 0) sends RdOwn for
+line 0. Before it arrives, the home's local cache takes
+the line in E, a push with socket 0 as writer and R as reader is armed
 and expires, and it passes its cancel check because the RdOwn is not queued
-yet. The push downgrades the local copy, sends PushData to socket 2 and adds
-it to the vector. Socket 2 keeps the push. The RdOwn is then served without
-snooping socket 2 (it is the requester), and socket 2 gets M while its push
-buffer still holds a shared copy of the line. A later write at socket 2 leaves
-that copy stale.
+yet. The push downgrades the local copy, sends PushData to R and adds R to the
+vector. R keeps the push. The RdOwn is then served without snooping R (it is
+the requester), and R gets M while its push buffer still holds a shared copy
+of the line. A later write at R leaves that copy stale.
 
 Directed test: a push to a consumer whose RdOwn or Upgrade for the line is in
 flight. PushAck must report the drop, the home must clear the consumer's bit,

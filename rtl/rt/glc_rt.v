@@ -401,7 +401,8 @@ module glc_rt (
   wire req_out_free = !req_out_valid_reg || rt_msg_req_ready;
   wire send_any;
   wire send_load = send_any && req_out_free;
-  wire bypass = alloc && !link && !req_is_wb && !send_any && req_out_free;
+  // A request whose line ends this cycle waits one cycle, after the CompAck
+  wire bypass = alloc && !(|line_hit) && !req_is_wb && !send_any && req_out_free;
 
   glc_rt_pick #(
       .N(N),

@@ -54,6 +54,7 @@ static std::mt19937_64 rng;
 static uint64_t cycle = 0;
 static int errors = 0;
 static uint64_t run_seed = 1;
+static int max_errors = 40;
 static uint64_t trace_line = ~0ull;
 
 // Message log of one line, for reducing a failure
@@ -1451,7 +1452,7 @@ static void step() {
     for (auto &fn : pending) fn();
   }
   cycle++;
-  if (errors >= 40) {
+  if (errors >= max_errors) {
     std::printf("FAIL: stopped after %d errors (seed %llu)\n", errors, (unsigned long long)run_seed);
     std::exit(1);
   }
@@ -1480,6 +1481,17 @@ static bool quiet() {
 
 static void dump_outstanding() {
   int shown = 0;
+  std::printf("  outputs: snp %d rsp %d dat %d m_req %d m_rsp %d m_dat %d, readies: req %d rsp %d dat %d con %d, idle %d\n",
+              top->ht_msg_snp_valid, top->ht_msg_rsp_valid, top->ht_msg_dat_valid, top->ht_sp_req_valid,
+              top->ht_sp_rsp_valid, top->ht_sp_dat_valid, top->msg_ht_req_ready, top->msg_ht_rsp_ready,
+              top->msg_ht_dat_ready, top->sp_ht_con_ready, top->ht_idle);
+  for (int c = 0; c < 3; c++) {
+    size_t queued = 0;
+    for (int s = 0; s < kSockets; s++) queued += net_in[c].fifo[s].size();
+    std::printf("  inbound class %d: %zu queued, holding %d\n", c, queued, net_in[c].holding);
+  }
+  for (int s = 0; s < kSockets; s++)
+    if (!remotes[s].retried.empty()) std::printf("  socket %d owed %zu CreditGrants\n", s, remotes[s].retried.size());
   for (int s = 0; s < kSockets; s++) {
     for (auto &entry : remotes[s].out) {
       if (shown++ < 12)
@@ -1567,6 +1579,7 @@ static void end_checks(const char *phase) {
   CHECK(stats.retry_events == stats.retries_sent, "%s: %llu Retry events against %llu Retry messages", phase,
         (unsigned long long)stats.retry_events, (unsigned long long)stats.retries_sent);
   CHECK(expected_errs == 0, "%s: %d expected error reports missing", phase, expected_errs);
+  expected_errs = 0;
   CHECK(top->ht_idle && top->dir_idle, "%s: nothing in flight, but ht_idle %d dir_idle %d", phase, top->ht_idle,
         top->dir_idle);
 }
@@ -1903,6 +1916,7 @@ int main(int argc, char **argv) {
   int phases = 15;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+maxerr=", 8)) max_errors = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+phases=", 8)) phases = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoull(argv[i] + 7, nullptr, 16);
     if (!std::strncmp(argv[i], "+cycles=", 8)) length = std::strtoull(argv[i] + 8, nullptr, 0);
@@ -1914,8 +1928,6 @@ int main(int argc, char **argv) {
   half = int(rng() & 1);
   std::printf("seed %llu: home socket %d, half %d, %d entries\n", (unsigned long long)seed, home_id, half, kHtEntries);
   top->strap_socket_id = home_id;
-  top->strap_dim = 3;
-  top->strap_half = half;
   top->cfg_trk_timeout = 0x100000;
   top->cfg_push_thresh = 3;
   set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);

@@ -6,8 +6,6 @@ module tb_ht_top (
     input clk,
     input rst_n,
     input [`GLC_SOCK_W-1:0] strap_socket_id,
-    input [1:0] strap_dim,
-    input strap_half,
 
     // Configuration
     input [3:0] cfg_ht_rsv_sock,
@@ -179,8 +177,6 @@ module tb_ht_top (
       .clk(clk),
       .rst_n(rst_n),
       .strap_socket_id(strap_socket_id),
-      .strap_dim(strap_dim),
-      .strap_half(strap_half),
       .cfg_ht_rsv_sock(cfg_ht_rsv_sock),
       .cfg_ht_rsv_push(cfg_ht_rsv_push),
       .cfg_ht_rsv_evict(cfg_ht_rsv_evict),

@@ -1,0 +1,120 @@
+// Home tracker entry accounting: reserve use per source, shared pool use,
+// and the per-socket counts of Retry still owed a CreditGrant.
+
+`include "glc_defines.vh"
+
+module glc_ht_pool (
+    input clk,
+    input rst_n,
+    input [3:0] cfg_ht_rsv_sock,
+    input [3:0] cfg_ht_rsv_push,
+    input [3:0] cfg_ht_rsv_evict,
+    input [8:0] cfg_ht_shared,
+
+    input [`GLC_SRC_W-1:0] query_src,
+    output can_reserve,
+    output can_share,
+
+    input take_valid,
+    input [`GLC_SRC_W-1:0] take_src,
+    input take_shared,
+    input release_valid,
+    input [`GLC_SRC_W-1:0] release_src,
+    input release_shared,
+
+    input retry_valid,
+    input [`GLC_SOCK_W-1:0] retry_sock,
+    output any_owed,
+    output [`GLC_SOCK_W-1:0] grant_sock,
+    input grant_fire,
+
+    output [`GLC_NSOCK*(`GLC_HT_IDX_W+1)-1:0] owed,
+    output [`GLC_NSRC*(`GLC_HT_IDX_W+1)-1:0] used,
+    output [`GLC_HT_IDX_W:0] shared_used
+);
+
+  localparam NSRC = `GLC_NSRC;
+  localparam NSOCK = `GLC_NSOCK;
+  localparam CNT_W = `GLC_HT_IDX_W + 1;
+
+  reg [CNT_W-1:0] used_reg[0:NSRC-1];
+  reg [CNT_W-1:0] owed_reg[0:NSOCK-1];
+  reg [CNT_W-1:0] shared_used_reg;
+
+  // Reserve size of a source
+  function [3:0] reserve_of;
+    input [`GLC_SRC_W-1:0] src;
+    begin
+      if (src == `GLC_SRC_PUSH) reserve_of = cfg_ht_rsv_push;
+      else if (src == `GLC_SRC_EVICT) reserve_of = cfg_ht_rsv_evict;
+      else reserve_of = cfg_ht_rsv_sock;
+    end
+  endfunction
+
+  assign can_reserve = used_reg[query_src] < {{(CNT_W - 4) {1'b0}}, reserve_of(query_src)};
+  assign can_share   = {{(10 - CNT_W) {1'b0}}, shared_used_reg} < {1'b0, cfg_ht_shared};
+
+  // Round-robin among owed sockets
+  wire [NSOCK-1:0] owed_any;
+  wire [NSOCK-1:0] grant_onehot;
+  genvar sock;
+  generate
+    for (sock = 0; sock < NSOCK; sock = sock + 1) begin : g_owed
+      assign owed_any[sock] = owed_reg[sock] != {CNT_W{1'b0}};
+      assign owed[sock*CNT_W+:CNT_W] = owed_reg[sock];
+    end
+  endgenerate
+
+  glc_arb_rr #(
+      .N(NSOCK)
+  ) u_grant_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(owed_any),
+      .advance(grant_fire),
+      .grant(grant_onehot)
+  );
+
+  reg [`GLC_SOCK_W-1:0] grant_index;
+  integer pick;
+  always @(*) begin
+    grant_index = {`GLC_SOCK_W{1'b0}};
+    for (pick = 0; pick < NSOCK; pick = pick + 1) begin
+      if (grant_onehot[pick]) grant_index = pick[`GLC_SOCK_W-1:0];
+    end
+  end
+
+  assign any_owed   = |owed_any;
+  assign grant_sock = grant_index;
+
+  // Counters
+  integer index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < NSRC; index = index + 1) used_reg[index] <= {CNT_W{1'b0}};
+      for (index = 0; index < NSOCK; index = index + 1) owed_reg[index] <= {CNT_W{1'b0}};
+      shared_used_reg <= {CNT_W{1'b0}};
+    end else begin
+      for (index = 0; index < NSRC; index = index + 1) begin
+        used_reg[index] <= used_reg[index] +
+            {{(CNT_W - 1) {1'b0}}, take_valid && !take_shared && take_src == index[`GLC_SRC_W-1:0]} -
+            {{(CNT_W - 1) {1'b0}}, release_valid && !release_shared && release_src == index[`GLC_SRC_W-1:0]};
+      end
+      shared_used_reg <= shared_used_reg + {{(CNT_W - 1) {1'b0}}, take_valid && take_shared} -
+          {{(CNT_W - 1) {1'b0}}, release_valid && release_shared};
+      for (index = 0; index < NSOCK; index = index + 1) begin
+        owed_reg[index] <= owed_reg[index] +
+            {{(CNT_W - 1) {1'b0}}, retry_valid && retry_sock == index[`GLC_SOCK_W-1:0]} -
+            {{(CNT_W - 1) {1'b0}}, grant_fire && grant_index == index[`GLC_SOCK_W-1:0]};
+      end
+    end
+  end
+
+  generate
+    for (sock = 0; sock < NSRC; sock = sock + 1) begin : g_used
+      assign used[sock*CNT_W+:CNT_W] = used_reg[sock];
+    end
+  endgenerate
+  assign shared_used = shared_used_reg;
+
+endmodule

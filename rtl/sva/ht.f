@@ -1,0 +1,2 @@
+rtl/sva/ht_entry_sva.sv
+rtl/sva/ht_track_sva.sv

@@ -1,0 +1,127 @@
+// Home tracker checks: line heads, pools, owed counts and queue space
+
+`include "glc_defines.vh"
+
+module glc_ht_track_sva (
+    input clk,
+    input rst_n,
+    input [`GLC_HT_ENTRIES-1:0] e_valid,
+    input [`GLC_HT_ENTRIES-1:0] granted_reg,
+    input [`GLC_HT_ENTRIES-1:0] e_way_valid,
+    input alloc_fire,
+    input alloc_head,
+    input victim_first,
+    input [`GLC_HT_ENTRIES-1:0] head_match,
+    input [`GLC_HT_IDX_W-1:0] head_entry,
+    input free_fire,
+    input free_has_next,
+    input [`GLC_HT_IDX_W-1:0] free_entry,
+    input [`GLC_HT_IDX_W-1:0] free_next,
+    input [`GLC_HT_ENTRIES*`GLC_LADDR_W-1:0] e_addr,
+    input retry_fire,
+    input [`GLC_SOCK_W-1:0] sel_sock,
+    input grant_use,
+    input [`GLC_SOCK_W-1:0] grant_sock,
+    input [`GLC_NSOCK*(`GLC_HT_IDX_W+1)-1:0] owed,
+    input [`GLC_NSRC*(`GLC_HT_IDX_W+1)-1:0] used,
+    input [`GLC_HT_IDX_W:0] shared_used,
+    input dir_ht_rsp_victim_valid,
+    input victim_in_ready,
+    input line_rd_data_valid,
+    input dat_fifo_in_ready,
+    input beat_rd_data_valid,
+    input beat_fifo_in_ready
+);
+
+  localparam CNT_W = `GLC_HT_IDX_W + 1;
+  localparam LADDR_W = `GLC_LADDR_W;
+
+  // One head per line: a new head finds none, a promoted entry is on the freed head's line
+  a_new_head_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && alloc_head && !victim_first |-> head_match == '0);
+  a_victim_head_unlooked :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire && victim_first |-> $onehot(
+      head_match
+  ) && !e_way_valid[head_entry]);
+  a_promote_same_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_fire && free_has_next |->
+      e_addr[free_next*LADDR_W+:LADDR_W] == e_addr[free_entry*LADDR_W+:LADDR_W] &&
+      e_valid[free_next]);
+
+  // Owed counts equal Retry sent less CreditGrant sent, per socket
+  logic [31:0] retries[`GLC_NSOCK];
+  logic [31:0] grants [`GLC_NSOCK];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < `GLC_NSOCK; s++) begin
+        retries[s] <= 0;
+        grants[s]  <= 0;
+      end
+    end else begin
+      if (retry_fire) retries[sel_sock] <= retries[sel_sock] + 1;
+      if (grant_use) grants[grant_sock] <= grants[grant_sock] + 1;
+    end
+  end
+
+  for (genvar s = 0; s < `GLC_NSOCK; s++) begin : g_owed
+    a_owed_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(owed[s*CNT_W+:CNT_W]) == retries[s] - grants[s] && grants[s] <= retries[s]);
+  end
+
+  // Entry conservation: every counted slot is an active or a granted entry
+  function automatic int slots_counted();
+    int total = int'(shared_used);
+    for (int s = 0; s < `GLC_NSRC; s++) total += int'(used[s*CNT_W+:CNT_W]);
+    return total;
+  endfunction
+
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_counted() == $countones(
+      e_valid | granted_reg
+  ));
+  a_granted_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (e_valid & granted_reg) == '0);
+
+  // Queues never overflow
+  a_victim_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_ht_rsp_victim_valid |-> victim_in_ready);
+  a_dat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_rd_data_valid |-> dat_fifo_in_ready);
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_rd_data_valid |-> beat_fifo_in_ready);
+
+endmodule
+
+bind glc_ht glc_ht_track_sva u_ht_track_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .e_valid(e_valid),
+    .granted_reg(granted_reg),
+    .e_way_valid(e_way_valid),
+    .alloc_fire(alloc_fire),
+    .alloc_head(alloc_head),
+    .victim_first(victim_first),
+    .head_match(head_match),
+    .head_entry(head_entry),
+    .free_fire(free_fire),
+    .free_has_next(free_has_next),
+    .free_entry(free_entry),
+    .free_next(free_next),
+    .e_addr(e_addr),
+    .retry_fire(retry_fire),
+    .sel_sock(sel_sock),
+    .grant_use(grant_use),
+    .grant_sock(grant_sock),
+    .owed(owed),
+    .used(used),
+    .shared_used(shared_used),
+    .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
+    .victim_in_ready(victim_in_ready),
+    .line_rd_data_valid(line_rd_data_valid),
+    .dat_fifo_in_ready(dat_fifo_in_ready),
+    .beat_rd_data_valid(beat_rd_data_valid),
+    .beat_fifo_in_ready(beat_fifo_in_ready)
+);

@@ -65,6 +65,10 @@ module glc_rtr_in #(
   reg [     IDX_W-1:0] head_reg        [  0:NVC-1];
   reg [     IDX_W-1:0] head_next       [  0:NVC-1];
   reg [     IDX_W-1:0] tail_reg        [  0:NVC-1];
+  // Slot info of every queue head, copied so that the offer does not read the
+  // deep info array
+  reg [    INFO_W-1:0] head_info_reg   [  0:NVC-1];
+  reg [    INFO_W-1:0] head_info_next  [  0:NVC-1];
   reg [     IDX_W-1:0] tail_next       [  0:NVC-1];
   reg [     IDX_W-1:0] chain_reg       [0:DEPTH-1];
   reg [    INFO_W-1:0] info_reg        [0:DEPTH-1];
@@ -93,7 +97,7 @@ module glc_rtr_in #(
     for (v = 0; v < NVC; v = v + 1) begin
       queued[v] = count_reg[v] != {CNT_W{1'b0}};
       cand_valid[v] = queued[v] | (in_valid & (in_vc == v[VC_W-1:0]));
-      info = queued[v] ? info_reg[head_reg[v]] : in_info;
+      info = queued[v] ? head_info_reg[v] : in_info;
       port = (INJECT != 0) ? LANE[PORT_W-1:0] : info[PORT_W-1:0];
       cand_head[v] = ~info[INFO_W-1];
       cand_two[v] = v[`GLC_CLASS_W-1:0] == `GLC_CLASS_DAT;
@@ -149,50 +153,86 @@ module glc_rtr_in #(
   wire             unload;
   wire             write;
   wire [IDX_W-1:0] freed_slot;
+  wire             in_queued;
 
   assign bypass     = grant & ~queued[pick_vc];
   assign unload     = grant & queued[pick_vc];
   assign write      = in_valid & ~bypass;
   assign freed_slot = head_reg[pick_vc];
+  assign in_queued  = queued[in_vc];
+
+  // Plus and minus one as carry chains on the registered counts, so that the
+  // late grant only selects among them
+  function [CNT_W-1:0] plus_one;
+    input [CNT_W-1:0] value;
+    integer b;
+    reg carry;
+    begin
+      carry = 1'b1;
+      for (b = 0; b < CNT_W; b = b + 1) begin
+        plus_one[b] = value[b] ^ carry;
+        carry = carry & value[b];
+      end
+    end
+  endfunction
+
+  function [CNT_W-1:0] minus_one;
+    input [CNT_W-1:0] value;
+    integer b;
+    reg borrow;
+    begin
+      borrow = 1'b1;
+      for (b = 0; b < CNT_W; b = b + 1) begin
+        minus_one[b] = value[b] ^ borrow;
+        borrow = borrow & ~value[b];
+      end
+    end
+  endfunction
 
   // Per-VC lists
-  reg [CNT_W-1:0] remain;
-  reg             pop_here;
-  reg             push_here;
-  reg             append;
+  reg pop_here;
+  reg push_here;
+  reg remain_zero;
 
   always @(*) begin
-    append = 1'b0;
     for (v = 0; v < NVC; v = v + 1) begin
-      pop_here  = unload & (pick_vc == v[VC_W-1:0]);
+      pop_here = unload & (pick_vc == v[VC_W-1:0]);
       push_here = write & (in_vc == v[VC_W-1:0]);
-      remain    = count_reg[v] - {{(CNT_W - 1) {1'b0}}, pop_here};
-      count_next[v] = remain + {{(CNT_W - 1) {1'b0}}, push_here};
+      remain_zero = count_reg[v] == {CNT_W{1'b0}} ||
+          (count_reg[v] == {{(CNT_W - 1) {1'b0}}, 1'b1} && pop_here);
 
-      head_next[v] = head_reg[v];
-      if (pop_here) head_next[v] = chain_reg[head_reg[v]];
-      if (push_here && remain == {CNT_W{1'b0}}) head_next[v] = free_head_reg;
+      if (pop_here && !push_here) count_next[v] = minus_one(count_reg[v]);
+      else if (push_here && !pop_here) count_next[v] = plus_one(count_reg[v]);
+      else count_next[v] = count_reg[v];
+
+      if (push_here && remain_zero) begin
+        head_next[v] = free_head_reg;
+        head_info_next[v] = in_info;
+      end else if (pop_here) begin
+        head_next[v] = chain_reg[head_reg[v]];
+        head_info_next[v] = info_reg[chain_reg[head_reg[v]]];
+      end else begin
+        head_next[v] = head_reg[v];
+        head_info_next[v] = head_info_reg[v];
+      end
       tail_next[v] = push_here ? free_head_reg : tail_reg[v];
-
-      if (push_here && remain != {CNT_W{1'b0}}) append = 1'b1;
     end
   end
 
   // Free list
-  reg [CNT_W-1:0] after_alloc;
-  reg             free_append;
+  reg free_empty_after;
 
   always @(*) begin
-    after_alloc     = free_count_reg - {{(CNT_W - 1) {1'b0}}, write};
-    free_count_next = after_alloc + {{(CNT_W - 1) {1'b0}}, unload};
-    free_append     = 1'b0;
-    if (unload && after_alloc == {CNT_W{1'b0}}) begin
+    free_empty_after = free_count_reg == {{(CNT_W - 1) {1'b0}}, write};
+    if (write && !unload) free_count_next = minus_one(free_count_reg);
+    else if (unload && !write) free_count_next = plus_one(free_count_reg);
+    else free_count_next = free_count_reg;
+    if (unload && free_empty_after) begin
       free_head_next = freed_slot;
       free_tail_next = freed_slot;
     end else begin
       free_head_next = write ? chain_reg[free_head_reg] : free_head_reg;
       free_tail_next = unload ? freed_slot : free_tail_reg;
-      free_append    = unload;
     end
   end
 
@@ -219,8 +259,9 @@ module glc_rtr_in #(
     if (!rst_n) begin
       for (v = 0; v < NVC; v = v + 1) begin
         count_reg[v] <= {CNT_W{1'b0}};
-        head_reg[v]  <= {IDX_W{1'b0}};
-        tail_reg[v]  <= {IDX_W{1'b0}};
+        head_reg[v] <= {IDX_W{1'b0}};
+        head_info_reg[v] <= {INFO_W{1'b0}};
+        tail_reg[v] <= {IDX_W{1'b0}};
       end
       free_head_reg  <= {IDX_W{1'b0}};
       free_tail_reg  <= {IDX_W{1'b1}};
@@ -228,8 +269,9 @@ module glc_rtr_in #(
     end else begin
       for (v = 0; v < NVC; v = v + 1) begin
         count_reg[v] <= count_next[v];
-        head_reg[v]  <= head_next[v];
-        tail_reg[v]  <= tail_next[v];
+        head_reg[v] <= head_next[v];
+        head_info_reg[v] <= head_info_next[v];
+        tail_reg[v] <= tail_next[v];
       end
       free_head_reg  <= free_head_next;
       free_tail_reg  <= free_tail_next;
@@ -238,14 +280,20 @@ module glc_rtr_in #(
   end
 
   // Chain pointers, two writes a cycle to different slots
+  // Both writes are made without waiting for the output grant. The pointer of
+  // a list's last slot is never read, so a write that turns out unneeded is
+  // harmless: an append to a VC whose only flit leaves in the same cycle lands
+  // on the slot being freed, which becomes the free tail, and a free append
+  // with no departure lands on the free tail itself. Only an empty list has a
+  // stale tail, so each write waits for its list to be nonempty.
   always @(posedge clk) begin
     if (!rst_n) begin
       for (k = 0; k < DEPTH; k = k + 1) begin
         chain_reg[k] <= k[IDX_W-1:0] + 1'b1;
       end
     end else begin
-      if (append) chain_reg[tail_reg[in_vc]] <= free_head_reg;
-      if (free_append) chain_reg[free_tail_reg] <= freed_slot;
+      if (in_valid && in_queued) chain_reg[tail_reg[in_vc]] <= free_head_reg;
+      if (free_count_reg != {CNT_W{1'b0}}) chain_reg[free_tail_reg] <= freed_slot;
     end
   end
 
@@ -291,8 +339,9 @@ module glc_rtr_in #(
     end
   end
 
+  // Loaded every cycle to keep the arrival strobe off the flit flops
   always @(posedge clk) begin
-    if (bypass) bypass_flit_reg <= in_flit;
+    bypass_flit_reg <= in_flit;
   end
 
   assign st_flit    = bypass_reg ? bypass_flit_reg : ram_rdata;

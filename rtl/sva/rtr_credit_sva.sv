@@ -55,7 +55,5 @@ bind glc_rtr_credit glc_rtr_credit_sva #(
     .ret_valid(ret_valid),
     .ret_vc(ret_vc),
     .ret_num(ret_num),
-    .occs({
-      occ_reg[7], occ_reg[6], occ_reg[5], occ_reg[4], occ_reg[3], occ_reg[2], occ_reg[1], occ_reg[0]
-    })
+    .occs({occ[7], occ[6], occ[5], occ[4], occ[3], occ[2], occ[1], occ[0]})
 );

@@ -31,7 +31,7 @@ ci: lint test elab mutants
 # Lint: each shipped build at both sizes, Verilator then slang; a warning fails
 lint:
 	@set -e; for size in $(SIZES); do for top in $(LINT_TOPS); do \
-	  def=$$( [ $$size = pnr ] && echo -DGLC_PNR_SIZE ); \
+	  def=$$( [ $$size = pnr ] && echo -DGLC_PNR_SIZE || true ); \
 	  echo "lint $$top ($$size)"; \
 	  $(VERILATOR) --lint-only -Wall -Irtl $$def --top-module $$top $(LINT_WAIVERS) -f $(RTL_F); \
 	  $(SLANG) -q --top $$top -Irtl $$def -f $(RTL_F) -Werror; \

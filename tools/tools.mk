@@ -7,7 +7,7 @@ GATESYN ?= gatesyn
 # because its simulation model is a latch.
 elab:
 	@set -e; for size in $(SIZES); do \
-	  def=$$( [ $$size = pnr ] && echo -DGLC_PNR_SIZE ); \
+	  def=$$( [ $$size = pnr ] && echo -DGLC_PNR_SIZE || true ); \
 	  echo "elab $(LINT_TOPS) ($$size)"; \
 	  for top in $(LINT_TOPS); do \
 	    $(GATESYN) lint --top $$top --rules chip --no-latches --blackbox glc_clock_gate -I rtl $$def -f $(RTL_F); \

@@ -134,9 +134,6 @@ module glc_rt (
   localparam [2:0] ST_DONE = 3'd5;
   localparam [2:0] ST_ACK = 3'd6;
 
-  localparam [3:0] ERR_UNEXPECTED = 4'd5;
-  localparam [3:0] ERR_TIMEOUT = 4'd7;
-
   reg run_reg;
 
   // Entry table
@@ -614,14 +611,11 @@ module glc_rt (
   reg dlv_land_lane_reg;
   reg [W-1:0] dlv_land_index_reg;
   reg [A-1:0] dlv_land_addr_reg;
-  reg dat_land_valid_reg;
-  reg dat_land_snoop_reg;
-  reg dat_out_valid_reg;
 
   wire [1:0] lane_ok = lane_room & ~({2{dlv_land_valid_reg}} &
       {dlv_land_lane_reg, !dlv_land_lane_reg});
   wire dlv_held = line_at_socket(addr_reg[dlv_index], slot_at_socket, slot_addr);
-  wire dat_read_ok = !dat_out_valid_reg && !dat_land_valid_reg && !(|snp_line_valid);
+  wire dat_read_ok;
   wire [2:0] rd_req;
   wire [2:0] rd_grant;
 
@@ -715,78 +709,39 @@ module glc_rt (
   );
 
   // Data messages toward the homes
-  reg [HW-1:0] dat_land_dest_reg;
-  reg [T-1:0] dat_land_tag_reg;
-  reg [A-1:0] dat_land_addr_reg;
-  reg [FW-1:0] dat_land_flags_reg;
-  reg [HW-1:0] dat_out_dest_reg;
-  reg [`GLC_OP_W-1:0] dat_out_op_reg;
-  reg [T-1:0] dat_out_tag_reg;
-  reg [A-1:0] dat_out_addr_reg;
-  reg [FW-1:0] dat_out_flags_reg;
-  reg [LW-1:0] dat_out_data_reg;
+  wire dat_out_idle;
 
-  wire dat_out_free = !dat_out_valid_reg || rt_msg_dat_ready;
-  wire lane_line_ok = dat_out_free && !dat_land_valid_reg;
-
-  assign snp_line_ready[0] = lane_line_ok;
-  assign snp_line_ready[1] = lane_line_ok && !snp_line_valid[0];
-
-  wire [1:0] snp_line_take = snp_line_valid & snp_line_ready;
-  wire line_pick = snp_line_take[1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dat_land_valid_reg <= 1'b0;
-      dat_out_valid_reg  <= 1'b0;
-    end else begin
-      dat_land_valid_reg <= wb_issue || snp_read_grant;
-      if (dat_land_valid_reg || (|snp_line_take)) begin
-        dat_out_valid_reg <= 1'b1;
-      end else if (rt_msg_dat_ready) begin
-        dat_out_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_issue) begin
-      dat_land_snoop_reg <= 1'b0;
-      dat_land_dest_reg  <= addr_reg[wb_index][`GLC_HOME_MSB:`GLC_HOME_LSB];
-      dat_land_tag_reg   <= wb_tag;
-      dat_land_addr_reg  <= addr_reg[wb_index];
-      dat_land_flags_reg <= {FW{1'b0}};
-    end else if (snp_read_grant) begin
-      dat_land_snoop_reg <= 1'b1;
-      dat_land_dest_reg  <= snp_read_dest;
-      dat_land_tag_reg   <= snp_read_tag;
-      dat_land_addr_reg  <= snp_read_addr;
-      dat_land_flags_reg <= snp_read_flags;
-    end
-    if (dat_land_valid_reg) begin
-      dat_out_dest_reg  <= dat_land_dest_reg;
-      dat_out_op_reg    <= dat_land_snoop_reg ? `GLC_OP_SNP_RSP_DATA : `GLC_OP_WRITE_BACK;
-      dat_out_tag_reg   <= dat_land_tag_reg;
-      dat_out_addr_reg  <= dat_land_addr_reg;
-      dat_out_flags_reg <= dat_land_flags_reg;
-      dat_out_data_reg  <= rd_data;
-    end else if (|snp_line_take) begin
-      dat_out_dest_reg  <= snp_line_dest[line_pick*HW+:HW];
-      dat_out_op_reg    <= `GLC_OP_SNP_RSP_DATA;
-      dat_out_tag_reg   <= snp_line_tag[line_pick*T+:T];
-      dat_out_addr_reg  <= snp_line_addr[line_pick*A+:A];
-      dat_out_flags_reg <= snp_line_flags[line_pick*FW+:FW];
-      dat_out_data_reg  <= snp_line_data[line_pick*LW+:LW];
-    end
-  end
-
-  assign rt_msg_dat_valid = dat_out_valid_reg;
-  assign rt_msg_dat_dest = dat_out_dest_reg;
-  assign rt_msg_dat_op = dat_out_op_reg;
-  assign rt_msg_dat_tag = dat_out_tag_reg;
-  assign rt_msg_dat_addr = dat_out_addr_reg;
-  assign rt_msg_dat_flags = dat_out_flags_reg;
-  assign rt_msg_dat_data = dat_out_data_reg;
+  glc_rt_dat_out u_dat_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wb_issue(wb_issue),
+      .wb_dest(addr_reg[wb_index][`GLC_HOME_MSB:`GLC_HOME_LSB]),
+      .wb_tag(wb_tag),
+      .wb_addr(addr_reg[wb_index]),
+      .snp_read_grant(snp_read_grant),
+      .snp_read_dest(snp_read_dest),
+      .snp_read_tag(snp_read_tag),
+      .snp_read_addr(snp_read_addr),
+      .snp_read_flags(snp_read_flags),
+      .rd_data(rd_data),
+      .snp_line_valid(snp_line_valid),
+      .snp_line_ready(snp_line_ready),
+      .snp_line_dest(snp_line_dest),
+      .snp_line_tag(snp_line_tag),
+      .snp_line_addr(snp_line_addr),
+      .snp_line_flags(snp_line_flags),
+      .snp_line_data(snp_line_data),
+      .read_ok(dat_read_ok),
+      .rt_msg_dat_valid(rt_msg_dat_valid),
+      .rt_msg_dat_ready(rt_msg_dat_ready),
+      .rt_msg_dat_dest(rt_msg_dat_dest),
+      .rt_msg_dat_op(rt_msg_dat_op),
+      .rt_msg_dat_tag(rt_msg_dat_tag),
+      .rt_msg_dat_addr(rt_msg_dat_addr),
+      .rt_msg_dat_flags(rt_msg_dat_flags),
+      .rt_msg_dat_data(rt_msg_dat_data),
+      .idle(dat_out_idle)
+  );
 
   // CompAck and snoop answers toward the homes
   reg rsp_msg_valid_reg;
@@ -1032,61 +987,29 @@ module glc_rt (
       .report_index(timeout_index)
   );
 
-  // Error reports, one a cycle. A report that finds its source still holding
-  // an earlier one is lost, which only a burst of protocol faults can cause.
-  reg rsp_err_reg;
-  reg [A-1:0] rsp_err_addr_reg;
-  reg dat_err_reg;
-  reg [A-1:0] dat_err_addr_reg;
-  reg snp_err_reg;
-  reg [A-1:0] snp_err_addr_reg;
-  reg err_valid_reg;
-  reg [3:0] err_code_reg;
-  reg [A-1:0] err_addr_reg;
+  // Error reports
+  wire errlog_idle;
 
-  wire report_rsp = rsp_err_reg;
-  wire report_dat = dat_err_reg && !rsp_err_reg;
-  wire report_snp = snp_err_reg && !rsp_err_reg && !dat_err_reg;
-  wire report_timeout = timeout_valid && !rsp_err_reg && !dat_err_reg && !snp_err_reg;
-
-  assign timeout_ready = report_timeout;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_err_reg   <= 1'b0;
-      dat_err_reg   <= 1'b0;
-      snp_err_reg   <= 1'b0;
-      err_valid_reg <= 1'b0;
-    end else begin
-      rsp_err_reg   <= rsp_bad || (rsp_err_reg && !report_rsp);
-      dat_err_reg   <= dat_bad || (dat_err_reg && !report_dat);
-      snp_err_reg   <= snp_err_valid || (snp_err_reg && !report_snp);
-      err_valid_reg <= report_rsp || report_dat || report_snp || report_timeout;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_bad && !rsp_err_reg) begin
-      rsp_err_addr_reg <= msg_rt_rsp_addr;
-    end
-    if (dat_bad && !dat_err_reg) begin
-      dat_err_addr_reg <= dat_in_addr_reg;
-    end
-    if (snp_err_valid && !snp_err_reg) begin
-      snp_err_addr_reg <= snp_err_addr;
-    end
-    err_code_reg <= report_timeout ? ERR_TIMEOUT : ERR_UNEXPECTED;
-    err_addr_reg <= report_rsp ? rsp_err_addr_reg : report_dat ? dat_err_addr_reg :
-        report_snp ? snp_err_addr_reg : addr_reg[timeout_index];
-  end
-
-  assign rt_err_valid = err_valid_reg;
-  assign rt_err_code = err_code_reg;
-  assign rt_err_addr = err_addr_reg;
+  glc_rt_errlog u_errlog (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rsp_bad(rsp_bad),
+      .rsp_addr(msg_rt_rsp_addr),
+      .dat_bad(dat_bad),
+      .dat_addr(dat_in_addr_reg),
+      .snp_bad(snp_err_valid),
+      .snp_addr(snp_err_addr),
+      .timeout_valid(timeout_valid),
+      .timeout_ready(timeout_ready),
+      .timeout_addr(addr_reg[timeout_index]),
+      .rt_err_valid(rt_err_valid),
+      .rt_err_code(rt_err_code),
+      .rt_err_addr(rt_err_addr),
+      .idle(errlog_idle)
+  );
 
   assign rt_idle = !(|active) && snp_idle && deliver_idle && retry_empty && !req_out_valid_reg &&
-      !rsp_out_valid_reg && !dat_in_valid_reg && !dlv_land_valid_reg && !dat_land_valid_reg &&
-      !dat_out_valid_reg && !rsp_msg_valid_reg && !rsp_err_reg && !dat_err_reg && !snp_err_reg &&
-      !err_valid_reg && !timeout_valid;
+      !rsp_out_valid_reg && !dat_in_valid_reg && !dlv_land_valid_reg && dat_out_idle &&
+      !rsp_msg_valid_reg && errlog_idle;
 
 endmodule

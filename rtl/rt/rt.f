@@ -4,4 +4,6 @@ rtl/rt/glc_rt_timeout.v
 rtl/rt/glc_rt_linebuf.v
 rtl/rt/glc_rt_deliver.v
 rtl/rt/glc_rt_snoop.v
+rtl/rt/glc_rt_dat_out.v
+rtl/rt/glc_rt_errlog.v
 rtl/rt/glc_rt.v

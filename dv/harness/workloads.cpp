@@ -975,9 +975,10 @@ class Registers : public Script {
     uint32_t word = 0;
     for (int dest = 0; dest < 8; ++dest) {
       int diff = table ^ dest;
-      word |= static_cast<uint32_t>(diff ? __builtin_ctz(diff) : 3) << (3 * dest);
+      // Set 1 entries name set 1 as the next set: nothing returns to set 0
+      uint32_t entry = static_cast<uint32_t>(diff ? __builtin_ctz(diff) : 3) | (set ? 4u : 0u);
+      word |= entry << (3 * dest);
     }
-    (void)set;
     return word;
   }
 

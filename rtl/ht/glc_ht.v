@@ -281,21 +281,31 @@ module glc_ht (
   wire req_cand = msg_ht_req_valid && req_op_ok;
   wire con_cand = sp_ht_con_valid;
 
+  // Consults and victims take part only when they have room, so that they never hold
+  // up the REQ and DAT channels, which must keep draining
+  wire [`GLC_NSRC-1:0] reserve_room;
+  wire can_share;
+  wire [N-1:0] free_entries = ~e_valid & ~granted_reg;
+  wire any_free = |free_entries;
+  wire con_room = any_free && (reserve_room[{1'b0, strap_socket_id}] || can_share);
+  wire victim_room = any_free && (reserve_room[`GLC_SRC_EVICT] || can_share);
+
   wire [2:0] input_grant;
   wire alloc_fire;
   wire retry_fire;
+  wire error_fire;
 
   glc_arb_rr #(
       .N(3)
   ) u_input_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req({con_cand, req_cand, wb_cand} & {3{!victim_valid}}),
-      .advance(alloc_fire || retry_fire),
+      .req({con_cand && con_room, req_cand, wb_cand} & {3{!(victim_valid && victim_room)}}),
+      .advance(alloc_fire || retry_fire || error_fire),
       .grant(input_grant)
   );
 
-  wire sel_vic = victim_valid;
+  wire sel_vic = victim_valid && victim_room;
   wire sel_wb = input_grant[0];
   wire sel_req = input_grant[1];
   wire sel_con = input_grant[2];
@@ -337,13 +347,13 @@ module glc_ht (
   end
 
   // Room for the selected source
-  wire can_reserve;
-  wire can_share;
+  wire can_reserve = reserve_room[sel_src];
   wire any_owed;
   wire [SOCK_W-1:0] grant_sock;
   wire msg_wr_ready;
   wire rsp_load_ok;
   wire grant_use;
+  wire grant_eligible;
 
   reg [N-1:0] granted_match;
   reg [N-1:0] line_match;
@@ -357,16 +367,20 @@ module glc_ht (
     end
   end
 
-  wire [N-1:0] free_entries = ~e_valid & ~granted_reg;
   wire use_grant = sel_socket && |granted_match;
-  wire has_room = |free_entries && (can_reserve || can_share);
+  wire has_room = any_free && (can_reserve || can_share);
+
+  // A remote request for a line homed elsewhere can only come from wrong route tables
+  wire misdirected = sel_socket && sel_addr[`GLC_HOME_MSB:`GLC_HOME_LSB] != strap_socket_id;
   wire [N-1:0] alloc_onehot = use_grant ? lowest(granted_match) : lowest(free_entries);
   wire [IDX_W-1:0] alloc_entry = encode(alloc_onehot);
   wire take_shared = !can_reserve;
 
-  assign alloc_fire = sel_any && (use_grant || has_room) && (!sel_wb || msg_wr_ready);
+  assign alloc_fire = sel_any && !misdirected && (use_grant || has_room) &&
+      (!sel_wb || msg_wr_ready);
   wire retry_ok = rsp_load_ok && !grant_use;
-  assign retry_fire = sel_socket && !use_grant && !has_room && retry_ok;
+  assign retry_fire = sel_socket && !misdirected && !use_grant && !has_room && retry_ok;
+  assign error_fire = misdirected && retry_ok;
 
   // Queue position
   wire any_match = |line_match;
@@ -381,7 +395,7 @@ module glc_ht (
   wire alloc_head = !any_match || sel_vic;
 
   // Inputs
-  assign msg_ht_req_ready = sel_req && (alloc_fire || retry_fire) || msg_ht_req_valid && !req_op_ok;
+  assign msg_ht_req_ready = sel_req && (alloc_fire || retry_fire || error_fire) || msg_ht_req_valid && !req_op_ok;
   assign sp_ht_con_ready = sel_con && alloc_fire;
 
   // ---------------------------------------------------------------------
@@ -391,8 +405,8 @@ module glc_ht (
   wire [N-1:0] free_grant;
   wire [IDX_W-1:0] free_entry = encode(free_grant);
   wire free_block = sel_any && e_addr[free_entry*LADDR_W+:LADDR_W] == sel_addr;
-  wire free_fire = |e_done && !free_block && (!any_owed || rsp_load_ok);
-  assign grant_use = free_fire && any_owed;
+  wire free_fire = |e_done && !free_block && (!grant_eligible || rsp_load_ok);
+  assign grant_use = free_fire && grant_eligible;
 
   glc_arb_rr #(
       .N(N)
@@ -410,6 +424,10 @@ module glc_ht (
   // Pool bookkeeping
   wire [SRC_W-1:0] free_src = pool_src_reg[free_entry*SRC_W+:SRC_W];
   wire free_shared = pool_shared_reg[free_entry];
+
+  // The push and eviction reserves are never handed to an owed socket, so a
+  // back-invalidation always finds an entry
+  assign grant_eligible = any_owed && (free_shared || free_src < `GLC_SRC_PUSH);
   wire [`GLC_NSOCK*(IDX_W+1)-1:0] owed;
   wire [`GLC_NSRC*(IDX_W+1)-1:0] used;
   wire [IDX_W:0] shared_used;
@@ -421,13 +439,12 @@ module glc_ht (
       .cfg_ht_rsv_push(cfg_ht_rsv_push),
       .cfg_ht_rsv_evict(cfg_ht_rsv_evict),
       .cfg_ht_shared(cfg_ht_shared),
-      .query_src(sel_src),
-      .can_reserve(can_reserve),
+      .reserve_room(reserve_room),
       .can_share(can_share),
       .take_valid(alloc_fire && !use_grant),
       .take_src(sel_src),
       .take_shared(take_shared),
-      .release_valid(free_fire && !any_owed),
+      .release_valid(free_fire && !grant_eligible),
       .release_src(free_src),
       .release_shared(free_shared),
       .retry_valid(retry_fire),
@@ -626,7 +643,7 @@ module glc_ht (
   assign rsp_load_ok = !rsp_valid_reg || ht_msg_rsp_ready;
   wire [N-1:0] rsp_grant;
   wire [IDX_W-1:0] rsp_pick = encode(rsp_grant);
-  wire entry_rsp_load = rsp_load_ok && !grant_use && !retry_fire && |e_want_rsp;
+  wire entry_rsp_load = rsp_load_ok && !grant_use && !retry_fire && !error_fire && |e_want_rsp;
 
   glc_arb_rr #(
       .N(N)
@@ -642,7 +659,7 @@ module glc_ht (
     if (!rst_n) begin
       rsp_valid_reg <= 1'b0;
     end else if (rsp_load_ok) begin
-      rsp_valid_reg <= grant_use || retry_fire || |e_want_rsp;
+      rsp_valid_reg <= grant_use || retry_fire || error_fire || |e_want_rsp;
     end
   end
 
@@ -652,9 +669,9 @@ module glc_ht (
       rsp_op_reg   <= `GLC_OP_CREDIT_GRANT;
       rsp_tag_reg  <= {TAG_W{1'b0}};
       rsp_addr_reg <= {LADDR_W{1'b0}};
-    end else if (retry_fire) begin
+    end else if (retry_fire || error_fire) begin
       rsp_dest_reg <= sel_sock;
-      rsp_op_reg   <= `GLC_OP_RETRY;
+      rsp_op_reg   <= retry_fire ? `GLC_OP_RETRY : `GLC_OP_ERR_RSP;
       rsp_tag_reg  <= sel_tag;
       rsp_addr_reg <= sel_addr;
     end else if (entry_rsp_load) begin
@@ -861,7 +878,8 @@ module glc_ht (
 
   assign msg_wr_valid = snp_data_write && msg_wr_ready || sel_wb && alloc_fire;
   assign msg_wr_entry = sel_wb ? alloc_entry : dat_in_entry;
-  assign msg_ht_dat_ready = sel_wb && (alloc_fire || retry_fire) || snp_data_take || dat_bad;
+  assign msg_ht_dat_ready = sel_wb && (alloc_fire || retry_fire || error_fire) || snp_data_take ||
+      dat_bad;
 
   wire [1:0] lane_tag_ok;
   wire [1:0] lane_ok;
@@ -1056,7 +1074,7 @@ module glc_ht (
   wire beat_done_ok = order_out_valid && sp_ht_dat_done_tag[0+:TAG_W] == beat_done_expected;
   wire con_done_ok = con_order_out_valid && sp_ht_rsp_done_tag == e_tag[con_order_out*TAG_W+:TAG_W];
   wire done_bad = sp_ht_dat_done[0] && !beat_done_ok || sp_ht_rsp_done && !con_done_ok;
-  wire err_inbound = rsp_bad || dat_bad || sp_rsp_bad || |lane_bad || done_bad;
+  wire err_inbound = rsp_bad || dat_bad || sp_rsp_bad || |lane_bad || done_bad || error_fire;
   wire err_timeout_sent = !err_inbound && |e_err_todo;
 
   reg [23:0] tick_count_reg;
@@ -1212,7 +1230,8 @@ module glc_ht (
 
   always @(posedge clk) begin
     err_code_reg <= err_inbound ? ERR_UNEXPECTED : ERR_TIMEOUT;
-    if (rsp_bad) err_addr_reg <= msg_ht_rsp_addr;
+    if (error_fire) err_addr_reg <= sel_addr;
+    else if (rsp_bad) err_addr_reg <= msg_ht_rsp_addr;
     else if (dat_bad) err_addr_reg <= msg_ht_dat_addr;
     else if (sp_rsp_bad || |lane_bad || done_bad) err_addr_reg <= {LADDR_W{1'b0}};
     else err_addr_reg <= e_addr[err_pick*LADDR_W+:LADDR_W];

@@ -11,8 +11,7 @@ module glc_ht_pool (
     input [3:0] cfg_ht_rsv_evict,
     input [8:0] cfg_ht_shared,
 
-    input [`GLC_SRC_W-1:0] query_src,
-    output can_reserve,
+    output [`GLC_NSRC-1:0] reserve_room,
     output can_share,
 
     input take_valid,
@@ -51,8 +50,14 @@ module glc_ht_pool (
     end
   endfunction
 
-  assign can_reserve = used_reg[query_src] < {{(CNT_W - 4) {1'b0}}, reserve_of(query_src)};
-  assign can_share   = {{(10 - CNT_W) {1'b0}}, shared_used_reg} < {1'b0, cfg_ht_shared};
+  genvar src;
+  generate
+    for (src = 0; src < NSRC; src = src + 1) begin : g_room
+      localparam [`GLC_SRC_W-1:0] SRC_ID = src;
+      assign reserve_room[src] = used_reg[src] < {{(CNT_W - 4) {1'b0}}, reserve_of(SRC_ID)};
+    end
+  endgenerate
+  assign can_share = {{(10 - CNT_W) {1'b0}}, shared_used_reg} < {1'b0, cfg_ht_shared};
 
   // Round-robin among owed sockets
   wire [NSOCK-1:0] owed_any;

@@ -934,6 +934,18 @@ replaces holders, and then the victim's address, ``owned`` and vector are
 returned for a back-invalidation. Line-address bit 0 of the victim is
 rebuilt from the requester's address parity.
 
+The lock mask covers only line heads that already know their way, from their
+own lookup or inherited from the entry ahead of them in the line's queue. A
+head that has not looked up yet can therefore have its line chosen as a
+victim (for example when it was allocated in the cycle after the lock
+compare). The HT handles this when it allocates the back-invalidation: if the
+victim line has an active entry, that entry is a head without a lookup, and
+the back-invalidation is placed in front of it as the new head. The demoted
+entry looks up after the back-invalidation ends and misses, as if it had
+arrived later. To keep this true, the HT holds every ``LOOKUP`` while a
+victim waits for its entry, and drops a demoted entry's lookup from its issue
+register.
+
 Registers and events
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -57,14 +57,19 @@ static uint64_t run_seed = 1;
 static int max_errors = 40;
 static uint64_t trace_line = ~0ull;
 
-// Message log of one line, for reducing a failure
-#define TRACE(line, ...)                                             \
-  do {                                                               \
-    if ((line) == trace_line) {                                      \
-      std::printf("  trace %llu: ", (unsigned long long)cycle);      \
-      std::printf(__VA_ARGS__);                                      \
-      std::printf("\n");                                             \
-    }                                                                \
+// Message log, printed for one line as it happens and kept for every line
+// in a ring that is dumped when a phase does not drain
+static std::deque<std::string> recent;
+
+#define TRACE(line, ...)                                                        \
+  do {                                                                          \
+    char text_[200];                                                            \
+    int used_ = std::snprintf(text_, sizeof text_, "  %llu %09llx: ", (unsigned long long)cycle, \
+                              (unsigned long long)(line));                      \
+    std::snprintf(text_ + used_, sizeof text_ - used_, __VA_ARGS__);            \
+    if ((line) == trace_line) std::printf("%s\n", text_);                       \
+    recent.push_back(text_);                                                    \
+    if (recent.size() > 60) recent.pop_front();                                 \
   } while (0)
 static int home_id = 0;
 static int half = 0;
@@ -211,6 +216,7 @@ struct Remote {
   std::deque<int> retried;
   std::vector<int> free_tags;
   std::set<uint64_t> snooping;
+  std::map<uint64_t, uint64_t> acking;  // line to the cycle its CompAck is sent
   std::vector<std::pair<uint64_t, int>> accepted;  // HT acceptances: cycle, tag
 };
 static Remote remotes[kSockets];
@@ -498,6 +504,11 @@ static void remote_activity(int sock) {
   if (!r.retried.empty() || int(r.out.size()) >= knobs.max_out || knobs.lines.empty()) return;
   uint64_t line = knobs.lines[rng() % knobs.lines.size()];
   if (r.line_tag.count(line)) return;
+  auto ack = r.acking.find(line);
+  if (ack != r.acking.end()) {
+    if (cycle <= ack->second) return;
+    r.acking.erase(ack);
+  }
   mem_value(line);
   State st = remote_state(sock, line);
   if (st == I) {
@@ -573,12 +584,16 @@ static void remote_snoop(int sock, const Msg &msg) {
   }
 }
 
+// The requester keeps the line until its CompAck is sent, after the socket
+// has taken the data
 static void send_comp_ack(int sock, int entry, uint64_t line) {
   Msg ack;
   ack.op = RSP_COMP_ACK;
   ack.tag = entry;
   ack.addr = line;
-  send(CLS_RSP, sock, ack, pick(1, knobs.ack_delay));
+  int delay = pick(1, knobs.ack_delay);
+  remotes[sock].acking[line] = cycle + delay;
+  send(CLS_RSP, sock, ack, delay);
 }
 
 // A grant, WbAck, Retry, CreditGrant or ErrRsp reaches a remote requester
@@ -1189,11 +1204,15 @@ static void process_inbound(const Fired &f) {
     if ((c == CLS_RSP && m.op == RSP_SNP_RSP) || (c == CLS_DAT && m.op == DAT_SNP_RSP_DATA))
       r.snooping.erase(m.addr);
   }
-  if (f.con) con_holding = false;
+  if (f.con) {
+    con_holding = false;
+    TRACE(con_cur.addr, "home tracker takes consult %d", con_cur.tag);
+  }
   if (f.srsp) {
     srsp_holding = false;
     auto it = mreqs.find(srsp_cur.tag);
     if (it != mreqs.end()) {
+      TRACE(it->second.line, "home tracker takes memory answer %d for m_req %d", srsp_cur.op, srsp_cur.tag);
       it->second.rsp_taken = true;
       mem_release_check(srsp_cur.tag);
     }
@@ -1374,13 +1393,21 @@ static void process_events(const Fired &f) {
     auto it = dir_ops.find(f.dir_rsp_entry);
     CHECK(it != dir_ops.end(), "directory answers entry %d, which has no operation in flight", f.dir_rsp_entry);
     if (it != dir_ops.end()) {
+      TRACE(it->second.line, "directory answers entry %d: hit %d owned %d vector %02x", f.dir_rsp_entry, f.dir_rsp_hit,
+            f.dir_rsp_owned, f.dir_rsp_vec);
       if (it->second.op == 0) check_lookup(it->second, f.dir_rsp_hit, f.dir_rsp_owned, f.dir_rsp_vec);
       dir_ops.erase(it);
     }
   } else if (f.dir_wait) {
+    if (dir_ops.count(f.dir_rsp_entry))
+      TRACE(dir_ops[f.dir_rsp_entry].line, "directory answers entry %d: wait", f.dir_rsp_entry);
     dir_ops.erase(f.dir_rsp_entry);
   }
-  if (f.dir_req) dir_ops[f.dir_req_entry] = {f.dir_req_op, f.dir_req_kind, f.dir_req_addr};
+  if (f.dir_req) {
+    dir_ops[f.dir_req_entry] = {f.dir_req_op, f.dir_req_kind, f.dir_req_addr};
+    TRACE(f.dir_req_addr, "directory op %d kind %d for socket %d entry %d issued", f.dir_req_op, f.dir_req_kind,
+          f.dir_req_sock, f.dir_req_entry);
+  }
 
   if (f.retry_ev) stats.retry_events++;
   if (f.read_ev) stats.remote_read_events++;
@@ -1488,10 +1515,16 @@ static void dump_outstanding() {
   for (int c = 0; c < 3; c++) {
     size_t queued = 0;
     for (int s = 0; s < kSockets; s++) queued += net_in[c].fifo[s].size();
-    std::printf("  inbound class %d: %zu queued, holding %d\n", c, queued, net_in[c].holding);
+    std::printf("  inbound class %d: %zu queued, holding %d", c, queued, net_in[c].holding);
+    if (net_in[c].holding)
+      std::printf(" (opcode %d from socket %d tag %d line %09llx%s)", net_in[c].cur.op, net_in[c].cur.sock,
+                  net_in[c].cur.tag, (unsigned long long)net_in[c].cur.addr, net_in[c].cur.resend ? ", a resend" : "");
+    std::printf("\n");
   }
   for (int s = 0; s < kSockets; s++)
     if (!remotes[s].retried.empty()) std::printf("  socket %d owed %zu CreditGrants\n", s, remotes[s].retried.size());
+  std::printf("  last events:\n");
+  for (auto &text : recent) std::printf("%s\n", text.c_str());
   for (int s = 0; s < kSockets; s++) {
     for (auto &entry : remotes[s].out) {
       if (shown++ < 12)
@@ -1803,6 +1836,11 @@ static void phase_directed() {
 }
 
 // DR5: one source runs out of its reserve and the shared pool
+static int dr5_pool[4] = {2, 1, 2, 2};
+static int dr5_requests = 10;
+static int dr5_sources = 1;
+static int dr5_consults = 0;
+
 static void phase_dr5() {
   uint64_t start = cycle;
   stats = Stats();
@@ -1810,21 +1848,55 @@ static void phase_dr5() {
   knobs = Knobs();
   knobs.mem_min = 200;
   knobs.mem_max = 300;
-  set_config(2, 1, 2, 2);
+  set_config(dr5_pool[0], dr5_pool[1], dr5_pool[2], dr5_pool[3]);
   run(10);
-  int a = other(0);
-  for (int i = 0; i < 10; i++) issue(a, i % 3 == 2 ? REQ_RD_OWN : REQ_RD_SHARED, make_addr(home_id, 0x200 + i, 40 + i), 1);
+  for (int k = 0; k < dr5_sources; k++)
+    for (int i = 0; i < dr5_requests; i++)
+      issue(other(k), i % 3 == 2 ? REQ_RD_OWN : REQ_RD_SHARED, make_addr(home_id, 0x200 + 16 * k + i, 40 + i), 1);
+  for (int i = 0; i < dr5_consults; i++) issue_consult(i & 1, make_addr(home_id, 0x300 + i, 80 + i));
   drain("DR5");
   uint64_t retries = stats.retries - before.retries;
   uint64_t grants = stats.credit_grants - before.credit_grants;
-  CHECK(retries >= 6, "DR5: 10 requests against 4 entries got only %llu Retries", (unsigned long long)retries);
+  int room = dr5_sources * dr5_pool[0] + dr5_pool[3];
+  CHECK(int(retries) >= dr5_sources * dr5_requests - room, "DR5: %d requests against %d entries got only %llu Retries",
+        dr5_sources * dr5_requests, room, (unsigned long long)retries);
   CHECK(grants == retries, "DR5: %llu Retries against %llu CreditGrants", (unsigned long long)retries,
         (unsigned long long)grants);
   end_checks("DR5");
   print_stats("DR5", start);
 }
 
+// A WriteBack that finds no entry must get Retry. Here its writer answers a
+// consult's snoop from the write-back copy, and that answer travels behind
+// the WriteBack on the same DAT channel, so holding the WriteBack deadlocks.
+static void phase_full_pool_writeback() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(1, 1, 2, 0);
+  run(10);
+  int a = other(0);
+  uint64_t owned = make_addr(home_id, 0x500, 90);
+  uint64_t busy = make_addr(home_id, 0x501, 91);
+  issue(a, REQ_RD_OWN, owned);
+  wait_quiet("owner before the full pool");
+  remote_write(a, owned);
+  knobs.mem_min = knobs.mem_max = 600;
+  issue(a, REQ_RD_SHARED, busy, 1);
+  run(60);
+  issue(a, REQ_WRITE_BACK, owned, 1);
+  run(30);
+  issue_consult(CON_OWN, owned);
+  drain("WriteBack against a full pool", 8000);
+  CHECK(stats.retries >= 1, "WriteBack against a full pool was not retried");
+  end_checks("WriteBack against a full pool");
+  print_stats("WriteBack against a full pool", start);
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+}
+
 // Phase 2: random traffic on a few lines with a tiny shared pool
+static int random_lines = 0, random_sources = 0, random_consults = 4;
+
 static void phase_random(uint64_t cycles) {
   uint64_t start = cycle;
   stats = Stats();
@@ -1833,9 +1905,11 @@ static void phase_random(uint64_t cycles) {
   knobs.traffic = true;
   knobs.sources = remote_ids();
   int count = pick(4, 16);
+  if (random_lines) count = random_lines;
+  if (random_sources) knobs.sources.resize(random_sources);
   for (int i = 0; i < count; i++) knobs.lines.push_back(random_line(home_id));
   knobs.req_percent = 8;
-  knobs.consult_percent = 4;
+  knobs.consult_percent = random_consults;
   knobs.max_out = 4;
   run(cycles);
   knobs.traffic = false;
@@ -1913,9 +1987,14 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   uint64_t length = 20000;
-  int phases = 15;
+  int phases = 31;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+dr5=", 5))
+      std::sscanf(argv[i] + 5, "%d,%d,%d,%d,%d,%d,%d", &dr5_requests, &dr5_pool[0], &dr5_pool[1], &dr5_pool[2],
+                  &dr5_pool[3], &dr5_sources, &dr5_consults);
+    if (!std::strncmp(argv[i], "+random=", 8))
+      std::sscanf(argv[i] + 8, "%d,%d,%d", &random_sources, &random_lines, &random_consults);
     if (!std::strncmp(argv[i], "+maxerr=", 8)) max_errors = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+phases=", 8)) phases = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoull(argv[i] + 7, nullptr, 16);
@@ -1952,6 +2031,10 @@ int main(int argc, char **argv) {
   if (phases & 8) {
     rng.seed(seed * 1000 + 4);
     phase_reset(length);
+  }
+  if (phases & 16) {
+    rng.seed(seed * 1000 + 6);
+    phase_full_pool_writeback();
   }
 
   top->final();

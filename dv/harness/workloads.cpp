@@ -767,11 +767,14 @@ class RetriedUpgrade : public Script {
         }
         access(p, 0, 0, OpKind::Read, x);
         access(p, 2, 1, OpKind::Read, x);
+        if (retries_ > 0 && resent_ > 0 && badOp_ < 0) ++reached_;
       });
     }
   }
+  void finish(Plane&) override { std::printf("retried Upgrade: %d of 4 resent as RdOwn after Retry and SnpInv\n", reached_); }
 
  private:
+  int reached_ = 0;
   uint64_t line_ = ~0ULL, deadline_ = 0;
   int retries_ = 0, resent_ = 0, badOp_ = -1;
   bool snooped_ = false;

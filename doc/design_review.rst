@@ -25,9 +25,7 @@ names the planned test.
      - The consult holds its line until the socket accepts its result and
        data. Socket rule 6 makes the on-die home apply an accepted result
        before a later ``m_req``.
-     - Test not written yet. Planned: directed top-level test with
-       ``m_rsp`` held not ready while a remote RdOwn to the same line
-       arrives.
+     - ``test-dr1``
    * - DR2
      - A push-buffer hit is still streaming its beats when a SnpInv for the
        line is accepted. The socket answers invalid, then installs the stale
@@ -36,8 +34,9 @@ names the planned test.
      - A push-buffer hit is an RT transaction on its line until the last
        beat is accepted, and the snoop waits for it. The same holds for
        PushAck when a push meets the consumer's own read.
-     - Planned, feature not built: push-buffer hit with ``m_dat`` stalled
-       and a SnpInv to the same line.
+     - Planned, feature not built: push-buffer hit with ``m_dat`` stalled and a
+       SnpInv to the same line. It is written as ``test-dr2``, which stops with
+       "no push reached socket 1" until push is built.
    * - DR3
      - A consumer drops a pushed line whose presence bit stays set. Its later
        RdOwn, or an Upgrade whose copy was lost before a push re-added the
@@ -46,16 +45,16 @@ names the planned test.
      - RdOwn is always answered with DataM. PushAck says kept or dropped, and
        a drop clears the bit. An Upgrade that hits the push buffer completes
        with the pushed data.
-     - Test not written yet for RdOwn. Planned, feature not built for the
-       push sequences: one directed test per sequence.
+     - Planned, feature not built: one directed test per push sequence, the
+       RdOwn case included. They are written as ``test-dr3``, which stops
+       before its first case until push is built.
    * - DR4
      - RdOwn against a remote dirty owner. A memory read through ``m_req``
        lands in the line slot after the snoop data and overwrites it.
      - medium
      - With dirty data from a remote owner, DataM carries it and no memory
        read is made.
-     - Test not written yet. Planned: directed test with a remote M owner,
-       then RdOwn from a third socket, data checked by the reference model.
+     - ``test-dr4``
    * - DR5
      - One source gets Retry for three lines, but the home records the
        source once, so one CreditGrant comes back and two requests wait
@@ -63,9 +62,7 @@ names the planned test.
      - high
      - Owed count per source, one CreditGrant per Retry, round-robin among
        owed sources. Each grant resends the source's oldest retried request.
-     - Test not written yet. Planned: directed test that fills the shared
-       pool from one source with several lines, and a random test with a
-       tiny pool.
+     - ``test-dr5``
    * - DR6
      - The standby answer is lost to a CRC error. One side sleeps, the other
        later sends without waking it and replays until the link goes down.
@@ -82,8 +79,9 @@ names the planned test.
      - The count is of replays without ack progress and clears on progress.
        A link at the limit retrains with its state kept. Failed links are
        declared before traffic, and a permanent failure in traffic is fatal.
-     - Test not written yet. Planned: long random run at ``--ber 1e-6``, and
-       a link-pair test of retrain with flits in the replay buffer.
+     - ``test-link`` for the retrain with flits in the replay buffer,
+       ``test-plane4`` for a short random run at ``--ber 1e-6``. Planned: a run
+       of a million cycles or more at that rate.
    * - DR8
      - A push timer expires during quiesce and its push starts traffic while
        firmware rewrites the route tables.
@@ -99,22 +97,22 @@ names the planned test.
      - The local port is three lanes each way, lane ``k`` serving link ``k``
        only, and the message layer and trackers handle several messages a
        cycle.
-     - Test not written yet. Planned: all-to-all one-hop throughput run.
+     - ``test-dr11``, which fails today (82.3% on link 0->1 at seed 1).
    * - DR10
      - Single-port line buffers see a write and a read per line, 1.28
        accesses a cycle at 85% against one.
      - high
      - Each line buffer is four banks of 64 entries, each two 64 by 256
        macros.
-     - Test not written yet. Planned: the throughput run, and a line-buffer
-       bank-conflict unit test.
+     - ``test-dr11``, which fails today. Planned: a line-buffer bank-conflict
+       unit test.
    * - DR11
      - The socket interface has one 256-bit data channel each way, which
        carries at most half a line a cycle and caps the links at 67%.
      - high
      - A second 256-bit data lane each way, stated as a departure with its
        reason in the interface specification and the README.
-     - Test not written yet. Planned: the throughput run.
+     - ``test-dr11``, which fails today (82.3% on link 0->1 at seed 1).
    * - DR12
      - On random-share the RT drops most unread pushes silently, so a
        throttle fed only by unused reports never sees them, and unread pushes
@@ -141,9 +139,8 @@ names the planned test.
      - If the socket answers a snoop without data while a WriteBack of that
        line has been accepted, the bridge answers SnpRspData from the
        write-back copy, and the home treats the WriteBack as stale.
-     - Test not written yet. Planned: directed top-level test with a remote
-       SnpInv whose ``m_snp`` is accepted just before the socket's WriteBack
-       of the line, data checked by the reference model.
+     - ``test-r1`` (remote reader) and ``test-model-fix-a`` (consult from the
+       home).
    * - R2
      - After a push has served a read, an Upgrade waiting on the line is
        granted without data although the socket's copy is no longer valid.
@@ -152,19 +149,21 @@ names the planned test.
        as RdOwn. An Upgrade that reaches the home without its requester in
        the vector gets DataM. A push to a consumer with its own Upgrade
        outstanding is dropped.
-     - Test not written yet for the Upgrade rules. Planned: directed test
-       with a SnpInv handled while the Upgrade waits in the RT, and one with
-       the Upgrade crossing the SnpInv on the link. Planned, feature not
-       built for the push sequence.
+     - ``test-r2-upgrade`` (Upgrades crossing a SnpInv) and
+       ``test-model-fix-b`` (a retried Upgrade must be resent as RdOwn).
+       Planned, feature not built: a push serves a read at socket 1 while its
+       Upgrade of the line waits, then a third socket's RdOwn, and the Upgrade
+       must end with GRANT_M and the current data.
    * - R3
      - A directory entry whose vector is empty is chosen as victim while its
        line is being pushed, so the push's sharer is never recorded.
      - high
      - Every way whose line has an active home-tracker entry is excluded from
        both victim choices, whether or not its vector is empty.
-     - Test not written yet. Planned: directory unit test that fills a set
-       with locked empty-vector ways and checks that none is chosen. Planned,
-       feature not built for the push sequence.
+     - ``test-r3``, with the lock held by a consult and by a parked memory
+       read. ``test-model-pipeline`` hammers one set for the allocation race of
+       the pipeline model and fails today at some seeds. Planned, feature not
+       built: the push sequence.
    * - R4
      - A snoop of a pushed line is answered from an older write-back copy
        that the consumer's RT still holds, so stale data reaches the home.
@@ -172,7 +171,9 @@ names the planned test.
      - A push to a consumer with its own RdOwn, Upgrade or WriteBack
        outstanding on the line is dropped, and PushAck reports the drop.
      - Planned, feature not built: push to a consumer with a WriteBack in
-       flight, then a SnpInv of the line.
+       flight, then a SnpInv of the line. PushAck must report the drop and the
+       home must get the written data. The push cannot yet be timed from the
+       ports, so no target is registered.
    * - R5
      - A wake arrives during the standby handshake. The awake side finishes
        its standby entry anyway, and its partner, taking any flit as proof,

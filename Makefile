@@ -3,6 +3,7 @@
 SEED ?= 1
 BUILD ?= build
 JOBS ?= $(shell nproc)
+TEST_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -38,8 +39,12 @@ lint:
 	done; done
 
 # Test: every registered test, summarised by dv/run_tests.sh
+# Builds that several tests share, made once before the tests run side by side
+PREBUILD ?=
+
 test:
-	@SEED=$(SEED) MAKE="$(MAKE)" sh dv/run_tests.sh $(TESTS)
+	@SEED=$(SEED) JOBS=$(TEST_JOBS) PREBUILD="$(PREBUILD)" MAKE="$(MAKE) BUILD=$(BUILD)" \
+	  sh dv/run_tests.sh $(TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -145,6 +145,7 @@ struct Stats {
   uint64_t lookups = 0, victims = 0, victims_dirty = 0, victim_snoops = 0, dir_waits = 0;
   uint64_t errors_seen = 0;
   uint64_t max_latency = 0;
+  uint64_t max_consult = 0;
 };
 static Stats stats;
 
@@ -784,6 +785,7 @@ static void consult_finish(int tag) {
 
 static void consult_release(int tag) {
   Consult &con = consults[tag];
+  if (cycle - con.issued > stats.max_consult) stats.max_consult = cycle - con.issued;
   consult_hold.erase(con.line);
   consult_lines.erase(con.line);
   consults.erase(tag);
@@ -1545,7 +1547,7 @@ static void dump_outstanding() {
 }
 
 // Every transaction must finish within this many cycles
-const uint64_t kWatchdog = 40000;
+const uint64_t kWatchdog = 15000;
 
 static void watchdog() {
   for (int s = 0; s < kSockets; s++)
@@ -1637,9 +1639,10 @@ static void print_stats(const char *phase, uint64_t start) {
   std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu\n",
               (unsigned long long)stats.retries, (unsigned long long)stats.credit_grants,
               (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events);
-  std::printf("  lookups %llu, back-invalidations %llu (dirty %llu, victim snoops %llu), directory waits %llu, longest request %llu cycles\n",
+  std::printf("  lookups %llu, back-invalidations %llu (dirty %llu, victim snoops %llu), directory waits %llu, longest request %llu, longest consult %llu cycles\n",
               (unsigned long long)stats.lookups, (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
-              (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency);
+              (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency,
+              (unsigned long long)stats.max_consult);
 }
 
 static void set_config(int rsv_sock, int rsv_push, int rsv_evict, int shared) {

@@ -29,13 +29,16 @@ ci: lint test elab mutants
 -include dv/mutants/mutants.mk
 -include tools/tools.mk
 
-# Lint: each shipped build at both sizes, Verilator then slang; a warning fails
+# Lint: each shipped build (RAMs on macros) at both sizes, Verilator then
+# slang; a warning fails
+LINT_MACROS := -DGLC_USE_MACROS -f rtl/common/macros/macros.f
+
 lint:
 	@set -e; for size in $(SIZES); do for top in $(LINT_TOPS); do \
 	  def=$$( [ $$size = pnr ] && echo -DGLC_PNR_SIZE || true ); \
 	  echo "lint $$top ($$size)"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl $$def --top-module $$top $(LINT_WAIVERS) -f $(RTL_F); \
-	  $(SLANG) -q --top $$top -Irtl $$def -f $(RTL_F) -Werror; \
+	  $(VERILATOR) --lint-only -Wall -Irtl $$def --top-module $$top $(LINT_WAIVERS) -f $(RTL_F) $(LINT_MACROS); \
+	  $(SLANG) -q --top $$top -Irtl $$def -f $(RTL_F) $(LINT_MACROS) -Werror; \
 	done; done
 
 # Test: every registered test, summarised by dv/run_tests.sh

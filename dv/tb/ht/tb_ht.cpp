@@ -1973,6 +1973,9 @@ static void phase_reset(uint64_t cycles) {
   con_cur = con_fifo.front();
   con_fifo.pop_front();
   con_holding = true;
+  issue(other(1), REQ_RD_SHARED, knobs.lines[2], 0);
+  issue(other(2), REQ_RD_SHARED, knobs.lines[2], 0);
+  issue(other(3), REQ_RD_OWN, knobs.lines[3], 0);
   uint64_t after = cycle;
   knobs.traffic = false;
   drain("requests after reset", 20000);

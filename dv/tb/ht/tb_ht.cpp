@@ -182,7 +182,7 @@ struct Knobs {
   int valid_percent = 80;
   int net_delay = 12;
   int answer_delay = 20;
-  int ack_delay = 20;
+  int ack_min = 1, ack_delay = 20;
   int mem_min = 4, mem_max = 60;
 };
 static Knobs knobs;
@@ -287,6 +287,8 @@ struct BackInv {
 static std::map<uint64_t, BackInv> backinv;
 
 static int expected_errs = 0;
+static uint64_t timeout_line = ~0ull;
+static int timeouts_seen = 0;
 
 // Inbound network channels, one FIFO per source
 struct NetIn {
@@ -592,7 +594,7 @@ static void send_comp_ack(int sock, int entry, uint64_t line) {
   ack.op = RSP_COMP_ACK;
   ack.tag = entry;
   ack.addr = line;
-  int delay = pick(1, knobs.ack_delay);
+  int delay = pick(knobs.ack_min, knobs.ack_delay);
   remotes[sock].acking[line] = cycle + delay;
   send(CLS_RSP, sock, ack, delay);
 }
@@ -1418,6 +1420,8 @@ static void process_events(const Fired &f) {
     stats.errors_seen++;
     if (f.err_code == 4 && expected_errs > 0) {
       expected_errs--;
+    } else if (f.err_code == 6 && f.err_addr == timeout_line) {
+      timeouts_seen++;
     } else {
       CHECK(false, "unexpected ht_err code %d for line %09llx", f.err_code, (unsigned long long)f.err_addr);
     }
@@ -1833,6 +1837,23 @@ static void phase_directed() {
   expected_errs++;
   wait_quiet("request homed elsewhere");
   run(50);
+
+  // An entry past the tracker timeout is logged and still completes
+  uint64_t slow = lines[10];
+  top->cfg_trk_timeout = 300;
+  knobs.ack_min = knobs.ack_delay = 700;
+  timeout_line = slow;
+  issue(a, REQ_RD_SHARED, slow);
+  wait_quiet("tracker timeout");
+  CHECK(timeouts_seen >= 1, "RdShared of line %09llx waited 700 cycles for CompAck, but no timeout was logged",
+        (unsigned long long)slow);
+  CHECK(remote_state(a, slow) == S, "timed-out RdShared left socket %d in %s", a, kStateName[remote_state(a, slow)]);
+  knobs.ack_min = Knobs().ack_min;
+  knobs.ack_delay = Knobs().ack_delay;
+  top->cfg_trk_timeout = 0x100000;
+  run(20);
+  timeout_line = ~0ull;
+  std::printf("tracker timeout reported %d times\n", timeouts_seen);
 
   end_checks("directed");
   print_stats("directed flows", start);

@@ -1767,28 +1767,28 @@ static void phase_directed() {
   CHECK(stats.mreq[MREQ_WR] == writes + 1, "RdShared against a dirty owner wrote memory %llu times",
         (unsigned long long)(stats.mreq[MREQ_WR] - writes));
 
-  // DR3: the Upgrade travels while its copy is invalidated
+  // An Upgrade travels while its copy is invalidated
   issue(a, REQ_RD_SHARED, lines[5]);
   issue(c, REQ_RD_SHARED, lines[5]);
-  wait_quiet("sharers before DR3");
+  wait_quiet("sharers before the lost Upgrade");
   uint64_t lost = stats.upgrade_lost;
   issue(c, REQ_RD_OWN, lines[5]);
   issue(a, REQ_UPGRADE, lines[5], 400);
-  wait_quiet("DR3");
-  CHECK(stats.upgrade_lost == lost + 1, "DR3: the Upgrade whose copy was invalidated did not get DataM");
-  CHECK(remote_state(a, lines[5]) == M && remote_state(c, lines[5]) == I, "DR3: final states %s",
+  wait_quiet("lost Upgrade");
+  CHECK(stats.upgrade_lost == lost + 1, "the Upgrade whose copy was invalidated did not get DataM");
+  CHECK(remote_state(a, lines[5]) == M && remote_state(c, lines[5]) == I, "lost Upgrade: final states %s",
         holders(lines[5]).c_str());
 
-  // DR4: RdOwn against a remote dirty owner
+  // RdOwn against a remote dirty owner
   issue(b, REQ_RD_OWN, lines[6]);
-  wait_quiet("owner before DR4");
+  wait_quiet("owner before RdOwn");
   remote_write(b, lines[6]);
   uint64_t reads = stats.mreq[MREQ_RD_SHARED] + stats.mreq[MREQ_RD_OWN];
   issue(c, REQ_RD_OWN, lines[6]);
-  wait_quiet("DR4");
+  wait_quiet("RdOwn against a dirty owner");
   CHECK(stats.mreq[MREQ_RD_SHARED] + stats.mreq[MREQ_RD_OWN] == reads,
-        "DR4: RdOwn against a dirty owner read memory");
-  CHECK(remote_state(c, lines[6]) == M, "DR4: requester holds %s", kStateName[remote_state(c, lines[6])]);
+        "RdOwn against a dirty owner read memory");
+  CHECK(remote_state(c, lines[6]) == M, "RdOwn against a dirty owner: requester holds %s", kStateName[remote_state(c, lines[6])]);
 
   // A WriteBack overtaken by a snoop is stale, so only the RdShared writes memory
   uint64_t wb_line = lines[9];
@@ -1804,23 +1804,23 @@ static void phase_directed() {
   CHECK(stats.mreq[MREQ_WR] == writes + 1, "stale WriteBack: memory written %llu times, once expected",
         (unsigned long long)(stats.mreq[MREQ_WR] - writes));
 
-  // DR1: a consult result held while a remote RdOwn of the line arrives
-  uint64_t dr1 = lines[7];
+  // A consult result held while a remote RdOwn of the line arrives
+  uint64_t held_line = lines[7];
   hold_sp_rsp = true;
-  int con = issue_consult(CON_OWN, dr1);
+  int con = issue_consult(CON_OWN, held_line);
   uint64_t limit = cycle + 2000;
   while (!top->ht_sp_rsp_valid && cycle < limit) step();
-  CHECK(top->ht_sp_rsp_valid, "DR1: ConsultOwn %d on an empty line was not answered", con);
-  issue(b, REQ_RD_OWN, dr1, 1);
+  CHECK(top->ht_sp_rsp_valid, "held consult: ConsultOwn %d on an empty line was not answered", con);
+  issue(b, REQ_RD_OWN, held_line, 1);
   uint64_t held = cycle;
   while (cycle < held + 300) {
     step();
-    CHECK(!(top->ht_sp_req_valid && top->ht_sp_req_addr == dr1),
-          "DR1: m_req for line %09llx presented while ConsultOwn %d is not accepted", (unsigned long long)dr1, con);
+    CHECK(!(top->ht_sp_req_valid && top->ht_sp_req_addr == held_line),
+          "held consult: m_req for line %09llx presented while ConsultOwn %d is not accepted", (unsigned long long)held_line, con);
   }
   hold_sp_rsp = false;
-  wait_quiet("DR1");
-  CHECK(remote_state(b, dr1) == M && local_state[dr1] == I, "DR1: final states %s", holders(dr1).c_str());
+  wait_quiet("held consult");
+  CHECK(remote_state(b, held_line) == M && local_state[held_line] == I, "held consult: final states %s", holders(held_line).c_str());
 
   // Unexpected messages
   Msg stray;
@@ -1859,35 +1859,35 @@ static void phase_directed() {
   print_stats("directed flows", start);
 }
 
-// DR5: one source runs out of its reserve and the shared pool
-static int dr5_pool[4] = {2, 1, 2, 2};
-static int dr5_requests = 10;
-static int dr5_sources = 1;
-static int dr5_consults = 0;
+// One source runs out of its reserve and the shared pool
+static int exhaust_pool[4] = {2, 1, 2, 2};
+static int exhaust_requests = 10;
+static int exhaust_sources = 1;
+static int exhaust_consults = 0;
 
-static void phase_dr5() {
+static void phase_exhaust() {
   uint64_t start = cycle;
   stats = Stats();
   Stats before = stats;
   knobs = Knobs();
   knobs.mem_min = 200;
   knobs.mem_max = 300;
-  set_config(dr5_pool[0], dr5_pool[1], dr5_pool[2], dr5_pool[3]);
+  set_config(exhaust_pool[0], exhaust_pool[1], exhaust_pool[2], exhaust_pool[3]);
   run(10);
-  for (int k = 0; k < dr5_sources; k++)
-    for (int i = 0; i < dr5_requests; i++)
+  for (int k = 0; k < exhaust_sources; k++)
+    for (int i = 0; i < exhaust_requests; i++)
       issue(other(k), i % 3 == 2 ? REQ_RD_OWN : REQ_RD_SHARED, make_addr(home_id, 0x200 + 16 * k + i, 40 + i), 1);
-  for (int i = 0; i < dr5_consults; i++) issue_consult(i & 1, make_addr(home_id, 0x300 + i, 80 + i));
-  drain("DR5");
+  for (int i = 0; i < exhaust_consults; i++) issue_consult(i & 1, make_addr(home_id, 0x300 + i, 80 + i));
+  drain("exhausted pool");
   uint64_t retries = stats.retries - before.retries;
   uint64_t grants = stats.credit_grants - before.credit_grants;
-  int room = dr5_sources * dr5_pool[0] + dr5_pool[3];
-  CHECK(int(retries) >= dr5_sources * dr5_requests - room, "DR5: %d requests against %d entries got only %llu Retries",
-        dr5_sources * dr5_requests, room, (unsigned long long)retries);
-  CHECK(grants == retries, "DR5: %llu Retries against %llu CreditGrants", (unsigned long long)retries,
+  int room = exhaust_sources * exhaust_pool[0] + exhaust_pool[3];
+  CHECK(int(retries) >= exhaust_sources * exhaust_requests - room, "exhausted pool: %d requests against %d entries got only %llu Retries",
+        exhaust_sources * exhaust_requests, room, (unsigned long long)retries);
+  CHECK(grants == retries, "exhausted pool: %llu Retries against %llu CreditGrants", (unsigned long long)retries,
         (unsigned long long)grants);
-  end_checks("DR5");
-  print_stats("DR5", start);
+  end_checks("exhausted pool");
+  print_stats("exhausted pool", start);
 }
 
 // A WriteBack that finds no entry must get Retry. Here its writer answers a
@@ -2017,9 +2017,9 @@ int main(int argc, char **argv) {
   int phases = 31;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
-    if (!std::strncmp(argv[i], "+dr5=", 5))
-      std::sscanf(argv[i] + 5, "%d,%d,%d,%d,%d,%d,%d", &dr5_requests, &dr5_pool[0], &dr5_pool[1], &dr5_pool[2],
-                  &dr5_pool[3], &dr5_sources, &dr5_consults);
+    if (!std::strncmp(argv[i], "+exhaust=", 9))
+      std::sscanf(argv[i] + 9, "%d,%d,%d,%d,%d,%d,%d", &exhaust_requests, &exhaust_pool[0], &exhaust_pool[1], &exhaust_pool[2],
+                  &exhaust_pool[3], &exhaust_sources, &exhaust_consults);
     if (!std::strncmp(argv[i], "+random=", 8))
       std::sscanf(argv[i] + 8, "%d,%d,%d", &random_sources, &random_lines, &random_consults);
     if (!std::strncmp(argv[i], "+maxerr=", 8)) max_errors = std::atoi(argv[i] + 8);
@@ -2045,7 +2045,7 @@ int main(int argc, char **argv) {
     rng.seed(seed * 1000 + 1);
     phase_directed();
     rng.seed(seed * 1000 + 5);
-    phase_dr5();
+    phase_exhaust();
   }
   if (phases & 2) {
     rng.seed(seed * 1000 + 2);

@@ -151,15 +151,16 @@ module glc_rtr (
       assign vc[NLINK*VC_W+:VC_W] = req_out_vc[(NLINK+j)*VC_W+:VC_W];
 
       // An input goes to the back of this output's order once its tail has gone
-      glc_arb_age #(
+      glc_rtr_age #(
           .N(NPORT)
       ) u_arb (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .arrive (gnt & tail),
-          .req    (want),
-          .advance(|gnt),
-          .grant  (gnt)
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .arrive        ({NPORT{1'b0}}),
+          .arrive_advance(gnt & tail),
+          .req           (want),
+          .advance       (|gnt),
+          .grant         (gnt)
       );
 
       assign link_gnt[j*NPORT+:NPORT] = gnt;
@@ -193,21 +194,35 @@ module glc_rtr (
   generate
     for (j = 0; j < NOUT; j = j + 1) begin : g_out
       reg  [ NVC-1:0] held_reg;
-      reg  [ NVC-1:0] held_next;
+      reg  [ NVC-1:0] held;
+      reg             take_reg;
+      reg             drop_reg;
+      reg  [VC_W-1:0] vc_reg;
       wire [VC_W-1:0] vc = win_out_vc[j*VC_W+:VC_W];
 
+      // The winner of a cycle is registered and marks its VC at the start of
+      // the next one, to keep the grant off the hold flops
       always @(*) begin
-        held_next = held_reg;
-        if (win_valid[j] && win_head[j] && !win_tail[j]) held_next[vc] = 1'b1;
-        if (win_valid[j] && win_tail[j] && !win_head[j]) held_next[vc] = 1'b0;
+        held = held_reg;
+        if (take_reg) held[vc_reg] = 1'b1;
+        if (drop_reg) held[vc_reg] = 1'b0;
       end
 
       always @(posedge clk) begin
-        if (!rst_n) held_reg <= {NVC{1'b0}};
-        else held_reg <= held_next;
+        if (!rst_n) begin
+          held_reg <= {NVC{1'b0}};
+          take_reg <= 1'b0;
+          drop_reg <= 1'b0;
+          vc_reg   <= {VC_W{1'b0}};
+        end else begin
+          held_reg <= held;
+          take_reg <= win_valid[j] & win_head[j] & ~win_tail[j];
+          drop_reg <= win_valid[j] & win_tail[j] & ~win_head[j];
+          vc_reg   <= vc;
+        end
       end
 
-      assign out_held[j*NVC+:NVC] = held_reg;
+      assign out_held[j*NVC+:NVC] = held;
 
       if (j < NLINK) begin : g_link_crd
         glc_rtr_credit #(

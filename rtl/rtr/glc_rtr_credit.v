@@ -24,28 +24,32 @@ module glc_rtr_credit #(
 
   localparam NVC = `GLC_NVC;
   localparam SUM_W = CNT_W + 4;
+  localparam ROOM_N = 4;
   localparam [SUM_W-1:0] RESERVE_S = RESERVE[SUM_W-1:0];
   localparam [SUM_W-1:0] POOL_S = POOL[SUM_W-1:0];
-  localparam [SUM_W-1:0] ONE = 1;
-  localparam [SUM_W-1:0] TWO = 2;
 
   integer v;
+  integer m;
 
   // The charge of a grant is registered and added in the next cycle, because
   // the grant settles too late for the counters. occ holds the counts with
-  // that charge included, and every test uses it. The pool use is kept in a
-  // register as well, and the pending charge adds at most two flits to it.
+  // that charge included. The space tests do not add it up: they shift flags
+  // registered in the cycle before, where bit m-1 of reserve_room_reg[v] tells
+  // that VC v has m more flits of reserve and bit k-1 of pool_room_reg that
+  // the pool takes k more flits. A charge moves the flags by at most two.
   reg charge_valid_reg;
   reg [`GLC_VC_W-1:0] charge_vc_reg;
   reg charge_two_reg;
   reg [CNT_W-1:0] occ_reg[0:NVC-1];
   reg [CNT_W-1:0] occ[0:NVC-1];
   reg [CNT_W-1:0] occ_next[0:NVC-1];
+  reg [ROOM_N-1:0] reserve_room_reg[0:NVC-1];
+  reg [ROOM_N-1:0] reserve_room_next[0:NVC-1];
   reg [SUM_W-1:0] shared_reg;
   reg [SUM_W-1:0] shared_next;
   reg [SUM_W-1:0] shared_use;
-  reg [SUM_W-1:0] charge_excess;
-  reg [SUM_W-1:0] occ_wide;
+  reg [ROOM_N-1:0] pool_room_reg;
+  reg [ROOM_N-1:0] pool_room_next;
   reg [NVC-1:0] occ_zero;
 
   // Excess over the reserve
@@ -57,22 +61,59 @@ module glc_rtr_credit #(
     end
   endfunction
 
-  // Occupancy
+  // Charge
+  reg [1:0] charge_num;
+  reg [1:0] charged_room;
+  reg [1:0] charge_excess;
+
   always @(*) begin
-    charge_excess = {SUM_W{1'b0}};
-    shared_next   = {SUM_W{1'b0}};
+    charge_num   = charge_two_reg ? 2'd2 : 2'd1;
+    charged_room = reserve_room_reg[charge_vc_reg][1:0];
+    if (!charge_valid_reg) charge_excess = 2'd0;
+    else if (!charged_room[0]) charge_excess = charge_num;
+    else if (!charged_room[1]) charge_excess = charge_num - 2'd1;
+    else charge_excess = 2'd0;
+
     for (v = 0; v < NVC; v = v + 1) begin
       occ[v] = occ_reg[v];
-      if (charge_valid_reg && charge_vc_reg == v[`GLC_VC_W-1:0]) begin
-        occ[v] = occ[v] + (charge_two_reg ? 2 : 1);
-        charge_excess = excess({{(SUM_W - CNT_W) {1'b0}}, occ[v]}) -
-            excess({{(SUM_W - CNT_W) {1'b0}}, occ_reg[v]});
-      end
+      if (charge_valid_reg && charge_vc_reg == v[`GLC_VC_W-1:0])
+        occ[v] = occ[v] + {{(CNT_W - 2) {1'b0}}, charge_num};
+      occ_zero[v] = occ[v] == {CNT_W{1'b0}};
+    end
+    shared_use = shared_reg + {{(SUM_W - 2) {1'b0}}, charge_excess};
+  end
+
+  // Return
+  // A return of n flits on a VC frees min(n, its excess) flits of the pool.
+  // The returned number arrives late, so the excess of every VC is formed
+  // before it and only selected here.
+  reg [SUM_W-1:0] occ_excess [0:NVC-1];
+  reg [SUM_W-1:0] ret_excess;
+  reg [SUM_W-1:0] ret_wide;
+
+  always @(*) begin
+    for (v = 0; v < NVC; v = v + 1) begin
+      occ_excess[v] = excess({{(SUM_W - CNT_W) {1'b0}}, occ[v]});
+    end
+    ret_wide   = {{(SUM_W - CNT_W) {1'b0}}, ret_num};
+    ret_excess = {SUM_W{1'b0}};
+    if (ret_valid) begin
+      if (ret_wide < occ_excess[ret_vc]) ret_excess = ret_wide;
+      else ret_excess = occ_excess[ret_vc];
+    end
+    shared_next = shared_use - ret_excess;
+
+    for (m = 0; m < ROOM_N; m = m + 1) begin
+      pool_room_next[m] = shared_next + m[SUM_W-1:0] + 1'b1 <= POOL_S;
+    end
+    for (v = 0; v < NVC; v = v + 1) begin
       occ_next[v] = occ[v];
       if (ret_valid && ret_vc == v[`GLC_VC_W-1:0]) occ_next[v] = occ_next[v] - ret_num;
-      shared_next = shared_next + excess({{(SUM_W - CNT_W) {1'b0}}, occ_next[v]});
+      for (m = 0; m < ROOM_N; m = m + 1) begin
+        reserve_room_next[v][m] =
+            {{(SUM_W - CNT_W) {1'b0}}, occ_next[v]} + m[SUM_W-1:0] + 1'b1 <= RESERVE_S;
+      end
     end
-    shared_use = shared_reg + charge_excess;
   end
 
   always @(posedge clk) begin
@@ -81,31 +122,49 @@ module glc_rtr_credit #(
       charge_vc_reg <= {`GLC_VC_W{1'b0}};
       charge_two_reg <= 1'b0;
       shared_reg <= {SUM_W{1'b0}};
+      for (m = 0; m < ROOM_N; m = m + 1) begin
+        pool_room_reg[m] <= m + 1 <= POOL;
+      end
       for (v = 0; v < NVC; v = v + 1) begin
         occ_reg[v] <= {CNT_W{1'b0}};
+        for (m = 0; m < ROOM_N; m = m + 1) begin
+          reserve_room_reg[v][m] <= m + 1 <= RESERVE;
+        end
       end
     end else begin
       charge_valid_reg <= charge_valid;
       charge_vc_reg <= charge_vc;
       charge_two_reg <= charge_two;
       shared_reg <= shared_next;
+      pool_room_reg <= pool_room_next;
       for (v = 0; v < NVC; v = v + 1) begin
         occ_reg[v] <= occ_next[v];
+        reserve_room_reg[v] <= reserve_room_next[v];
       end
     end
   end
 
   // Space test
   // A packet takes from the pool only the flits that lift its VC above the
-  // reserve, so the test compares the counts and the pool use with constants.
+  // reserve.
+  reg [ROOM_N-1:0] room;
+  reg reserve_one;
+  reg reserve_two;
+  reg pool_one;
+  reg pool_two;
+
   always @(*) begin
+    pool_one = pool_room_reg[charge_excess];
+    pool_two = pool_room_reg[charge_excess+2'd1];
     for (v = 0; v < NVC; v = v + 1) begin
-      occ_wide = {{(SUM_W - CNT_W) {1'b0}}, occ[v]};
-      occ_zero[v] = occ[v] == {CNT_W{1'b0}};
-      fits_one[v] = (occ_wide + ONE <= RESERVE_S) || (shared_use + ONE <= POOL_S);
-      fits_two[v] = (occ_wide + TWO <= RESERVE_S) ||
-          (occ_wide + ONE == RESERVE_S && shared_use + ONE <= POOL_S) ||
-          (occ_wide >= RESERVE_S && shared_use + TWO <= POOL_S);
+      room = reserve_room_reg[v];
+      if (charge_valid_reg && charge_vc_reg == v[`GLC_VC_W-1:0]) begin
+        room = charge_two_reg ? room >> 2 : room >> 1;
+      end
+      reserve_one = room[0];
+      reserve_two = room[1];
+      fits_one[v] = reserve_one | pool_one;
+      fits_two[v] = reserve_two | (reserve_one & pool_one) | (~reserve_one & pool_two);
     end
   end
 

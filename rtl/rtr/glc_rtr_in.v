@@ -3,7 +3,9 @@
 // free list through the same chain flops. A flit whose VC queue is empty may
 // win allocation in its arrival cycle and then skips the buffer through the
 // bypass register. Every cycle the port offers one VC to the outputs, oldest
-// packet first by a matrix of arrival order.
+// packet first by a matrix of arrival order. A departure leaves its list one
+// cycle after the grant, and until then the offer looks past it to the next
+// slot, so the grant only reaches a few flops.
 `include "glc_defines.vh"
 
 module glc_rtr_in #(
@@ -60,27 +62,57 @@ module glc_rtr_in #(
   assign in_head = ~in_hdr[`GLC_H_POS];
 
   // Queue state
-  reg [     CNT_W-1:0] count_reg       [  0:NVC-1];
-  reg [     CNT_W-1:0] count_next      [  0:NVC-1];
-  reg [     IDX_W-1:0] head_reg        [  0:NVC-1];
-  reg [     IDX_W-1:0] head_next       [  0:NVC-1];
-  reg [     IDX_W-1:0] tail_reg        [  0:NVC-1];
-  // Slot info of every queue head, copied so that the offer does not read the
-  // deep info array
-  reg [    INFO_W-1:0] head_info_reg   [  0:NVC-1];
-  reg [    INFO_W-1:0] head_info_next  [  0:NVC-1];
-  reg [     IDX_W-1:0] tail_next       [  0:NVC-1];
-  reg [     IDX_W-1:0] chain_reg       [0:DEPTH-1];
-  reg [    INFO_W-1:0] info_reg        [0:DEPTH-1];
-  reg [     IDX_W-1:0] free_head_reg;
-  reg [     IDX_W-1:0] free_head_next;
-  reg [     IDX_W-1:0] free_tail_reg;
-  reg [     IDX_W-1:0] free_tail_next;
-  reg [     CNT_W-1:0] free_count_reg;
-  reg [     CNT_W-1:0] free_count_next;
+  reg [ CNT_W-1:0] count_reg       [  0:NVC-1];
+  reg [ CNT_W-1:0] count_next      [  0:NVC-1];
+  reg [ IDX_W-1:0] head_reg        [  0:NVC-1];
+  reg [ IDX_W-1:0] head_next       [  0:NVC-1];
+  reg [ IDX_W-1:0] second_reg      [  0:NVC-1];
+  reg [ IDX_W-1:0] second_next     [  0:NVC-1];
+  reg [ IDX_W-1:0] tail_reg        [  0:NVC-1];
+  reg [ IDX_W-1:0] tail_next       [  0:NVC-1];
+  // Slot info of the first two flits of every queue, copied so that neither
+  // the offer nor a departure reads the deep arrays after the grant
+  reg [INFO_W-1:0] head_info_reg   [  0:NVC-1];
+  reg [INFO_W-1:0] head_info_next  [  0:NVC-1];
+  reg [INFO_W-1:0] second_info_reg [  0:NVC-1];
+  reg [INFO_W-1:0] second_info_next[  0:NVC-1];
+  // chain_reg[k] is the slot after k, and link_info_reg[k] holds its info
+  reg [ IDX_W-1:0] chain_reg       [0:DEPTH-1];
+  reg [INFO_W-1:0] link_info_reg   [0:DEPTH-1];
+  reg [ IDX_W-1:0] free_head_reg;
+  reg [ IDX_W-1:0] free_head_next;
+  reg [ IDX_W-1:0] free_tail_reg;
+  reg [ IDX_W-1:0] free_tail_next;
+  reg [ CNT_W-1:0] free_count_reg;
+  reg [ CNT_W-1:0] free_count_next;
+
+  // Departure granted in the last cycle, taken off its list in this one
+  reg [   NVC-1:0] pop_reg;
+  reg [ IDX_W-1:0] pop_slot_reg;
+
+  // Queues as the offer sees them, without that departure
+  reg [   NVC-1:0] queued;
+  reg [   NVC-1:0] single;
+  reg [ IDX_W-1:0] front           [  0:NVC-1];
+  reg [INFO_W-1:0] front_info      [  0:NVC-1];
+
+  always @(*) begin
+    for (v = 0; v < NVC; v = v + 1) begin
+      if (pop_reg[v]) begin
+        queued[v] = count_reg[v] > {{(CNT_W - 1) {1'b0}}, 1'b1};
+        single[v] = count_reg[v] == {{(CNT_W - 2) {1'b0}}, 2'd2};
+        front[v] = second_reg[v];
+        front_info[v] = second_info_reg[v];
+      end else begin
+        queued[v] = count_reg[v] != {CNT_W{1'b0}};
+        single[v] = count_reg[v] == {{(CNT_W - 1) {1'b0}}, 1'b1};
+        front[v] = head_reg[v];
+        front_info[v] = head_info_reg[v];
+      end
+    end
+  end
 
   // Candidates, one per VC
-  reg [       NVC-1:0] queued;
   reg [       NVC-1:0] cand_valid;
   reg [       NVC-1:0] cand_head;
   reg [       NVC-1:0] cand_tail;
@@ -91,13 +123,11 @@ module glc_rtr_in #(
   reg [    INFO_W-1:0] info;
   reg [    PORT_W-1:0] port;
   reg [      VC_W-1:0] out_vc;
-  reg [       NVC-1:0] vc_onehot;
 
   always @(*) begin
     for (v = 0; v < NVC; v = v + 1) begin
-      queued[v] = count_reg[v] != {CNT_W{1'b0}};
       cand_valid[v] = queued[v] | (in_valid & (in_vc == v[VC_W-1:0]));
-      info = queued[v] ? head_info_reg[v] : in_info;
+      info = queued[v] ? front_info[v] : in_info;
       port = (INJECT != 0) ? LANE[PORT_W-1:0] : info[PORT_W-1:0];
       cand_head[v] = ~info[INFO_W-1];
       cand_two[v] = v[`GLC_CLASS_W-1:0] == `GLC_CLASS_DAT;
@@ -120,18 +150,20 @@ module glc_rtr_in #(
 
   // VC pick
   wire [ NVC-1:0] pick;
-  wire [ NVC-1:0] arrive;
+  reg  [ NVC-1:0] arrive_held;
+  reg  [ NVC-1:0] arrive_served;
   reg  [VC_W-1:0] pick_vc;
 
-  glc_arb_age #(
+  glc_rtr_age #(
       .N(NVC)
   ) u_vc_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .arrive (arrive),
-      .req    (eligible),
-      .advance(grant),
-      .grant  (pick)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .arrive        (arrive_held),
+      .arrive_advance(arrive_served),
+      .req           (eligible),
+      .advance       (grant),
+      .grant         (pick)
   );
 
   always @(*) begin
@@ -149,91 +181,82 @@ module glc_rtr_in #(
   assign req_two    = cand_two[pick_vc];
 
   // Departure: from the buffer or straight through the bypass
+  // Every arrival is written to a slot and joins its list, also when it leaves
+  // at once through the bypass, and it is then removed like any departure. The
+  // slot released in a cycle is handed to the arrival when the free list is
+  // empty, because its credit has already gone back to the sender.
   wire             bypass;
-  wire             unload;
-  wire             write;
+  wire             free_none;
+  wire [IDX_W-1:0] slot;
+  wire [IDX_W-1:0] front_slot;
   wire [IDX_W-1:0] freed_slot;
   wire             in_queued;
 
   assign bypass     = grant & ~queued[pick_vc];
-  assign unload     = grant & queued[pick_vc];
-  assign write      = in_valid & ~bypass;
-  assign freed_slot = head_reg[pick_vc];
+  assign free_none  = free_count_reg == {CNT_W{1'b0}};
+  assign slot       = free_none ? pop_slot_reg : free_head_reg;
+  assign front_slot = front[pick_vc];
+  assign freed_slot = queued[pick_vc] ? front_slot : slot;
   assign in_queued  = queued[in_vc];
-
-  // Plus and minus one as carry chains on the registered counts, so that the
-  // late grant only selects among them
-  function [CNT_W-1:0] plus_one;
-    input [CNT_W-1:0] value;
-    integer b;
-    reg carry;
-    begin
-      carry = 1'b1;
-      for (b = 0; b < CNT_W; b = b + 1) begin
-        plus_one[b] = value[b] ^ carry;
-        carry = carry & value[b];
-      end
-    end
-  endfunction
-
-  function [CNT_W-1:0] minus_one;
-    input [CNT_W-1:0] value;
-    integer b;
-    reg borrow;
-    begin
-      borrow = 1'b1;
-      for (b = 0; b < CNT_W; b = b + 1) begin
-        minus_one[b] = value[b] ^ borrow;
-        borrow = borrow & ~value[b];
-      end
-    end
-  endfunction
 
   // Per-VC lists
   reg pop_here;
   reg push_here;
-  reg remain_zero;
 
   always @(*) begin
     for (v = 0; v < NVC; v = v + 1) begin
-      pop_here = unload & (pick_vc == v[VC_W-1:0]);
-      push_here = write & (in_vc == v[VC_W-1:0]);
-      remain_zero = count_reg[v] == {CNT_W{1'b0}} ||
-          (count_reg[v] == {{(CNT_W - 1) {1'b0}}, 1'b1} && pop_here);
+      pop_here  = pop_reg[v];
+      push_here = in_valid & (in_vc == v[VC_W-1:0]);
 
-      if (pop_here && !push_here) count_next[v] = minus_one(count_reg[v]);
-      else if (push_here && !pop_here) count_next[v] = plus_one(count_reg[v]);
+      if (pop_here && !push_here) count_next[v] = count_reg[v] - 1'b1;
+      else if (push_here && !pop_here) count_next[v] = count_reg[v] + 1'b1;
       else count_next[v] = count_reg[v];
 
-      if (push_here && remain_zero) begin
-        head_next[v] = free_head_reg;
+      if (push_here && !queued[v]) begin
+        head_next[v] = slot;
         head_info_next[v] = in_info;
       end else if (pop_here) begin
-        head_next[v] = chain_reg[head_reg[v]];
-        head_info_next[v] = info_reg[chain_reg[head_reg[v]]];
+        head_next[v] = second_reg[v];
+        head_info_next[v] = second_info_reg[v];
       end else begin
         head_next[v] = head_reg[v];
         head_info_next[v] = head_info_reg[v];
       end
-      tail_next[v] = push_here ? free_head_reg : tail_reg[v];
+
+      if (push_here && single[v]) begin
+        second_next[v] = slot;
+        second_info_next[v] = in_info;
+      end else if (pop_here) begin
+        second_next[v] = chain_reg[second_reg[v]];
+        second_info_next[v] = link_info_reg[second_reg[v]];
+      end else begin
+        second_next[v] = second_reg[v];
+        second_info_next[v] = second_info_reg[v];
+      end
+
+      tail_next[v] = push_here ? slot : tail_reg[v];
     end
   end
 
-  // Free list
-  reg free_empty_after;
+  // Free list, one slot released and one taken a cycle
+  wire release_slot;
+
+  assign release_slot = |pop_reg;
 
   always @(*) begin
-    free_empty_after = free_count_reg == {{(CNT_W - 1) {1'b0}}, write};
-    if (write && !unload) free_count_next = minus_one(free_count_reg);
-    else if (unload && !write) free_count_next = plus_one(free_count_reg);
+    if (in_valid && !release_slot) free_count_next = free_count_reg - 1'b1;
+    else if (release_slot && !in_valid) free_count_next = free_count_reg + 1'b1;
     else free_count_next = free_count_reg;
-    if (unload && free_empty_after) begin
-      free_head_next = freed_slot;
-      free_tail_next = freed_slot;
+
+    if (in_valid) begin
+      if (free_count_reg <= {{(CNT_W - 1) {1'b0}}, 1'b1}) free_head_next = pop_slot_reg;
+      else free_head_next = chain_reg[free_head_reg];
+    end else if (free_none) begin
+      free_head_next = pop_slot_reg;
     end else begin
-      free_head_next = write ? chain_reg[free_head_reg] : free_head_reg;
-      free_tail_next = unload ? freed_slot : free_tail_reg;
+      free_head_next = free_head_reg;
     end
+    free_tail_next = release_slot ? pop_slot_reg : free_tail_reg;
   end
 
   // Age order
@@ -241,18 +264,21 @@ module glc_rtr_in #(
   // also when it leaves at once through the bypass. Otherwise a VC goes to the
   // back when its tail leaves. Both can happen in one cycle on different VCs,
   // and then the arrival is recorded, so the VC just served keeps its place
-  // until its next tail leaves.
-  wire in_remain_zero;
-
-  assign in_remain_zero = count_reg[in_vc] == {{(CNT_W - 1) {1'b0}}, unload & (pick_vc == in_vc)};
+  // until its next tail leaves. The marks with and without a grant are formed
+  // apart, and the grant only chooses between them in the arbiter.
+  reg in_remain_zero;
 
   always @(*) begin
-    vc_onehot = {NVC{1'b0}};
-    if (in_valid && in_head && in_remain_zero) vc_onehot[in_vc] = 1'b1;
-    else if (grant && req_tail) vc_onehot[pick_vc] = 1'b1;
-  end
+    if (queued[pick_vc] && pick_vc == in_vc) in_remain_zero = single[in_vc];
+    else in_remain_zero = ~in_queued;
 
-  assign arrive = vc_onehot;
+    arrive_held = {NVC{1'b0}};
+    if (in_valid && in_head && !in_queued) arrive_held[in_vc] = 1'b1;
+
+    arrive_served = {NVC{1'b0}};
+    if (in_valid && in_head && in_remain_zero) arrive_served[in_vc] = 1'b1;
+    else if (req_tail) arrive_served = pick;
+  end
 
   // State update
   always @(posedge clk) begin
@@ -260,52 +286,57 @@ module glc_rtr_in #(
       for (v = 0; v < NVC; v = v + 1) begin
         count_reg[v] <= {CNT_W{1'b0}};
         head_reg[v] <= {IDX_W{1'b0}};
-        head_info_reg[v] <= {INFO_W{1'b0}};
+        second_reg[v] <= {IDX_W{1'b0}};
         tail_reg[v] <= {IDX_W{1'b0}};
+        head_info_reg[v] <= {INFO_W{1'b0}};
+        second_info_reg[v] <= {INFO_W{1'b0}};
       end
       free_head_reg  <= {IDX_W{1'b0}};
       free_tail_reg  <= {IDX_W{1'b1}};
       free_count_reg <= DEPTH[CNT_W-1:0];
+      pop_reg        <= {NVC{1'b0}};
+      pop_slot_reg   <= {IDX_W{1'b0}};
     end else begin
       for (v = 0; v < NVC; v = v + 1) begin
         count_reg[v] <= count_next[v];
         head_reg[v] <= head_next[v];
-        head_info_reg[v] <= head_info_next[v];
+        second_reg[v] <= second_next[v];
         tail_reg[v] <= tail_next[v];
+        head_info_reg[v] <= head_info_next[v];
+        second_info_reg[v] <= second_info_next[v];
       end
       free_head_reg  <= free_head_next;
       free_tail_reg  <= free_tail_next;
       free_count_reg <= free_count_next;
+      pop_reg        <= grant ? pick : {NVC{1'b0}};
+      pop_slot_reg   <= freed_slot;
     end
   end
 
   // Chain pointers, two writes a cycle to different slots
-  // Both writes are made without waiting for the output grant. The pointer of
-  // a list's last slot is never read, so a write that turns out unneeded is
-  // harmless: an append to a VC whose only flit leaves in the same cycle lands
-  // on the slot being freed, which becomes the free tail, and a free append
-  // with no departure lands on the free tail itself. Only an empty list has a
-  // stale tail, so each write waits for its list to be nonempty.
+  // An arrival links behind the tail of its list when a flit stays queued
+  // there, and the released slot links behind the free tail. A slot taken from
+  // a free list of one keeps a stale pointer, which is harmless because the
+  // last slot of a list is never followed.
   always @(posedge clk) begin
     if (!rst_n) begin
       for (k = 0; k < DEPTH; k = k + 1) begin
         chain_reg[k] <= k[IDX_W-1:0] + 1'b1;
       end
     end else begin
-      if (in_valid && in_queued) chain_reg[tail_reg[in_vc]] <= free_head_reg;
-      if (free_count_reg != {CNT_W{1'b0}}) chain_reg[free_tail_reg] <= freed_slot;
+      if (in_valid && in_queued) chain_reg[tail_reg[in_vc]] <= slot;
+      if (release_slot && !free_none) chain_reg[free_tail_reg] <= pop_slot_reg;
     end
   end
 
-  // Slot info is only read behind a nonzero count, so it has no reset
+  // Link info is only read behind a count of three or more, so it has no reset
   always @(posedge clk) begin
-    if (write) info_reg[free_head_reg] <= in_info;
+    if (in_valid && in_queued) link_info_reg[tail_reg[in_vc]] <= in_info;
   end
 
   // Flit buffer
-  // Every arrival is written to the free-list head and every pick is read, so
-  // the RAM pins wait for neither output arbitration. A bypassed flit leaves
-  // its copy in a slot that stays free, and a read that loses is ignored.
+  // The offered slot is read whenever there is an offer, so the read enable
+  // waits for no grant. A read that loses or comes with a bypass is ignored.
   wire [`GLC_RFLIT_W-1:0] ram_rdata;
 
   glc_ram_1r1w #(
@@ -314,10 +345,10 @@ module glc_rtr_in #(
   ) u_buf (
       .clk  (clk),
       .we   (in_valid),
-      .waddr(free_head_reg),
+      .waddr(slot),
       .wdata(in_flit),
       .re   (req_valid),
-      .raddr(freed_slot),
+      .raddr(front_slot),
       .rdata(ram_rdata)
   );
 

@@ -12,12 +12,11 @@ module glc_rtr_in_sva #(
     input [`GLC_RFLIT_W-1:0] in_flit,
     input req_valid,
     input grant,
-    input write,
     input bypass,
-    input unload,
     input [`GLC_VC_W-1:0] pick_vc,
     input [`GLC_VC_W-1:0] in_vc,
     input [`GLC_NVC-1:0] queued,
+    input [`GLC_NVC-1:0] pop_reg,
     input [`GLC_BUF_IDX_W:0] free_count_reg,
     input [`GLC_BUF_IDX_W-1:0] free_head_reg,
     input [`GLC_BUF_IDX_W-1:0] free_tail_reg,
@@ -30,6 +29,7 @@ module glc_rtr_in_sva #(
   localparam IDX_W = `GLC_BUF_IDX_W;
 
   wire [`GLC_HDR_W-1:0] hdr = in_flit[`GLC_FL_HDR];
+  wire unload = grant && queued[pick_vc];
 
   // Sum of every queue and the free list
   logic [CNT_W+3:0] total;
@@ -41,8 +41,11 @@ module glc_rtr_in_sva #(
   // Grants and buffer use
   a_grant_req :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> req_valid);
+  // An arrival takes the free head, or the slot released in the same cycle
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> free_count_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> free_count_reg != 0 || pop_reg != 0);
+  a_pop_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop_reg));
   a_bypass_arrival :
   assert property (@(posedge clk) disable iff (!rst_n) bypass |-> in_valid && in_vc == pick_vc && !queued[pick_vc]);
   a_unload_queued :
@@ -57,6 +60,8 @@ module glc_rtr_in_sva #(
   genvar v;
   generate
     for (v = 0; v < `GLC_NVC; v = v + 1) begin : g_vc
+      a_pop_queued :
+      assert property (@(posedge clk) disable iff (!rst_n) pop_reg[v] |-> counts[v*CNT_W+:CNT_W] != 0);
       a_queue_single :
       assert property (@(posedge clk) disable iff (!rst_n)
           counts[v*CNT_W+:CNT_W] == 1 |-> heads[v*IDX_W+:IDX_W] == tails[v*IDX_W+:IDX_W]);
@@ -84,12 +89,11 @@ bind glc_rtr_in glc_rtr_in_sva #(
     .in_flit(in_flit),
     .req_valid(req_valid),
     .grant(grant),
-    .write(write),
     .bypass(bypass),
-    .unload(unload),
     .pick_vc(pick_vc),
     .in_vc(in_vc),
     .queued(queued),
+    .pop_reg(pop_reg),
     .free_count_reg(free_count_reg),
     .free_head_reg(free_head_reg),
     .free_tail_reg(free_tail_reg),

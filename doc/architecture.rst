@@ -531,10 +531,6 @@ Module                     Ports and behaviour
                            ``advance``, ``grant`` (one-hot, combinational).
                            The pointer moves past the winner when
                            ``advance`` is high.
-``glc_arb_age``            Parameter ``N``. Matrix arbiter, oldest first,
-                           ties round-robin. Ports ``clk``, ``rst_n``,
-                           ``arrive`` (one-hot or zero, marks a requester as
-                           the newest), ``req``, ``advance``, ``grant``.
 ``glc_crc32``              Function-style module. Port ``data``
                            (``GLC_CRC_DATA_W`` bits), ``crc`` (32 bits).
                            Combinational, equal to zlib's ``crc32`` over

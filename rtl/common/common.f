@@ -1,6 +1,5 @@
 rtl/common/glc_fifo.v
 rtl/common/glc_arb_rr.v
-rtl/common/glc_arb_age.v
 rtl/common/glc_crc32.v
 rtl/common/glc_clock_gate.v
 rtl/common/glc_ram_1rw.v

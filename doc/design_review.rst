@@ -5,8 +5,8 @@ The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through it, recomputed its budgets and reported
 only faults that they could show with a failing case. Every finding below
 changed the plan. A second review of the changed plan found R1 to R5, which
-were settled as shown. No test exists yet for any row, so the last column
-names the planned test.
+were settled as shown. The last column names the make target that covers
+each row, or the planned test where none runs yet.
 
 .. list-table::
    :header-rows: 1

@@ -12,3 +12,5 @@ glaucodot-ccb documents
   they leave out and what they found.
 * `Design review <design_review.rst>`_ lists the faults found in the plan and
   the test that covers each.
+* `Test plan <test_plan.rst>`_ lists every test target, what it covers and
+  the tests that wait for features not built yet.

@@ -55,30 +55,30 @@ Target              What it covers
 Plane tests
 -----------
 
-==========================  ==================================================
-Target                      What it covers
-==========================  ==================================================
-``test-plane2``             Two sockets end to end: reads, ownership,
-                            upgrades, write-backs and consults.
-``test-plane4``,            Random sharing on four and eight sockets with
-``test-plane8``             multi-hop routing and backpressure on every
-                            socket channel, four sockets at a bit error rate
-                            of 1e-6.
-``test-plane-reset``        Whole-plane reset in mid-traffic, then requests
-                            in the first cycle after reset.
-``test-latency``            Pass-through hop (4 cycles or fewer) and socket
-                            request to first link flit (6 cycles or fewer).
-``test-top-regs``           Register reset values and PSLVERR at the top.
-``test-dr1`` to             Directed cases of the design review (see the
-``test-dr5``, ``test-dr11``  design review document).
-``test-r1``, ``test-r3``,   Directed cases of the second review.
+============================  ==================================================
+Target                        What it covers
+============================  ==================================================
+``test-plane2``               Two sockets end to end: reads, ownership,
+                              upgrades, write-backs and consults.
+``test-plane4``,              Random sharing on four and eight sockets with
+``test-plane8``               multi-hop routing and backpressure on every
+                              socket channel, four sockets at a bit error rate
+                              of 1e-6.
+``test-plane-reset``          Whole-plane reset in mid-traffic, then requests
+                              in the first cycle after reset.
+``test-latency``              Pass-through hop (4 cycles or fewer) and socket
+                              request to first link flit (6 cycles or fewer).
+``test-top-regs``             Register reset values and PSLVERR at the top.
+``test-dr1`` to               Directed cases of the design review (see the
+``test-dr5``, ``test-dr11``   design review document).
+``test-r1``, ``test-r3``,     Directed cases of the second review.
 ``test-r2-upgrade``
-``test-model-fix-a``,       Counterexamples of the protocol models, driven
-``test-model-fix-b``,       from the socket ports.
+``test-model-fix-a``,         Counterexamples of the protocol models, driven
+``test-model-fix-b``,         from the socket ports.
 ``test-model-pipeline``
-``test-harness-standin``    The harness against a transaction-level stand-in
-                            bridge, to show that its checks work without RTL.
-==========================  ==================================================
+``test-harness-standin``      The harness against a transaction-level stand-in
+                              bridge, to show that its checks work without RTL.
+============================  ==================================================
 
 Planned
 -------

@@ -88,6 +88,7 @@ module glc_dir (
   reg [SOCK_W-1:0] d2_writer_reg;
   reg [IDX_W-1:0] d2_entry_reg;
   reg [WAYS-1:0] d2_lock_reg;
+  reg [WAYS*BANKS-1:0] d2_bank_sel_reg;
 
   reg d3_valid_reg;
   reg [SET_W-1:0] d3_set_reg;
@@ -157,7 +158,36 @@ module glc_dir (
   endgenerate
 
   // D2 set contents
-  wire [ROW_W-1:0] row = bank_rdata[d2_bank*ROW_W+:ROW_W];
+  // The bank select is decoded in D1 and kept once per way, because a single
+  // decode of d2_bank drives the whole 624-bit read mux and misses the clock.
+  wire [BANKS-1:0] d1_bank_onehot = {{(BANKS - 1) {1'b0}}, 1'b1} << d1_bank;
+  wire [ROW_W-1:0] row;
+
+  genvar row_way;
+  genvar row_bank;
+  generate
+    for (row_way = 0; row_way < WAYS; row_way = row_way + 1) begin : g_row
+      wire [BANKS*ENTRY_W-1:0] picked;
+      reg [ENTRY_W-1:0] merged;
+      integer merge_bank;
+
+      for (row_bank = 0; row_bank < BANKS; row_bank = row_bank + 1) begin : g_pick
+        assign picked[row_bank*ENTRY_W+:ENTRY_W] =
+            bank_rdata[row_bank*ROW_W+row_way*ENTRY_W+:ENTRY_W] &
+            {ENTRY_W{d2_bank_sel_reg[row_way*BANKS+row_bank]}};
+      end
+
+      always @(*) begin
+        merged = {ENTRY_W{1'b0}};
+        for (merge_bank = 0; merge_bank < BANKS; merge_bank = merge_bank + 1) begin
+          merged = merged | picked[merge_bank*ENTRY_W+:ENTRY_W];
+        end
+      end
+
+      assign row[row_way*ENTRY_W+:ENTRY_W] = merged;
+    end
+  endgenerate
+
   wire [TAG_W-1:0] d2_tag = d2_addr_reg[LADDR_W-1:SET_W+1];
 
   wire [ WAYS-1:0] way_match;
@@ -210,6 +240,46 @@ module glc_dir (
   end
   wire [WAY_W-1:0] random_way = rotated_pick + random_start;
 
+  // The same three choices as one-hot vectors, so that the row merge and the
+  // old entry read do not decode the way number
+  function [WAYS-1:0] lowest_way;
+    input [WAYS-1:0] ways;
+    integer bit_index;
+    reg seen;
+    begin
+      lowest_way = {WAYS{1'b0}};
+      seen = 1'b0;
+      for (bit_index = 0; bit_index < WAYS; bit_index = bit_index + 1) begin
+        lowest_way[bit_index] = ways[bit_index] && !seen;
+        seen = seen || ways[bit_index];
+      end
+    end
+  endfunction
+
+  function [WAYS-1:0] highest_way;
+    input [WAYS-1:0] ways;
+    integer bit_index;
+    reg seen;
+    begin
+      highest_way = {WAYS{1'b0}};
+      seen = 1'b0;
+      for (bit_index = WAYS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        highest_way[bit_index] = ways[bit_index] && !seen;
+        seen = seen || ways[bit_index];
+      end
+    end
+  endfunction
+
+  wire [WAYS-1:0] start_onehot = {{(WAYS - 1) {1'b0}}, 1'b1} << random_start;
+  wire [WAYS-1:0] unlocked_from_start = ~d2_lock_reg & ~(start_onehot - 1'b1);
+  wire [WAYS-1:0] random_onehot = |unlocked_from_start ? lowest_way(
+      unlocked_from_start
+  ) : &d2_lock_reg ? start_onehot : lowest_way(
+      ~d2_lock_reg
+  );
+  wire [WAYS-1:0] hit_onehot = highest_way(way_match);
+  wire [WAYS-1:0] free_onehot = lowest_way(free_ways);
+
   // Operation class
   wire is_lookup = d2_op_reg == `GLC_DIR_OP_LOOKUP;
   wire kind_rd_shared = is_lookup && d2_kind_reg == `GLC_DIR_KIND_RD_SHARED;
@@ -234,7 +304,21 @@ module glc_dir (
   wire [WAY_W-1:0] way = hit ? hit_way : use_free ? free_way : random_way;
   wire writes_entry = hit || (allocates && !op_wait);
 
-  wire [ENTRY_W-1:0] old_entry = row[way*ENTRY_W+:ENTRY_W];
+  wire [WAYS-1:0] way_onehot = hit ? hit_onehot : use_free ? free_onehot : random_onehot;
+
+  // The hit entry is read with the hit vector alone, which is zero on a miss,
+  // to keep the way choice off the path into the new entry
+  reg [ENTRY_W-1:0] old_entry;
+  reg [ENTRY_W-1:0] hit_entry;
+  integer old_way;
+  always @(*) begin
+    old_entry = {ENTRY_W{1'b0}};
+    hit_entry = {ENTRY_W{1'b0}};
+    for (old_way = 0; old_way < WAYS; old_way = old_way + 1) begin
+      old_entry = old_entry | (row[old_way*ENTRY_W+:ENTRY_W] & {ENTRY_W{way_onehot[old_way]}});
+      hit_entry = hit_entry | (row[old_way*ENTRY_W+:ENTRY_W] & {ENTRY_W{hit_onehot[old_way]}});
+    end
+  end
   wire [NSOCK-1:0] old_vec = old_entry[`GLC_DE_VEC_LSB+:NSOCK];
   wire old_owned = old_entry[`GLC_DE_OWNED_BIT];
   wire [TAG_W-1:0] old_tag = old_entry[`GLC_DE_TAG_LSB+:TAG_W];
@@ -245,11 +329,11 @@ module glc_dir (
   wire victim_low = (^d2_addr_reg) ^ (^victim_upper);
 
   // Present state, or a fresh entry for an allocation
-  wire [NSOCK-1:0] cur_vec = hit ? old_vec : {NSOCK{1'b0}};
-  wire cur_owned = hit && old_owned;
-  wire [SOCK_W-1:0] cur_writer = hit ? old_entry[`GLC_DE_WRITER_LSB+:SOCK_W] : d2_sock_reg;
-  wire [SOCK_W-1:0] cur_reader = hit ? old_entry[`GLC_DE_READER_LSB+:SOCK_W] : d2_sock_reg;
-  wire [CONF_W-1:0] cur_conf = hit ? old_entry[`GLC_DE_CONF_LSB+:CONF_W] : {CONF_W{1'b0}};
+  wire [NSOCK-1:0] cur_vec = hit_entry[`GLC_DE_VEC_LSB+:NSOCK];
+  wire cur_owned = hit_entry[`GLC_DE_OWNED_BIT];
+  wire [SOCK_W-1:0] cur_writer = hit ? hit_entry[`GLC_DE_WRITER_LSB+:SOCK_W] : d2_sock_reg;
+  wire [SOCK_W-1:0] cur_reader = hit ? hit_entry[`GLC_DE_READER_LSB+:SOCK_W] : d2_sock_reg;
+  wire [CONF_W-1:0] cur_conf = hit_entry[`GLC_DE_CONF_LSB+:CONF_W];
 
   wire [NSOCK-1:0] sock_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << d2_sock_reg;
   wire [NSOCK-1:0] writer_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << d2_writer_reg;
@@ -336,11 +420,16 @@ module glc_dir (
   assign new_entry[`GLC_DE_TAG_LSB+:TAG_W] = d2_tag;
 
   // Write-back row
-  reg [ROW_W-1:0] new_row;
-  always @(*) begin
-    new_row = row;
-    if (writes_entry) new_row[way*ENTRY_W+:ENTRY_W] = new_entry;
-  end
+  wire [ WAYS-1:0] write_onehot = way_onehot & {WAYS{writes_entry}};
+  wire [ROW_W-1:0] new_row;
+
+  genvar write_way;
+  generate
+    for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin : g_write
+      assign new_row[write_way*ENTRY_W+:ENTRY_W] = write_onehot[write_way] ? new_entry :
+          row[write_way*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
 
   wire arm = grants_ownership && writes_entry && new_conf >= cfg_push_thresh &&
       new_reader != new_writer;
@@ -387,6 +476,7 @@ module glc_dir (
       d2_writer_reg <= d1_writer_reg;
       d2_entry_reg <= d1_entry_reg;
       d2_lock_reg <= ht_dir_lock_mask;
+      d2_bank_sel_reg <= {WAYS{d1_bank_onehot}};
     end
 
     if (d2_valid_reg) begin

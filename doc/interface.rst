@@ -595,8 +595,16 @@ Bit  Name           Meaning
 ===  =============  =========================================================
 0    ``SHARED``     SnpRsp and SnpRspData: the snooped socket keeps an S copy
 1    ``PUSH_USED``  SnpRsp and SnpRspData: the pushed copy had been read
+2    ``PUSHED``     SnpRsp and SnpRspData: the snooped socket held a pushed
+                    copy of the line, and ``PUSH_USED`` says whether it was
+                    read
 0    ``KEPT``       PushAck: the consumer kept the pushed line
 ===  =============  =========================================================
+
+``PUSHED`` lets the home tell an unused push (``PUSHED`` without
+``PUSH_USED``) from a snoop of a socket that never had one, so that
+confidence can fall on an unused push. Push is not built yet, and the
+requester tracker sends both bits as zero.
 
 Control field, bit positions within the field:
 

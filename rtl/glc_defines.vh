@@ -137,6 +137,7 @@
 `define GLC_FLAGS_W 3
 `define GLC_FLAG_SHARED 0
 `define GLC_FLAG_PUSH_USED 1
+`define GLC_FLAG_PUSHED 2
 `define GLC_FLAG_KEPT 0
 
 // Link control field

@@ -267,6 +267,10 @@ class Latency : public Script {
     });
     pause(1200);  // link init and directory clear
     for (int n = 0; n < 6; ++n) {
+      // The plane is quiet once the socket has its data, but the bridge still
+      // owes the home a CompAck on the same injection lane. We wait for it to
+      // leave so that the measured request is uncontended.
+      pause(kSettle);
       add([this, n](Plane& p) {
         line_ = lineAddress(3, 0x5000 + n, 0);
         firstFlit_ = 0;
@@ -305,6 +309,7 @@ class Latency : public Script {
   }
 
  private:
+  static constexpr uint64_t kSettle = 32;
   uint64_t line_ = 0, firstFlit_ = 0, accepted_ = 0;
   bool watching_ = false;
   std::map<uint64_t, uint64_t> arrived_;

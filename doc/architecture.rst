@@ -938,9 +938,20 @@ compare). The HT handles this when it allocates the back-invalidation: if the
 victim line has an active entry, that entry is a head without a lookup, and
 the back-invalidation is placed in front of it as the new head. The demoted
 entry looks up after the back-invalidation ends and misses, as if it had
-arrived later. To keep this true, the HT holds every ``LOOKUP`` while a
-victim waits for its entry, and drops a demoted entry's lookup from its issue
-register.
+arrived later. Three HT rules keep this true, and the pipeline model checks
+them together with the stages above:
+
+* Every ``LOOKUP`` waits in the HT's issue register while a victim is in the
+  victim FIFO or is being placed.
+* A demoted entry's ``LOOKUP`` is dropped from the issue register.
+* The demoted entry is not loaded into the issue register in the cycle in
+  which it is demoted. Without this, a head that became head just before the
+  victim was placed can be loaded in that cycle and issue once the FIFO is
+  empty, while the back-invalidation is still running.
+
+The D3 term of the same-set stall is needed here too. It keeps a head of the
+victim's line from issuing in the cycle of the D3 response, before the victim
+reaches the FIFO.
 
 Registers and events
 ~~~~~~~~~~~~~~~~~~~~

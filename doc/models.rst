@@ -131,26 +131,39 @@ Pipeline model
 ==============
 
 The pipeline model follows section "Directory pipeline" of the
-microarchitecture document. It has two sets of one way each, two lines per
-set and two banks (bank is the set index modulo the bank count), and four
-transactions in all. Every stage register is kept: the allocation register,
-the operation in D0, D1, D2 and D3 with the set data read in D1 and the lock
-bit of the set's way. Each cycle the tracker may offer one line head for issue,
-with the issue stall exactly as the contract states it (an earlier operation
-on the set in D1, D2 or D3, or an operation on the same bank in D2). A head
-issues a LOOKUP and may later issue one UPDATE. A lookup that misses a set
-whose way is locked gets ``wait`` and issues again. A miss that replaces a way
-with holders starts a back-invalidation head on the victim line at the D3
-response. There is no bypass.
+microarchitecture document and the home tracker's allocation and directory
+issue as built. It has two sets of one way each, two lines per set and two
+banks (bank is the set index modulo the bank count), and four transactions in
+all. Every stage register is kept: the allocation decision and the cycle in
+which it reaches the entries, the victim FIFO, the tracker's issue register,
+the operation in D0, D1, D2 and D3 with the set data read in D1, and the lock
+bit of the set's way. The issue stall is exactly the contract's (an earlier
+operation on the set in D1, D2 or D3, or an operation on the same bank in D2).
+A head issues a LOOKUP and may later issue one UPDATE. A lookup that misses a
+set whose way is locked gets ``wait`` and issues again.
+
+The lock follows the tracker. A line head locks its way only when it knows the
+way, from its own lookup or handed on by the entry ahead of it. A miss that
+replaces a way with holders sends the victim to the FIFO at the D3 response.
+A victim is chosen for allocation ahead of a new arrival whenever the
+eviction reserve has room, which the model picks freely each cycle. When the
+victim's line already has entries, the back-invalidation is placed in front
+of the line's head, which is demoted. Lookups are held in the issue register
+while a victim waits in the FIFO or is being placed. A demoted head's lookup is
+dropped from the issue register, and the head cannot be loaded in the cycle in
+which it is demoted. The tracker's entry picker is replaced by a free choice
+among the heads that want to issue, including no choice at all.
 
 A reference copy of each set is updated when an operation decides in D2. The
 model checks that the set read in D1 equals the reference when the operation
 decides, so every lookup reads the set after every earlier write to it and no
 update is lost. It also checks that a bank is never read and written in one
-cycle, that a victim line has no active HT entry, and that two transactions
-never hold one line. A liveness property checks that every transaction
-completes. ``make model`` runs the model with two banks and again with both
-sets in one bank, so that the bank stall is exercised on its own.
+cycle, that no lookup decides on a line between its victim choice and the end
+of its back-invalidation, that a victim line has no head that has looked up,
+that a head that knows its way finds its line there, and that two
+transactions never hold one line. A liveness property checks that every
+transaction completes. ``make model`` runs the model with two banks and again
+with both sets in one bank, so that the bank stall is exercised on its own.
 
 Results
 =======
@@ -162,16 +175,16 @@ Message model, line 0       10,749,808     No error, 234 s on two threads
 Fix a off                   under 200,000  Data value invariant fails
 Fix b off                   10,096,192     No error
 Fix c off                   under 200,000  One writer or many readers fails
-Pipeline, contract          under 50,000   Victim line has an active HT entry
-Pipeline, contract, 1 bank  under 50,000   Victim line has an active HT entry
-Pipeline, victim guard      744,041        No error, liveness holds
+Pipeline                    2,255,905      No error, liveness holds, 84 s
+Pipeline, 1 bank            2,116,897      No error, liveness holds, 72 s
+Pipeline, no issue hold     under 500,000  Victim line has a head that has looked up
+Pipeline, no demoted mask   under 500,000  Lookup decides before the back-invalidation
 ==========================  =============  ===========================================
 
 The failing runs stop at the first error, and their state counts vary from
-run to run with thread timing. The pipeline run of ``make model`` fails on the contract as written, so
-``make model`` fails until the contract is changed (``make -k model`` still
-runs the one-bank case). The counterexample and a candidate fix are below. ``make model-extra`` runs the fix-off runs and the
-guarded pipeline.
+run to run with thread timing. ``make model-extra`` runs the fix-off runs and
+the pipeline with each of the tracker's two victim rules switched off
+(``HoldLookupIssue`` and ``MaskDemotedHead``).
 
 Counterexamples
 ===============
@@ -220,35 +233,43 @@ Directed test: a push to a consumer whose RdOwn or Upgrade for the line is in
 flight. PushAck must report the drop, the home must clear the consumer's bit,
 and no push-buffer hit may follow the grant.
 
-Pipeline (victim chosen after the lock was taken)
--------------------------------------------------
+Pipeline (victim chosen while its line gets a new head)
+-------------------------------------------------------
 
-Lines 0 and 1 share set 0. A transaction on line 1 allocates the way and
-leaves holders. A lookup for line 0 is issued and reaches D1. In that cycle
-the transaction on line 1 finishes and a new transaction on line 1 is in the
-allocation stage. The lock taken in D1 sees no active entry on line 1, the
-new transaction becomes line head at the edge, and in D2 the lookup picks
-line 1 as victim. Line 1 now has a live transaction that will miss in its own
-lookup, while the back-invalidation of line 1's holders only starts at the D3
-response. The same window is open for the two cycles from D2 to the D3
-response even with the lock taken in D2.
+The first pipeline model found a window in the contract. Lines 0 and 1 share
+set 0. A transaction on line 1 allocates the way and leaves holders. A lookup
+for line 0 reads the set in D1 while line 1 has no entry, a new transaction
+on line 1 becomes line head in the next cycle, and in D2 the lookup picks
+line 1 as victim. The back-invalidation entry only exists after the D3
+response, so line 1 has a live transaction that would miss in its own lookup
+while the old holders are still to be invalidated.
 
-Candidate fix, checked with ``VictimGuard`` on: take the lock in D2, and hold
-a new transaction in the allocation stage while its line is the victim in D2
-or D3, so that it joins the back-invalidation's queue. With this the pipeline
-model passes, with two banks and with one.
+We considered taking the lock in D2 and holding such a transaction in the
+allocation stage. The tracker instead lets the victim be chosen and orders
+the line afterwards. The back-invalidation is placed in front of the line's
+head, which has not looked up, and lookups wait while a victim is on its way.
+This is what the model now checks.
 
-Directed test: fill a set, then in one cycle let the CompAck of a line in that
-set free its entry and a new request for the same line enter allocation,
-while a missing lookup to the set is in D1 and the LFSR points at that line's
-way.
+Modelling the tracker's first version of this rule found a second window. It
+dropped a demoted head's lookup only when the lookup was already in the issue
+register. A head allocated in the cycle of the D3 response could instead be
+loaded into the issue register in the very cycle in which it was demoted. The
+FIFO was empty again in the next cycle, so the lookup issued, missed and
+allocated line 1 while the back-invalidation of the old holders was still
+running. The tracker now keeps the demoted head out of the issue register in
+that cycle (``MaskDemotedHead``), and the model fails at once without it.
+
+Directed test: fill a set, then free the last entry of one of its lines while
+a missing lookup to the set is in D1 and the LFSR points at that line's way,
+and let a new request for that line arrive around the D3 response.
+The back-invalidation must finish before the new request looks up, and the
+request must then miss.
 
 Notes for the designers
 -----------------------
 
-Removing the D3 term of the same-set stall does not make the model fail. An
-operation issued while another on its set is in D3 reads in the next cycle,
-after the write has landed. The term costs a cycle on back-to-back operations
-to one set and is not needed for correctness. The D2 same-set term is covered
-by the bank term, since one set lies in one bank. Removing the D1 term or the
-bank term fails at once.
+Removing the D3 term of the same-set stall makes the model fail. A head of
+the victim's line can then issue its lookup in the cycle of the D3 response,
+before the victim shows in the FIFO and holds it. The D2 same-set term is
+covered by the bank term, since one set lies in one bank. Removing the D1 term
+fails at once, and removing the bank term fails in the one-bank run.

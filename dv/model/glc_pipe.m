@@ -7,18 +7,24 @@ const
   NumLines: 4;
   QueueMax: 3;
   Requests: 4;
+  VictimDepth: 4;
 
-  -- Off is the contract. On samples the lock in D2 and holds a new
-  -- transaction in allocation while its line is the victim in D2 or D3.
-  VictimGuard: false;
+  -- Both on as built, and each must fail when switched off. MaskDemotedHead
+  -- keeps the head that a back-invalidation goes in front of out of the issue
+  -- register in that cycle. HoldLookupIssue keeps every lookup in the issue
+  -- register while a victim waits or is being placed.
+  MaskDemotedHead: true;
+  HoldLookupIssue: true;
 
 type
   SetIndex: 0..NumSets-1;
   BankIndex: 0..NumBanks-1;
   LineIndex: 0..NumLines-1;
   Tag: 0..LinesPerSet-1;
-  Count: 0..3;
+  Count: 0..1;
   Budget: 0..Requests;
+  VictimSlot: 0..VictimDepth-1;
+  VictimCount: 0..VictimDepth;
 
   OpKind: enum { OpLookup, OpUpdate };
 
@@ -40,16 +46,27 @@ type
     wait: boolean;
     victimValid: boolean;
     victim: LineIndex;
+    demoted: boolean;
+  end;
+
+  -- demoted marks a lookup whose entry lost the line head after it was loaded
+  Issue: record
+    valid: boolean;
+    kind: OpKind;
+    line: LineIndex;
+    demoted: boolean;
   end;
 
   HeadKind: enum { HeadNone, HeadRequest, HeadBackInv };
   HeadPhase: enum { PhaseIssue, PhasePipe, PhaseBusy, PhaseUpdate };
 
+  -- wayKnown is the head's way_valid, which the lock mask is built from
   LineState: record
     head: HeadKind;
     phase: HeadPhase;
     holders: boolean;
     updated: boolean;
+    wayKnown: boolean;
     queued: 0..QueueMax;
   end;
 
@@ -59,16 +76,31 @@ type
     holders: boolean;
   end;
 
+  -- allocation decided in one cycle and written to the entries in the next
+  Apply: record
+    valid: boolean;
+    line: LineIndex;
+    backInv: boolean;
+    behind: boolean;
+    holders: boolean;
+  end;
+
 var
   bank: array [SetIndex] of Way;
   reference: array [SetIndex] of Way;
+  issue: Issue;
   d1: Op;
   d2: Op;
   d3: Op;
   lines: array [LineIndex] of LineState;
+  victims: array [VictimSlot] of LineIndex;
+  victimCount: VictimCount;
   alloc: Arrival;
+  apply: Apply;
   arrivedThisCycle: boolean;
   budget: Budget;
+  -- from the victim choice until its back-invalidation ends
+  uninvalidated: array [LineIndex] of boolean;
 
 function SetOf(line: LineIndex): SetIndex;
 begin
@@ -121,6 +153,47 @@ begin
          & (lines[line].phase = PhaseIssue | lines[line].phase = PhaseUpdate);
 end;
 
+-- lock mask of the single way: a line head of the set that knows its way
+function Locked(set: SetIndex): boolean;
+begin
+  for tag: Tag do
+    if lines[LineOf(set, tag)].head != HeadNone
+       & lines[LineOf(set, tag)].wayKnown then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function VictimComing(): boolean;
+begin
+  return victimCount > 0 | (apply.valid & apply.backInv);
+end;
+
+function Demoting(line: LineIndex): boolean;
+begin
+  return apply.valid & apply.backInv & apply.behind & apply.line = line;
+end;
+
+function Fires(): boolean;
+begin
+  if !issue.valid then return false; endif;
+  if HoldLookupIssue & issue.kind = OpLookup & VictimComing() then
+    return false;
+  endif;
+  return !IssueStall(issue.line);
+end;
+
+-- the issue register takes a new operation when it is empty or fires
+function CanLoad(line: LineIndex): boolean;
+begin
+  if issue.valid & !Fires() then return false; endif;
+  if issue.valid & issue.line = line then return false; endif;
+  if !WantsIssue(line) then return false; endif;
+  if MaskDemotedHead & Demoting(line) then return false; endif;
+  return true;
+end;
+
 -- D2 decision on the set read in D1, checked against the reference set
 procedure Decide(var op: Op);
 var set: SetIndex;
@@ -135,57 +208,62 @@ begin
   op.victimValid := false;
   hit := op.data.valid & op.data.tag = TagOf(op.line);
   if hit then
-    op.data.count := (op.data.count + 1) % 4;
+    op.data.count := (op.data.count + 1) % 2;
     if op.kind = OpLookup then
       op.data.holders := op.holders;
     endif;
   elsif op.kind = OpUpdate then
     -- update on a miss changes nothing
-  elsif op.data.valid
-        & (op.lock | (VictimGuard & Active(LineOf(set, op.data.tag)))) then
+  elsif op.data.valid & op.lock then
     op.wait := true;
   else
     if op.data.valid & op.data.holders then
       op.victimValid := true;
       op.victim := LineOf(set, op.data.tag);
-      assert !Active(op.victim) "victim line has an active home tracker entry";
+      assert !uninvalidated[op.victim] "one line chosen as a victim twice";
+      assert lines[op.victim].head = HeadNone
+             | (lines[op.victim].head = HeadRequest
+                & lines[op.victim].phase = PhaseIssue)
+        "victim line has a head that has looked up";
+      uninvalidated[op.victim] := true;
     endif;
     op.data.valid := true;
     op.data.tag := TagOf(op.line);
     op.data.count := 1;
     op.data.holders := op.holders;
   endif;
+  if op.kind = OpLookup & !op.wait then
+    assert !uninvalidated[op.line]
+      "lookup decides while the line's old holders are not invalidated";
+  endif;
   if !op.wait then
     reference[set] := op.data;
   endif;
 end;
 
-procedure StartHead(line: LineIndex; kind: HeadKind; holders: boolean);
+procedure StartRequest(line: LineIndex; holders: boolean);
 begin
   assert lines[line].head = HeadNone "two transactions hold one line";
-  lines[line].head := kind;
-  if kind = HeadRequest then
-    lines[line].phase := PhaseIssue;
-    lines[line].holders := holders;
-    lines[line].updated := false;
-  else
-    lines[line].phase := PhaseBusy;
-    undefine lines[line].holders;
-    undefine lines[line].updated;
-  endif;
+  lines[line].head := HeadRequest;
+  lines[line].phase := PhaseIssue;
+  lines[line].holders := holders;
+  lines[line].updated := false;
+  lines[line].wayKnown := false;
 end;
 
--- clock edge. pick is the head that the tracker offers for issue, NumLines for none.
-ruleset pick: 0..NumLines do
+-- clock edge. load is the head that enters the issue register, NumLines for
+-- none. room says whether the eviction reserve has an entry this cycle.
+ruleset load: 0..NumLines; room: boolean do
   rule "clock"
-    pick = NumLines
-    | (WantsIssue(pick) & !IssueStall(pick))
+    (load = NumLines | CanLoad(load)) & (room -> victimCount > 0)
   ==>
   var next1: Op;
   var next2: Op;
   var next3: Op;
   var done: Op;
-  var allocated: Arrival;
+  var nextIssue: Issue;
+  var fire: boolean;
+  var next: Apply;
   begin
     -- single-port bank
     if d1.valid & d3.valid then
@@ -209,33 +287,117 @@ ruleset pick: 0..NumLines do
     next2 := d1;
     if next2.valid then
       next2.data := bank[SetOf(next2.line)];
-      next2.lock := false;
-      if bank[SetOf(next2.line)].valid then
-        next2.lock := Active(LineOf(SetOf(next2.line), bank[SetOf(next2.line)].tag));
-      endif;
+      next2.lock := Locked(SetOf(next2.line));
     endif;
 
-    -- D0 issue
+    -- D0 issue from the issue register
+    fire := Fires();
     undefine next1;
     next1.valid := false;
-    if pick != NumLines then
+    if fire then
       next1.valid := true;
-      next1.line := pick;
-      if lines[pick].phase = PhaseIssue then
-        next1.kind := OpLookup;
-        next1.holders := lines[pick].holders;
+      next1.line := issue.line;
+      next1.kind := issue.kind;
+      next1.demoted := issue.demoted;
+      if issue.demoted then
+        next1.holders := true;
+      elsif issue.kind = OpLookup then
+        next1.holders := lines[issue.line].holders;
       else
-        next1.kind := OpUpdate;
         next1.holders := false;
       endif;
-      lines[pick].phase := PhasePipe;
     endif;
 
-    -- allocation stage line match, against the entries before this edge
-    allocated := alloc;
+    -- issue register load, from the heads before this edge
+    nextIssue := issue;
+    if fire then
+      undefine nextIssue;
+      nextIssue.valid := false;
+    endif;
+    if load != NumLines then
+      nextIssue.valid := true;
+      nextIssue.line := load;
+      nextIssue.demoted := false;
+      if lines[load].phase = PhaseIssue then
+        nextIssue.kind := OpLookup;
+      else
+        nextIssue.kind := OpUpdate;
+      endif;
+    endif;
+    if fire & !issue.demoted then
+      lines[issue.line].phase := PhasePipe;
+    endif;
+
+    -- allocation decision, matched against the entries and the decision
+    -- still to be written
+    undefine next;
+    next.valid := false;
+    if victimCount > 0 & room then
+      next.valid := true;
+      next.line := victims[0];
+      next.backInv := true;
+      for slot: VictimSlot do
+        if slot + 1 < victimCount then
+          victims[slot] := victims[slot + 1];
+        else
+          undefine victims[slot];
+        endif;
+      endfor;
+      victimCount := victimCount - 1;
+    elsif alloc.valid then
+      next.valid := true;
+      next.line := alloc.line;
+      next.backInv := false;
+      next.holders := alloc.holders;
+      undefine alloc;
+      alloc.valid := false;
+    endif;
+    if next.valid then
+      next.behind := Active(next.line) | (apply.valid & apply.line = next.line);
+    endif;
+
+    -- the decision of the last cycle reaches the entries
+    if apply.valid & apply.backInv & apply.behind then
+      -- the back-invalidation goes in front of a head that has not looked up
+      assert lines[apply.line].head = HeadRequest
+             & lines[apply.line].phase = PhaseIssue
+             & !lines[apply.line].wayKnown
+        "victim line has a head that has looked up";
+      assert lines[apply.line].queued < QueueMax "line queue overflow";
+      lines[apply.line].queued := lines[apply.line].queued + 1;
+      if issue.valid & issue.line = apply.line then
+        undefine nextIssue;
+        nextIssue.valid := false;
+      elsif load = apply.line then
+        nextIssue.demoted := true;
+      endif;
+    elsif apply.valid & apply.behind then
+      assert Active(apply.line) "entry linked behind a line with no head";
+      assert lines[apply.line].queued < QueueMax "line queue overflow";
+      lines[apply.line].queued := lines[apply.line].queued + 1;
+    elsif apply.valid & !apply.backInv then
+      StartRequest(apply.line, apply.holders);
+    endif;
+    if apply.valid & apply.backInv then
+      assert apply.behind | !Active(apply.line) "two transactions hold one line";
+      lines[apply.line].head := HeadBackInv;
+      lines[apply.line].phase := PhaseBusy;
+      lines[apply.line].wayKnown := false;
+      undefine lines[apply.line].holders;
+      undefine lines[apply.line].updated;
+    endif;
+    apply := next;
+    if !apply.valid then undefine apply; apply.valid := false; endif;
+    arrivedThisCycle := false;
 
     -- response to the tracker
-    if done.valid then
+    if done.valid & done.demoted then
+      -- a demoted entry's lookup that waited is issued again after promotion
+      assert done.wait "a demoted entry's lookup wrote the directory";
+    elsif done.valid then
+      assert lines[done.line].head = HeadRequest
+             & lines[done.line].phase = PhasePipe
+        "directory response for a line whose head did not issue it";
       if done.wait then
         if done.kind = OpLookup then
           lines[done.line].phase := PhaseIssue;
@@ -244,38 +406,21 @@ ruleset pick: 0..NumLines do
         endif;
       else
         lines[done.line].phase := PhaseBusy;
-        if done.kind = OpUpdate then
+        if done.kind = OpLookup then
+          lines[done.line].wayKnown := true;
+        else
           lines[done.line].updated := true;
         endif;
       endif;
-    endif;
-
-    if allocated.valid & VictimGuard then
-      if (next3.valid & next3.victimValid & next3.victim = allocated.line)
-         | (done.valid & done.victimValid & done.victim = allocated.line) then
-        allocated.valid := false;
+      if done.victimValid then
+        assert victimCount < VictimDepth "victim FIFO overflow";
+        victims[victimCount] := done.victim;
+        victimCount := victimCount + 1;
       endif;
     endif;
 
-    if allocated.valid then
-      if Active(allocated.line) then
-        assert lines[allocated.line].queued < QueueMax "line queue overflow";
-        lines[allocated.line].queued := lines[allocated.line].queued + 1;
-      else
-        StartHead(allocated.line, HeadRequest, allocated.holders);
-      endif;
-    endif;
-
-    if done.valid & done.victimValid then
-      StartHead(done.victim, HeadBackInv, false);
-    endif;
-
-    if allocated.valid | !alloc.valid then
-      undefine alloc;
-      alloc.valid := false;
-    endif;
-    arrivedThisCycle := false;
-
+    issue := nextIssue;
+    if !issue.valid then undefine issue; issue.valid := false; endif;
     undefine d1;
     undefine d2;
     undefine d3;
@@ -303,22 +448,31 @@ ruleset line: LineIndex; holders: boolean do
 end;
 
 -- the head's messages finish and the next queued transaction takes the line
+-- with the head's way
 ruleset line: LineIndex do
   rule "head finishes"
     lines[line].head != HeadNone & lines[line].phase = PhaseBusy
+    & !(apply.valid & apply.line = line)
   ==>
+  var known: boolean;
   begin
+    known := lines[line].head = HeadRequest & lines[line].wayKnown;
+    if lines[line].head = HeadBackInv then
+      uninvalidated[line] := false;
+    endif;
     if lines[line].queued > 0 then
       lines[line].queued := lines[line].queued - 1;
       lines[line].head := HeadRequest;
       lines[line].phase := PhaseIssue;
       lines[line].holders := true;
       lines[line].updated := false;
+      lines[line].wayKnown := known;
     else
       lines[line].head := HeadNone;
       undefine lines[line].phase;
       undefine lines[line].holders;
       undefine lines[line].updated;
+      lines[line].wayKnown := false;
     endif;
   end;
 
@@ -339,6 +493,8 @@ begin
     undefine reference[set];
     reference[set].valid := false;
   endfor;
+  undefine issue;
+  issue.valid := false;
   undefine d1;
   d1.valid := false;
   undefine d2;
@@ -348,10 +504,16 @@ begin
   for line: LineIndex do
     undefine lines[line];
     lines[line].head := HeadNone;
+    lines[line].wayKnown := false;
     lines[line].queued := 0;
+    uninvalidated[line] := false;
   endfor;
+  undefine victims;
+  victimCount := 0;
   undefine alloc;
   alloc.valid := false;
+  undefine apply;
+  apply.valid := false;
   arrivedThisCycle := false;
   budget := Requests;
 end;
@@ -361,6 +523,14 @@ invariant "a queue has a head"
     lines[line].queued > 0 -> lines[line].head != HeadNone
   endforall;
 
+invariant "a head that knows its way finds its line there"
+  forall line: LineIndex do
+    (lines[line].head = HeadRequest & lines[line].wayKnown)
+    -> (reference[SetOf(line)].valid
+        & reference[SetOf(line)].tag = TagOf(line))
+  endforall;
+
 liveness "every transaction completes"
-  budget = 0 & !alloc.valid & !d1.valid & !d2.valid & !d3.valid
+  budget = 0 & !alloc.valid & !apply.valid & !issue.valid & victimCount = 0
+  & !d1.valid & !d2.valid & !d3.valid
   & forall line: LineIndex do lines[line].head = HeadNone endforall;

@@ -41,16 +41,18 @@ model-pipe:
 model-pipe-one-bank:
 	$(call model_run,glc_pipe_one_bank,$(MODEL_DIR)/glc_pipe.m,-e 's/^  NumBanks: 2;/  NumBanks: 1;/',off)
 
-# Each settled fix switched off in turn, and the pipeline with the victim
-# guard. The fix-off runs are expected to fail and none of these is part of
-# the model target.
-MODEL_EXTRA := model-no-fix-a model-no-fix-b model-no-fix-c model-pipe-guard
+# Each settled fix switched off in turn, and the tracker's two victim rules
+# switched off in the pipeline model. All of these are expected to fail and
+# none is part of the model target.
+MODEL_EXTRA := model-no-fix-a model-no-fix-b model-no-fix-c model-pipe-no-issue-hold \
+  model-pipe-no-mask
 
 model-extra:
 	-@$(MAKE) --no-print-directory model-no-fix-a
 	-@$(MAKE) --no-print-directory model-no-fix-b
 	-@$(MAKE) --no-print-directory model-no-fix-c
-	-@$(MAKE) --no-print-directory model-pipe-guard
+	-@$(MAKE) --no-print-directory model-pipe-no-issue-hold
+	-@$(MAKE) --no-print-directory model-pipe-no-mask
 
 model-no-fix-a:
 	$(call model_run,glc_msg_no_fix_a,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT) -e 's/^  FixSnoopFromWriteBack: true;/  FixSnoopFromWriteBack: false;/',stuck)
@@ -61,5 +63,8 @@ model-no-fix-b:
 model-no-fix-c:
 	$(call model_run,glc_msg_no_fix_c,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT) -e 's/^  FixPushDropOnOwnRequest: true;/  FixPushDropOnOwnRequest: false;/',stuck)
 
-model-pipe-guard:
-	$(call model_run,glc_pipe_guard,$(MODEL_DIR)/glc_pipe.m,-e 's/^  VictimGuard: false;/  VictimGuard: true;/',off)
+model-pipe-no-issue-hold:
+	$(call model_run,glc_pipe_no_issue_hold,$(MODEL_DIR)/glc_pipe.m,-e 's/^  HoldLookupIssue: true;/  HoldLookupIssue: false;/',off)
+
+model-pipe-no-mask:
+	$(call model_run,glc_pipe_no_mask,$(MODEL_DIR)/glc_pipe.m,-e 's/^  MaskDemotedHead: true;/  MaskDemotedHead: false;/',off)

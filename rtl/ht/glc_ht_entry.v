@@ -217,7 +217,8 @@ module glc_ht_entry (
       owner_snoop_reg <= alloc_kind == KIND_BACK_INV && alloc_owned;
       snp_data_reg <= 1'b0;
       defer_reg <= alloc_kind == KIND_BACK_INV;
-      data_valid_reg <= 1'b0;
+      // A WriteBack's data can land in the cycle its entry is written
+      data_valid_reg <= msg_data_written;
       mreq_todo_reg <= 1'b0;
       mreq_op_reg <= `GLC_MREQ_WR;
       mreq_acc_reg <= 1'b0;

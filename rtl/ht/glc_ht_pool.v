@@ -50,14 +50,50 @@ module glc_ht_pool (
     end
   endfunction
 
+  // Room flags are registered from the next counts, so that a take in one
+  // cycle is already seen by the allocation in the next
+  reg [NSRC-1:0] reserve_room_reg;
+  reg can_share_reg;
+
   genvar src;
   generate
     for (src = 0; src < NSRC; src = src + 1) begin : g_room
       localparam [`GLC_SRC_W-1:0] SRC_ID = src;
-      assign reserve_room[src] = used_reg[src] < {{(CNT_W - 4) {1'b0}}, reserve_of(SRC_ID)};
+      wire [CNT_W:0] limit = {{(CNT_W - 3) {1'b0}}, reserve_of(SRC_ID)};
+      wire [CNT_W:0] count = {1'b0, used_reg[src]};
+      wire take_here = take_valid && !take_shared && take_src == SRC_ID;
+      wire release_here = release_valid && !release_shared && release_src == SRC_ID;
+      reg room_next;
+      always @(*) begin
+        room_next = count < limit;
+        if (take_here && !release_here) room_next = count + 1'b1 < limit;
+        if (release_here && !take_here) room_next = count < limit + 1'b1;
+      end
+      always @(posedge clk) begin
+        if (!rst_n) reserve_room_reg[src] <= 1'b0;
+        else reserve_room_reg[src] <= room_next;
+      end
     end
   endgenerate
-  assign can_share = {{(10 - CNT_W) {1'b0}}, shared_used_reg} < {1'b0, cfg_ht_shared};
+
+  wire [9:0] share_limit = {1'b0, cfg_ht_shared};
+  wire [9:0] share_count = {{(10 - CNT_W) {1'b0}}, shared_used_reg};
+  wire share_take = take_valid && take_shared;
+  wire share_release = release_valid && release_shared;
+  reg share_next;
+  always @(*) begin
+    share_next = share_count < share_limit;
+    if (share_take && !share_release) share_next = share_count + 1'b1 < share_limit;
+    if (share_release && !share_take) share_next = share_count < share_limit + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) can_share_reg <= 1'b0;
+    else can_share_reg <= share_next;
+  end
+
+  assign reserve_room = reserve_room_reg;
+  assign can_share = can_share_reg;
 
   // Round-robin among owed sockets
   wire [NSOCK-1:0] owed_any;

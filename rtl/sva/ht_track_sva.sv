@@ -13,10 +13,12 @@ module glc_ht_track_sva (
     input victim_first,
     input [`GLC_HT_ENTRIES-1:0] head_match,
     input [`GLC_HT_IDX_W-1:0] head_entry,
-    input free_fire,
-    input free_has_next,
-    input [`GLC_HT_IDX_W-1:0] free_entry,
-    input [`GLC_HT_IDX_W-1:0] free_next,
+    input [`GLC_HT_ENTRIES-1:0] apply_onehot,
+    input free_valid,
+    input free_apply_grant,
+    input [`GLC_HT_IDX_W-1:0] free_apply_entry,
+    input promote_valid,
+    input [`GLC_HT_IDX_W-1:0] promote_entry,
     input [`GLC_HT_ENTRIES*`GLC_LADDR_W-1:0] e_addr,
     input retry_fire,
     input [`GLC_SOCK_W-1:0] sel_sock,
@@ -36,19 +38,20 @@ module glc_ht_track_sva (
   localparam CNT_W = `GLC_HT_IDX_W + 1;
   localparam LADDR_W = `GLC_LADDR_W;
 
-  // One head per line: a new head finds none, a promoted entry is on the freed head's line
+  // One head per line: a new head finds none, a promoted entry is on the freed head's line.
+  // A victim's head is active and has not looked up, or is the allocation in flight.
   a_new_head_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_fire && alloc_head && !victim_first |-> head_match == '0);
   a_victim_head_unlooked :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire && victim_first |-> $onehot(
       head_match
-  ) && !e_way_valid[head_entry]);
+  ) && !e_way_valid[head_entry] || head_match == '0 && apply_onehot[head_entry]);
   a_promote_same_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_fire && free_has_next |->
-      e_addr[free_next*LADDR_W+:LADDR_W] == e_addr[free_entry*LADDR_W+:LADDR_W] &&
-      e_valid[free_next]);
+      promote_valid |->
+      e_addr[promote_entry*LADDR_W+:LADDR_W] == e_addr[free_apply_entry*LADDR_W+:LADDR_W] &&
+      e_valid[promote_entry]);
 
   // Owed counts equal Retry sent less CreditGrant sent, per socket
   logic [31:0] retries[`GLC_NSOCK];
@@ -71,7 +74,14 @@ module glc_ht_track_sva (
         32'(owed[s*CNT_W+:CNT_W]) == retries[s] - grants[s] && grants[s] <= retries[s]);
   end
 
-  // Entry conservation: every counted slot is an active or a granted entry
+  // Entry conservation: every counted slot is an active or a granted entry. The
+  // counts change when an allocation or a free is decided, a cycle before the entry.
+  logic [`GLC_HT_ENTRIES-1:0] released;
+  always_comb begin
+    released = '0;
+    released[free_apply_entry] = free_valid && !free_apply_grant;
+  end
+
   function automatic int slots_counted();
     int total = int'(shared_used);
     for (int s = 0; s < `GLC_NSRC; s++) total += int'(used[s*CNT_W+:CNT_W]);
@@ -80,7 +90,7 @@ module glc_ht_track_sva (
 
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n) slots_counted() == $countones(
-      e_valid | granted_reg
+      e_valid & ~released | granted_reg | apply_onehot
   ));
   a_granted_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (e_valid & granted_reg) == '0);
@@ -106,10 +116,12 @@ bind glc_ht glc_ht_track_sva u_ht_track_sva (
     .victim_first(victim_first),
     .head_match(head_match),
     .head_entry(head_entry),
-    .free_fire(free_fire),
-    .free_has_next(free_has_next),
-    .free_entry(free_entry),
-    .free_next(free_next),
+    .apply_onehot(apply_onehot),
+    .free_valid(free_valid),
+    .free_apply_grant(free_apply_grant),
+    .free_apply_entry(free_apply_entry),
+    .promote_valid(promote_valid),
+    .promote_entry(promote_entry),
     .e_addr(e_addr),
     .retry_fire(retry_fire),
     .sel_sock(sel_sock),

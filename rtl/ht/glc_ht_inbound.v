@@ -1,0 +1,207 @@
+// Home tracker inbound checks: snoop answers, acknowledgements, memory
+// completions and done strobes, and the error report with the entry timeout.
+
+`include "glc_defines.vh"
+`include "dir/glc_dir_defines.vh"
+
+module glc_ht_inbound (
+    input clk,
+    input rst_n,
+
+    input msg_ht_rsp_valid,
+    output msg_ht_rsp_ready,
+    input [`GLC_SOCK_W-1:0] msg_ht_rsp_src,
+    input [`GLC_OP_W-1:0] msg_ht_rsp_op,
+    input [`GLC_TAG_W-1:0] msg_ht_rsp_tag,
+    input [`GLC_LADDR_W-1:0] msg_ht_rsp_addr,
+
+    input sp_ht_rsp_valid,
+    output sp_ht_rsp_ready,
+    input [`GLC_SRSP_OP_W-1:0] sp_ht_rsp_op,
+    input [`GLC_TAG_W-1:0] sp_ht_rsp_tag,
+    input sp_ht_rsp_done,
+    input [`GLC_TAG_W-1:0] sp_ht_rsp_done_tag,
+    input sp_ht_dat_done,
+    input [`GLC_TAG_W-1:0] sp_ht_dat_done_tag,
+
+    input [`GLC_HT_ENTRIES-1:0] e_valid,
+    input [`GLC_HT_ENTRIES*`GLC_DIR_KIND_W-1:0] e_kind,
+    input [`GLC_HT_ENTRIES*`GLC_SOCK_W-1:0] e_sock,
+    input [`GLC_HT_ENTRIES*`GLC_TAG_W-1:0] e_tag,
+    input [`GLC_HT_ENTRIES*`GLC_LADDR_W-1:0] e_addr,
+    input [`GLC_HT_ENTRIES*`GLC_NSOCK-1:0] e_snp_wait,
+    input [`GLC_HT_ENTRIES-1:0] e_ack_wait,
+    input [`GLC_HT_ENTRIES-1:0] e_mreq_wait,
+    input [`GLC_HT_ENTRIES-1:0] e_spdat_consult,
+    input [`GLC_HT_ENTRIES-1:0] e_err_todo,
+
+    input order_valid,
+    input [`GLC_HT_IDX_W-1:0] order_entry,
+    input con_order_valid,
+    input [`GLC_HT_IDX_W-1:0] con_order_entry,
+
+    input dat_bad,
+    input [1:0] lane_bad,
+    input [`GLC_LADDR_W-1:0] msg_ht_dat_addr,
+    input error_fire,
+    input retry_fire,
+    input [`GLC_LADDR_W-1:0] sel_addr,
+    input remote_read,
+    input [23:0] cfg_trk_timeout,
+
+    output snp_rsp_take,
+    output ack_take,
+    output [`GLC_HT_IDX_W-1:0] rsp_in_entry,
+    output mem_done_take,
+    output [`GLC_HT_IDX_W-1:0] mem_in_entry,
+    output spdat_done_take,
+    output con_done_take,
+    output age_tick,
+    output [`GLC_HT_ENTRIES-1:0] err_sent,
+
+    output ev_ht_retry,
+    output ev_ht_remote_read,
+    output ht_err_valid,
+    output [3:0] ht_err_code,
+    output [`GLC_LADDR_W-1:0] ht_err_addr
+);
+
+  localparam N = `GLC_HT_ENTRIES;
+  localparam IDX_W = `GLC_HT_IDX_W;
+  localparam NSOCK = `GLC_NSOCK;
+  localparam SOCK_W = `GLC_SOCK_W;
+  localparam LADDR_W = `GLC_LADDR_W;
+  localparam TAG_W = `GLC_TAG_W;
+  localparam KIND_W = `GLC_DIR_KIND_W;
+  localparam [3:0] ERR_UNEXPECTED = 4'd4;
+  localparam [3:0] ERR_TIMEOUT = 4'd6;
+
+  // Tag that names an existing entry
+  function tag_in_range;
+    input [TAG_W-1:0] tag;
+    integer bit_index;
+    begin
+      tag_in_range = 1'b1;
+      for (bit_index = IDX_W; bit_index < TAG_W; bit_index = bit_index + 1) begin
+        if (tag[bit_index]) tag_in_range = 1'b0;
+      end
+    end
+  endfunction
+
+  // Network responses
+  assign rsp_in_entry = msg_ht_rsp_tag[IDX_W-1:0];
+  wire [KIND_W-1:0] rsp_in_kind = e_kind[rsp_in_entry*KIND_W+:KIND_W];
+  wire rsp_in_from_owner = e_sock[rsp_in_entry*SOCK_W+:SOCK_W] == msg_ht_rsp_src;
+  wire rsp_in_live = tag_in_range(msg_ht_rsp_tag) && e_valid[rsp_in_entry];
+  wire [NSOCK-1:0] rsp_in_wait = e_snp_wait[rsp_in_entry*NSOCK+:NSOCK];
+  wire snp_rsp_ok = msg_ht_rsp_op == `GLC_OP_SNP_RSP && rsp_in_live && rsp_in_wait[msg_ht_rsp_src];
+  wire comp_ack_ok = msg_ht_rsp_op == `GLC_OP_COMP_ACK && rsp_in_live &&
+      e_ack_wait[rsp_in_entry] && rsp_in_from_owner && rsp_in_kind != `GLC_DIR_KIND_PUSH;
+  wire push_ack_ok = msg_ht_rsp_op == `GLC_OP_PUSH_ACK && rsp_in_live &&
+      e_ack_wait[rsp_in_entry] && rsp_in_from_owner && rsp_in_kind == `GLC_DIR_KIND_PUSH;
+  wire rsp_bad = msg_ht_rsp_valid && !snp_rsp_ok && !comp_ack_ok && !push_ack_ok;
+  assign msg_ht_rsp_ready = 1'b1;
+  assign snp_rsp_take = msg_ht_rsp_valid && snp_rsp_ok;
+  assign ack_take = msg_ht_rsp_valid && (comp_ack_ok || push_ack_ok);
+
+  // Memory completions
+  assign mem_in_entry = sp_ht_rsp_tag[IDX_W-1:0];
+  wire mem_done_ok = (sp_ht_rsp_op == `GLC_SRSP_MEM_RD_DONE ||
+      sp_ht_rsp_op == `GLC_SRSP_MEM_WR_DONE) && tag_in_range(
+      sp_ht_rsp_tag
+  ) && e_valid[mem_in_entry] && e_mreq_wait[mem_in_entry];
+  wire sp_rsp_bad = sp_ht_rsp_valid && !mem_done_ok;
+  assign sp_ht_rsp_ready = 1'b1;
+  assign mem_done_take   = sp_ht_rsp_valid && mem_done_ok;
+
+  // Done strobes return in sending order, and a tag that differs from the expected one is logged
+  wire [TAG_W-1:0] order_tag = {{(TAG_W - IDX_W) {1'b0}}, order_entry};
+  wire [TAG_W-1:0] beat_done_expected = e_spdat_consult[order_entry] ?
+      e_tag[order_entry*TAG_W+:TAG_W] : order_tag;
+  wire beat_done_ok = order_valid && sp_ht_dat_done_tag == beat_done_expected;
+  wire con_done_ok = con_order_valid && sp_ht_rsp_done_tag == e_tag[con_order_entry*TAG_W+:TAG_W];
+  wire done_bad = sp_ht_dat_done && !beat_done_ok || sp_ht_rsp_done && !con_done_ok;
+  assign spdat_done_take = sp_ht_dat_done && beat_done_ok;
+  assign con_done_take   = sp_ht_rsp_done && con_done_ok;
+
+  // Errors
+  wire err_inbound = rsp_bad || dat_bad || sp_rsp_bad || |lane_bad || done_bad || error_fire;
+  wire err_pick_valid;
+  wire [N-1:0] err_grant;
+  wire [IDX_W-1:0] err_pick;
+  wire err_timeout_sent = !err_inbound && err_pick_valid;
+
+  glc_ht_pick #(
+      .N(N),
+      .IDX_W(IDX_W)
+  ) u_err_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (e_err_todo),
+      .mask ({N{1'b0}}),
+      .take (err_timeout_sent),
+      .valid(err_pick_valid),
+      .grant(err_grant),
+      .index(err_pick)
+  );
+
+  assign err_sent = err_grant & {N{err_timeout_sent}};
+
+  // Entries age by one every timeout period and report at the second step,
+  // so a report comes between one and two periods after allocation
+  reg [23:0] tick_count_reg;
+  reg age_tick_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_count_reg <= 24'd0;
+      age_tick_reg   <= 1'b0;
+    end else begin
+      age_tick_reg <= 1'b0;
+      if (cfg_trk_timeout == 24'd0) begin
+        tick_count_reg <= 24'd0;
+      end else if (tick_count_reg + 24'd1 >= cfg_trk_timeout) begin
+        tick_count_reg <= 24'd0;
+        age_tick_reg   <= 1'b1;
+      end else begin
+        tick_count_reg <= tick_count_reg + 24'd1;
+      end
+    end
+  end
+
+  assign age_tick = age_tick_reg;
+
+  reg err_valid_reg;
+  reg [3:0] err_code_reg;
+  reg [LADDR_W-1:0] err_addr_reg;
+  reg retry_event_reg;
+  reg read_event_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg   <= 1'b0;
+      retry_event_reg <= 1'b0;
+      read_event_reg  <= 1'b0;
+    end else begin
+      err_valid_reg   <= err_inbound || err_timeout_sent;
+      retry_event_reg <= retry_fire;
+      read_event_reg  <= remote_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    err_code_reg <= err_inbound ? ERR_UNEXPECTED : ERR_TIMEOUT;
+    if (error_fire) err_addr_reg <= sel_addr;
+    else if (rsp_bad) err_addr_reg <= msg_ht_rsp_addr;
+    else if (dat_bad) err_addr_reg <= msg_ht_dat_addr;
+    else if (sp_rsp_bad || |lane_bad || done_bad) err_addr_reg <= {LADDR_W{1'b0}};
+    else err_addr_reg <= e_addr[err_pick*LADDR_W+:LADDR_W];
+  end
+
+  assign ht_err_valid = err_valid_reg;
+  assign ht_err_code = err_code_reg;
+  assign ht_err_addr = err_addr_reg;
+  assign ev_ht_retry = retry_event_reg;
+  assign ev_ht_remote_read = read_event_reg;
+
+endmodule

@@ -156,6 +156,11 @@ module glc_ht (
   localparam KIND_W = `GLC_DIR_KIND_W;
   localparam WAY_W = `GLC_DIR_WAY_W;
 
+  // The socket strap is static, so a copy in a register keeps it off the
+  // allocation paths. It is loaded in every cycle, reset included.
+  reg [SOCK_W-1:0] home_sock_reg;
+  always @(posedge clk) home_sock_reg <= strap_socket_id;
+
   // Entry state
   wire [N-1:0] e_valid;
   wire [N-1:0] e_head;
@@ -297,7 +302,7 @@ module glc_ht (
   glc_ht_alloc u_alloc (
       .clk(clk),
       .rst_n(rst_n),
-      .strap_socket_id(strap_socket_id),
+      .strap_socket_id(home_sock_reg),
       .sp_ht_con_valid(sp_ht_con_valid),
       .sp_ht_con_ready(sp_ht_con_ready),
       .sp_ht_con_op(sp_ht_con_op),
@@ -423,7 +428,7 @@ module glc_ht (
   glc_ht_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .strap_socket_id(strap_socket_id),
+      .strap_socket_id(home_sock_reg),
       .e_valid(e_valid),
       .e_head(e_head),
       .e_kind(e_kind),
@@ -644,7 +649,7 @@ module glc_ht (
       glc_ht_entry u_entry (
           .clk(clk),
           .rst_n(rst_n),
-          .home_sock(strap_socket_id),
+          .home_sock(home_sock_reg),
           .alloc(alloc_here),
           .alloc_head(apply_head),
           .alloc_kind(apply_kind),

@@ -133,7 +133,8 @@ module glc_ht_inbound (
 
   glc_ht_pick #(
       .N(N),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .LATE_TAKE(1)
   ) u_err_pick (
       .clk  (clk),
       .rst_n(rst_n),

@@ -1,9 +1,9 @@
 // Outbound packing and injection onto the three local lanes.
 // Each tracker channel looks up its first hop in the own route table, which
 // names the lane, and the lanes arbitrate round-robin among the channels
-// that fit the credit rule. A data packet locks its lane for the cycle after
-// its first flit so that its second flit follows at once, and its channel is
-// acknowledged with that second flit.
+// that fit the credit rule. A data packet is acknowledged with its first
+// flit, and its upper beat waits in the lane, which stays locked for the
+// cycle after so that the second flit follows at once.
 `include "glc_defines.vh"
 
 module glc_msg_inj #(
@@ -65,8 +65,6 @@ module glc_msg_inj #(
   // Route lookup and first flits
   reg [NCHAN*3-1:0] route;
   reg [NCHAN*`GLC_RFLIT_W-1:0] first_flit;
-  reg [`GLC_HDR_W-1:0] rt_dat_header;
-  reg [`GLC_HDR_W-1:0] ht_dat_header;
   integer c;
   always @(*) begin
     for (c = 0; c < NCHAN; c = c + 1) begin
@@ -86,18 +84,13 @@ module glc_msg_inj #(
     end
     first_flit[CH_RT_DAT*`GLC_RFLIT_W+:`GLC_PAYLOAD_W] = rt_dat_data[`GLC_BEAT_W-1:0];
     first_flit[CH_HT_DAT*`GLC_RFLIT_W+:`GLC_PAYLOAD_W] = ht_dat_data[`GLC_BEAT_W-1:0];
-
-    rt_dat_header = first_flit[CH_RT_DAT*`GLC_RFLIT_W+`GLC_PAYLOAD_W+:`GLC_HDR_W];
-    rt_dat_header[`GLC_H_POS] = 1'b1;
-    ht_dat_header = first_flit[CH_HT_DAT*`GLC_RFLIT_W+`GLC_PAYLOAD_W+:`GLC_HDR_W];
-    ht_dat_header[`GLC_H_POS] = 1'b1;
   end
 
   // Lane state
   reg [`GLC_NLINK-1:0] lock_reg;
-  reg [`GLC_NLINK-1:0] lock_ht_reg;
   reg [`GLC_NLINK-1:0] lock_next;
-  reg [`GLC_NLINK-1:0] lock_ht_next;
+  reg [`GLC_NLINK*`GLC_BEAT_W-1:0] upper_reg;
+  reg [`GLC_NLINK*`GLC_BEAT_W-1:0] upper_next;
   reg [`GLC_NLINK-1:0] inj_valid_reg;
   reg [`GLC_NLINK-1:0] inj_valid_next;
   reg [`GLC_NLINK*`GLC_RFLIT_W-1:0] inj_flit_reg;
@@ -154,29 +147,26 @@ module glc_msg_inj #(
   endgenerate
 
   // Flit select, lock and channel acknowledge
+  // The second flit's header is the first one's with pos set, taken back
+  // from the injection register.
   integer l;
   integer s;
+  reg [`GLC_HDR_W-1:0] second_header;
   always @(*) begin
     ch_ready = {NCHAN{1'b0}};
     for (l = 0; l < `GLC_NLINK; l = l + 1) begin
       inj_flit_next[l*`GLC_RFLIT_W+:`GLC_RFLIT_W] = {`GLC_RFLIT_W{1'b0}};
       send_class[l*`GLC_CLASS_W+:`GLC_CLASS_W] = `GLC_CLASS_DAT;
       lock_next[l] = 1'b0;
-      lock_ht_next[l] = lock_ht_reg[l];
+      upper_next[l*`GLC_BEAT_W+:`GLC_BEAT_W] = upper_reg[l*`GLC_BEAT_W+:`GLC_BEAT_W];
+      second_header = inj_flit_reg[l*`GLC_RFLIT_W+`GLC_PAYLOAD_W+:`GLC_HDR_W];
+      second_header[`GLC_H_POS] = 1'b1;
 
       if (lock_reg[l]) begin
         inj_valid_next[l] = 1'b1;
-        if (lock_ht_reg[l]) begin
-          inj_flit_next[l*`GLC_RFLIT_W+:`GLC_RFLIT_W] = {
-            ht_dat_header, ht_dat_data[`GLC_LINE_W-1:`GLC_BEAT_W]
-          };
-          ch_ready[CH_HT_DAT] = 1'b1;
-        end else begin
-          inj_flit_next[l*`GLC_RFLIT_W+:`GLC_RFLIT_W] = {
-            rt_dat_header, rt_dat_data[`GLC_LINE_W-1:`GLC_BEAT_W]
-          };
-          ch_ready[CH_RT_DAT] = 1'b1;
-        end
+        inj_flit_next[l*`GLC_RFLIT_W+:`GLC_RFLIT_W] = {
+          second_header, upper_reg[l*`GLC_BEAT_W+:`GLC_BEAT_W]
+        };
       end else begin
         inj_valid_next[l] = |lane_grant[l*NCHAN+:NCHAN];
         for (s = 0; s < NCHAN; s = s + 1) begin
@@ -185,11 +175,14 @@ module glc_msg_inj #(
                 inj_flit_next[l*`GLC_RFLIT_W+:`GLC_RFLIT_W] |
                 first_flit[s*`GLC_RFLIT_W+:`GLC_RFLIT_W];
             send_class[l*`GLC_CLASS_W+:`GLC_CLASS_W] = CH_CLASS[s*`GLC_CLASS_W+:`GLC_CLASS_W];
-            if (s == CH_RT_DAT || s == CH_HT_DAT) begin
+            ch_ready[s] = 1'b1;
+            if (s == CH_RT_DAT) begin
               lock_next[l] = 1'b1;
-              lock_ht_next[l] = (s == CH_HT_DAT);
-            end else begin
-              ch_ready[s] = 1'b1;
+              upper_next[l*`GLC_BEAT_W+:`GLC_BEAT_W] = rt_dat_data[`GLC_LINE_W-1:`GLC_BEAT_W];
+            end
+            if (s == CH_HT_DAT) begin
+              lock_next[l] = 1'b1;
+              upper_next[l*`GLC_BEAT_W+:`GLC_BEAT_W] = ht_dat_data[`GLC_LINE_W-1:`GLC_BEAT_W];
             end
           end
         end
@@ -200,18 +193,17 @@ module glc_msg_inj #(
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_reg <= {`GLC_NLINK{1'b0}};
-      lock_ht_reg <= {`GLC_NLINK{1'b0}};
       inj_valid_reg <= {`GLC_NLINK{1'b0}};
     end else begin
       lock_reg <= lock_next;
-      lock_ht_reg <= lock_ht_next;
       inj_valid_reg <= inj_valid_next;
     end
   end
 
-  // Flit register has no reset, valid qualifies it
+  // Flit and upper beat registers have no reset, valid and lock qualify them
   always @(posedge clk) begin
     inj_flit_reg <= inj_flit_next;
+    upper_reg <= upper_next;
   end
 
   assign msg_rtr_inj_valid = inj_valid_reg;

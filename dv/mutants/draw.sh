@@ -57,7 +57,8 @@ while IFS=$'\t' read -r unit file line; do
     fi
   done
   [ -n "$new" ] || continue
-  test=$(awk -v u="$unit" '$1 == u { print $2 }' dv/mutants/unit_tests.tsv)
+  test=$(awk -v f="$file" '$1 == f { print $2 }' dv/mutants/unit_tests.tsv)
+  [ -n "$test" ] || test=$(awk -v u="$unit" '$1 == u { print $2 }' dv/mutants/unit_tests.tsv)
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$old" "$new" "$test" >>"$table"
   next_id=$((next_id + 1))
 done <"$work/drawn"

@@ -49,12 +49,14 @@ done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0
 bad=0
+left=0
 for result in "$build"/*.result; do
   [ -e "$result" ] || continue
   cat "$result"
   read -r id verdict _ <"$result"
   case $verdict in
     KILLED) killed=$((killed + 1)) ;;
+    GONE | NOBUILD) left=$((left + 1)) ;;
     *)
       if grep -q "^$id	" dv/mutants/waivers.tsv 2>/dev/null; then
         echo "  waived: $(grep "^$id	" dv/mutants/waivers.tsv | cut -f2)"
@@ -64,5 +66,5 @@ for result in "$build"/*.result; do
       ;;
   esac
 done
-echo "mutants: $killed killed, $bad not killed"
+echo "mutants: $killed killed, $bad not killed, $left out of the table (line gone or does not build)"
 [ "$bad" -eq 0 ]

@@ -9,6 +9,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*sp_rt_snp_done*"
 // No message toward the requester tracker carries flags until push is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*msg_rt_*_flags*"
 // At the layout size a tag is wider than the entry index, and the top bits are zero
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*_tag*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt*.v" -match "*_tag*"
 // The checkers read only the fields that they check
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sva/rt_*.sv"
+// Read by the bound checker only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'bypass'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'need_data'*"

@@ -151,25 +151,28 @@ module glc_rt_snoop (
 
   glc_rt_pick #(
       .N(S),
-      .W(SW)
+      .W(SW),
+      .P(A)
   ) match_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(is_match),
+      .data(slot_addr),
       .advance(match_any),
       .valid(match_any),
-      .index(match_slot)
+      .index(match_slot),
+      .picked(match_addr)
   );
 
   wire match_first = state_reg[match_slot] == ST_MATCH;
 
   assign match_valid = match_any;
-  assign match_addr  = addr_reg[match_slot];
   assign match_inv   = match_any && match_first && inv_reg[match_slot];
 
   // Snoops toward the socket
   wire send_any;
   wire [SW-1:0] send_slot;
+  wire [A-1:0] send_addr;
   reg snp_out_valid_reg;
   reg snp_out_op_reg;
   reg [SW-1:0] snp_out_slot_reg;
@@ -178,14 +181,17 @@ module glc_rt_snoop (
 
   glc_rt_pick #(
       .N(S),
-      .W(SW)
+      .W(SW),
+      .P(A)
   ) send_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(is_send),
+      .data(slot_addr),
       .advance(snp_out_load),
       .valid(send_any),
-      .index(send_slot)
+      .index(send_slot),
+      .picked(send_addr)
   );
 
   always @(posedge clk) begin
@@ -202,7 +208,7 @@ module glc_rt_snoop (
     if (snp_out_load) begin
       snp_out_op_reg   <= inv_reg[send_slot];
       snp_out_slot_reg <= send_slot;
-      snp_out_addr_reg <= addr_reg[send_slot];
+      snp_out_addr_reg <= send_addr;
     end
   end
 
@@ -223,13 +229,18 @@ module glc_rt_snoop (
 
   assign sp_rt_rsp_ready = 1'b1;
 
-  // Snoop data: beat 0 waits in a lane register, beat 1 completes the line
+  // Snoop data: beat 0 waits in a lane register, and beat 1 completes the line
+  // in a second one, so the line leaves from registers. The next beat 0 of a
+  // lane waits until the line has left.
   reg [1:0] b0_valid_reg;
+  reg [1:0] full_valid_reg;
   reg [SW-1:0] b0_slot_reg[0:1];
   reg [BW-1:0] b0_data_reg[0:1];
+  reg [BW-1:0] b1_data_reg[0:1];
   wire [1:0] line_done;
   wire [1:0] beat_bad;
   wire [1:0] b0_take;
+  wire [1:0] b1_take;
   wire [SW-1:0] lane_slot[0:1];
 
   generate
@@ -243,28 +254,38 @@ module glc_rt_snoop (
       wire last_ok = in_range && open_here && (slot_state == ST_DATA);
       wire last_wait = in_range && open_here && (slot_state == ST_WAIT);
       wire is_last = beat_beat[g];
+      wire room = !full_valid_reg[g] || line_done[g];
 
       assign lane_slot[g] = slot;
-      assign b0_take[g] = beat_valid[g] && !is_last && first_ok;
-      assign line_valid[g] = beat_valid[g] && is_last && last_ok;
+      assign line_valid[g] = full_valid_reg[g];
       assign line_done[g] = line_valid[g] && line_ready[g];
-      assign beat_bad[g] = beat_valid[g] && (is_last ? (!last_ok && !last_wait) : !first_ok);
-      assign beat_ready[g] = is_last ? (line_done[g] || beat_bad[g]) : 1'b1;
+      assign b0_take[g] = beat_valid[g] && !is_last && first_ok && room;
+      assign b1_take[g] = beat_valid[g] && is_last && last_ok;
+      assign beat_bad[g] = beat_valid[g] && (is_last ? (!last_ok && !last_wait) : (!first_ok && room));
+      assign beat_ready[g] = is_last ? (b1_take[g] || beat_bad[g]) : room;
 
       wire [SW-1:0] out_slot = b0_slot_reg[g];
       assign line_dest[g*`GLC_SOCK_W+:`GLC_SOCK_W] = home_reg[out_slot];
       assign line_tag[g*T+:T] = home_tag_reg[out_slot];
       assign line_addr[g*A+:A] = addr_reg[out_slot];
       assign line_flags[g*FW+:FW] = {{(FW - 1) {1'b0}}, shared_reg[out_slot]};
-      assign line_data[g*2*BW+:2*BW] = {beat_data[g*BW+:BW], b0_data_reg[g]};
+      assign line_data[g*2*BW+:2*BW] = {b1_data_reg[g], b0_data_reg[g]};
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          b0_valid_reg[g] <= 1'b0;
-        end else if (b0_take[g]) begin
-          b0_valid_reg[g] <= 1'b1;
-        end else if (line_done[g] || (beat_valid[g] && is_last && beat_bad[g] && open_here)) begin
-          b0_valid_reg[g] <= 1'b0;
+          b0_valid_reg[g]   <= 1'b0;
+          full_valid_reg[g] <= 1'b0;
+        end else begin
+          if (b0_take[g]) begin
+            b0_valid_reg[g] <= 1'b1;
+          end else if (b1_take[g] || (beat_valid[g] && is_last && beat_bad[g] && open_here)) begin
+            b0_valid_reg[g] <= 1'b0;
+          end
+          if (b1_take[g]) begin
+            full_valid_reg[g] <= 1'b1;
+          end else if (line_done[g]) begin
+            full_valid_reg[g] <= 1'b0;
+          end
         end
       end
 
@@ -272,6 +293,9 @@ module glc_rt_snoop (
         if (b0_take[g]) begin
           b0_slot_reg[g] <= slot;
           b0_data_reg[g] <= beat_data[g*BW+:BW];
+        end
+        if (b1_take[g]) begin
+          b1_data_reg[g] <= beat_data[g*BW+:BW];
         end
       end
     end
@@ -283,21 +307,23 @@ module glc_rt_snoop (
 
   glc_rt_pick #(
       .N(S),
-      .W(SW)
+      .W(SW),
+      .P(A)
   ) read_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(is_read),
+      .data(slot_addr),
       .advance(read_grant),
       .valid(read_any),
-      .index(read_slot)
+      .index(read_slot),
+      .picked(read_addr)
   );
 
   assign read_valid = read_any;
   assign read_index = wb_index_reg[read_slot];
   assign read_dest  = home_reg[read_slot];
   assign read_tag   = home_tag_reg[read_slot];
-  assign read_addr  = addr_reg[read_slot];
   assign read_flags = {{(FW - 1) {1'b0}}, shared_reg[read_slot]};
 
   // Answers without data
@@ -307,20 +333,22 @@ module glc_rt_snoop (
 
   glc_rt_pick #(
       .N(S),
-      .W(SW)
+      .W(SW),
+      .P(A)
   ) reply_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(is_reply),
+      .data(slot_addr),
       .advance(reply_fire),
       .valid(reply_any),
-      .index(reply_slot)
+      .index(reply_slot),
+      .picked(reply_addr)
   );
 
   assign reply_valid = reply_any;
   assign reply_dest  = home_reg[reply_slot];
   assign reply_tag   = home_tag_reg[reply_slot];
-  assign reply_addr  = addr_reg[reply_slot];
   assign reply_flags = {{(FW - 1) {1'b0}}, shared_reg[reply_slot]};
 
   // Slot state
@@ -402,6 +430,7 @@ module glc_rt_snoop (
   assign err_valid = err_valid_reg;
   assign err_addr = err_addr_reg;
 
-  assign idle = (&is_free) && !snp_out_valid_reg && !(|b0_valid_reg) && !err_valid_reg;
+  assign idle = (&is_free) && !snp_out_valid_reg && !(|b0_valid_reg) && !(|full_valid_reg) &&
+      !err_valid_reg;
 
 endmodule

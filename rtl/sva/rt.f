@@ -1,2 +1,3 @@
 rtl/sva/rt_sva.sv
 rtl/sva/rt_snoop_sva.sv
+rtl/sva/rt_pick_sva.sv

@@ -5,9 +5,9 @@
 module glc_rt_sva (
     input clk,
     input rst_n,
-    input [2:0] state_reg[`GLC_RT_ENTRIES],
-    input [`GLC_LADDR_W-1:0] addr_reg[`GLC_RT_ENTRIES],
-    input [`GLC_RT_ENTRIES-1:0] need_data_reg,
+    input [3*`GLC_RT_ENTRIES-1:0] entry_state,
+    input [`GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
+    input [`GLC_RT_ENTRIES-1:0] need_data,
     input send_load,
     input [`GLC_RT_IDX_W-1:0] send_index,
     input bypass,
@@ -37,6 +37,7 @@ module glc_rt_sva (
   localparam N = `GLC_RT_ENTRIES;
   localparam W = `GLC_RT_IDX_W;
   localparam T = `GLC_TAG_W;
+  localparam A = `GLC_LADDR_W;
 
   // Entry states, as in the tracker
   localparam [2:0] ST_SENT = 3'd3;
@@ -47,9 +48,9 @@ module glc_rt_sva (
   function automatic bit line_taken(input [`GLC_LADDR_W-1:0] addr, input [W-1:0] self);
     line_taken = 1'b0;
     for (int i = 0; i < N; i++) begin
-      if (i[W-1:0] != self && addr_reg[i] == addr &&
-          (state_reg[i] == ST_SENT || state_reg[i] == ST_RETRY || state_reg[i] == ST_DONE ||
-           state_reg[i] == ST_ACK)) begin
+      if (i[W-1:0] != self && entry_addr[A*i+:A] == addr &&
+          (entry_state[3*i+:3] == ST_SENT || entry_state[3*i+:3] == ST_RETRY ||
+           entry_state[3*i+:3] == ST_DONE || entry_state[3*i+:3] == ST_ACK)) begin
         line_taken = 1'b1;
       end
     end
@@ -58,7 +59,7 @@ module glc_rt_sva (
   // One transaction per line toward the homes
   a_one_per_line_send :
   assert property (@(posedge clk) disable iff (!rst_n) send_load |-> !line_taken(
-      addr_reg[send_index], send_index
+      entry_addr[A*send_index+:A], send_index
   ));
   a_one_per_line_bypass :
   assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !line_taken(
@@ -66,7 +67,7 @@ module glc_rt_sva (
   ));
   a_one_per_line_wb :
   assert property (@(posedge clk) disable iff (!rst_n) wb_issue |-> !line_taken(
-      addr_reg[wb_index], wb_index
+      entry_addr[A*wb_index+:A], wb_index
   ));
 
   // Done strobes seen since the grant, kept here apart from the tracker
@@ -100,7 +101,7 @@ module glc_rt_sva (
   a_ack_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       ack_send |-> granted[ack_index] && rsp_seen[ack_index] &&
-      (dat_seen[ack_index] || !need_data_reg[ack_index]));
+      (dat_seen[ack_index] || !need_data[ack_index]));
 
   // Request register holds until taken
   a_req_hold :
@@ -120,13 +121,13 @@ endmodule
 bind glc_rt glc_rt_sva u_rt_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .state_reg(state_reg),
-    .addr_reg(addr_reg),
-    .need_data_reg(need_data_reg),
+    .entry_state(entry_state),
+    .entry_addr(entry_addr),
+    .need_data(need_data),
     .send_load(send_load),
     .send_index(send_index),
     .bypass(bypass),
-    .req_index(req_index),
+    .req_index(alloc_index),
     .sp_rt_req_addr(sp_rt_req_addr),
     .wb_issue(wb_issue),
     .wb_index(wb_index),
@@ -134,7 +135,7 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .ack_index(ack_index),
     .grant_in(grant_in),
     .dat_index(dat_index),
-    .upgrade_ok(upgrade_ok),
+    .upgrade_ok(rsp_upgrade),
     .rsp_index(rsp_index),
     .sp_rt_rsp_done(sp_rt_rsp_done),
     .sp_rt_rsp_done_tag(sp_rt_rsp_done_tag),

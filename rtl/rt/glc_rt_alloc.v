@@ -1,0 +1,180 @@
+// Socket requests into the entry table, and the request register toward the
+// homes. A new request is compared against every active entry in the cycle it
+// arrives. A request whose line is free goes straight into the request
+// register when no queued request wants it, and otherwise waits for the
+// round-robin pick over the entries ready to send.
+`include "glc_defines.vh"
+
+module glc_rt_alloc (
+    input wire clk,
+    input wire rst_n,
+    input wire run,
+
+    input  wire                      sp_rt_req_valid,
+    output wire                      sp_rt_req_ready,
+    input  wire [`GLC_SREQ_OP_W-1:0] sp_rt_req_op,
+    input  wire [  `GLC_LADDR_W-1:0] sp_rt_req_addr,
+    input  wire [    `GLC_TAG_W-1:0] sp_rt_req_tag,
+
+    input wire [               `GLC_RT_ENTRIES-1:0] active,
+    input wire [               `GLC_RT_ENTRIES-1:0] freeing,
+    input wire [               `GLC_RT_ENTRIES-1:0] has_next,
+    input wire [               `GLC_RT_ENTRIES-1:0] send_req,
+    input wire [               `GLC_RT_ENTRIES-1:0] convert,
+    input wire [`GLC_SREQ_OP_W*`GLC_RT_ENTRIES-1:0] entry_op,
+    input wire [  `GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
+
+    input wire                    snp_match_inv,
+    input wire [`GLC_LADDR_W-1:0] snp_match_addr,
+
+    output wire                       alloc_valid,
+    output wire [  `GLC_RT_IDX_W-1:0] alloc_index,
+    output wire [                2:0] alloc_state,
+    output wire                       alloc_convert,
+    output wire                       link_valid,
+    output wire [`GLC_RT_ENTRIES-1:0] tail_hit,
+    output wire                       bypass,
+
+    output wire                     send_load,
+    output wire [`GLC_RT_IDX_W-1:0] send_index,
+
+    output wire                    rt_msg_req_valid,
+    input  wire                    rt_msg_req_ready,
+    output wire [ `GLC_SOCK_W-1:0] rt_msg_req_dest,
+    output wire [   `GLC_OP_W-1:0] rt_msg_req_op,
+    output wire [  `GLC_TAG_W-1:0] rt_msg_req_tag,
+    output wire [`GLC_LADDR_W-1:0] rt_msg_req_addr,
+    output wire [`GLC_FLAGS_W-1:0] rt_msg_req_flags
+);
+
+  localparam N = `GLC_RT_ENTRIES;
+  localparam W = `GLC_RT_IDX_W;
+  localparam T = `GLC_TAG_W;
+  localparam A = `GLC_LADDR_W;
+  localparam OW = `GLC_SREQ_OP_W;
+  localparam HW = `GLC_SOCK_W;
+  localparam FW = `GLC_FLAGS_W;
+
+  localparam [2:0] ST_WAIT = 3'd1;
+  localparam [2:0] ST_SEND = 3'd2;
+  localparam [2:0] ST_SENT = 3'd3;
+
+  wire [W-1:0] req_index = sp_rt_req_tag[W-1:0];
+  wire req_is_wb = sp_rt_req_op == `GLC_SREQ_WRITE_BACK;
+  wire alloc = sp_rt_req_valid && sp_rt_req_ready;
+
+  assign sp_rt_req_ready = run && !active[req_index];
+
+  // Line match
+  reg [N-1:0] line_hit;
+  reg [N-1:0] tail;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      line_hit[i] = active[i] && (entry_addr[A*i+:A] == sp_rt_req_addr);
+      tail[i] = line_hit[i] && !has_next[i] && !freeing[i];
+    end
+  end
+
+  wire link = alloc && (|tail);
+
+  // An Upgrade that meets the handling of a SnpInv for its line goes as RdOwn
+  reg req_convert_reg;
+  wire snp_inv_here = snp_match_inv && (snp_match_addr == sp_rt_req_addr) &&
+      (sp_rt_req_op == `GLC_SREQ_UPGRADE);
+  wire req_convert = (sp_rt_req_op == `GLC_SREQ_UPGRADE) && (req_convert_reg || snp_inv_here);
+
+  always @(posedge clk) begin
+    if (!rst_n || alloc) begin
+      req_convert_reg <= 1'b0;
+    end else if (sp_rt_req_valid && snp_inv_here) begin
+      req_convert_reg <= 1'b1;
+    end
+  end
+
+  // Request register
+  reg req_out_valid_reg;
+  reg [HW-1:0] req_out_dest_reg;
+  reg [`GLC_OP_W-1:0] req_out_op_reg;
+  reg [T-1:0] req_out_tag_reg;
+  reg [A-1:0] req_out_addr_reg;
+
+  wire req_out_free = !req_out_valid_reg || rt_msg_req_ready;
+  wire send_any;
+  wire [A-1:0] send_addr;
+  wire send_go = send_any && req_out_free;
+  // A request whose line ends this cycle waits one cycle, after the CompAck
+  wire go_now = alloc && !(|line_hit) && !req_is_wb && !send_any && req_out_free;
+
+  glc_rt_pick #(
+      .N(N),
+      .W(W),
+      .P(A)
+  ) send_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(send_req),
+      .data(entry_addr),
+      .advance(send_go),
+      .valid(send_any),
+      .index(send_index),
+      .picked(send_addr)
+  );
+
+  wire [T-1:0] send_tag;
+  generate
+    if (T > W) begin : g_tag_pad
+      assign send_tag = {{(T - W) {1'b0}}, send_index};
+    end else begin : g_tag_full
+      assign send_tag = send_index;
+    end
+  endgenerate
+
+  wire [OW-1:0] send_op = entry_op[OW*send_index+:OW];
+  // The SnpInv handled in the cycle of the send converts it too
+  wire send_convert = convert[send_index] ||
+      (snp_match_inv && (snp_match_addr == send_addr) && (send_op == `GLC_SREQ_UPGRADE));
+  wire [`GLC_OP_W-1:0] send_link_op = send_convert ? `GLC_OP_RD_OWN : {1'b0, send_op};
+  wire [`GLC_OP_W-1:0] now_link_op = req_convert ? `GLC_OP_RD_OWN : {1'b0, sp_rt_req_op};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_out_valid_reg <= 1'b0;
+    end else if (send_go || go_now) begin
+      req_out_valid_reg <= 1'b1;
+    end else if (rt_msg_req_ready) begin
+      req_out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_go) begin
+      req_out_dest_reg <= send_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
+      req_out_op_reg   <= send_link_op;
+      req_out_tag_reg  <= send_tag;
+      req_out_addr_reg <= send_addr;
+    end else if (go_now) begin
+      req_out_dest_reg <= sp_rt_req_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
+      req_out_op_reg   <= now_link_op;
+      req_out_tag_reg  <= sp_rt_req_tag;
+      req_out_addr_reg <= sp_rt_req_addr;
+    end
+  end
+
+  assign rt_msg_req_valid = req_out_valid_reg;
+  assign rt_msg_req_dest = req_out_dest_reg;
+  assign rt_msg_req_op = req_out_op_reg;
+  assign rt_msg_req_tag = req_out_tag_reg;
+  assign rt_msg_req_addr = req_out_addr_reg;
+  assign rt_msg_req_flags = {FW{1'b0}};
+
+  assign alloc_valid = alloc;
+  assign alloc_index = req_index;
+  assign alloc_state = link ? ST_WAIT : go_now ? ST_SENT : ST_SEND;
+  assign alloc_convert = req_convert;
+  assign link_valid = link;
+  assign tail_hit = tail;
+  assign bypass = go_now;
+  assign send_load = send_go;
+
+endmodule

@@ -1,0 +1,194 @@
+// Responses and grant data from the homes, checked against the entry that
+// their tag names. A response is registered on arrival and checked the cycle
+// after. Grant data is checked on arrival and written into the line buffer
+// the cycle after. A message that does not fit its entry's state, opcode or
+// home is dropped and reported.
+`include "glc_defines.vh"
+
+module glc_rt_home_in (
+    input wire clk,
+    input wire rst_n,
+    input wire run,
+
+    input  wire                    msg_rt_rsp_valid,
+    output wire                    msg_rt_rsp_ready,
+    input  wire [ `GLC_SOCK_W-1:0] msg_rt_rsp_src,
+    input  wire [   `GLC_OP_W-1:0] msg_rt_rsp_op,
+    input  wire [  `GLC_TAG_W-1:0] msg_rt_rsp_tag,
+    input  wire [`GLC_LADDR_W-1:0] msg_rt_rsp_addr,
+
+    input  wire                    msg_rt_dat_valid,
+    output wire                    msg_rt_dat_ready,
+    input  wire [ `GLC_SOCK_W-1:0] msg_rt_dat_src,
+    input  wire [   `GLC_OP_W-1:0] msg_rt_dat_op,
+    input  wire [  `GLC_TAG_W-1:0] msg_rt_dat_tag,
+    input  wire [`GLC_LADDR_W-1:0] msg_rt_dat_addr,
+    input  wire [ `GLC_LINE_W-1:0] msg_rt_dat_data,
+
+    input wire [             3*`GLC_RT_ENTRIES-1:0] entry_state,
+    input wire [`GLC_SREQ_OP_W*`GLC_RT_ENTRIES-1:0] entry_op,
+    input wire [  `GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
+    input wire [               `GLC_RT_ENTRIES-1:0] convert,
+
+    output wire                      rsp_final,
+    output wire                      rsp_upgrade,
+    output wire                      rsp_retry,
+    output wire [ `GLC_RT_IDX_W-1:0] rsp_index,
+    output wire [`GLC_MRSP_OP_W-1:0] rsp_result,
+    output wire [    `GLC_TAG_W-1:0] rsp_aux,
+    output wire                      credit_take,
+    output wire [ `GLC_RT_IDX_W-1:0] credit_index,
+
+    output wire                     grant_valid,
+    output wire [`GLC_RT_IDX_W-1:0] grant_index,
+    output wire                     grant_shared,
+    output wire [   `GLC_TAG_W-1:0] grant_aux,
+    output wire [  `GLC_LINE_W-1:0] grant_data,
+
+    output wire                    rsp_bad,
+    output wire [`GLC_LADDR_W-1:0] rsp_bad_addr,
+    output wire                    dat_bad,
+    output wire [`GLC_LADDR_W-1:0] dat_bad_addr,
+
+    output wire idle
+);
+
+  localparam W = `GLC_RT_IDX_W;
+  localparam T = `GLC_TAG_W;
+  localparam A = `GLC_LADDR_W;
+  localparam LW = `GLC_LINE_W;
+  localparam HW = `GLC_SOCK_W;
+  localparam OW = `GLC_SREQ_OP_W;
+
+  localparam [2:0] ST_SENT = 3'd3;
+
+  wire grant_ok;
+  wire [W-1:0] dat_index;
+
+  // Responses
+  reg rsp_in_valid_reg;
+  reg [HW-1:0] rsp_in_src_reg;
+  reg [`GLC_OP_W-1:0] rsp_in_op_reg;
+  reg [T-1:0] rsp_in_tag_reg;
+  reg [A-1:0] rsp_in_addr_reg;
+
+  assign msg_rt_rsp_ready = run;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_in_valid_reg <= 1'b0;
+    end else begin
+      rsp_in_valid_reg <= msg_rt_rsp_valid && msg_rt_rsp_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (msg_rt_rsp_valid) begin
+      rsp_in_src_reg  <= msg_rt_rsp_src;
+      rsp_in_op_reg   <= msg_rt_rsp_op;
+      rsp_in_tag_reg  <= msg_rt_rsp_tag;
+      rsp_in_addr_reg <= msg_rt_rsp_addr;
+    end
+  end
+
+  wire [W-1:0] index = rsp_in_tag_reg[W-1:0];
+  wire [HW-1:0] rsp_entry_home = entry_addr[A*index+`GLC_HOME_LSB+:HW];
+  wire [OW-1:0] rsp_entry_op = entry_op[OW*index+:OW];
+  wire rsp_from_home = rsp_in_src_reg == rsp_entry_home;
+  wire rsp_sent = (entry_state[3*index+:3] == ST_SENT) && rsp_from_home &&
+      !(grant_ok && (dat_index == index));
+  wire rsp_fire = rsp_in_valid_reg;
+  wire is_upgrade = rsp_in_op_reg == `GLC_OP_COMP_UPGRADE;
+  wire is_wback = rsp_in_op_reg == `GLC_OP_WB_ACK;
+  wire is_retry = rsp_in_op_reg == `GLC_OP_RETRY;
+  wire is_credit = rsp_in_op_reg == `GLC_OP_CREDIT_GRANT;
+  wire is_error = rsp_in_op_reg == `GLC_OP_ERR_RSP;
+  wire credit_ok;
+
+  wire upgrade_ok = rsp_fire && is_upgrade && rsp_sent &&
+      (rsp_entry_op == `GLC_SREQ_UPGRADE) && !convert[index];
+  wire wback_ok = rsp_fire && is_wback && rsp_sent && (rsp_entry_op == `GLC_SREQ_WRITE_BACK);
+  wire retry_ok = rsp_fire && is_retry && rsp_sent;
+  wire credit_ok_take = rsp_fire && is_credit && credit_ok;
+  wire error_ok = rsp_fire && is_error && rsp_sent;
+
+  wire retry_empty;
+
+  glc_rt_retry u_retry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .append_valid(retry_ok),
+      .append_home(rsp_in_src_reg),
+      .append_index(index),
+      .pop_valid(rsp_fire && is_credit),
+      .pop_home(rsp_in_src_reg),
+      .pop_ok(credit_ok),
+      .pop_index(credit_index),
+      .empty(retry_empty)
+  );
+
+  assign rsp_final = upgrade_ok || wback_ok || error_ok;
+  assign rsp_upgrade = upgrade_ok;
+  assign rsp_retry = retry_ok;
+  assign rsp_index = index;
+  assign rsp_result = upgrade_ok ? `GLC_MRSP_UPGRADE_DONE :
+      wback_ok ? `GLC_MRSP_WB_DONE : `GLC_MRSP_REQ_ERROR;
+  assign rsp_aux = rsp_in_addr_reg[T-1:0];
+  assign credit_take = credit_ok_take;
+  assign rsp_bad = rsp_fire && !(upgrade_ok || wback_ok || retry_ok || credit_ok_take || error_ok);
+  assign rsp_bad_addr = rsp_in_addr_reg;
+
+  // Grant data, checked on arrival against the entry and applied the cycle
+  // after. An entry that leaves SENT in the cycle of the check is missed by
+  // it, so that entry is refused here.
+  reg dat_in_valid_reg;
+  reg dat_in_ok_reg;
+  reg dat_in_shared_reg;
+  reg [T-1:0] dat_in_tag_reg;
+  reg [A-1:0] dat_in_addr_reg;
+  reg [LW-1:0] dat_in_data_reg;
+
+  assign msg_rt_dat_ready = run;
+
+  wire [W-1:0] arrive_index = msg_rt_dat_tag[W-1:0];
+  wire [HW-1:0] arrive_home = entry_addr[A*arrive_index+`GLC_HOME_LSB+:HW];
+  wire [OW-1:0] arrive_op = entry_op[OW*arrive_index+:OW];
+  wire arrive_sent = (entry_state[3*arrive_index+:3] == ST_SENT) && (msg_rt_dat_src == arrive_home);
+  wire arrive_clash = ((rsp_final || rsp_retry) && (index == arrive_index)) ||
+      (grant_ok && (dat_index == arrive_index));
+  wire arrive_shared = (msg_rt_dat_op == `GLC_OP_DATA_S) && (arrive_op == `GLC_SREQ_RD_SHARED);
+  wire arrive_owned = (msg_rt_dat_op == `GLC_OP_DATA_M) &&
+      ((arrive_op == `GLC_SREQ_RD_OWN) || (arrive_op == `GLC_SREQ_UPGRADE));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_in_valid_reg <= 1'b0;
+    end else begin
+      dat_in_valid_reg <= msg_rt_dat_valid && msg_rt_dat_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (msg_rt_dat_valid) begin
+      dat_in_ok_reg <= arrive_sent && !arrive_clash && (arrive_shared || arrive_owned);
+      dat_in_shared_reg <= arrive_shared;
+      dat_in_tag_reg <= msg_rt_dat_tag;
+      dat_in_addr_reg <= msg_rt_dat_addr;
+      dat_in_data_reg <= msg_rt_dat_data;
+    end
+  end
+
+  assign dat_index = dat_in_tag_reg[W-1:0];
+  assign grant_ok = dat_in_valid_reg && dat_in_ok_reg;
+
+  assign grant_valid = grant_ok;
+  assign grant_index = dat_index;
+  assign grant_shared = dat_in_shared_reg;
+  assign grant_aux = dat_in_addr_reg[T-1:0];
+  assign grant_data = dat_in_data_reg;
+  assign dat_bad = dat_in_valid_reg && !grant_ok;
+  assign dat_bad_addr = dat_in_addr_reg;
+
+  assign idle = retry_empty && !rsp_in_valid_reg && !dat_in_valid_reg;
+
+endmodule

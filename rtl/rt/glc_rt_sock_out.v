@@ -1,0 +1,269 @@
+// Completions and grant data toward the socket, and the one line buffer read
+// of each cycle. A read serves grant data for a lane, WriteBack data for the
+// home, or a held WriteBack copy for a snoop, on a bank that no write uses in
+// that cycle. Nothing goes to the socket about a line whose snoop is still
+// there.
+`include "glc_defines.vh"
+
+module glc_rt_sock_out (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [               `GLC_RT_ENTRIES-1:0] rsp_pend,
+    input wire [               `GLC_RT_ENTRIES-1:0] dlv_pend,
+    input wire [               `GLC_RT_ENTRIES-1:0] send_wb,
+    input wire [  `GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
+    input wire [`GLC_MRSP_OP_W*`GLC_RT_ENTRIES-1:0] entry_rsp_op,
+
+    input wire [             `GLC_SNP_SLOTS-1:0] slot_at_socket,
+    input wire [`GLC_SNP_SLOTS*`GLC_LADDR_W-1:0] slot_addr,
+
+    output wire                      rt_sp_rsp_valid,
+    input  wire                      rt_sp_rsp_ready,
+    output wire [`GLC_MRSP_OP_W-1:0] rt_sp_rsp_op,
+    output wire [    `GLC_TAG_W-1:0] rt_sp_rsp_tag,
+    output wire [  `GLC_LADDR_W-1:0] rt_sp_rsp_addr,
+
+    output wire                     rsp_out_load,
+    output wire [`GLC_RT_IDX_W-1:0] rsp_out_index,
+
+    input  wire [`GLC_TRK_BANKS-1:0] bank_busy,
+    input  wire                      snp_read_valid,
+    input  wire [ `GLC_RT_IDX_W-1:0] snp_read_index,
+    input  wire                      dat_read_ok,
+    output wire                      snp_read_grant,
+
+    output wire                     rd_issue,
+    output wire [`GLC_RT_IDX_W-1:0] rd_index,
+
+    output wire                     dlv_issue,
+    output wire [`GLC_RT_IDX_W-1:0] dlv_index,
+    output wire                     wb_issue,
+    output wire [`GLC_RT_IDX_W-1:0] wb_index,
+    output wire [  `GLC_SOCK_W-1:0] wb_dest,
+    output wire [   `GLC_TAG_W-1:0] wb_tag,
+    output wire [ `GLC_LADDR_W-1:0] wb_addr,
+
+    input wire [`GLC_LINE_W-1:0] rd_data,
+
+    output wire [                   1:0] rt_sp_dat_valid,
+    input  wire [                   1:0] rt_sp_dat_ready,
+    output wire [2*`GLC_MDAT_KIND_W-1:0] rt_sp_dat_kind,
+    output wire [      2*`GLC_TAG_W-1:0] rt_sp_dat_tag,
+    output wire [                   1:0] rt_sp_dat_beat,
+    output wire [     2*`GLC_BEAT_W-1:0] rt_sp_dat_data,
+    output wire [    2*`GLC_LADDR_W-1:0] rt_sp_dat_addr,
+
+    output wire idle
+);
+
+  localparam N = `GLC_RT_ENTRIES;
+  localparam W = `GLC_RT_IDX_W;
+  localparam T = `GLC_TAG_W;
+  localparam A = `GLC_LADDR_W;
+  localparam RW = `GLC_MRSP_OP_W;
+  localparam BKW = `GLC_TRK_BANK_W;
+
+  function line_at_socket;
+    input [A-1:0] addr;
+    input [`GLC_SNP_SLOTS-1:0] at_socket;
+    input [`GLC_SNP_SLOTS*A-1:0] addrs;
+    integer s;
+    begin
+      line_at_socket = 1'b0;
+      for (s = 0; s < `GLC_SNP_SLOTS; s = s + 1) begin
+        if (at_socket[s] && (addrs[s*A+:A] == addr)) begin
+          line_at_socket = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [T-1:0] as_tag;
+    input [W-1:0] index;
+    begin
+      as_tag = {T{1'b0}};
+      as_tag[W-1:0] = index;
+    end
+  endfunction
+
+  // Completions
+  reg rsp_out_valid_reg;
+  reg [RW-1:0] rsp_out_op_reg;
+  reg [T-1:0] rsp_out_tag_reg;
+  reg [A-1:0] rsp_out_addr_reg;
+
+  wire rsp_any;
+  wire [W-1:0] rsp_index;
+  wire [A-1:0] rsp_addr;
+  wire rsp_held = line_at_socket(rsp_addr, slot_at_socket, slot_addr);
+  wire rsp_out_free = !rsp_out_valid_reg || rt_sp_rsp_ready;
+  wire rsp_load = rsp_any && !rsp_held && rsp_out_free;
+
+  glc_rt_pick #(
+      .N(N),
+      .W(W),
+      .P(A)
+  ) rsp_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rsp_pend),
+      .data(entry_addr),
+      .advance(rsp_load || (rsp_any && rsp_held)),
+      .valid(rsp_any),
+      .index(rsp_index),
+      .picked(rsp_addr)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_out_valid_reg <= 1'b0;
+    end else if (rsp_load) begin
+      rsp_out_valid_reg <= 1'b1;
+    end else if (rt_sp_rsp_ready) begin
+      rsp_out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_load) begin
+      rsp_out_op_reg   <= entry_rsp_op[RW*rsp_index+:RW];
+      rsp_out_tag_reg  <= as_tag(rsp_index);
+      rsp_out_addr_reg <= rsp_addr;
+    end
+  end
+
+  assign rt_sp_rsp_valid = rsp_out_valid_reg;
+  assign rt_sp_rsp_op = rsp_out_op_reg;
+  assign rt_sp_rsp_tag = rsp_out_tag_reg;
+  assign rt_sp_rsp_addr = rsp_out_addr_reg;
+  assign rsp_out_load = rsp_load;
+  assign rsp_out_index = rsp_index;
+
+  // Line buffer reads
+  wire dlv_any;
+  wire [W-1:0] dlv_pick_index;
+  wire wb_any;
+  wire [W-1:0] wb_pick_index;
+  wire [A-1:0] wb_entry_addr;
+
+  wire [1:0] lane_room;
+  reg land_valid_reg;
+  reg land_lane_reg;
+  reg [W-1:0] land_index_reg;
+  reg [A-1:0] land_addr_reg;
+
+  wire [1:0] lane_ok = lane_room & ~({2{land_valid_reg}} &{land_lane_reg, !land_lane_reg});
+  wire [A-1:0] dlv_addr;
+  wire dlv_held = line_at_socket(dlv_addr, slot_at_socket, slot_addr);
+  wire [2:0] rd_req;
+  wire [2:0] rd_grant;
+
+  assign rd_req[0] = dlv_any && !dlv_held && (|lane_ok) && !bank_busy[dlv_pick_index[BKW-1:0]];
+  assign rd_req[1] = wb_any && dat_read_ok && !bank_busy[wb_pick_index[BKW-1:0]];
+  assign rd_req[2] = snp_read_valid && dat_read_ok && !bank_busy[snp_read_index[BKW-1:0]];
+  assign rd_issue  = |rd_req;
+  assign rd_index  = rd_grant[0] ? dlv_pick_index : rd_grant[1] ? wb_pick_index : snp_read_index;
+
+  glc_arb_rr #(
+      .N(3)
+  ) rd_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rd_req),
+      .advance(rd_issue),
+      .grant(rd_grant)
+  );
+
+  wire dlv_go = rd_issue && rd_grant[0];
+  wire wb_go = rd_issue && rd_grant[1];
+  assign snp_read_grant = rd_issue && rd_grant[2];
+
+  glc_rt_pick #(
+      .N(N),
+      .W(W),
+      .P(A)
+  ) dlv_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(dlv_pend),
+      .data(entry_addr),
+      .advance(dlv_go || (dlv_any && dlv_held)),
+      .valid(dlv_any),
+      .index(dlv_pick_index),
+      .picked(dlv_addr)
+  );
+
+  glc_rt_pick #(
+      .N(N),
+      .W(W),
+      .P(A)
+  ) wb_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(send_wb),
+      .data(entry_addr),
+      .advance(wb_go),
+      .valid(wb_any),
+      .index(wb_pick_index),
+      .picked(wb_entry_addr)
+  );
+
+  // Lanes alternate when both have room
+  reg  lane_turn_reg;
+  wire dlv_lane = lane_ok[1] && (!lane_ok[0] || lane_turn_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      land_valid_reg <= 1'b0;
+      lane_turn_reg  <= 1'b0;
+    end else begin
+      land_valid_reg <= dlv_go;
+      if (dlv_go) begin
+        lane_turn_reg <= !dlv_lane;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dlv_go) begin
+      land_lane_reg  <= dlv_lane;
+      land_index_reg <= dlv_pick_index;
+      land_addr_reg  <= dlv_addr;
+    end
+  end
+
+
+  assign dlv_issue = dlv_go;
+  assign dlv_index = dlv_pick_index;
+  assign wb_issue = wb_go;
+  assign wb_index = wb_pick_index;
+  assign wb_dest = wb_entry_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
+  assign wb_tag = as_tag(wb_pick_index);
+  assign wb_addr = wb_entry_addr;
+
+  // Grant data lanes
+  wire deliver_idle;
+
+  glc_rt_deliver u_deliver (
+      .clk(clk),
+      .rst_n(rst_n),
+      .land_valid(land_valid_reg),
+      .land_lane(land_lane_reg),
+      .land_index(land_index_reg),
+      .land_addr(land_addr_reg),
+      .land_data(rd_data),
+      .lane_room(lane_room),
+      .rt_sp_dat_valid(rt_sp_dat_valid),
+      .rt_sp_dat_ready(rt_sp_dat_ready),
+      .rt_sp_dat_kind(rt_sp_dat_kind),
+      .rt_sp_dat_tag(rt_sp_dat_tag),
+      .rt_sp_dat_beat(rt_sp_dat_beat),
+      .rt_sp_dat_data(rt_sp_dat_data),
+      .rt_sp_dat_addr(rt_sp_dat_addr),
+      .idle(deliver_idle)
+  );
+
+  assign idle = !rsp_out_valid_reg && !land_valid_reg && deliver_idle;
+
+endmodule

@@ -1,0 +1,359 @@
+// Entry table of the requester tracker, held in flops because every entry is
+// compared against each new request and each snoop. Events name their entry
+// by index and are applied in a fixed order, so a later event in the list
+// wins over an earlier one on the same entry.
+`include "glc_defines.vh"
+
+module glc_rt_table (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [             23:0] cfg_trk_timeout,
+    output wire                     timeout_valid,
+    input  wire                     timeout_ready,
+    output wire [`GLC_RT_IDX_W-1:0] timeout_index,
+
+    input wire                       alloc_valid,
+    input wire [  `GLC_RT_IDX_W-1:0] alloc_index,
+    input wire [                2:0] alloc_state,
+    input wire                       alloc_convert,
+    input wire [ `GLC_SREQ_OP_W-1:0] alloc_op,
+    input wire [   `GLC_LADDR_W-1:0] alloc_addr,
+    input wire                       link_valid,
+    input wire [`GLC_RT_ENTRIES-1:0] tail_hit,
+
+    input wire                     send_done,
+    input wire [`GLC_RT_IDX_W-1:0] send_index,
+    input wire                     wb_done,
+    input wire [`GLC_RT_IDX_W-1:0] wb_index,
+
+    input wire                      rsp_final,
+    input wire                      rsp_upgrade,
+    input wire                      rsp_retry,
+    input wire [ `GLC_RT_IDX_W-1:0] rsp_index,
+    input wire [`GLC_MRSP_OP_W-1:0] rsp_result,
+    input wire [    `GLC_TAG_W-1:0] rsp_aux,
+    input wire                      credit_take,
+    input wire [ `GLC_RT_IDX_W-1:0] credit_index,
+
+    input wire                     grant_valid,
+    input wire [`GLC_RT_IDX_W-1:0] grant_index,
+    input wire                     grant_shared,
+    input wire [   `GLC_TAG_W-1:0] grant_aux,
+
+    input  wire                     snp_match_valid,
+    input  wire [ `GLC_LADDR_W-1:0] snp_match_addr,
+    input  wire                     snp_match_inv,
+    output wire                     snp_match_hit_wb,
+    output wire [`GLC_RT_IDX_W-1:0] snp_match_wb_index,
+    output wire                     snp_match_busy,
+
+    input wire                    sp_rt_rsp_done,
+    input wire [  `GLC_TAG_W-1:0] sp_rt_rsp_done_tag,
+    input wire [             1:0] sp_rt_dat_done,
+    input wire [2*`GLC_TAG_W-1:0] sp_rt_dat_done_tag,
+
+    input wire                     rsp_out_load,
+    input wire [`GLC_RT_IDX_W-1:0] rsp_out_index,
+    input wire                     dlv_issue,
+    input wire [`GLC_RT_IDX_W-1:0] dlv_index,
+    input wire                     ack_send,
+    input wire [`GLC_RT_IDX_W-1:0] ack_index,
+
+    output wire [               `GLC_RT_ENTRIES-1:0] active,
+    output wire [               `GLC_RT_ENTRIES-1:0] freeing,
+    output wire [               `GLC_RT_ENTRIES-1:0] has_next,
+    output wire [               `GLC_RT_ENTRIES-1:0] send_req,
+    output wire [               `GLC_RT_ENTRIES-1:0] send_wb,
+    output wire [               `GLC_RT_ENTRIES-1:0] ack_due,
+    output wire [               `GLC_RT_ENTRIES-1:0] rsp_pend,
+    output wire [               `GLC_RT_ENTRIES-1:0] dlv_pend,
+    output wire [               `GLC_RT_ENTRIES-1:0] need_data,
+    output wire [               `GLC_RT_ENTRIES-1:0] convert,
+    output wire [             3*`GLC_RT_ENTRIES-1:0] entry_state,
+    output wire [`GLC_SREQ_OP_W*`GLC_RT_ENTRIES-1:0] entry_op,
+    output wire [  `GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
+    output wire [    `GLC_TAG_W*`GLC_RT_ENTRIES-1:0] entry_aux,
+    output wire [`GLC_MRSP_OP_W*`GLC_RT_ENTRIES-1:0] entry_rsp_op
+);
+
+  localparam N = `GLC_RT_ENTRIES;
+  localparam W = `GLC_RT_IDX_W;
+  localparam T = `GLC_TAG_W;
+  localparam A = `GLC_LADDR_W;
+  localparam OW = `GLC_SREQ_OP_W;
+  localparam RW = `GLC_MRSP_OP_W;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_WAIT = 3'd1;
+  localparam [2:0] ST_SEND = 3'd2;
+  localparam [2:0] ST_SENT = 3'd3;
+  localparam [2:0] ST_RETRY = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_ACK = 3'd6;
+
+  reg [3*N-1:0] state_reg;
+  reg [3*N-1:0] state_next;
+  reg [OW*N-1:0] op_reg;
+  reg [A*N-1:0] addr_reg;
+  reg [W*N-1:0] next_reg;
+  reg [T*N-1:0] aux_reg;
+  reg [RW*N-1:0] rsp_op_reg;
+  reg [N-1:0] convert_reg;
+  reg [N-1:0] convert_next;
+  reg [N-1:0] has_next_reg;
+  reg [N-1:0] has_next_next;
+  reg [N-1:0] need_data_reg;
+  reg [N-1:0] need_data_next;
+  reg [N-1:0] need_ack_reg;
+  reg [N-1:0] need_ack_next;
+  reg [N-1:0] rsp_pend_reg;
+  reg [N-1:0] rsp_pend_next;
+  reg [N-1:0] dlv_pend_reg;
+  reg [N-1:0] dlv_pend_next;
+  reg [N-1:0] rsp_seen_reg;
+  reg [N-1:0] rsp_seen_next;
+  reg [N-1:0] dat_seen_reg;
+  reg [N-1:0] dat_seen_next;
+
+  // Entry views
+  reg [N-1:0] is_active;
+  reg [N-1:0] is_wb;
+  reg [N-1:0] is_send;
+  reg [N-1:0] is_ack;
+  reg [N-1:0] delivering;
+  reg [N-1:0] accepted;
+  reg [N-1:0] upgrade_unsent;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      is_active[i] = state_reg[3*i+:3] != ST_IDLE;
+      is_wb[i] = op_reg[OW*i+:OW] == `GLC_SREQ_WRITE_BACK;
+      is_send[i] = state_reg[3*i+:3] == ST_SEND;
+      is_ack[i] = state_reg[3*i+:3] == ST_ACK;
+      accepted[i] = rsp_seen_reg[i] && (dat_seen_reg[i] || !need_data_reg[i]);
+      delivering[i] = (state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && !accepted[i];
+      upgrade_unsent[i] = (op_reg[OW*i+:OW] == `GLC_SREQ_UPGRADE) &&
+          ((state_reg[3*i+:3] == ST_WAIT) || (state_reg[3*i+:3] == ST_SEND) ||
+           (state_reg[3*i+:3] == ST_RETRY));
+    end
+  end
+
+  assign active = is_active;
+  assign has_next = has_next_reg;
+  assign send_req = is_send & ~is_wb;
+  assign send_wb = is_send & is_wb;
+  assign ack_due = is_ack;
+  assign rsp_pend = rsp_pend_reg;
+  assign dlv_pend = dlv_pend_reg;
+  assign need_data = need_data_reg;
+  assign convert = convert_reg;
+  assign entry_state = state_reg;
+  assign entry_op = op_reg;
+  assign entry_addr = addr_reg;
+  assign entry_aux = aux_reg;
+  assign entry_rsp_op = rsp_op_reg;
+
+  // Entry timeout
+  glc_rt_timeout u_timeout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_trk_timeout(cfg_trk_timeout),
+      .active(is_active),
+      .alloc_valid(alloc_valid),
+      .alloc_index(alloc_index),
+      .report_valid(timeout_valid),
+      .report_ready(timeout_ready),
+      .report_index(timeout_index)
+  );
+
+  // Snoop line match
+  reg [N-1:0] snp_hit;
+  reg [W-1:0] snp_wb_index;
+  always @(*) begin
+    snp_wb_index = {W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      snp_hit[i] = snp_match_valid && is_active[i] && (addr_reg[A*i+:A] == snp_match_addr);
+      if (snp_hit[i] && is_wb[i]) begin
+        snp_wb_index = snp_wb_index | i[W-1:0];
+      end
+    end
+  end
+
+  assign snp_match_hit_wb = |(snp_hit & is_wb);
+  assign snp_match_wb_index = snp_wb_index;
+  assign snp_match_busy = |(snp_hit & delivering);
+
+  // Acceptance strobes, registered on the way in
+  reg rsp_done_reg;
+  reg [W-1:0] rsp_done_index_reg;
+  reg [1:0] dat_done_reg;
+  reg [W-1:0] dat_done_index0_reg;
+  reg [W-1:0] dat_done_index1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_done_reg <= 1'b0;
+      dat_done_reg <= 2'b00;
+    end else begin
+      rsp_done_reg <= sp_rt_rsp_done;
+      dat_done_reg <= sp_rt_dat_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_done_index_reg  <= sp_rt_rsp_done_tag[W-1:0];
+    dat_done_index0_reg <= sp_rt_dat_done_tag[0+:W];
+    dat_done_index1_reg <= sp_rt_dat_done_tag[T+:W];
+  end
+
+  // Frees, by CompAck sent or by a final completion accepted
+  wire free_rsp = rsp_done_reg && (state_reg[3*rsp_done_index_reg+:3] == ST_DONE) &&
+      !need_ack_reg[rsp_done_index_reg];
+  wire ack_wake = ack_send && has_next_reg[ack_index];
+  wire [W-1:0] ack_wake_index = next_reg[W*ack_index+:W];
+  wire rsp_wake = free_rsp && has_next_reg[rsp_done_index_reg];
+  wire [W-1:0] rsp_wake_index = next_reg[W*rsp_done_index_reg+:W];
+
+  reg [N-1:0] free_hit;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      free_hit[i] = (ack_send && (ack_index == i[W-1:0])) ||
+          (free_rsp && (rsp_done_index_reg == i[W-1:0]));
+    end
+  end
+
+  assign freeing = free_hit;
+
+  // Entry updates
+  always @(*) begin
+    state_next = state_reg;
+    convert_next = convert_reg;
+    has_next_next = has_next_reg;
+    need_data_next = need_data_reg;
+    need_ack_next = need_ack_reg;
+    rsp_pend_next = rsp_pend_reg;
+    dlv_pend_next = dlv_pend_reg;
+    rsp_seen_next = rsp_seen_reg;
+    dat_seen_next = dat_seen_reg;
+    for (i = 0; i < N; i = i + 1) begin
+      // Delivered and accepted
+      if ((state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && accepted[i]) begin
+        state_next[3*i+:3] = ST_ACK;
+      end
+      if (rsp_done_reg && (rsp_done_index_reg == i[W-1:0])) begin
+        rsp_seen_next[i] = 1'b1;
+      end
+      if ((dat_done_reg[0] && (dat_done_index0_reg == i[W-1:0])) ||
+          (dat_done_reg[1] && (dat_done_index1_reg == i[W-1:0]))) begin
+        dat_seen_next[i] = 1'b1;
+      end
+      if (rsp_out_load && (rsp_out_index == i[W-1:0])) begin
+        rsp_pend_next[i] = 1'b0;
+      end
+      if (dlv_issue && (dlv_index == i[W-1:0])) begin
+        dlv_pend_next[i] = 1'b0;
+      end
+
+      // Sent
+      if ((send_done && (send_index == i[W-1:0])) || (wb_done && (wb_index == i[W-1:0]))) begin
+        state_next[3*i+:3] = ST_SENT;
+      end
+
+      // Answers from the home
+      if (rsp_final && (rsp_index == i[W-1:0])) begin
+        state_next[3*i+:3] = ST_DONE;
+        need_data_next[i]  = 1'b0;
+        need_ack_next[i]   = rsp_upgrade;
+        rsp_pend_next[i]   = 1'b1;
+        rsp_seen_next[i]   = 1'b0;
+        dat_seen_next[i]   = 1'b0;
+      end
+      if (rsp_retry && (rsp_index == i[W-1:0])) begin
+        state_next[3*i+:3] = ST_RETRY;
+      end
+      if (credit_take && (credit_index == i[W-1:0])) begin
+        state_next[3*i+:3] = ST_SEND;
+      end
+      if (grant_valid && (grant_index == i[W-1:0])) begin
+        state_next[3*i+:3] = ST_DONE;
+        need_data_next[i]  = 1'b1;
+        need_ack_next[i]   = 1'b1;
+        rsp_pend_next[i]   = 1'b1;
+        dlv_pend_next[i]   = 1'b1;
+        rsp_seen_next[i]   = 1'b0;
+        dat_seen_next[i]   = 1'b0;
+      end
+
+      // SnpInv handled for the line of an Upgrade not yet sent
+      if (snp_match_inv && snp_hit[i] && upgrade_unsent[i]) begin
+        convert_next[i] = 1'b1;
+      end
+
+      // End of the transaction, and the next one on the line
+      if (free_hit[i]) begin
+        state_next[3*i+:3] = ST_IDLE;
+        has_next_next[i]   = 1'b0;
+      end
+      if ((ack_wake && (ack_wake_index == i[W-1:0])) ||
+          (rsp_wake && (rsp_wake_index == i[W-1:0]))) begin
+        state_next[3*i+:3] = ST_SEND;
+      end
+      if (link_valid && tail_hit[i]) begin
+        has_next_next[i] = 1'b1;
+      end
+
+      // New request
+      if (alloc_valid && (alloc_index == i[W-1:0])) begin
+        state_next[3*i+:3] = alloc_state;
+        convert_next[i] = alloc_convert;
+        has_next_next[i] = 1'b0;
+        rsp_pend_next[i] = 1'b0;
+        dlv_pend_next[i] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= {N{ST_IDLE}};
+      rsp_pend_reg <= {N{1'b0}};
+      dlv_pend_reg <= {N{1'b0}};
+      has_next_reg <= {N{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      rsp_pend_reg <= rsp_pend_next;
+      dlv_pend_reg <= dlv_pend_next;
+      has_next_reg <= has_next_next;
+    end
+    convert_reg   <= convert_next;
+    need_data_reg <= need_data_next;
+    need_ack_reg  <= need_ack_next;
+    rsp_seen_reg  <= rsp_seen_next;
+    dat_seen_reg  <= dat_seen_next;
+  end
+
+  // Fields written by one event each
+  always @(posedge clk) begin
+    for (i = 0; i < N; i = i + 1) begin
+      if (alloc_valid && (alloc_index == i[W-1:0])) begin
+        op_reg[OW*i+:OW] <= alloc_op;
+        addr_reg[A*i+:A] <= alloc_addr;
+      end
+      if (link_valid && tail_hit[i]) begin
+        next_reg[W*i+:W] <= alloc_index;
+      end
+      if (rsp_final && (rsp_index == i[W-1:0])) begin
+        rsp_op_reg[RW*i+:RW] <= rsp_result;
+        if (rsp_upgrade) begin
+          aux_reg[T*i+:T] <= rsp_aux;
+        end
+      end
+      if (grant_valid && (grant_index == i[W-1:0])) begin
+        aux_reg[T*i+:T] <= grant_aux;
+        rsp_op_reg[RW*i+:RW] <= grant_shared ? `GLC_MRSP_GRANT_S : `GLC_MRSP_GRANT_M;
+      end
+    end
+  end
+
+endmodule

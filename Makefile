@@ -46,7 +46,7 @@ lint:
 PREBUILD ?=
 
 test:
-	@SEED=$(SEED) JOBS=$(TEST_JOBS) PREBUILD="$(PREBUILD)" MAKE="$(MAKE) BUILD=$(BUILD)" \
+	@SEED=$(SEED) JOBS=$(TEST_JOBS) PREBUILD="$(PREBUILD)" MAKE="$(MAKE)" BUILD="$(BUILD)" \
 	  sh dv/run_tests.sh $(TESTS)
 
 clean:

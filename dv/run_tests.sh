@@ -5,8 +5,10 @@
 # does not fail the run.
 mkdir -p build/logs
 : "${JOBS:=2}"
+: "${BUILD:=build}"
+export SEED BUILD
 if [ -n "$PREBUILD" ]; then
-  if ! $MAKE --no-print-directory $PREBUILD >build/logs/prebuild.log 2>&1; then
+  if ! $MAKE --no-print-directory $PREBUILD BUILD="$BUILD" >build/logs/prebuild.log 2>&1; then
     tail -n 30 build/logs/prebuild.log
     echo "0 passed, $# failed"
     exit 1
@@ -14,7 +16,7 @@ if [ -n "$PREBUILD" ]; then
 fi
 
 for t in "$@"; do echo "$t"; done | xargs -P "$JOBS" -I{} sh -c \
-  '$MAKE --no-print-directory {} SEED="$SEED" >build/logs/{}.log 2>&1; echo $? >build/logs/{}.rc'
+  '$MAKE --no-print-directory {} SEED="$SEED" BUILD="$BUILD" >build/logs/{}.log 2>&1; echo $? >build/logs/{}.rc'
 
 pass=0
 fail=0

@@ -139,7 +139,9 @@ split in registers (by default 12 per socket, 8 for push, 8 for eviction and
 entry gets Retry, and the HT adds one to its source's owed count. When an
 entry frees while some count is above zero, the HT holds it for the next owed
 source in round-robin order, sends CreditGrant and lowers the count. Consults
-are not retried. The SP holds ``s_snp`` back while no entry is free.
+are not retried. The SP holds ``s_snp`` back while no entry is free. The home
+socket's own reserve is kept for consults, and a waiting consult counts as
+the home socket in the round-robin, so remote traffic cannot starve it.
 
 Per-line order
 ~~~~~~~~~~~~~~

@@ -477,7 +477,11 @@ Retry and CreditGrant
    with a count above zero, sends that source CreditGrant and lowers its
    count. Each CreditGrant makes the requester resend its oldest retried
    request, which then allocates. The socket sees only a longer wait.
-   Consults are never retried. They are held back on ``s_snp`` instead.
+   Consults are never retried. They are held back on ``s_snp`` instead, and
+   the home socket's own reserve serves only its consults, so it is never
+   handed out with CreditGrant. A consult that finds no room takes part in
+   the round-robin of freed entries as the home socket's turn, and the entry
+   is held for it without a message.
 
 A full directory set
    A request whose directory set has every way held by an active home tracker

@@ -239,6 +239,8 @@ module glc_ht (
   wire [`GLC_NSRC-1:0] reserve_room;
   wire can_share;
   wire grant_use;
+  wire home_turn;
+  wire con_wait;
   wire [SOCK_W-1:0] grant_sock;
   wire [N-1:0] granted_reg;
   wire [N*SOCK_W-1:0] granted_sock;
@@ -336,6 +338,7 @@ module glc_ht (
       .msg_wr_ready(msg_wr_ready),
       .rsp_load_ok(rsp_load_ok),
       .grant_use(grant_use),
+      .home_turn(home_turn),
       .free_pending(free_valid),
       .free_pending_addr(free_apply_addr),
       .free_pending_grant(free_apply_grant),
@@ -354,6 +357,7 @@ module glc_ht (
       .take_shared(take_shared),
       .alloc_entry(alloc_entry),
       .wb_taken(wb_taken),
+      .con_wait(con_wait),
       .apply_valid(apply_valid),
       .apply_entry(apply_entry),
       .apply_head(apply_head),
@@ -381,6 +385,7 @@ module glc_ht (
   glc_ht_free u_free (
       .clk(clk),
       .rst_n(rst_n),
+      .home_sock(home_sock_reg),
       .cfg_ht_rsv_sock(cfg_ht_rsv_sock),
       .cfg_ht_rsv_push(cfg_ht_rsv_push),
       .cfg_ht_rsv_evict(cfg_ht_rsv_evict),
@@ -400,6 +405,7 @@ module glc_ht (
       .take_shared(take_shared),
       .retry_fire(retry_fire),
       .rsp_load_ok(rsp_load_ok),
+      .con_wait(con_wait),
       .apply_valid(apply_valid),
       .apply_entry(apply_entry),
       .apply_grant(apply_grant),
@@ -408,6 +414,7 @@ module glc_ht (
       .reserve_room(reserve_room),
       .can_share(can_share),
       .grant_use(grant_use),
+      .home_turn(home_turn),
       .grant_sock(grant_sock),
       .granted(granted_reg),
       .granted_sock(granted_sock),

@@ -50,6 +50,7 @@ module glc_ht_alloc (
     input msg_wr_ready,
     input rsp_load_ok,
     input grant_use,
+    input home_turn,
     input free_pending,
     input [`GLC_LADDR_W-1:0] free_pending_addr,
     input free_pending_grant,
@@ -69,6 +70,7 @@ module glc_ht_alloc (
     output take_shared,
     output [`GLC_HT_IDX_W-1:0] alloc_entry,
     output wb_taken,
+    output con_wait,
 
     output apply_valid,
     output [`GLC_HT_IDX_W-1:0] apply_entry,
@@ -220,8 +222,11 @@ module glc_ht_alloc (
   wire req_cand = msg_ht_req_valid && req_op_ok;
 
   // Consults and victims take part only when they have room, so that they never hold
-  // up the REQ and DAT channels, which must keep draining
-  wire con_room = free_slot_valid && (reserve_room[{1'b0, strap_socket_id}] || can_share);
+  // up the REQ and DAT channels, which must keep draining. A consult's room
+  // includes an entry held for the home socket.
+  wire home_grant;
+  wire con_room = free_slot_valid && (reserve_room[{1'b0, strap_socket_id}] || can_share) ||
+      home_grant;
   wire victim_room = free_slot_valid && (reserve_room[`GLC_SRC_EVICT] || can_share);
   assign sel_vic = victim_valid && victim_room;
 
@@ -242,6 +247,7 @@ module glc_ht_alloc (
   wire sel_con = input_grant[2];
   assign sel_any = sel_vic || sel_wb || sel_req || sel_con;
   wire sel_socket = sel_wb || sel_req;
+  wire sel_holder = sel_socket || sel_con;
 
   reg [KIND_W-1:0] kind;
   reg [SOCK_W-1:0] sock_sel;
@@ -287,13 +293,13 @@ module glc_ht_alloc (
   reg recent_valid_reg;
   reg [IDX_W-1:0] recent_entry_reg;
   reg [SOCK_W-1:0] recent_sock_reg;
-  assign grant_from_pick = sel_socket && grant_slot_valid[sock_sel];
+  assign grant_from_pick = sel_holder && grant_slot_valid[sock_sel];
   wire grant_from_free = free_pending && free_pending_grant && free_pending_sock == sock_sel;
   wire grant_from_recent = recent_valid_reg && recent_sock_reg == sock_sel;
   wire [IDX_W-1:0] grant_entry = grant_slot_valid[sock_sel] ?
       grant_slot_entry[sock_sel*IDX_W+:IDX_W] : grant_from_free ? free_pending_entry :
       recent_entry_reg;
-  wire fresh_used = alloc_fire && sel_socket && !grant_slot_valid[sock_sel] && grant_from_free;
+  wire fresh_used = alloc_fire && sel_holder && !grant_slot_valid[sock_sel] && grant_from_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -310,8 +316,36 @@ module glc_ht_alloc (
 
   // Room
   wire can_reserve = reserve_room[src];
-  assign use_grant = sel_socket && (grant_slot_valid[sock_sel] || grant_from_free ||
+  assign use_grant = sel_holder && (grant_slot_valid[sock_sel] || grant_from_free ||
       grant_from_recent);
+
+  // Entry held for a consult
+  wire home_from_free = free_pending && free_pending_grant && free_pending_sock == strap_socket_id;
+  assign home_grant = grant_slot_valid[strap_socket_id] || home_from_free ||
+      recent_valid_reg && recent_sock_reg == strap_socket_id;
+
+  // A consult still waits for the home socket's turn while no entry is held or
+  // being held for it. Registered, and the holds of the last cycle are masked,
+  // so that one wait never gets two entries.
+  reg home_held;
+  integer held_index;
+  always @(*) begin
+    home_held = 1'b0;
+    for (held_index = 0; held_index < N; held_index = held_index + 1) begin
+      home_held = home_held || granted[held_index] &&
+          granted_sock[held_index*SOCK_W+:SOCK_W] == strap_socket_id;
+    end
+  end
+
+  reg con_wait_reg;
+  always @(posedge clk) begin
+    if (!rst_n) con_wait_reg <= 1'b0;
+    else
+      con_wait_reg <= sp_ht_con_valid && !sp_ht_con_ready && !home_held && !home_from_free &&
+          !home_turn;
+  end
+  assign con_wait = con_wait_reg;
+
   wire has_room = free_slot_valid && (can_reserve || can_share);
   assign take_shared = !can_reserve;
   assign alloc_entry = use_grant ? grant_entry : free_slot_entry;

@@ -9,6 +9,7 @@
 module glc_ht_free (
     input clk,
     input rst_n,
+    input [`GLC_SOCK_W-1:0] home_sock,
 
     input [3:0] cfg_ht_rsv_sock,
     input [3:0] cfg_ht_rsv_push,
@@ -31,6 +32,7 @@ module glc_ht_free (
     input take_shared,
     input retry_fire,
     input rsp_load_ok,
+    input con_wait,
 
     input apply_valid,
     input [`GLC_HT_IDX_W-1:0] apply_entry,
@@ -41,6 +43,7 @@ module glc_ht_free (
     output [`GLC_NSRC-1:0] reserve_room,
     output can_share,
     output grant_use,
+    output home_turn,
     output [`GLC_SOCK_W-1:0] grant_sock,
     output [`GLC_HT_ENTRIES-1:0] granted,
     output [`GLC_HT_ENTRIES*`GLC_SOCK_W-1:0] granted_sock,
@@ -110,10 +113,18 @@ module glc_ht_free (
   wire any_owed;
 
   // The push and eviction reserves are never handed to an owed socket, so a
-  // back-invalidation always finds an entry
-  wire grant_eligible = any_owed && (pick_shared || pick_src < `GLC_SRC_PUSH);
-  assign free_fire = pick_valid && !free_block && (!grant_eligible || rsp_load_ok);
-  assign grant_use = free_fire && grant_eligible;
+  // back-invalidation always finds an entry. Nor is the home socket's own
+  // reserve, which is kept for consults.
+  wire [SRC_W-1:0] home_src = {1'b0, home_sock};
+  wire grant_eligible = any_owed && (pick_shared || pick_src < `GLC_SRC_PUSH && pick_src != home_src);
+
+  // A consult that has no room takes the home socket's turn. Its entry is
+  // held for it like a granted one, without a message.
+  wire home_wait = con_wait && !reserve_room[home_src] && !can_share;
+  wire home_pick = grant_sock == home_sock;
+  assign free_fire = pick_valid && !free_block && (!grant_eligible || home_pick || rsp_load_ok);
+  assign grant_use = free_fire && grant_eligible && !home_pick;
+  assign home_turn = free_fire && grant_eligible && home_pick;
 
   glc_ht_pool u_pool (
       .clk(clk),
@@ -132,8 +143,11 @@ module glc_ht_free (
       .release_shared(pick_shared),
       .retry_valid(retry_fire),
       .retry_sock(sel_sock),
+      .home_sock(home_sock),
+      .home_wait(home_wait),
       .any_owed(any_owed),
       .grant_sock(grant_sock),
+      .turn_fire(free_fire && grant_eligible),
       .grant_fire(grant_use),
       .owed(owed),
       .used(used),

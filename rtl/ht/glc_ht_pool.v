@@ -1,5 +1,6 @@
 // Home tracker entry accounting: reserve use per source, shared pool use,
 // and the per-socket counts of Retry still owed a CreditGrant.
+// A waiting consult asks for a freed entry in the home socket's own turn.
 
 `include "glc_defines.vh"
 
@@ -23,8 +24,11 @@ module glc_ht_pool (
 
     input retry_valid,
     input [`GLC_SOCK_W-1:0] retry_sock,
+    input [`GLC_SOCK_W-1:0] home_sock,
+    input home_wait,
     output any_owed,
     output [`GLC_SOCK_W-1:0] grant_sock,
+    input turn_fire,
     input grant_fire,
 
     output [`GLC_NSOCK*(`GLC_HT_IDX_W+1)-1:0] owed,
@@ -95,13 +99,14 @@ module glc_ht_pool (
   assign reserve_room = reserve_room_reg;
   assign can_share = can_share_reg;
 
-  // Round-robin among owed sockets
+  // Round-robin among owed sockets and a waiting consult
   wire [NSOCK-1:0] owed_any;
   wire [NSOCK-1:0] grant_onehot;
   genvar sock;
   generate
     for (sock = 0; sock < NSOCK; sock = sock + 1) begin : g_owed
-      assign owed_any[sock] = owed_reg[sock] != {CNT_W{1'b0}};
+      localparam [`GLC_SOCK_W-1:0] SOCK_ID = sock;
+      assign owed_any[sock] = owed_reg[sock] != {CNT_W{1'b0}} || home_wait && home_sock == SOCK_ID;
       assign owed[sock*CNT_W+:CNT_W] = owed_reg[sock];
     end
   endgenerate
@@ -112,7 +117,7 @@ module glc_ht_pool (
       .clk(clk),
       .rst_n(rst_n),
       .req(owed_any),
-      .advance(grant_fire),
+      .advance(turn_fire),
       .grant(grant_onehot)
   );
 

@@ -7,6 +7,8 @@ module glc_ht_track_sva (
     input rst_n,
     input [`GLC_HT_ENTRIES-1:0] e_valid,
     input [`GLC_HT_ENTRIES-1:0] granted_reg,
+    input [`GLC_HT_ENTRIES*`GLC_SOCK_W-1:0] granted_sock,
+    input [`GLC_SOCK_W-1:0] home_sock_reg,
     input [`GLC_HT_ENTRIES-1:0] e_way_valid,
     input alloc_fire,
     input alloc_head,
@@ -95,6 +97,16 @@ module glc_ht_track_sva (
   a_granted_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (e_valid & granted_reg) == '0);
 
+  // One waiting consult never has two entries held for it
+  logic [`GLC_HT_ENTRIES-1:0] held_home;
+  always_comb begin
+    for (int e = 0; e < `GLC_HT_ENTRIES; e++) begin
+      held_home[e] = granted_reg[e] && granted_sock[e*`GLC_SOCK_W+:`GLC_SOCK_W] == home_sock_reg;
+    end
+  end
+  a_home_hold_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(held_home) <= 1);
+
   // Queues never overflow
   a_victim_room :
   assert property (@(posedge clk) disable iff (!rst_n) dir_ht_rsp_victim_valid |-> victim_in_ready);
@@ -110,6 +122,8 @@ bind glc_ht glc_ht_track_sva u_ht_track_sva (
     .rst_n(rst_n),
     .e_valid(e_valid),
     .granted_reg(granted_reg),
+    .granted_sock(granted_sock),
+    .home_sock_reg(home_sock_reg),
     .e_way_valid(e_way_valid),
     .alloc_fire(alloc_fire),
     .alloc_head(alloc_head),

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs every mutant of an enabled unit against its test, each in a copy of the tree.
-# A mutant is killed when its test fails; a build error or a wall-clock
-# time-out is reported and is not a kill.
+# A mutant is killed when its test fails. A mutant that the design lint
+# refuses does not build and leaves the table; a wall-clock time-out is
+# reported and is not a kill.
 set -uo pipefail
 build=${BUILD:-build}/mutants
 jobs=${JOBS:-2}
@@ -22,7 +23,8 @@ run_one() {
   fi
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$dir/tree/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/tree/$file"
-  if ! (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Irtl -f rtl/glc.f --top-module glc_top >"../lint.log" 2>&1); then
+  # Built means the design lint of the whole design accepts the mutated tree
+  if ! (cd "$dir/tree" && make --no-print-directory elab SIZES=full >"../lint.log" 2>&1); then
     echo "$id NOBUILD $file:$line" >"$build/$id.result"
     return
   fi

@@ -522,6 +522,15 @@ int main(int argc, char **argv) {
     expect_rt_rsp_done = expect_ht_rsp_done = expect_snp_done = expect_req_done = -1;
     expect_rt_dat_done[0] = expect_rt_dat_done[1] = expect_ht_dat_done[0] = expect_ht_dat_done[1] = -1;
 
+    // Not idle while a message or strobe is out
+    bool busy = top->m_rsp_valid || top->m_snp_valid || top->m_req_valid || top->m_dat0_valid ||
+                top->m_dat1_valid || top->sp_rt_req_valid || top->sp_ht_con_valid ||
+                top->sp_rt_rsp_valid || top->sp_ht_rsp_valid || top->sp_rt_dat_valid ||
+                top->sp_ht_dat_valid || top->sp_err_valid || top->sp_rt_rsp_done ||
+                top->sp_ht_rsp_done || top->sp_rt_snp_done || top->sp_ht_req_done ||
+                top->sp_rt_dat_done || top->sp_ht_dat_done;
+    if (busy) CHECK(!top->sp_idle, "sp_idle high with a message or done strobe out");
+
     // What the socket sees now, matched against what each unit sent
     std::vector<Presented> presented;
     int rsp_source = -1;

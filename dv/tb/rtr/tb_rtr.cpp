@@ -851,6 +851,47 @@ class Bench {
                 lost, (unsigned long long)first, probe_latency_);
   }
 
+  // First free slot after reset handed back out of order: the first flit
+  // waits at a stalled link while a stream on another VC passes it, so the
+  // free list wraps around the buffer with that flit still inside
+  void run_first_after_reset() {
+    reset(2);
+    mode_ = Mode();
+    mode_.quick_credit = true;
+    directed_ = true;
+    int input = (int)(rng_() % kLinks);
+    int blocked_out = (input + 1) % kLinks;
+    int held_vc;
+    int pass_vc;
+    do {
+      held_vc = (int)(rng_() % 4);
+    } while (held_vc == kClassDat);
+    do {
+      pass_vc = (int)(rng_() % 4);
+    } while (pass_vc == kClassDat || pass_vc == held_vc);
+    int to_blocked = socket_ ^ (1 << blocked_out);
+    forced_stall_[blocked_out] = true;
+    senders_[input].queue[held_vc].push_back(make_packet(input, held_vc, to_blocked));
+    for (int n = 0; n < 4; n++) step();
+
+    int stream = 2 * kBuf + 4;
+    for (int n = 0; n < stream; n++) senders_[input].queue[pass_vc].push_back(make_packet(input, pass_vc, socket_));
+    uint64_t out_before = flits_out_;
+    int c = 0;
+    while (flits_out_ - out_before < (uint64_t)stream && c < 8 * stream) {
+      step();
+      c++;
+    }
+    if (flits_out_ - out_before < (uint64_t)stream) fail("watchdog", "stream past a held flit stopped");
+    if (in_router_ != 1) fail("held flit not the only one inside", std::to_string(in_router_));
+
+    forced_stall_[blocked_out] = false;
+    directed_ = false;
+    drain("first after reset", 2000);
+    std::printf("  first after reset: input %d VC %d held at link %d while %d flits passed on VC %d\n", input,
+                held_vc, blocked_out, stream, pass_vc);
+  }
+
   void summary() {
     std::printf("flits in %llu, flits out %llu, packets out %llu, credits returned %llu\n",
                 (unsigned long long)flits_in_, (unsigned long long)flits_out_, (unsigned long long)packets_out_,
@@ -926,6 +967,7 @@ int main(int argc, char** argv) {
   bench.run_reserve();
   bench.run_fairness(cycles / 2);
   bench.run_reset_under_traffic();
+  bench.run_first_after_reset();
 
   std::printf("random legal tables\n");
   bench.use_tables(true);

@@ -357,6 +357,9 @@ struct Bench {
   bool seen_up[2] = {false, false};
   bool rx_synced[2] = {false, false};
   bool was_rst[2] = {false, false};
+  uint64_t bad_rx_cycle[2] = {0, 0};
+  uint64_t replay_cmd_cycle[2] = {0, 0};
+  uint64_t replayed_tx_cycle[2] = {0, 0};
 
   explicit Bench(VerilatedContext* c) : ctx(c) {
     for (int s = 0; s < 2; s++) {
@@ -408,6 +411,7 @@ struct Bench {
     const Flit& f = in.second;
     if (!crc_good(f)) {
       bad_in[s]++;
+      bad_rx_cycle[s] = cycle;
       return;
     }
     Ctrl c = decode(f);
@@ -456,6 +460,8 @@ struct Bench {
             last_new_seq[s] = c.seq;
             new_seen[s] = true;
           }
+        } else {
+          replayed_tx_cycle[s] = cycle;
         }
         auto it = offered[s].find(key_of(f));
         if (it != offered[s].end()) {
@@ -471,6 +477,7 @@ struct Bench {
       } else {
         st.idle_tx++;
         if (c.cmd == kCmdInit && seen_up[s]) init_tx_after_up[s]++;
+        if (c.cmd == kCmdReplay) replay_cmd_cycle[s] = cycle;
       }
       if (c.kind == kKindPayload || c.cmd == 0) seen_up[s] = true;
       if (new_seen[s] && new_seq[s] - acked[s] >= static_cast<uint64_t>(kBufFlits)) st.full_cycles++;
@@ -685,6 +692,49 @@ int main(int argc, char** argv) {
   for (int s = 0; s < 2; s++) b.phy[s].force = nullptr;
   b.check_crc_events("errors");
   phase_done("replay request errors");
+
+  // Replay request owed in the middle of a replay: side b asks side a to
+  // replay, and the first payload flit that side b sends after its request
+  // is hit, so side a owes a request while its own replay runs
+  {
+    b.snd[0].load = b.snd[1].load = 1.0;
+    b.run(2000);
+    int a_hits = 0;
+    int b_hits = 0;
+    bool b_asked = false;
+    b.phy[0].force = [&](const Ctrl& c, const Flit&) {
+      bool hit = c.kind == kKindPayload && a_hits == 0;
+      if (hit) a_hits++;
+      return hit;
+    };
+    b.phy[1].force = [&](const Ctrl& c, const Flit&) {
+      if (c.kind == kKindIdle && c.cmd == kCmdReplay) b_asked = true;
+      bool hit = b_asked && c.kind == kKindPayload && b_hits == 0;
+      if (hit) b_hits++;
+      return hit;
+    };
+    uint64_t begin = cycle;
+    b.bad_rx_cycle[0] = b.replay_cmd_cycle[0] = 0;
+    while (b_hits == 0 && cycle - begin < 2000) b.tick();
+    uint64_t hit_at = cycle;
+    while (b.bad_rx_cycle[0] < hit_at && cycle - hit_at < 200) b.tick();
+    uint64_t bad_at = b.bad_rx_cycle[0];
+    while (b.replay_cmd_cycle[0] < bad_at && cycle - bad_at < 400) b.tick();
+    b.run(4);
+    b.phy[0].force = nullptr;
+    b.phy[1].force = nullptr;
+    CHECK(b_hits == 1 && bad_at >= hit_at, "no flit from side b was hit after its replay request");
+    // The request must not wait for the replay to end, which takes at least
+    // one flit per cycle of the round trip
+    uint64_t delay = b.replay_cmd_cycle[0] - bad_at;
+    CHECK(b.replay_cmd_cycle[0] > bad_at && delay <= 8,
+          "side a sent its replay request %" PRIu64 " cycles after the bad flit arrived", delay);
+    CHECK(b.replayed_tx_cycle[0] > b.replay_cmd_cycle[0], "side a's replay request did not interrupt its replay");
+    std::printf("  replay request %" PRIu64 " cycles after the bad flit, in the middle of a replay\n", delay);
+    b.snd[0].load = b.snd[1].load = 0.8;
+    b.drain("request during replay", 30000);
+    phase_done("request during replay");
+  }
 
   // Full replay buffer: acks toward side a are lost for a while
   b.reset_both(3);

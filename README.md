@@ -62,11 +62,19 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
 ## Build and test
 
 ```
+make ci SEED=7     # what CI runs: lint, test, elab and mutants
 make lint          # Verilator -Wall and slang on both build sizes
 make test SEED=7   # unit and plane tests on a fixed seed
 make elab          # design lint of the whole design for latches, loops and drivers
+make mutants       # the drawn one-line faults of the units whose tests pass
 make model         # protocol models, outside CI
+make synth         # full-size synthesis at the slow corner, outside CI
 ```
+
+The tests are listed in `doc/test_plan.rst`, the mutant table in
+`dv/mutants/mutants.tsv` and the tests that fail today in
+`dv/known_failures.txt`. The specification starts at `doc/index.rst`, and
+the C register header is `sw/glc_regs.h`.
 
 The plane harness takes the runs below. Each prints flits and utilization per
 link, pushes issued, used and left unread, read latency by hop count, standby
@@ -85,23 +93,26 @@ The tools used for each step, with their versions, are listed in
 
 ## Measured results
 
-None of the figures below has been measured yet.
+Figures measured on the committed design. A figure whose feature is not built
+is marked so.
 
 | Figure | Target | Make target | Result |
 |---|---|---|---|
-| Pass-through hop, link in to link out | 4 cycles or fewer | `make test` | not measured yet |
-| Socket request to first link flit | 6 cycles or fewer | `make test` | not measured yet |
-| Busy flit slots per link direction, all-to-all one-hop reads | at least 85% | `make test` | not measured yet |
-| Halo neighbor reads that hit the push buffer | at least 70% | `make test` | not measured yet |
-| Halo read latency against `--no-push` | at least 40% lower | `make test` | not measured yet |
-| Halo link flits per step against `--no-push` | no rise | `make test` | not measured yet |
-| Random-share unread pushes | below 2% of remote reads | `make test` | not measured yet |
-| Random-share link flits against `--no-push` | within 3% | `make test` | not measured yet |
-| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make test` | not measured yet |
-| Clock-enable duty when idle | below 5% | `make test` | not measured yet |
-| Line and branch coverage | 90% | `make coverage` | not measured yet |
-| Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | `make pnr` | not measured yet |
-| Setup slack at 360 MHz, full size | no negative slack | `make synth` | not measured yet |
+| Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured |
+| Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 84.0% to 84.8%, missed |
+| Halo neighbor reads that hit the push buffer | at least 70% | none | push not built |
+| Halo read latency against `--no-push` | at least 40% lower | none | push not built |
+| Halo link flits per step against `--no-push` | no rise | none | push not built |
+| Random-share unread pushes | below 2% of remote reads | none | push not built |
+| Random-share link flits against `--no-push` | within 3% | none | push not built |
+| Time from last transaction to all links in standby | 1,000 cycles or fewer | none | standby not built |
+| Clock-enable duty when idle | below 5% | none | clock gating not built |
+| Line and branch coverage | 90% | none | not run yet |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -193 ps worst, -18.9 ns total, missed; the synthesis estimate of the routed result is +10 ps |
+| Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
+
+Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
 
 ## Departure from the socket interface
 
@@ -112,10 +123,35 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 
 ## Known issues
 
-- The push buffer, push engine and power manager are not built (only the
-  power manager's quiesce exists). Standby is reserved in the encoding but not
-  built.
-- The `model`, `coverage`, `pnr` and `synth` make targets are not in place
-  yet, so the figures that depend on them cannot be measured.
-- No test yet covers the design review findings. Each has a planned test in
-  the design review document.
+- The push buffer, the push engine, clock gating and link standby are not
+  built. The power manager has only its quiesce part. Standby and the AWAKE
+  answer are reserved in the link encoding, the requester tracker sends the
+  push flags of SnpRsp as zero, and the directory's push-arm output is left
+  unconnected. The push, standby and idle figures above cannot be measured.
+- `test-dr2` and `test-dr3` fail because their push sequences need the push
+  engine (listed in `dv/known_failures.txt`).
+- Throughput: all-to-all one-hop reads keep each link direction 84.0% to
+  84.8% busy on four sockets against the 85% target (`make test-dr11`,
+  listed in `dv/known_failures.txt`). Every idle slot has a message waiting
+  behind a single tracker channel head that serves two or three lanes. One
+  head per lane in the trackers and the message layer reached the target in
+  a trial but broke timing in those units and overfilled the home tracker
+  with Retry traffic, so it was not taken.
+- Timing at full size (`make synth`): the worst path, -193 ps before layout,
+  runs from a link's receive register through the CRC check into the
+  router's allocation in the same cycle. Two rounds of restructuring in the
+  router did not close it. Alone, `glc_rtr` misses by -222 ps and `glc_sp`
+  by -113 ps on paths from their input ports under the 30% port budget of
+  `syn/constraints.sdc`.
+- Layout (`make pnr`), line and branch coverage, formal proofs, the
+  gate-level run and the equivalence check of the routed netlist are not set
+  up yet. Only the floorplan step of the layout flow was tried.
+- `glc_top.v` and `glc_ht.v` are longer than 600 lines, almost all of it
+  port lists, declarations and connections.
+- The message-level protocol model needs about 250 s of its five-minute
+  budget on an idle machine and checks one line per run (`make model`).
+- An earlier version of the home tracker lost coherence under the
+  set-thrash stress (`test-model-pipeline` at seeds 2, 3, 5 and 8). The
+  current version passes seeds 1 to 20 of that stress, but the cause of the
+  earlier failure was not isolated.
+- The plane harness builds cubes of 2, 4 or 8 sockets only.

@@ -617,8 +617,9 @@ Bits     Field         Meaning
 =======  ============  =====================================================
 1:0      ``KIND``      0 idle, 1 payload, 2 and 3 reserved and never sent
 4:2      ``CMD``       Link command, see below
-12:5     ``SEQ``       Sequence number of a payload flit, ignored in idle
-                       flits
+12:5     ``SEQ``       Sequence number of a payload flit. An idle flit
+                       carries the number the sender's next payload flit
+                       will take, new or replayed
 20:13    ``ACK``       Sequence number of the last payload flit received good
                        and in order
 23:21    ``CRD_VC``    VC whose credit count this flit carries
@@ -737,6 +738,11 @@ Replay is go-back-N.
 
 * The receiver drops a flit with a bad CRC and every later payload flit until
   the expected sequence number arrives good.
+* A good flit of either kind whose ``SEQ`` is 1 to 127 ahead of the expected
+  number, modulo 256, opens a gap. Because idle flits carry the transmitter's
+  next sequence number, the loss of the last flit of a burst shows up in the
+  first idle flit after it, and the receiver asks for replay at once instead
+  of leaving it to the replay timer.
 * It asks for replay once per gap, with ``REPLAY`` in one flit, and asks
   again only after the gap has closed and a new one opened.
 * The transmitter replays from the flit after the received ``ACK`` when it

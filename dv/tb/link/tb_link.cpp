@@ -736,6 +736,69 @@ int main(int argc, char** argv) {
     phase_done("request during replay");
   }
 
+  // Lost last flit of a burst: side a stops after a burst, and its last
+  // payload flit is hit, so only the SEQ of side a's idle flits shows the gap
+  {
+    int saved_timeout = b.timeout;
+    int lat_ab = b.phy[0].latency;
+    int lat_ba = b.phy[1].latency;
+    b.timeout = 2000;
+    b.snd[0].load = 1.0;
+    b.run(300);
+    // Stop new packets while a flit is still on its way to the link, else
+    // the burst may already have ended
+    uint64_t wait_from = cycle;
+    while (!b.snd[0].valid[0] && cycle - wait_from < 2000) b.tick();
+    b.snd[0].stop_new = true;
+    int tail_hits = 0;
+    uint64_t hit_at = 0;
+    b.phy[0].force = [&](const Ctrl& c, const Flit&) {
+      const Sender& a = b.snd[0];
+      bool last = c.kind == kKindPayload && c.seq == b.last_new_seq[0] && b.offered[0].empty() && !a.busy();
+      bool hit = last && tail_hits == 0;
+      if (hit) {
+        tail_hits++;
+        hit_at = cycle;
+      }
+      return hit;
+    };
+    b.replay_cmd_cycle[1] = 0;
+    uint64_t begin = cycle;
+    while (tail_hits == 0 && cycle - begin < 2000) b.tick();
+    while (b.rcv[1].epoch_taken != b.snd[0].epoch_sent && cycle - begin < 4000) b.tick();
+    uint64_t redelivered_at = cycle;
+    b.phy[0].force = nullptr;
+    CHECK(tail_hits == 1, "the last flit of the burst was not hit");
+    CHECK(b.rcv[1].epoch_taken == b.snd[0].epoch_sent, "the lost last flit never reached side b's router");
+    // Counted from the cycle the lost flit leaves side a. The idle flit one
+    // cycle behind it reaches side b at lat_ab + 1, and the receive register,
+    // the request register and the transmit register put REPLAY on side b's
+    // pins at lat_ab + 4, so it reaches side a at lat_ab + lat_ba + 4. The
+    // replayed flit then needs the replay start and buffer read at side a,
+    // lat_ab on the wire and one receive register, which gives about
+    // 2 * lat_ab + lat_ba + 10. Both bounds keep a few cycles of slack and
+    // stay far below the 2000-cycle replay timer.
+    uint64_t ask_bound = lat_ab + 8;
+    uint64_t redeliver_bound = 2 * lat_ab + lat_ba + 16;
+    bool asked = b.replay_cmd_cycle[1] > hit_at;
+    uint64_t ask = asked ? b.replay_cmd_cycle[1] - hit_at : 0;
+    uint64_t redeliver = redelivered_at - hit_at;
+    CHECK(asked, "side b never asked for replay of the lost last flit");
+    CHECK(!asked || ask <= ask_bound,
+          "side b asked for replay %" PRIu64 " cycles after the lost flit was sent, bound %" PRIu64, ask, ask_bound);
+    CHECK(redeliver <= redeliver_bound,
+          "lost last flit reached side b's router %" PRIu64 " cycles after it was sent, bound %" PRIu64, redeliver,
+          redeliver_bound);
+    std::printf("  lost last flit at latency %d + %d: request after %" PRIu64 ", redelivered after %" PRIu64
+                " cycles\n",
+                lat_ab, lat_ba, ask, redeliver);
+    b.snd[0].stop_new = false;
+    b.snd[0].load = 0.8;
+    b.drain("lost last flit", 30000);
+    b.timeout = saved_timeout;
+    phase_done("lost last flit");
+  }
+
   // Full replay buffer: acks toward side a are lost for a while
   b.reset_both(3);
   b.set_latency(48, 48);

@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D GLC_PNR_SIZE glc_dir.v glc_dir_mut.v ram_free.sv dir_miter.sv
+setundef -undriven -anyseq
+prep -top dir_miter
+
+[files]
+glc_defines.vh
+dir/glc_dir_defines.vh glc_dir_defines.vh
+glc_dir.v
+glc_dir_mut.v
+ram_free.sv
+dir_miter.sv

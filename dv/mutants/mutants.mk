@@ -1,5 +1,6 @@
 # Mutants of the units whose own tests pass
-mutants:
+# The equivalence proofs of surviving rows run first and must pass
+mutants: mutants-equiv
 	@BUILD=$(BUILD) JOBS=$(JOBS) SEED=$(SEED) bash dv/mutants/run.sh
 
 -include dv/mutants/equiv.mk

@@ -59,13 +59,16 @@ for result in "$build"/*.result; do
   case $verdict in
     KILLED) killed=$((killed + 1)) ;;
     GONE | NOBUILD) left=$((left + 1)) ;;
-    *)
-      if grep -q "^$id	" dv/mutants/waivers.tsv 2>/dev/null; then
+    SURVIVED)
+      if grep -q "^$id	" dv/mutants/equivalent.tsv 2>/dev/null; then
+        echo "  proved equivalent: $(grep "^$id	" dv/mutants/equivalent.tsv | cut -f2 | cut -d: -f1)"
+      elif grep -q "^$id	" dv/mutants/waivers.tsv 2>/dev/null; then
         echo "  waived: $(grep "^$id	" dv/mutants/waivers.tsv | cut -f2)"
       else
         bad=$((bad + 1))
       fi
       ;;
+    *) bad=$((bad + 1)) ;;
   esac
 done
 echo "mutants: $killed killed, $bad not killed, $left out of the table (line gone or does not build)"

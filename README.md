@@ -108,6 +108,7 @@ is marked so.
 | Random-share link flits against `--no-push` | within 3% | none | push not built |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | none | standby not built |
 | Clock-enable duty when idle | below 5% | none | clock gating not built |
+| One-line RTL faults (30 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 24 killed, 3 proved equivalent, 1 waived, 2 out of the table because the design lint refuses them |
 | Line and branch coverage | 90% | none | not run yet |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -193 ps worst, -18.9 ns total, missed; the synthesis estimate of the routed result is +10 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |

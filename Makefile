@@ -7,7 +7,6 @@ TEST_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
 VERILATOR ?= verilator
 SLANG ?= slang
-VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-fatal --error-limit 200 -Irtl
 RTL_F := rtl/glc.f
 LINT_TOPS ?= glc_top
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))

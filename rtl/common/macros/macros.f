@@ -12,3 +12,4 @@ rtl/common/macros/fakeram7_64x28.v
 rtl/common/macros/fakeregfile_128x64.v
 rtl/common/macros/fakeregfile_32x46.v
 rtl/common/macros/fakeregfile_64x64.v
+rtl/common/macros/ICGx1_ASAP7_75t_R.v

@@ -222,4 +222,27 @@
 `define GLC_APB_ADDR_W 12
 `define GLC_APB_DATA_W 32
 
+// Power manager: clock-gated units, in the order of the UNITn_EN counters.
+// Counters 8 to 15 have no enable yet and read 0.
+`define GLC_PM_UNITS 16
+`define GLC_PM_GATES 8
+`define GLC_PM_HT 0
+`define GLC_PM_RT 1
+`define GLC_PM_DIR 2
+`define GLC_PM_MSG 3
+`define GLC_PM_RTR 4
+`define GLC_PM_LINK0 5
+`define GLC_PM_HOLD_W 9
+
+// Power manager: arrivals watched per unit
+`define GLC_PM_HT_IN_W 13
+`define GLC_PM_RT_IN_W 11
+`define GLC_PM_DIR_IN_W 1
+`define GLC_PM_MSG_IN_W 12
+`define GLC_PM_RTR_IN_W 12
+`define GLC_PM_LINK_IN_W 4
+
+// Power manager: unit idle bits of the status register
+`define GLC_PM_IDLE_W 10
+
 `endif

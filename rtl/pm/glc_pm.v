@@ -1,27 +1,80 @@
 `include "glc_defines.vh"
 
-// Power manager, quiesce part. Quiesce stops new socket requests and
-// consults at the socket port, and reports quiesced once every unit that
-// can hold traffic is idle. Clock gating and the standby policy are not
-// built yet.
+// Power manager. It watches the units' idle outputs and the valids that
+// arrive at each gated unit, and drives one clock enable per gated unit: an
+// enable is up while an arrival is waiting at the unit, while the unit is
+// busy, and for a hold time after both. The instance counts as idle once
+// every unit has been idle for the instance idle time, and then every link
+// may enter standby and armed pushes are dropped. Quiesce stops new socket
+// requests and reports quiesced once every unit that can hold traffic is idle.
 module glc_pm (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  cfg_quiesce,
-    input  wire                  sp_idle,
-    input  wire                  rt_idle,
-    input  wire                  ht_idle,
-    input  wire                  msg_idle,
-    input  wire                  rtr_idle,
-    input  wire [`GLC_NLINK-1:0] link_idle,
-    output wire                  pm_quiesce,
-    output wire                  pm_quiesced
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    // Configuration
+    input  wire                                    cfg_quiesce,
+    input  wire                                    cfg_pm_gate_en,
+    input  wire                                    cfg_pm_stby_en,
+    input  wire [                             7:0] cfg_pm_hold,
+    input  wire [                            15:0] cfg_pm_idle,
+    input  wire [                            15:0] cfg_pm_link_idle,
+    input  wire                                    cfg_write,
+    input  wire [                  `GLC_NLINK-1:0] cfg_link_en,
+    input  wire [                  `GLC_NLINK-1:0] cfg_link_failed,
+    // Idle outputs of the units
+    input  wire                                    sp_idle,
+    input  wire                                    rt_idle,
+    input  wire                                    ht_idle,
+    input  wire                                    dir_idle,
+    input  wire                                    msg_idle,
+    input  wire                                    rtr_idle,
+    input  wire [                  `GLC_NLINK-1:0] link_idle,
+    input  wire                                    push_idle,
+    input  wire [                  `GLC_NLINK-1:0] link_standby,
+    // Arrivals at the gated units
+    input  wire [             `GLC_PM_HT_IN_W-1:0] ht_arrive,
+    input  wire [             `GLC_PM_RT_IN_W-1:0] rt_arrive,
+    input  wire [            `GLC_PM_DIR_IN_W-1:0] dir_arrive,
+    input  wire [            `GLC_PM_MSG_IN_W-1:0] msg_arrive,
+    input  wire [            `GLC_PM_RTR_IN_W-1:0] rtr_arrive,
+    input  wire [`GLC_NLINK*`GLC_PM_LINK_IN_W-1:0] link_arrive,
+    // Outputs
+    output wire [               `GLC_PM_UNITS-1:0] pm_unit_en,
+    output wire [                  `GLC_NLINK-1:0] pm_link_stby_allow,
+    output wire                                    pm_push_drop,
+    output wire                                    pm_quiesce,
+    output wire                                    pm_quiesced,
+    output wire                                    pm_inst_idle,
+    output wire [              `GLC_PM_IDLE_W-1:0] pm_unit_idle
 );
 
+  localparam NL = `GLC_NLINK;
+  localparam GATES = `GLC_PM_GATES;
+  localparam HOLD_W = `GLC_PM_HOLD_W;
+  localparam LIN_W = `GLC_PM_LINK_IN_W;
+
+  // Quiesce
   reg quiesce_reg;
   reg quiesced_reg;
 
-  wire all_idle = sp_idle && rt_idle && ht_idle && msg_idle && rtr_idle && (&link_idle);
+  // Idle detection
+  reg [`GLC_PM_IDLE_W-1:0] unit_idle_reg;
+  reg all_idle_reg;
+  reg [15:0] idle_count_reg;
+  reg inst_idle_reg;
+  reg [NL*16-1:0] link_quiet_reg;
+  reg [NL-1:0] allow_reg;
+  reg drop_reg;
+
+  // Clock enables
+  reg [GATES-1:0] busy_reg;
+  reg [GATES*HOLD_W-1:0] hold_reg;
+  reg wake_all_reg;
+
+  wire [NL-1:0] link_present = cfg_link_en & ~cfg_link_failed;
+  wire [NL-1:0] link_idle_or_off = link_idle | ~link_present;
+
+  wire all_idle = sp_idle && rt_idle && ht_idle && dir_idle && msg_idle && rtr_idle &&
+      (&link_idle_or_off) && push_idle;
 
   // Idle is sampled one cycle after the request reaches the socket port, so
   // a request accepted in the same cycle is already counted as busy
@@ -30,12 +83,138 @@ module glc_pm (
       quiesce_reg  <= 1'b0;
       quiesced_reg <= 1'b0;
     end else begin
-      quiesce_reg  <= cfg_quiesce;
-      quiesced_reg <= quiesce_reg && cfg_quiesce && all_idle;
+      quiesce_reg <= cfg_quiesce;
+      quiesced_reg <= quiesce_reg && cfg_quiesce && sp_idle && rt_idle && ht_idle && msg_idle &&
+          rtr_idle && (&link_idle_or_off) && push_idle;
     end
   end
 
-  assign pm_quiesce  = quiesce_reg;
+  // Instance idle timer
+  wire idle_count_full = (idle_count_reg == 16'hFFFF);
+  wire inst_idle_next = all_idle_reg && (idle_count_reg >= cfg_pm_idle);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_idle_reg  <= {`GLC_PM_IDLE_W{1'b0}};
+      all_idle_reg   <= 1'b0;
+      idle_count_reg <= 16'd0;
+      inst_idle_reg  <= 1'b0;
+    end else begin
+      unit_idle_reg <= {
+        push_idle, link_idle, rtr_idle, msg_idle, dir_idle, ht_idle, rt_idle, sp_idle
+      };
+      all_idle_reg <= all_idle;
+      if (!all_idle_reg) idle_count_reg <= 16'd0;
+      else if (!idle_count_full) idle_count_reg <= idle_count_reg + 1'b1;
+      inst_idle_reg <= inst_idle_next;
+    end
+  end
+
+  // Standby policy
+  // Every link may sleep once the instance is idle. A link that carried
+  // nothing for the link idle time may sleep earlier, unless that time is 0.
+  integer k;
+  reg [NL*16-1:0] link_quiet_next;
+  reg [   NL-1:0] allow_next;
+  always @(*) begin
+    for (k = 0; k < NL; k = k + 1) begin
+      if (!link_idle[k]) link_quiet_next[k*16+:16] = 16'd0;
+      else if (link_quiet_reg[k*16+:16] == 16'hFFFF) link_quiet_next[k*16+:16] = 16'hFFFF;
+      else link_quiet_next[k*16+:16] = link_quiet_reg[k*16+:16] + 1'b1;
+      allow_next[k] = cfg_pm_stby_en && (inst_idle_reg || ((cfg_pm_link_idle != 16'd0) &&
+          (link_quiet_reg[k*16+:16] >= cfg_pm_link_idle)));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_quiet_reg <= {NL * 16{1'b0}};
+      allow_reg <= {NL{1'b0}};
+    end else begin
+      link_quiet_reg <= link_quiet_next;
+      allow_reg <= allow_next;
+    end
+  end
+
+  // Armed pushes are dropped when the instance goes idle and when quiesce
+  // is requested
+  always @(posedge clk) begin
+    if (!rst_n) drop_reg <= 1'b0;
+    else drop_reg <= (inst_idle_next && !inst_idle_reg) || (cfg_quiesce && !quiesce_reg);
+  end
+
+  // Busy and arrivals per gated unit
+  wire [GATES-1:0] busy;
+  wire [GATES-1:0] arrive;
+
+  assign busy[`GLC_PM_HT] = !ht_idle;
+  assign busy[`GLC_PM_RT] = !rt_idle;
+  assign busy[`GLC_PM_DIR] = !dir_idle;
+  assign busy[`GLC_PM_MSG] = !msg_idle;
+  assign busy[`GLC_PM_RTR] = !rtr_idle;
+  assign arrive[`GLC_PM_HT] = |ht_arrive;
+  assign arrive[`GLC_PM_RT] = |rt_arrive;
+  assign arrive[`GLC_PM_DIR] = |dir_arrive;
+  assign arrive[`GLC_PM_MSG] = |msg_arrive;
+  assign arrive[`GLC_PM_RTR] = |rtr_arrive;
+
+  // A link runs unless it sleeps in standby or is held off
+  genvar g;
+  generate
+    for (g = 0; g < NL; g = g + 1) begin : g_link
+      assign busy[`GLC_PM_LINK0+g]   = link_present[g] && !link_standby[g];
+      assign arrive[`GLC_PM_LINK0+g] = |link_arrive[g*LIN_W+:LIN_W];
+    end
+  endgenerate
+
+  // Hold counters
+  // A counter reloads while its unit is busy or has an arrival, and the
+  // enable stays up until it runs out. The reload is at least 1, so a unit
+  // that took an arrival is clocked again in the next cycle even with a
+  // hold time of 0.
+  wire [HOLD_W-1:0] hold_reload = {1'b0, cfg_pm_hold} + 1'b1;
+  reg [GATES*HOLD_W-1:0] hold_next;
+  integer u;
+  always @(*) begin
+    for (u = 0; u < GATES; u = u + 1) begin
+      if (busy_reg[u] || arrive[u] || wake_all_reg) hold_next[u*HOLD_W+:HOLD_W] = hold_reload;
+      else if (hold_reg[u*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}})
+        hold_next[u*HOLD_W+:HOLD_W] = hold_reg[u*HOLD_W+:HOLD_W] - 1'b1;
+      else hold_next[u*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
+    end
+  end
+
+  // After reset every unit runs for the longest hold
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {GATES{1'b1}};
+      hold_reg <= {GATES * HOLD_W{1'b1}};
+      wake_all_reg <= 1'b1;
+    end else begin
+      busy_reg <= busy;
+      hold_reg <= hold_next;
+      wake_all_reg <= cfg_write;
+    end
+  end
+
+  // Enables
+  // The arrival term is combinational from the registers that hold the
+  // valids outside the unit's gate, so the gate opens for the edge that
+  // takes the arrival. Reset and a cleared gate enable open every gate.
+  reg [GATES-1:0] gate_en;
+  always @(*) begin
+    for (u = 0; u < GATES; u = u + 1) begin
+      gate_en[u] = !rst_n || !cfg_pm_gate_en || arrive[u] || busy_reg[u] || wake_all_reg ||
+          (hold_reg[u*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}});
+    end
+  end
+
+  assign pm_unit_en = {{(`GLC_PM_UNITS - GATES) {1'b0}}, gate_en};
+  assign pm_link_stby_allow = allow_reg;
+  assign pm_push_drop = drop_reg;
+  assign pm_quiesce = quiesce_reg;
   assign pm_quiesced = quiesced_reg;
+  assign pm_inst_idle = inst_idle_reg;
+  assign pm_unit_idle = unit_idle_reg;
 
 endmodule

@@ -12,6 +12,8 @@ module glc_regs (
     input wire [`GLC_DIM_W-1:0] strap_dim,
     input wire strap_half,
     input wire pm_quiesced,
+    input wire pm_inst_idle,
+    input wire [`GLC_PM_IDLE_W-1:0] pm_unit_idle,
 
     // APB4 slave
     input wire s_apb_psel,
@@ -39,7 +41,7 @@ module glc_regs (
     input wire ev_push_used,
     input wire ev_push_unread,
     input wire ev_push_dropped,
-    input wire [15:0] ev_unit_en,
+    input wire [`GLC_PM_UNITS-1:0] ev_unit_en,
 
     // Error reports
     input wire sp_err_valid,
@@ -76,10 +78,16 @@ module glc_regs (
     output wire [7:0] cfg_throttle_cap,
     output wire [7:0] cfg_throttle_leak,
     output wire cfg_quiesce,
+    output wire cfg_pm_gate_en,
+    output wire cfg_pm_stby_en,
+    output wire [7:0] cfg_pm_hold,
+    output wire [15:0] cfg_pm_idle,
+    output wire [15:0] cfg_pm_link_idle,
+    output wire cfg_write,
     output wire irq
 );
 
-  localparam UNITS = 16;
+  localparam UNITS = `GLC_PM_UNITS;
   localparam ERR_CODE_W = 4;
   localparam ROUTE_W = 2 * `GLC_NSOCK * 3;
   localparam ROUTE_SET_W = `GLC_NSOCK * 3;
@@ -87,8 +95,10 @@ module glc_regs (
   localparam NTABLE = `GLC_NLINK + 1;
   localparam NIRQ = 3 + `GLC_NLINK;
 
-  // Counter words from offset 0x100, unmapped words have no counter
+  // Counter words from offset 0x100, unmapped words have no counter. The
+  // word index has six bits, so every one of its 64 words reads something.
   localparam NCNT = 48;
+  localparam NCNT_SPAN = 64;
   localparam CNT_LINK_STRIDE = 8;
   localparam CNT_HT_RETRY = 24;
   localparam CNT_CYCLES = 30;
@@ -128,6 +138,10 @@ module glc_regs (
   localparam [11:0] A_ERR_ADDR_HI = 12'h048;
   localparam [11:0] A_IRQ_STATUS = 12'h050;
   localparam [11:0] A_IRQ_ENABLE = 12'h054;
+  localparam [11:0] A_PM_CFG = 12'h058;
+  localparam [11:0] A_PM_IDLE = 12'h05C;
+  localparam [11:0] A_PM_LINK_IDLE = 12'h060;
+  localparam [11:0] A_PM_STATUS = 12'h064;
   localparam [11:0] A_ROUTE = 12'h080;
   localparam [11:0] A_COUNTER = 12'h100;
 
@@ -201,7 +215,12 @@ module glc_regs (
   reg [NIRQ-1:0] irq_status_reg;
   reg [NIRQ-1:0] irq_enable_reg;
   reg irq_reg;
-  wire [NCNT*DW-1:0] count_word;
+  reg pm_gate_en_reg;
+  reg pm_stby_en_reg;
+  reg [7:0] pm_hold_reg;
+  reg [15:0] pm_idle_reg;
+  reg [15:0] pm_link_idle_reg;
+  wire [NCNT_SPAN*DW-1:0] count_word;
 
   // Access decode
   wire setup = s_apb_psel && !(s_apb_penable && ready_reg);
@@ -274,6 +293,19 @@ module glc_regs (
         A_ERR_ADDR_HI: read_value[1:0] = err_addr_reg[33:32];
         A_IRQ_STATUS: read_value[NIRQ-1:0] = irq_status_reg;
         A_IRQ_ENABLE: read_value[NIRQ-1:0] = irq_enable_reg;
+        A_PM_CFG: begin
+          read_value[0]    = pm_gate_en_reg;
+          read_value[1]    = pm_stby_en_reg;
+          read_value[15:8] = pm_hold_reg;
+        end
+        A_PM_IDLE: read_value[15:0] = pm_idle_reg;
+        A_PM_LINK_IDLE: read_value[15:0] = pm_link_idle_reg;
+        A_PM_STATUS: begin
+          read_value[`GLC_PM_IDLE_W-1:0] = pm_unit_idle;
+          read_value[10] = pm_inst_idle;
+          read_value[14:12] = ev_link_standby;
+          read_value[16+:`GLC_PM_GATES] = ~ev_unit_en[`GLC_PM_GATES-1:0];
+        end
         default: mapped = 1'b0;
       endcase
     end
@@ -329,6 +361,11 @@ module glc_regs (
       delay_max_reg <= 13'd4096;
       delay_step_reg <= 13'd64;
       irq_enable_reg <= {NIRQ{1'b1}};
+      pm_gate_en_reg <= 1'b1;
+      pm_stby_en_reg <= 1'b1;
+      pm_hold_reg <= 8'd16;
+      pm_idle_reg <= 16'd128;
+      pm_link_idle_reg <= 16'd512;
     end else if (write) begin
       case (addr)
         A_CTRL: begin
@@ -356,6 +393,13 @@ module glc_regs (
         A_PUSH_DELAY_MAX: delay_max_reg <= merged[12:0];
         A_PUSH_DELAY_STEP: delay_step_reg <= merged[12:0];
         A_IRQ_ENABLE: irq_enable_reg <= merged[NIRQ-1:0];
+        A_PM_CFG: begin
+          pm_gate_en_reg <= merged[0];
+          pm_stby_en_reg <= merged[1];
+          pm_hold_reg <= merged[15:8];
+        end
+        A_PM_IDLE: pm_idle_reg <= merged[15:0];
+        A_PM_LINK_IDLE: pm_link_idle_reg <= merged[15:0];
         default: ;
       endcase
     end
@@ -505,6 +549,8 @@ module glc_regs (
     end
   endgenerate
 
+  assign count_word[NCNT_SPAN*DW-1:NCNT*DW] = {(NCNT_SPAN - NCNT) * DW{1'b0}};
+
   // Outputs
   assign s_apb_prdata = rdata_reg;
   assign s_apb_pready = ready_reg && rst_n;
@@ -530,6 +576,12 @@ module glc_regs (
   assign cfg_throttle_cap = throttle_cap_reg;
   assign cfg_throttle_leak = throttle_leak_reg;
   assign cfg_quiesce = quiesce_reg;
+  assign cfg_pm_gate_en = pm_gate_en_reg;
+  assign cfg_pm_stby_en = pm_stby_en_reg;
+  assign cfg_pm_hold = pm_hold_reg;
+  assign cfg_pm_idle = pm_idle_reg;
+  assign cfg_pm_link_idle = pm_link_idle_reg;
+  assign cfg_write = write;
   assign irq = irq_reg;
 
 endmodule

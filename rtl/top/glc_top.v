@@ -2,8 +2,8 @@
 `include "dir/glc_dir_defines.vh"
 
 // One bridge instance: socket port, trackers, directory, message layer,
-// router, three links, registers and the quiesce part of the power manager.
-// There is no logic here beyond wiring and constant ties.
+// router, three links, registers and the power manager. There is no logic
+// here beyond wiring, constant ties and the clock gates.
 module glc_top (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -99,14 +99,29 @@ module glc_top (
   localparam TW = `GLC_TAG_W;
   localparam AW = `GLC_LADDR_W;
 
-  // Clock enables by unit: bit 0 socket port, 1 requester tracker, 2 home
-  // tracker, 3 directory, 4 message layer, 5 router, 6 to 8 links, 9 registers.
-  // No clock is gated yet, so each reads as on.
-  localparam [15:0] UNIT_EN_ALWAYS = 16'h03ff;
-
-  // Quiesce and idle
+  // Power manager
   wire                          pm_quiesce;
   wire                          pm_quiesced;
+  wire                          pm_inst_idle;
+  wire [    `GLC_PM_IDLE_W-1:0] pm_unit_idle;
+  wire [     `GLC_PM_UNITS-1:0] pm_unit_en;
+  wire [                NL-1:0] pm_link_stby_allow;
+  // Drop strobe for armed pushes, left open until the push engine is built
+  wire                          pm_push_drop_unused;
+  wire                          cfg_pm_gate_en;
+  wire                          cfg_pm_stby_en;
+  wire [                   7:0] cfg_pm_hold;
+  wire [                  15:0] cfg_pm_idle;
+  wire [                  15:0] cfg_pm_link_idle;
+  wire                          cfg_write;
+
+  // Gated clocks
+  wire                          ht_clk;
+  wire                          rt_clk;
+  wire                          dir_clk;
+  wire                          msg_clk;
+  wire                          rtr_clk;
+  wire [                NL-1:0] link_clk;
   wire                          sp_idle;
   wire                          rt_idle;
   wire                          ht_idle;
@@ -114,6 +129,8 @@ module glc_top (
   wire                          msg_idle;
   wire                          rtr_idle;
   wire [                NL-1:0] link_idle;
+  // The push engine is not built, so it never holds work
+  wire                          push_idle = 1'b1;
 
   // Configuration
   wire [    2*`GLC_NSOCK*3-1:0] cfg_route_own;
@@ -528,7 +545,7 @@ module glc_top (
 
   // Requester tracker
   glc_rt u_rt (
-      .clk               (clk),
+      .clk               (rt_clk),
       .rst_n             (rst_n),
       .strap_socket_id   (strap_socket_id),
       .cfg_trk_timeout   (cfg_trk_timeout),
@@ -622,7 +639,7 @@ module glc_top (
 
   // Home tracker
   glc_ht u_ht (
-      .clk                    (clk),
+      .clk                    (ht_clk),
       .rst_n                  (rst_n),
       .strap_socket_id        (strap_socket_id),
       .sp_ht_con_valid        (sp_ht_con_valid),
@@ -745,7 +762,7 @@ module glc_top (
 
   // Message layer
   glc_msg u_msg (
-      .clk                   (clk),
+      .clk                   (msg_clk),
       .rst_n                 (rst_n),
       .strap_socket_id       (strap_socket_id),
       .cfg_route_own         (cfg_route_own),
@@ -850,7 +867,7 @@ module glc_top (
 
   // Router
   glc_rtr u_rtr (
-      .clk                   (clk),
+      .clk                   (rtr_clk),
       .rst_n                 (rst_n),
       .cfg_route_nbr         (cfg_route_nbr),
       .link_rtr_valid        (link_rtr_valid),
@@ -879,7 +896,7 @@ module glc_top (
   generate
     for (link = 0; link < NL; link = link + 1) begin : g_link
       glc_link u_link (
-          .clk                (clk),
+          .clk                (link_clk[link]),
           .rst_n              (rst_n),
           .phy_tx_valid       (phy_tx_valid[link]),
           .phy_tx_flit        (phy_tx_flit[link*`GLC_FLIT_W+:`GLC_FLIT_W]),
@@ -921,7 +938,7 @@ module glc_top (
 
   // Directory
   glc_dir u_dir (
-      .clk                    (clk),
+      .clk                    (dir_clk),
       .rst_n                  (rst_n),
       .strap_socket_id        (strap_socket_id),
       .ht_dir_req_valid       (ht_dir_req_valid),
@@ -955,8 +972,7 @@ module glc_top (
       .dir_idle               (dir_idle)
   );
 
-  // Registers. The push engine is not built, so its events are tied low,
-  // and no clock is gated yet, so every unit's enable reads as on.
+  // Registers. The push engine is not built, so its events are tied low.
   glc_regs u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -964,6 +980,8 @@ module glc_top (
       .strap_dim          (strap_dim),
       .strap_half         (strap_half),
       .pm_quiesced        (pm_quiesced),
+      .pm_inst_idle       (pm_inst_idle),
+      .pm_unit_idle       (pm_unit_idle),
       .s_apb_psel         (s_apb_psel),
       .s_apb_penable      (s_apb_penable),
       .s_apb_pwrite       (s_apb_pwrite),
@@ -987,7 +1005,7 @@ module glc_top (
       .ev_push_used       (1'b0),
       .ev_push_unread     (1'b0),
       .ev_push_dropped    (1'b0),
-      .ev_unit_en         (UNIT_EN_ALWAYS),
+      .ev_unit_en         (pm_unit_en),
       .sp_err_valid       (sp_err_valid),
       .sp_err_code        (sp_err_code),
       .sp_err_addr        (sp_err_addr),
@@ -1020,22 +1038,144 @@ module glc_top (
       .cfg_throttle_cap   (cfg_throttle_cap),
       .cfg_throttle_leak  (cfg_throttle_leak),
       .cfg_quiesce        (cfg_quiesce),
+      .cfg_pm_gate_en     (cfg_pm_gate_en),
+      .cfg_pm_stby_en     (cfg_pm_stby_en),
+      .cfg_pm_hold        (cfg_pm_hold),
+      .cfg_pm_idle        (cfg_pm_idle),
+      .cfg_pm_link_idle   (cfg_pm_link_idle),
+      .cfg_write          (cfg_write),
       .irq                (irq)
   );
 
-  // Power manager, quiesce only
+  // Arrivals at each gated unit: every valid and done strobe that enters it
+  wire [`GLC_PM_HT_IN_W-1:0] ht_arrive = {
+    sp_ht_con_valid,
+    sp_ht_rsp_valid,
+    sp_ht_dat_valid,
+    sp_ht_req_done,
+    sp_ht_rsp_done,
+    sp_ht_dat_done,
+    msg_ht_req_valid,
+    msg_ht_rsp_valid,
+    msg_ht_dat_valid,
+    dir_ht_lock_valid,
+    dir_ht_rsp_valid
+  };
+  wire [`GLC_PM_RT_IN_W-1:0] rt_arrive = {
+    sp_rt_req_valid,
+    sp_rt_rsp_valid,
+    sp_rt_dat_valid,
+    sp_rt_rsp_done,
+    sp_rt_dat_done,
+    sp_rt_snp_done,
+    msg_rt_snp_valid,
+    msg_rt_rsp_valid,
+    msg_rt_dat_valid
+  };
+  wire [`GLC_PM_DIR_IN_W-1:0] dir_arrive = ht_dir_req_valid;
+  wire [`GLC_PM_MSG_IN_W-1:0] msg_arrive = {
+    rt_msg_req_valid,
+    rt_msg_rsp_valid,
+    rt_msg_dat_valid,
+    ht_msg_snp_valid,
+    ht_msg_rsp_valid,
+    ht_msg_dat_valid,
+    rtr_msg_inj_free_valid,
+    rtr_msg_ej_valid
+  };
+  wire [`GLC_PM_RTR_IN_W-1:0] rtr_arrive = {
+    link_rtr_valid, link_rtr_crd_valid, msg_rtr_inj_valid, msg_rtr_ej_free_valid
+  };
+  // A link also wakes on its partner's wake pin and on a flit from its PHY
+  wire [NL*`GLC_PM_LINK_IN_W-1:0] link_arrive;
+
+  // Power manager
   glc_pm u_pm (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg_quiesce(cfg_quiesce),
-      .sp_idle    (sp_idle),
-      .rt_idle    (rt_idle),
-      .ht_idle    (ht_idle),
-      .msg_idle   (msg_idle),
-      .rtr_idle   (rtr_idle),
-      .link_idle  (link_idle),
-      .pm_quiesce (pm_quiesce),
-      .pm_quiesced(pm_quiesced)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_quiesce       (cfg_quiesce),
+      .cfg_pm_gate_en    (cfg_pm_gate_en),
+      .cfg_pm_stby_en    (cfg_pm_stby_en),
+      .cfg_pm_hold       (cfg_pm_hold),
+      .cfg_pm_idle       (cfg_pm_idle),
+      .cfg_pm_link_idle  (cfg_pm_link_idle),
+      .cfg_write         (cfg_write),
+      .cfg_link_en       (cfg_link_en),
+      .cfg_link_failed   (cfg_link_failed),
+      .sp_idle           (sp_idle),
+      .rt_idle           (rt_idle),
+      .ht_idle           (ht_idle),
+      .dir_idle          (dir_idle),
+      .msg_idle          (msg_idle),
+      .rtr_idle          (rtr_idle),
+      .link_idle         (link_idle),
+      .push_idle         (push_idle),
+      .link_standby      (ev_link_standby),
+      .ht_arrive         (ht_arrive),
+      .rt_arrive         (rt_arrive),
+      .dir_arrive        (dir_arrive),
+      .msg_arrive        (msg_arrive),
+      .rtr_arrive        (rtr_arrive),
+      .link_arrive       (link_arrive),
+      .pm_unit_en        (pm_unit_en),
+      .pm_link_stby_allow(pm_link_stby_allow),
+      .pm_push_drop      (pm_push_drop_unused),
+      .pm_quiesce        (pm_quiesce),
+      .pm_quiesced       (pm_quiesced),
+      .pm_inst_idle      (pm_inst_idle),
+      .pm_unit_idle      (pm_unit_idle)
   );
+
+  // Clock gates
+  glc_clock_gate u_ht_gate (
+      .clk    (clk),
+      .en     (pm_unit_en[`GLC_PM_HT]),
+      .test_en(1'b0),
+      .gclk   (ht_clk)
+  );
+
+  glc_clock_gate u_rt_gate (
+      .clk    (clk),
+      .en     (pm_unit_en[`GLC_PM_RT]),
+      .test_en(1'b0),
+      .gclk   (rt_clk)
+  );
+
+  glc_clock_gate u_dir_gate (
+      .clk    (clk),
+      .en     (pm_unit_en[`GLC_PM_DIR]),
+      .test_en(1'b0),
+      .gclk   (dir_clk)
+  );
+
+  glc_clock_gate u_msg_gate (
+      .clk    (clk),
+      .en     (pm_unit_en[`GLC_PM_MSG]),
+      .test_en(1'b0),
+      .gclk   (msg_clk)
+  );
+
+  glc_clock_gate u_rtr_gate (
+      .clk    (clk),
+      .en     (pm_unit_en[`GLC_PM_RTR]),
+      .test_en(1'b0),
+      .gclk   (rtr_clk)
+  );
+
+  genvar gate;
+  generate
+    for (gate = 0; gate < NL; gate = gate + 1) begin : g_link_gate
+      assign link_arrive[gate*`GLC_PM_LINK_IN_W+:`GLC_PM_LINK_IN_W] = {
+        rtr_link_valid[gate], rtr_link_free_valid[gate], phy_rx_valid[gate], phy_wake_in[gate]
+      };
+
+      glc_clock_gate u_link_gate (
+          .clk    (clk),
+          .en     (pm_unit_en[`GLC_PM_LINK0+gate]),
+          .test_en(1'b0),
+          .gclk   (link_clk[gate])
+      );
+    end
+  endgenerate
 
 endmodule

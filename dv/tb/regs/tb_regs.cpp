@@ -62,6 +62,8 @@ static bool events_on = false;
 static int errors_rate = 0;
 static int irq_pipe[2] = {0, 0};
 static int forced_errors = 0;
+static std::map<uint64_t, uint32_t> pm_status_at;  // PM_STATUS inputs by cycle
+static int pm_unit_idle = 0, pm_inst_idle = 0;
 
 // Ascending e-cube entry of the route table model
 static int ecube(int own, int dest) {
@@ -113,6 +115,8 @@ static uint32_t expected_read(uint32_t offset, uint64_t setup) {
       v = uint32_t(err_addr);
     } else if (name == "ERR_ADDR_HI.ADDR") {
       v = uint32_t(err_addr >> 32);
+    } else if (f->reg == std::string("PM_STATUS")) {
+      v = 0;
     } else if (f->reg == std::string("IRQ_STATUS")) {
       v = uint32_t(irq_status) & m;
     } else {
@@ -166,6 +170,10 @@ static void cycle(bool reset, const Pending *effect) {
   top->rst_n = reset ? 0 : 1;
   top->pm_quiesced = quiesced;
   top->ev_link_down = link_down;
+  if (chance(10)) pm_unit_idle = rng() & 0x3ff;
+  if (chance(10)) pm_inst_idle = rng() & 1;
+  top->pm_unit_idle = pm_unit_idle;
+  top->pm_inst_idle = pm_inst_idle;
 
   int tx_payload = 0, tx_idle = 0, rx_payload = 0, crc = 0, replay = 0, standby = 0;
   int retry = 0, remote = 0, issued = 0, used = 0, unread = 0, dropped = 0, unit_en = 0;
@@ -197,6 +205,8 @@ static void cycle(bool reset, const Pending *effect) {
   top->ev_push_unread = unread;
   top->ev_push_dropped = dropped;
   top->ev_unit_en = unit_en;
+  pm_status_at[now] = uint32_t(pm_unit_idle) | uint32_t(pm_inst_idle) << 10 |
+                      uint32_t(standby) << 12 | uint32_t(~unit_en & 0xff) << 16;
 
   // Error reports
   int err_vec = 0;
@@ -313,7 +323,10 @@ static uint32_t apb(bool write, uint32_t addr, uint32_t data, uint32_t strb, boo
   top->s_apb_pstrb = write ? strb : 0;
   top->s_apb_pprot = rng() & 7;
   uint32_t expect = regmap.count(addr) ? expected_read(addr, now) : 0;
+  uint64_t setup = now;
   cycle(false, nullptr);
+  // The power status is read from the inputs of the setup cycle
+  if (addr == GLC_REG_PM_STATUS) expect = pm_status_at[setup];
 
   top->s_apb_penable = 1;
   top->clk = 0;
@@ -426,6 +439,46 @@ int main(int argc, char **argv) {
   CHECK(top->cfg_push_delay_min == fieldv(GLC_REG_PUSH_DELAY_MIN, 0, 13), "cfg_push_delay_min");
   CHECK(top->cfg_push_delay_max == fieldv(GLC_REG_PUSH_DELAY_MAX, 0, 13), "cfg_push_delay_max");
   CHECK(top->cfg_push_delay_step == fieldv(GLC_REG_PUSH_DELAY_STEP, 0, 13), "cfg_push_delay_step");
+  CHECK(top->cfg_pm_gate_en == fieldv(GLC_REG_PM_CFG, 0, 1), "cfg_pm_gate_en");
+  CHECK(top->cfg_pm_stby_en == fieldv(GLC_REG_PM_CFG, 1, 1), "cfg_pm_stby_en");
+  CHECK(top->cfg_pm_hold == fieldv(GLC_REG_PM_CFG, 8, 8), "cfg_pm_hold");
+  CHECK(top->cfg_pm_idle == fieldv(GLC_REG_PM_IDLE, 0, 16), "cfg_pm_idle");
+  CHECK(top->cfg_pm_link_idle == fieldv(GLC_REG_PM_LINK_IDLE, 0, 16), "cfg_pm_link_idle");
+
+  // The write strobe toward the power manager marks exactly the accepted writes
+  int strobes = 0;
+  for (int i = 0; i < 40; i++) {
+    bool write = chance(50);
+    uint32_t addr = chance(80) ? GLC_REG_PM_IDLE : 0xffc;
+    top->s_apb_psel = 1;
+    top->s_apb_penable = 0;
+    top->s_apb_pwrite = write;
+    top->s_apb_paddr = addr;
+    top->s_apb_pwdata = uint32_t(rng());
+    top->s_apb_pstrb = 15;
+    cycle(false, nullptr);
+    top->clk = 0;
+    top->eval();
+    CHECK(!top->cfg_write, "cfg_write high in a setup cycle");
+    top->s_apb_penable = 1;
+    top->clk = 0;
+    top->eval();
+    bool accepted = write && addr == GLC_REG_PM_IDLE;
+    CHECK(top->cfg_write == accepted, "cfg_write %d in the access phase of a %s of 0x%03x",
+          top->cfg_write, write ? "write" : "read", addr);
+    strobes += top->cfg_write;
+    Pending p;
+    p.write = accepted;
+    p.offset = addr;
+    p.data = top->s_apb_pwdata;
+    p.strb = 15;
+    cycle(false, &p);
+    top->s_apb_psel = 0;
+    top->s_apb_penable = 0;
+    cycle(false, nullptr);
+  }
+  CHECK(strobes > 0, "no accepted write in the cfg_write check");
+  CHECK(top->cfg_pm_idle == fieldv(GLC_REG_PM_IDLE, 0, 16), "cfg_pm_idle after the strobe check");
 
   // Unmapped and unaligned offsets
   int unmapped = 0;
@@ -496,7 +549,7 @@ int main(int argc, char **argv) {
   std::printf("checked %zu fields in %zu registers: reset values (%s), read and write of every\n"
               "field with byte strobes, route writes refused unless quiesced, %d unmapped\n"
               "accesses, counters under random events, error log, W1C interrupt status, irq,\n"
-              "configuration outputs, reset in traffic; %d transfers\n",
+              "configuration outputs, the write strobe, power status, reset in traffic; %d transfers\n",
               (size_t)GLC_REG_FIELD_COUNT, regmap.size(), reset_checked ? "FAILED" : "ok",
               unmapped, transfers);
   std::printf("%s after %llu cycles, %d errors\n", errors ? "FAIL" : "PASS",

@@ -1,0 +1,8 @@
+`verilator_config
+// Power manager waivers
+// The clock gate cell model is a latch by design, like the wrapper's own model
+lint_off -rule LATCH -file "*rtl/common/macros/ICGx1_ASAP7_75t_R.v"
+// The drop strobe for armed pushes waits for the push engine
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*pm_push_drop_unused*"
+// The standby permission waits for the link's standby input
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*pm_link_stby_allow*"

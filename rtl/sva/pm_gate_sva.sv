@@ -1,0 +1,137 @@
+// Clock gate checks: nothing reaches a unit whose clock is off
+
+`include "glc_defines.vh"
+
+module glc_pm_gate_sva (
+    input                            clk,
+    input                            rst_n,
+    input [     `GLC_PM_UNITS-1:0] pm_unit_en,
+    // Home tracker inputs
+    input                            sp_ht_con_valid,
+    input                            sp_ht_rsp_valid,
+    input [                   1:0] sp_ht_dat_valid,
+    input                            sp_ht_req_done,
+    input                            sp_ht_rsp_done,
+    input [                   1:0] sp_ht_dat_done,
+    input                            msg_ht_req_valid,
+    input                            msg_ht_rsp_valid,
+    input                            msg_ht_dat_valid,
+    input                            dir_ht_lock_valid,
+    input                            dir_ht_rsp_valid,
+    input                            dir_ht_rsp_victim_valid,
+    // Requester tracker inputs
+    input                            sp_rt_req_valid,
+    input                            sp_rt_rsp_valid,
+    input [                   1:0] sp_rt_dat_valid,
+    input                            sp_rt_rsp_done,
+    input [                   1:0] sp_rt_dat_done,
+    input                            sp_rt_snp_done,
+    input                            msg_rt_snp_valid,
+    input                            msg_rt_rsp_valid,
+    input                            msg_rt_dat_valid,
+    // Directory inputs
+    input                            ht_dir_req_valid,
+    // Message layer inputs
+    input                            rt_msg_req_valid,
+    input                            rt_msg_rsp_valid,
+    input                            rt_msg_dat_valid,
+    input                            ht_msg_snp_valid,
+    input                            ht_msg_rsp_valid,
+    input                            ht_msg_dat_valid,
+    input [        `GLC_NLINK-1:0] rtr_msg_inj_free_valid,
+    input [        `GLC_NLINK-1:0] rtr_msg_ej_valid,
+    // Router inputs
+    input [        `GLC_NLINK-1:0] link_rtr_valid,
+    input [        `GLC_NLINK-1:0] link_rtr_crd_valid,
+    input [        `GLC_NLINK-1:0] msg_rtr_inj_valid,
+    input [        `GLC_NLINK-1:0] msg_rtr_ej_free_valid,
+    // Link inputs
+    input [        `GLC_NLINK-1:0] rtr_link_valid,
+    input [        `GLC_NLINK-1:0] rtr_link_free_valid,
+    input [        `GLC_NLINK-1:0] phy_rx_valid,
+    input [        `GLC_NLINK-1:0] phy_wake_in,
+    // Unit state
+    input                            rt_idle,
+    input                            ht_idle,
+    input                            dir_idle,
+    input                            msg_idle,
+    input                            rtr_idle,
+    input [        `GLC_NLINK-1:0] ev_link_standby,
+    input [        `GLC_NLINK-1:0] cfg_link_en,
+    input [        `GLC_NLINK-1:0] cfg_link_failed
+);
+
+  wire ht_en = pm_unit_en[`GLC_PM_HT];
+  wire rt_en = pm_unit_en[`GLC_PM_RT];
+  wire dir_en = pm_unit_en[`GLC_PM_DIR];
+  wire msg_en = pm_unit_en[`GLC_PM_MSG];
+  wire rtr_en = pm_unit_en[`GLC_PM_RTR];
+
+  // Every gate is open during reset
+  a_open_in_reset :
+  assert property (@(posedge clk) !rst_n |-> &pm_unit_en[`GLC_PM_GATES-1:0]);
+
+  // Counters without a gate
+  a_no_enable :
+  assert property (@(posedge clk) pm_unit_en[`GLC_PM_UNITS-1:`GLC_PM_GATES] == '0);
+
+  // Arrivals
+  a_ht_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sp_ht_con_valid || sp_ht_rsp_valid || |sp_ht_dat_valid || sp_ht_req_done ||
+       sp_ht_rsp_done || |sp_ht_dat_done || msg_ht_req_valid || msg_ht_rsp_valid ||
+       msg_ht_dat_valid || dir_ht_lock_valid || dir_ht_rsp_valid || dir_ht_rsp_victim_valid)
+      |-> ht_en);
+
+  a_rt_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sp_rt_req_valid || sp_rt_rsp_valid || |sp_rt_dat_valid || sp_rt_rsp_done ||
+       |sp_rt_dat_done || sp_rt_snp_done || msg_rt_snp_valid || msg_rt_rsp_valid ||
+       msg_rt_dat_valid) |-> rt_en);
+
+  a_dir_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) ht_dir_req_valid |-> dir_en);
+
+  a_msg_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rt_msg_req_valid || rt_msg_rsp_valid || rt_msg_dat_valid || ht_msg_snp_valid ||
+       ht_msg_rsp_valid || ht_msg_dat_valid || |rtr_msg_inj_free_valid || |rtr_msg_ej_valid)
+      |-> msg_en);
+
+  a_rtr_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|link_rtr_valid || |link_rtr_crd_valid || |msg_rtr_inj_valid || |msg_rtr_ej_free_valid)
+      |-> rtr_en);
+
+  // Busy units
+  a_ht_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !ht_idle |-> ht_en);
+  a_rt_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !rt_idle |-> rt_en);
+  a_dir_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !dir_idle |-> dir_en);
+  a_msg_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !msg_idle |-> msg_en);
+  a_rtr_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !rtr_idle |-> rtr_en);
+
+  // A link is gated only while it sleeps in standby or is held off
+  genvar k;
+  generate
+    for (k = 0; k < `GLC_NLINK; k = k + 1) begin : g_link
+      wire link_en = pm_unit_en[`GLC_PM_LINK0+k];
+
+      a_link_arrival :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (rtr_link_valid[k] || rtr_link_free_valid[k] || phy_rx_valid[k] || phy_wake_in[k])
+          |-> link_en);
+
+      a_link_gated :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !link_en |-> ev_link_standby[k] || !cfg_link_en[k] || cfg_link_failed[k]);
+    end
+  endgenerate
+
+endmodule
+
+bind glc_top glc_pm_gate_sva u_pm_gate_sva (.*);

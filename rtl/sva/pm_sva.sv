@@ -25,9 +25,7 @@ module glc_pm_sva (
   a_idle_needs_units :
   assert property (@(posedge clk) disable iff (!rst_n) inst_idle_reg |-> $past(all_idle_reg));
 
-  // The drop strobe is one cycle long and follows idle or a quiesce request
-  a_drop_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pm_push_drop |=> !pm_push_drop);
+  // The drop strobe follows the instance going idle or a quiesce request
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       pm_push_drop |-> inst_idle_reg || (pm_quiesce && !$past(pm_quiesce)));

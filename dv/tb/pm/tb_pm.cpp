@@ -1,0 +1,300 @@
+// Power manager testbench: random idle, arrival and standby inputs against a
+// cycle model written from the power manager's description
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+
+#include "Vglc_pm.h"
+
+static int errors = 0;
+static uint64_t now = 0;
+#define CHECK(cond, ...)                                      \
+  do {                                                        \
+    if (!(cond)) {                                            \
+      errors++;                                               \
+      if (errors <= 30) {                                     \
+        std::printf("ERROR cycle %lu: ", (unsigned long)now); \
+        std::printf(__VA_ARGS__);                             \
+        std::printf("\n");                                    \
+      }                                                       \
+    }                                                         \
+  } while (0)
+
+namespace {
+
+constexpr int kLinks = 3;
+constexpr int kGates = 8;
+constexpr int kHt = 0, kRt = 1, kDir = 2, kMsg = 3, kRtr = 4, kLink0 = 5;
+constexpr unsigned kHoldAfterReset = 511;
+
+std::mt19937_64 rng;
+bool chance(int percent) { return int(rng() % 100) < percent; }
+
+// Inputs of one cycle
+struct Inputs {
+  bool reset = false;
+  bool quiesce = false, gateEn = true, stbyEn = true, write = false;
+  unsigned hold = 16, idleTime = 128, linkIdleTime = 512;
+  unsigned linkEn = 7, linkFailed = 0;
+  bool sp = true, rt = true, ht = true, dir = true, msg = true, rtr = true, push = true;
+  unsigned linkIdle = 7, standby = 0;
+  unsigned htArrive = 0, rtArrive = 0, dirArrive = 0, msgArrive = 0, rtrArrive = 0, linkArrive = 0;
+};
+
+// State of the model
+struct Model {
+  bool quiesce = false, quiesced = false;
+  unsigned unitIdle = 0;
+  bool allIdle = false;
+  unsigned idleCount = 0;
+  bool instIdle = false;
+  unsigned quiet[kLinks] = {};
+  unsigned allow = 0;
+  bool drop = false;
+  unsigned busy = 0;
+  unsigned hold[kGates] = {};
+  bool wakeAll = false;
+};
+
+Model model;
+
+unsigned present(const Inputs& in) { return in.linkEn & ~in.linkFailed & 7; }
+
+bool allIdle(const Inputs& in) {
+  unsigned links = (in.linkIdle | ~present(in)) & 7;
+  return in.sp && in.rt && in.ht && in.dir && in.msg && in.rtr && links == 7 && in.push;
+}
+
+unsigned busyOf(const Inputs& in) {
+  unsigned b = 0;
+  b |= (!in.ht) << kHt;
+  b |= (!in.rt) << kRt;
+  b |= (!in.dir) << kDir;
+  b |= (!in.msg) << kMsg;
+  b |= (!in.rtr) << kRtr;
+  for (int k = 0; k < kLinks; ++k) {
+    bool on = ((present(in) >> k) & 1) && !((in.standby >> k) & 1);
+    b |= unsigned(on) << (kLink0 + k);
+  }
+  return b;
+}
+
+unsigned arriveOf(const Inputs& in) {
+  unsigned a = 0;
+  a |= unsigned(in.htArrive != 0) << kHt;
+  a |= unsigned(in.rtArrive != 0) << kRt;
+  a |= unsigned(in.dirArrive != 0) << kDir;
+  a |= unsigned(in.msgArrive != 0) << kMsg;
+  a |= unsigned(in.rtrArrive != 0) << kRtr;
+  for (int k = 0; k < kLinks; ++k) a |= unsigned(((in.linkArrive >> (4 * k)) & 15) != 0) << (kLink0 + k);
+  return a;
+}
+
+// Enables of this cycle, before the edge
+unsigned expectedEnables(const Inputs& in) {
+  if (in.reset || !in.gateEn) return (1u << kGates) - 1;
+  unsigned a = arriveOf(in), en = 0;
+  for (int u = 0; u < kGates; ++u) {
+    bool on = ((a >> u) & 1) || ((model.busy >> u) & 1) || model.wakeAll || model.hold[u] != 0;
+    en |= unsigned(on) << u;
+  }
+  return en;
+}
+
+void modelEdge(const Inputs& in) {
+  if (in.reset) {
+    model = Model();
+    model.busy = (1u << kGates) - 1;
+    for (unsigned& h : model.hold) h = kHoldAfterReset;
+    model.wakeAll = true;
+    return;
+  }
+  Model next = model;
+  next.quiesce = in.quiesce;
+  unsigned links = (in.linkIdle | ~present(in)) & 7;
+  next.quiesced = model.quiesce && in.quiesce && in.sp && in.rt && in.ht && in.msg && in.rtr && links == 7 &&
+                  in.push;
+  next.unitIdle = unsigned(in.sp) | unsigned(in.rt) << 1 | unsigned(in.ht) << 2 | unsigned(in.dir) << 3 |
+                  unsigned(in.msg) << 4 | unsigned(in.rtr) << 5 | (in.linkIdle & 7) << 6 | unsigned(in.push) << 9;
+  next.allIdle = allIdle(in);
+  next.idleCount = !model.allIdle ? 0 : std::min(model.idleCount + 1, 0xffffu);
+  bool instNext = model.allIdle && model.idleCount >= in.idleTime;
+  next.instIdle = instNext;
+  next.allow = 0;
+  for (int k = 0; k < kLinks; ++k) {
+    next.quiet[k] = !((in.linkIdle >> k) & 1) ? 0 : std::min(model.quiet[k] + 1, 0xffffu);
+    bool alone = in.linkIdleTime != 0 && model.quiet[k] >= in.linkIdleTime;
+    next.allow |= unsigned(in.stbyEn && (model.instIdle || alone)) << k;
+  }
+  next.drop = (instNext && !model.instIdle) || (in.quiesce && !model.quiesce);
+  unsigned a = arriveOf(in);
+  for (int u = 0; u < kGates; ++u) {
+    if (((model.busy >> u) & 1) || ((a >> u) & 1) || model.wakeAll) next.hold[u] = in.hold + 1;
+    else if (model.hold[u]) next.hold[u] = model.hold[u] - 1;
+  }
+  next.busy = busyOf(in);
+  next.wakeAll = in.write;
+  model = next;
+}
+
+void drive(Vglc_pm& top, const Inputs& in) {
+  top.rst_n = !in.reset;
+  top.cfg_quiesce = in.quiesce;
+  top.cfg_pm_gate_en = in.gateEn;
+  top.cfg_pm_stby_en = in.stbyEn;
+  top.cfg_pm_hold = in.hold;
+  top.cfg_pm_idle = in.idleTime;
+  top.cfg_pm_link_idle = in.linkIdleTime;
+  top.cfg_write = in.write;
+  top.cfg_link_en = in.linkEn;
+  top.cfg_link_failed = in.linkFailed;
+  top.sp_idle = in.sp;
+  top.rt_idle = in.rt;
+  top.ht_idle = in.ht;
+  top.dir_idle = in.dir;
+  top.msg_idle = in.msg;
+  top.rtr_idle = in.rtr;
+  top.link_idle = in.linkIdle;
+  top.push_idle = in.push;
+  top.link_standby = in.standby;
+  top.ht_arrive = in.htArrive;
+  top.rt_arrive = in.rtArrive;
+  top.dir_arrive = in.dirArrive;
+  top.msg_arrive = in.msgArrive;
+  top.rtr_arrive = in.rtrArrive;
+  top.link_arrive = in.linkArrive;
+}
+
+void check(const Vglc_pm& top, const Inputs& in) {
+  unsigned en = expectedEnables(in);
+  CHECK((top.pm_unit_en & 0xffff) == en, "enables 0x%04x, expected 0x%04x", top.pm_unit_en, en);
+  if (in.reset) return;
+  CHECK(top.pm_quiesce == model.quiesce, "pm_quiesce %d, expected %d", top.pm_quiesce, model.quiesce);
+  CHECK(top.pm_quiesced == model.quiesced, "pm_quiesced %d, expected %d", top.pm_quiesced, model.quiesced);
+  CHECK(top.pm_inst_idle == model.instIdle, "pm_inst_idle %d, expected %d", top.pm_inst_idle, model.instIdle);
+  CHECK(top.pm_unit_idle == model.unitIdle, "pm_unit_idle 0x%03x, expected 0x%03x", top.pm_unit_idle,
+        model.unitIdle);
+  CHECK(top.pm_link_stby_allow == model.allow, "pm_link_stby_allow %u, expected %u", top.pm_link_stby_allow,
+        model.allow);
+  CHECK(top.pm_push_drop == model.drop, "pm_push_drop %d, expected %d", top.pm_push_drop, model.drop);
+}
+
+Vglc_pm* top;
+Inputs in;
+uint64_t gatedCycles = 0, dropped = 0, allowed = 0, idleCycles = 0;
+
+void cycle() {
+  drive(*top, in);
+  top->clk = 0;
+  top->eval();
+  check(*top, in);
+  if (!in.reset) {
+    gatedCycles += ((top->pm_unit_en & 0xff) != 0xff);
+    dropped += top->pm_push_drop;
+    allowed += top->pm_link_stby_allow != 0;
+    idleCycles += top->pm_inst_idle;
+  }
+  top->clk = 1;
+  top->eval();
+  modelEdge(in);
+  ++now;
+}
+
+// A busy spell: each unit busy or idle with its own bias, arrivals now and
+// then, links sometimes in standby
+void randomInputs(int busyPercent, int arrivePercent) {
+  in.sp = !chance(busyPercent);
+  in.rt = !chance(busyPercent);
+  in.ht = !chance(busyPercent);
+  in.dir = !chance(busyPercent);
+  in.msg = !chance(busyPercent);
+  in.rtr = !chance(busyPercent);
+  in.push = !chance(busyPercent / 2);
+  in.linkIdle = chance(busyPercent) ? unsigned(rng() & 7) : 7u;
+  in.standby = chance(50) ? 7u : unsigned(rng() & 7);
+  auto arrivals = [&](int width) -> unsigned {
+    return chance(arrivePercent) ? unsigned(rng() & ((1u << width) - 1)) : 0u;
+  };
+  in.htArrive = arrivals(13);
+  in.rtArrive = arrivals(11);
+  in.dirArrive = arrivals(1);
+  in.msgArrive = arrivals(12);
+  in.rtrArrive = arrivals(12);
+  in.linkArrive = arrivals(12);
+  in.write = chance(arrivePercent / 4);
+  in.quiesce = chance(2) ? !in.quiesce : in.quiesce;
+}
+
+void quietInputs() {
+  in.sp = in.rt = in.ht = in.dir = in.msg = in.rtr = in.push = true;
+  in.linkIdle = 7;
+  in.htArrive = in.rtArrive = in.dirArrive = in.msgArrive = in.rtrArrive = in.linkArrive = 0;
+  in.write = false;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++)
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+  rng.seed(seed);
+  top = new Vglc_pm;
+
+  // Reset, then every gate open for the hold after reset
+  in.reset = true;
+  for (int i = 0; i < 4; ++i) cycle();
+  in.reset = false;
+  quietInputs();
+  for (unsigned i = 0; i < kHoldAfterReset + 2; ++i) cycle();
+  CHECK(gatedCycles > 0, "no gate closed after the hold that follows reset");
+
+  // Bursts of random work, each followed by a quiet spell long enough for
+  // the instance to go idle, under random settings
+  for (int round = 0; round < 60; ++round) {
+    in.hold = chance(20) ? 0u : unsigned(rng() % 40);
+    in.idleTime = chance(20) ? 0u : unsigned(rng() % 300);
+    in.linkIdleTime = chance(30) ? 0u : unsigned(rng() % 600);
+    in.gateEn = !chance(10);
+    in.stbyEn = !chance(10);
+    in.linkEn = chance(80) ? 7u : unsigned(rng() & 7);
+    in.linkFailed = chance(80) ? 0u : unsigned(rng() & 7);
+    int busy = int(rng() % 60), arrive = int(rng() % 40);
+    int spell = 20 + int(rng() % 200);
+    for (int i = 0; i < spell; ++i) {
+      randomInputs(busy, arrive);
+      cycle();
+    }
+    quietInputs();
+    in.quiesce = false;
+    int rest = int(in.idleTime) + int(in.hold) + 20 + int(rng() % 800);
+    for (int i = 0; i < rest; ++i) {
+      if (chance(1)) in.linkArrive = 1u << (rng() % 12);
+      cycle();
+      in.linkArrive = 0;
+    }
+    if (chance(15)) {
+      // Reset in the middle of work, with arrivals in the first cycle after it
+      in.reset = true;
+      for (int i = 0; i < 3; ++i) cycle();
+      in.reset = false;
+      randomInputs(80, 90);
+      cycle();
+    }
+  }
+
+  std::printf("seed %llu: %llu cycles, %llu with a gate closed, %llu with the instance idle, %llu with a link "
+              "allowed into standby, %llu drop strobes\n",
+              (unsigned long long)seed, (unsigned long long)now, (unsigned long long)gatedCycles,
+              (unsigned long long)idleCycles, (unsigned long long)allowed, (unsigned long long)dropped);
+  CHECK(idleCycles > 0 && allowed > 0 && dropped > 0, "the instance never went idle, allowed standby or dropped");
+  std::printf("%s after %llu cycles, %d errors\n", errors ? "FAIL" : "PASS", (unsigned long long)now, errors);
+  top->final();
+  delete top;
+  return errors ? 1 : 0;
+}

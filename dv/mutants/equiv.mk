@@ -6,7 +6,8 @@ EQUIV_DIR = $(BUILD)/equiv
 EQUIV_M30 := age.sby age_miter.sv
 EQUIV_M21 := entry.sby entry_miter.sv
 EQUIV_M16 := dir.sby dir_miter.sv ram_free.sv
-EQUIV_ROWS := M30 M21 M16
+EQUIV_M31 := pm.sby pm_miter.sv
+EQUIV_ROWS := M30 M21 M16 M31
 
 # The tracker and directory proofs read the shared headers beside the sources
 .PHONY: mutants-equiv
@@ -19,6 +20,7 @@ mutants-equiv:
 	    M30) files="$(EQUIV_M30)" ;; \
 	    M21) files="$(EQUIV_M21)" ;; \
 	    M16) files="$(EQUIV_M16)" ;; \
+	    M31) files="$(EQUIV_M31)" ;; \
 	  esac; \
 	  for file in $$files; do cp dv/mutants/equiv/$$file $$dir/; done; \
 	  cp rtl/glc_defines.vh rtl/dir/glc_dir_defines.vh $$dir/; \

@@ -3,9 +3,9 @@
 // Link layer of one link. Every cycle the transmit register gets a payload
 // flit (new from the router, or replayed go-back-N from the replay RAM) or an
 // idle flit, and every flit carries the cumulative ack, one VC's cumulative
-// credit count and, on idle flits, a link command. The link trains with
-// init and init-ack after reset and again when replays stop making progress,
-// keeping its replay and sequence state, and is logged down if that fails.
+// credit count and, on idle flits, a link command. The link trains after
+// reset and again when replays stop making progress, keeping its replay and
+// sequence state, and is logged down if that fails. glc_link_stby runs standby.
 module glc_link (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -35,6 +35,7 @@ module glc_link (
     input  wire [            15:0] cfg_replay_timeout,
     input  wire [             7:0] cfg_replay_limit,
     input  wire [            15:0] cfg_stby_idle,
+    input  wire                    pm_link_stby_allow,
     // Events and errors
     output wire                    ev_link_tx_payload,
     output wire                    ev_link_tx_idle,
@@ -142,6 +143,9 @@ module glc_link (
   reg                       ev_replay_reg;
 
   wire                      rx_good;
+  wire                      rx_present;
+  wire                      rx_idle;
+  wire [               7:0] rx_exchange;
   wire [    `GLC_CMD_W-1:0] rx_cmd;
   wire [         SEQ_W-1:0] rx_ack;
   wire                      rx_crc_err;
@@ -149,6 +153,17 @@ module glc_link (
   wire [         SEQ_W-1:0] rx_ack_out;
   wire [       RFLIT_W-1:0] replay_rdata;
   wire [    `GLC_CRC_W-1:0] tx_crc;
+  wire [    `GLC_CMD_W-1:0] stby_cmd;
+  wire                      stby_cmd_wanted;
+  wire                      stby_cmd_wanted_next;
+  wire                      stby_run;
+  wire                      stby_run_next;
+  wire                      stby_probe_next;
+  wire                      stby_settled;
+  wire                      awake_lost;
+  wire                      stby_cmd_sent;
+  wire [               7:0] stby_exchange;
+  wire                      probe_ok;
 
   // A disabled or failed link is held in its reset state
   wire                      link_clear = !cfg_link_en || cfg_link_failed;
@@ -165,6 +180,9 @@ module glc_link (
       .link_rtr_crd_vc   (link_rtr_crd_vc),
       .link_rtr_crd_num  (link_rtr_crd_num),
       .rx_good           (rx_good),
+      .rx_present        (rx_present),
+      .rx_idle           (rx_idle),
+      .rx_exchange       (rx_exchange),
       .rx_cmd            (rx_cmd),
       .rx_ack            (rx_ack),
       .rx_crc_err        (rx_crc_err),
@@ -175,6 +193,7 @@ module glc_link (
   wire state_up = (state_reg == STATE_UP);
   wire state_train = (state_reg == STATE_TRAIN);
   wire tx_on = (state_up || state_train) && phy_awake;
+
 
   // Ack from the partner
   wire [SEQ_W-1:0] unacked = next_seq_reg - oldest_reg;
@@ -198,7 +217,7 @@ module glc_link (
   wire quiet = (may_arrive <= 3'd2);
 
   // Transmit choice
-  wire cmd_wanted = initack_pending_reg || (state_up && replay_req_pending_reg);
+  wire cmd_wanted = initack_pending_reg || (state_up && (replay_req_pending_reg || stby_cmd_wanted));
   wire start_event = state_up && tx_on && replay_pending_reg && quiet;
   wire limit_hit = (cfg_replay_limit != 8'd0) && (replay_count_reg >= cfg_replay_limit);
   wire start_replay = start_event && !limit_hit;
@@ -209,13 +228,14 @@ module glc_link (
   wire send_replay = state_up && tx_on && read_valid_reg;
   wire new_avail = (hold_count_reg != 2'd0) || rtr_link_valid;
   wire slot_free = ({1'b0, unacked} < BUF_FLITS);
-  wire send_new = state_up && tx_on && !replay_active_reg && !send_replay &&
+  wire send_new = state_up && stby_run && tx_on && !replay_active_reg && !send_replay &&
       !(cmd_wanted && quiet) && !start_event && new_avail && slot_free;
   wire send_idle = tx_on && !send_replay && !send_new;
   wire [RFLIT_W-1:0] new_flit = (hold_count_reg != 2'd0) ? hold0_reg : rtr_link_flit;
 
   wire initack_sent = send_idle && initack_pending_reg;
   wire replay_req_sent = send_idle && state_up && !initack_pending_reg && replay_req_pending_reg;
+  assign stby_cmd_sent = send_idle && state_up && !initack_pending_reg && !replay_req_pending_reg;
 
   // Commands owed
   // A retraining partner sends init in every flit. While up we answer at
@@ -267,7 +287,7 @@ module glc_link (
         end
       end
       STATE_UP: begin
-        if (!phy_awake) begin
+        if (awake_lost) begin
           state_next = STATE_DOWN;
           err_valid_next = 1'b1;
           err_code_next = ERR_LINK_DOWN;
@@ -292,26 +312,6 @@ module glc_link (
   wire replay_request = state_up && rx_good && (rx_cmd == `GLC_CMD_REPLAY);
   wire replay_trigger = replay_request || replay_timer_expired || train_done;
 
-  always @* begin
-    replay_pending_next = ((replay_pending_reg && !start_event) || replay_trigger) && has_unacked;
-
-    if (!replay_timer_run || ack_progress) replay_timer_next = 16'd0;
-    else if (replay_timer_reg == 16'hFFFF) replay_timer_next = replay_timer_reg;
-    else replay_timer_next = replay_timer_reg + 1'b1;
-
-    replay_count_next = replay_count_reg;
-    retrained_next = retrained_reg;
-    if (replay_started && (replay_count_reg != 8'hFF)) replay_count_next = replay_count_reg + 1'b1;
-    if (start_retrain) begin
-      replay_count_next = 8'd0;
-      retrained_next = 1'b1;
-    end
-    if (ack_progress) begin
-      replay_count_next = 8'd0;
-      retrained_next = 1'b0;
-    end
-  end
-
   // Replay read pointer
   // Reads pause for one cycle while a command is owed, so that the command
   // finds a free transmit slot in the middle of a long replay.
@@ -332,7 +332,7 @@ module glc_link (
       read_ptr_next = oldest_reg + 1'b1;
       replay_active_next = replay_from_reg;
     end else if (replay_active_reg) begin
-      read_en = (read_ptr_reg != next_seq_reg) && !hold_read;
+      read_en = (read_ptr_reg != next_seq_reg) && !hold_read && !stby_cmd_wanted_next;
       read_valid_next = read_en;
       read_seq_next = read_ptr_reg;
       if (read_en) read_ptr_next = read_ptr_reg + 1'b1;
@@ -355,7 +355,7 @@ module glc_link (
 
   // Holding queue
   wire hold_pop = send_new && (hold_count_reg != 2'd0);
-  wire hold_push = rtr_link_valid && !(send_new && (hold_count_reg == 2'd0));
+  wire hold_push = rtr_link_valid && (state_reg != STATE_DOWN) && !(send_new && (hold_count_reg == 2'd0));
 
   always @* begin
     hold0_next = hold0_reg;
@@ -378,9 +378,9 @@ module glc_link (
       (HOLD_FLITS - {7'd0, hold_count_next});
 
   always @* begin
-    stall_next = (state_next != STATE_UP) || !phy_awake || replay_active_next ||
+    stall_next = !probe_ok && ((state_next != STATE_UP) || !phy_awake || replay_active_next ||
         replay_pending_next || initack_pending_next || replay_req_pending_next ||
-        (places_next < 9'd3);
+        stby_cmd_wanted_next || !stby_run_next || (places_next < 9'd3));
   end
 
   // Credit counts
@@ -397,7 +397,7 @@ module glc_link (
     if (state_train) tx_cmd = initack_pending_reg ? `GLC_CMD_INIT_ACK : `GLC_CMD_INIT;
     else if (initack_pending_reg) tx_cmd = `GLC_CMD_INIT_ACK;
     else if (replay_req_pending_reg) tx_cmd = `GLC_CMD_REPLAY;
-    else tx_cmd = `GLC_CMD_NONE;
+    else tx_cmd = stby_cmd;
 
     if (send_replay) tx_seq = read_seq_reg;
     else if (send_new) tx_seq = next_seq_reg;
@@ -407,6 +407,7 @@ module glc_link (
     if (send_replay) tx_data = replay_rdata;
     else if (send_new) tx_data = new_flit;
     else tx_data = {RFLIT_W{1'b0}};
+    if (send_idle) tx_data[`GLC_BEAT_W+:8] = stby_exchange;
 
     tx_ctrl = {`GLC_CTRL_W{1'b0}};
     tx_ctrl[`GLC_C_KIND] = send_idle ? `GLC_KIND_IDLE : `GLC_KIND_PAYLOAD;
@@ -421,6 +422,69 @@ module glc_link (
       .data({tx_ctrl, tx_data}),
       .crc (tx_crc)
   );
+
+  // Replay pending, timer and count
+  always @* begin
+    replay_pending_next = ((replay_pending_reg && !start_event) || replay_trigger) && has_unacked;
+
+    if (!replay_timer_run || ack_progress) replay_timer_next = 16'd0;
+    else if (replay_timer_reg == 16'hFFFF) replay_timer_next = replay_timer_reg;
+    else replay_timer_next = replay_timer_reg + 1'b1;
+
+    replay_count_next = replay_count_reg;
+    retrained_next = retrained_reg;
+    if (replay_started && (replay_count_reg != 8'hFF)) replay_count_next = replay_count_reg + 1'b1;
+    if (start_retrain) begin
+      replay_count_next = 8'd0;
+      retrained_next = 1'b1;
+    end
+    if (ack_progress) begin
+      replay_count_next = 8'd0;
+      retrained_next = 1'b0;
+    end
+  end
+
+  // Standby and wake
+  wire owe = (hold_count_reg != 2'd0) || rtr_link_valid || (unacked != {SEQ_W{1'b0}}) ||
+      replay_pending_reg || replay_active_reg || read_valid_reg || initack_pending_reg ||
+      replay_req_pending_reg;
+
+  glc_link_stby u_stby (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .link_clear          (link_clear),
+      .link_up             (state_up),
+      .phy_awake           (phy_awake),
+      .phy_wake_in         (phy_wake_in),
+      .pm_link_stby_allow  (pm_link_stby_allow),
+      .cfg_stby_idle       (cfg_stby_idle),
+      .tx_on               (tx_on),
+      .rx_present          (rx_present),
+      .rx_cmd              (rx_cmd),
+      .rx_idle             (rx_idle),
+      .rx_exchange         (rx_exchange),
+      .owe                 (owe),
+      .counts_changed      (link_rtr_valid || rtr_link_free_valid),
+      .stby_cmd_sent       (stby_cmd_sent),
+      .stby_cmd            (stby_cmd),
+      .stby_cmd_wanted     (stby_cmd_wanted),
+      .stby_cmd_wanted_next(stby_cmd_wanted_next),
+      .stby_run            (stby_run),
+      .stby_run_next       (stby_run_next),
+      .stby_probe_next     (stby_probe_next),
+      .awake_lost          (awake_lost),
+      .phy_sleep           (phy_sleep),
+      .phy_wake_out        (phy_wake_out),
+      .ev_link_standby     (ev_link_standby),
+      .stby_settled        (stby_settled),
+      .stby_exchange       (stby_exchange)
+  );
+
+  // While a standby exchange runs or the link sleeps, the router may pass one
+  // flit at a time into the empty holding queue, so that a waiting flit can
+  // wake the link.
+  assign probe_ok = stby_probe_next && (state_next == STATE_UP) && (hold_count_next == 2'd0) &&
+      !rtr_link_valid && stall_reg && stall_d1_reg;
 
   // Replay buffer
   glc_ram_1r1w #(
@@ -515,13 +579,6 @@ module glc_link (
   assign phy_tx_valid = tx_valid_reg;
   assign phy_tx_flit = tx_flit_reg;
   assign link_rtr_stall = stall_reg;
-
-  // Standby is not used yet, so the PHY is never put to sleep and is
-  // expected to stay awake. A PHY that drops awake while the link is up
-  // takes the link down.
-  assign phy_sleep = 1'b0;
-  assign phy_wake_out = 1'b0;
-  assign ev_link_standby = 1'b0;
 
   assign ev_link_tx_payload = ev_tx_payload_reg;
   assign ev_link_tx_idle = ev_tx_idle_reg;

@@ -1,11 +1,12 @@
 `include "glc_defines.vh"
 
-// Receive half of the link layer. The PHY flit is registered, and in the next
-// cycle its CRC and sequence number are checked on the way to the router. A
-// good in-order payload flit goes to the router, every later flit of a gap is
-// dropped, and one replay request is asked for per gap. Acks, credits and
-// commands are taken from every good flit once the partner has been heard
-// after reset, so stale flits still in the PHY are ignored.
+// Receive half of the link layer. The CRC is checked as the PHY flit enters
+// the receive register, and in the next cycle the registered result and the
+// sequence number decide what goes to the router. A good in-order payload
+// flit goes to the router, every later flit of a gap is dropped, and one
+// replay request is asked for per gap. Acks, credits and commands are taken
+// from every good flit once the partner has been heard after reset, so stale
+// flits still in the PHY are ignored.
 module glc_link_rx (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -18,6 +19,9 @@ module glc_link_rx (
     output wire [   `GLC_VC_W-1:0] link_rtr_crd_vc,
     output wire [  `GLC_CRD_W-1:0] link_rtr_crd_num,
     output wire                    rx_good,
+    output wire                    rx_present,
+    output wire                    rx_idle,
+    output wire [             7:0] rx_exchange,
     output wire [  `GLC_CMD_W-1:0] rx_cmd,
     output wire [  `GLC_SEQ_W-1:0] rx_ack,
     output wire                    rx_crc_err,
@@ -28,40 +32,43 @@ module glc_link_rx (
   localparam SEQ_W = `GLC_SEQ_W;
   localparam CRD_W = `GLC_CRD_W;
 
-  reg                       rx_valid_reg;
-  reg  [   `GLC_FLIT_W-1:0] rx_flit_reg;
-  reg                       synced_reg;
-  reg                       synced_next;
-  reg  [         SEQ_W-1:0] expected_reg;
-  reg  [         SEQ_W-1:0] expected_next;
-  reg                       gap_reg;
-  reg                       gap_next;
-  reg  [`GLC_NVC*CRD_W-1:0] crd_seen_reg;
-  reg  [`GLC_NVC*CRD_W-1:0] crd_seen_next;
-  reg                       crd_valid_reg;
-  reg                       crd_valid_next;
-  reg  [     `GLC_VC_W-1:0] crd_vc_reg;
-  reg  [     `GLC_VC_W-1:0] crd_vc_next;
-  reg  [         CRD_W-1:0] crd_num_reg;
-  reg  [         CRD_W-1:0] crd_num_next;
+  reg                        rx_valid_reg;
+  reg  [`GLC_CRC_DATA_W-1:0] rx_flit_reg;
+  reg                        crc_ok_reg;
+  reg                        synced_reg;
+  reg                        synced_next;
+  reg  [          SEQ_W-1:0] expected_reg;
+  reg  [          SEQ_W-1:0] expected_next;
+  reg                        gap_reg;
+  reg                        gap_next;
+  reg  [ `GLC_NVC*CRD_W-1:0] crd_seen_reg;
+  reg  [ `GLC_NVC*CRD_W-1:0] crd_seen_next;
+  reg                        crd_valid_reg;
+  reg                        crd_valid_next;
+  reg  [      `GLC_VC_W-1:0] crd_vc_reg;
+  reg  [      `GLC_VC_W-1:0] crd_vc_next;
+  reg  [          CRD_W-1:0] crd_num_reg;
+  reg  [          CRD_W-1:0] crd_num_next;
 
-  wire [    `GLC_CRC_W-1:0] crc_calc;
-  wire [   `GLC_CTRL_W-1:0] ctrl = rx_flit_reg[`GLC_FL_CTRL];
-  wire [               1:0] kind = ctrl[`GLC_C_KIND];
-  wire [    `GLC_CMD_W-1:0] cmd = ctrl[`GLC_C_CMD];
-  wire [         SEQ_W-1:0] seq = ctrl[`GLC_C_SEQ];
-  wire [     `GLC_VC_W-1:0] crd_vc = ctrl[`GLC_C_CRD_VC];
-  wire [         CRD_W-1:0] crd_cnt = ctrl[`GLC_C_CRD_CNT];
+  wire [     `GLC_CRC_W-1:0] crc_calc;
+  wire [    `GLC_CTRL_W-1:0] ctrl = rx_flit_reg[`GLC_FL_CTRL];
+  wire [                1:0] kind = ctrl[`GLC_C_KIND];
+  wire [     `GLC_CMD_W-1:0] cmd = ctrl[`GLC_C_CMD];
+  wire [          SEQ_W-1:0] seq = ctrl[`GLC_C_SEQ];
+  wire [      `GLC_VC_W-1:0] crd_vc = ctrl[`GLC_C_CRD_VC];
+  wire [          CRD_W-1:0] crd_cnt = ctrl[`GLC_C_CRD_CNT];
 
-  // CRC check
+  // CRC check ahead of the receive register
+  // The check uses part of the PHY input's port budget, so the router sees
+  // a registered CRC result instead of the CRC tree in its allocation path.
   glc_crc32 u_crc (
-      .data(rx_flit_reg[`GLC_FL_CRC_DATA]),
+      .data(phy_rx_flit[`GLC_FL_CRC_DATA]),
       .crc (crc_calc)
   );
 
-  wire crc_ok = (crc_calc == rx_flit_reg[`GLC_FL_CRC]);
+  wire crc_ok = (crc_calc == phy_rx_flit[`GLC_FL_CRC]);
   wire sync_cmd = (cmd == `GLC_CMD_INIT) || (cmd == `GLC_CMD_INIT_ACK);
-  wire good = rx_valid_reg && crc_ok && (synced_reg || sync_cmd);
+  wire good = rx_valid_reg && crc_ok_reg && (synced_reg || sync_cmd);
 
   // Sequence check
   // An offset of 1 to 127 is ahead of the expected flit. Everything else is
@@ -78,7 +85,10 @@ module glc_link_rx (
   assign rx_good = good;
   assign rx_cmd = cmd;
   assign rx_ack = ctrl[`GLC_C_ACK];
-  assign rx_crc_err = rx_valid_reg && !crc_ok;
+  assign rx_present = rx_valid_reg;
+  assign rx_idle = good && !is_payload;
+  assign rx_exchange = rx_flit_reg[`GLC_BEAT_W+:8];
+  assign rx_crc_err = rx_valid_reg && !crc_ok_reg;
   assign rx_gap = gap_seen && !gap_reg;
   assign rx_ack_out = expected_reg - 1'b1;
 
@@ -126,7 +136,8 @@ module glc_link_rx (
   end
 
   always @(posedge clk) begin
-    rx_flit_reg <= phy_rx_flit;
+    rx_flit_reg <= phy_rx_flit[`GLC_FL_CRC_DATA];
+    crc_ok_reg  <= crc_ok;
     crd_vc_reg  <= crd_vc_next;
     crd_num_reg <= crd_num_next;
   end

@@ -1,2 +1,3 @@
 rtl/link/glc_link_rx.v
 rtl/link/glc_link.v
+rtl/link/glc_link_stby.v

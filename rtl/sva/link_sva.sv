@@ -15,7 +15,16 @@ module glc_link_sva (
     input [`GLC_SEQ_W-1:0] unacked,
     input [1:0] hold_count_reg,
     input hold_push,
-    input hold_pop
+    input hold_pop,
+    input state_up,
+    input phy_sleep,
+    input phy_awake,
+    input phy_wake_out,
+    input ev_link_standby,
+    input rx_good,
+    input [`GLC_CMD_W-1:0] rx_cmd,
+    input stby_run,
+    input stby_settled
 );
 
   localparam SEQ_W = `GLC_SEQ_W;
@@ -91,20 +100,76 @@ module glc_link_sva (
   a_router_stall :
   assert property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[1]);
 
+  // Standby and wake
+  wire [`GLC_CMD_W-1:0] tx_cmd = tx_ctrl[`GLC_C_CMD];
+  wire rx_awake = rx_good && (rx_cmd == `GLC_CMD_AWAKE);
+
+  a_no_tx_asleep :
+  assert property (@(posedge clk) disable iff (!active) phy_tx_valid |-> $past(phy_awake));
+  a_no_payload_in_standby :
+  assert property (@(posedge clk) disable iff (!active) tx_payload |-> $past(
+      stby_run
+  ) && !phy_sleep);
+  a_cmd_idle_only :
+  assert property (@(posedge clk) disable iff (!active) tx_payload |-> tx_cmd == `GLC_CMD_NONE);
+  a_wake_held :
+  assert property (@(posedge clk) disable iff (!active) $fell(
+      phy_wake_out
+  ) |-> $past(
+      !state_up
+  ) || ($past(
+      rx_awake
+  ) && $past(
+      phy_wake_out, 2
+  )));
+  a_sleep_until_down :
+  assert property (@(posedge clk) disable iff (!active) $fell(
+      phy_sleep
+  ) |-> $past(
+      !state_up
+  ) || $past(
+      !phy_awake
+  ));
+  a_no_wake_asleep :
+  assert property (@(posedge clk) disable iff (!active) !(phy_sleep && phy_wake_out));
+  a_stby_entry :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      ev_link_standby
+  ) |-> $past(
+      stby_settled
+  ) && $past(
+      unacked == '0
+  ) && $past(
+      hold_count_reg == 2'd0
+  ));
+  a_stby_no_unacked :
+  assert property (@(posedge clk) disable iff (!active) ev_link_standby |-> unacked == '0);
+  a_stby_level :
+  assert property (@(posedge clk) disable iff (!active) ev_link_standby == phy_sleep);
+
 endmodule
 
 bind glc_link glc_link_sva u_link_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .link_clear    (link_clear),
-    .phy_tx_valid  (phy_tx_valid),
-    .phy_tx_flit   (phy_tx_flit),
-    .rtr_link_valid(rtr_link_valid),
-    .stall_reg     (stall_reg),
-    .send_new      (send_new),
-    .next_seq_reg  (next_seq_reg),
-    .unacked       (unacked),
-    .hold_count_reg(hold_count_reg),
-    .hold_push     (hold_push),
-    .hold_pop      (hold_pop)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .link_clear     (link_clear),
+    .phy_tx_valid   (phy_tx_valid),
+    .phy_tx_flit    (phy_tx_flit),
+    .rtr_link_valid (rtr_link_valid),
+    .stall_reg      (stall_reg),
+    .send_new       (send_new),
+    .next_seq_reg   (next_seq_reg),
+    .unacked        (unacked),
+    .hold_count_reg (hold_count_reg),
+    .hold_push      (hold_push),
+    .hold_pop       (hold_pop),
+    .state_up       (state_up),
+    .phy_sleep      (phy_sleep),
+    .phy_awake      (phy_awake),
+    .phy_wake_out   (phy_wake_out),
+    .ev_link_standby(ev_link_standby),
+    .rx_good        (rx_good),
+    .rx_cmd         (rx_cmd),
+    .stby_run       (stby_run),
+    .stby_settled   (stby_settled)
 );

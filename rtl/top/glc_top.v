@@ -115,6 +115,9 @@ module glc_top (
   wire                          rtr_idle;
   wire [                NL-1:0] link_idle;
 
+  // Standby allowed on every link until the power manager drives it
+  wire [                NL-1:0] pm_link_stby_allow = {NL{1'b1}};
+
   // Configuration
   wire [    2*`GLC_NSOCK*3-1:0] cfg_route_own;
   wire [ NL*2*`GLC_NSOCK*3-1:0] cfg_route_nbr;
@@ -904,6 +907,7 @@ module glc_top (
           .cfg_replay_timeout (cfg_replay_timeout),
           .cfg_replay_limit   (cfg_replay_limit),
           .cfg_stby_idle      (cfg_stby_idle),
+          .pm_link_stby_allow (pm_link_stby_allow[link]),
           .ev_link_tx_payload (ev_link_tx_payload[link]),
           .ev_link_tx_idle    (ev_link_tx_idle[link]),
           .ev_link_rx_payload (ev_link_rx_payload[link]),

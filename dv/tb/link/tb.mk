@@ -6,7 +6,7 @@ TESTS += test-link
 TB_LINK_DIR := $(BUILD)/tb_link
 TB_LINK_LISTS := rtl/common/common.f rtl/link/link.f rtl/sva/link.f
 TB_LINK_RTL := $(shell cat $(TB_LINK_LISTS) 2>/dev/null)
-TB_LINK_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+TB_LINK_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -O1 --threads 1 -Wno-fatal -Irtl --top-module glc_link -LDFLAGS -lz
 
 $(TB_LINK_DIR)/full/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
@@ -25,3 +25,11 @@ $(TB_LINK_DIR)/pnr/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RT
 test-link: $(TB_LINK_DIR)/full/tb_link $(TB_LINK_DIR)/pnr/tb_link
 	$(TB_LINK_DIR)/full/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
 	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+
+# The long run (DR7): a busy link pair at a bit error rate of 1e-6 for more
+# than a million cycles and a longer standby run with bit errors, outside
+# make test
+.PHONY: test-link-long
+test-link-long: $(TB_LINK_DIR)/full/tb_link $(TB_LINK_DIR)/pnr/tb_link
+	$(TB_LINK_DIR)/full/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) --long
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) --long

@@ -34,6 +34,10 @@ const int kRouterWords = 10;
 const int kKindIdle = 0;
 const int kKindPayload = 1;
 const int kCmdReplay = 1;
+const int kCmdStbyReq = 2;
+const int kCmdStbyAck = 3;
+const int kCmdStbyNak = 4;
+const int kCmdAwake = 5;
 const int kCmdInit = 6;
 const int kCmdInitAck = 7;
 
@@ -127,6 +131,7 @@ struct Phy {
   double ber = 0.0;
   std::function<bool(const Ctrl&, const Flit&)> force;
   std::deque<std::pair<bool, Flit>> line;
+  std::deque<bool> wake;
   uint64_t bits_to_error = UINT64_MAX;
   uint64_t corrupted = 0;
 
@@ -158,14 +163,44 @@ struct Phy {
     }
     line.emplace_back(valid, f);
   }
+  void push_wake(bool level) { wake.push_back(level); }
   void set_latency(int l) {
     latency = l;
     line.assign(latency, std::make_pair(false, Flit{}));
+    wake.assign(latency, false);
   }
-  // The flit pushed in cycle c is at the front in cycle c + latency
+  // The flit pushed in cycle c is at the front in cycle c + latency, and so
+  // is the wake level
   std::pair<bool, Flit> out() const { return line.front(); }
+  bool wake_out() const { return wake.front(); }
   void advance() {
     while (static_cast<int>(line.size()) > latency) line.pop_front();
+    while (static_cast<int>(wake.size()) > latency) wake.pop_front();
+  }
+};
+
+// Power state of one PHY end: asleep a few cycles after sleep is asked, and
+// awake again the wake latency after the request drops. A link reset does
+// not reset the PHY.
+struct PhyEnd {
+  int sleep_delay = 4;
+  int wake_delay = 16;
+  bool awake = true;
+  bool fault = false;  // drops awake on its own, for the link-down case
+  int timer = 0;
+  uint64_t asleep_cycles = 0;
+
+  bool out() const { return awake && !fault; }
+  void step(bool sleep) {
+    if (!awake) asleep_cycles++;
+    if (awake == !sleep) {
+      timer = 0;
+      return;
+    }
+    if (++timer >= (awake ? sleep_delay : wake_delay)) {
+      awake = !awake;
+      timer = 0;
+    }
   }
 };
 
@@ -178,6 +213,7 @@ struct Sender {
   bool second_due[kNumVc] = {};
   double load = 0.8;
   bool stop_new = false;
+  int inject = 0;  // one-flit packets to send even while stop_new is set
   bool valid[2] = {false, false};
   RouterFlit flit[2];
   FlitId id[2];
@@ -193,6 +229,7 @@ struct Sender {
       second_due[v] = false;
     }
     valid[0] = valid[1] = false;
+    inject = 0;
   }
 
   int shared_use() const {
@@ -206,6 +243,7 @@ struct Sender {
     return after <= kBufFlits - kNumVc * kVcReserve;
   }
   bool busy() const {
+    if (inject > 0) return true;
     for (int v = 0; v < kNumVc; v++)
       if (second_due[v]) return true;
     return valid[0] || valid[1];
@@ -228,6 +266,12 @@ struct Sender {
       pick = due[rand_below(due.size())];
       pos = 1;
       two = 1;
+    } else if (inject > 0) {
+      int v = static_cast<int>(rand_below(kNumVc));
+      if (!second_due[v] && may_start(v, 1)) {
+        pick = v;
+        inject--;
+      }
     } else if (!stop_new && chance(load)) {
       int v = static_cast<int>(rand_below(kNumVc));
       int n = chance(0.5) ? 2 : 1;
@@ -361,6 +405,36 @@ struct Bench {
   uint64_t replay_cmd_cycle[2] = {0, 0};
   uint64_t replayed_tx_cycle[2] = {0, 0};
 
+  // PHY power state and standby model, per side
+  PhyEnd end[2];
+  int stby_idle[2] = {256, 256};
+  bool allow[2] = {true, true};
+  std::pair<bool, Flit> rx_in[2];
+  bool drove_awake[2] = {true, true};
+  bool drove_awake_prev[2] = {true, true};
+  bool sleep_prev[2] = {false, false};
+  bool wake_prev[2] = {false, false};
+  bool awake_proof[2] = {false, false};
+  uint64_t wake_rise[2] = {0, 0};
+  uint64_t sleeps[2] = {0, 0};
+  uint64_t wakes[2] = {0, 0};
+  uint64_t standby_cycles[2] = {0, 0};
+  uint64_t cmd_sent[2][8] = {};
+  uint64_t lost_asleep = 0;
+  uint64_t first_req_cycle[2] = {0, 0};
+  int xnum_sent[2] = {0, 0};
+  // Counts that side s owes its partner: frees given by the router model and
+  // flits passed to it, against the last values sent on the wire and in how
+  // many flits in a row
+  uint32_t frees_given[2][kNumVc] = {};
+  uint32_t frees_before[2][kNumVc] = {};
+  uint32_t crd_last[2][kNumVc] = {};
+  int crd_streak[2][kNumVc] = {};
+  uint64_t taken_count[2] = {0, 0};
+  uint64_t taken_before[2] = {0, 0};
+  int ack_last[2] = {0, 0};
+  int ack_streak[2] = {0, 0};
+
   explicit Bench(VerilatedContext* c) : ctx(c) {
     for (int s = 0; s < 2; s++) {
       dut[s] = std::make_unique<Vglc_link>(ctx, s ? "b" : "a");
@@ -382,6 +456,15 @@ struct Bench {
     new_seen[s] = false;
     seen_up[s] = false;
     rx_synced[1 - s] = false;
+    for (int v = 0; v < kNumVc; v++) {
+      frees_given[s][v] = frees_before[s][v] = crd_last[s][v] = 0;
+      crd_streak[s][v] = 0;
+    }
+    taken_count[s] = taken_before[s] = 0;
+    ack_last[s] = 255;
+    ack_streak[s] = 0;
+    awake_proof[s] = false;
+    sleep_prev[s] = wake_prev[s] = false;
   }
 
   void drive(int s) {
@@ -391,22 +474,37 @@ struct Bench {
     d.cfg_link_failed = 0;
     d.cfg_replay_timeout = timeout;
     d.cfg_replay_limit = limit[s];
-    d.cfg_stby_idle = 256;
-    d.phy_awake = 1;
-    d.phy_wake_in = 0;
+    d.cfg_stby_idle = stby_idle[s];
+    d.pm_link_stby_allow = allow[s];
+    d.phy_awake = end[s].out();
+    drove_awake[s] = end[s].out();
+    d.phy_wake_in = phy[1 - s].wake_out();
+    // A sleeping PHY drops what arrives
     auto in = phy[1 - s].out();
+    if (in.first && !end[s].out()) {
+      in.first = false;
+      // A flit hit by a bit error may read as payload, so only good ones count
+      if (decode(in.second).kind == kKindPayload && crc_good(in.second) && !end[s].fault) {
+        lost_asleep++;
+        CHECK(false, "a payload flit from side %d reached side %d's sleeping PHY", 1 - s, s);
+      }
+    }
+    rx_in[s] = in;
     d.phy_rx_valid = in.first;
     for (int i = 0; i < kFlitWords; i++) d.phy_rx_flit[i] = in.second[i];
     d.rtr_link_valid = snd[s].valid[1];
     for (int i = 0; i < kRouterWords; i++) d.rtr_link_flit[i] = snd[s].flit[1][i];
     int fv = rst[s] ? -1 : rcv[s].free_due();
+    for (int v = 0; v < kNumVc; v++) frees_before[s][v] = frees_given[s][v];
+    taken_before[s] = taken_count[s];
+    if (fv >= 0) frees_given[s][fv] = (frees_given[s][fv] + 1) & 0xff;
     d.rtr_link_free_valid = fv >= 0;
     d.rtr_link_free_vc = fv >= 0 ? fv : 0;
   }
 
   // What reached side s's PHY pins this cycle
   void observe_rx(int s) {
-    auto in = phy[1 - s].out();
+    auto in = rx_in[s];
     if (!in.first || rst[s] || !en[s]) return;
     const Flit& f = in.second;
     if (!crc_good(f)) {
@@ -415,6 +513,13 @@ struct Bench {
       return;
     }
     Ctrl c = decode(f);
+    if (trace && c.kind == kKindIdle && c.cmd >= kCmdStbyReq && c.cmd <= kCmdAwake)
+      std::printf("trace %" PRIu64 " side %d receives command %d\n", cycle, s, c.cmd);
+    // An AWAKE counts as proof only if it arrives while wake is out and
+    // echoes the exchange number that this side sends
+    if (c.kind == kKindIdle && c.cmd == kCmdAwake && dut[s]->phy_wake_out &&
+        static_cast<int>((f[8] >> 4) & 0xf) == xnum_sent[s])
+      awake_proof[s] = true;
     if (c.kind == kKindPayload) {
       delivered[s][key_of(f)] = cycle;
     }
@@ -446,12 +551,41 @@ struct Bench {
     if (rst[s] && was_rst[s]) CHECK(!valid, "side %d sends while in reset", s);
     was_rst[s] = rst[s];
     if (rst[s]) valid = false;
+    if (valid) CHECK(drove_awake_prev[s], "side %d sent a flit although its PHY was asleep", s);
+    if (valid && !end[s].out()) {
+      CHECK(decode(f).kind != kKindPayload || end[s].fault, "side %d sent a payload flit into its sleeping PHY", s);
+      valid = false;
+    }
+    if (!rst[s]) observe_standby(s);
     if (valid) {
       CHECK(crc_good(f), "side %d sent a flit with a bad CRC", s);
       Ctrl c = decode(f);
+      if (c.kind == kKindPayload) CHECK(c.cmd == 0, "side %d sent command %d in a payload flit", s, c.cmd);
+      if (c.kind == kKindIdle) {
+        bool zero = (f[8] & ~0xffu) == 0 && f[9] == 0;
+        for (int i = 0; i < 8; i++) zero = zero && f[i] == 0;
+        CHECK(zero, "side %d sent an idle flit with more than the exchange numbers in its payload and header", s);
+        xnum_sent[s] = static_cast<int>(f[8] & 0xf);
+        cmd_sent[s][c.cmd]++;
+        if (c.cmd == kCmdStbyReq && first_req_cycle[s] == 0) first_req_cycle[s] = cycle;
+      }
+      // Counts carried to the partner
+      if (c.crd_cnt == static_cast<int>(crd_last[s][c.crd_vc])) {
+        crd_streak[s][c.crd_vc]++;
+      } else {
+        crd_last[s][c.crd_vc] = c.crd_cnt;
+        crd_streak[s][c.crd_vc] = 1;
+      }
+      if (c.ack == ack_last[s]) {
+        ack_streak[s]++;
+      } else {
+        ack_last[s] = c.ack;
+        ack_streak[s] = 1;
+      }
       if (trace && c.kind == kKindIdle && c.cmd != 0)
         std::printf("trace %" PRIu64 " side %d sends command %d\n", cycle, s, c.cmd);
       if (c.kind == kKindPayload) {
+        if (trace) std::printf("trace %" PRIu64 " side %d sends payload %d\n", cycle, s, c.seq);
         st.payload_tx++;
         if (!new_seen[s] || c.seq == ((last_new_seq[s] + 1) & 0xff)) {
           if (new_seen[s] || c.seq == 0) {
@@ -485,6 +619,42 @@ struct Bench {
     phy[s].push(valid, f);
   }
 
+  // Standby entry and wake rules, from the specification
+  void observe_standby(int s) {
+    Vglc_link& d = *dut[s];
+    bool sleep = d.phy_sleep;
+    bool wake = d.phy_wake_out;
+    CHECK(static_cast<bool>(d.ev_link_standby) == sleep, "side %d: standby event %d with phy_sleep %d", s,
+          d.ev_link_standby, sleep);
+    if (sleep) standby_cycles[s]++;
+    if (sleep && !sleep_prev[s]) {
+      sleeps[s]++;
+      if (trace) std::printf("trace %" PRIu64 " side %d sleeps\n", cycle, s);
+      CHECK(new_seq[s] == acked[s], "side %d entered standby with %" PRIu64 " flits unacknowledged", s,
+            new_seq[s] - acked[s]);
+      int ack_now = static_cast<int>((taken_before[s] + 255) & 0xff);
+      CHECK(ack_last[s] == ack_now && ack_streak[s] >= 2,
+            "side %d entered standby owing its ack %d (last sent %d in %d flits)", s, ack_now, ack_last[s],
+            ack_streak[s]);
+      for (int v = 0; v < kNumVc; v++)
+        CHECK(crd_last[s][v] == frees_before[s][v] && crd_streak[s][v] >= 2,
+              "side %d entered standby owing VC %d credits: count %u, last sent %u in %d flits", s, v,
+              frees_before[s][v], crd_last[s][v], crd_streak[s][v]);
+      CHECK(allow[s], "side %d entered standby while not allowed", s);
+    }
+    if (wake && !wake_prev[s]) {
+      wakes[s]++;
+      wake_rise[s] = cycle;
+      awake_proof[s] = false;
+      if (trace) std::printf("trace %" PRIu64 " side %d raises wake\n", cycle, s);
+    }
+    if (!wake && wake_prev[s] && !d.ev_link_down)
+      CHECK(awake_proof[s], "side %d dropped wake raised at %" PRIu64 " without a good AWAKE", s, wake_rise[s]);
+    CHECK(!(wake && sleep), "side %d raised wake while asking its PHY to sleep", s);
+    sleep_prev[s] = sleep;
+    wake_prev[s] = wake;
+  }
+
   void observe_router(int s) {
     Vglc_link& d = *dut[s];
     if (rst[s]) return;
@@ -504,6 +674,7 @@ struct Bench {
         delivered[s].erase(it);
       }
       rcv[s].take(f);
+      taken_count[s]++;
     }
     if (d.link_rtr_crd_valid) snd[s].credit(d.link_rtr_crd_vc, d.link_rtr_crd_num);
     if (d.ev_link_crc_err) crc_ev[s]++;
@@ -532,11 +703,19 @@ struct Bench {
       bool stall = rst[s] || dut[s]->link_rtr_stall;
       snd[s].step(stall);
     }
+    bool sleep_req[2], wake_pin[2];
     for (int s = 0; s < 2; s++) {
+      sleep_req[s] = !rst[s] && dut[s]->phy_sleep;
+      wake_pin[s] = !rst[s] && dut[s]->phy_wake_out;
       dut[s]->clk = 1;
       dut[s]->eval();
     }
-    for (int s = 0; s < 2; s++) phy[s].advance();
+    for (int s = 0; s < 2; s++) {
+      end[s].step(sleep_req[s]);
+      phy[s].push_wake(wake_pin[s]);
+      drove_awake_prev[s] = drove_awake[s];
+      phy[s].advance();
+    }
     cycle++;
     ctx->timeInc(1);
   }
@@ -575,6 +754,18 @@ struct Bench {
     return true;
   }
 
+  // Drain and stay idle, or start traffic again
+  void quiesce(const char* phase, uint64_t limit_cycles) {
+    drain(phase, limit_cycles);
+    snd[0].stop_new = snd[1].stop_new = true;
+  }
+  void traffic(double load) {
+    for (int s = 0; s < 2; s++) {
+      snd[s].load = load;
+      snd[s].stop_new = false;
+    }
+  }
+
   void run(uint64_t n) {
     for (uint64_t i = 0; i < n; i++) tick();
   }
@@ -603,6 +794,54 @@ struct Bench {
     return true;
   }
 
+  // Standby helpers
+  bool both_asleep() const {
+    return dut[0]->phy_sleep && dut[1]->phy_sleep && !end[0].awake && !end[1].awake;
+  }
+
+  // From the last activity: the settle flits and the idle timer, the request
+  // and its answer across the cable, and the requester's PHY going to sleep
+  // before its partner sees the flits stop. A crossing request or a refusal
+  // can cost one more round.
+  uint64_t standby_bound() const {
+    int idle = std::max(stby_idle[0], stby_idle[1]);
+    int rt = phy[0].latency + phy[1].latency;
+    return idle + 16 + 2 * rt + end[0].sleep_delay + end[1].sleep_delay + 40;
+  }
+
+  bool reach_standby(const char* phase, uint64_t limit) {
+    uint64_t start = cycle;
+    while (!both_asleep()) {
+      if (cycle - start > limit) {
+        CHECK(false, "%s: not in standby %" PRIu64 " cycles after the link went idle (sleep %d %d, wake %d %d)", phase,
+              limit, dut[0]->phy_sleep, dut[1]->phy_sleep, dut[0]->phy_wake_out, dut[1]->phy_wake_out);
+        return false;
+      }
+      tick();
+    }
+    return true;
+  }
+
+  // Idle window: both sides stay in standby for every cycle of it
+  void stay_asleep(const char* phase, uint64_t n) {
+    uint64_t before[2] = {standby_cycles[0], standby_cycles[1]};
+    run(n);
+    for (int s = 0; s < 2; s++)
+      CHECK(standby_cycles[s] - before[s] == n, "%s: side %d in standby %" PRIu64 " of %" PRIu64 " idle cycles", phase,
+            s, standby_cycles[s] - before[s], n);
+  }
+
+  // Wait for side s to send its first STBY_REQ from now on
+  bool wait_request(int s, uint64_t limit) {
+    first_req_cycle[s] = 0;
+    uint64_t start = cycle;
+    while (first_req_cycle[s] == 0) {
+      if (cycle - start > limit) return false;
+      tick();
+    }
+    return true;
+  }
+
   void check_crc_events(const char* phase) {
     for (int s = 0; s < 2; s++)
       CHECK(crc_ev[s] == bad_in[s], "%s: side %d counted %" PRIu64 " CRC errors for %" PRIu64 " bad flits", phase, s,
@@ -618,8 +857,11 @@ int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   uint64_t seed = 1;
-  for (int i = 1; i < argc; i++)
+  bool long_run = false;
+  for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[i + 1], nullptr, 0);
+    if (!std::strcmp(argv[i], "--long")) long_run = true;
+  }
   rng.seed(seed);
   std::printf("link pair test, seed %" PRIu64 ", replay buffer %d flits\n", seed, kBufFlits);
 
@@ -826,7 +1068,7 @@ int main(int argc, char** argv) {
   b.phy[0].set_ber(1e-6);
   b.phy[1].set_ber(1e-6);
   b.snd[0].load = b.snd[1].load = 0.9;
-  b.run(400000);
+  b.run(long_run ? 1200000 : 400000);
   uint64_t ber_hits[2] = {b.phy[0].corrupted, b.phy[1].corrupted};
   b.phy[0].set_ber(0);
   b.phy[1].set_ber(0);
@@ -919,6 +1161,299 @@ int main(int argc, char** argv) {
   b.drain("reset in traffic", 20000);
   b.check_crc_events("all");
   phase_done("reset in traffic");
+
+  // Standby: bursts and idle windows, both sides reach standby within the
+  // bound, stay there while idle, and wake for the next burst
+  b.stby_idle[0] = b.stby_idle[1] = 64;
+  uint64_t wake_max = 0;
+  for (int round = 0; round < 6; round++) {
+    b.set_latency(random_latency(), random_latency());
+    for (int s = 0; s < 2; s++) b.end[s].wake_delay = 4 + static_cast<int>(rand_below(29));
+    b.reset_both(3);
+    CHECK(b.wait_up(4000), "training before standby did not finish");
+    for (int burst = 0; burst < 4; burst++) {
+      b.traffic(0.3 + 0.6 * chance(0.5));
+      b.run(200 + rand_below(1500));
+      b.quiesce("standby burst", 30000);
+      if (!b.reach_standby("standby", b.standby_bound())) break;
+      b.stay_asleep("standby", 100 + rand_below(900));
+      // One side wakes the link for a single packet
+      int s = static_cast<int>(rand_below(2));
+      uint64_t taken = b.rcv[1 - s].epoch_taken;
+      uint64_t begin = cycle;
+      b.snd[s].inject = 1;
+      while (b.rcv[1 - s].epoch_taken == taken && cycle - begin < 2000) b.tick();
+      uint64_t wake = cycle - begin;
+      uint64_t bound = b.end[s].wake_delay + b.end[1 - s].wake_delay + 2 * b.phy[s].latency +
+                       b.phy[1 - s].latency + 24;
+      CHECK(wake <= bound, "a flit offered to a sleeping link reached the partner after %" PRIu64 " cycles, bound %" PRIu64,
+            wake, bound);
+      wake_max = std::max(wake_max, wake);
+    }
+    b.quiesce("standby", 30000);
+  }
+  std::printf("  sleeps %" PRIu64 " + %" PRIu64 ", wakes %" PRIu64 " + %" PRIu64 ", slowest wake %" PRIu64 " cycles\n",
+              b.sleeps[0], b.sleeps[1], b.wakes[0], b.wakes[1], wake_max);
+  CHECK(b.sleeps[0] > 0 && b.sleeps[1] > 0 && b.wakes[0] + b.wakes[1] > 0, "standby was never entered and left");
+  phase_done("standby and wake");
+
+  // Standby commands lost (DR6): first every standby and wake command flit
+  // with even odds, then the first three of each kind in every exchange
+  {
+    uint64_t hits[8] = {};
+    for (int s = 0; s < 2; s++)
+      b.phy[s].force = [&](const Ctrl& c, const Flit&) {
+        bool hit = c.kind == kKindIdle && c.cmd >= kCmdStbyReq && c.cmd <= kCmdAwake && chance(0.5);
+        if (hit) hits[c.cmd]++;
+        return hit;
+      };
+    for (int round = 0; round < 30; round++) {
+      if (round % 10 == 0) {
+        b.set_latency(random_latency(), random_latency());
+        b.reset_both(3);
+        CHECK(b.wait_up(4000), "training did not finish");
+      }
+      b.traffic(0.5);
+      b.run(100 + rand_below(600));
+      b.quiesce("lost commands", 30000);
+      b.reach_standby("lost commands", 4 * b.standby_bound());
+      b.run(rand_below(300));
+      b.snd[rand_below(2)].inject = 1 + static_cast<int>(rand_below(3));
+      // Sometimes wake in the middle of the next handshake
+      if (chance(0.5)) {
+        b.quiesce("lost commands", 30000);
+        b.wait_request(0, 4 * b.standby_bound());
+        b.run(rand_below(2 * (b.phy[0].latency + b.phy[1].latency)));
+        b.snd[rand_below(2)].inject = 1;
+      }
+    }
+    b.quiesce("lost commands", 30000);
+    std::printf("  lost with even odds: STBY_REQ %" PRIu64 ", STBY_ACK %" PRIu64 ", STBY_NAK %" PRIu64
+                ", AWAKE %" PRIu64 "\n",
+                hits[kCmdStbyReq], hits[kCmdStbyAck], hits[kCmdStbyNak], hits[kCmdAwake]);
+    CHECK(hits[kCmdStbyReq] > 0 && hits[kCmdStbyAck] > 0 && hits[kCmdAwake] > 0,
+          "a standby or wake command was never hit");
+
+    // The first three flits of one command kind in each exchange are lost.
+    // STBY_NAK needs a side that refuses, so side b is not allowed standby.
+    const int kinds[4] = {kCmdStbyReq, kCmdStbyAck, kCmdAwake, kCmdStbyNak};
+    for (int kind : kinds) {
+      int lost = 0;
+      uint64_t kind_hits = 0;
+      b.allow[1] = kind != kCmdStbyNak;
+      for (int s = 0; s < 2; s++)
+        b.phy[s].force = [&, kind](const Ctrl& c, const Flit&) {
+          bool hit = c.kind == kKindIdle && c.cmd == kind && lost < 3;
+          if (hit) {
+            lost++;
+            kind_hits++;
+          }
+          return hit;
+        };
+      for (int round = 0; round < 6; round++) {
+        lost = 0;
+        b.traffic(0.5);
+        b.run(300);
+        b.quiesce("first commands lost", 30000);
+        lost = 0;
+        if (kind == kCmdStbyNak) {
+          uint64_t naks = b.cmd_sent[1][kCmdStbyNak];
+          uint64_t sleeps = b.sleeps[0] + b.sleeps[1];
+          b.run(3 * b.standby_bound());
+          CHECK(b.cmd_sent[1][kCmdStbyNak] > naks, "side b, not allowed standby, did not refuse");
+          CHECK(b.sleeps[0] + b.sleeps[1] == sleeps, "standby entered while side b was not allowed it");
+        } else {
+          b.reach_standby("first commands lost", 2 * b.standby_bound());
+          b.run(rand_below(200));
+          lost = 0;
+          b.snd[rand_below(2)].inject = 2;
+        }
+      }
+      b.quiesce("first commands lost", 30000);
+      CHECK(kind_hits >= 3, "command %d was hit only %" PRIu64 " times", kind, kind_hits);
+    }
+    for (int s = 0; s < 2; s++) b.phy[s].force = nullptr;
+    b.allow[1] = true;
+    b.check_crc_events("lost commands");
+    phase_done("standby commands lost");
+  }
+
+  // Wake racing the standby handshake (R5): side a asks for standby, and at
+  // a range of offsets after its first STBY_REQ a packet arrives at side a,
+  // side b or both
+  {
+    const int pairs[5][2] = {{8, 8}, {8, 48}, {48, 8}, {24, 33}, {48, 48}};
+    int races = 0;
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    for (const auto& pr : pairs) {
+      b.set_latency(pr[0], pr[1]);
+      for (int s = 0; s < 2; s++) b.end[s].wake_delay = 4 + static_cast<int>(rand_below(29));
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before the wake races did not finish");
+      int span = 2 * (pr[0] + pr[1]) + b.end[0].sleep_delay + b.end[1].sleep_delay + 24;
+      int step = std::max(1, span / 30);
+      for (int offset = 0; offset <= span; offset += step) {
+        int who = races % 3;
+        b.traffic(0.5);
+        b.run(50);
+        // The request may already go out in the last cycles of the drain
+        b.first_req_cycle[0] = 0;
+        b.quiesce("wake race", 30000);
+        uint64_t begin = cycle;
+        while (b.first_req_cycle[0] == 0 && cycle - begin < 2 * b.standby_bound()) b.tick();
+        if (b.first_req_cycle[0] == 0) {
+          CHECK(false, "side a never asked for standby");
+          break;
+        }
+        while (cycle < b.first_req_cycle[0] + offset) b.tick();
+        if (who != 1) b.snd[0].inject = 1;
+        if (who != 0) b.snd[1].inject = 1;
+        b.quiesce("wake race", 30000);
+        races++;
+      }
+    }
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    std::printf("  %d races, payload flits lost to a sleeping PHY %" PRIu64 "\n", races, b.lost_asleep);
+    phase_done("wake races");
+  }
+
+  // Standby asked for while acks and credits are owed: side b's router frees
+  // its buffer slowly, so side a asks while side b still returns credits
+  {
+    uint64_t naks = b.cmd_sent[1][kCmdStbyNak];
+    uint64_t sleeps = b.sleeps[0] + b.sleeps[1];
+    b.stby_idle[0] = b.stby_idle[1] = 1;
+    b.rcv[1].max_delay = 600;
+    b.rcv[0].max_delay = 4;
+    for (int round = 0; round < 6; round++) {
+      b.traffic(0.2);
+      b.snd[0].load = 1.0;
+      b.run(600);
+      b.quiesce("owed credits", 60000);
+    }
+    b.reach_standby("owed credits", 4 * b.standby_bound());
+    std::printf("  refusals %" PRIu64 ", sleeps %" PRIu64 "\n", b.cmd_sent[1][kCmdStbyNak] - naks,
+                b.sleeps[0] + b.sleeps[1] - sleeps);
+    CHECK(b.cmd_sent[1][kCmdStbyNak] > naks, "side b never refused standby while owing credits");
+    CHECK(b.sleeps[0] + b.sleeps[1] > sleeps, "no standby after the owed credits were returned");
+    b.rcv[0].max_delay = b.rcv[1].max_delay = 8;
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    phase_done("owed acks and credits");
+  }
+
+  // Both sides wake at once, at small offsets, and with flits queued at
+  // both ends during the wake
+  {
+    for (int round = 0; round < 12; round++) {
+      b.reach_standby("both wake", 2 * b.standby_bound());
+      int apart = round < 4 ? 0 : static_cast<int>(rand_below(b.phy[0].latency + 4));
+      int first = static_cast<int>(rand_below(2));
+      int queued = round >= 8 ? 20 : 1;
+      b.snd[first].inject = queued;
+      b.run(apart);
+      b.snd[1 - first].inject = queued;
+      b.quiesce("both wake", 30000);
+    }
+    CHECK(b.wakes[0] > 0 && b.wakes[1] > 0, "the sides never both raised wake");
+    phase_done("both sides wake");
+  }
+
+  // A CRC error on the first flit after wake: the first flit that the woken
+  // side sends, then the first payload flit of the waking side
+  {
+    for (int round = 0; round < 8; round++) {
+      b.reach_standby("first flit", 2 * b.standby_bound());
+      int s = static_cast<int>(rand_below(2));
+      bool payload_only = round % 2;
+      bool armed = true;
+      b.phy[payload_only ? s : 1 - s].force = [&, payload_only](const Ctrl& c, const Flit&) {
+        bool hit = armed && (!payload_only || c.kind == kKindPayload);
+        if (hit) armed = false;
+        return hit;
+      };
+      b.snd[s].inject = 3;
+      b.quiesce("first flit", 30000);
+      CHECK(!armed, "no flit was hit after the wake");
+      b.phy[0].force = b.phy[1].force = nullptr;
+    }
+    b.check_crc_events("first flit");
+    phase_done("error after wake");
+  }
+
+  // Reset in standby and in the middle of a wake, with a packet offered in
+  // the first cycle after reset
+  {
+    for (int round = 0; round < 8; round++) {
+      b.reach_standby("reset", 2 * b.standby_bound());
+      if (round % 2) {
+        b.snd[rand_below(2)].inject = 1;
+        b.run(rand_below(b.end[0].wake_delay + b.phy[0].latency + b.phy[1].latency + 8));
+      }
+      b.reset_both(2 + static_cast<int>(rand_below(3)));
+      b.snd[0].inject = 1;
+      b.snd[1].inject = 1;
+      CHECK(b.wait_up(4000), "training after a reset in standby did not finish");
+      b.quiesce("reset in standby", 30000);
+    }
+    phase_done("reset in standby");
+  }
+
+  // Not allowed standby: side b neither asks nor agrees
+  {
+    b.allow[1] = false;
+    b.reset_both(3);
+    CHECK(b.wait_up(4000), "training did not finish");
+    uint64_t sleeps = b.sleeps[0] + b.sleeps[1];
+    uint64_t reqs = b.cmd_sent[1][kCmdStbyReq];
+    uint64_t naks = b.cmd_sent[1][kCmdStbyNak];
+    b.run(4000);
+    CHECK(b.sleeps[0] + b.sleeps[1] == sleeps, "standby entered while side b was not allowed it");
+    CHECK(b.cmd_sent[1][kCmdStbyReq] == reqs, "side b asked for standby while not allowed");
+    CHECK(b.cmd_sent[1][kCmdStbyNak] > naks, "side b did not refuse side a's requests");
+    b.allow[1] = true;
+    b.reach_standby("allowed again", b.standby_bound());
+    phase_done("standby not allowed");
+  }
+
+  // The PHY drops awake while the link is up and not asked to sleep
+  {
+    b.stby_idle[0] = b.stby_idle[1] = 0;
+    b.traffic(0.5);
+    b.run(500);
+    b.errors_expected = true;
+    b.err_code_seen[0] = 0;
+    b.end[0].fault = true;
+    b.run(8);
+    CHECK(b.err_code_seen[0] == 10, "side a logged code %d instead of 10", b.err_code_seen[0]);
+    CHECK(b.dut[0]->ev_link_down, "side a is not down after its PHY dropped awake");
+    b.end[0].fault = false;
+    b.traffic(0.8);
+    b.reset_both(3);
+    b.errors_expected = false;
+    CHECK(b.wait_up(4000), "training after the PHY fault did not finish");
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    phase_done("awake lost");
+  }
+
+  // Bursts and standby at a bit error rate, so errors meet the standby
+  // commands and the first flits after wake
+  {
+    b.phy[0].set_ber(2e-5);
+    b.phy[1].set_ber(2e-5);
+    uint64_t until = cycle + (long_run ? 500000 : 120000);
+    while (cycle < until) {
+      b.traffic(chance(0.5) ? 0.9 : 0.2);
+      b.run(200 + rand_below(3000));
+      b.snd[0].stop_new = b.snd[1].stop_new = true;
+      b.run(rand_below(3 * b.standby_bound()));
+    }
+    b.phy[0].set_ber(0);
+    b.phy[1].set_ber(0);
+    b.quiesce("standby with bit errors", 30000);
+    for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down", s);
+    phase_done("standby with bit errors");
+  }
 
   std::printf("receive pins to router: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.rx_lat_min,
               clean.rx_lat_max, clean.rx_lat_n ? double(clean.rx_lat_sum) / clean.rx_lat_n : 0.0);

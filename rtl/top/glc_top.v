@@ -122,6 +122,8 @@ module glc_top (
   wire                          msg_clk;
   wire                          rtr_clk;
   wire [                NL-1:0] link_clk;
+
+  // Idle
   wire                          sp_idle;
   wire                          rt_idle;
   wire                          ht_idle;
@@ -921,6 +923,7 @@ module glc_top (
           .cfg_replay_timeout (cfg_replay_timeout),
           .cfg_replay_limit   (cfg_replay_limit),
           .cfg_stby_idle      (cfg_stby_idle),
+          .pm_link_stby_allow (pm_link_stby_allow[link]),
           .ev_link_tx_payload (ev_link_tx_payload[link]),
           .ev_link_tx_idle    (ev_link_tx_idle[link]),
           .ev_link_rx_payload (ev_link_rx_payload[link]),

@@ -158,11 +158,11 @@ module glc_pm (
   assign arrive[`GLC_PM_MSG] = |msg_arrive;
   assign arrive[`GLC_PM_RTR] = |rtr_arrive;
 
-  // A link runs unless it sleeps in standby or is held off
+  // A link runs unless it sleeps with the router idle, or is held off
   genvar g;
   generate
     for (g = 0; g < NL; g = g + 1) begin : g_link
-      assign busy[`GLC_PM_LINK0+g]   = link_present[g] && !link_standby[g];
+      assign busy[`GLC_PM_LINK0+g]   = link_present[g] && (!link_standby[g] || !rtr_idle);
       assign arrive[`GLC_PM_LINK0+g] = |link_arrive[g*LIN_W+:LIN_W];
     end
   endgenerate

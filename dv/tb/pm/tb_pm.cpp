@@ -77,7 +77,8 @@ unsigned busyOf(const Inputs& in) {
   b |= (!in.msg) << kMsg;
   b |= (!in.rtr) << kRtr;
   for (int k = 0; k < kLinks; ++k) {
-    bool on = ((present(in) >> k) & 1) && !((in.standby >> k) & 1);
+    // A sleeping link needs its clock while the router may hold a flit for it
+    bool on = ((present(in) >> k) & 1) && (!((in.standby >> k) & 1) || !in.rtr);
     b |= unsigned(on) << (kLink0 + k);
   }
   return b;

@@ -9,18 +9,15 @@ HARNESS_SVA := $(foreach f,$(sort $(wildcard rtl/sva/*.f)),-f $(f))
 
 # Features that the design does not have yet print as "not built"
 HARNESS_PUSH_BUILT ?= 0
-HARNESS_STANDBY_BUILT ?= 0
-HARNESS_GATING_BUILT ?= 0
-HARNESS_CFLAGS := -O1 -std=c++17 -DGLC_PUSH_BUILT=$(HARNESS_PUSH_BUILT) \
-  -DGLC_STANDBY_BUILT=$(HARNESS_STANDBY_BUILT) -DGLC_GATING_BUILT=$(HARNESS_GATING_BUILT)
+HARNESS_CFLAGS := -O1 -std=c++17 -DGLC_PUSH_BUILT=$(HARNESS_PUSH_BUILT)
 
 .PHONY: harness
 PREBUILD += harness
 harness: $(HARNESS)
 
-$(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harness.mk
+$(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harness.mk dv/harness/public.vlt
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module glc_top -Irtl +incdir+rtl \
-	  -f $(RTL_F) $(HARNESS_SVA) --assert --x-assign unique --x-initial unique \
+	  dv/harness/public.vlt -f $(RTL_F) $(HARNESS_SVA) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(HARNESS_OBJ) -o glc_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -lz \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
@@ -33,11 +30,12 @@ harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 TESTS += test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
 TESTS += test-harness-standin
+TESTS += test-idle-power-short
 TESTS += test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 .PHONY: test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 .PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
-.PHONY: test-harness-standin
+.PHONY: test-harness-standin test-idle-power test-idle-power-short
 .PHONY: test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 test-plane2: $(HARNESS)
@@ -84,6 +82,15 @@ test-r2-upgrade: $(HARNESS)
 
 test-r3: $(HARNESS)
 	$(HARNESS) $(call harness_args,r3) --seed $(SEED)
+
+# The idle target: standby and clock-enable duty after a burst, then wake
+# and reset in standby. The full run takes minutes, so make test runs it
+# after a short burst.
+test-idle-power: $(HARNESS)
+	$(HARNESS) $(call harness_args,idle-power) --seed $(SEED)
+
+test-idle-power-short: $(HARNESS)
+	$(HARNESS) $(call harness_args,idle-power-short) --seed $(SEED)
 
 # The socket models and checkers against the stand-in bridge of dv/ref, with
 # no RTL in the loop: this checks the testbench, not the design

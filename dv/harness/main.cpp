@@ -118,8 +118,6 @@ int main(int argc, char** argv) {
   config.socket.readyLow = options.readyLow;
   config.standIn = options.standIn;
   config.pushBuilt = GLC_PUSH_BUILT;
-  config.standbyBuilt = GLC_STANDBY_BUILT;
-  config.gatingBuilt = GLC_GATING_BUILT;
   scenario->tune(config);
   if (options.maxCycles == 0) options.maxCycles = 200000 + options.steps * 4000;
 

@@ -4,6 +4,8 @@
 #include <algorithm>
 #include <cstring>
 
+#include "Vglc_top___024root.h"
+
 namespace glc {
 
 Plane::Plane(const PlaneConfig& config, Errors& errors)
@@ -45,6 +47,9 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     }
   }
   apb_.resize(config_.sockets);
+  enSeen_.assign(config_.sockets, {});
+  enRing_.assign(config_.sockets, {});
+  enWindow_.assign(config_.sockets, {});
 
   for (int i = 0; i < static_cast<int>(tops_.size()); ++i) {
     Vglc_top& t = *tops_[i];
@@ -139,6 +144,17 @@ void Plane::tick() {
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
     if (inReset && resetEdges_ >= 1) checkResetOutputs(i);
+    // Enabled cycles, counted like the UNITn_EN counters from the first
+    // cycle after reset
+    unsigned enables = unitEnables(i);
+    bool inWindow = cycle_ >= windowStart_ && cycle_ < windowEnd_;
+    for (int u = 0; u < kUnitCounters; ++u) {
+      bool on = (enables >> u) & 1;
+      if (inReset) enSeen_[i][u] = 0;
+      else enSeen_[i][u] += on;
+      if (inWindow) enWindow_[i][u] += on;
+    }
+    enRing_[i][cycle_ & 3] = enSeen_[i];
     sockets_[i]->sample(t, cycle_, inReset);
     samplePhy(i, inReset);
     ApbPort& port = apb_[i];
@@ -371,6 +387,92 @@ bool Plane::declareFailedLink() {
   return true;
 }
 
+const char* unitName(int unit) {
+  static const char* const names[kGatedUnits] = {"HT", "RT", "DIR", "MSG", "RTR", "LINK0", "LINK1", "LINK2"};
+  return unit < kGatedUnits ? names[unit] : "none";
+}
+
+unsigned Plane::unitEnables(int i) const {
+  if (standIn_) return 0;
+  return tops_[i]->rootp->glc_top__DOT__pm_unit_en;
+}
+
+// The duty figure counts the five unit enables and the links of the plane
+bool Plane::unitCounted(int unit) const {
+  if (unit < kUnitLink0) return true;
+  return unit < kGatedUnits && unit - kUnitLink0 < dim_;
+}
+
+// A link end is in standby when its design asks the PHY to sleep and the
+// PHY is asleep
+bool Plane::linkAsleep(int i, int k) const {
+  if (standIn_) return false;
+  return ((tops_[i]->phy_sleep >> k) & 1) && !ends_[i][k].awake();
+}
+
+bool Plane::allLinksAsleep() const {
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int k = 0; k < dim_; ++k) {
+      if (linkUsed(i, k) && !linkAsleep(i, k)) return false;
+    }
+  }
+  return true;
+}
+
+bool Plane::anyLinkWaking() const {
+  for (int i = 0; i < config_.sockets; ++i) {
+    if (standIn_) return false;
+    for (int k = 0; k < dim_; ++k) {
+      if (!linkUsed(i, k)) continue;
+      bool sleepPin = (tops_[i]->phy_sleep >> k) & 1;
+      if (((tops_[i]->phy_wake_out >> k) & 1) || (!sleepPin && !ends_[i][k].awake())) return true;
+    }
+  }
+  return false;
+}
+
+void Plane::powerWindow(uint64_t start, uint64_t end) {
+  windowStart_ = start;
+  windowEnd_ = end;
+  enWindow_.assign(config_.sockets, {});
+}
+
+double Plane::windowDuty(int i, int unit) const {
+  uint64_t cycles = windowEnd_ > windowStart_ ? windowEnd_ - windowStart_ : 0;
+  return cycles ? static_cast<double>(enWindow_[i][unit]) / cycles : 0.0;
+}
+
+// Mean of the counted enables of one instance over the window
+double Plane::instanceDuty(int i) const {
+  double sum = 0;
+  int counted = 0;
+  for (int u = 0; u < kGatedUnits; ++u) {
+    if (!unitCounted(u)) continue;
+    sum += windowDuty(i, u);
+    ++counted;
+  }
+  return counted ? sum / counted : 0.0;
+}
+
+// Each UNITn_EN counter against the enables seen at the pins of the power
+// manager. A read returns the count of the cycles up to two before its
+// setup cycle, the first cycle of the transfer.
+bool Plane::checkUnitCounters(int i, uint32_t* values) {
+  bool good = true;
+  for (int u = 0; u < kUnitCounters; ++u) {
+    uint64_t setup = cycle_;
+    uint64_t expected = enRing_[i][(setup - 2) & 3][u];
+    ApbResult r = apb(i, false, kRegUnitEn + 4 * u, 0);
+    if (!r.done || r.error || r.data != static_cast<uint32_t>(expected)) {
+      errors_.report(cycle_, "socket %d: UNIT%d_EN reads %u, the enable of %s was seen high %llu cycles", i, u,
+                     r.data, unitName(u), (unsigned long long)expected);
+      good = false;
+    }
+    if (values) values[u] = r.data;
+  }
+  return good;
+}
+
 double Plane::utilization(int socket, int link) const {
   const LinkCounts& c = lanes_[socket][link].counts;
   return c.cycles ? static_cast<double>(c.payload) / c.cycles : 0.0;
@@ -444,38 +546,47 @@ void Plane::report(bool power) {
   for (auto& entry : merged) latencyLine(entry.first, entry.second);
 
   std::printf("\nStandby residency\n");
-  if (!config_.standbyBuilt) {
-    std::printf("  not built\n");
-  } else {
-    for (int i = 0; i < config_.sockets; ++i) {
-      for (int k = 0; k < dim_; ++k) {
-        if (!linkUsed(i, k)) continue;
-        std::printf("  socket %d link %d: %.1f%% of %llu cycles asleep\n", i, k,
-                    100.0 * lanes_[i][k].counts.asleepCycles / std::max<uint64_t>(1, cycle_),
-                    (unsigned long long)cycle_);
-      }
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int k = 0; k < dim_; ++k) {
+      if (!linkUsed(i, k)) continue;
+      std::printf("  socket %d link %d: %.1f%% of %llu cycles asleep\n", i, k,
+                  100.0 * lanes_[i][k].counts.asleepCycles / std::max<uint64_t>(1, cycle_),
+                  (unsigned long long)cycle_);
     }
   }
 
-  std::printf("\nClock-enable duty per unit\n");
-  if (!config_.gatingBuilt) {
-    std::printf("  not built\n");
-  } else {
-    for (int i = 0; i < config_.sockets; ++i) {
-      ApbResult cycles = apb(i, false, kRegCycles, 0);
-      std::printf("  socket %d:", i);
-      for (int u = 0; u < 16; ++u) {
-        ApbResult enabled = apb(i, false, kRegUnitEn + 4 * u, 0);
-        std::printf(" %.1f%%", cycles.data ? 100.0 * enabled.data / cycles.data : 0.0);
-      }
-      std::printf("\n");
-    }
+  std::printf("\nClock-enable duty per unit, whole run (UNITn_EN over CYCLES, each counter checked)\n");
+  if (standIn_) {
+    std::printf("  not measured against the stand-in bridge\n");
+    return;
   }
-  if (power) {
-    std::printf("\nIdle after the last transaction (cycle %llu)\n",
-                (unsigned long long)lastActivity());
-    std::printf("  standby within 1,000 cycles: %s\n",
-                config_.standbyBuilt ? "see residency above" : "not built");
+  std::printf("  socket");
+  for (int u = 0; u < kGatedUnits; ++u) std::printf(" %6s", unitName(u));
+  std::printf("\n");
+  for (int i = 0; i < config_.sockets; ++i) {
+    uint32_t values[kUnitCounters] = {};
+    checkUnitCounters(i, values);
+    ApbResult cycles = apb(i, false, kRegCycles, 0);
+    std::printf("  %6d", i);
+    for (int u = 0; u < kGatedUnits; ++u) {
+      std::printf(" %5.1f%%", cycles.data ? 100.0 * values[u] / cycles.data : 0.0);
+    }
+    std::printf("\n");
+  }
+  if (power && windowEnd_ > windowStart_) {
+    std::printf("\nClock-enable duty in the idle window, cycles %llu to %llu\n", (unsigned long long)windowStart_,
+                (unsigned long long)windowEnd_);
+    std::printf("  socket");
+    for (int u = 0; u < kGatedUnits; ++u) std::printf(" %6s", unitName(u));
+    std::printf("  instance\n");
+    for (int i = 0; i < config_.sockets; ++i) {
+      std::printf("  %6d", i);
+      for (int u = 0; u < kGatedUnits; ++u) {
+        if (unitCounted(u)) std::printf(" %5.1f%%", 100.0 * windowDuty(i, u));
+        else std::printf(" %6s", "-");
+      }
+      std::printf("  %6.2f%%\n", 100.0 * instanceDuty(i));
+    }
   }
 }
 

@@ -1,6 +1,7 @@
 // One plane: bridge instances, their sockets and the PHYs between them
 #pragma once
 
+#include <array>
 #include <functional>
 #include <memory>
 #include <vector>
@@ -25,8 +26,6 @@ struct PlaneConfig {
   uint64_t txnBound = 20000;
   SocketConfig socket;
   bool pushBuilt = false;
-  bool standbyBuilt = false;
-  bool gatingBuilt = false;
   bool standIn = false;  // socket models against the stand-in bridge, no RTL
 };
 
@@ -42,9 +41,18 @@ enum Register : uint32_t {
   kRegHtShared = 0x01c,
   kRegErrInfo = 0x040,
   kRegRouteOwn = 0x080,  // set 0, set 1 at +4, neighbor k at 0x088 + 8k
+  kRegPmCfg = 0x058,
+  kRegPmStatus = 0x064,
+  kRegLinkStandby = 0x114,  // link k at +0x20 k
   kRegCycles = 0x178,
   kRegUnitEn = 0x180,
 };
+
+// Clock enables of the power manager, in the order of the UNITn_EN counters
+constexpr int kUnitCounters = 16;
+constexpr int kGatedUnits = 8;
+constexpr int kUnitLink0 = 5;
+const char* unitName(int unit);
 
 struct ApbResult {
   bool done = false;
@@ -90,6 +98,17 @@ class Plane {
   void finalChecks();
   void report(bool power);
 
+  // Power: clock enables as the harness sees them, standby at the PHYs
+  unsigned unitEnables(int i) const;
+  bool unitCounted(int unit) const;
+  bool linkAsleep(int i, int k) const;
+  bool allLinksAsleep() const;
+  bool anyLinkWaking() const;
+  void powerWindow(uint64_t start, uint64_t end);
+  double windowDuty(int i, int unit) const;
+  double instanceDuty(int i) const;
+  bool checkUnitCounters(int i, uint32_t* values = nullptr);
+
   static uint32_t routeWord(int owner, int set, int sockets, int failSocket, int failLink);
 
  private:
@@ -128,6 +147,13 @@ class Plane {
   bool measuring_ = false;
   uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0;
   uint64_t lastLinkActivity_ = 0;
+
+  // Enabled cycles per unit since the end of the last reset, kept for the
+  // last four cycles so that a counter read can be matched to its cycle
+  std::vector<std::array<uint64_t, kUnitCounters>> enSeen_;
+  std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> enRing_;
+  std::vector<std::array<uint64_t, kUnitCounters>> enWindow_;
+  uint64_t windowStart_ = 0, windowEnd_ = 0;
 };
 
 }  // namespace glc

@@ -63,21 +63,209 @@ class RandomShare : public Scenario {
   Rng rng_;
 };
 
-// Idle after a burst: the run goes on for a while once the burst is done
+// Idle after a burst. Once the burst is done, every link must be in
+// standby within 1,000 cycles of the last transaction, and the clock-enable
+// duty of every instance over the next 1,000 cycles must stay below 5%.
+// Then a single read wakes the plane, a second burst runs with every check
+// on, and the plane is reset once with its links in standby and once while
+// they wake, each time with a request in the first cycle after reset.
 class IdleAfterBurst : public RandomShare {
  public:
   using RandomShare::RandomShare;
+
   void tick(Plane& plane) override {
-    if (!burstDone_ && coresIdle(plane) && plane.quiet()) {
-      burstDone_ = true;
-      idleUntil_ = plane.cycle() + 3000;
+    uint64_t now = plane.cycle();
+    switch (phase_) {
+      case Phase::Burst:
+        if (coresIdle(plane) && plane.quiet()) {
+          burstEnd_ = now;
+          last_ = plane.lastActivity();
+          plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
+          phase_ = Phase::Idle;
+        }
+        break;
+      case Phase::Idle:
+        watchIdle(plane, now);
+        if (now >= last_ + kStandbyLimit + kWindow) {
+          std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
+          judgeIdle(plane);
+          startRead(plane, 0x5001);
+          phase_ = Phase::WakeRead;
+        }
+        break;
+      case Phase::WakeRead:
+        if (readDone(plane)) {
+          std::printf("first read after idle: %llu cycles from s_req to its completion (%d hops)\n",
+                      (unsigned long long)latency_, hops_);
+          startRead(plane, 0x5002);
+          phase_ = Phase::AwakeRead;
+        }
+        break;
+      case Phase::AwakeRead:
+        if (readDone(plane)) {
+          std::printf("a second read from the same home right after it: %llu cycles\n",
+                      (unsigned long long)latency_);
+          enqueueRandomShare(plane, rng_, std::max<uint64_t>(4, options_.steps / 4), 3);
+          phase_ = Phase::SecondBurst;
+        }
+        break;
+      case Phase::SecondBurst:
+        if (coresIdle(plane) && plane.quiet()) beginSettle(plane, Phase::ResetInStandby);
+        break;
+      case Phase::ResetInStandby:
+        if (settled(plane, now)) {
+          std::printf("plane reset with every link in standby at cycle %llu\n", (unsigned long long)now);
+          resetWithRequests(plane);
+          phase_ = Phase::AfterFirstReset;
+        }
+        break;
+      case Phase::AfterFirstReset:
+        if (coresIdle(plane) && plane.quiet()) beginSettle(plane, Phase::WakeForReset);
+        break;
+      case Phase::WakeForReset:
+        if (settled(plane, now)) {
+          startRead(plane, 0x5003);
+          wakeStart_ = now;
+          phase_ = Phase::ResetWhileWaking;
+        }
+        break;
+      case Phase::ResetWhileWaking:
+        if (plane.anyLinkWaking() || now > wakeStart_ + 400) {
+          if (!plane.anyLinkWaking()) {
+            plane.errors().report(now, "idle-after-burst: no link started to wake within 400 cycles of a read");
+          }
+          std::printf("plane reset while links wake at cycle %llu\n", (unsigned long long)now);
+          resetWithRequests(plane);
+          phase_ = Phase::AfterSecondReset;
+        }
+        break;
+      case Phase::AfterSecondReset:
+        if (coresIdle(plane) && plane.quiet()) phase_ = Phase::Done;
+        break;
+      case Phase::Done:
+        break;
     }
   }
-  bool done(Plane& plane) override { return burstDone_ && plane.cycle() >= idleUntil_; }
+
+  bool done(Plane&) override { return phase_ == Phase::Done; }
 
  private:
-  bool burstDone_ = false;
-  uint64_t idleUntil_ = 0;
+  enum class Phase {
+    Burst,
+    Idle,
+    WakeRead,
+    AwakeRead,
+    SecondBurst,
+    ResetInStandby,
+    AfterFirstReset,
+    WakeForReset,
+    ResetWhileWaking,
+    AfterSecondReset,
+    Done
+  };
+  static constexpr uint64_t kStandbyLimit = 1000;
+  static constexpr uint64_t kWindow = 1000;
+  static constexpr double kDutyLimit = 0.05;
+  static constexpr uint64_t kSettleLimit = 4000;
+  static constexpr uint64_t kTailLimit = 500;
+
+  // Acks and credits of the burst may still cross the links once the
+  // sockets are quiet, and they move the last transaction. Nothing may move
+  // it later than that. Every link must sleep by the limit and stay asleep
+  // through the window.
+  void watchIdle(Plane& plane, uint64_t now) {
+    uint64_t latest = plane.lastActivity();
+    if (latest != last_) {
+      if (latest > burstEnd_ + kTailLimit && !moved_) {
+        moved_ = true;
+        plane.errors().report(now, "idle-after-burst: traffic at cycle %llu, %llu cycles after the sockets went quiet",
+                              (unsigned long long)latest, (unsigned long long)(latest - burstEnd_));
+      }
+      last_ = latest;
+      plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
+    }
+    bool asleep = plane.allLinksAsleep();
+    if (asleep && !asleepSince_) asleepSince_ = now;
+    if (!asleep) asleepSince_ = 0;
+    if (now >= last_ + kStandbyLimit && !asleep && !standbyMissed_) {
+      standbyMissed_ = true;
+      plane.errors().report(now, "idle-after-burst: not every link is in standby %llu cycles after the last transaction",
+                            (unsigned long long)(now - last_));
+    }
+  }
+
+  void judgeIdle(Plane& plane) {
+    if (asleepSince_) {
+      std::printf("every link in standby %llu cycles after the last transaction (limit %llu)\n",
+                  (unsigned long long)(asleepSince_ - last_), (unsigned long long)kStandbyLimit);
+    } else {
+      std::printf("not every link reached standby\n");
+    }
+    double highest = 0;
+    for (int i = 0; i < plane.sockets(); ++i) {
+      double duty = plane.instanceDuty(i);
+      highest = std::max(highest, duty);
+      if (duty >= kDutyLimit) {
+        plane.errors().report(plane.cycle(), "idle-after-burst: socket %d clock-enable duty %.2f%% in the idle window, limit 5%%",
+                              i, 100.0 * duty);
+      }
+    }
+    std::printf("clock-enable duty in the idle window: highest instance %.2f%% (limit 5%%)\n", 100.0 * highest);
+    for (int i = 0; i < plane.sockets(); ++i) plane.checkUnitCounters(i);
+  }
+
+  // One read from socket 0 of a line at the farthest home
+  void startRead(Plane& plane, uint64_t index) {
+    int home = plane.sockets() - 1;
+    hops_ = __builtin_popcount(static_cast<unsigned>(home));
+    uint64_t line = lineAddress(home, index, plane.config().socket.half);
+    seedLine(plane, line, rng_);
+    before_ = plane.socket(0).stats().readLatency[hops_].size();
+    access(plane, 0, 0, OpKind::Read, line);
+  }
+
+  bool readDone(Plane& plane) {
+    if (!coresIdle(plane) || !plane.quiet()) return false;
+    const std::vector<uint32_t>& seen = plane.socket(0).stats().readLatency[hops_];
+    if (seen.size() <= before_) {
+      plane.errors().report(plane.cycle(), "idle-after-burst: the read completed without a latency record");
+      latency_ = 0;
+    } else {
+      latency_ = seen[before_];
+    }
+    return true;
+  }
+
+  void beginSettle(Plane& plane, Phase next) {
+    settleStart_ = plane.cycle();
+    phase_ = next;
+  }
+
+  bool settled(Plane& plane, uint64_t now) {
+    if (plane.allLinksAsleep()) return true;
+    if (now < settleStart_ + kSettleLimit) return false;
+    plane.errors().report(now, "idle-after-burst: the links did not return to standby within %llu cycles",
+                          (unsigned long long)kSettleLimit);
+    return true;
+  }
+
+  void resetWithRequests(Plane& plane) {
+    plane.reset(12);
+    access(plane, 1, 0, OpKind::Read, lineAddress(0, 0x3101, plane.config().socket.half));
+    access(plane, 0, 1, OpKind::Write, lineAddress(0, 0x3102, plane.config().socket.half));
+  }
+
+  Phase phase_ = Phase::Burst;
+  uint64_t burstEnd_ = 0;
+  uint64_t last_ = 0;
+  uint64_t asleepSince_ = 0;
+  bool moved_ = false;
+  bool standbyMissed_ = false;
+  int hops_ = 0;
+  size_t before_ = 0;
+  uint64_t latency_ = 0;
+  uint64_t settleStart_ = 0;
+  uint64_t wakeStart_ = 0;
 };
 
 // Halo exchange: each socket writes its halo lines, barrier, each neighbor

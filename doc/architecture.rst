@@ -26,7 +26,8 @@ Push engine            ``glc_push``  Planned, not built yet
 Message layer          ``glc_msg``   Packing and unpacking of flits
 Router                 ``glc_rtr``   Four ports, eight VCs each
 Link layer             ``glc_link``  Three copies, CRC, replay and credits
-Power manager          ``glc_pm``    Planned, not built yet, except quiesce
+Power manager          ``glc_pm``    Idle detection, clock enables, standby
+                                     policy and quiesce
 Registers              ``glc_regs``  APB4 slave, configuration, counters
 Common blocks          ``glc_``      RAM wrappers, FIFOs, arbiters, CRC
 =====================  ============  ==========================================
@@ -363,18 +364,21 @@ the Bridge interface specification, section "Standby and wake".
 Power manager
 -------------
 
-Only quiesce is built. It stops ``s_req`` and ``s_snp`` at the SP, keeps
-serving remote requests and snoops, and reports quiesced when the SP, the
-trackers, the message layer, the router and the links are idle. Firmware
-sets quiesce on every instance of the plane before it polls any of them, and
-the state holds until firmware releases it. Route tables can be written only
-while quiesced.
+The power manager gates the clocks of the home tracker, the requester
+tracker, the directory, the message layer, the router and each link, one
+enable per unit, from the units' idle outputs and the valids that arrive at
+them. It counts the instance as idle once every unit has been idle for a
+register-set time, and then allows every link into standby and drops armed
+pushes. A link may also sleep alone once it has carried nothing for a longer
+time. The enables, the policy and their registers are in "Power manager"
+under "Unit interfaces" below. Clock enables per tracker bank and per SRAM
+bank are not built, so a busy tracker or directory is clocked as a whole.
 
-The rest is planned but not built yet. It will turn idle signals into clock-gate enables for each
-tracker bank, directory bank, the line and push buffers, the push engine,
-the router and each link, count enabled cycles per unit, and run the standby
-policy. An enable must rise one cycle before an event needs it, so arrivals
-are seen in ungated skid registers.
+Quiesce stops ``s_req`` and ``s_snp`` at the SP, keeps serving remote
+requests and snoops, and reports quiesced when the SP, the trackers, the
+message layer, the router and the links are idle. Firmware sets quiesce on
+every instance of the plane before it polls any of them, and the state holds
+until firmware releases it. Route tables can be written only while quiesced.
 
 Registers
 ---------
@@ -382,7 +386,9 @@ Registers
 The register block is an APB4 slave that drives the configuration of every
 unit and counts the events that the harness reports: payload and idle flits
 per link, CRC errors, replays, pushes issued, used, unread and dropped,
-retries, standby cycles and enabled cycles per unit. Errors from the units
+retries, standby cycles and enabled cycles per unit. It also holds the power
+manager's settings and its status (units idle, instance idle, links in
+standby, gates closed). Errors from the units
 land in one error log with a code and a line address, and raise the
 interrupt. The map is generated from one register description, which also
 produces the register header that software includes.
@@ -987,6 +993,12 @@ Signal                          Width  Use
 ``cfg_throttle_cap``            8      Unread-push bucket cap
 ``cfg_throttle_leak``           8      Remote reads per bucket drain
 ``cfg_quiesce``                 1      Quiesce request (power manager)
+``cfg_pm_gate_en``              1      Clock gating enable (power manager)
+``cfg_pm_stby_en``              1      Standby enable (power manager)
+``cfg_pm_hold``                 8      Enable hold time in cycles
+``cfg_pm_idle``                 16     Instance idle time in cycles
+``cfg_pm_link_idle``            16     Link idle time in cycles (0 = off)
+``cfg_write``                   1      An APB write was accepted this cycle
 ``ev_link_tx_payload``          3      Payload flit sent, per link
 ``ev_link_tx_idle``             3      Idle or command flit sent, per link
 ``ev_link_rx_payload``          3      Good payload flit taken, per link
@@ -1000,7 +1012,9 @@ Signal                          Width  Use
 ``ev_push_used``                1      Push reported used
 ``ev_push_unread``              1      Push reported unread
 ``ev_push_dropped``             1      Armed push dropped
-``ev_unit_en``                  16     Level: clock enable of each gated unit
+``ev_unit_en``                  16     Level: clock enable of each gated unit,
+                                       in the order of the power manager
+                                       table below
 ==============================  =====  ==========================================
 
 Error codes (``<unit>_err_code``): 1 request for the other half, 2 home
@@ -1012,8 +1026,105 @@ socket, 12 consult for a line homed elsewhere.
 Power manager
 ~~~~~~~~~~~~~
 
-Each unit reports ``<unit>_idle`` (nothing in flight, nothing to do) and
-receives its clock through a ``glc_clock_gate`` whose enable the power
-manager drives. Arrivals at a unit are seen in ungated skid registers, so an
-enable is raised one cycle before the unit must act. Quiesce reaches the SP
-(stop ``s_req`` and ``s_snp``) and the push engine as ``pm_quiesce``.
+The power manager decides from the units' own idle outputs when each unit
+may lose its clock, when the instance is idle, and when each link may go to
+standby. Every gated unit gets its clock from a ``glc_clock_gate`` in
+``glc_top``, and the power manager drives the gate's enable. The socket
+port, the registers and the power manager itself are never gated, so the
+socket side and APB are always seen.
+
+The enable of a unit is high while the unit is busy, while a valid or done
+strobe arrives at one of its inputs, and for a hold time after both
+(``PM_CFG.HOLD``, 16 cycles by default). Busy is the unit's ``<unit>_idle``
+output, low, registered once. The arrival term is not registered. It is the
+OR of the valids that enter the unit, and every one of them comes from a
+register outside the unit's gate: the socket port's skid and output
+registers, or the output register of another unit, which holds its valid
+while it waits. So the gate is open for the very edge that takes the
+transfer, and the unit is busy from the next cycle on, which keeps it
+clocked. A new request from the socket therefore pays no wake latency in the
+trackers, the message layer or the router. The hold time keeps the units'
+own event strobes and pipeline tails clocked out before the gate closes.
+
+Say the instance has been idle for a while and the socket sends a RdShared.
+The SP takes it into its skid register. In the next cycle ``sp_rt_req_valid``
+is high, so the RT's enable is high and the RT allocates the entry at the end
+of that cycle. From then on ``rt_idle`` is low and the RT stays clocked. The
+request reaches the message layer, whose enable rises with
+``rt_msg_req_valid``, then the router with ``msg_rtr_inj_valid``. If the
+link is in standby it wakes as its own specification says, and its enable
+rises with ``rtr_link_valid``.
+
+=====  ======================  ==============================================
+Unit   Enable of               Gated while
+=====  ======================  ==============================================
+0      Home tracker            ``ht_idle`` and no arrival for the hold time
+1      Requester tracker       ``rt_idle`` and no arrival for the hold time
+2      Directory               ``dir_idle`` and no request for the hold time
+3      Message layer           ``msg_idle`` and no arrival for the hold time
+4      Router                  ``rtr_idle`` and no arrival for the hold time
+5-7    Link 0 to 2             The link is in standby (``ev_link_standby``)
+                               with ``rtr_idle``, or disabled or failed, and
+                               nothing arrives (``rtr_link_valid``,
+                               ``rtr_link_free_valid``, ``phy_rx_valid``,
+                               ``phy_wake_in``) for the hold time
+8-15   None                    The counters read 0
+=====  ======================  ==============================================
+
+A link that is up and awake sends a flit every cycle, so its gate closes
+only in standby, and then the whole link is gated, its standby controller
+included. Everything that can wake a sleeping link reaches it as an arrival:
+a flit that the router passes into its empty holding queue, a freed input
+buffer place whose credit it then owes, and a flit or the wake pin from its
+partner. A flit waiting in the router for a sleeping link is the exception.
+The link lowers its stall toward the router for one cycle in three while it
+sleeps, so that the router can pass the flit, and that needs the link's
+clock. So a sleeping link is gated only while the router is idle. The gate of a disabled or failed link stays closed once the
+hold time has passed, because such a link is held in its reset state.
+
+During reset, and while ``PM_CFG.GATE_EN`` is 0, every gate is open. Every
+unit is clocked for the hold time after reset and after any APB write, so a unit that registers part of its configuration sees
+the new value.
+
+The instance is idle once the SP, RT, HT, directory, message layer, router,
+every enabled link and the push engine have all reported idle for
+``PM_IDLE`` cycles (128 by default). The push engine counts as idle while it
+only holds armed lines waiting for their timers, because armed pushes must
+not keep the instance awake. The push engine is not built yet, so
+``push_idle`` is tied high in ``glc_top``.
+
+The standby policy is a level per link, ``pm_link_stby_allow``. It is high
+for every link while the instance is idle, and for one link once that link
+alone has been idle (``link_idle``) for ``PM_LINK_IDLE`` cycles (512 by
+default, 0 turns it off), so a link that carries nothing can sleep while the
+rest of the instance works. ``PM_CFG.STBY_EN`` = 0 holds every allow low.
+The link decides itself when to send its standby request, after its own
+standby idle timer (``STBY_IDLE``). While its allow is low it neither asks
+for standby nor agrees to its partner's request. A link already in standby
+is woken by traffic, not by its allow falling.
+
+With the defaults, the last transaction is followed by about 50 cycles of
+completions and acks, the 128-cycle instance idle time, the link's 256-cycle
+standby idle timer and a handshake of about two PHY latencies, so the links
+sleep about 500 cycles after the last transaction at PHY latency 24. The
+other gates close 16 cycles after their unit went idle.
+
+Armed pushes are dropped with the one-cycle strobe ``pm_push_drop`` when the
+instance becomes idle and when quiesce is requested, so they can neither keep
+the push engine clocked nor start traffic during a table change. The strobe
+is left open in ``glc_top`` until the push engine is built.
+
+Quiesce reaches the SP (stop ``s_req`` and ``s_snp``) and the push engine as
+``pm_quiesce``. ``pm_quiesced`` is set once the SP, both trackers, the
+message layer, the router, every enabled link and the push engine are idle.
+
+The registers ``UNITn_EN`` count the cycles in which enable ``n`` is high,
+``LINKn_STANDBY`` the cycles in which link ``n`` reports standby, and
+``PM_STATUS`` shows the registered idle bits, instance idle, links in standby
+and the gates that are closed.
+
+A bound checker (``glc_pm_gate_sva``) asserts, from its own list of every
+valid and done strobe that enters each unit, that no transfer reaches a unit
+whose enable is low, that a busy unit's enable is high, that every gate is
+open in reset, and that a link gate closes only in standby or while the link
+is disabled.

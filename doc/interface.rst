@@ -905,5 +905,13 @@ These are the specification's figures, measured by the harness at 360 MHz.
   pushes stay below 2% of remote reads and link flits stay within 3% of a run
   without push. Push is not built yet.
 * Within 1,000 cycles of the last transaction every link is in standby and
-  the clock-enable duty is below 5%. Standby and clock gating are not built
-  yet.
+  the clock-enable duty is below 5%. The last transaction is the last cycle
+  in which a socket port of the plane transfers anything or a link carries
+  a payload flit. A link is in standby while both of its ends drive
+  ``phy_sleep`` high and both PHYs are asleep. The duty of one clock enable
+  is the fraction of cycles in which it is high, over the 1,000 cycles that
+  start 1,000 cycles after the last transaction. An instance's duty is the
+  mean over its counted enables: the home tracker, requester tracker,
+  directory, message layer and router (``UNIT0_EN`` to ``UNIT4_EN``) and the
+  links below the dimension strap (``UNIT5_EN`` to ``UNIT7_EN``). The target
+  holds for every instance of the plane.

@@ -46,7 +46,14 @@ Target              What it covers
                     per class, the credit rule, the one-cycle packing stage.
 ``test-regs``       Register block: reset values from the register
                     description, every writable field, PSLVERR cases, W1C
-                    interrupt status, counters, error log, reset in traffic.
+                    interrupt status, counters, error log, the power status
+                    and the write strobe toward the power manager, reset in
+                    traffic.
+``test-pm``         Power manager against a cycle model of its clock enables,
+                    hold counters, instance idle timer, standby allow, drop
+                    strobe and quiesce, under random idle, arrival and standby
+                    inputs and random settings, with reset in work and
+                    arrivals in the first cycle after it.
 ``test-ht-smoke``,  Short directed bring-up benches of the home tracker, the
 ``test-rt-smoke``,  requester tracker and the socket port.
 ``test-sp-smoke``
@@ -78,6 +85,18 @@ Target                        What it covers
 ``test-model-pipeline``
 ``test-harness-standin``      The harness against a transaction-level stand-in
                               bridge, to show that its checks work without RTL.
+``test-idle-power``,          The idle target on eight sockets after a random
+``test-idle-power-short``     burst: every link in standby within 1,000 cycles
+                              of the last transaction, clock-enable duty below
+                              5% per instance over the next 1,000 cycles, each
+                              ``UNITn_EN`` counter against the enables seen by
+                              the harness, the wake latency of the first read,
+                              a second burst, and plane resets with the links
+                              in standby and while they wake, each followed by
+                              requests in the first cycle after reset. The
+                              full run takes the customer's default burst of
+                              200 steps and minutes to run, so ``make test``
+                              runs the short one, with a burst of 10 steps.
 ============================  ==================================================
 
 Planned
@@ -93,7 +112,7 @@ plane test when its feature lands.
   (R2, R4), DR2, the push parts of DR3, DR8, DR12 and DR13, and model fix c.
 * Standby: an error forced on each standby command flit (DR6), and a wake
   that crosses the standby handshake (R5).
-* Power: the idle target (every link in standby and clock-enable duty below
-  5% within 1,000 cycles of the last transaction).
+* Power: the drop of armed pushes when the instance goes idle after a trained
+  halo burst (DR13) and on quiesce (DR8).
 * Coverage: line and branch coverage with Verilator and the cover points of
   this plan, once every unit runs at the top level.

@@ -1079,12 +1079,13 @@ buffer place whose credit it then owes, and a flit or the wake pin from its
 partner. A flit waiting in the router for a sleeping link is the exception.
 The link lowers its stall toward the router for one cycle in three while it
 sleeps, so that the router can pass the flit, and that needs the link's
-clock. So a sleeping link is gated only while the router is idle. The gate of a disabled or failed link stays closed once the
-hold time has passed, because such a link is held in its reset state.
+clock. So a sleeping link is gated only while the router is idle. The gate
+of a disabled or failed link stays closed once the hold time has passed,
+because such a link is held in its reset state.
 
 During reset, and while ``PM_CFG.GATE_EN`` is 0, every gate is open. Every
-unit is clocked for the hold time after reset and after any APB write, so a unit that registers part of its configuration sees
-the new value.
+unit is clocked for the hold time after reset and after any APB write, so a
+unit that registers part of its configuration sees the new value.
 
 The instance is idle once the SP, RT, HT, directory, message layer, router,
 every enabled link and the push engine have all reported idle for
@@ -1103,13 +1104,16 @@ standby idle timer (``STBY_IDLE``). While its allow is low it neither asks
 for standby nor agrees to its partner's request. A link already in standby
 is woken by traffic, not by its allow falling.
 
-With the defaults, the last transaction is followed by about 50 cycles of
-completions and acks, the 128-cycle instance idle time, the link's 256-cycle
-standby idle timer and a handshake of about two PHY latencies, so the links
-sleep about 500 cycles after the last transaction at PHY latency 24. The
-other gates close 16 cycles after their unit went idle.
+The link's standby idle timer runs whatever its allow, so with the defaults
+a link asks for standby once both the link's 256 idle cycles and the
+instance's 128 have passed, the latter counted from the last completion or
+ack, and sleeps a handshake of about two PHY latencies later. The other
+gates close 16 cycles after their unit went idle. At PHY latency 24 every
+link of an 8-socket plane was asleep 477 cycles after the last transaction,
+and every counted enable stayed low through the following 1,000 cycles
+(``make test-idle-power-short`` at seed 7).
 
-Armed pushes are dropped with the one-cycle strobe ``pm_push_drop`` when the
+Armed pushes are dropped with the strobe ``pm_push_drop`` when the
 instance becomes idle and when quiesce is requested, so they can neither keep
 the push engine clocked nor start traffic during a table change. The strobe
 is left open in ``glc_top`` until the push engine is built.

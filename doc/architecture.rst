@@ -316,9 +316,9 @@ holds its output VC until its tail has gone.
 
 The pass-through pipeline has four stages:
 
-1. link receive register,
-2. CRC and sequence check, buffer write and allocation, with a bypass when
-   the VC queue is empty,
+1. CRC check into the link receive register,
+2. sequence check, buffer write and allocation, with a bypass when the VC
+   queue is empty,
 3. switch traversal and lookahead route into the router output register,
 4. control field, CRC and replay write into the link's transmit register.
 
@@ -356,9 +356,46 @@ router while it has fewer than three free places, while it replays or trains,
 and while it owes a command, so the router never sends a flit that the link
 cannot hold.
 
-Standby and wake are reserved in the encoding but not built yet. The link
-keeps its PHY awake and never requests standby. The planned handshake is in
-the Bridge interface specification, section "Standby and wake".
+The receiver checks the CRC as the PHY flit enters its receive register and
+keeps the result in a flop beside the flit. The CRC tree takes about a third
+of a cycle and fits in the PHY input's port budget, so the router's
+allocation starts from a registered good flag and only the 8-bit sequence
+compare sits in front of it.
+
+Standby and wake are run by ``glc_link_stby``, one per link, with the
+handshake of the Bridge interface specification, section "Standby and wake".
+It holds the standby state (run, request, agreed, standby, waking, rising),
+the idle timer, the count of flits sent since the ack or a credit count last
+changed, the sampled ``phy_wake_in``, the exchange numbers and the
+``phy_sleep`` and ``phy_wake_out`` flops. The link tells it whether anything
+is owed (holding queue, router flit, replay buffer, pending replay or
+command), and takes from it the command for idle flits and whether payload
+may be sent. A forced ``AWAKE`` or ``STBY_NAK`` holds back new payload and
+replay reads for one cycle like the other owed commands.
+
+While a standby exchange runs or the link sleeps, the link's stall register
+drops for one cycle in three when the holding queue is empty, so the router
+can hand over a single flit, which wakes the link. The router needs no
+change for this.
+
+The power manager allows standby per link on ``pm_link_stby_allow`` (tied
+high in ``glc_top`` until the power manager drives it), and reads
+``ev_link_standby``, which is high in exactly the cycles in which
+``phy_sleep`` is high. In standby these parts of a link must stay clocked,
+because they decide when to wake or must catch what arrives:
+
+* ``glc_link_stby`` whole,
+* the stall registers and the two-flit holding queue, which take a flit from
+  the router,
+* the credit counts toward the partner, which count buffer frees from the
+  router.
+
+The rest of the link (replay buffer, transmit register and CRC, receive
+register and CRC, sequence, replay and training state) can be gated while
+``ev_link_standby`` is high and ``phy_awake`` is low. The PHY takes its wake
+latency to come up after ``ev_link_standby`` falls, and the link neither
+sends nor receives before then, so an enable that follows
+``ev_link_standby`` is early enough.
 
 Power manager
 -------------
@@ -764,10 +801,11 @@ Router to link layer
 Signal                         Dir   Meaning
 =============================  ====  =========================================
 ``link_rtr_valid[k]``          in    Good in-order payload flit from link
-``link_rtr_flit``                    ``k``. Combinational from the link's
-                                     receive register through its CRC and
-                                     sequence check. The router writes it to
-                                     its buffer or bypass in the same cycle.
+``link_rtr_flit``                    ``k``. From the link's receive register
+                                     and its registered CRC result through
+                                     the sequence check. The router writes it
+                                     to its buffer or bypass in the same
+                                     cycle.
 ``rtr_link_free_valid[k]``     out   One flit of input buffer ``k`` was
 ``rtr_link_free_vc``                 freed on VC ``vc``. The link returns it
                                      upstream as a cumulative per-VC count.
@@ -779,8 +817,9 @@ Signal                         Dir   Meaning
                                      raises it while it has fewer than three
                                      free places (replay buffer and a
                                      two-flit holding queue), while it
-                                     replays, and while it is not up and
-                                     awake.
+                                     replays, while it is not up and awake,
+                                     and during standby, except for single
+                                     cycles that let one flit through.
 ``link_rtr_crd_valid[k]``      in    Credit return from the partner router:
 ``link_rtr_crd_vc``                  ``num`` flits were freed on VC ``vc``
 ``link_rtr_crd_num``                 (``GLC_CRD_W`` bits, the difference of
@@ -795,8 +834,8 @@ use ``sum(max(0, occ[v] - GLC_VC_RESERVE))``. A packet of ``n`` flits on VC
 after the packet is at most ``GLC_BUF_FLITS - GLC_NVC * GLC_VC_RESERVE``.
 The whole packet then goes without a further check (virtual cut-through).
 
-The pass-through hop is four register stages: (1) link receive register,
-(2) CRC and sequence check, buffer write and allocation, with the bypass
+The pass-through hop is four register stages: (1) CRC check into the link
+receive register, (2) sequence check, buffer write and allocation, with the bypass
 when the VC queue is empty, (3) switch traversal and lookahead route into
 the router output register, (4) control field, CRC and replay write into the
 link's transmit register.

@@ -69,8 +69,10 @@ each row, or the planned test where none runs yet.
      - high
      - Commands repeat until answered. A side that took part in a standby
        exchange wakes its partner out of band and waits before sending.
-     - Planned, feature not built: link-pair test with an error forced on
-       each standby command flit.
+     - ``test-link``: every standby and wake command flit hit with even odds,
+       and the first three flits of each command kind lost in every
+       exchange. Answers also echo the exchange number, so answers still in
+       flight from an abandoned exchange are ignored.
    * - DR7
      - At a bit error rate of 1e-6 a busy link replays about every 3,000
        cycles, so a replay count that never clears reaches any limit and
@@ -79,9 +81,10 @@ each row, or the planned test where none runs yet.
      - The count is of replays without ack progress and clears on progress.
        A link at the limit retrains with its state kept. Failed links are
        declared before traffic, and a permanent failure in traffic is fatal.
-     - ``test-link`` for the retrain with flits in the replay buffer,
-       ``test-plane4`` for a short random run at ``--ber 1e-6``. Planned: a run
-       of a million cycles or more at that rate.
+     - ``test-link`` for the retrain with flits in the replay buffer and a
+       400,000-cycle busy run at 1e-6, ``test-link-long`` for a busy run of
+       1,200,000 cycles at that rate, ``test-plane4`` for a short random run
+       at ``--ber 1e-6``.
    * - DR8
      - A push timer expires during quiesce and its push starts traffic while
        firmware rewrites the route tables.
@@ -182,5 +185,8 @@ each row, or the planned test where none runs yet.
      - An awake side answers a wake with AWAKE and cancels its pending
        standby entry. The waking side holds wake until AWAKE arrives and
        accepts no other flit as proof.
-     - Planned, feature not built: link-pair test with wake raised in every
-       cycle of the standby handshake.
+     - ``test-link``: a packet offered at one side or both at offsets of 0 to
+       about two round trips after the first ``STBY_REQ``, at PHY latencies
+       of 8 and 48 cycles each way and two mixed pairs, with a check that no
+       payload flit reaches a sleeping PHY and that wake drops only after an
+       ``AWAKE`` that echoes the waking side's exchange number.

@@ -135,8 +135,10 @@ Port                   Dir   Width  Meaning
 ``phy_wake_in``        in    3      Out-of-band wake from the partner
 =====================  ====  =====  ==========================================
 
-``phy_tx_valid`` is high in every cycle in which the link is enabled, not
-down and awake, including the cycles of link init.
+``phy_tx_valid`` is high in every cycle in which the link is enabled and not
+down and ``phy_awake`` was high in the cycle before, including the cycles of
+link init. The power signals are described in section "Standby and wake"
+below.
 
 Registers and interrupt
 -----------------------
@@ -538,7 +540,9 @@ Bits       Field      Meaning
 =========  =========  =====================================================
 255:0      payload    A data beat, or zero in one-flit messages and idle
                       flits
-319:256    header     Routing and message fields, zero in idle flits
+319:256    header     Routing and message fields. In idle flits only
+                      the exchange numbers of bits 263:256 (see
+                      "Standby and wake"), the rest zero
 351:320    control    Link control field
 383:352    CRC        CRC-32 of bits 351:0
 =========  =========  =====================================================
@@ -634,10 +638,10 @@ Value  Name            Meaning
 =====  ==============  =====================================================
 0      ``NONE``
 1      ``REPLAY``      Resend from the flit after ``ACK``
-2      ``STBY_REQ``    Standby request (reserved, not built)
-3      ``STBY_ACK``    Standby accepted (reserved, not built)
-4      ``STBY_NAK``    Standby refused (reserved, not built)
-5      ``AWAKE``       Answer to a wake (reserved, not built)
+2      ``STBY_REQ``    Standby request
+3      ``STBY_ACK``    Standby accepted
+4      ``STBY_NAK``    Standby refused
+5      ``AWAKE``       Answer to a wake
 6      ``INIT``        Link init
 7      ``INIT_ACK``    Link init answer
 =====  ==============  =====================================================
@@ -765,10 +769,10 @@ done, the transmitter replays from its oldest unacknowledged flit.
 
 If the retrain does not finish, or the limit is reached again before ``ACK``
 has advanced, error 8 is logged and the link goes down. The link also goes
-down, with error 10, if the PHY drops ``phy_awake`` while the link is up,
-because standby is not built and the PHY must stay awake. A down link sends
-nothing (``phy_tx_valid`` low), ignores what it receives, and raises the
-interrupt through its error.
+down, with error 10, if the PHY breaks the power rules of section "Standby
+and wake" by dropping ``phy_awake`` while the link is up and ``phy_sleep`` is
+low. A down link sends nothing (``phy_tx_valid`` low), ignores what it
+receives, and raises the interrupt through its error.
 
 A link that fails in traffic is fatal to the plane and needs a plane reset,
 because packets in its buffers and on routes through it are lost. A link known
@@ -778,41 +782,141 @@ traffic, and the route tables then send traffic around it.
 Standby and wake
 ----------------
 
-Standby is reserved in the encoding (commands 2 to 5 and the sleep and wake
-pins) but not built yet. The link built today never requests standby, keeps
-``phy_sleep`` and ``phy_wake_out`` low, and ignores the standby commands. The
-handshake below is the one that will be built.
+A link with nothing to do puts its PHY to sleep after a short exchange of
+commands with its partner, and wakes it again when there is something to
+send. Standby keeps the sequence numbers, ``ACK``, credit counts and replay
+state, so traffic resumes where it stopped. ``LINKn_STANDBY`` counts the
+cycles in which ``phy_sleep`` is high.
 
-A link enters standby only when both sides agree and neither owes anything.
-Owing means having a payload flit to send, an unacknowledged flit, or an
-``ACK`` or credit count that the partner has not yet been sent.
+PHY power signals
+~~~~~~~~~~~~~~~~~
 
-1. A side whose link has been idle for the standby idle timer sends
-   ``STBY_REQ`` in every idle flit until it is answered.
-2. The partner answers ``STBY_ACK`` if it owes nothing and ``STBY_NAK``
-   otherwise, and repeats its answer in every idle flit while ``STBY_REQ`` keeps
-   arriving. Two requests that cross count as agreement.
-3. The requesting side asserts ``phy_sleep`` when it receives ``STBY_ACK``.
-   The answering side asserts ``phy_sleep`` when flits stop arriving from its
-   partner. Both keep their sequence, ``ACK`` and credit state.
+The link asks its PHY to sleep with ``phy_sleep``, and the PHY reports its
+state on ``phy_awake``. The PHY must follow these rules:
 
-Link commands are not sequenced, so the exchange must survive the loss of any
-one flit. For this reason a side that has sent or answered ``STBY_REQ``
-treats its partner as possibly asleep. Before it sends any payload flit, or
-when an ``ACK`` or credit becomes owed, it wakes the link:
+* ``phy_awake`` may fall only while ``phy_sleep`` is high. A PHY that is asked
+  to sleep may also stay awake.
+* After ``phy_sleep`` falls, ``phy_awake`` rises after the PHY's wake
+  latency and stays high until the next sleep.
+* While ``phy_awake`` is low, the PHY neither sends nor delivers flits. A
+  flit that reaches a sleeping PHY from the cable is lost.
+* ``phy_wake_out`` reaches the partner's ``phy_wake_in`` after the cable
+  latency, whether the PHYs are awake or not.
 
-1. It deasserts ``phy_sleep`` and waits for ``phy_awake``.
-2. It raises ``phy_wake_out`` and holds it until it receives a good flit that
-   carries ``AWAKE``. No other flit counts as proof that the partner is awake,
-   because idle or standby flits may still be in flight from before.
-3. A sleeping side that sees ``phy_wake_in`` wakes its PHY and then sends
-   ``AWAKE`` in every idle flit while ``phy_wake_in`` is high.
-4. An awake side that sees ``phy_wake_in`` also answers with ``AWAKE``, and it
-   cancels its own pending standby entry, so it does not go to sleep on a
-   handshake that its partner has abandoned.
+The link keeps ``phy_sleep`` high until it has seen ``phy_awake`` low, so a
+PHY that finishes a sleep late is never taken for a failed one. If
+``phy_awake`` falls while the link is up and ``phy_sleep`` is low, after it
+has been high since the last sleep, the link goes down with error 10.
 
-Only after ``AWAKE`` arrives does the waking side drop ``phy_wake_out`` and
-send payload flits.
+Owing
+~~~~~
+
+A side owes its partner something while any of the following holds:
+
+* it has a payload flit to send, from the router or waiting in the link,
+* its replay buffer holds a flit that is not yet acknowledged, or a replay is
+  due or running,
+* it owes an ``INIT_ACK`` or a ``REPLAY`` command,
+* it has sent fewer than 16 flits since its ``ACK`` or any of its credit
+  counts last changed.
+
+The last rule is how a side makes sure that every ``ACK`` and credit it owes
+has been sent. The credit VC rotates by one in every flit, so 16 flits carry
+each count twice, and the loss of one flit to a CRC error cannot strand a
+credit while both sides sleep. No side enters standby while it owes
+something, so a side never sleeps with flits unacknowledged.
+
+Exchange numbers
+~~~~~~~~~~~~~~~~
+
+Every idle flit carries two 4-bit exchange numbers in its header:
+
+=======  ============  =====================================================
+Bits     Field         Meaning
+=======  ============  =====================================================
+3:0      ``XNUM``      The sender's own exchange number
+7:4      ``XECHO``     ``XNUM`` of the last good idle flit that the sender
+                       received
+=======  ============  =====================================================
+
+A side adds one to its ``XNUM``, modulo 16, when it starts a standby request
+and when it starts a wake. Both numbers are zero after reset. An answer
+(``STBY_ACK``, ``STBY_NAK`` or ``AWAKE``) counts only if its ``XECHO``
+equals the receiver's ``XNUM``. Answers that are still in flight from an
+exchange that was abandoned, for example because a short standby idle timer
+started a new request within a round trip, carry an older number and are
+ignored. Commands are not sequenced and may be lost, so every command below
+is repeated until it is answered.
+
+Entering standby
+~~~~~~~~~~~~~~~~
+
+1. A side whose link is up and awake counts the cycles in which it owes
+   nothing and its ``phy_wake_in`` is low. When the count reaches the
+   standby idle timer (register ``STBY_IDLE``, 0 turns requests off), it
+   starts a request and sends ``STBY_REQ`` in every idle flit.
+2. A side that receives ``STBY_REQ`` agrees if it owes nothing, its
+   ``phy_wake_in`` is low and standby is allowed. It then sends ``STBY_ACK``
+   in every idle flit. Otherwise it sends one ``STBY_NAK`` for each
+   ``STBY_REQ`` received. A side that is itself requesting agrees in the same
+   way, so two requests that cross end in agreement.
+3. The requesting side enters standby when it receives ``STBY_ACK``. On
+   ``STBY_NAK`` it returns to normal operation and counts its idle time
+   again from zero.
+4. The agreeing side enters standby in the first cycle without a received
+   flit, because its partner's PHY has gone to sleep. If its own request
+   crossed its partner's, it also enters standby on a ``STBY_ACK``.
+5. In standby the link raises ``phy_sleep``. It sends idle flits without a
+   standby command until its PHY goes down.
+
+The power manager can forbid standby on a link. A link that is not allowed
+standby neither requests it nor agrees to it (it answers ``STBY_NAK``).
+
+No payload flit is sent from the first ``STBY_REQ`` or ``STBY_ACK`` of a side
+until it is back in normal operation. During that time, and in standby, the
+link lowers ``link_rtr_stall`` for single cycles, so that the router can hand
+over one flit, which then counts as owed and wakes the link.
+
+Wake
+~~~~
+
+1. A side that comes to owe something while in standby, or while its request
+   or its ``STBY_ACK`` is pending, wakes the link. It starts a wake, lowers
+   ``phy_sleep`` once ``phy_awake`` has fallen, and waits for ``phy_awake``.
+2. It then raises ``phy_wake_out`` and sends idle flits. It holds
+   ``phy_wake_out`` until a good ``AWAKE`` with its ``XNUM`` in ``XECHO``
+   reaches its pins while ``phy_wake_out`` is high. No other flit counts as
+   proof that the partner is awake, because idle and standby flits from
+   before may still be in flight.
+3. Only then does it lower ``phy_wake_out`` and send payload flits.
+4. A side in standby that sees ``phy_wake_in`` lowers ``phy_sleep`` once
+   ``phy_awake`` has fallen, and returns to normal operation when
+   ``phy_awake`` rises.
+5. A side that is not in standby and sees ``phy_wake_in`` sends ``AWAKE`` in
+   every idle flit while ``phy_wake_in`` is high, and holds back payload for
+   one idle flit at least every 8 cycles. A pending request or ``STBY_ACK``
+   of its own is cancelled, so it never goes to sleep on a handshake that its
+   partner has abandoned.
+6. A side in standby whose PHY has not yet gone down does not answer a wake.
+   It answers once it is awake again.
+
+Both sides may wake at once. Each raises its wake pin and each answers the
+other's, and each resumes on the other's ``AWAKE``.
+
+For example, with a cable latency of 24 cycles each way, a PHY that sleeps
+4 cycles after it is asked and wakes 16 cycles after the request drops, side
+A sends its first ``STBY_REQ`` 16 flits plus the idle timer after its last
+activity. B's first ``STBY_ACK`` leaves about 27 cycles later, and A raises
+``phy_sleep`` about 53 cycles after its first request. B sees A's flits stop
+about 30 cycles after that and raises its own ``phy_sleep``. When the router
+later hands A a flit, A raises ``phy_wake_out`` about 17 cycles after it
+lowers ``phy_sleep``, B's PHY is awake about 42 cycles after that, and B's
+``AWAKE`` reaches A about 26 cycles later, so the flit leaves A about 90
+cycles after it arrived.
+
+Reset ends standby. The link lowers ``phy_sleep`` and ``phy_wake_out`` at
+once and trains as usual once ``phy_awake`` has risen. A link that goes down
+or retrains also leaves standby.
 
 .. include:: registers.rst
 
@@ -856,7 +960,7 @@ Code  Case                                  Action
 9     Link init failure after reset         The link stays down until
                                             firmware acts
 10    PHY dropped ``phy_awake`` while the   The link goes down. Fatal, the
-      link was up                           plane must be reset.
+      link was up and ``phy_sleep`` low     plane must be reset.
 none  Directory set with every way held     No error. The request waits.
 ====  ====================================  ==================================
 
@@ -905,5 +1009,4 @@ These are the specification's figures, measured by the harness at 360 MHz.
   pushes stay below 2% of remote reads and link flits stay within 3% of a run
   without push. Push is not built yet.
 * Within 1,000 cycles of the last transaction every link is in standby and
-  the clock-enable duty is below 5%. Standby and clock gating are not built
-  yet.
+  the clock-enable duty is below 5%. Clock gating is not built yet.

@@ -28,12 +28,25 @@ Target              What it covers
                     bound, the 2-cycle router share of the hop, reset in
                     traffic and a transfer in the first cycle after it.
 ``test-link``       Two links through a PHY model with 8 to 48 cycles of
-                    latency and seeded bit errors: every CRC against zlib,
-                    errors on the second flit of a data packet, on idle flits
-                    that carry acks and credits and on replay requests, a full
-                    replay buffer, replay timeouts, a long run at a bit error
-                    rate of 1e-6 without link-down, retrain with flits in the
-                    replay buffer, reset in traffic.
+                    latency, seeded bit errors, sleep and wake: every CRC
+                    against zlib, errors on the second flit of a data packet,
+                    on idle flits that carry acks and credits and on replay
+                    requests, a full replay buffer, replay timeouts, a
+                    400,000-cycle busy run at a bit error rate of 1e-6
+                    without link-down, retrain with flits in the replay
+                    buffer, reset in traffic. Standby: entry within its bound
+                    after traffic and residency while idle, the entry rule
+                    checked at every sleep, errors on standby and wake
+                    commands (DR6), wake racing the handshake (R5), standby
+                    asked for while credits are owed, both sides waking at
+                    once with flits queued at both ends, an error on the
+                    first flit after wake, reset in standby and in a wake
+                    with a packet in the first cycle after reset, standby not
+                    allowed, ``phy_awake`` lost (error 10), and bursts with
+                    standby at a high bit error rate.
+``test-link-long``  Outside ``make test``: the same with a busy run of
+                    1,200,000 cycles at 1e-6 (DR7) and a longer standby run
+                    with bit errors.
 ``test-ram``        RAM wrappers on flops and on the macro models against a
                     reference array, and the macro chosen for each size.
 ``test-ht``         Home tracker with the directory, driven as up to seven
@@ -91,8 +104,6 @@ plane test when its feature lands.
   link, back-invalidation of an armed line, a push to a full push buffer, a
   push to a consumer with its own RdOwn, Upgrade or WriteBack outstanding
   (R2, R4), DR2, the push parts of DR3, DR8, DR12 and DR13, and model fix c.
-* Standby: an error forced on each standby command flit (DR6), and a wake
-  that crosses the standby handshake (R5).
 * Power: the idle target (every link in standby and clock-enable duty below
   5% within 1,000 cycles of the last transaction).
 * Coverage: line and branch coverage with Verilator and the cover points of

@@ -9,7 +9,7 @@ HARNESS_SVA := $(foreach f,$(sort $(wildcard rtl/sva/*.f)),-f $(f))
 
 # Features that the design does not have yet print as "not built"
 HARNESS_PUSH_BUILT ?= 0
-HARNESS_STANDBY_BUILT ?= 0
+HARNESS_STANDBY_BUILT ?= 1
 HARNESS_GATING_BUILT ?= 0
 HARNESS_CFLAGS := -O1 -std=c++17 -DGLC_PUSH_BUILT=$(HARNESS_PUSH_BUILT) \
   -DGLC_STANDBY_BUILT=$(HARNESS_STANDBY_BUILT) -DGLC_GATING_BUILT=$(HARNESS_GATING_BUILT)

@@ -38,8 +38,15 @@ bool PhyLane::pop(uint64_t cycle, Flit* flit) const {
   return slot.valid;
 }
 
+// Plane reset: awake again
+void PhyEnd::reset() {
+  awake_ = true;
+  timer_ = 0;
+}
+
 // The PHY falls asleep a few cycles after sleep is asked and needs longer
-// to wake once the request drops
+// to wake once the request drops. A request withdrawn before the PHY is
+// down leaves it awake.
 void PhyEnd::step(bool sleepRequest) {
   if (awake_ == !sleepRequest) {
     timer_ = 0;
@@ -49,6 +56,14 @@ void PhyEnd::step(bool sleepRequest) {
     awake_ = !awake_;
     timer_ = 0;
   }
+}
+
+bool PhyEnd::receive(bool* present, const Flit& flit, LinkCounts& counts) const {
+  if (!*present || awake_) return true;
+  *present = false;
+  if (flit.kind() != kKindPayload || flit.computeCrc() != flit.crcField()) return true;
+  counts.lostAsleep++;
+  return false;
 }
 
 }  // namespace glc

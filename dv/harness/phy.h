@@ -40,12 +40,19 @@ class PhyLane {
   Rng rng_;
 };
 
-// One end of a cable: the PHY's power state as the design sees it
+// One end of a cable: the PHY's power state as the design sees it. It goes
+// down a few cycles after sleep is asked and comes up the wake latency after
+// the request drops. While down it neither sends nor delivers flits.
 class PhyEnd {
  public:
   void step(bool sleepRequest);
   bool awake() const { return awake_; }
-  void reset() { *this = PhyEnd(); }
+  void reset();
+
+  // A flit from the cable reaches the design only while the PHY is awake.
+  // Returns false if a good payload flit was lost to a sleeping PHY, which
+  // the link's standby rules must never allow.
+  bool receive(bool* present, const Flit& flit, LinkCounts& counts) const;
 
  private:
   bool awake_ = true;

@@ -194,9 +194,8 @@ void Plane::drivePhy(int i) {
       int partner = i ^ (1 << k);
       PhyLane& lane = lanes_[partner][k];
       present = lane.pop(cycle_, &flit);
-      if (present && !ends_[i][k].awake()) {
-        if (flit.kind() == kKindPayload) lane.counts.lostAsleep++;
-        present = false;
+      if (!ends_[i][k].receive(&present, flit, lane.counts)) {
+        errors_.report(cycle_, "link %d->%d: payload flit reached a sleeping PHY", partner, i);
       }
       if (present) {
         char name[48];

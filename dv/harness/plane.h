@@ -40,6 +40,7 @@ enum Register : uint32_t {
   kRegLinkFailed = 0x014,
   kRegHtRsv = 0x018,
   kRegHtShared = 0x01c,
+  kRegStbyIdle = 0x02c,
   kRegErrInfo = 0x040,
   kRegRouteOwn = 0x080,  // set 0, set 1 at +4, neighbor k at 0x088 + 8k
   kRegCycles = 0x178,

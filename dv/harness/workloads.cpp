@@ -243,6 +243,8 @@ class Latency : public Script {
  public:
   void tune(PlaneConfig& config) override { config.socket.readyLow = 0; }
   void begin(Plane& plane) override {
+    // The targets are for awake links, so standby is turned off here
+    for (int i = 0; i < plane.sockets(); ++i) plane.apb(i, true, kRegStbyIdle, 0);
     plane.onFlit([this, &plane](int socket, int link, bool transmit, const Flit& flit) {
       if (flit.kind() != kKindPayload || flit.pos() != 0) return;
       uint64_t key = (static_cast<uint64_t>(flit.src()) << 60) | (static_cast<uint64_t>(flit.msgClass()) << 56) |

@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Draws RTL lines for mutants and appends their rows to dv/mutants/mutants.tsv.
 # Usage: dv/mutants/draw.sh COUNT KEY [UNIT...]
+# DRAW_LINES=FILE limits a later draw to the lines listed in FILE (file and
+# line number, tab separated, # for comments).
 # Half of the lines come from control logic and half from the datapath. The
 # draw is made with shuf from a stream keyed by KEY, so it can be repeated.
 set -euo pipefail
@@ -24,6 +26,12 @@ for unit in "${units[@]}"; do
     ' "$file"
   done
 done > "$work/all"
+
+if [ -n "${DRAW_LINES:-}" ]; then
+  awk -F'\t' 'NR == FNR { if ($0 !~ /^#/) keep[$1 "\t" $2] = 1; next } ($2 "\t" $3) in keep' \
+    "$DRAW_LINES" "$work/all" >"$work/kept"
+  mv "$work/kept" "$work/all"
+fi
 
 # Control logic: conditions, handshakes, states and counters of credits
 while IFS=$'\t' read -r unit file line; do

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Runs every mutant of an enabled unit against its test, each in a copy of the tree.
+# MUTANT_IDS="M31 M32" runs only the listed rows.
 # A mutant is killed when its test fails. A mutant that the design lint
 # refuses does not build and leaves the table; a wall-clock time-out is
 # reported and is not a kill.
@@ -44,6 +45,9 @@ export build limit
 
 # Rows of the units whose own tests pass
 grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do
+  if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then
+    continue
+  fi
   if grep -qx "$unit" dv/mutants/enabled_units.txt; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
   fi

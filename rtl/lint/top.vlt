@@ -3,5 +3,3 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*cfg_push_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*cfg_throttle_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*dir_push_arm_*"
-// The directory's idle output is for clock gating, which is not built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*dir_idle*"

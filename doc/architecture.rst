@@ -1106,7 +1106,9 @@ Unit   Enable of               Gated while
                                with ``rtr_idle``, or disabled or failed, and
                                nothing arrives (``rtr_link_valid``,
                                ``rtr_link_free_valid``, ``phy_rx_valid``,
-                               ``phy_wake_in``) for the hold time
+                               ``phy_wake_in``) for the hold time, and its
+                               stall toward the router was high in this
+                               cycle and the last
 8-15   None                    The counters read 0
 =====  ======================  ==============================================
 
@@ -1118,9 +1120,14 @@ buffer place whose credit it then owes, and a flit or the wake pin from its
 partner. A flit waiting in the router for a sleeping link is the exception.
 The link lowers its stall toward the router for one cycle in three while it
 sleeps, so that the router can pass the flit, and that needs the link's
-clock. So a sleeping link is gated only while the router is idle. The gate
-of a disabled or failed link stays closed once the hold time has passed,
-because such a link is held in its reset state.
+clock. So a sleeping link is gated only while the router is idle. Its gate
+also closes only after two cycles of high stall. The link then stops with
+the router held off, and its own registered copy of the last stall matches
+the cycles that passed while it was gated. A gate that closed in the probe
+cycle would leave the stall low, so the router could send two flits while
+the link expects one. The gate of a disabled or failed link stays closed
+once the hold time has passed, because such a link is held in its reset
+state.
 
 During reset, and while ``PM_CFG.GATE_EN`` is 0, every gate is open. Every
 unit is clocked for the hold time after reset and after any APB write, so a

@@ -30,6 +30,7 @@ module glc_pm (
     input  wire [                  `GLC_NLINK-1:0] link_idle,
     input  wire                                    push_idle,
     input  wire [                  `GLC_NLINK-1:0] link_standby,
+    input  wire [                  `GLC_NLINK-1:0] link_stall,
     // Arrivals at the gated units
     input  wire [             `GLC_PM_HT_IN_W-1:0] ht_arrive,
     input  wire [             `GLC_PM_RT_IN_W-1:0] rt_arrive,
@@ -69,6 +70,7 @@ module glc_pm (
   reg [GATES-1:0] busy_reg;
   reg [GATES*HOLD_W-1:0] hold_reg;
   reg wake_all_reg;
+  reg [NL-1:0] stall_prev_reg;
 
   wire [NL-1:0] link_present = cfg_link_en & ~cfg_link_failed;
   wire [NL-1:0] link_idle_or_off = link_idle | ~link_present;
@@ -146,6 +148,7 @@ module glc_pm (
   // Busy and arrivals per gated unit
   wire [GATES-1:0] busy;
   wire [GATES-1:0] arrive;
+  wire [GATES-1:0] unsettled;
 
   assign busy[`GLC_PM_HT] = !ht_idle;
   assign busy[`GLC_PM_RT] = !rt_idle;
@@ -162,10 +165,17 @@ module glc_pm (
   genvar g;
   generate
     for (g = 0; g < NL; g = g + 1) begin : g_link
-      assign busy[`GLC_PM_LINK0+g]   = link_present[g] && (!link_standby[g] || !rtr_idle);
+      assign busy[`GLC_PM_LINK0+g] = link_present[g] && (!link_standby[g] || !rtr_idle);
       assign arrive[`GLC_PM_LINK0+g] = |link_arrive[g*LIN_W+:LIN_W];
+
+      // A sleeping link keeps probing the router with one low stall cycle in
+      // three. Its gate closes only after two high cycles, so that it stops
+      // with the router held off and with its own stall history true.
+      assign unsettled[`GLC_PM_LINK0+g] = !(link_stall[g] && stall_prev_reg[g]);
     end
   endgenerate
+
+  assign unsettled[`GLC_PM_LINK0-1:0] = {`GLC_PM_LINK0{1'b0}};
 
   // Hold counters
   // A counter reloads while its unit is busy or has an arrival, and the
@@ -190,10 +200,12 @@ module glc_pm (
       busy_reg <= {GATES{1'b1}};
       hold_reg <= {GATES * HOLD_W{1'b1}};
       wake_all_reg <= 1'b1;
+      stall_prev_reg <= {NL{1'b1}};
     end else begin
       busy_reg <= busy;
       hold_reg <= hold_next;
       wake_all_reg <= cfg_write;
+      stall_prev_reg <= link_stall;
     end
   end
 
@@ -205,7 +217,7 @@ module glc_pm (
   always @(*) begin
     for (u = 0; u < GATES; u = u + 1) begin
       gate_en[u] = !rst_n || !cfg_pm_gate_en || arrive[u] || busy_reg[u] || wake_all_reg ||
-          (hold_reg[u*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}});
+          unsettled[u] || (hold_reg[u*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}});
     end
   end
 

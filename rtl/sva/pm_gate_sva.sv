@@ -57,6 +57,7 @@ module glc_pm_gate_sva (
     input                            msg_idle,
     input                            rtr_idle,
     input [        `GLC_NLINK-1:0] ev_link_standby,
+    input [        `GLC_NLINK-1:0] link_rtr_stall,
     input [        `GLC_NLINK-1:0] cfg_link_en,
     input [        `GLC_NLINK-1:0] cfg_link_failed
 );
@@ -129,6 +130,10 @@ module glc_pm_gate_sva (
       a_link_gated :
       assert property (@(posedge clk) disable iff (!rst_n)
           !link_en |-> ev_link_standby[k] || !cfg_link_en[k] || cfg_link_failed[k]);
+
+      // A gated link holds the router off
+      a_link_gated_stalled :
+      assert property (@(posedge clk) disable iff (!rst_n) !link_en |-> link_rtr_stall[k]);
     end
   endgenerate
 

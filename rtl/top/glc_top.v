@@ -1114,6 +1114,7 @@ module glc_top (
       .link_idle         (link_idle),
       .push_idle         (push_idle),
       .link_standby      (ev_link_standby),
+      .link_stall        (link_rtr_stall),
       .ht_arrive         (ht_arrive),
       .rt_arrive         (rt_arrive),
       .dir_arrive        (dir_arrive),

@@ -41,7 +41,7 @@ struct Inputs {
   unsigned hold = 16, idleTime = 128, linkIdleTime = 512;
   unsigned linkEn = 7, linkFailed = 0;
   bool sp = true, rt = true, ht = true, dir = true, msg = true, rtr = true, push = true;
-  unsigned linkIdle = 7, standby = 0;
+  unsigned linkIdle = 7, standby = 0, stall = 7;
   unsigned htArrive = 0, rtArrive = 0, dirArrive = 0, msgArrive = 0, rtrArrive = 0, linkArrive = 0;
 };
 
@@ -58,6 +58,7 @@ struct Model {
   unsigned busy = 0;
   unsigned hold[kGates] = {};
   bool wakeAll = false;
+  unsigned stallPrev = 7;
 };
 
 Model model;
@@ -101,6 +102,11 @@ unsigned expectedEnables(const Inputs& in) {
   unsigned a = arriveOf(in), en = 0;
   for (int u = 0; u < kGates; ++u) {
     bool on = ((a >> u) & 1) || ((model.busy >> u) & 1) || model.wakeAll || model.hold[u] != 0;
+    // A link gate closes only after two cycles of high stall
+    if (u >= kLink0) {
+      int k = u - kLink0;
+      on = on || !(((in.stall >> k) & 1) && ((model.stallPrev >> k) & 1));
+    }
     en |= unsigned(on) << u;
   }
   return en;
@@ -139,6 +145,7 @@ void modelEdge(const Inputs& in) {
   }
   next.busy = busyOf(in);
   next.wakeAll = in.write;
+  next.stallPrev = in.stall & 7;
   model = next;
 }
 
@@ -162,6 +169,7 @@ void drive(Vglc_pm& top, const Inputs& in) {
   top.link_idle = in.linkIdle;
   top.push_idle = in.push;
   top.link_standby = in.standby;
+  top.link_stall = in.stall;
   top.ht_arrive = in.htArrive;
   top.rt_arrive = in.rtArrive;
   top.dir_arrive = in.dirArrive;
@@ -217,6 +225,7 @@ void randomInputs(int busyPercent, int arrivePercent) {
   in.push = !chance(busyPercent / 2);
   in.linkIdle = chance(busyPercent) ? unsigned(rng() & 7) : 7u;
   in.standby = chance(50) ? 7u : unsigned(rng() & 7);
+  in.stall = chance(50) ? 7u : unsigned(rng() & 7);
   auto arrivals = [&](int width) -> unsigned {
     return chance(arrivePercent) ? unsigned(rng() & ((1u << width) - 1)) : 0u;
   };
@@ -276,6 +285,8 @@ int main(int argc, char** argv) {
     int rest = int(in.idleTime) + int(in.hold) + 20 + int(rng() % 800);
     for (int i = 0; i < rest; ++i) {
       if (chance(1)) in.linkArrive = 1u << (rng() % 12);
+      // Mostly high, with the probe's low cycles now and then
+      in.stall = chance(10) ? unsigned(rng() & 7) : 7u;
       cycle();
       in.linkArrive = 0;
     }

@@ -1157,7 +1157,10 @@ ack, and sleeps a handshake of about two PHY latencies later. The other
 gates close 16 cycles after their unit went idle. At PHY latency 24 every
 link of an 8-socket plane was asleep 477 cycles after the last transaction,
 and every counted enable stayed low through the following 1,000 cycles
-(``make test-idle-power-short`` at seed 7).
+(``make test-idle-power-short`` at seed 7). After the full 200-step burst
+of ``make test-idle-power`` the figures were 476 cycles and 0.00%, and the
+first 3-hop read after idle took 860 cycles from ``s_req`` to completion,
+because the links on its path wake one after another.
 
 Armed pushes are dropped with the strobe ``pm_push_drop`` when the
 instance becomes idle and when quiesce is requested, so they can neither keep

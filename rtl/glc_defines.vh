@@ -55,6 +55,15 @@
 `define GLC_SRC_PUSH 4'd8
 `define GLC_SRC_EVICT 4'd9
 
+// Push reports from the home tracker to the push engine
+`define GLC_PUSH_RPT_W 3
+`define GLC_PUSH_RPT_ISSUED 3'd0
+`define GLC_PUSH_RPT_USED 3'd1
+`define GLC_PUSH_RPT_UNUSED 3'd2
+`define GLC_PUSH_RPT_DROPPED 3'd3
+`define GLC_PUSH_RPT_LATE 3'd4
+`define GLC_PUSH_RPT_CANCELLED 3'd5
+
 // Directory: set index is line address bits [SET_W:1], bit 0 is implied by
 // the half parity and is never stored
 `define GLC_DIR_WAYS 16

@@ -7,6 +7,7 @@
 -f rtl/rt/rt.f
 -f rtl/ht/ht.f
 -f rtl/dir/dir.f
+-f rtl/push/push.f
 -f rtl/regs/regs.f
 -f rtl/pm/pm.f
 -f rtl/top/top.f

@@ -49,7 +49,11 @@
 `define GLC_SNP_SLOTS 32
 `define GLC_SNP_IDX_W 5
 `define GLC_PUSH_SLOTS 32
+`define GLC_PUSH_SLOT_W 5
+`define GLC_PUSH_DELAY_W 13
+`define GLC_PUSH_BUCKET_W 9
 `define GLC_PUSHBUF_LINES 64
+`define GLC_PB_IDX_W 6
 `define GLC_NSRC 10
 `define GLC_SRC_W 4
 `define GLC_SRC_PUSH 4'd8

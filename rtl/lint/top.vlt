@@ -1,7 +1,7 @@
 `verilator_config
-// Push settings and the directory's arm output wait for the push engine, which is not built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*cfg_push_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*cfg_throttle_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*dir_push_arm_*"
 // The directory's idle output is for clock gating, which is not built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*dir_idle*"
+// The push engine's idle output is for the power manager's clock gating, which is not built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*push_idle*"
+// Pushes wait for the home tracker to take them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*push_ht_req_*"

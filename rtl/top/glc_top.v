@@ -384,6 +384,24 @@ module glc_top (
   wire [       `GLC_SOCK_W-1:0] dir_push_arm_writer;
   wire [       `GLC_SOCK_W-1:0] dir_push_arm_reader;
 
+  // Push engine and home tracker
+  wire                          ht_push_kill_valid;
+  wire [                AW-1:0] ht_push_kill_addr;
+  wire                          push_ht_req_valid;
+  wire                          push_ht_req_ready;
+  wire [                AW-1:0] push_ht_req_addr;
+  wire [       `GLC_SOCK_W-1:0] push_ht_req_writer;
+  wire [       `GLC_SOCK_W-1:0] push_ht_req_reader;
+  wire                          ht_push_rpt_valid;
+  wire [   `GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind;
+  wire [       `GLC_SOCK_W-1:0] ht_push_rpt_reader;
+  wire                          pm_push_drop;
+  wire                          push_idle;
+  wire                          ev_push_issued;
+  wire                          ev_push_dropped;
+  wire                          ev_push_used;
+  wire                          ev_push_unread;
+
   // Socket port
   glc_sp u_sp (
       .clk               (clk),
@@ -617,6 +635,8 @@ module glc_top (
       .rt_err_valid      (rt_err_valid),
       .rt_err_code       (rt_err_code),
       .rt_err_addr       (rt_err_addr),
+      .ev_push_used      (ev_push_used),
+      .ev_push_unread    (ev_push_unread),
       .rt_idle           (rt_idle)
   );
 
@@ -955,8 +975,51 @@ module glc_top (
       .dir_idle               (dir_idle)
   );
 
-  // Registers. The push engine is not built, so its events are tied low,
-  // and no clock is gated yet, so every unit's enable reads as on.
+  // Push engine. The idle drop is tied low until the power manager has its
+  // idle timer.
+  assign pm_push_drop = 1'b0;
+
+  glc_push u_push (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dir_push_arm_valid (dir_push_arm_valid),
+      .dir_push_arm_addr  (dir_push_arm_addr),
+      .dir_push_arm_writer(dir_push_arm_writer),
+      .dir_push_arm_reader(dir_push_arm_reader),
+      .ht_push_kill_valid (ht_push_kill_valid),
+      .ht_push_kill_addr  (ht_push_kill_addr),
+      .push_ht_req_valid  (push_ht_req_valid),
+      .push_ht_req_ready  (push_ht_req_ready),
+      .push_ht_req_addr   (push_ht_req_addr),
+      .push_ht_req_writer (push_ht_req_writer),
+      .push_ht_req_reader (push_ht_req_reader),
+      .ht_push_rpt_valid  (ht_push_rpt_valid),
+      .ht_push_rpt_kind   (ht_push_rpt_kind),
+      .ht_push_rpt_reader (ht_push_rpt_reader),
+      .ev_ht_remote_read  (ev_ht_remote_read),
+      .pm_quiesce         (pm_quiesce),
+      .pm_push_drop       (pm_push_drop),
+      .cfg_push_en        (cfg_push_en),
+      .cfg_push_delay_min (cfg_push_delay_min),
+      .cfg_push_delay_max (cfg_push_delay_max),
+      .cfg_push_delay_step(cfg_push_delay_step),
+      .cfg_throttle_cap   (cfg_throttle_cap),
+      .cfg_throttle_leak  (cfg_throttle_leak),
+      .ev_push_dropped    (ev_push_dropped),
+      .push_idle          (push_idle)
+  );
+
+  // Home tracker side of push, tied until the tracker drives it: no kills,
+  // no reports, no push taken, nothing issued.
+  assign ht_push_kill_valid = 1'b0;
+  assign ht_push_kill_addr = {AW{1'b0}};
+  assign push_ht_req_ready = 1'b0;
+  assign ht_push_rpt_valid = 1'b0;
+  assign ht_push_rpt_kind = `GLC_PUSH_RPT_ISSUED;
+  assign ht_push_rpt_reader = {`GLC_SOCK_W{1'b0}};
+  assign ev_push_issued = 1'b0;
+
+  // Registers. No clock is gated yet, so every unit's enable reads as on.
   glc_regs u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -983,10 +1046,10 @@ module glc_top (
       .ev_link_down       (ev_link_down),
       .ev_ht_retry        (ev_ht_retry),
       .ev_ht_remote_read  (ev_ht_remote_read),
-      .ev_push_issued     (1'b0),
-      .ev_push_used       (1'b0),
-      .ev_push_unread     (1'b0),
-      .ev_push_dropped    (1'b0),
+      .ev_push_issued     (ev_push_issued),
+      .ev_push_used       (ev_push_used),
+      .ev_push_unread     (ev_push_unread),
+      .ev_push_dropped    (ev_push_dropped),
       .ev_unit_en         (UNIT_EN_ALWAYS),
       .sp_err_valid       (sp_err_valid),
       .sp_err_code        (sp_err_code),

@@ -1,0 +1,294 @@
+// Push engine: 32 armed lines, each waiting for its consumer's delay before
+// it enters a push into the home tracker. Slots are matched on their
+// registered line tags, timed against a free-running cycle count with one
+// registered deadline each, and issued oldest expiry first through an
+// age matrix. A slot under issue stays valid until the tracker takes it and
+// ignores kills and re-arms meanwhile, because the tracker re-reads the
+// directory before it pushes.
+
+`include "glc_defines.vh"
+
+module glc_push (
+    input clk,
+    input rst_n,
+
+    // Arm requests from the directory, D3
+    input                    dir_push_arm_valid,
+    input [`GLC_LADDR_W-1:0] dir_push_arm_addr,
+    input [ `GLC_SOCK_W-1:0] dir_push_arm_writer,
+    input [ `GLC_SOCK_W-1:0] dir_push_arm_reader,
+
+    // Kills from the home tracker
+    input                    ht_push_kill_valid,
+    input [`GLC_LADDR_W-1:0] ht_push_kill_addr,
+
+    // Pushes into the home tracker
+    output                    push_ht_req_valid,
+    input                     push_ht_req_ready,
+    output [`GLC_LADDR_W-1:0] push_ht_req_addr,
+    output [ `GLC_SOCK_W-1:0] push_ht_req_writer,
+    output [ `GLC_SOCK_W-1:0] push_ht_req_reader,
+
+    // Push outcomes and remote reads from the home tracker
+    input                       ht_push_rpt_valid,
+    input [`GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind,
+    input [    `GLC_SOCK_W-1:0] ht_push_rpt_reader,
+    input                       ev_ht_remote_read,
+
+    input pm_quiesce,
+    input pm_push_drop,
+
+    input                         cfg_push_en,
+    input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_min,
+    input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_max,
+    input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_step,
+    input [                  7:0] cfg_throttle_cap,
+    input [                  7:0] cfg_throttle_leak,
+
+    output ev_push_dropped,
+    output push_idle
+);
+
+  localparam S = `GLC_PUSH_SLOTS;
+  localparam SW = `GLC_PUSH_SLOT_W;
+  localparam AW = `GLC_LADDR_W;
+  localparam KW = `GLC_SOCK_W;
+  localparam TW = `GLC_PUSH_DELAY_W;
+  localparam BW = `GLC_PUSH_BUCKET_W;
+  localparam PW = SW + 2;
+
+  // Slot state
+  reg [S-1:0] valid_reg;
+  reg [S-1:0] due_reg;
+  reg [S*AW-1:0] addr_reg;
+  reg [S*KW-1:0] writer_reg;
+  reg [S*KW-1:0] reader_reg;
+  reg [S*TW-1:0] deadline_reg;
+  reg [S*S-1:0] older_reg;
+  reg [TW-1:0] now_reg;
+
+  // Issue register
+  reg issue_valid_reg;
+  reg [SW-1:0] issue_slot_reg;
+  reg [AW-1:0] issue_addr_reg;
+  reg [KW-1:0] issue_writer_reg;
+  reg [KW-1:0] issue_reader_reg;
+
+  reg [PW-1:0] drop_pending_reg;
+
+  wire [TW-1:0] arm_delay;
+  wire throttle_block;
+  wire [BW-1:0] bucket;
+
+  glc_push_adapt u_adapt (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rpt_valid          (ht_push_rpt_valid),
+      .rpt_kind           (ht_push_rpt_kind),
+      .rpt_reader         (ht_push_rpt_reader),
+      .remote_read        (ev_ht_remote_read),
+      .cfg_push_delay_min (cfg_push_delay_min),
+      .cfg_push_delay_max (cfg_push_delay_max),
+      .cfg_push_delay_step(cfg_push_delay_step),
+      .cfg_throttle_cap   (cfg_throttle_cap),
+      .cfg_throttle_leak  (cfg_throttle_leak),
+      .arm_reader         (dir_push_arm_reader),
+      .arm_delay          (arm_delay),
+      .throttle_block     (throttle_block),
+      .bucket             (bucket)
+  );
+
+  // Handshake and mass drops
+  wire drop_all = pm_quiesce || pm_push_drop;
+  assign push_ht_req_valid = issue_valid_reg && !pm_quiesce;
+  wire taken = push_ht_req_valid && push_ht_req_ready;
+
+  // Tag compares and the slot under issue
+  wire [S-1:0] issuing;
+  wire [S-1:0] arm_hit;
+  wire [S-1:0] kill_hit;
+  wire [S-1:0] expire_hit;
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_cmp
+      localparam [SW-1:0] SLOT = i;
+      assign issuing[i] = issue_valid_reg && (issue_slot_reg == SLOT);
+      assign arm_hit[i] = valid_reg[i] && (addr_reg[i*AW+:AW] == dir_push_arm_addr);
+      assign kill_hit[i] = valid_reg[i] && (addr_reg[i*AW+:AW] == ht_push_kill_addr);
+      assign expire_hit[i] = valid_reg[i] && !due_reg[i] && !issuing[i] &&
+          (deadline_reg[i*TW+:TW] == now_reg);
+    end
+  endgenerate
+
+  // Arm: re-arm the slot holding the line, else take the lowest free slot
+  wire arm_take = dir_push_arm_valid && cfg_push_en && !drop_all && !throttle_block;
+  wire arm_match = |arm_hit;
+  wire [S-1:0] free_slots = ~valid_reg;
+  wire [S-1:0] free_first = free_slots & ~(free_slots - 1'b1);
+  wire [S-1:0] rearm = {S{arm_take}} & arm_hit & ~issuing;
+  wire [S-1:0] arm_new = {S{arm_take && !arm_match}} & free_first;
+  wire [S-1:0] kill = {S{ht_push_kill_valid && !drop_all}} & kill_hit & ~issuing & ~rearm;
+  wire [TW-1:0] deadline_new = now_reg + arm_delay;
+
+  // Oldest due slot, from registered state only
+  wire [S-1:0] oldest;
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_oldest
+      wire [S-1:0] ahead;
+      for (j = 0; j < S; j = j + 1) begin : g_ahead
+        if (j == i) begin : g_self
+          assign ahead[j] = 1'b0;
+        end else begin : g_other
+          assign ahead[j] = due_reg[j] && older_reg[j*S+i];
+        end
+      end
+      assign oldest[i] = due_reg[i] && !(|ahead);
+    end
+  endgenerate
+
+  // A picked slot that is killed or re-armed in the same cycle waits
+  wire issue_free = !issue_valid_reg || taken;
+  wire load = (|oldest) && issue_free && !drop_all && !(|(oldest & (rearm | kill)));
+  wire [S-1:0] new_due = expire_hit & ~rearm & ~kill & {S{!drop_all}};
+
+  reg [SW-1:0] pick_slot;
+  reg [AW-1:0] pick_addr;
+  reg [KW-1:0] pick_writer;
+  reg [KW-1:0] pick_reader;
+  integer k;
+  always @(*) begin
+    pick_slot   = {SW{1'b0}};
+    pick_addr   = {AW{1'b0}};
+    pick_writer = {KW{1'b0}};
+    pick_reader = {KW{1'b0}};
+    for (k = 0; k < S; k = k + 1) begin
+      pick_slot   = pick_slot | ({SW{oldest[k]}} & k[SW-1:0]);
+      pick_addr   = pick_addr | ({AW{oldest[k]}} & addr_reg[k*AW+:AW]);
+      pick_writer = pick_writer | ({KW{oldest[k]}} & writer_reg[k*KW+:KW]);
+      pick_reader = pick_reader | ({KW{oldest[k]}} & reader_reg[k*KW+:KW]);
+    end
+  end
+
+  // Slots
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_slot
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[i] <= 1'b0;
+          due_reg[i]   <= 1'b0;
+        end else if (drop_all) begin
+          valid_reg[i] <= 1'b0;
+          due_reg[i]   <= 1'b0;
+        end else if (arm_new[i]) begin
+          valid_reg[i] <= 1'b1;
+          due_reg[i]   <= 1'b0;
+        end else if (rearm[i]) begin
+          due_reg[i] <= 1'b0;
+        end else if (kill[i] || (issuing[i] && taken)) begin
+          valid_reg[i] <= 1'b0;
+          due_reg[i]   <= 1'b0;
+        end else if (load && oldest[i]) begin
+          due_reg[i] <= 1'b0;
+        end else if (new_due[i]) begin
+          due_reg[i] <= 1'b1;
+        end
+      end
+
+      // Payload needs no reset, valid_reg guards it
+      always @(posedge clk) begin
+        if (arm_new[i]) begin
+          addr_reg[i*AW+:AW] <= dir_push_arm_addr;
+        end
+        if (arm_new[i] || rearm[i]) begin
+          writer_reg[i*KW+:KW]   <= dir_push_arm_writer;
+          reader_reg[i*KW+:KW]   <= dir_push_arm_reader;
+          deadline_reg[i*TW+:TW] <= deadline_new;
+        end
+      end
+
+      // Expiry order: a slot that falls due is behind every slot already
+      // due, and ahead of higher-numbered slots due in the same cycle
+      for (j = 0; j < S; j = j + 1) begin : g_age
+        if (j != i) begin : g_pair
+          always @(posedge clk) begin
+            if (!rst_n) begin
+              older_reg[i*S+j] <= 1'b0;
+            end else if (new_due[j]) begin
+              older_reg[i*S+j] <= due_reg[i] || (new_due[i] && (i < j));
+            end else if (new_due[i]) begin
+              older_reg[i*S+j] <= 1'b0;
+            end
+          end
+        end else begin : g_diag
+          always @(posedge clk) begin
+            older_reg[i*S+j] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= {TW{1'b0}};
+    end else begin
+      now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  // Issue register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_reg <= 1'b0;
+    end else if (drop_all) begin
+      issue_valid_reg <= 1'b0;
+    end else if (load) begin
+      issue_valid_reg <= 1'b1;
+    end else if (taken) begin
+      issue_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      issue_slot_reg   <= pick_slot;
+      issue_addr_reg   <= pick_addr;
+      issue_writer_reg <= pick_writer;
+      issue_reader_reg <= pick_reader;
+    end
+  end
+
+  assign push_ht_req_addr   = issue_addr_reg;
+  assign push_ht_req_writer = issue_writer_reg;
+  assign push_ht_req_reader = issue_reader_reg;
+
+  // Drop count, one event a cycle. A mass drop can free every slot at once,
+  // so the drops wait in a counter and are reported over the next cycles.
+  // The slot under issue is always valid, and it is issued, not dropped,
+  // when the tracker takes it in the cycle of an idle drop.
+  wire [PW-1:0] valid_count;
+  glc_push_count #(
+      .N (S),
+      .CW(PW)
+  ) u_count (
+      .bits (valid_reg),
+      .count(valid_count)
+  );
+
+  wire [PW-1:0] mass_count = valid_count - {{(PW - 1) {1'b0}}, taken};
+  wire [PW-1:0] dropped_now = drop_all ? mass_count : {{(PW - 1) {1'b0}}, |kill};
+  wire report_drop = drop_pending_reg != {PW{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_pending_reg <= {PW{1'b0}};
+    end else begin
+      drop_pending_reg <= drop_pending_reg - {{(PW - 1) {1'b0}}, report_drop} + dropped_now;
+    end
+  end
+
+  assign ev_push_dropped = report_drop;
+  assign push_idle = !(|valid_reg) && !report_drop;
+
+endmodule

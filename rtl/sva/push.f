@@ -1,0 +1,1 @@
+rtl/sva/push_sva.sv

@@ -1,0 +1,137 @@
+// Push engine checks
+
+`include "glc_defines.vh"
+
+module glc_push_sva (
+    input clk,
+    input rst_n,
+    input pm_quiesce,
+    input pm_push_drop,
+    input push_ht_req_valid,
+    input push_ht_req_ready,
+    input [`GLC_LADDR_W-1:0] push_ht_req_addr,
+    input [`GLC_SOCK_W-1:0] push_ht_req_writer,
+    input [`GLC_SOCK_W-1:0] push_ht_req_reader,
+    input [`GLC_PUSH_SLOTS-1:0] valid_reg,
+    input [`GLC_PUSH_SLOTS-1:0] due_reg,
+    input [`GLC_PUSH_SLOTS-1:0] issuing,
+    input [`GLC_PUSH_SLOTS*`GLC_LADDR_W-1:0] addr_reg,
+    input issue_valid_reg,
+    input [`GLC_PUSH_SLOTS-1:0] arm_new,
+    input [`GLC_PUSH_SLOTS-1:0] rearm,
+    input [`GLC_PUSH_SLOT_W+1:0] drop_pending_reg,
+    input [`GLC_PUSH_BUCKET_W-1:0] bucket,
+    input push_idle
+);
+
+  localparam S = `GLC_PUSH_SLOTS;
+  localparam AW = `GLC_LADDR_W;
+  localparam BW = `GLC_PUSH_BUCKET_W;
+
+  // Pairs of valid slots that hold the same line
+  wire [S*S-1:0] same_line;
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_row
+      for (j = 0; j < S; j = j + 1) begin : g_col
+        if (j > i) begin : g_pair
+          assign same_line[i*S+j] = valid_reg[i] && valid_reg[j] &&
+              (addr_reg[i*AW+:AW] == addr_reg[j*AW+:AW]);
+        end else begin : g_none
+          assign same_line[i*S+j] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  a_one_slot_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) same_line == {S * S{1'b0}});
+
+  // An offer holds until taken, unless quiesce or an idle drop withdraws it
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_ht_req_valid && !push_ht_req_ready && !pm_push_drop |=>
+      pm_quiesce || (push_ht_req_valid && $stable(
+      push_ht_req_addr
+  ) && $stable(
+      push_ht_req_writer
+  ) && $stable(
+      push_ht_req_reader
+  )));
+
+  a_no_issue_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce |-> !push_ht_req_valid);
+
+  a_no_arm_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pm_quiesce |-> arm_new == {S{1'b0}} && rearm == {S{1'b0}});
+
+  // Quiesce and the idle drop leave no slot behind
+  a_drop_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pm_quiesce || pm_push_drop |=> valid_reg == {S{1'b0}});
+
+  // Slot states
+  a_due_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (due_reg & ~valid_reg) == {S{1'b0}});
+
+  a_issuing_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_reg |-> $onehot(
+      issuing
+  ) && (issuing & ~valid_reg) == {S{1'b0}} && (issuing & due_reg) == {S{1'b0}});
+
+  a_arm_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arm_new | rearm));
+
+  // The bucket saturates instead of wrapping, and moves by at most two
+  a_bucket_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (bucket >= $past(
+      bucket
+  )) ? (bucket - $past(
+      bucket
+  ) <= 1) : ($past(
+      bucket
+  ) - bucket <= 2));
+
+  a_bucket_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      bucket
+  ) == {BW{1'b1}} |-> bucket >= {BW{1'b1}} - 2'd2);
+
+  // Every waiting drop was a slot, and slots are armed one a cycle while
+  // drops are counted one a cycle, so they never outnumber the table
+  a_drop_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_pending_reg <= S);
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_idle |-> valid_reg == {S{1'b0}} && !issue_valid_reg);
+
+endmodule
+
+bind glc_push glc_push_sva u_push_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pm_quiesce(pm_quiesce),
+    .pm_push_drop(pm_push_drop),
+    .push_ht_req_valid(push_ht_req_valid),
+    .push_ht_req_ready(push_ht_req_ready),
+    .push_ht_req_addr(push_ht_req_addr),
+    .push_ht_req_writer(push_ht_req_writer),
+    .push_ht_req_reader(push_ht_req_reader),
+    .valid_reg(valid_reg),
+    .due_reg(due_reg),
+    .issuing(issuing),
+    .addr_reg(addr_reg),
+    .issue_valid_reg(issue_valid_reg),
+    .arm_new(arm_new),
+    .rearm(rearm),
+    .drop_pending_reg(drop_pending_reg),
+    .bucket(bucket),
+    .push_idle(push_idle)
+);

@@ -15,3 +15,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sva/rt_*.sv"
 // Read by the bound checker only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'bypass'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'need_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'hit_open'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt_push.v" -match "*'addr_flat'*"

@@ -4,6 +4,7 @@
 // goes straight into the request register toward the homes. Grants land in
 // a banked line buffer and are delivered to the socket, CompAck follows once
 // the socket has accepted everything, and home snoops run in their own slots.
+// Pushed lines wait in the push buffer and serve the socket's reads there.
 `include "glc_defines.vh"
 
 module glc_rt (
@@ -112,6 +113,9 @@ module glc_rt (
     output wire [             3:0] rt_err_code,
     output wire [`GLC_LADDR_W-1:0] rt_err_addr,
 
+    output wire ev_push_used,
+    output wire ev_push_unread,
+
     output wire rt_idle
 );
 
@@ -125,6 +129,7 @@ module glc_rt (
   localparam HW = `GLC_SOCK_W;
   localparam OW = `GLC_SREQ_OP_W;
   localparam RW = `GLC_MRSP_OP_W;
+  localparam PW = `GLC_PB_IDX_W;
 
   reg run_reg;
 
@@ -192,6 +197,46 @@ module glc_rt (
   wire [A*N-1:0] entry_addr;
   wire [T*N-1:0] entry_aux;
   wire [RW*N-1:0] entry_rsp_op;
+  wire [N-1:0] entry_local;
+  wire [N-1:0] entry_pb;
+  wire [PW*N-1:0] entry_slot;
+  wire [N-1:0] pack_owed;
+  wire [N-1:0] hit_open;
+
+  // Push buffer signals
+  wire alloc_local;
+  wire alloc_pb;
+  wire pb_hit;
+  wire [PW-1:0] pb_slot;
+  wire pb_read;
+  wire pb_take;
+  wire pb_kill;
+  wire pb_snp_hit;
+  wire pb_snp_used;
+  wire push_valid;
+  wire [A-1:0] push_addr;
+  wire [T-1:0] push_tag;
+  wire push_line_busy;
+  wire push_serve_ok;
+  wire [W-1:0] push_serve_index;
+  wire push_serve;
+  wire push_room;
+  wire pack_valid;
+  wire pack_ready;
+  wire [HW-1:0] pack_dest;
+  wire [T-1:0] pack_tag;
+  wire [A-1:0] pack_addr;
+  wire pack_kept;
+  wire pack_send;
+  wire release0_valid;
+  wire [PW-1:0] release0_slot;
+  wire release1_valid;
+  wire [PW-1:0] release1_slot;
+  wire pb_busy;
+  wire pb_rd_valid;
+  wire [PW-1:0] pb_rd_slot;
+  wire [LW-1:0] pb_rd_data;
+  wire push_idle;
 
   glc_rt_table u_table (
       .clk(clk),
@@ -204,6 +249,9 @@ module glc_rt (
       .alloc_index(alloc_index),
       .alloc_state(alloc_state),
       .alloc_convert(alloc_convert),
+      .alloc_local(alloc_local),
+      .alloc_pb(alloc_pb),
+      .alloc_slot(pb_slot),
       .alloc_op(sp_rt_req_op),
       .alloc_addr(sp_rt_req_addr),
       .link_valid(link_valid),
@@ -224,6 +272,13 @@ module glc_rt (
       .grant_index(dat_index),
       .grant_shared(grant_shared),
       .grant_aux(grant_aux),
+      .push_valid(push_valid),
+      .push_addr(push_addr),
+      .push_tag(push_tag),
+      .push_line_busy(push_line_busy),
+      .push_serve_ok(push_serve_ok),
+      .push_serve_index(push_serve_index),
+      .push_serve(push_serve),
       .snp_match_valid(snp_match_valid),
       .snp_match_addr(snp_match_addr),
       .snp_match_inv(snp_match_inv),
@@ -240,6 +295,12 @@ module glc_rt (
       .dlv_index(dlv_index),
       .ack_send(ack_send),
       .ack_index(ack_index),
+      .pack_send(pack_send),
+      .pack_index(ack_index),
+      .release0_valid(release0_valid),
+      .release0_slot(release0_slot),
+      .release1_valid(release1_valid),
+      .release1_slot(release1_slot),
       .active(active),
       .freeing(freeing),
       .has_next(has_next),
@@ -250,6 +311,11 @@ module glc_rt (
       .dlv_pend(dlv_pend),
       .need_data(need_data),
       .convert(convert),
+      .entry_local(entry_local),
+      .entry_pb(entry_pb),
+      .entry_slot(entry_slot),
+      .pack_owed(pack_owed),
+      .hit_open(hit_open),
       .entry_state(entry_state),
       .entry_op(entry_op),
       .entry_addr(entry_addr),
@@ -262,6 +328,7 @@ module glc_rt (
       .clk(clk),
       .rst_n(rst_n),
       .run(run_reg),
+      .hold(push_valid),
       .sp_rt_req_valid(sp_rt_req_valid),
       .sp_rt_req_ready(sp_rt_req_ready),
       .sp_rt_req_op(sp_rt_req_op),
@@ -276,10 +343,16 @@ module glc_rt (
       .entry_addr(entry_addr),
       .snp_match_inv(snp_match_inv),
       .snp_match_addr(snp_match_addr),
+      .pb_hit(pb_hit),
+      .pb_read(pb_read),
+      .pb_take(pb_take),
+      .pb_kill(pb_kill),
       .alloc_valid(alloc_valid),
       .alloc_index(alloc_index),
       .alloc_state(alloc_state),
       .alloc_convert(alloc_convert),
+      .alloc_local(alloc_local),
+      .alloc_pb(alloc_pb),
       .link_valid(link_valid),
       .tail_hit(tail_hit),
       .bypass(bypass),
@@ -305,6 +378,7 @@ module glc_rt (
       .clk(clk),
       .rst_n(rst_n),
       .run(run_reg),
+      .push_room(push_room),
       .msg_rt_rsp_valid(msg_rt_rsp_valid),
       .msg_rt_rsp_ready(msg_rt_rsp_ready),
       .msg_rt_rsp_src(msg_rt_rsp_src),
@@ -335,6 +409,9 @@ module glc_rt (
       .grant_shared(grant_shared),
       .grant_aux(grant_aux),
       .grant_data(grant_data),
+      .push_valid(push_valid),
+      .push_addr(push_addr),
+      .push_tag(push_tag),
       .rsp_bad(rsp_bad),
       .rsp_bad_addr(rsp_bad_addr),
       .dat_bad(dat_bad),
@@ -392,6 +469,8 @@ module glc_rt (
       .match_hit_wb(snp_match_hit_wb),
       .match_wb_index(snp_match_wb_index),
       .match_busy(snp_match_busy),
+      .match_pb_hit(pb_snp_hit),
+      .match_pb_used(pb_snp_used),
       .rt_sp_snp_valid(rt_sp_snp_valid),
       .rt_sp_snp_ready(rt_sp_snp_ready),
       .rt_sp_snp_op(rt_sp_snp_op),
@@ -445,8 +524,8 @@ module glc_rt (
   glc_rt_linebuf u_linebuf (
       .clk(clk),
       .rst_n(rst_n),
-      .line_wr_valid(grant_in),
-      .line_wr_index(dat_index),
+      .line_wr_valid(grant_in || push_serve),
+      .line_wr_index(push_serve ? push_serve_index : dat_index),
       .line_wr_data(grant_data),
       .beat_wr_valid(sp_rt_dat_valid & lane_is_wb),
       .beat_wr_index({sp_rt_dat_tag[T+:W], sp_rt_dat_tag[0+:W]}),
@@ -479,6 +558,8 @@ module glc_rt (
       .send_wb(send_wb),
       .entry_addr(entry_addr),
       .entry_rsp_op(entry_rsp_op),
+      .entry_pb(entry_pb),
+      .entry_slot(entry_slot),
       .slot_at_socket(slot_at_socket),
       .slot_addr(slot_addr),
       .rt_sp_rsp_valid(rt_sp_rsp_valid),
@@ -503,6 +584,10 @@ module glc_rt (
       .wb_tag(wb_tag),
       .wb_addr(wb_addr),
       .rd_data(rd_data),
+      .pb_busy(pb_busy),
+      .pb_rd_valid(pb_rd_valid),
+      .pb_rd_slot(pb_rd_slot),
+      .pb_rd_data(pb_rd_data),
       .rt_sp_dat_valid(rt_sp_dat_valid),
       .rt_sp_dat_ready(rt_sp_dat_ready),
       .rt_sp_dat_kind(rt_sp_dat_kind),
@@ -555,8 +640,17 @@ module glc_rt (
       .ack_due(ack_due),
       .entry_addr(entry_addr),
       .entry_aux(entry_aux),
+      .entry_local(entry_local),
+      .pack_owed(pack_owed),
       .ack_send(ack_send),
       .ack_index(ack_index),
+      .pack_send(pack_send),
+      .pack_valid(pack_valid),
+      .pack_ready(pack_ready),
+      .pack_dest(pack_dest),
+      .pack_tag(pack_tag),
+      .pack_addr(pack_addr),
+      .pack_kept(pack_kept),
       .snp_reply_valid(snp_reply_valid),
       .snp_reply_ready(snp_reply_ready),
       .snp_reply_dest(snp_reply_dest),
@@ -570,6 +664,47 @@ module glc_rt (
       .rt_msg_rsp_tag(rt_msg_rsp_tag),
       .rt_msg_rsp_addr(rt_msg_rsp_addr),
       .rt_msg_rsp_flags(rt_msg_rsp_flags)
+  );
+
+  // Push buffer
+  glc_rt_push u_push (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_addr(sp_rt_req_addr),
+      .req_hit(pb_hit),
+      .req_slot(pb_slot),
+      .hit_read(pb_read),
+      .hit_take(pb_take),
+      .hit_kill(pb_kill),
+      .snp_addr(snp_match_addr),
+      .snp_hit(pb_snp_hit),
+      .snp_used(pb_snp_used),
+      .snp_kill(snp_match_inv && !snp_match_busy),
+      .push_valid(push_valid),
+      .push_addr(push_addr),
+      .push_tag(push_tag),
+      .push_data(grant_data),
+      .push_line_busy(push_line_busy),
+      .push_serve_ok(push_serve_ok),
+      .push_serve(push_serve),
+      .push_room(push_room),
+      .pack_valid(pack_valid),
+      .pack_ready(pack_ready),
+      .pack_dest(pack_dest),
+      .pack_tag(pack_tag),
+      .pack_addr(pack_addr),
+      .pack_kept(pack_kept),
+      .release0_valid(release0_valid),
+      .release0_slot(release0_slot),
+      .release1_valid(release1_valid),
+      .release1_slot(release1_slot),
+      .rd_valid(pb_rd_valid),
+      .rd_slot(pb_rd_slot),
+      .rd_data(pb_rd_data),
+      .busy(pb_busy),
+      .ev_push_used(ev_push_used),
+      .ev_push_unread(ev_push_unread),
+      .idle(push_idle)
   );
 
   // Error reports
@@ -594,6 +729,7 @@ module glc_rt (
   );
 
   assign rt_idle = !(|active) && snp_idle && home_in_idle && sock_out_idle &&
-      linebuf_idle && !rt_msg_req_valid && dat_out_idle && !rt_msg_rsp_valid && errlog_idle;
+      linebuf_idle && !rt_msg_req_valid && dat_out_idle && !rt_msg_rsp_valid && errlog_idle &&
+      push_idle;
 
 endmodule

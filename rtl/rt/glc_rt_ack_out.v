@@ -1,5 +1,6 @@
-// CompAck and snoop answers without data toward the homes, sharing one
-// output register in round-robin order
+// CompAck, PushAck and snoop answers without data toward the homes, sharing
+// one output register in round-robin order. A push buffer hit ends here too,
+// without a message.
 `include "glc_defines.vh"
 
 module glc_rt_ack_out (
@@ -9,9 +10,19 @@ module glc_rt_ack_out (
     input wire [             `GLC_RT_ENTRIES-1:0] ack_due,
     input wire [`GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
     input wire [  `GLC_TAG_W*`GLC_RT_ENTRIES-1:0] entry_aux,
+    input wire [             `GLC_RT_ENTRIES-1:0] entry_local,
+    input wire [             `GLC_RT_ENTRIES-1:0] pack_owed,
 
     output wire                     ack_send,
     output wire [`GLC_RT_IDX_W-1:0] ack_index,
+    output wire                     pack_send,
+
+    input  wire                    pack_valid,
+    output wire                    pack_ready,
+    input  wire [ `GLC_SOCK_W-1:0] pack_dest,
+    input  wire [  `GLC_TAG_W-1:0] pack_tag,
+    input  wire [`GLC_LADDR_W-1:0] pack_addr,
+    input  wire                    pack_kept,
 
     input  wire                    snp_reply_valid,
     output wire                    snp_reply_ready,
@@ -35,6 +46,7 @@ module glc_rt_ack_out (
   localparam A = `GLC_LADDR_W;
   localparam HW = `GLC_SOCK_W;
   localparam FW = `GLC_FLAGS_W;
+  localparam DW = A + 2;
 
   reg out_valid_reg;
   reg [HW-1:0] out_dest_reg;
@@ -46,45 +58,59 @@ module glc_rt_ack_out (
   wire ack_any;
   wire [W-1:0] ack_pick_index;
   wire [A-1:0] ack_addr;
+  wire ack_pack;
+  wire ack_local;
   wire out_free = !out_valid_reg || rt_msg_rsp_ready;
-  wire [1:0] grant;
-  wire load = out_free && (ack_any || snp_reply_valid);
+  wire [2:0] grant;
+  wire load = out_free && (ack_any || snp_reply_valid || pack_valid);
 
   glc_arb_rr #(
-      .N(2)
+      .N(3)
   ) arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req({snp_reply_valid, ack_any}),
+      .req({pack_valid, snp_reply_valid, ack_any}),
       .advance(load),
       .grant(grant)
   );
 
   wire ack_go = load && grant[0];
+  wire quiet = ack_go && ack_local && !ack_pack;
   assign snp_reply_ready = out_free && grant[1];
+  assign pack_ready = out_free && grant[2];
+
+  localparam [FW-1:0] KEPT_FLAGS = {{(FW - 1) {1'b0}}, 1'b1} << `GLC_FLAG_KEPT;
+
+  reg [DW*N-1:0] ack_data;
+  integer e;
+  always @(*) begin
+    for (e = 0; e < N; e = e + 1) begin
+      ack_data[DW*e+:DW] = {pack_owed[e], entry_local[e], entry_addr[A*e+:A]};
+    end
+  end
 
   glc_rt_pick #(
       .N(N),
       .W(W),
-      .P(A)
+      .P(DW)
   ) ack_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(ack_due),
-      .data(entry_addr),
+      .data(ack_data),
       .advance(ack_go),
       .valid(ack_any),
       .index(ack_pick_index),
-      .picked(ack_addr)
+      .picked({ack_pack, ack_local, ack_addr})
   );
 
 
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
-    end else if (load) begin
+    end else if (load && !quiet) begin
       out_valid_reg <= 1'b1;
-    end else if (rt_msg_rsp_ready) begin
+    end else if (load || rt_msg_rsp_ready) begin
       out_valid_reg <= 1'b0;
     end
   end
@@ -92,10 +118,16 @@ module glc_rt_ack_out (
   always @(posedge clk) begin
     if (ack_go) begin
       out_dest_reg  <= ack_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
-      out_op_reg    <= `GLC_OP_COMP_ACK;
+      out_op_reg    <= ack_pack ? `GLC_OP_PUSH_ACK : `GLC_OP_COMP_ACK;
       out_tag_reg   <= entry_aux[T*ack_pick_index+:T];
       out_addr_reg  <= ack_addr;
-      out_flags_reg <= {FW{1'b0}};
+      out_flags_reg <= ack_pack ? KEPT_FLAGS : {FW{1'b0}};
+    end else if (load && grant[2]) begin
+      out_dest_reg  <= pack_dest;
+      out_op_reg    <= `GLC_OP_PUSH_ACK;
+      out_tag_reg   <= pack_tag;
+      out_addr_reg  <= pack_addr;
+      out_flags_reg <= pack_kept ? KEPT_FLAGS : {FW{1'b0}};
     end else if (load) begin
       out_dest_reg  <= snp_reply_dest;
       out_op_reg    <= `GLC_OP_SNP_RSP;
@@ -105,7 +137,8 @@ module glc_rt_ack_out (
     end
   end
 
-  assign ack_send = ack_go;
+  assign ack_send = ack_go && !ack_pack;
+  assign pack_send = ack_go && ack_pack;
   assign ack_index = ack_pick_index;
   assign rt_msg_rsp_valid = out_valid_reg;
   assign rt_msg_rsp_dest = out_dest_reg;

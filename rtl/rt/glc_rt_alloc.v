@@ -9,6 +9,7 @@ module glc_rt_alloc (
     input wire clk,
     input wire rst_n,
     input wire run,
+    input wire hold,
 
     input  wire                      sp_rt_req_valid,
     output wire                      sp_rt_req_ready,
@@ -27,10 +28,17 @@ module glc_rt_alloc (
     input wire                    snp_match_inv,
     input wire [`GLC_LADDR_W-1:0] snp_match_addr,
 
+    input  wire pb_hit,
+    output wire pb_read,
+    output wire pb_take,
+    output wire pb_kill,
+
     output wire                       alloc_valid,
     output wire [  `GLC_RT_IDX_W-1:0] alloc_index,
     output wire [                2:0] alloc_state,
     output wire                       alloc_convert,
+    output wire                       alloc_local,
+    output wire                       alloc_pb,
     output wire                       link_valid,
     output wire [`GLC_RT_ENTRIES-1:0] tail_hit,
     output wire                       bypass,
@@ -58,12 +66,14 @@ module glc_rt_alloc (
   localparam [2:0] ST_WAIT = 3'd1;
   localparam [2:0] ST_SEND = 3'd2;
   localparam [2:0] ST_SENT = 3'd3;
+  localparam [2:0] ST_DONE = 3'd5;
 
   wire [W-1:0] req_index = sp_rt_req_tag[W-1:0];
   wire req_is_wb = sp_rt_req_op == `GLC_SREQ_WRITE_BACK;
   wire alloc = sp_rt_req_valid && sp_rt_req_ready;
 
-  assign sp_rt_req_ready = run && !active[req_index];
+  // Held while a PushData is decided, so the decision sees every entry
+  assign sp_rt_req_ready = run && !hold && !active[req_index];
 
   // Line match
   reg [N-1:0] line_hit;
@@ -77,6 +87,18 @@ module glc_rt_alloc (
   end
 
   wire link = alloc && (|tail);
+
+  // Push buffer hit. A SnpInv handled for the line in this cycle wins, so
+  // the socket never installs a line that the snoop has just invalidated.
+  wire req_is_read = sp_rt_req_op == `GLC_SREQ_RD_SHARED;
+  wire req_is_upgrade = sp_rt_req_op == `GLC_SREQ_UPGRADE;
+  wire snp_inv_line = snp_match_inv && (snp_match_addr == sp_rt_req_addr);
+  wire pb_use = alloc && pb_hit && !snp_inv_line && !(|line_hit);
+  wire hit_local = pb_use && req_is_read;
+  wire hit_take = pb_use && req_is_upgrade;
+  wire hit_kill = alloc && pb_hit && !req_is_read && !hit_take;
+  // An Upgrade queued behind its line cannot take the line, so it asks for data
+  wire hit_convert = req_is_upgrade && pb_hit && (|line_hit);
 
   // An Upgrade that meets the handling of a SnpInv for its line goes as RdOwn
   reg req_convert_reg;
@@ -104,7 +126,7 @@ module glc_rt_alloc (
   wire [A-1:0] send_addr;
   wire send_go = send_any && req_out_free;
   // A request whose line ends this cycle waits one cycle, after the CompAck
-  wire go_now = alloc && !(|line_hit) && !req_is_wb && !send_any && req_out_free;
+  wire go_now = alloc && !(|line_hit) && !req_is_wb && !hit_local && !send_any && req_out_free;
 
   glc_rt_pick #(
       .N(N),
@@ -170,8 +192,13 @@ module glc_rt_alloc (
 
   assign alloc_valid = alloc;
   assign alloc_index = req_index;
-  assign alloc_state = link ? ST_WAIT : go_now ? ST_SENT : ST_SEND;
-  assign alloc_convert = req_convert;
+  assign alloc_state = link ? ST_WAIT : hit_local ? ST_DONE : go_now ? ST_SENT : ST_SEND;
+  assign alloc_convert = req_convert || hit_convert;
+  assign alloc_local = hit_local;
+  assign alloc_pb = hit_local || hit_take;
+  assign pb_read = hit_local;
+  assign pb_take = hit_take;
+  assign pb_kill = hit_kill;
   assign link_valid = link;
   assign tail_hit = tail;
   assign bypass = go_now;

@@ -9,6 +9,7 @@ module glc_rt_home_in (
     input wire clk,
     input wire rst_n,
     input wire run,
+    input wire push_room,
 
     input  wire                    msg_rt_rsp_valid,
     output wire                    msg_rt_rsp_ready,
@@ -44,6 +45,10 @@ module glc_rt_home_in (
     output wire                     grant_shared,
     output wire [   `GLC_TAG_W-1:0] grant_aux,
     output wire [  `GLC_LINE_W-1:0] grant_data,
+
+    output wire                    push_valid,
+    output wire [`GLC_LADDR_W-1:0] push_addr,
+    output wire [  `GLC_TAG_W-1:0] push_tag,
 
     output wire                    rsp_bad,
     output wire [`GLC_LADDR_W-1:0] rsp_bad_addr,
@@ -144,11 +149,12 @@ module glc_rt_home_in (
   reg dat_in_valid_reg;
   reg dat_in_ok_reg;
   reg dat_in_shared_reg;
+  reg dat_in_push_reg;
   reg [T-1:0] dat_in_tag_reg;
   reg [A-1:0] dat_in_addr_reg;
   reg [LW-1:0] dat_in_data_reg;
 
-  assign msg_rt_dat_ready = run;
+  assign msg_rt_dat_ready = run && push_room;
 
   wire [W-1:0] arrive_index = msg_rt_dat_tag[W-1:0];
   wire [HW-1:0] arrive_home = entry_addr[A*arrive_index+`GLC_HOME_LSB+:HW];
@@ -159,6 +165,9 @@ module glc_rt_home_in (
   wire arrive_shared = (msg_rt_dat_op == `GLC_OP_DATA_S) && (arrive_op == `GLC_SREQ_RD_SHARED);
   wire arrive_owned = (msg_rt_dat_op == `GLC_OP_DATA_M) &&
       ((arrive_op == `GLC_SREQ_RD_OWN) || (arrive_op == `GLC_SREQ_UPGRADE));
+  // PushData names the home's entry, and its line is matched the cycle after
+  wire arrive_push = (msg_rt_dat_op == `GLC_OP_PUSH_DATA) &&
+      (msg_rt_dat_src == msg_rt_dat_addr[`GLC_HOME_MSB:`GLC_HOME_LSB]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,8 +179,10 @@ module glc_rt_home_in (
 
   always @(posedge clk) begin
     if (msg_rt_dat_valid) begin
-      dat_in_ok_reg <= arrive_sent && !arrive_clash && (arrive_shared || arrive_owned);
+      dat_in_ok_reg <= arrive_sent && !arrive_clash && (arrive_shared || arrive_owned) &&
+          !arrive_push;
       dat_in_shared_reg <= arrive_shared;
+      dat_in_push_reg <= arrive_push;
       dat_in_tag_reg <= msg_rt_dat_tag;
       dat_in_addr_reg <= msg_rt_dat_addr;
       dat_in_data_reg <= msg_rt_dat_data;
@@ -186,7 +197,10 @@ module glc_rt_home_in (
   assign grant_shared = dat_in_shared_reg;
   assign grant_aux = dat_in_addr_reg[T-1:0];
   assign grant_data = dat_in_data_reg;
-  assign dat_bad = dat_in_valid_reg && !grant_ok;
+  assign push_valid = dat_in_valid_reg && dat_in_push_reg;
+  assign push_addr = dat_in_addr_reg;
+  assign push_tag = dat_in_tag_reg;
+  assign dat_bad = dat_in_valid_reg && !grant_ok && !dat_in_push_reg;
   assign dat_bad_addr = dat_in_addr_reg;
 
   assign idle = retry_empty && !rsp_in_valid_reg && !dat_in_valid_reg;

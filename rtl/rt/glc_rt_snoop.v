@@ -23,6 +23,8 @@ module glc_rt_snoop (
     input  wire                     match_hit_wb,
     input  wire [`GLC_RT_IDX_W-1:0] match_wb_index,
     input  wire                     match_busy,
+    input  wire                     match_pb_hit,
+    input  wire                     match_pb_used,
 
     output wire                    rt_sp_snp_valid,
     input  wire                    rt_sp_snp_ready,
@@ -99,6 +101,9 @@ module glc_rt_snoop (
   reg [S-1:0] shared_reg;
   reg [S-1:0] shared_next;
   reg [W-1:0] wb_index_reg[0:S-1];
+  reg [S-1:0] pushed_reg;
+  reg [S-1:0] push_used_reg;
+  reg [S-1:0] pb_keep_reg;
 
   // Slot state vectors
   reg [S-1:0] is_free;
@@ -168,6 +173,24 @@ module glc_rt_snoop (
 
   assign match_valid = match_any;
   assign match_inv   = match_any && match_first && inv_reg[match_slot];
+
+  // A pushed line that the socket never read is answered here without m_snp
+  wire match_go = match_any && match_first && !match_busy;
+  wire match_skip = match_pb_hit && !match_pb_used;
+
+  // Answer flags
+  function [FW-1:0] answer_flags;
+    input shared;
+    input keep;
+    input pushed;
+    input used;
+    begin
+      answer_flags = {FW{1'b0}};
+      answer_flags[`GLC_FLAG_SHARED] = shared || keep;
+      answer_flags[`GLC_FLAG_PUSHED] = pushed;
+      answer_flags[`GLC_FLAG_PUSH_USED] = pushed && used;
+    end
+  endfunction
 
   // Snoops toward the socket
   wire send_any;
@@ -268,7 +291,9 @@ module glc_rt_snoop (
       assign line_dest[g*`GLC_SOCK_W+:`GLC_SOCK_W] = home_reg[out_slot];
       assign line_tag[g*T+:T] = home_tag_reg[out_slot];
       assign line_addr[g*A+:A] = addr_reg[out_slot];
-      assign line_flags[g*FW+:FW] = {{(FW - 1) {1'b0}}, shared_reg[out_slot]};
+      assign line_flags[g*FW+:FW] = answer_flags(
+          shared_reg[out_slot], pb_keep_reg[out_slot], pushed_reg[out_slot], push_used_reg[out_slot]
+      );
       assign line_data[g*2*BW+:2*BW] = {b1_data_reg[g], b0_data_reg[g]};
 
       always @(posedge clk) begin
@@ -322,9 +347,11 @@ module glc_rt_snoop (
 
   assign read_valid = read_any;
   assign read_index = wb_index_reg[read_slot];
-  assign read_dest  = home_reg[read_slot];
-  assign read_tag   = home_tag_reg[read_slot];
-  assign read_flags = {{(FW - 1) {1'b0}}, shared_reg[read_slot]};
+  assign read_dest = home_reg[read_slot];
+  assign read_tag = home_tag_reg[read_slot];
+  assign read_flags = answer_flags(
+      shared_reg[read_slot], pb_keep_reg[read_slot], pushed_reg[read_slot], push_used_reg[read_slot]
+  );
 
   // Answers without data
   wire reply_any;
@@ -347,9 +374,14 @@ module glc_rt_snoop (
   );
 
   assign reply_valid = reply_any;
-  assign reply_dest  = home_reg[reply_slot];
-  assign reply_tag   = home_tag_reg[reply_slot];
-  assign reply_flags = {{(FW - 1) {1'b0}}, shared_reg[reply_slot]};
+  assign reply_dest = home_reg[reply_slot];
+  assign reply_tag = home_tag_reg[reply_slot];
+  assign reply_flags = answer_flags(
+      shared_reg[reply_slot],
+      pb_keep_reg[reply_slot],
+      pushed_reg[reply_slot],
+      push_used_reg[reply_slot]
+  );
 
   // Slot state
   always @(*) begin
@@ -363,7 +395,7 @@ module glc_rt_snoop (
       if (match_any && (match_slot == i[SW-1:0])) begin
         if (match_first) begin
           if (!match_busy) begin
-            state_next[i] = match_hit_wb ? ST_READ : ST_SEND;
+            state_next[i] = match_hit_wb ? ST_READ : match_skip ? ST_REPLY : ST_SEND;
           end
         end else begin
           state_next[i] = match_hit_wb ? ST_READ : ST_REPLY;
@@ -400,6 +432,15 @@ module glc_rt_snoop (
       end
       if (match_any && (match_slot == i[SW-1:0])) begin
         wb_index_reg[i] <= match_wb_index;
+      end
+      if (snp_take && (free_slot == i[SW-1:0])) begin
+        pushed_reg[i] <= 1'b0;
+        push_used_reg[i] <= 1'b0;
+        pb_keep_reg[i] <= 1'b0;
+      end else if (match_go && (match_slot == i[SW-1:0])) begin
+        pushed_reg[i] <= match_pb_hit && inv_reg[i];
+        push_used_reg[i] <= match_pb_used;
+        pb_keep_reg[i] <= match_pb_hit && !inv_reg[i];
       end
     end
   end

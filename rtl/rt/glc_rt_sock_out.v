@@ -14,6 +14,8 @@ module glc_rt_sock_out (
     input wire [               `GLC_RT_ENTRIES-1:0] send_wb,
     input wire [  `GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
     input wire [`GLC_MRSP_OP_W*`GLC_RT_ENTRIES-1:0] entry_rsp_op,
+    input wire [               `GLC_RT_ENTRIES-1:0] entry_pb,
+    input wire [ `GLC_PB_IDX_W*`GLC_RT_ENTRIES-1:0] entry_slot,
 
     input wire [             `GLC_SNP_SLOTS-1:0] slot_at_socket,
     input wire [`GLC_SNP_SLOTS*`GLC_LADDR_W-1:0] slot_addr,
@@ -46,6 +48,11 @@ module glc_rt_sock_out (
 
     input wire [`GLC_LINE_W-1:0] rd_data,
 
+    input  wire                     pb_busy,
+    output wire                     pb_rd_valid,
+    output wire [`GLC_PB_IDX_W-1:0] pb_rd_slot,
+    input  wire [  `GLC_LINE_W-1:0] pb_rd_data,
+
     output wire [                   1:0] rt_sp_dat_valid,
     input  wire [                   1:0] rt_sp_dat_ready,
     output wire [2*`GLC_MDAT_KIND_W-1:0] rt_sp_dat_kind,
@@ -63,6 +70,8 @@ module glc_rt_sock_out (
   localparam A = `GLC_LADDR_W;
   localparam RW = `GLC_MRSP_OP_W;
   localparam BKW = `GLC_TRK_BANK_W;
+  localparam PW = `GLC_PB_IDX_W;
+  localparam DW = A + PW + 1;
 
   function line_at_socket;
     input [A-1:0] addr;
@@ -149,21 +158,26 @@ module glc_rt_sock_out (
 
   wire [1:0] lane_room;
   reg land_valid_reg;
+  reg land_pb_reg;
   reg land_lane_reg;
   reg [W-1:0] land_index_reg;
   reg [A-1:0] land_addr_reg;
 
   wire [1:0] lane_ok = lane_room & ~({2{land_valid_reg}} &{land_lane_reg, !land_lane_reg});
   wire [A-1:0] dlv_addr;
+  wire dlv_pb;
+  wire [PW-1:0] dlv_slot;
   wire dlv_held = line_at_socket(dlv_addr, slot_at_socket, slot_addr);
   wire [2:0] rd_req;
   wire [2:0] rd_grant;
 
-  assign rd_req[0] = dlv_any && !dlv_held && (|lane_ok) && !bank_busy[dlv_pick_index[BKW-1:0]];
+  // A push buffer hit reads the push buffer instead, unless a push is written
+  assign rd_req[0] = dlv_any && !dlv_held && (|lane_ok) &&
+      (dlv_pb ? !pb_busy : !bank_busy[dlv_pick_index[BKW-1:0]]);
   assign rd_req[1] = wb_any && dat_read_ok && !bank_busy[wb_pick_index[BKW-1:0]];
   assign rd_req[2] = snp_read_valid && dat_read_ok && !bank_busy[snp_read_index[BKW-1:0]];
-  assign rd_issue  = |rd_req;
-  assign rd_index  = rd_grant[0] ? dlv_pick_index : rd_grant[1] ? wb_pick_index : snp_read_index;
+  wire read_any = |rd_req;
+  assign rd_index = rd_grant[0] ? dlv_pick_index : rd_grant[1] ? wb_pick_index : snp_read_index;
 
   glc_arb_rr #(
       .N(3)
@@ -171,27 +185,39 @@ module glc_rt_sock_out (
       .clk(clk),
       .rst_n(rst_n),
       .req(rd_req),
-      .advance(rd_issue),
+      .advance(read_any),
       .grant(rd_grant)
   );
 
-  wire dlv_go = rd_issue && rd_grant[0];
-  wire wb_go = rd_issue && rd_grant[1];
-  assign snp_read_grant = rd_issue && rd_grant[2];
+  wire dlv_go = read_any && rd_grant[0];
+  wire wb_go = read_any && rd_grant[1];
+  assign snp_read_grant = read_any && rd_grant[2];
+  assign rd_issue = read_any && !(dlv_go && dlv_pb);
+  assign pb_rd_valid = dlv_go && dlv_pb;
+  assign pb_rd_slot = dlv_slot;
+
+  // Delivery candidates carry their push buffer slot with the line
+  reg [DW*N-1:0] dlv_data;
+  integer e;
+  always @(*) begin
+    for (e = 0; e < N; e = e + 1) begin
+      dlv_data[DW*e+:DW] = {entry_pb[e], entry_slot[PW*e+:PW], entry_addr[A*e+:A]};
+    end
+  end
 
   glc_rt_pick #(
       .N(N),
       .W(W),
-      .P(A)
+      .P(DW)
   ) dlv_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(dlv_pend),
-      .data(entry_addr),
+      .data(dlv_data),
       .advance(dlv_go || (dlv_any && dlv_held)),
       .valid(dlv_any),
       .index(dlv_pick_index),
-      .picked(dlv_addr)
+      .picked({dlv_pb, dlv_slot, dlv_addr})
   );
 
   glc_rt_pick #(
@@ -228,6 +254,7 @@ module glc_rt_sock_out (
   always @(posedge clk) begin
     if (dlv_go) begin
       land_lane_reg  <= dlv_lane;
+      land_pb_reg    <= dlv_pb;
       land_index_reg <= dlv_pick_index;
       land_addr_reg  <= dlv_addr;
     end
@@ -252,7 +279,7 @@ module glc_rt_sock_out (
       .land_lane(land_lane_reg),
       .land_index(land_index_reg),
       .land_addr(land_addr_reg),
-      .land_data(rd_data),
+      .land_data(land_pb_reg ? pb_rd_data : rd_data),
       .lane_room(lane_room),
       .rt_sp_dat_valid(rt_sp_dat_valid),
       .rt_sp_dat_ready(rt_sp_dat_ready),

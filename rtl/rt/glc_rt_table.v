@@ -17,6 +17,9 @@ module glc_rt_table (
     input wire [  `GLC_RT_IDX_W-1:0] alloc_index,
     input wire [                2:0] alloc_state,
     input wire                       alloc_convert,
+    input wire                       alloc_local,
+    input wire                       alloc_pb,
+    input wire [  `GLC_PB_IDX_W-1:0] alloc_slot,
     input wire [ `GLC_SREQ_OP_W-1:0] alloc_op,
     input wire [   `GLC_LADDR_W-1:0] alloc_addr,
     input wire                       link_valid,
@@ -41,6 +44,14 @@ module glc_rt_table (
     input wire                     grant_shared,
     input wire [   `GLC_TAG_W-1:0] grant_aux,
 
+    input  wire                     push_valid,
+    input  wire [ `GLC_LADDR_W-1:0] push_addr,
+    input  wire [   `GLC_TAG_W-1:0] push_tag,
+    output wire                     push_line_busy,
+    output wire                     push_serve_ok,
+    output wire [`GLC_RT_IDX_W-1:0] push_serve_index,
+    input  wire                     push_serve,
+
     input  wire                     snp_match_valid,
     input  wire [ `GLC_LADDR_W-1:0] snp_match_addr,
     input  wire                     snp_match_inv,
@@ -59,6 +70,13 @@ module glc_rt_table (
     input wire [`GLC_RT_IDX_W-1:0] dlv_index,
     input wire                     ack_send,
     input wire [`GLC_RT_IDX_W-1:0] ack_index,
+    input wire                     pack_send,
+    input wire [`GLC_RT_IDX_W-1:0] pack_index,
+
+    output wire                     release0_valid,
+    output wire [`GLC_PB_IDX_W-1:0] release0_slot,
+    output wire                     release1_valid,
+    output wire [`GLC_PB_IDX_W-1:0] release1_slot,
 
     output wire [               `GLC_RT_ENTRIES-1:0] active,
     output wire [               `GLC_RT_ENTRIES-1:0] freeing,
@@ -70,6 +88,11 @@ module glc_rt_table (
     output wire [               `GLC_RT_ENTRIES-1:0] dlv_pend,
     output wire [               `GLC_RT_ENTRIES-1:0] need_data,
     output wire [               `GLC_RT_ENTRIES-1:0] convert,
+    output wire [               `GLC_RT_ENTRIES-1:0] entry_local,
+    output wire [               `GLC_RT_ENTRIES-1:0] entry_pb,
+    output wire [ `GLC_PB_IDX_W*`GLC_RT_ENTRIES-1:0] entry_slot,
+    output wire [               `GLC_RT_ENTRIES-1:0] pack_owed,
+    output wire [               `GLC_RT_ENTRIES-1:0] hit_open,
     output wire [             3*`GLC_RT_ENTRIES-1:0] entry_state,
     output wire [`GLC_SREQ_OP_W*`GLC_RT_ENTRIES-1:0] entry_op,
     output wire [  `GLC_LADDR_W*`GLC_RT_ENTRIES-1:0] entry_addr,
@@ -83,6 +106,7 @@ module glc_rt_table (
   localparam A = `GLC_LADDR_W;
   localparam OW = `GLC_SREQ_OP_W;
   localparam RW = `GLC_MRSP_OP_W;
+  localparam PW = `GLC_PB_IDX_W;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd1;
@@ -115,6 +139,17 @@ module glc_rt_table (
   reg [N-1:0] rsp_seen_next;
   reg [N-1:0] dat_seen_reg;
   reg [N-1:0] dat_seen_next;
+  reg [N-1:0] local_reg;
+  reg [N-1:0] local_next;
+  reg [N-1:0] pb_reg;
+  reg [N-1:0] pb_next;
+  reg [N-1:0] pin_reg;
+  reg [N-1:0] pin_next;
+  reg [N-1:0] served_reg;
+  reg [N-1:0] served_next;
+  reg [N-1:0] pack_pend_reg;
+  reg [N-1:0] pack_pend_next;
+  reg [PW*N-1:0] slot_reg;
 
   // Entry views
   reg [N-1:0] is_active;
@@ -124,6 +159,8 @@ module glc_rt_table (
   reg [N-1:0] delivering;
   reg [N-1:0] accepted;
   reg [N-1:0] upgrade_unsent;
+  reg [N-1:0] read_open;
+  reg [N-1:0] read_wait;
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
@@ -132,7 +169,12 @@ module glc_rt_table (
       is_send[i] = state_reg[3*i+:3] == ST_SEND;
       is_ack[i] = state_reg[3*i+:3] == ST_ACK;
       accepted[i] = rsp_seen_reg[i] && (dat_seen_reg[i] || !need_data_reg[i]);
-      delivering[i] = (state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && !accepted[i];
+      delivering[i] = ((state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && !accepted[i]) ||
+          (served_reg[i] && pack_pend_reg[i] && !accepted[i]);
+      read_open[i] = (op_reg[OW*i+:OW] == `GLC_SREQ_RD_SHARED) && !served_reg[i] &&
+          ((state_reg[3*i+:3] == ST_SEND) || (state_reg[3*i+:3] == ST_SENT) ||
+           (state_reg[3*i+:3] == ST_RETRY));
+      read_wait[i] = (op_reg[OW*i+:OW] == `GLC_SREQ_RD_SHARED) && (state_reg[3*i+:3] == ST_WAIT);
       upgrade_unsent[i] = (op_reg[OW*i+:OW] == `GLC_SREQ_UPGRADE) &&
           ((state_reg[3*i+:3] == ST_WAIT) || (state_reg[3*i+:3] == ST_SEND) ||
            (state_reg[3*i+:3] == ST_RETRY));
@@ -143,7 +185,12 @@ module glc_rt_table (
   assign has_next = has_next_reg;
   assign send_req = is_send & ~is_wb;
   assign send_wb = is_send & is_wb;
-  assign ack_due = is_ack;
+  assign ack_due = is_ack | pack_owed;
+  assign pack_owed = served_reg & pack_pend_reg & accepted;
+  assign entry_local = local_reg;
+  assign entry_pb = pb_reg;
+  assign entry_slot = slot_reg;
+  assign hit_open = (local_reg & is_active & ~accepted) | (served_reg & pack_pend_reg & ~accepted);
   assign rsp_pend = rsp_pend_reg;
   assign dlv_pend = dlv_pend_reg;
   assign need_data = need_data_reg;
@@ -183,6 +230,23 @@ module glc_rt_table (
   assign snp_match_hit_wb = |(snp_hit & is_wb);
   assign snp_match_wb_index = snp_wb_index;
   assign snp_match_busy = |(snp_hit & delivering);
+
+  // PushData line match
+  reg [N-1:0] push_hit;
+  reg [W-1:0] push_index;
+  always @(*) begin
+    push_index = {W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      push_hit[i] = push_valid && is_active[i] && (addr_reg[A*i+:A] == push_addr);
+      if (push_hit[i] && read_open[i]) begin
+        push_index = push_index | i[W-1:0];
+      end
+    end
+  end
+
+  assign push_line_busy = |push_hit;
+  assign push_serve_ok = (|(push_hit & read_open)) && !(|(push_hit & ~read_open & ~read_wait));
+  assign push_serve_index = push_index;
 
   // Acceptance strobes, registered on the way in
   reg rsp_done_reg;
@@ -225,6 +289,12 @@ module glc_rt_table (
 
   assign freeing = free_hit;
 
+  // Push buffer slots held by entries that leave
+  assign release0_valid = ack_send && pin_reg[ack_index];
+  assign release0_slot = slot_reg[PW*ack_index+:PW];
+  assign release1_valid = free_rsp && pin_reg[rsp_done_index_reg];
+  assign release1_slot = slot_reg[PW*rsp_done_index_reg+:PW];
+
   // Entry updates
   always @(*) begin
     state_next = state_reg;
@@ -236,9 +306,15 @@ module glc_rt_table (
     dlv_pend_next = dlv_pend_reg;
     rsp_seen_next = rsp_seen_reg;
     dat_seen_next = dat_seen_reg;
+    local_next = local_reg;
+    pb_next = pb_reg;
+    pin_next = pin_reg;
+    served_next = served_reg;
+    pack_pend_next = pack_pend_reg;
     for (i = 0; i < N; i = i + 1) begin
-      // Delivered and accepted
-      if ((state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && accepted[i]) begin
+      // Delivered and accepted, and any PushAck gone
+      if ((state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && accepted[i] &&
+          !pack_pend_reg[i]) begin
         state_next[3*i+:3] = ST_ACK;
       end
       if (rsp_done_reg && (rsp_done_index_reg == i[W-1:0])) begin
@@ -268,6 +344,18 @@ module glc_rt_table (
         rsp_pend_next[i]   = 1'b1;
         rsp_seen_next[i]   = 1'b0;
         dat_seen_next[i]   = 1'b0;
+        // An Upgrade that took a pushed line completes with it
+        if (rsp_upgrade && pb_reg[i]) begin
+          need_data_next[i] = 1'b1;
+          dlv_pend_next[i]  = 1'b1;
+        end
+        // A read already served by a push ends quietly on an error
+        if (served_reg[i] && !rsp_upgrade) begin
+          need_ack_next[i] = 1'b1;
+          local_next[i]    = 1'b1;
+          rsp_pend_next[i] = 1'b0;
+          rsp_seen_next[i] = 1'b1;
+        end
       end
       if (rsp_retry && (rsp_index == i[W-1:0])) begin
         state_next[3*i+:3] = ST_RETRY;
@@ -279,10 +367,28 @@ module glc_rt_table (
         state_next[3*i+:3] = ST_DONE;
         need_data_next[i]  = 1'b1;
         need_ack_next[i]   = 1'b1;
-        rsp_pend_next[i]   = 1'b1;
-        dlv_pend_next[i]   = 1'b1;
-        rsp_seen_next[i]   = 1'b0;
-        dat_seen_next[i]   = 1'b0;
+        pb_next[i]         = 1'b0;
+        // The socket already has the line from the push
+        if (!served_reg[i]) begin
+          rsp_pend_next[i] = 1'b1;
+          dlv_pend_next[i] = 1'b1;
+          rsp_seen_next[i] = 1'b0;
+          dat_seen_next[i] = 1'b0;
+        end
+      end
+
+      // PushData for the line of an open RdShared serves the socket
+      if (push_serve && (push_serve_index == i[W-1:0])) begin
+        need_data_next[i] = 1'b1;
+        rsp_pend_next[i]  = 1'b1;
+        dlv_pend_next[i]  = 1'b1;
+        rsp_seen_next[i]  = 1'b0;
+        dat_seen_next[i]  = 1'b0;
+        served_next[i]    = 1'b1;
+        pack_pend_next[i] = 1'b1;
+      end
+      if (pack_send && (pack_index == i[W-1:0])) begin
+        pack_pend_next[i] = 1'b0;
       end
 
       // SnpInv handled for the line of an Upgrade not yet sent
@@ -294,6 +400,7 @@ module glc_rt_table (
       if (free_hit[i]) begin
         state_next[3*i+:3] = ST_IDLE;
         has_next_next[i]   = 1'b0;
+        pin_next[i]        = 1'b0;
       end
       if ((ack_wake && (ack_wake_index == i[W-1:0])) ||
           (rsp_wake && (rsp_wake_index == i[W-1:0]))) begin
@@ -308,8 +415,17 @@ module glc_rt_table (
         state_next[3*i+:3] = alloc_state;
         convert_next[i] = alloc_convert;
         has_next_next[i] = 1'b0;
-        rsp_pend_next[i] = 1'b0;
-        dlv_pend_next[i] = 1'b0;
+        rsp_pend_next[i] = alloc_local;
+        dlv_pend_next[i] = alloc_local;
+        need_data_next[i] = 1'b1;
+        need_ack_next[i] = 1'b1;
+        rsp_seen_next[i] = 1'b0;
+        dat_seen_next[i] = 1'b0;
+        local_next[i] = alloc_local;
+        pb_next[i] = alloc_pb;
+        pin_next[i] = alloc_pb;
+        served_next[i] = 1'b0;
+        pack_pend_next[i] = 1'b0;
       end
     end
   end
@@ -320,31 +436,42 @@ module glc_rt_table (
       rsp_pend_reg <= {N{1'b0}};
       dlv_pend_reg <= {N{1'b0}};
       has_next_reg <= {N{1'b0}};
+      pin_reg <= {N{1'b0}};
+      pack_pend_reg <= {N{1'b0}};
     end else begin
       state_reg <= state_next;
       rsp_pend_reg <= rsp_pend_next;
       dlv_pend_reg <= dlv_pend_next;
       has_next_reg <= has_next_next;
+      pin_reg <= pin_next;
+      pack_pend_reg <= pack_pend_next;
     end
     convert_reg   <= convert_next;
     need_data_reg <= need_data_next;
     need_ack_reg  <= need_ack_next;
     rsp_seen_reg  <= rsp_seen_next;
     dat_seen_reg  <= dat_seen_next;
+    local_reg     <= local_next;
+    pb_reg        <= pb_next;
+    served_reg    <= served_next;
   end
 
   // Fields written by one event each
   always @(posedge clk) begin
     for (i = 0; i < N; i = i + 1) begin
       if (alloc_valid && (alloc_index == i[W-1:0])) begin
-        op_reg[OW*i+:OW] <= alloc_op;
-        addr_reg[A*i+:A] <= alloc_addr;
+        op_reg[OW*i+:OW]   <= alloc_op;
+        addr_reg[A*i+:A]   <= alloc_addr;
+        slot_reg[PW*i+:PW] <= alloc_slot;
+        if (alloc_local) begin
+          rsp_op_reg[RW*i+:RW] <= `GLC_MRSP_GRANT_S;
+        end
       end
       if (link_valid && tail_hit[i]) begin
         next_reg[W*i+:W] <= alloc_index;
       end
       if (rsp_final && (rsp_index == i[W-1:0])) begin
-        rsp_op_reg[RW*i+:RW] <= rsp_result;
+        rsp_op_reg[RW*i+:RW] <= (rsp_upgrade && pb_reg[i]) ? `GLC_MRSP_GRANT_M : rsp_result;
         if (rsp_upgrade) begin
           aux_reg[T*i+:T] <= rsp_aux;
         end
@@ -352,6 +479,10 @@ module glc_rt_table (
       if (grant_valid && (grant_index == i[W-1:0])) begin
         aux_reg[T*i+:T] <= grant_aux;
         rsp_op_reg[RW*i+:RW] <= grant_shared ? `GLC_MRSP_GRANT_S : `GLC_MRSP_GRANT_M;
+      end
+      if (push_serve && (push_serve_index == i[W-1:0])) begin
+        aux_reg[T*i+:T] <= push_tag;
+        rsp_op_reg[RW*i+:RW] <= `GLC_MRSP_GRANT_S;
       end
     end
   end

@@ -10,5 +10,6 @@ rtl/rt/glc_rt_ack_out.v
 rtl/rt/glc_rt_deliver.v
 rtl/rt/glc_rt_snoop.v
 rtl/rt/glc_rt_dat_out.v
+rtl/rt/glc_rt_push.v
 rtl/rt/glc_rt_errlog.v
 rtl/rt/glc_rt.v

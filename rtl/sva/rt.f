@@ -1,3 +1,5 @@
 rtl/sva/rt_sva.sv
 rtl/sva/rt_snoop_sva.sv
 rtl/sva/rt_pick_sva.sv
+rtl/sva/rt_pb_sva.sv
+rtl/sva/rt_push_sva.sv

@@ -7,7 +7,7 @@ RT_SMOKE_SRC = rtl/common/common.f rtl/rt/rt.f rtl/sva/rt.f
 .PHONY: test-rt-smoke
 test-rt-smoke:
 	@mkdir -p $(BUILD)
-	$(VERILATOR) --cc --exe --build -j 4 --threads 1 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 --threads 1 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Irtl -DGLC_PNR_SIZE --top-module glc_rt --Mdir $(RT_SMOKE_DIR) \
 	  -o Vtb_rt_smoke -CFLAGS -O1 -CFLAGS -DGLC_PNR_SIZE $(addprefix -f ,$(RT_SMOKE_SRC)) \
 	  dv/tb/rt_smoke/tb_rt_smoke.cpp >$(RT_SMOKE_DIR).log 2>&1 || { cat $(RT_SMOKE_DIR).log; exit 1; }

@@ -1,0 +1,267 @@
+// Push buffer of the requester tracker: 64 pushed lines with their tags in
+// flops and their data in a single-port RAM. The tags are compared in
+// parallel against the request in the allocation stage and against the
+// snoop being matched. A PushData that the tracker keeps takes the slot of
+// its own line, else a free slot, else a read one, else any slot that no
+// entry is still reading, and its PushAck waits in a small queue.
+`include "glc_defines.vh"
+
+module glc_rt_push (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [ `GLC_LADDR_W-1:0] req_addr,
+    output wire                     req_hit,
+    output wire [`GLC_PB_IDX_W-1:0] req_slot,
+
+    input wire hit_read,
+    input wire hit_take,
+    input wire hit_kill,
+
+    input  wire [`GLC_LADDR_W-1:0] snp_addr,
+    output wire                    snp_hit,
+    output wire                    snp_used,
+    input  wire                    snp_kill,
+
+    input wire                    push_valid,
+    input wire [`GLC_LADDR_W-1:0] push_addr,
+    input wire [  `GLC_TAG_W-1:0] push_tag,
+    input wire [ `GLC_LINE_W-1:0] push_data,
+    input wire                    push_line_busy,
+    input wire                    push_serve_ok,
+
+    output wire push_serve,
+    output wire push_room,
+
+    output wire                    pack_valid,
+    input  wire                    pack_ready,
+    output wire [ `GLC_SOCK_W-1:0] pack_dest,
+    output wire [  `GLC_TAG_W-1:0] pack_tag,
+    output wire [`GLC_LADDR_W-1:0] pack_addr,
+    output wire                    pack_kept,
+
+    input wire                     release0_valid,
+    input wire [`GLC_PB_IDX_W-1:0] release0_slot,
+    input wire                     release1_valid,
+    input wire [`GLC_PB_IDX_W-1:0] release1_slot,
+
+    input  wire                     rd_valid,
+    input  wire [`GLC_PB_IDX_W-1:0] rd_slot,
+    output wire [  `GLC_LINE_W-1:0] rd_data,
+    output wire                     busy,
+
+    output wire ev_push_used,
+    output wire ev_push_unread,
+
+    output wire idle
+);
+
+  localparam P = `GLC_PUSHBUF_LINES;
+  localparam PW = `GLC_PB_IDX_W;
+  localparam A = `GLC_LADDR_W;
+  localparam T = `GLC_TAG_W;
+  localparam HW = `GLC_SOCK_W;
+  localparam LW = `GLC_LINE_W;
+  localparam QW = HW + T + A + 1;
+
+  reg  [  A-1:0] addr_reg  [0:P-1];
+  reg  [  P-1:0] valid_reg;
+  reg  [  P-1:0] used_reg;
+  reg  [  P-1:0] pin_reg;
+
+  // Flat view of the tags for the bound checker
+  wire [P*A-1:0] addr_flat;
+  genvar g;
+  generate
+    for (g = 0; g < P; g = g + 1) begin : g_flat
+      assign addr_flat[g*A+:A] = addr_reg[g];
+    end
+  endgenerate
+
+  // Lowest set bit of a slot vector
+  function [PW-1:0] first_slot;
+    input [P-1:0] vec;
+    integer s;
+    begin
+      first_slot = {PW{1'b0}};
+      for (s = P - 1; s >= 0; s = s - 1) begin
+        if (vec[s]) begin
+          first_slot = s[PW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // One-hot vector to its index
+  function [PW-1:0] onehot_slot;
+    input [P-1:0] vec;
+    integer s;
+    begin
+      onehot_slot = {PW{1'b0}};
+      for (s = 0; s < P; s = s + 1) begin
+        if (vec[s]) begin
+          onehot_slot = onehot_slot | s[PW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Tag compares
+  reg [P-1:0] req_match;
+  reg [P-1:0] snp_match;
+  reg [P-1:0] push_match;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < P; i = i + 1) begin
+      req_match[i]  = valid_reg[i] && (addr_reg[i] == req_addr);
+      snp_match[i]  = valid_reg[i] && (addr_reg[i] == snp_addr);
+      push_match[i] = valid_reg[i] && (addr_reg[i] == push_addr);
+    end
+  end
+
+  wire [PW-1:0] req_index = onehot_slot(req_match);
+  wire [PW-1:0] snp_index = onehot_slot(snp_match);
+
+  assign req_hit  = |req_match;
+  assign req_slot = req_index;
+  wire req_used = |(req_match & used_reg);
+  assign snp_hit  = |snp_match;
+  assign snp_used = |(snp_match & used_reg);
+
+  // Slot for a kept push
+  wire [P-1:0] free_slots = ~valid_reg & ~pin_reg;
+  wire [P-1:0] read_slots = valid_reg & used_reg & ~pin_reg;
+  wire [P-1:0] any_slots = valid_reg & ~pin_reg;
+  wire [PW-1:0] victim = (|push_match) ? onehot_slot(
+      push_match
+  ) : (|free_slots) ? first_slot(
+      free_slots
+  ) : (|read_slots) ? first_slot(
+      read_slots
+  ) : first_slot(
+      any_slots
+  );
+  wire room = (|push_match) || (|any_slots) || (|free_slots);
+
+  wire pack_room;
+  wire serve = push_valid && push_serve_ok;
+  wire keep = push_valid && !push_serve_ok && !push_line_busy && room;
+  wire drop = push_valid && !push_serve_ok && !keep;
+
+  assign push_serve = serve;
+  assign busy = push_valid;
+
+  // Slot updates
+  wire snp_go = snp_kill && (|snp_match);
+  wire hit_any = hit_read || hit_take || hit_kill;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {P{1'b0}};
+      pin_reg   <= {P{1'b0}};
+    end else begin
+      for (i = 0; i < P; i = i + 1) begin
+        if (release0_valid && (release0_slot == i[PW-1:0])) begin
+          pin_reg[i] <= 1'b0;
+        end
+        if (release1_valid && (release1_slot == i[PW-1:0])) begin
+          pin_reg[i] <= 1'b0;
+        end
+        if (hit_any && req_match[i]) begin
+          if (hit_take || hit_kill) begin
+            valid_reg[i] <= 1'b0;
+          end
+          if (hit_read || hit_take) begin
+            pin_reg[i] <= 1'b1;
+          end
+        end
+        if (snp_go && snp_match[i]) begin
+          valid_reg[i] <= 1'b0;
+        end
+        if (keep && (victim == i[PW-1:0])) begin
+          valid_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < P; i = i + 1) begin
+      if (hit_read && req_match[i]) begin
+        used_reg[i] <= 1'b1;
+      end
+      if (keep && (victim == i[PW-1:0])) begin
+        addr_reg[i] <= push_addr;
+        used_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  // Line data
+  glc_ram_1rw #(
+      .DEPTH(P),
+      .WIDTH(LW)
+  ) u_data (
+      .clk(clk),
+      .ce(keep || rd_valid),
+      .we(keep),
+      .addr(keep ? victim : rd_slot),
+      .wdata(push_data),
+      .rdata(rd_data)
+  );
+
+  // PushAck queue. Two places are kept free at intake, one for the push
+  // being decided and one for the push being registered.
+  wire [$clog2(5)-1:0] pack_count;
+  wire [QW-1:0] pack_out;
+
+  glc_fifo #(
+      .DEPTH(4),
+      .WIDTH(QW)
+  ) u_pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid((keep || drop) && pack_room),
+      .in_ready(pack_room),
+      .in_data({push_addr[`GLC_HOME_MSB:`GLC_HOME_LSB], push_tag, push_addr, keep}),
+      .out_valid(pack_valid),
+      .out_ready(pack_ready),
+      .out_data(pack_out),
+      .count(pack_count)
+  );
+
+  assign push_room = pack_count <= 3'd2;
+  assign pack_dest = pack_out[QW-1-:HW];
+  assign pack_tag  = pack_out[A+1+:T];
+  assign pack_addr = pack_out[1+:A];
+  assign pack_kept = pack_out[0];
+
+  // Events, queued so that two in one cycle are both counted
+  wire victim_unread = keep && valid_reg[victim] && !used_reg[victim] &&
+      !(snp_go && snp_match[victim]);
+  wire snp_unread = snp_go && !(|(snp_match & used_reg));
+  wire hit_unread = hit_kill && req_hit && !req_used && !(snp_go && (snp_index == req_index));
+  wire hit_first = (hit_read || hit_take) && req_hit && !req_used;
+
+  wire [1:0] unread_add = {1'b0, victim_unread || drop} + {1'b0, snp_unread} + {1'b0, hit_unread};
+  wire [1:0] used_add = {1'b0, hit_first} + {1'b0, serve};
+
+  reg [3:0] unread_owed_reg;
+  reg [3:0] used_owed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unread_owed_reg <= 4'd0;
+      used_owed_reg   <= 4'd0;
+    end else begin
+      unread_owed_reg <= unread_owed_reg + {2'b00, unread_add} - {3'b000, |unread_owed_reg};
+      used_owed_reg   <= used_owed_reg + {2'b00, used_add} - {3'b000, |used_owed_reg};
+    end
+  end
+
+  assign ev_push_used = |used_owed_reg;
+  assign ev_push_unread = |unread_owed_reg;
+
+  assign idle = !pack_valid && !push_valid && !(|unread_owed_reg) && !(|used_owed_reg);
+
+endmodule

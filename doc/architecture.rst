@@ -22,7 +22,9 @@ Requester tracker      ``glc_rt``    This socket's requests to remote homes,
 Home tracker           ``glc_ht``    Transactions on local lines that involve
                                      remote sockets
 Directory              ``glc_dir``   Remote caching of local lines
-Push engine            ``glc_push``  Planned, not built yet
+Push engine            ``glc_push``  Armed lines, delay timers, push issue
+                                     through the HT, delay adaptation,
+                                     throttle
 Message layer          ``glc_msg``   Packing and unpacking of flits
 Router                 ``glc_rtr``   Four ports, eight VCs each
 Link layer             ``glc_link``  Three copies, CRC, replay and credits
@@ -253,29 +255,129 @@ done. A victim armed in the push engine will be disarmed.
 Push engine
 -----------
 
-The push engine is planned but not built yet. It will keep the halo lines of
-a producer-consumer pattern moving to their reader before the reader asks.
+The push engine moves the halo lines of a producer-consumer pattern to their
+reader before the reader asks. The predictor lives in the directory entry. A
+RdShared by R after a write by W records R as last reader, and confidence
+rises when the same writer and reader repeat. When the home grants ownership
+to a writer (a remote RdOwn or Upgrade, or a local ConsultOwn) while the
+entry names another socket as last reader with confidence at or above
+``cfg_push_thresh``, the directory raises ``dir_push_arm_*`` in D3 and the
+engine arms the line.
 
-The predictor lives in the directory entry. A RdShared by R after a write by
-W records R as last reader, and confidence rises when the same writer and
-reader repeat. When the home grants ownership to W and confidence is at the
-threshold, the engine arms the line in one of 32 slots with the reader's
-current delay (64 to 4,096 cycles). On expiry it enters a push into the HT
-from the push reserve. The HT re-reads the directory and cancels the push if
-the writer no longer owns the line, or the reader already holds it or is
-queued on it. Otherwise it takes a shared copy from the writer, writes dirty
-data to memory, sends PushData, and adds the reader as a sharer. A pushed
-copy is always shared.
+The engine has 32 slots, each with a line address, producer, consumer and
+deadline. An arm request is taken when ``cfg_push_en`` is high, neither
+``pm_quiesce`` nor ``pm_push_drop`` is high, and the throttle bucket is at or
+below ``cfg_throttle_cap``. A taken request for a line that a slot already
+holds re-arms that slot with the new producer, consumer and deadline, and a
+slot that had already fallen due goes back to waiting. Otherwise the request
+takes the lowest-numbered free slot. When every slot is busy the request is
+lost, and this is not counted as a drop. Matching is a parallel compare of
+the 32 registered line tags, and the free slot is a priority pick over the
+registered valid vector, so a slot freed in a cycle can be armed from the
+next one.
 
-The consumer's PushAck says whether it kept the line, and a later SnpInv
-reports whether the pushed copy was read. A used push raises confidence and an
-unused one lowers it and lengthens that consumer's delay. A throttle bucket
-fills by one for every issued push, empties by one for every used report, and
-drains by one for every 128 remote reads that the home serves (register). We
-charge at issue because the RT drops unread lines silently, so most unread
-pushes would never be reported. Quiesce and the idle timer drop every armed
-push, so a timer never starts traffic during a table change or holds the
-instance awake.
+Time is kept by a free-running 13-bit cycle count. Arming stores the
+deadline, the count plus the consumer's delay, and every slot compares its
+deadline with the count each cycle. We chose this over a down counter per
+slot because only one counter toggles, the deadlines are written only when a
+line is armed, and the 13-bit equality compare is a few gates deep, far
+inside the 360 MHz cycle at full size. Since delays stay below 8,192 cycles,
+the compare never matches early. A slot armed in cycle ``t`` with delay ``d``
+falls due at the end of cycle ``t + d``.
+
+Due slots wait for the issue register, which holds one push toward the HT. In
+a cycle in which that register is empty or handing its push over, it loads
+the slot that fell due first, and among slots that fell due in the same
+cycle the lowest-numbered one. An age matrix of 32 by 32 bits records the
+order, so the pick is a parallel AND over registered bits. The loaded push
+is offered on ``push_ht_req_*`` from the next cycle, so a push armed in cycle
+``t`` is offered in cycle ``t + d + 2`` at the earliest, and one push can
+enter the HT a cycle. The slot stays valid, and still holds its line, until
+the HT takes the push. Kills and re-arms of a line whose push is in the
+issue register are ignored, because the HT re-reads the directory before it
+pushes and cancels a push that is no longer right. If the slot that would
+be loaded is killed or re-armed in the same cycle, nothing is loaded in that
+cycle.
+
+``ht_push_kill_*`` frees the slot that holds the line, unless that slot is in
+the issue register or is re-armed in the same cycle. The HT raises it when a
+back-invalidation of the line starts, and when an ownership grant for the
+line did not re-arm it. Quiesce and the idle drop free every slot, including
+the one in the issue register, and ``push_ht_req_valid`` is low in every
+cycle in which ``pm_quiesce`` is high. These are the only cases in which an
+offered push is withdrawn before it is taken. A push that the HT takes in
+the cycle of ``pm_push_drop`` counts as issued. Every freed slot that was not
+taken by the HT counts as a drop. A mass drop can free 32 slots at once,
+while ``ev_push_dropped`` counts one a cycle, so drops wait in a counter and
+are reported one a cycle from the cycle after the drop. ``push_idle`` is high
+when no slot is valid and no drop is left to report.
+
+Each consumer socket has its own delay register, which reads as its value
+clamped to ``cfg_push_delay_min`` and ``cfg_push_delay_max`` (the minimum
+wins if the bounds cross). It resets to zero, so it reads as the minimum
+until the first report, and a change of the bounds applies at once. An
+UNUSED or DROPPED report sets the consumer's delay to the clamp of the read
+value plus ``cfg_push_delay_step``, and a LATE report to the clamp of the
+read value minus the step (zero if the step is larger). A report changes the
+delay from the next cycle, and an arm request reads the delay as it stands
+at the start of its cycle. A delay that reads as zero acts as one cycle.
+
+The throttle bucket is 9 bits wide. An ISSUED report adds one, and a USED
+report and a drain each take one. The charge is applied first, so a charge
+and a drain in one cycle leave the bucket unchanged. The bucket stays at 0
+when there is nothing to take and at 511 when it is full. A counter of
+``ev_ht_remote_read`` drains the bucket on the read that brings it to
+``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the drain
+off. The bucket compared with the cap is the one at the start of the cycle.
+CANCELLED reports change nothing in the engine. Confidence is kept by the HT,
+which sends the directory ``CONF_UP`` on USED, ``CONF_DOWN`` on UNUSED and
+DROPPED, and ``CLEAR`` of the consumer's bit on DROPPED.
+
+The engine is joined to the other units by the signals below. The report
+kinds are the ``GLC_PUSH_RPT_*`` macros of ``rtl/glc_defines.vh``.
+
+============================  ==========  =====================================
+Signal                        Direction   Meaning
+============================  ==========  =====================================
+``dir_push_arm_valid``        dir to      D3 of an ownership grant that may
+                              push        arm the line, no handshake
+``dir_push_arm_addr``         dir to      Line address
+                              push
+``dir_push_arm_writer``       dir to      Producer, the new owner
+                              push
+``dir_push_arm_reader``       dir to      Consumer, the last reader
+                              push
+``ht_push_kill_valid``        ht to push  Disarm the slot holding the line
+``ht_push_kill_addr``         ht to push  Line address of the kill
+``push_ht_req_valid``         push to ht  Push from the push reserve
+``push_ht_req_ready``         ht to push  High only when the HT can take the
+                                          push into an entry now, so a push
+                                          never gets Retry
+``push_ht_req_addr``          push to ht  Line address of the push
+``push_ht_req_writer``        push to ht  Producer
+``push_ht_req_reader``        push to ht  Consumer
+``ht_push_rpt_valid``         ht to push  One push outcome, at most one a
+                                          cycle
+``ht_push_rpt_kind``          ht to push  ``ISSUED``, ``USED``, ``UNUSED``,
+                                          ``DROPPED``, ``LATE`` or
+                                          ``CANCELLED``
+``ht_push_rpt_reader``        ht to push  Consumer of the push
+``ev_ht_remote_read``         ht to push  Remote read served by the home
+``pm_quiesce``                pm to push  No arming, no issue, drop every slot
+``pm_push_drop``              pm to push  One-cycle strobe from the instance
+                                          idle timer, drop every slot
+``push_idle``                 push to pm  No slot valid, no drop to report
+``ev_push_dropped``           push to     One dropped slot
+                              regs
+============================  ==========  =====================================
+
+The reports mean the following. ISSUED is sent when the HT sends PushData.
+USED comes from a SnpRsp or SnpRspData with ``PUSHED`` and ``PUSH_USED``, and
+UNUSED from one with ``PUSHED`` but without ``PUSH_USED``. DROPPED comes from a
+PushAck without ``KEPT``. LATE means that at the directory re-read the
+consumer already held the line or was queued on it, and CANCELLED that the
+producer no longer owns the line. The power manager does not drive
+``pm_push_drop`` yet, so it is tied low in ``glc_top``.
 
 Message layer
 -------------

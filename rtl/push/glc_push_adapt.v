@@ -36,14 +36,15 @@ module glc_push_adapt (
   reg [BW-1:0] bucket_reg;
   reg [7:0] leak_count_reg;
 
+  // The maximum is applied first, so the minimum wins when the bounds cross
   function [DW-1:0] clamp;
     input [DW:0] value;
     input [DW-1:0] low;
     input [DW-1:0] high;
+    reg [DW-1:0] below_high;
     begin
-      if (value < {1'b0, low}) clamp = low;
-      else if (value > {1'b0, high}) clamp = high;
-      else clamp = value[DW-1:0];
+      below_high = (value > {1'b0, high}) ? high : value[DW-1:0];
+      clamp = (below_high < low) ? low : below_high;
     end
   endfunction
 

@@ -1,0 +1,672 @@
+// Push engine against a cycle model of the specification (architecture,
+// section "Push engine"), directed cases first, then random traffic
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vglc_push.h"
+#include "verilated.h"
+
+namespace {
+
+const int kSlots = 32;
+const int kSockets = 8;
+const int kBucketMax = 511;
+
+// Report kinds of the specification
+enum Report { kIssued = 0, kUsed = 1, kUnused = 2, kDropped = 3, kLate = 4, kCancelled = 5 };
+
+struct Inputs {
+  bool arm = false;
+  uint64_t arm_addr = 0;
+  int arm_writer = 0, arm_reader = 0;
+  bool kill = false;
+  uint64_t kill_addr = 0;
+  bool ready = false;
+  bool rpt = false;
+  int rpt_kind = 0, rpt_reader = 0;
+  bool remote_read = false;
+  bool quiesce = false;
+  bool push_drop = false;
+};
+
+struct Config {
+  bool en = true;
+  int delay_min = 64, delay_max = 4096, delay_step = 64;
+  int cap = 32, leak = 128;
+};
+
+struct Outputs {
+  bool valid = false;
+  uint64_t addr = 0;
+  int writer = 0, reader = 0;
+  bool dropped = false;
+  bool idle = true;
+};
+
+// Model of the engine as the specification states it
+struct Model {
+  struct Slot {
+    bool valid = false, due = false;
+    uint64_t addr = 0;
+    int writer = 0, reader = 0;
+    uint64_t deadline = 0, due_cycle = 0;
+  };
+  Slot slot[kSlots];
+  bool issue_valid = false;
+  int issue_slot = 0;
+  uint64_t issue_addr = 0;
+  int issue_writer = 0, issue_reader = 0;
+  int delay[kSockets] = {};
+  int bucket = 0, leak_count = 0, pending = 0;
+  uint64_t cycle = 0;
+
+  // Coverage of the interesting events
+  uint64_t arms = 0, rearms = 0, kills = 0, full = 0, blocked = 0, issued = 0, mass = 0, late_pick = 0;
+
+  void reset() { *this = Model(); }
+
+  // Maximum first, so the minimum wins when the bounds cross
+  static int clamp(int v, int lo, int hi) { return std::max(std::min(v, hi), lo); }
+  int read_delay(int c, const Config& cfg) const { return clamp(delay[c], cfg.delay_min, cfg.delay_max); }
+
+  Outputs outputs(const Inputs& in) const {
+    Outputs o;
+    o.valid = issue_valid && !in.quiesce;
+    o.addr = issue_addr;
+    o.writer = issue_writer;
+    o.reader = issue_reader;
+    o.dropped = pending > 0;
+    bool any = false;
+    for (const Slot& s : slot) any |= s.valid;
+    o.idle = !any && pending == 0;
+    return o;
+  }
+
+  bool issuing(int i) const { return issue_valid && issue_slot == i; }
+
+  int holder(uint64_t addr) const {
+    for (int i = 0; i < kSlots; i++)
+      if (slot[i].valid && slot[i].addr == addr) return i;
+    return -1;
+  }
+
+  void step(const Inputs& in, const Config& cfg) {
+    bool drop_all = in.quiesce || in.push_drop;
+    bool taken = issue_valid && !in.quiesce && in.ready;
+
+    // Arm and kill
+    bool arm_take = in.arm && cfg.en && !drop_all && bucket <= cfg.cap;
+    if (in.arm && !arm_take && cfg.en && !drop_all) blocked++;
+    int rearm = -1, arm_new = -1, kill = -1;
+    if (arm_take) {
+      int h = holder(in.arm_addr);
+      if (h >= 0) {
+        if (!issuing(h)) rearm = h;
+      } else {
+        for (int i = 0; i < kSlots && arm_new < 0; i++)
+          if (!slot[i].valid) arm_new = i;
+        if (arm_new < 0) full++;
+      }
+    }
+    if (in.kill && !drop_all) {
+      int h = holder(in.kill_addr);
+      if (h >= 0 && !issuing(h) && h != rearm) kill = h;
+    }
+    int d = read_delay(in.arm_reader, cfg);
+    if (d == 0) d = 1;
+
+    // Oldest due slot
+    int pick = -1;
+    for (int i = 0; i < kSlots; i++) {
+      if (!slot[i].due) continue;
+      if (pick < 0 || slot[i].due_cycle < slot[pick].due_cycle) pick = i;
+    }
+    bool load = pick >= 0 && (!issue_valid || taken) && !drop_all && pick != rearm && pick != kill;
+    if (pick >= 0 && (pick == rearm || pick == kill) && (!issue_valid || taken) && !drop_all) late_pick++;
+
+    // Drops
+    int dropped_now = 0;
+    if (drop_all) {
+      for (int i = 0; i < kSlots; i++)
+        if (slot[i].valid && !(issuing(i) && taken)) dropped_now++;
+      if (dropped_now) mass++;
+    } else if (kill >= 0) {
+      dropped_now = 1;
+      kills++;
+    }
+    if (taken) issued++;
+
+    // Next slot state
+    Slot next[kSlots];
+    for (int i = 0; i < kSlots; i++) {
+      Slot s = slot[i];
+      if (drop_all) {
+        s.valid = s.due = false;
+      } else if (i == arm_new || i == rearm) {
+        s.valid = true;
+        s.due = false;
+        if (i == arm_new) s.addr = in.arm_addr;
+        s.writer = in.arm_writer;
+        s.reader = in.arm_reader;
+        s.deadline = cycle + d;
+      } else if (i == kill || (issuing(i) && taken)) {
+        s.valid = s.due = false;
+      } else if (load && i == pick) {
+        s.due = false;
+      } else if (s.valid && !s.due && !issuing(i) && s.deadline == cycle) {
+        s.due = true;
+        s.due_cycle = cycle;
+      }
+      next[i] = s;
+    }
+    if (arm_new >= 0) arms++;
+    if (rearm >= 0) rearms++;
+
+    // Issue register
+    if (drop_all) {
+      issue_valid = false;
+    } else if (load) {
+      issue_valid = true;
+      issue_slot = pick;
+      issue_addr = slot[pick].addr;
+      issue_writer = slot[pick].writer;
+      issue_reader = slot[pick].reader;
+    } else if (taken) {
+      issue_valid = false;
+    }
+    for (int i = 0; i < kSlots; i++) slot[i] = next[i];
+
+    // Delay adaptation
+    if (in.rpt && (in.rpt_kind == kUnused || in.rpt_kind == kDropped || in.rpt_kind == kLate)) {
+      int r = read_delay(in.rpt_reader, cfg);
+      int v = in.rpt_kind == kLate ? std::max(r - cfg.delay_step, 0) : r + cfg.delay_step;
+      delay[in.rpt_reader] = clamp(v, cfg.delay_min, cfg.delay_max);
+    }
+
+    // Throttle
+    bool drain = false;
+    if (in.remote_read) {
+      if (cfg.leak != 0 && leak_count + 1 >= cfg.leak) {
+        drain = true;
+        leak_count = 0;
+      } else {
+        leak_count = (leak_count + 1) & 0xff;
+      }
+    }
+    bool charge = in.rpt && in.rpt_kind == kIssued;
+    bool refund = in.rpt && in.rpt_kind == kUsed;
+    if (charge) {
+      if (!drain) bucket = std::min(bucket + 1, kBucketMax);
+    } else {
+      bucket = std::max(bucket - (refund ? 1 : 0) - (drain ? 1 : 0), 0);
+    }
+
+    pending = pending - (pending > 0 ? 1 : 0) + dropped_now;
+    cycle++;
+  }
+};
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vglc_push> dut;
+  Model model;
+  Config cfg;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  int errors = 0;
+  uint64_t offers_seen = 0, drops_seen = 0;
+  std::string phase;
+
+  Bench(int argc, char** argv, uint64_t seed) : ctx(new VerilatedContext), rng(seed) {
+    ctx->commandArgs(argc, argv);
+    dut.reset(new Vglc_push(ctx.get()));
+  }
+
+  void apply_config() {
+    dut->cfg_push_en = cfg.en;
+    dut->cfg_push_delay_min = cfg.delay_min;
+    dut->cfg_push_delay_max = cfg.delay_max;
+    dut->cfg_push_delay_step = cfg.delay_step;
+    dut->cfg_throttle_cap = cfg.cap;
+    dut->cfg_throttle_leak = cfg.leak;
+  }
+
+  void drive(const Inputs& in) {
+    dut->dir_push_arm_valid = in.arm;
+    dut->dir_push_arm_addr = in.arm_addr;
+    dut->dir_push_arm_writer = in.arm_writer;
+    dut->dir_push_arm_reader = in.arm_reader;
+    dut->ht_push_kill_valid = in.kill;
+    dut->ht_push_kill_addr = in.kill_addr;
+    dut->push_ht_req_ready = in.ready;
+    dut->ht_push_rpt_valid = in.rpt;
+    dut->ht_push_rpt_kind = in.rpt_kind;
+    dut->ht_push_rpt_reader = in.rpt_reader;
+    dut->ev_ht_remote_read = in.remote_read;
+    dut->pm_quiesce = in.quiesce;
+    dut->pm_push_drop = in.push_drop;
+    apply_config();
+  }
+
+  void error(const char* what, uint64_t want, uint64_t got) {
+    if (errors < 20)
+      std::printf("ERROR cycle %" PRIu64 " (%s): %s expected %" PRIx64 " got %" PRIx64 "\n", cycle, phase.c_str(), what,
+                  want, got);
+    errors++;
+  }
+
+  // One cycle: drive, compare the outputs with the model, clock both
+  Outputs tick(const Inputs& in) {
+    drive(in);
+    dut->clk = 0;
+    dut->eval();
+    Outputs want = model.outputs(in);
+    Outputs got;
+    got.valid = dut->push_ht_req_valid;
+    got.addr = dut->push_ht_req_addr;
+    got.writer = dut->push_ht_req_writer;
+    got.reader = dut->push_ht_req_reader;
+    got.dropped = dut->ev_push_dropped;
+    got.idle = dut->push_idle;
+    if (got.valid != want.valid) error("push_ht_req_valid", want.valid, got.valid);
+    if (want.valid && got.valid) {
+      if (got.addr != want.addr) error("push_ht_req_addr", want.addr, got.addr);
+      if (got.writer != want.writer) error("push_ht_req_writer", want.writer, got.writer);
+      if (got.reader != want.reader) error("push_ht_req_reader", want.reader, got.reader);
+    }
+    if (got.dropped != want.dropped) error("ev_push_dropped", want.dropped, got.dropped);
+    if (got.idle != want.idle) error("push_idle", want.idle, got.idle);
+    if (got.valid && in.ready) offers_seen++;
+    if (got.dropped) drops_seen++;
+    model.step(in, cfg);
+    dut->clk = 1;
+    dut->eval();
+    cycle++;
+    return got;
+  }
+
+  // Coverage summed over resets
+  Model totals;
+
+  void reset(int cycles = 3) {
+    totals.arms += model.arms;
+    totals.rearms += model.rearms;
+    totals.kills += model.kills;
+    totals.full += model.full;
+    totals.blocked += model.blocked;
+    totals.issued += model.issued;
+    totals.mass += model.mass;
+    totals.late_pick += model.late_pick;
+    dut->rst_n = 0;
+    Inputs idle;
+    for (int i = 0; i < cycles; i++) {
+      drive(idle);
+      dut->clk = 0;
+      dut->eval();
+      dut->clk = 1;
+      dut->eval();
+      cycle++;
+    }
+    dut->rst_n = 1;
+    model.reset();
+  }
+
+  void idle(int n, bool ready = true) {
+    Inputs in;
+    in.ready = ready;
+    for (int i = 0; i < n; i++) tick(in);
+  }
+
+  Inputs arm(uint64_t addr, int writer, int reader) {
+    Inputs in;
+    in.arm = true;
+    in.arm_addr = addr;
+    in.arm_writer = writer;
+    in.arm_reader = reader;
+    in.ready = true;
+    return in;
+  }
+
+  Inputs report(int kind, int reader) {
+    Inputs in;
+    in.rpt = true;
+    in.rpt_kind = kind;
+    in.rpt_reader = reader;
+    in.ready = true;
+    return in;
+  }
+
+  // Cycles from an arm to the offer of its push, with ready high
+  int time_to_offer(uint64_t addr, int reader, int limit = 9000) {
+    tick(arm(addr, 0, reader));
+    for (int n = 1; n < limit; n++) {
+      Inputs in;
+      in.ready = true;
+      if (tick(in).valid) return n;
+    }
+    return -1;
+  }
+
+  void expect(bool ok, const char* what) {
+    if (!ok) {
+      if (errors < 20) std::printf("ERROR cycle %" PRIu64 " (%s): %s\n", cycle, phase.c_str(), what);
+      errors++;
+    }
+  }
+};
+
+// Directed cases from the specification. Beyond the model, each checks the
+// rule it is about directly.
+void directed(Bench& b) {
+  // Arming, and a push offered d + 2 cycles after its arm
+  b.phase = "arm";
+  b.cfg = Config();
+  b.reset();
+  b.expect(b.time_to_offer(0x100, 5) == 64 + 2, "push offered 66 cycles after arming at the minimum delay");
+  b.idle(4);
+  b.expect(b.dut->push_idle, "engine idle after its push was taken");
+
+  // An access in the first cycle after reset
+  b.phase = "first cycle";
+  b.reset();
+  b.tick(b.arm(0x2aa, 1, 2));
+  b.idle(70);
+  b.expect(b.model.issued == 1, "arm in the first cycle after reset issues");
+
+  // Re-arm restarts the timer and takes the new producer and consumer
+  b.phase = "re-arm";
+  b.reset();
+  b.tick(b.arm(0x300, 1, 2));
+  b.idle(40);
+  b.tick(b.arm(0x300, 3, 4));
+  bool early = false;
+  for (int n = 1; n <= 65; n++) {
+    Inputs in;
+    in.ready = true;
+    Outputs o = b.tick(in);
+    if (o.valid && n < 66) early = true;
+  }
+  b.expect(!early, "re-armed line not offered before its new deadline");
+  Outputs o = b.tick(Inputs{});
+  b.expect(o.valid && o.writer == 3 && o.reader == 4, "re-armed line offered with its new producer and consumer");
+  b.idle(3);
+  b.expect(b.model.rearms == 1 && b.model.arms == 1, "one slot for a re-armed line");
+
+  // Kill frees the slot and counts a drop
+  b.phase = "kill";
+  b.reset();
+  b.tick(b.arm(0x400, 1, 2));
+  b.tick(b.arm(0x401, 1, 2));
+  b.idle(10);
+  {
+    Inputs k;
+    k.kill = true;
+    k.kill_addr = 0x400;
+    k.ready = true;
+    b.tick(k);
+  }
+  uint64_t drops = b.drops_seen;
+  b.idle(80);
+  b.expect(b.model.issued == 1, "killed line not pushed");
+  b.expect(b.drops_seen == drops + 1, "kill counted as one drop");
+
+  // Expiry order: a full table with ready low, then the pushes in order
+  b.phase = "order";
+  b.reset();
+  for (int i = 0; i < kSlots; i++) b.tick(b.arm(0x1000 + 7 * i, i % 8, (i + 3) % 8));
+  b.tick(b.arm(0x9999, 1, 2));
+  b.expect(b.model.full == 1, "arm lost on a full table");
+  b.idle(120, false);
+  std::vector<uint64_t> order;
+  for (int n = 0; n < 80; n++) {
+    Inputs in;
+    in.ready = true;
+    Outputs out = b.tick(in);
+    if (out.valid) order.push_back(out.addr);
+  }
+  bool in_order = order.size() == kSlots;
+  for (size_t i = 0; in_order && i < order.size(); i++) in_order = order[i] == 0x1000 + 7 * i;
+  b.expect(in_order, "pushes offered oldest expiry first, one a cycle");
+
+  // Same-cycle expiries go by slot number
+  b.phase = "same-cycle order";
+  b.reset();
+  b.cfg.delay_min = 100;
+  b.cfg.delay_max = 100;
+  b.tick(b.arm(0x50, 0, 1));
+  b.cfg.delay_min = 99;
+  b.cfg.delay_max = 99;
+  b.tick(b.arm(0x51, 0, 1));
+  b.cfg = Config();
+  b.idle(130);
+  b.expect(b.model.issued == 2, "both same-cycle expiries issued");
+
+  // Delay adaptation at its bounds
+  b.phase = "delay bounds";
+  b.reset();
+  b.cfg.delay_min = 64;
+  b.cfg.delay_max = 400;
+  b.cfg.delay_step = 100;
+  for (int i = 0; i < 3; i++) b.tick(b.report(kUnused, 6));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x600, 6) == 364 + 2, "three unused reports: 64 + 300");
+  b.tick(b.report(kDropped, 6));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x601, 6) == 400 + 2, "delay held at the maximum");
+  b.expect(b.time_to_offer(0x602, 5) == 64 + 2, "another consumer keeps its own delay");
+  for (int i = 0; i < 6; i++) b.tick(b.report(kLate, 6));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x603, 6) == 64 + 2, "late reports stop at the minimum");
+  b.tick(b.report(kCancelled, 6));
+  b.tick(b.report(kUsed, 6));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x604, 6) == 64 + 2, "cancelled and used leave the delay");
+  // Lowering the maximum applies at once
+  for (int i = 0; i < 5; i++) b.tick(b.report(kUnused, 2));
+  b.cfg.delay_max = 150;
+  b.idle(2);
+  b.expect(b.time_to_offer(0x605, 2) == 150 + 2, "a lower maximum clamps at once");
+
+  // Throttle: charge, cap, refund, drain
+  b.phase = "throttle";
+  b.reset();
+  b.cfg.cap = 3;
+  b.cfg.leak = 4;
+  for (int i = 0; i < 4; i++) b.tick(b.report(kIssued, 1));
+  b.tick(b.arm(0x700, 0, 1));
+  b.expect(b.model.arms == 0, "no arming above the cap");
+  b.tick(b.report(kUsed, 1));
+  b.tick(b.arm(0x701, 0, 1));
+  b.expect(b.model.arms == 1, "arming again at the cap after a refund");
+  b.tick(b.report(kIssued, 1));
+  for (int i = 0; i < 3; i++) {
+    Inputs in;
+    in.remote_read = true;
+    b.tick(in);
+  }
+  b.tick(b.arm(0x702, 0, 1));
+  b.expect(b.model.arms == 1, "three reads do not drain with a leak of four");
+  {
+    Inputs in;
+    in.remote_read = true;
+    b.tick(in);
+  }
+  b.tick(b.arm(0x703, 0, 1));
+  b.expect(b.model.arms == 2, "the fourth read drains");
+  for (int i = 0; i < 600; i++) b.tick(b.report(kIssued, 1));
+  b.expect(b.model.bucket == kBucketMax, "bucket saturates");
+  b.cfg.en = false;
+  b.cfg.cap = 255;
+  b.cfg.leak = 1;
+  for (int i = 0; i < 600; i++) {
+    Inputs in;
+    in.remote_read = true;
+    b.tick(in);
+  }
+  b.tick(b.arm(0x704, 0, 1));
+  b.expect(b.model.bucket == 0 && b.model.arms == 2, "bucket empties, and push disable blocks arming");
+  b.cfg = Config();
+  b.idle(80);
+
+  // Quiesce and the idle drop
+  b.phase = "quiesce";
+  b.reset();
+  uint64_t drops_before = b.drops_seen;
+  for (int i = 0; i < 10; i++) b.tick(b.arm(0x800 + i, 1, 2));
+  b.idle(50);
+  {
+    Inputs q;
+    q.quiesce = true;
+    for (int i = 0; i < 30; i++) {
+      q.arm = i == 5;
+      q.arm_addr = 0x8ff;
+      Outputs out = b.tick(q);
+      b.expect(!out.valid, "nothing offered under quiesce");
+    }
+  }
+  b.expect(b.model.arms == 10, "nothing armed under quiesce");
+  b.idle(100);
+  b.expect(b.model.issued == 0 && b.drops_seen - drops_before == 10, "quiesce drops every armed push");
+  b.expect(b.dut->push_idle, "idle after the drops are counted");
+
+  b.phase = "idle drop";
+  b.reset();
+  for (int i = 0; i < 32; i++) b.tick(b.arm(0x900 + i, 1, 2));
+  b.idle(40, false);
+  b.idle(20, false);  // the first ones are due and one is offered
+  {
+    Inputs d;
+    d.push_drop = true;
+    b.tick(d);
+  }
+  uint64_t before = b.drops_seen;
+  b.idle(60);
+  b.expect(b.drops_seen - before == 32, "idle drop counts all 32 slots, one a cycle");
+  b.expect(b.model.issued == 0, "nothing issued after the idle drop");
+
+  // An idle drop in the cycle the tracker takes a push
+  b.reset();
+  b.tick(b.arm(0xa00, 1, 2));
+  b.tick(b.arm(0xa01, 1, 2));
+  b.idle(70, false);
+  {
+    Inputs d;
+    d.push_drop = true;
+    d.ready = true;
+    b.tick(d);
+  }
+  b.idle(10);
+  b.expect(b.model.issued == 1, "push taken in the cycle of the idle drop counts as issued");
+
+  // Kill and re-arm of the line in the issue register are ignored
+  b.phase = "issuing";
+  b.reset();
+  b.tick(b.arm(0xb00, 1, 2));
+  b.idle(70, false);
+  {
+    Inputs k;
+    k.kill = true;
+    k.kill_addr = 0xb00;
+    b.tick(k);
+    Inputs a = b.arm(0xb00, 4, 5);
+    a.ready = false;
+    b.tick(a);
+  }
+  o = b.tick(Inputs{});
+  b.expect(o.valid && o.writer == 1, "push in the issue register untouched by kill and re-arm");
+  b.idle(5);
+  b.expect(b.model.issued == 1, "push issued once");
+}
+
+// Random traffic with random ready, configuration changes and resets
+void random_traffic(Bench& b, uint64_t cycles) {
+  b.phase = "random";
+  b.cfg = Config();
+  b.reset();
+  std::uniform_int_distribution<int> pct(0, 99);
+  int ready_bias = 70;
+  int quiesce_left = 0;
+  std::vector<uint64_t> pool;
+  for (int i = 0; i < 48; i++) pool.push_back((b.rng() & 0x3ffffffffull) | 1);
+  for (uint64_t n = 0; n < cycles; n++) {
+    if (n % 2000 == 0) {
+      b.cfg.en = pct(b.rng) < 90;
+      b.cfg.delay_min = 1 + b.rng() % 60;
+      b.cfg.delay_max = b.cfg.delay_min + b.rng() % 200;
+      if (pct(b.rng) < 10) b.cfg.delay_max = b.cfg.delay_min / 2;
+      if (pct(b.rng) < 5) b.cfg.delay_min = 0;
+      b.cfg.delay_step = b.rng() % 40;
+      b.cfg.cap = b.rng() % 24;
+      b.cfg.leak = b.rng() % 6;
+      ready_bias = 10 + b.rng() % 91;
+    }
+    if (n % 9973 == 9000) {
+      // Reset in traffic, with an arm in the first cycle after it
+      b.reset(1 + b.rng() % 3);
+      b.tick(b.arm(pool[b.rng() % pool.size()], b.rng() % 8, b.rng() % 8));
+      continue;
+    }
+    Inputs in;
+    in.arm = pct(b.rng) < 30;
+    in.arm_addr = pool[b.rng() % pool.size()];
+    in.arm_writer = b.rng() % 8;
+    in.arm_reader = b.rng() % 8;
+    in.kill = pct(b.rng) < 8;
+    in.kill_addr = pct(b.rng) < 70 ? pool[b.rng() % pool.size()] : b.rng() & 0x3ffffffffull;
+    in.ready = pct(b.rng) < ready_bias;
+    in.rpt = pct(b.rng) < 25;
+    in.rpt_kind = b.rng() % 8;
+    in.rpt_reader = b.rng() % 8;
+    in.remote_read = pct(b.rng) < 40;
+    if (quiesce_left == 0 && pct(b.rng) < 1 && pct(b.rng) < 20) quiesce_left = 1 + b.rng() % 40;
+    if (quiesce_left) {
+      in.quiesce = true;
+      quiesce_left--;
+    }
+    in.push_drop = pct(b.rng) < 1 && pct(b.rng) < 10;
+    b.tick(in);
+  }
+  b.idle(300);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1, cycles = 200000;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[i + 1], nullptr, 0);
+    if (!std::strcmp(argv[i], "--cycles") && i + 1 < argc) cycles = std::strtoull(argv[i + 1], nullptr, 0);
+  }
+  Bench b(argc, argv, seed);
+  std::printf("Push engine, seed %" PRIu64 "\n", seed);
+
+  directed(b);
+  uint64_t directed_errors = b.errors;
+  b.totals = Model();
+  random_traffic(b, cycles);
+  b.reset();
+  const Model& m = b.totals;
+
+  // Random traffic must have reached the cases it is meant to mix
+  std::printf("random: %" PRIu64 " offers taken, %" PRIu64 " drops, arms %" PRIu64 " re-arms %" PRIu64
+              " kills %" PRIu64 " full %" PRIu64 " throttled %" PRIu64 " mass drops %" PRIu64 " waited picks %" PRIu64
+              "\n",
+              b.offers_seen, b.drops_seen, m.arms, m.rearms, m.kills, m.full, m.blocked, m.mass, m.late_pick);
+  b.expect(m.arms > 0 && m.rearms > 0 && m.kills > 0 && m.mass > 0 && m.blocked > 0 && m.issued > 0,
+           "random traffic covers arm, re-arm, kill, throttle, mass drop and issue");
+
+  if (b.errors) {
+    std::printf("FAIL: %d errors (%" PRIu64 " in directed cases)\n", b.errors, directed_errors);
+    return 1;
+  }
+  std::printf("PASS: %" PRIu64 " cycles\n", b.cycle);
+  return 0;
+}

@@ -17,8 +17,8 @@ Unit                   Prefix        Job
 Socket port            ``glc_sp``    Skid registers, address checks, steering,
                                      ordered merge toward the socket
 Requester tracker      ``glc_rt``    This socket's requests to remote homes,
-                                     home snoops and their races (the push
-                                     buffer is planned, not built yet)
+                                     home snoops and their races, the push
+                                     buffer
 Home tracker           ``glc_ht``    Transactions on local lines that involve
                                      remote sockets
 Directory              ``glc_dir``   Remote caching of local lines
@@ -116,13 +116,85 @@ so that the snoop finds the line installed. Three races need care:
 WriteBack data stays in the RT until WbAck, so that a crossing snoop can be
 answered from it.
 
-The push buffer is planned but not built yet. It will hold 64 pushed lines,
-with tags in flops and data in a 64 by 512 macro, and serve the socket's
-RdShared misses from there. A hit counts as an RT transaction on its line
-until the socket accepts the last beat. RdOwn drops a pushed line and goes to
-the home, and an Upgrade that hits takes the pushed data and completes with
-``GRANT_M``. A push that arrives while the RT has its own RdOwn, Upgrade or
-WriteBack outstanding on the line is dropped, and PushAck reports the drop.
+Push buffer
+~~~~~~~~~~~
+
+The push buffer (``glc_rt_push``) holds up to 64 lines that homes have pushed
+to this socket. Each slot has its line address, a valid bit, a used bit (the
+socket has read it) and a pin bit in flops. The data sits in one 64 by 512
+single-port RAM behind the RAM wrapper, on a macro in the shipped build.
+
+The tags are compared in parallel against the request in the allocation
+stage, next to the compare against the RT entries, so a hit costs no extra
+stage and the request path stays at six register stages. What a request does
+with a hit depends on its opcode and on whether its line already has an RT
+entry:
+
+==============  ========================================  ======================
+Request         Line has no RT entry                      Line has an RT entry
+==============  ========================================  ======================
+``RD_SHARED``   Served from the buffer. The entry goes    Queues as usual, and
+                straight to DONE with ``GRANT_S`` and no  the slot stays
+                CompAck, and the slot is marked used and
+                pinned
+``UPGRADE``     Sent as Upgrade, taking the slot.         Sent as RdOwn, and
+                CompUpgrade completes with ``GRANT_M``    the slot is
+                and the pushed data, DataM with its own   invalidated
+                data
+``RD_OWN``      Slot invalidated, sent as usual           The same
+``WRITE_BACK``  Slot invalidated, sent as usual           The same
+==============  ========================================  ======================
+
+A read served from the buffer is an ordinary RT entry from the socket's
+point of view. It owns its line until the socket has accepted the completion
+and both beats, so a later request for the line queues behind it and a
+SnpInv for the line waits in its snoop slot as it does for a grant that is
+still being delivered. The delivery read goes to the push RAM instead of the
+line buffer, picked by the same round-robin as grant data. A pinned slot is
+never reused, and the pin is released when the entry that holds it frees.
+A hit is not taken in the cycle in which a SnpInv for the same line is
+handled, so the socket never installs a line that the snoop has just
+invalidated.
+
+PushData arrives on the data path like a grant, but it names the home's
+entry, so its line is matched against the RT entries one cycle after arrival.
+Allocation is held in that cycle so that the match sees every entry. The
+outcome is one of three:
+
+* Kept, when no RT entry has the line. The line takes the slot that already
+  holds its address, else a free slot, else a line that the socket has read,
+  else any unpinned line. A replaced line that was never read counts as
+  unread. PushAck with ``KEPT`` goes into a four-place queue.
+* Served, when the line's first entry is the RT's own RdShared that has not
+  been granted yet (SEND, SENT or RETRY) and every other entry on the line is
+  a queued RdShared. The data goes into that entry's line buffer slot and is
+  delivered as ``GRANT_S``. PushAck with ``KEPT`` leaves once the socket has
+  accepted everything, with the home's entry kept in the entry's AUX field.
+  The RdShared then completes at the home as usual, and its DataS is
+  acknowledged with CompAck without a second delivery. The socket's tag stays
+  busy until then.
+* Dropped otherwise, which covers an own RdOwn, Upgrade or WriteBack on the
+  line and a buffer with every slot pinned. PushAck goes out without ``KEPT``.
+
+The intake of data messages stops while the PushAck queue has fewer than two
+free places. This is safe because PushAck travels in the RSP class, which the
+homes always accept.
+
+A snoop checks the buffer when it checks the RT entries. A SnpInv invalidates
+the slot and answers with ``PUSHED``, and with ``PUSH_USED`` if the socket
+read the line. An unread line is answered at once, because the socket cannot
+hold it, and a read one goes to the socket on ``m_snp`` as usual. A SnpShared
+leaves the slot and answers with ``SHARED``, again without ``m_snp`` if the
+line was never read.
+
+The RT counts two push events for the registers. ``ev_push_used`` is one
+pulse for a slot read for the first time (a read hit or an Upgrade that
+takes it) and for a served push. ``ev_push_unread`` is one pulse for every
+pushed line that leaves the RT without being read: replaced, invalidated by a
+snoop, invalidated by an own RdOwn, Upgrade behind another entry or
+WriteBack, or dropped on arrival. Two events in one cycle are both counted,
+one a cycle later. Summed over a plane, pushes issued equal used plus unread
+plus the unread lines still in push buffers.
 
 Home tracker
 ------------
@@ -570,7 +642,7 @@ HT line buffer          4 banks of 64 by 512        4 banks of 16 by 512        
                                                                                 by 256
                                                                                 per bank
 RT line buffer          4 banks of 64 by 512        4 banks of 16 by 512        as HT
-Push buffer             64 by 512, tags in flops    not built                   1RW
+Push buffer             64 by 512, tags in flops    64 by 512, tags in flops    1RW
 ======================  ==========================  ==========================  ==========
 
 Unit interfaces

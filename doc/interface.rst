@@ -417,6 +417,58 @@ sides. The lanes are independent, and there is no order between lines on
 different lanes. Note that socket rule 1 covers both ``m_dat`` lanes, so a
 socket cannot leave one of them unserved.
 
+Push at the consumer
+--------------------
+
+A home may push a line to a socket that is likely to read it next. The
+pushed copy is shared and goes into the consumer bridge's push buffer of 64
+lines, not to the socket, so push adds nothing to the socket's ports. What
+the socket sees is:
+
+* A ``RD_SHARED`` of a line in the push buffer completes with ``GRANT_S`` and
+  two ``RD`` beats of the pushed data, without any link traffic.
+* An ``UPGRADE`` of a line in the push buffer completes with ``GRANT_M`` and
+  two ``RD`` beats, as described under `Where requests meet`_.
+* ``m_snp`` comes for a pushed line only if the socket has read it. A line
+  that the socket never read is answered by the bridge alone.
+* When a push arrives while the socket's own ``RD_SHARED`` of that line is
+  outstanding, the read completes from the push. Its tag stays in use at the
+  bridge until the home has also answered the read, so a new ``s_req`` with
+  that tag waits on ``s_req_ready`` until then.
+
+The consumer treats a PushData as follows, matching it against its own
+requests on the line (queued ones included):
+
+=========================================  ===================================
+Own requests on the line                   Outcome
+=========================================  ===================================
+None                                       Kept in the push buffer, PushAck
+                                           with ``KEPT``
+An ``RD_SHARED`` not yet answered by the   The socket is served from the push,
+home, with at most further queued          PushAck with ``KEPT`` after the
+``RD_SHARED`` requests behind it           socket has accepted the completion
+                                           and both beats
+Anything else, for example an own          Dropped, PushAck without ``KEPT``
+``RD_OWN``, ``UPGRADE`` or
+``WRITE_BACK``
+=========================================  ===================================
+
+A push is also dropped when every buffer slot holds a line that a socket
+read is still taking. A kept push takes the slot that holds its own line if
+there is one, else a free slot, else a slot whose line the socket has
+already read, else any slot. A line leaves the buffer when it is replaced,
+when a SnpInv invalidates it, when an own ``RD_OWN``, ``WRITE_BACK`` or
+``UPGRADE`` of the line is accepted (the Upgrade takes the data with it), or
+at reset. A read hit leaves the line in the buffer, marked as read.
+
+The registers count pushes at the consumer. ``PUSH_USED`` counts a pushed
+line read by the socket for the first time, whether from the buffer, by an
+Upgrade that takes it, or by serving an outstanding read. ``PUSH_UNREAD``
+counts a pushed line that leaves the consumer without having been read,
+whether replaced, invalidated, dropped by an own request, or dropped on
+arrival. Summed over the instances of a plane, the pushes issued equal used
+plus unread plus the unread lines still in push buffers.
+
 Where requests meet
 ===================
 
@@ -503,25 +555,39 @@ A CRC error on the second flit of a data packet
    The socket sees only a longer wait.
 
 A push against a demand read
-   Push is not built yet. As specified, a push is a home tracker transaction
-   on the line like any other, so it and the consumer's read are served in
-   allocation order. When the push reaches the head of the line's queue it
-   re-reads the directory, and it is cancelled if the writer no longer owns
-   the line, or if the consumer already holds the line or is queued on it. If
-   the consumer's own RdShared is outstanding when PushData arrives, the
-   consumer serves the socket from the push, answers PushAck after the socket
-   has accepted the last beat, and later acknowledges the DataS without
-   delivering it a second time.
+   A push is a home tracker transaction on the line like any other, so it and
+   the consumer's read are served in allocation order. When the push reaches
+   the head of the line's queue it re-reads the directory, and it is
+   cancelled if the writer no longer owns the line, or if the consumer
+   already holds the line or is queued on it. If the consumer's own RdShared
+   is outstanding when PushData arrives, the consumer serves the socket from
+   the push with ``GRANT_S``, answers PushAck with ``KEPT`` after the socket
+   has accepted the completion and both beats, and later acknowledges the
+   DataS with CompAck without delivering it a second time.
 
 A push to a consumer with its own RdOwn, Upgrade or WriteBack outstanding
-   Push is not built yet. As specified, the consumer drops the push and PushAck
-   reports the drop, which clears the consumer's presence bit before the push
-   releases the line.
+   The consumer drops the push and answers PushAck without ``KEPT``, which
+   clears the consumer's presence bit before the push releases the line. The
+   socket sees its own request complete as usual.
 
 A push-buffer hit against a snoop
-   Push is not built yet. As specified, a read served from the push buffer
-   counts as a requester transaction on the line until the socket accepts its
-   last beat, so a SnpInv for that line waits until then.
+   A read served from the push buffer counts as a requester transaction on
+   the line until the socket accepts its completion and both beats, so a
+   SnpInv for that line waits until then and the socket then receives
+   ``m_snp``. The same holds for a read served by a push that met it. A read
+   that reaches the bridge in the cycle in which a SnpInv of its line is
+   handled does not use the buffer and goes to the home.
+
+A read or write against a pushed line
+   A RdShared with no other own request on the line is served from the
+   buffer. A RdShared queued behind another own request on the line goes to
+   the home as usual. A RdOwn or WriteBack drops the pushed line and goes to
+   the home. An Upgrade that finds the line and no other own request on it
+   takes the pushed data and goes to the home as Upgrade. CompUpgrade then
+   completes it with ``GRANT_M`` and the pushed data, because the socket's
+   own copy may have been invalidated before the push was made, and DataM
+   completes it with ``GRANT_M`` and DataM's data. An Upgrade queued behind
+   another own request on a pushed line drops the line and is sent as RdOwn.
 
 Link
 ====
@@ -607,8 +673,19 @@ Bit  Name           Meaning
 
 ``PUSHED`` lets the home tell an unused push (``PUSHED`` without
 ``PUSH_USED``) from a snoop of a socket that never had one, so that
-confidence can fall on an unused push. Push is not built yet, and the
-requester tracker sends both bits as zero.
+confidence can fall on an unused push. The consumer sets ``PUSHED`` only in
+the answer to a SnpInv that finds the line in its push buffer, and sets
+``PUSH_USED`` with it when its socket has read the line from there. Every
+other snoop answer carries both bits clear. That includes a SnpShared of a
+buffered line, which leaves the line in the buffer and is answered with
+``SHARED``, and a SnpInv of a pushed line that has already left the buffer
+(see `Push at the consumer`_).
+
+PushData carries the home's entry in ``TAG``. The consumer answers every
+PushData with exactly one PushAck, to the home, with the same ``TAG`` and
+``ADDR``. ``KEPT`` is set when the consumer kept the line in its push buffer
+or served its own outstanding read with it, and clear when it dropped the
+push.
 
 Control field, bit positions within the field:
 
@@ -903,7 +980,7 @@ These are the specification's figures, measured by the harness at 360 MHz.
   hit the push buffer, their mean latency drops by at least 40% against a run
   without push, and link flits per step do not rise. On random-share, unread
   pushes stay below 2% of remote reads and link flits stay within 3% of a run
-  without push. Push is not built yet.
+  without push. These push figures have not been measured yet.
 * Within 1,000 cycles of the last transaction every link is in standby and
   the clock-enable duty is below 5%. Standby and clock gating are not built
   yet.

@@ -31,7 +31,11 @@ module glc_rt_sva (
     input [`GLC_TAG_W-1:0] rt_msg_req_tag,
     input [`GLC_LADDR_W-1:0] rt_msg_req_addr,
     input rd_issue,
-    input [`GLC_RT_IDX_W-1:0] rd_index
+    input [`GLC_RT_IDX_W-1:0] rd_index,
+    input alloc_valid,
+    input alloc_local,
+    input push_serve,
+    input [`GLC_RT_IDX_W-1:0] push_serve_index
 );
 
   localparam N = `GLC_RT_ENTRIES;
@@ -74,19 +78,33 @@ module glc_rt_sva (
   reg [N-1:0] rsp_seen;
   reg [N-1:0] dat_seen;
   reg [N-1:0] granted;
+  reg [N-1:0] served;
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_seen <= '0;
       dat_seen <= '0;
       granted  <= '0;
+      served   <= '0;
     end else begin
       if (sp_rt_rsp_done) rsp_seen[sp_rt_rsp_done_tag[W-1:0]] <= 1'b1;
       if (sp_rt_dat_done[0]) dat_seen[sp_rt_dat_done_tag[W-1:0]] <= 1'b1;
       if (sp_rt_dat_done[1]) dat_seen[sp_rt_dat_done_tag[T+:W]] <= 1'b1;
-      if (grant_in) begin
+      // A read already served from a push keeps what the socket took
+      if (grant_in && !served[dat_index]) begin
         rsp_seen[dat_index] <= 1'b0;
         dat_seen[dat_index] <= 1'b0;
-        granted[dat_index]  <= 1'b1;
+      end
+      if (grant_in) granted[dat_index] <= 1'b1;
+      if (push_serve) begin
+        rsp_seen[push_serve_index] <= 1'b0;
+        dat_seen[push_serve_index] <= 1'b0;
+        served[push_serve_index]   <= 1'b1;
+      end
+      if (alloc_valid) begin
+        rsp_seen[req_index] <= 1'b0;
+        dat_seen[req_index] <= 1'b0;
+        granted[req_index]  <= alloc_local;
+        served[req_index]   <= 1'b0;
       end
       if (upgrade_ok) begin
         rsp_seen[rsp_index] <= 1'b0;
@@ -147,5 +165,9 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .rt_msg_req_tag(rt_msg_req_tag),
     .rt_msg_req_addr(rt_msg_req_addr),
     .rd_issue(rd_issue),
-    .rd_index(rd_index)
+    .rd_index(rd_index),
+    .alloc_valid(alloc_valid),
+    .alloc_local(alloc_local),
+    .push_serve(push_serve),
+    .push_serve_index(push_serve_index)
 );

@@ -1,0 +1,1045 @@
+// Requester tracker push bench: directed push cases, then random push traffic
+// against a home model and a caching socket model
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vglc_rt.h"
+
+#ifdef GLC_PNR_SIZE
+const int kEntries = 64;
+#else
+const int kEntries = 256;
+#endif
+const int kBeatWords = 8;
+const int kLineWords = 16;
+const int kSocket = 1;
+const int kPushLines = 64;
+
+enum { SREQ_RD_SHARED = 0, SREQ_RD_OWN = 1, SREQ_UPGRADE = 2, SREQ_WRITE_BACK = 3 };
+enum { SRSP_SNP_I = 0, SRSP_SNP_S = 1, SRSP_SNP_I_DATA = 2, SRSP_SNP_S_DATA = 3 };
+enum { SDAT_WB = 0, SDAT_SNP = 1 };
+enum { MRSP_GRANT_S = 0, MRSP_GRANT_M = 1, MRSP_UPGRADE_DONE = 2, MRSP_WB_DONE = 3, MRSP_REQ_ERROR = 4 };
+enum { MSNP_SHARED = 0, MSNP_INV = 1 };
+enum { OP_RD_SHARED = 0, OP_RD_OWN = 1, OP_UPGRADE = 2 };
+enum { OP_SNP_SHARED = 0, OP_SNP_INV = 1 };
+enum { OP_SNP_RSP = 0, OP_COMP_ACK = 1, OP_PUSH_ACK = 2, OP_COMP_UPGRADE = 3, OP_WB_ACK = 4, OP_RETRY = 5,
+       OP_CREDIT_GRANT = 6 };
+enum { OP_DATA_S = 0, OP_DATA_M = 1, OP_SNP_RSP_DATA = 2, OP_WRITE_BACK = 3, OP_PUSH_DATA = 4 };
+enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
+
+static std::mt19937_64 rng;
+static int errors = 0;
+static const char *test_name = "";
+
+#define CHECK(cond, ...)                                          \
+  do {                                                            \
+    if (!(cond)) {                                                \
+      if (errors < 30) {                                          \
+        std::printf("%s, cycle %llu: ", test_name, (unsigned long long)b.cyc); \
+        std::printf(__VA_ARGS__);                                 \
+        std::printf("\n");                                        \
+      }                                                           \
+      errors++;                                                   \
+    }                                                             \
+  } while (0)
+
+static bool chance(int percent) { return int(rng() % 100) < percent; }
+
+struct Line {
+  uint32_t w[kLineWords];
+  bool operator==(const Line &o) const {
+    for (int i = 0; i < kLineWords; i++)
+      if (w[i] != o.w[i]) return false;
+    return true;
+  }
+  bool operator!=(const Line &o) const { return !(*this == o); }
+};
+
+static Line random_line() {
+  Line l;
+  for (int i = 0; i < kLineWords; i++) l.w[i] = uint32_t(rng());
+  return l;
+}
+
+static int parity(uint64_t a) { return __builtin_popcountll(a) & 1; }
+static int home_of(uint64_t addr) { return int(addr >> 31) & 7; }
+
+static uint64_t make_line(int home) {
+  uint64_t a = (rng() & ((1ull << 31) - 1)) & ~0x3full;
+  a |= uint64_t(home) << 31;
+  if (parity(a)) a ^= 1;
+  return a;
+}
+
+struct Msg {
+  int src, op, tag;
+  uint64_t addr;
+  Line data;
+  uint64_t due;
+};
+
+struct Out {
+  int op, tag, dest, flags;
+  uint64_t addr;
+  Line data;
+  uint64_t cyc;
+};
+
+struct SockGrant {
+  int op = -1;
+  uint64_t addr = 0;
+  int beats = 0;
+  Line data;
+  uint64_t rsp_cyc = 0, last_cyc = 0;
+};
+
+// The tracker with a socket port and a message port driven from queues
+struct Bench {
+  Vglc_rt *top;
+  uint64_t cyc = 0;
+
+  struct Req {
+    int op, tag;
+    uint64_t addr;
+  };
+  std::deque<Req> sreq;
+  std::deque<std::pair<int, int>> srsp;  // op, slot
+  struct Beat {
+    int kind, tag, beat;
+    uint32_t w[kBeatWords];
+  };
+  std::deque<Beat> sdat[2];
+  std::deque<Msg> hrsp, hdat, hsnp;
+
+  int stall = 0;          // percent of cycles with ready low on bridge outputs
+  bool mdat_hold = false;  // m_dat ready low
+  bool auto_snoop = true;  // the socket answers m_snp by itself
+  std::function<int(int op, uint64_t addr)> snoop_answer;
+
+  std::map<int, SockGrant> grants;  // by s_req tag, cleared when the socket lets the tag go
+  std::vector<Out> msnp, mreq, mrsp_home, mdat_home;
+  std::vector<std::pair<int, int>> done_tags;  // tags whose grant the socket took in full
+  std::deque<std::pair<uint64_t, std::pair<int, int>>> snoop_due;
+  int lane_beat[2] = {0, 0};
+  int rsp_done_tag = -1, dat_done_tag[2] = {-1, -1};
+  long ev_used = 0, ev_unread = 0;
+  std::function<void(const Out &)> on_home_rsp, on_home_dat, on_home_req, on_snoop;
+  std::function<void(int tag)> on_grant_done;
+
+  Bench() { top = new Vglc_rt; }
+  ~Bench() {
+    top->final();
+    delete top;
+  }
+
+  void reset() {
+    sreq.clear();
+    srsp.clear();
+    sdat[0].clear();
+    sdat[1].clear();
+    hrsp.clear();
+    hdat.clear();
+    hsnp.clear();
+    grants.clear();
+    msnp.clear();
+    mreq.clear();
+    mrsp_home.clear();
+    mdat_home.clear();
+    done_tags.clear();
+    snoop_due.clear();
+    lane_beat[0] = lane_beat[1] = 0;
+    rsp_done_tag = dat_done_tag[0] = dat_done_tag[1] = -1;
+    ev_used = ev_unread = 0;
+    stall = 0;
+    mdat_hold = false;
+    auto_snoop = true;
+    top->strap_socket_id = kSocket;
+    top->cfg_trk_timeout = 0;
+    top->rst_n = 0;
+    for (int i = 0; i < 8; i++) {
+      top->clk = 0;
+      top->eval();
+      top->clk = 1;
+      top->eval();
+    }
+    top->rst_n = 1;
+  }
+
+  void request(int op, int tag, uint64_t addr) { sreq.push_back({op, tag, addr}); }
+  void write_back(int tag, uint64_t addr, const Line &d) {
+    sreq.push_back({SREQ_WRITE_BACK, tag, addr});
+    int lane = int(rng() % 2);
+    for (int k = 0; k < 2; k++) {
+      Beat bt = {SDAT_WB, tag, k, {}};
+      for (int i = 0; i < kBeatWords; i++) bt.w[i] = d.w[k * kBeatWords + i];
+      sdat[lane].push_back(bt);
+    }
+  }
+  void snoop_data(int slot, int op, const Line &d) {
+    srsp.push_back({op, slot});
+    int lane = int(rng() % 2);
+    for (int k = 0; k < 2; k++) {
+      Beat bt = {SDAT_SNP, slot, k, {}};
+      for (int i = 0; i < kBeatWords; i++) bt.w[i] = d.w[k * kBeatWords + i];
+      sdat[lane].push_back(bt);
+    }
+  }
+  void home_snoop(int op, int tag, uint64_t addr) { hsnp.push_back({home_of(addr), op, tag, addr, Line(), cyc}); }
+  void home_rsp(int op, int tag, uint64_t addr, uint64_t delay = 0) {
+    hrsp.push_back({home_of(addr), op, tag, addr, Line(), cyc + delay});
+  }
+  // CompUpgrade carries the home's entry where the address would be
+  void comp_upgrade(int tag, int aux, int home, uint64_t delay = 0) {
+    hrsp.push_back({home, OP_COMP_UPGRADE, tag, uint64_t(aux), Line(), cyc + delay});
+  }
+  void home_dat(int op, int tag, uint64_t addr_or_aux, int home, const Line &d, uint64_t delay = 0) {
+    hdat.push_back({home, op, tag, addr_or_aux, d, cyc + delay});
+  }
+  void push(int home_tag, uint64_t addr, const Line &d, uint64_t delay = 0) {
+    hdat.push_back({home_of(addr), OP_PUSH_DATA, home_tag, addr, d, cyc + delay});
+  }
+
+  void tick() {
+    // Socket answers that are due
+    while (!snoop_due.empty() && snoop_due.front().first <= cyc) {
+      srsp.push_back({snoop_due.front().second.second, snoop_due.front().second.first});
+      snoop_due.pop_front();
+    }
+
+    top->sp_rt_req_valid = !sreq.empty();
+    if (!sreq.empty()) {
+      top->sp_rt_req_op = sreq.front().op;
+      top->sp_rt_req_tag = sreq.front().tag;
+      top->sp_rt_req_addr = sreq.front().addr;
+    }
+    top->sp_rt_rsp_valid = !srsp.empty();
+    if (!srsp.empty()) {
+      top->sp_rt_rsp_op = srsp.front().first;
+      top->sp_rt_rsp_tag = srsp.front().second;
+    }
+    uint32_t valid = 0, kind = 0, tag = 0, beat = 0;
+    for (int k = 0; k < 2; k++) {
+      if (sdat[k].empty()) continue;
+      const Beat &bt = sdat[k].front();
+      valid |= 1u << k;
+      kind |= uint32_t(bt.kind) << (2 * k);
+      tag |= uint32_t(bt.tag) << (8 * k);
+      beat |= uint32_t(bt.beat) << k;
+      for (int i = 0; i < kBeatWords; i++) top->sp_rt_dat_data[k * kBeatWords + i] = bt.w[i];
+    }
+    top->sp_rt_dat_valid = valid;
+    top->sp_rt_dat_kind = kind;
+    top->sp_rt_dat_tag = tag;
+    top->sp_rt_dat_beat = beat;
+
+    top->rt_sp_rsp_ready = !chance(stall);
+    top->rt_sp_dat_ready = mdat_hold ? 0 : ((chance(stall) ? 0 : 1) | (chance(stall) ? 0 : 2));
+    top->rt_sp_snp_ready = !chance(stall);
+    top->sp_rt_rsp_done = rsp_done_tag >= 0;
+    top->sp_rt_rsp_done_tag = rsp_done_tag < 0 ? 0 : rsp_done_tag;
+    top->sp_rt_dat_done = (dat_done_tag[0] >= 0) | ((dat_done_tag[1] >= 0) << 1);
+    top->sp_rt_dat_done_tag =
+        (dat_done_tag[0] < 0 ? 0 : dat_done_tag[0]) | ((dat_done_tag[1] < 0 ? 0 : dat_done_tag[1]) << 8);
+    top->sp_rt_snp_done = 0;
+    top->sp_rt_snp_done_tag = 0;
+
+    top->rt_msg_req_ready = !chance(stall);
+    top->rt_msg_rsp_ready = !chance(stall);
+    top->rt_msg_dat_ready = !chance(stall);
+
+    Msg *sn = !hsnp.empty() && hsnp.front().due <= cyc ? &hsnp.front() : nullptr;
+    top->msg_rt_snp_valid = sn != nullptr;
+    if (sn) {
+      top->msg_rt_snp_src = sn->src;
+      top->msg_rt_snp_op = sn->op;
+      top->msg_rt_snp_tag = sn->tag;
+      top->msg_rt_snp_addr = sn->addr;
+      top->msg_rt_snp_flags = 0;
+    }
+    Msg *hr = !hrsp.empty() && hrsp.front().due <= cyc ? &hrsp.front() : nullptr;
+    top->msg_rt_rsp_valid = hr != nullptr;
+    if (hr) {
+      top->msg_rt_rsp_src = hr->src;
+      top->msg_rt_rsp_op = hr->op;
+      top->msg_rt_rsp_tag = hr->tag;
+      top->msg_rt_rsp_addr = hr->addr;
+      top->msg_rt_rsp_flags = 0;
+    }
+    Msg *hd = !hdat.empty() && hdat.front().due <= cyc ? &hdat.front() : nullptr;
+    top->msg_rt_dat_valid = hd != nullptr;
+    if (hd) {
+      top->msg_rt_dat_src = hd->src;
+      top->msg_rt_dat_op = hd->op;
+      top->msg_rt_dat_tag = hd->tag;
+      top->msg_rt_dat_addr = hd->addr;
+      top->msg_rt_dat_flags = 0;
+      for (int i = 0; i < kLineWords; i++) top->msg_rt_dat_data[i] = hd->data.w[i];
+    }
+
+    top->clk = 0;
+    top->eval();
+
+    rsp_done_tag = -1;
+    dat_done_tag[0] = dat_done_tag[1] = -1;
+    bool req_fire = top->sp_rt_req_valid && top->sp_rt_req_ready;
+    bool srsp_fire = top->sp_rt_rsp_valid && top->sp_rt_rsp_ready;
+    bool sdat_fire[2];
+    for (int k = 0; k < 2; k++) sdat_fire[k] = (top->sp_rt_dat_valid & top->sp_rt_dat_ready) >> k & 1;
+    bool snp_fire = sn && top->msg_rt_snp_ready;
+    bool hr_fire = hr && top->msg_rt_rsp_ready;
+    bool hd_fire = hd && top->msg_rt_dat_ready;
+
+    std::vector<int> finished;
+    if (top->rt_sp_rsp_valid && top->rt_sp_rsp_ready) {
+      int t = top->rt_sp_rsp_tag;
+      SockGrant &g = grants[t];
+      g.op = top->rt_sp_rsp_op;
+      g.addr = top->rt_sp_rsp_addr;
+      g.rsp_cyc = cyc;
+      rsp_done_tag = t;
+      bool data = g.op == MRSP_GRANT_S || g.op == MRSP_GRANT_M;
+      if (!data || g.beats == 2) finished.push_back(t);
+    }
+    for (int k = 0; k < 2; k++) {
+      if (!((top->rt_sp_dat_valid & top->rt_sp_dat_ready) >> k & 1)) continue;
+      int t = (top->rt_sp_dat_tag >> (8 * k)) & 0xff;
+      int bt = (top->rt_sp_dat_beat >> k) & 1;
+      SockGrant &g = grants[t];
+      if (bt != lane_beat[k]) {
+        std::printf("%s, cycle %llu: lane %d beat order\n", test_name, (unsigned long long)cyc, k);
+        errors++;
+      }
+      lane_beat[k] = !bt;
+      for (int i = 0; i < kBeatWords; i++) g.data.w[bt * kBeatWords + i] = top->rt_sp_dat_data[k * kBeatWords + i];
+      g.beats++;
+      g.last_cyc = cyc;
+      if (bt) dat_done_tag[k] = t;
+      if (g.beats == 2 && g.op >= 0) finished.push_back(t);
+    }
+    if (top->rt_sp_snp_valid && top->rt_sp_snp_ready) {
+      Out o = {int(top->rt_sp_snp_op), int(top->rt_sp_snp_tag), 0, 0, top->rt_sp_snp_addr, Line(), cyc};
+      msnp.push_back(o);
+      if (on_snoop) on_snoop(o);
+      if (auto_snoop) {
+        int ans = snoop_answer ? snoop_answer(o.op, o.addr) : (o.op == MSNP_INV ? SRSP_SNP_I : SRSP_SNP_S);
+        snoop_due.push_back({cyc + 2 + rng() % 6, {o.tag, ans}});
+      }
+    }
+    if (top->rt_msg_req_valid && top->rt_msg_req_ready) {
+      Out o = {int(top->rt_msg_req_op), int(top->rt_msg_req_tag), int(top->rt_msg_req_dest), 0,
+               top->rt_msg_req_addr, Line(), cyc};
+      mreq.push_back(o);
+      if (on_home_req) on_home_req(o);
+    }
+    if (top->rt_msg_rsp_valid && top->rt_msg_rsp_ready) {
+      Out o = {int(top->rt_msg_rsp_op), int(top->rt_msg_rsp_tag), int(top->rt_msg_rsp_dest),
+               int(top->rt_msg_rsp_flags), top->rt_msg_rsp_addr, Line(), cyc};
+      mrsp_home.push_back(o);
+      if (on_home_rsp) on_home_rsp(o);
+    }
+    if (top->rt_msg_dat_valid && top->rt_msg_dat_ready) {
+      Out o = {int(top->rt_msg_dat_op), int(top->rt_msg_dat_tag), int(top->rt_msg_dat_dest),
+               int(top->rt_msg_dat_flags), top->rt_msg_dat_addr, Line(), cyc};
+      for (int i = 0; i < kLineWords; i++) o.data.w[i] = top->rt_msg_dat_data[i];
+      mdat_home.push_back(o);
+      if (on_home_dat) on_home_dat(o);
+    }
+    if (top->rt_err_valid) {
+      std::printf("%s, cycle %llu: error report code %d\n", test_name, (unsigned long long)cyc,
+                  int(top->rt_err_code));
+      errors++;
+    }
+
+    top->clk = 1;
+    top->eval();
+    ev_used += top->ev_push_used;
+    ev_unread += top->ev_push_unread;
+
+    if (req_fire) sreq.pop_front();
+    if (srsp_fire) srsp.pop_front();
+    for (int k = 0; k < 2; k++)
+      if (sdat_fire[k]) sdat[k].pop_front();
+    if (snp_fire) hsnp.pop_front();
+    if (hr_fire) hrsp.pop_front();
+    if (hd_fire) hdat.pop_front();
+    for (int t : finished) {
+      done_tags.push_back({t, grants[t].op});
+      if (on_grant_done) on_grant_done(t);
+    }
+    cyc++;
+  }
+
+  void run(int n) {
+    for (int i = 0; i < n; i++) tick();
+  }
+  bool run_until(std::function<bool()> cond, int limit = 2000) {
+    for (int i = 0; i < limit; i++) {
+      if (cond()) return true;
+      tick();
+    }
+    return cond();
+  }
+  bool drain(int limit = 3000) {
+    return run_until([&] {
+      return sreq.empty() && srsp.empty() && sdat[0].empty() && sdat[1].empty() && hrsp.empty() &&
+             hdat.empty() && hsnp.empty() && snoop_due.empty() && top->rt_idle;
+    }, limit);
+  }
+
+  const Out *find_rsp(int op, uint64_t addr) const {
+    for (const Out &o : mrsp_home)
+      if (o.op == op && o.addr == addr) return &o;
+    return nullptr;
+  }
+  int count_rsp(int op, uint64_t addr) const {
+    int n = 0;
+    for (const Out &o : mrsp_home) n += o.op == op && o.addr == addr;
+    return n;
+  }
+  const Out *find_req(uint64_t addr) const {
+    for (const Out &o : mreq)
+      if (o.addr == addr) return &o;
+    return nullptr;
+  }
+  int count_snoops(uint64_t addr) const {
+    int n = 0;
+    for (const Out &o : msnp) n += o.addr == addr;
+    return n;
+  }
+};
+
+static uint64_t remote_line() {
+  int home;
+  do home = int(rng() % 4); while (home == kSocket);
+  return make_line(home);
+}
+
+// Push a line and check that it is kept
+static void push_kept(Bench &b, int htag, uint64_t addr, const Line &d) {
+  b.push(htag, addr, d);
+  bool ok = b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, addr) != nullptr; });
+  CHECK(ok, "no PushAck for line %llx", (unsigned long long)addr);
+  if (!ok) return;
+  const Out *a = b.find_rsp(OP_PUSH_ACK, addr);
+  CHECK(a->tag == htag && a->dest == home_of(addr), "PushAck tag %d dest %d, expected %d and %d", a->tag,
+        a->dest, htag, home_of(addr));
+  CHECK(a->flags == FLAG_KEPT, "PushAck flags %d, expected KEPT", a->flags);
+}
+
+// A socket read of a buffered line, served without link traffic
+static void read_hit(Bench &b, int tag, uint64_t addr, const Line &d) {
+  size_t reqs = b.mreq.size();
+  b.request(SREQ_RD_SHARED, tag, addr);
+  bool ok = b.run_until([&] { return b.grants.count(tag) && b.grants[tag].op >= 0 && b.grants[tag].beats == 2; });
+  CHECK(ok, "read of pushed line %llx not completed", (unsigned long long)addr);
+  if (ok) {
+    CHECK(b.grants[tag].op == MRSP_GRANT_S, "read hit completion %d", b.grants[tag].op);
+    CHECK(b.grants[tag].data == d, "read hit data");
+  }
+  b.run(20);
+  CHECK(b.mreq.size() == reqs, "read hit sent a request to the home");
+  b.grants.erase(tag);
+}
+
+// Snoop a line and return the answer flags, -1 if none or with data
+static int snoop_flags(Bench &b, int op, int htag, uint64_t addr) {
+  size_t before = b.mrsp_home.size();
+  b.home_snoop(op, htag, addr);
+  int flags = -1;
+  b.run_until([&] {
+    for (size_t i = before; i < b.mrsp_home.size(); i++)
+      if (b.mrsp_home[i].op == OP_SNP_RSP && b.mrsp_home[i].tag == htag) {
+        flags = b.mrsp_home[i].flags;
+        return true;
+      }
+    return false;
+  });
+  return flags;
+}
+
+static void finish(Bench &b) {
+  bool ok = b.drain();
+  CHECK(ok, "not idle at the end");
+}
+
+static void test_keep_hit(Bench &b) {
+  test_name = "keep and hit";
+  b.reset();
+  uint64_t l = remote_line();
+  Line d = random_line();
+  push_kept(b, 0x21, l, d);
+  CHECK(b.ev_used == 0 && b.ev_unread == 0, "events after keep");
+  read_hit(b, 5, l, d);
+  CHECK(b.ev_used == 1, "push used count %ld after the first read", b.ev_used);
+  read_hit(b, 6, l, d);
+  CHECK(b.ev_used == 1, "push used count %ld after the second read", b.ev_used);
+  int f = snoop_flags(b, OP_SNP_INV, 0x30, l);
+  CHECK(f == (FLAG_PUSHED | FLAG_PUSH_USED), "SnpInv of a read push answered with flags %d", f);
+  CHECK(b.count_snoops(l) == 1, "read pushed line snooped %d times at the socket", b.count_snoops(l));
+  CHECK(b.ev_unread == 0, "unread count %ld", b.ev_unread);
+  // The line is gone, so the next read goes to the home
+  b.request(SREQ_RD_SHARED, 7, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  CHECK(b.find_req(l) && b.find_req(l)->op == OP_RD_SHARED, "read after SnpInv not sent to the home");
+  Line d2 = random_line();
+  b.home_dat(OP_DATA_S, 7, 0x44, home_of(l), d2, 5);
+  b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l) != nullptr; });
+  CHECK(b.grants.count(7) && b.grants[7].data == d2, "read after SnpInv data");
+  CHECK(b.find_rsp(OP_COMP_ACK, l) && b.find_rsp(OP_COMP_ACK, l)->tag == 0x44, "CompAck tag");
+  finish(b);
+}
+
+static void test_unread_snoops(Bench &b) {
+  test_name = "snoops of unread pushes";
+  b.reset();
+  uint64_t l = remote_line();
+  Line d = random_line();
+  push_kept(b, 0x10, l, d);
+  int f = snoop_flags(b, OP_SNP_SHARED, 0x11, l);
+  CHECK(f == FLAG_SHARED, "SnpShared of an unread push answered with flags %d", f);
+  CHECK(b.count_snoops(l) == 0, "unread push snooped at the socket");
+  read_hit(b, 3, l, d);
+  uint64_t l2 = remote_line();
+  push_kept(b, 0x12, l2, d);
+  f = snoop_flags(b, OP_SNP_INV, 0x13, l2);
+  CHECK(f == FLAG_PUSHED, "SnpInv of an unread push answered with flags %d", f);
+  CHECK(b.count_snoops(l2) == 0, "unread push snooped at the socket");
+  CHECK(b.ev_unread == 1 && b.ev_used == 1, "events used %ld unread %ld", b.ev_used, b.ev_unread);
+  finish(b);
+}
+
+// PushData while the tracker's own RdOwn, Upgrade or WriteBack is out
+static void test_drop(Bench &b) {
+  test_name = "drop with own request";
+  b.reset();
+  for (int kind = 0; kind < 3; kind++) {
+    uint64_t l = remote_line();
+    int tag = 10 + kind;
+    Line wb = random_line();
+    if (kind == 0) b.request(SREQ_RD_OWN, tag, l);
+    if (kind == 1) b.request(SREQ_UPGRADE, tag, l);
+    if (kind == 2) b.write_back(tag, l, wb);
+    b.run_until([&] { return b.find_req(l) != nullptr || !b.mdat_home.empty(); });
+    b.run(3);
+    long unread = b.ev_unread;
+    b.push(0x50 + kind, l, random_line());
+    b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, l) != nullptr; });
+    const Out *a = b.find_rsp(OP_PUSH_ACK, l);
+    CHECK(a && a->flags == 0 && a->tag == 0x50 + kind, "PushAck for kind %d flags %d", kind, a ? a->flags : -1);
+    b.run(5);
+    CHECK(b.ev_unread == unread + 1, "dropped push not counted unread");
+    Line d = random_line();
+    if (kind == 0) b.home_dat(OP_DATA_M, tag, 0x60, home_of(l), d, 3);
+    if (kind == 1) b.comp_upgrade(tag, 0x61, home_of(l), 3);
+    if (kind == 2) b.home_rsp(OP_WB_ACK, tag, l, 3);
+    b.run_until([&] { return b.grants.count(tag) && b.grants[tag].op >= 0 &&
+                             (b.grants[tag].op != MRSP_GRANT_M || b.grants[tag].beats == 2); });
+    if (kind == 0) CHECK(b.grants[tag].op == MRSP_GRANT_M && b.grants[tag].data == d, "RdOwn after drop");
+    if (kind == 1) CHECK(b.grants[tag].op == MRSP_UPGRADE_DONE, "Upgrade after drop: %d", b.grants[tag].op);
+    if (kind == 2) CHECK(b.grants[tag].op == MRSP_WB_DONE, "WriteBack after drop: %d", b.grants[tag].op);
+    b.run(30);
+    // Nothing of the dropped push is left
+    int f = snoop_flags(b, OP_SNP_INV, 0x70 + kind, l);
+    CHECK(f >= 0 && !(f & FLAG_PUSHED), "SnpInv after a dropped push flags %d", f);
+    b.grants.erase(tag);
+  }
+  finish(b);
+}
+
+// PushData while the tracker's own RdShared is out: the socket is served from
+// the push, PushAck follows the last beat, and the DataS is acknowledged only
+static void test_push_during_read(Bench &b) {
+  test_name = "push during own read";
+  b.reset();
+  uint64_t l = remote_line();
+  b.request(SREQ_RD_SHARED, 20, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  b.mdat_hold = true;
+  Line d = random_line();
+  b.push(0x33, l, d);
+  b.run(60);
+  CHECK(b.find_rsp(OP_PUSH_ACK, l) == nullptr, "PushAck before the socket took the data");
+  CHECK(b.grants.count(20) && b.grants[20].op == MRSP_GRANT_S, "socket not granted from the push");
+  b.mdat_hold = false;
+  b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, l) != nullptr; });
+  const Out *a = b.find_rsp(OP_PUSH_ACK, l);
+  CHECK(a && a->flags == FLAG_KEPT && a->tag == 0x33, "PushAck after the read");
+  CHECK(b.grants[20].beats == 2 && b.grants[20].data == d, "read served from the push data");
+  if (a) CHECK(a->cyc > b.grants[20].last_cyc, "PushAck before the last beat");
+  CHECK(b.ev_used == 1, "served push not counted used");
+  // The home then serves the read itself
+  b.home_dat(OP_DATA_S, 20, 0x34, home_of(l), d, 4);
+  b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l) != nullptr; });
+  const Out *c = b.find_rsp(OP_COMP_ACK, l);
+  CHECK(c && c->tag == 0x34, "CompAck for the DataS after the push");
+  b.run(30);
+  CHECK(b.grants[20].beats == 2, "line delivered twice (%d beats)", b.grants[20].beats);
+  int n = 0;
+  for (auto &t : b.done_tags) n += t.first == 20;
+  CHECK(n == 1, "socket saw %d completions for one read", n);
+  finish(b);
+}
+
+// DR2: a hit whose data is stalled holds off a SnpInv of its line
+static void test_hit_snoop(Bench &b) {
+  test_name = "hit against SnpInv";
+  b.reset();
+  uint64_t l = remote_line();
+  Line d = random_line();
+  push_kept(b, 0x40, l, d);
+  b.mdat_hold = true;
+  b.request(SREQ_RD_SHARED, 30, l);
+  b.run(10);
+  b.home_snoop(OP_SNP_INV, 0x41, l);
+  b.run(80);
+  CHECK(b.count_snoops(l) == 0, "m_snp for a line whose hit data is not accepted");
+  CHECK(!b.find_rsp(OP_SNP_RSP, l), "SnpRsp before the hit data was accepted");
+  b.mdat_hold = false;
+  b.run_until([&] { return b.find_rsp(OP_SNP_RSP, l) != nullptr; });
+  CHECK(b.grants.count(30) && b.grants[30].beats == 2 && b.grants[30].data == d, "hit data");
+  CHECK(b.count_snoops(l) == 1, "read line not snooped at the socket");
+  if (!b.msnp.empty() && b.grants.count(30))
+    CHECK(b.msnp.back().cyc > b.grants[30].last_cyc, "m_snp before the last beat");
+  const Out *r = b.find_rsp(OP_SNP_RSP, l);
+  CHECK(r && r->flags == (FLAG_PUSHED | FLAG_PUSH_USED), "SnpRsp flags %d", r ? r->flags : -1);
+  finish(b);
+}
+
+// DR3: an Upgrade that hits completes with GRANT_M and the pushed data
+static void test_upgrade_hit(Bench &b) {
+  test_name = "Upgrade hit";
+  b.reset();
+  uint64_t l = remote_line();
+  Line d = random_line();
+  push_kept(b, 0x48, l, d);
+  b.request(SREQ_UPGRADE, 40, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  CHECK(b.find_req(l) && b.find_req(l)->op == OP_UPGRADE, "Upgrade hit not sent as Upgrade");
+  b.comp_upgrade(40, 0x49, home_of(l), 5);
+  b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l) != nullptr; });
+  CHECK(b.grants.count(40) && b.grants[40].op == MRSP_GRANT_M, "Upgrade hit completion %d",
+        b.grants.count(40) ? b.grants[40].op : -1);
+  CHECK(b.grants[40].beats == 2 && b.grants[40].data == d, "Upgrade hit data");
+  CHECK(b.find_rsp(OP_COMP_ACK, l) && b.find_rsp(OP_COMP_ACK, l)->tag == 0x49, "CompAck tag");
+  CHECK(b.ev_used == 1, "Upgrade hit not counted used");
+  b.run(20);
+  int f = snoop_flags(b, OP_SNP_INV, 0x4a, l);
+  CHECK(f >= 0 && !(f & FLAG_PUSHED), "line still in the push buffer after the Upgrade, flags %d", f);
+
+  // An Upgrade that hits but gets DataM completes with the DataM data
+  uint64_t l2 = remote_line();
+  push_kept(b, 0x4b, l2, d);
+  b.request(SREQ_UPGRADE, 41, l2);
+  b.run_until([&] { return b.find_req(l2) != nullptr; });
+  Line d2 = random_line();
+  b.home_dat(OP_DATA_M, 41, 0x4c, home_of(l2), d2, 5);
+  b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l2) != nullptr; });
+  CHECK(b.grants.count(41) && b.grants[41].op == MRSP_GRANT_M && b.grants[41].data == d2, "Upgrade with DataM");
+  finish(b);
+}
+
+static void test_rdown(Bench &b) {
+  test_name = "RdOwn on a pushed line";
+  b.reset();
+  uint64_t l = remote_line();
+  push_kept(b, 0x58, l, random_line());
+  b.request(SREQ_RD_OWN, 50, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  CHECK(b.find_req(l) && b.find_req(l)->op == OP_RD_OWN, "RdOwn not sent to the home");
+  b.run(3);
+  CHECK(b.ev_unread == 1, "unread push dropped by RdOwn not counted");
+  Line d = random_line();
+  b.home_dat(OP_DATA_M, 50, 0x59, home_of(l), d, 5);
+  b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l) != nullptr; });
+  CHECK(b.grants.count(50) && b.grants[50].op == MRSP_GRANT_M && b.grants[50].data == d, "RdOwn data");
+  b.run(20);
+  int f = snoop_flags(b, OP_SNP_INV, 0x5a, l);
+  CHECK(f >= 0 && !(f & FLAG_PUSHED), "pushed line kept after RdOwn, flags %d", f);
+  finish(b);
+}
+
+// Replacement: a free slot, then a line already read, then any line
+static void test_full(Bench &b) {
+  test_name = "full push buffer";
+  b.reset();
+  std::vector<uint64_t> lines;
+  std::set<uint64_t> seen;
+  while (lines.size() < size_t(kPushLines + 12)) {
+    uint64_t l = remote_line();
+    if (seen.insert(l).second) lines.push_back(l);
+  }
+  std::vector<Line> data;
+  for (size_t i = 0; i < lines.size(); i++) data.push_back(random_line());
+  for (int i = 0; i < kPushLines; i++) push_kept(b, i, lines[i], data[i]);
+  CHECK(b.ev_unread == 0, "unread count %ld with a free slot", b.ev_unread);
+  for (int i = 0; i < 10; i++) read_hit(b, 1 + i, lines[i], data[i]);
+  // Ten new pushes replace the ten read lines
+  for (int i = 0; i < 10; i++) push_kept(b, 100 + i, lines[kPushLines + i], data[kPushLines + i]);
+  b.run(5);
+  CHECK(b.ev_unread == 0, "a replacement dropped an unread line while read ones were left (%ld)", b.ev_unread);
+  // The next one replaces an unread line
+  push_kept(b, 120, lines[kPushLines + 10], data[kPushLines + 10]);
+  b.run(5);
+  CHECK(b.ev_unread == 1, "unread count %ld after replacing an unread line", b.ev_unread);
+  // Every read line is gone, and exactly 64 pushed lines answer PUSHED
+  int pushed = 0, used = 0;
+  for (int i = 0; i < kPushLines + 11; i++) {
+    int f = snoop_flags(b, OP_SNP_INV, 200 + (i % 50), lines[i]);
+    CHECK(f >= 0, "no SnpRsp for line %d", i);
+    if (f >= 0 && (f & FLAG_PUSHED)) pushed++;
+    if (f >= 0 && (f & FLAG_PUSH_USED)) used++;
+    if (i < 10) CHECK(f >= 0 && !(f & FLAG_PUSHED), "read line %d not replaced", i);
+  }
+  CHECK(pushed == kPushLines, "%d pushed lines answered, expected %d", pushed, kPushLines);
+  CHECK(used == 0, "%d used lines answered", used);
+  // Pushes issued = used + unread once the buffer is empty
+  b.run(10);
+  CHECK(b.ev_used + b.ev_unread == kPushLines + 11, "used %ld + unread %ld != %d pushes", b.ev_used,
+        b.ev_unread, kPushLines + 11);
+  finish(b);
+}
+
+// Random push traffic: a home model that serialises each line, a socket that
+// caches lines, and the rule that a socket's shared copy always matches the
+// home's value
+struct HomeLine {
+  Line value;
+  bool busy = false;
+  bool present = false;  // in our presence bit
+  bool owner = false;
+  bool pushed_live = false;
+  std::deque<std::function<void()>> queue;
+};
+
+static void test_random(Bench &b, int cycles) {
+  test_name = "random push traffic";
+  b.reset();
+  b.stall = 15;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 12; i++) lines.push_back(remote_line());
+  std::map<uint64_t, HomeLine> home;
+  for (uint64_t l : lines) home[l].value = random_line();
+  enum { I, S, M };
+  std::map<uint64_t, int> cache;
+  std::map<uint64_t, Line> cache_data;
+  std::map<uint64_t, int> sock_busy;  // line to tag of the socket's request
+  std::map<int, uint64_t> tag_line;
+  std::map<int, int> tag_op;
+  std::map<int, std::function<void(const Out &)>> wait_rsp;  // home tag to handler
+  int next_htag = 0;
+  long pushes = 0, kept = 0, dropped = 0, served = 0, hits = 0, upgrade_hits = 0, snoops = 0, pushed_flags = 0;
+  std::set<int> tag_sent;        // socket tags whose request reached the home
+  std::set<int> tag_upgraded;    // socket tags answered with CompUpgrade
+  std::set<uint64_t> push_open;  // lines with a PushData not yet acknowledged
+
+  auto new_htag = [&] {
+    for (;;) {
+      int t = next_htag++ & 0xff;
+      if (!wait_rsp.count(t)) return t;
+    }
+  };
+  std::function<void(uint64_t)> next_on_line = [&](uint64_t l) {
+    HomeLine &h = home[l];
+    h.busy = false;
+    if (!h.queue.empty()) {
+      auto f = h.queue.front();
+      h.queue.pop_front();
+      h.busy = true;
+      f();
+    }
+  };
+  auto start = [&](uint64_t l, std::function<void()> f) {
+    HomeLine &h = home[l];
+    if (h.busy) {
+      h.queue.push_back(f);
+    } else {
+      h.busy = true;
+      f();
+    }
+  };
+
+  // Home side: requests
+  b.on_home_req = [&](const Out &o) {
+    tag_sent.insert(o.tag);
+    uint64_t l = o.addr;
+    int tag = o.tag, op = o.op;
+    start(l, [&, l, tag, op] {
+      HomeLine &h = home[l];
+      int aux = new_htag();
+      uint64_t delay = 3 + rng() % 20;
+      if (op == OP_UPGRADE && h.present) {
+        b.comp_upgrade(tag, aux, home_of(l), delay);
+        tag_upgraded.insert(tag);
+      } else {
+        b.home_dat(op == OP_RD_SHARED ? OP_DATA_S : OP_DATA_M, tag, aux, home_of(l), h.value, delay);
+      }
+      wait_rsp[aux] = [&, l, op](const Out &a) {
+        CHECK(a.op == OP_COMP_ACK, "home expected CompAck, got op %d", a.op);
+        HomeLine &hh = home[l];
+        hh.present = true;
+        hh.owner = op != OP_RD_SHARED;
+        next_on_line(l);
+      };
+    });
+  };
+  // Home side: WriteBack and snoop data
+  std::map<int, std::function<void(const Out &)>> wait_dat;
+  b.on_home_dat = [&](const Out &o) {
+    if (o.op == OP_WRITE_BACK) {
+      uint64_t l = o.addr;
+      int tag = o.tag;
+      Line d = o.data;
+      start(l, [&, l, tag, d] {
+        HomeLine &h = home[l];
+        if (h.owner) {
+          h.value = d;
+          h.owner = false;
+          h.present = false;
+        }
+        b.home_rsp(OP_WB_ACK, tag, l, 3 + rng() % 10);
+        next_on_line(l);
+      });
+    } else {
+      CHECK(o.op == OP_SNP_RSP_DATA && wait_dat.count(o.tag), "unexpected data message op %d", o.op);
+      if (wait_dat.count(o.tag)) {
+        auto f = wait_dat[o.tag];
+        wait_dat.erase(o.tag);
+        wait_rsp.erase(o.tag);
+        f(o);
+      }
+    }
+  };
+  b.on_home_rsp = [&](const Out &o) {
+    CHECK(wait_rsp.count(o.tag), "home got op %d for tag %d with nothing waiting", o.op, o.tag);
+    if (!wait_rsp.count(o.tag)) return;
+    auto f = wait_rsp[o.tag];
+    wait_rsp.erase(o.tag);
+    wait_dat.erase(o.tag);
+    f(o);
+  };
+
+  // Another socket writes the line: invalidate our copies, then change it
+  auto remote_write = [&](uint64_t l) {
+    start(l, [&, l] {
+      HomeLine &h = home[l];
+      if (!h.present && !h.owner) {
+        h.value = random_line();
+        next_on_line(l);
+        return;
+      }
+      int t = new_htag();
+      snoops++;
+      auto done = [&, l](const Out &a) {
+        HomeLine &hh = home[l];
+        if (a.op == OP_SNP_RSP_DATA) hh.value = a.data;
+        if (a.flags & FLAG_PUSHED) {
+          pushed_flags++;
+          CHECK(hh.pushed_live, "PUSHED for line %llx that holds no kept push", (unsigned long long)l);
+        }
+        CHECK(cache[l] == I, "socket still holds line %llx after SnpInv was answered", (unsigned long long)l);
+        hh.present = hh.owner = hh.pushed_live = false;
+        hh.value = random_line();
+        next_on_line(l);
+      };
+      wait_rsp[t] = done;
+      wait_dat[t] = done;
+      b.home_snoop(OP_SNP_INV, t, l);
+    });
+  };
+  // The home pushes the line to us
+  auto push_line = [&](uint64_t l) {
+    start(l, [&, l] {
+      HomeLine &h = home[l];
+      if (h.present || h.owner) {
+        next_on_line(l);
+        return;
+      }
+      int t = new_htag();
+      pushes++;
+      b.push(t, l, h.value, 2);
+      push_open.insert(l);
+      wait_rsp[t] = [&, l](const Out &a) {
+        push_open.erase(l);
+        CHECK(a.op == OP_PUSH_ACK, "home expected PushAck, got op %d", a.op);
+        HomeLine &hh = home[l];
+        if (a.flags & FLAG_KEPT) {
+          kept++;
+          hh.present = true;
+          hh.pushed_live = true;
+        } else {
+          dropped++;
+        }
+        next_on_line(l);
+      };
+    });
+  };
+
+  // Socket side: dirty data goes with the answer
+  b.auto_snoop = false;
+  b.on_snoop = [&](const Out &o) {
+    int st = cache[o.addr];
+    bool inv = o.op == MSNP_INV;
+    if (st == M) {
+      cache[o.addr] = inv ? I : S;
+      b.snoop_data(o.tag, inv ? SRSP_SNP_I_DATA : SRSP_SNP_S_DATA, cache_data[o.addr]);
+      return;
+    }
+    if (inv) cache[o.addr] = I;
+    int ans = (!inv && st == S) ? SRSP_SNP_S : SRSP_SNP_I;
+    b.snoop_due.push_back({b.cyc + 2 + rng() % 6, {o.tag, ans}});
+  };
+
+  b.on_grant_done = [&](int tag) {
+    SockGrant &g = b.grants[tag];
+    uint64_t l = tag_line[tag];
+    int op = tag_op[tag];
+    CHECK(g.addr == l, "completion address for tag %d", tag);
+    if (op == SREQ_RD_SHARED) {
+      CHECK(g.op == MRSP_GRANT_S, "RdShared completed with %d", g.op);
+      if (!tag_sent.count(tag)) hits++;
+      if (tag_sent.count(tag) && push_open.count(l)) served++;
+      CHECK(g.data == home[l].value, "read data of line %llx is not the current value", (unsigned long long)l);
+      cache[l] = S;
+      cache_data[l] = g.data;
+    } else if (op == SREQ_RD_OWN) {
+      CHECK(g.op == MRSP_GRANT_M, "RdOwn completed with %d", g.op);
+      CHECK(g.data == home[l].value, "RdOwn data of line %llx is not the current value", (unsigned long long)l);
+      cache[l] = M;
+      cache_data[l] = random_line();
+    } else if (op == SREQ_UPGRADE) {
+      if (g.op == MRSP_UPGRADE_DONE) {
+        CHECK(cache[l] == S, "UPGRADE_DONE for line %llx that the socket no longer holds", (unsigned long long)l);
+      } else {
+        CHECK(g.op == MRSP_GRANT_M, "Upgrade completed with %d", g.op);
+        if (tag_upgraded.count(tag)) upgrade_hits++;
+        CHECK(g.data == home[l].value, "Upgrade data of line %llx", (unsigned long long)l);
+      }
+      cache[l] = M;
+      cache_data[l] = random_line();
+    } else {
+      CHECK(g.op == MRSP_WB_DONE, "WriteBack completed with %d", g.op);
+    }
+    sock_busy.erase(l);
+    tag_sent.erase(tag);
+    tag_upgraded.erase(tag);
+    tag_line.erase(tag);
+    b.grants.erase(tag);
+  };
+
+  for (int c = 0; c < cycles; c++) {
+    if (chance(12)) {
+      uint64_t l = lines[rng() % lines.size()];
+      int tag = int(rng() % kEntries);
+      if (!sock_busy.count(l) && !tag_line.count(tag) && !b.grants.count(tag)) {
+        int st = cache[l];
+        int op;
+        if (st == M) {
+          op = SREQ_WRITE_BACK;
+        } else if (st == S) {
+          op = chance(60) ? SREQ_UPGRADE : SREQ_RD_SHARED;
+        } else {
+          op = chance(80) ? SREQ_RD_SHARED : SREQ_RD_OWN;
+        }
+        if (op == SREQ_RD_SHARED && st == S) op = -1;
+        if (op >= 0) {
+          sock_busy[l] = tag;
+          tag_line[tag] = l;
+          tag_op[tag] = op;
+          if (op == SREQ_WRITE_BACK) {
+            b.write_back(tag, l, cache_data[l]);
+            cache[l] = I;
+          } else {
+            b.request(op, tag, l);
+          }
+        }
+      }
+    }
+    // The socket drops a shared copy silently now and then
+    if (chance(1)) {
+      uint64_t l = lines[rng() % lines.size()];
+      if (cache[l] == S && !sock_busy.count(l)) cache[l] = I;
+    }
+    if (chance(3)) push_line(lines[rng() % lines.size()]);
+    if (chance(2)) remote_write(lines[rng() % lines.size()]);
+    b.tick();
+    // A shared copy at the socket always holds the home's value
+    for (uint64_t l : lines)
+      if (cache[l] == S && !home[l].owner) {
+        CHECK(cache_data[l] == home[l].value, "socket holds a stale copy of line %llx", (unsigned long long)l);
+        if (cache_data[l] != home[l].value) cache[l] = I;
+      }
+    if (errors >= 30) break;
+  }
+  // Drain, then invalidate every line so that no push is left in the buffer
+  b.stall = 0;
+  b.run(500);
+  for (uint64_t l : lines) remote_write(l);
+  b.run(2000);
+  bool idle = b.drain(5000);
+  CHECK(idle, "not idle after the random run");
+  for (uint64_t l : lines) CHECK(!home[l].busy, "home line %llx still busy", (unsigned long long)l);
+  CHECK(tag_line.empty(), "%zu socket requests never completed", tag_line.size());
+  CHECK(b.ev_used + b.ev_unread == pushes, "pushes issued %ld, used %ld + unread %ld", pushes, b.ev_used,
+        b.ev_unread);
+  CHECK(kept > 0 && dropped > 0 && hits > 0 && served > 0 && pushed_flags > 0, "random run exercised too little");
+  std::printf("  random: %ld pushes, %ld kept, %ld dropped, %ld used, %ld unread, %ld SnpInv, %ld PUSHED answers\n",
+              pushes, kept, dropped, b.ev_used, b.ev_unread, snoops, pushed_flags);
+  std::printf("  random: %ld reads from the push buffer, %ld reads served by a push, %ld Upgrades with pushed data\n",
+              hits, served, upgrade_hits);
+  b.on_home_req = nullptr;
+  b.on_home_dat = nullptr;
+  b.on_home_rsp = nullptr;
+  b.on_snoop = nullptr;
+  b.on_grant_done = nullptr;
+  b.snoop_answer = nullptr;
+}
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int cycles = 40000;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
+    if (arg.rfind("--cycles=", 0) == 0) cycles = std::atoi(arg.c_str() + 9);
+  }
+  rng.seed(seed);
+  Bench b;
+  struct Case {
+    const char *name;
+    std::function<void()> run;
+  };
+  std::vector<Case> cases = {
+      {"keep and hit", [&] { test_keep_hit(b); }},
+      {"snoops of unread pushes", [&] { test_unread_snoops(b); }},
+      {"drop with own RdOwn, Upgrade, WriteBack", [&] { test_drop(b); }},
+      {"push during own RdShared", [&] { test_push_during_read(b); }},
+      {"hit against SnpInv (DR2)", [&] { test_hit_snoop(b); }},
+      {"Upgrade hit (DR3)", [&] { test_upgrade_hit(b); }},
+      {"RdOwn on a pushed line", [&] { test_rdown(b); }},
+      {"full push buffer", [&] { test_full(b); }},
+      {"random push traffic", [&] { test_random(b, cycles); }},
+  };
+  for (Case &c : cases) {
+    int before = errors;
+    c.run();
+    std::printf("%-42s %s\n", c.name, errors == before ? "pass" : "FAIL");
+  }
+  std::printf("rt_push seed %llu\n", (unsigned long long)seed);
+  if (errors) {
+    std::printf("FAIL: %d mismatches\n", errors);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

@@ -34,9 +34,8 @@ each row, or the planned test where none runs yet.
      - A push-buffer hit is an RT transaction on its line until the last
        beat is accepted, and the snoop waits for it. The same holds for
        PushAck when a push meets the consumer's own read.
-     - Planned, feature not built: push-buffer hit with ``m_dat`` stalled and a
-       SnpInv to the same line. It is written as ``test-dr2``, which stops with
-       "no push reached socket 1" until push is built.
+     - ``test-dr2``, a push-buffer hit held on ``m_dat`` against the home's
+       SnpInv. It fails today because no push reaches the consumer yet.
    * - DR3
      - A consumer drops a pushed line whose presence bit stays set. Its later
        RdOwn, or an Upgrade whose copy was lost before a push re-added the
@@ -45,9 +44,8 @@ each row, or the planned test where none runs yet.
      - RdOwn is always answered with DataM. PushAck says kept or dropped, and
        a drop clears the bit. An Upgrade that hits the push buffer completes
        with the pushed data.
-     - Planned, feature not built: one directed test per push sequence, the
-       RdOwn case included. They are written as ``test-dr3``, which stops
-       before its first case until push is built.
+     - ``test-dr3``, one directed case per sequence. It fails today because
+       no push reaches the consumer yet.
    * - DR4
      - RdOwn against a remote dirty owner. A memory read through ``m_req``
        lands in the line slot after the snoop data and overwrites it.
@@ -87,8 +85,8 @@ each row, or the planned test where none runs yet.
        firmware rewrites the route tables.
      - medium
      - Quiesce drops armed pushes and holds push issue until released.
-     - Planned, feature not built: quiesce with armed pushes, table rewrite,
-       release.
+     - ``test-dr8``, quiesce with an armed push, table rewrite, release. It
+       fails today because no push is armed yet.
    * - DR9
      - The router's local port moves one flit a cycle, but one-hop traffic at
        85% needs 2.55 flits a cycle in and out of the socket, so links stop
@@ -120,16 +118,17 @@ each row, or the planned test where none runs yet.
      - high
      - The bucket fills on every issued push, empties on every used report,
        and drains by one per 128 remote reads served.
-     - Planned, feature not built: random-share push run with both push
-       targets measured.
+     - ``test-dr12`` on the test seed, and the two random-share targets in
+       ``test-push-share`` and ``test-push-share-failed``. ``test-dr12`` fails
+       today because no push is issued yet.
    * - DR13
      - A push armed by the last write of a burst fires up to 4,096 cycles
        later, keeping the push engine clocked and waking a link after the
        1,000-cycle idle window.
      - medium
      - The instance idle timer drops armed pushes.
-     - Planned, feature not built: idle-after-burst power run after a
-       trained halo burst.
+     - ``test-dr13``, an armed push after a trained burst. It fails until the
+       power manager drives the idle drop.
    * - R1
      - A WriteBack crosses a snoop at the socket port. The snoop reaches the
        socket, which has meanwhile written the line back and answers without
@@ -151,9 +150,8 @@ each row, or the planned test where none runs yet.
        outstanding is dropped.
      - ``test-r2-upgrade`` (Upgrades crossing a SnpInv) and
        ``test-model-fix-b`` (a retried Upgrade must be resent as RdOwn).
-       Planned, feature not built: a push serves a read at socket 1 while its
-       Upgrade of the line waits, then a third socket's RdOwn, and the Upgrade
-       must end with GRANT_M and the current data.
+       ``test-r2-push`` for the push sequence, which fails today because no
+       push reaches the reader yet.
    * - R3
      - A directory entry whose vector is empty is chosen as victim while its
        line is being pushed, so the push's sharer is never recorded.
@@ -170,10 +168,9 @@ each row, or the planned test where none runs yet.
      - high
      - A push to a consumer with its own RdOwn, Upgrade or WriteBack
        outstanding on the line is dropped, and PushAck reports the drop.
-     - Planned, feature not built: push to a consumer with a WriteBack in
-       flight, then a SnpInv of the line. PushAck must report the drop and the
-       home must get the written data. The push cannot yet be timed from the
-       ports, so no target is registered.
+     - ``test-r4``, a push that meets the consumer's own RdOwn, or its
+       WriteBack held before ``WB_DONE`` is accepted. It fails today because
+       no push reaches the consumer yet.
    * - R5
      - A wake arrives during the standby handshake. The awake side finishes
        its standby entry anyway, and its partner, taking any flit as proof,

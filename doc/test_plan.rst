@@ -78,7 +78,139 @@ Target                        What it covers
 ``test-model-pipeline``
 ``test-harness-standin``      The harness against a transaction-level stand-in
                               bridge, to show that its checks work without RTL.
+``test-dr2``                  A push-buffer hit held on ``m_dat`` and ``m_rsp``
+                              while the home's write snoops the line.
+``test-dr3``                  RdOwn after a push, an Upgrade that hits the push
+                              buffer, and Upgrades that cross the writer's
+                              SnpInv on trained lines.
+``test-push-read-race``       A push that meets the consumer's own read, sent
+                              as the push takes its copy from the home socket.
+``test-push-reown``           A remote producer writes again while the answer
+                              to the push's SnpShared is on the link.
+``test-push-backinv``         Back-invalidation of an armed line in a full
+                              directory set. No PushData may follow it.
+``test-push-full``            72 pushes to one consumer, more than its push
+                              buffer holds, then reads of every line.
+``test-dr8``                  Quiesce with an armed push, route-table rewrite
+                              and release. No payload flit while quiesced, the
+                              push counted dropped and never issued.
+``test-dr12``                 Random sharing with push. Pushes never read stay
+                              below 2% of remote reads.
+``test-dr13``                 An armed push after a trained burst is dropped
+                              when the instance goes idle.
+``test-r2-push``              A push serves a read, then the reader's Upgrade
+                              crosses a third socket's RdOwn.
+``test-r4``                   A push that meets the consumer's own RdOwn, or its
+                              WriteBack held at ``WB_DONE``, must be dropped.
+``test-push-halo-short``      12 halo steps on 8 sockets with every check on.
+``test-push-share-short``     Random sharing with push on 4 sockets with a
+                              failed link at a bit error rate of 1e-6.
 ============================  ==================================================
+
+Push checks
+-----------
+
+Push adds nothing to the socket's ports, so the harness follows it on the
+links. PushData taken by a consumer's link puts a pushed copy into the
+reference model, PushAck and the consumer's snoop answers take it out, and a
+RdShared that completes without a request leaving for the home must be a
+push-buffer hit. The reference model then checks:
+
+* PushData carries the newest data, and no other socket holds the line in M
+  when it arrives or at any later time while the copy is there.
+* A push-buffer hit completes with ``GRANT_S`` and the pushed data. RdOwn
+  and Upgrade always reach the home, and an Upgrade that took a pushed copy
+  completes with ``GRANT_M``.
+* PushAck clears ``KEPT`` when the consumer's own RdOwn, Upgrade or
+  WriteBack of the line was outstanding, and sets it when the consumer's own
+  RdShared was waiting at the home. ``PUSHED`` and ``PUSH_USED`` in a snoop
+  answer match what the consumer was pushed and read.
+
+In every cycle the presence vector of every line with a holder is read from
+the directory's RAM models through Verilator's symbol table and decoded as
+the microarchitecture's Directory section gives the entry. Holders are the
+socket models' copies of remote lines and the pushed copies. A holder may be
+missing from the vector while a transaction rewrites the line, and is
+reported once it has been missing for 2,000 cycles.
+
+At the end of every run the harness reads ``PUSH_ISSUED``, ``PUSH_USED``,
+``PUSH_UNREAD``, ``PUSH_DROPPED``, ``HT_REMOTE_READ`` and the link payload
+counters of every instance over APB and checks them against its own counts:
+
+=====================  =====================================================
+Counter (plane sum)    Checked against
+=====================  =====================================================
+``PUSH_ISSUED``        PushData sent by the homes
+``PUSH_USED``          First push-buffer reads plus reads that met their
+                       push, and at most the Upgrades that took a pushed copy
+                       on top
+``PUSH_UNREAD``        At least the PushAck without ``KEPT``, the snoop
+                       answers with ``PUSHED`` and without ``PUSH_USED``, and
+                       the unread copies dropped by own requests
+Issued - used -        Not negative, and at most the pushed copies that the
+unread                 reference model still holds unread
+``HT_REMOTE_READ``     DataS sent by the homes
+``LINKk_TX_PAYLOAD``   Payload flits that the PHY model took from link ``k``
+=====================  =====================================================
+
+The report prints every counter with the harness's count beside it.
+
+Halo workload
+-------------
+
+In every step each socket's cores write the halo lines that they own for
+each neighbor, a barrier passes, and each neighbor's cores read them. The
+next step starts when the reads are done. The two options below set the
+size, and their defaults were fixed before any push figure was measured.
+
+================  =======  =====================================================
+Option            Default  Reason
+================  =======  =====================================================
+``--halo-lines``  16       Lines per neighbor per step, of both halves, so
+                           about 8 reach this plane. On 8 sockets a home then
+                           arms about 24 lines a step for its three neighbors,
+                           most of the 32 push slots, and a consumer receives
+                           about 24 lines a step, over a third of its 64-line
+                           push buffer. The lines are spread over the four
+                           cores of the producer and of the reader.
+``--barrier``     1,200    Cycles from the last halo write to the first read.
+                           A dissemination barrier over 8 sockets takes three
+                           rounds, each a remote flag write and a remote read
+                           of about 200 cycles each at PHY latency 24 and
+                           memory latency 100.
+================  =======  =====================================================
+
+``--halo-lines 48`` overflows the slots (about 72 armed lines per home and
+step). It runs as ``make test-push-halo-overflow`` and is reported as
+information, without a target.
+
+Push figures
+------------
+
+These are the specification's push targets. Each make target runs the
+customer's command with push and again with ``--no-push``
+(``--against-no-push``), prints both reports and a target table, and fails
+on a missed target. They take minutes and stay outside ``make test``, which
+runs ``test-push-halo-short`` and ``test-push-share-short`` instead.
+
+==============================================  ==================  ==========================
+Figure                                          Target              Make target
+==============================================  ==================  ==========================
+Halo neighbor reads that hit the push buffer    at least 70%        ``test-push-halo``
+(``PUSH_USED`` over halo reads)
+Mean latency of those reads against             at least 40% lower  ``test-push-halo``
+``--no-push``
+Link flits per step against ``--no-push``       no rise             ``test-push-halo``
+Random-share pushes never read against remote   below 2%            ``test-push-share``,
+reads                                                               ``test-push-share-failed``
+Random-share link flits against ``--no-push``   within 3%           ``test-push-share``,
+                                                                    ``test-push-share-failed``
+==============================================  ==================  ==========================
+
+``test-push-halo`` runs ``--sockets 8 --workload halo --steps 200 --phy-lat
+24 --seed 7``. ``test-push-share`` runs ``--sockets 4 --workload
+random-share --seed 3``, and ``test-push-share-failed`` adds ``--fail-link
+2:0 --ber 1e-6``.
 
 Planned
 -------
@@ -86,11 +218,8 @@ Planned
 These cases wait for features that are not built. Each becomes a directed
 plane test when its feature lands.
 
-* Push: a push arriving while the consumer's own read of that line is in
-  flight, the producer re-requesting ownership while its downgrade is on the
-  link, back-invalidation of an armed line, a push to a full push buffer, a
-  push to a consumer with its own RdOwn, Upgrade or WriteBack outstanding
-  (R2, R4), DR2, the push parts of DR3, DR8, DR12 and DR13, and model fix c.
+* Push: a push to a consumer with its own Upgrade outstanding (R4 covers
+  RdOwn and WriteBack), and model fix c.
 * Standby: an error forced on each standby command flit (DR6), and a wake
   that crosses the standby handshake (R5).
 * Power: the idle target (every link in standby and clock-enable duty below

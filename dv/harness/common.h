@@ -54,10 +54,19 @@ enum LinkOp {
   kOpRdShared = 0,
   kOpRdOwn = 1,
   kOpUpgrade = 2,
+  kOpSnpShared = 0,
+  kOpSnpInv = 1,
+  kOpSnpRsp = 0,
+  kOpCompAck = 1,
+  kOpPushAck = 2,
   kOpRetry = 5,
+  kOpCreditGrant = 6,
   kOpDataS = 0,
+  kOpDataM = 1,
+  kOpSnpRspData = 2,
   kOpPushData = 4
 };
+enum LinkFlag { kFlagShared = 1, kFlagPushUsed = 2, kFlagPushed = 4, kFlagKept = 1 };
 
 const char* sreqName(int op);
 const char* mrspName(int op);
@@ -79,6 +88,8 @@ struct Flit {
   int op() const { return static_cast<int>(bits(kHdrLsb + 13, 3)); }
   int tag() const { return static_cast<int>(bits(kHdrLsb + 16, 8)); }
   uint64_t addr() const { return bits(kHdrLsb + 24, kLineAddrBits); }
+  int flags() const { return static_cast<int>(bits(kHdrLsb + 58, 3)); }
+  uint64_t payloadWord(int i) const { return bits(64 * i, 64); }
 };
 
 // A line of data. Word 0 holds the address and word 1 the version stamp;

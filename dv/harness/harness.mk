@@ -8,18 +8,18 @@ HARNESS_RTL := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -
 HARNESS_SVA := $(foreach f,$(sort $(wildcard rtl/sva/*.f)),-f $(f))
 
 # Features that the design does not have yet print as "not built"
-HARNESS_PUSH_BUILT ?= 0
 HARNESS_STANDBY_BUILT ?= 0
 HARNESS_GATING_BUILT ?= 0
-HARNESS_CFLAGS := -O1 -std=c++17 -DGLC_PUSH_BUILT=$(HARNESS_PUSH_BUILT) \
+HARNESS_CFLAGS := -O1 -std=c++17 \
   -DGLC_STANDBY_BUILT=$(HARNESS_STANDBY_BUILT) -DGLC_GATING_BUILT=$(HARNESS_GATING_BUILT)
 
 .PHONY: harness
 PREBUILD += harness
 harness: $(HARNESS)
 
-$(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harness.mk
-	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module glc_top -Irtl +incdir+rtl \
+$(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harness.mk dv/harness/public.vlt
+	@mkdir -p $(HARNESS_OBJ)
+	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module glc_top -Irtl +incdir+rtl dv/harness/public.vlt \
 	  -f $(RTL_F) $(HARNESS_SVA) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(HARNESS_OBJ) -o glc_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -lz \
@@ -98,3 +98,19 @@ test-model-fix-b: $(HARNESS)
 
 test-model-pipeline: $(HARNESS)
 	$(HARNESS) $(call harness_args,model-pipeline) --seed $(SEED)
+
+# Push: directed cases and short random runs on the test seed
+PUSH_TESTS := test-push-read-race test-push-reown test-push-backinv test-push-full test-dr8 test-dr12 \
+  test-dr13 test-r2-push test-r4 test-push-halo-short test-push-share-short
+TESTS += $(PUSH_TESTS)
+.PHONY: $(PUSH_TESTS)
+$(PUSH_TESTS): test-%: $(HARNESS)
+	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
+
+# The customer's push figures, each a push run against the same run with
+# --no-push on the customer's seed. They take minutes, so they stay out of
+# make test. The overflow run is information and has no target.
+PUSH_FIGURES := test-push-halo test-push-share test-push-share-failed test-push-halo-overflow
+.PHONY: $(PUSH_FIGURES)
+$(PUSH_FIGURES): test-%: $(HARNESS)
+	$(HARNESS) $(call harness_args,$*)

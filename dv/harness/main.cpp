@@ -16,8 +16,10 @@ void usage() {
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
+      "                   [--halo-lines N] [--barrier CYCLES] [--against-no-push]\n"
       "scenarios: plane2 reset latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
-      "           model-fix-a model-fix-b model-pipeline\n");
+      "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
+      "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {
@@ -79,6 +81,13 @@ RunOptions parse(int argc, char** argv) {
       options.readyLow = std::atof(value());
     } else if (arg == "--stand-in") {
       options.standIn = true;
+    } else if (arg == "--halo-lines") {
+      options.haloLines = static_cast<int>(number(value(), "--halo-lines"));
+      if (options.haloLines < 1 || options.haloLines > 64) fail("--halo-lines must be 1 to 64");
+    } else if (arg == "--barrier") {
+      options.barrier = number(value(), "--barrier");
+    } else if (arg == "--against-no-push") {
+      options.againstNoPush = true;
     } else if (arg == "--reg-table") {
       options.regTable = value();
     } else if (arg == "--help" || arg == "-h") {
@@ -99,10 +108,15 @@ RunOptions parse(int argc, char** argv) {
   return options;
 }
 
-}  // namespace
+struct RunResult {
+  int errors = 0;
+  PushFigures push;
+  RunFigures workload;
+  uint64_t steps = 0;
+};
 
-int main(int argc, char** argv) {
-  RunOptions options = parse(argc, argv);
+RunResult runPlane(const RunOptions& options) {
+  RunResult result;
   std::string error;
   std::unique_ptr<Scenario> scenario = makeScenario(options, &error);
   if (!scenario) fail(error);
@@ -117,11 +131,11 @@ int main(int argc, char** argv) {
   config.txnBound = options.failLink >= 0 ? options.txnBound * 3 : options.txnBound;
   config.socket.readyLow = options.readyLow;
   config.standIn = options.standIn;
-  config.pushBuilt = GLC_PUSH_BUILT;
+  config.push = options.push;
   config.standbyBuilt = GLC_STANDBY_BUILT;
   config.gatingBuilt = GLC_GATING_BUILT;
   scenario->tune(config);
-  if (options.maxCycles == 0) options.maxCycles = 200000 + options.steps * 4000;
+  uint64_t maxCycles = options.maxCycles ? options.maxCycles : 200000 + options.steps * 4000;
 
   Errors errors;
   Plane plane(config, errors);
@@ -133,13 +147,12 @@ int main(int argc, char** argv) {
   // Reset, firmware set-up, then traffic
   plane.reset(16);
   plane.run(16);
-  if (!options.push) {
-    for (int i = 0; i < options.sockets; ++i) plane.apb(i, true, kRegCtrl, 0);
-  }
+  if (!options.push) plane.setPush(false);
   if (options.failLink >= 0) {
     std::printf("declaring link %d:%d failed\n", options.failSocket, options.failLink);
     plane.declareFailedLink();
   }
+  plane.clearCounters();
   scenario->begin(plane);
   plane.measure(options.scenario != "dr11");
 
@@ -150,8 +163,8 @@ int main(int argc, char** argv) {
     scenario->tick(plane);
     if (errors.count() && !firstError) firstError = plane.cycle();
     if (firstError && plane.cycle() > firstError + 2000) break;
-    if (plane.cycle() >= options.maxCycles) {
-      errors.report(plane.cycle(), "watchdog: run passed --max-cycles %llu", (unsigned long long)options.maxCycles);
+    if (plane.cycle() >= maxCycles) {
+      errors.report(plane.cycle(), "watchdog: run passed --max-cycles %llu", (unsigned long long)maxCycles);
       watchdog = true;
       break;
     }
@@ -169,11 +182,82 @@ int main(int argc, char** argv) {
   for (int i = 0; i < options.sockets; ++i) {
     requests += plane.socket(i).stats().requestsIssued + plane.socket(i).stats().consultsIssued;
   }
-  std::printf("\nglc_harness: %s sockets=%d %s=%s seed=%llu cycles=%llu traffic-end=%llu requests=%llu errors=%d%s%s\n",
+  std::printf("\nglc_harness: %s sockets=%d %s=%s seed=%llu%s cycles=%llu traffic-end=%llu requests=%llu errors=%d%s%s\n",
               errors.count() ? "FAIL" : "PASS", options.sockets, options.scenario.empty() ? "workload" : "scenario",
               options.scenario.empty() ? options.workload.c_str() : options.scenario.c_str(),
-              (unsigned long long)options.seed, (unsigned long long)plane.cycle(),
+              (unsigned long long)options.seed, options.push ? "" : " no-push", (unsigned long long)plane.cycle(),
               (unsigned long long)endOfTraffic, (unsigned long long)requests, errors.count(),
               errors.count() ? " first: " : "", errors.first().c_str());
-  return errors.count() ? 1 : 0;
+  result.errors = errors.count();
+  result.push = plane.figures();
+  scenario->figures(result.workload);
+  return result;
+}
+
+// The customer's push targets: a run with push against the same run without
+bool compareTargets(const RunOptions& options, const RunResult& with, const RunResult& without) {
+  struct Row {
+    std::string figure, target, measured;
+    bool met;
+  };
+  std::vector<Row> rows;
+  char text[160];
+  if (!with.push.read || !without.push.read) {
+    std::printf("\nTargets: not measured, the counters of one of the runs were not read\n");
+    return false;
+  }
+  double flitsWith = static_cast<double>(with.push.linkFlits), flitsWithout = static_cast<double>(without.push.linkFlits);
+  if (options.workload == "halo") {
+    const RunFigures& a = with.workload;
+    const RunFigures& b = without.workload;
+    double hitRate = a.haloReads ? static_cast<double>(with.push.used) / a.haloReads : 0;
+    snprintf(text, sizeof text, "%.1f%% (PUSH_USED %llu of %llu halo reads; %llu hits seen at the sockets)",
+             100 * hitRate, (unsigned long long)with.push.used, (unsigned long long)a.haloReads,
+             (unsigned long long)a.haloHits);
+    rows.push_back({"Halo neighbor reads that hit the push buffer", "at least 70%", text, a.haloReads && hitRate >= 0.70});
+    double drop = b.haloLatency > 0 ? 1 - a.haloLatency / b.haloLatency : 0;
+    snprintf(text, sizeof text, "%.1f%% lower (%.1f against %.1f cycles)", 100 * drop, a.haloLatency, b.haloLatency);
+    rows.push_back({"Mean latency of those reads against --no-push", "at least 40% lower", text, drop >= 0.40});
+    double perStepWith = a.steps ? flitsWith / a.steps : 0, perStepWithout = b.steps ? flitsWithout / b.steps : 0;
+    snprintf(text, sizeof text, "%.1f against %.1f", perStepWith, perStepWithout);
+    rows.push_back({"Link flits per step against --no-push", "no rise", text, a.steps && perStepWith <= perStepWithout});
+  } else {
+    uint64_t neverRead = with.push.issued - std::min(with.push.issued, with.push.used);
+    double unread = with.push.remoteReads ? static_cast<double>(neverRead) / with.push.remoteReads : 1;
+    snprintf(text, sizeof text, "%.2f%% (%llu pushes never read, %llu remote reads)", 100 * unread,
+             (unsigned long long)neverRead, (unsigned long long)with.push.remoteReads);
+    rows.push_back({"Unread pushes against remote reads", "below 2%", text, with.push.remoteReads && unread < 0.02});
+    double change = flitsWithout > 0 ? flitsWith / flitsWithout - 1 : 1;
+    snprintf(text, sizeof text, "%+.2f%% (%.0f against %.0f)", 100 * change, flitsWith, flitsWithout);
+    rows.push_back({"Link flits against --no-push", "within 3%", text, change <= 0.03 && change >= -0.03});
+  }
+  bool all = true;
+  std::printf("\nTargets (push run against the same run with --no-push, counters read over APB)\n");
+  for (const Row& row : rows) {
+    std::printf("  %-46s %-20s %-8s %s\n", row.figure.c_str(), row.target.c_str(), row.met ? "met" : "MISSED",
+                row.measured.c_str());
+    all = all && row.met;
+  }
+  return all;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  RunOptions options = parse(argc, argv);
+  if (options.againstNoPush && (!options.scenario.empty() || !options.push ||
+                                (options.workload != "halo" && options.workload != "random-share"))) {
+    fail("--against-no-push takes the halo or random-share workload with push on");
+  }
+  RunResult with = runPlane(options);
+  if (!options.againstNoPush) return with.errors ? 1 : 0;
+
+  std::printf("\n==== the same run with --no-push ====\n\n");
+  RunOptions plain = options;
+  plain.push = false;
+  RunResult without = runPlane(plain);
+  bool met = compareTargets(options, with, without);
+  std::printf("\nglc_harness: targets %s, errors %d with push and %d without\n", met ? "met" : "missed", with.errors,
+              without.errors);
+  return (with.errors || without.errors || !met) ? 1 : 0;
 }

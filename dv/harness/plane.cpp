@@ -11,7 +11,8 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
       dim_(config.sockets == 8 ? 3 : config.sockets == 4 ? 2 : 1),
       errors_(errors),
       ref_(config.sockets, config.socket.half, errors),
-      checks_(errors) {
+      checks_(errors),
+      presence_(errors, ref_) {
   // Random initial state of every register, seeded
   context_.reset(new VerilatedContext);
   context_->randReset(2);
@@ -45,6 +46,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     }
   }
   apb_.resize(config_.sockets);
+  txPayload_.assign(config_.sockets, {});
 
   for (int i = 0; i < static_cast<int>(tops_.size()); ++i) {
     Vglc_top& t = *tops_[i];
@@ -54,6 +56,10 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     t.clk = 0;
     t.rst_n = 0;
     t.phy_awake = 0x7;
+  }
+  if (!standIn_) {
+    std::string error;
+    if (!presence_.attach(*context_, config_.sockets, &error)) errors_.report(0, "presence check: %s", error.c_str());
   }
 }
 
@@ -86,6 +92,8 @@ void Plane::reset(int cycles) {
     }
     apb_[i] = ApbPort();
   }
+  presence_.reset();
+  pushHalves_.clear();
   if (standIn_) standIn_->reset();
 }
 
@@ -161,10 +169,57 @@ void Plane::tick() {
   }
   for (auto& socket : sockets_) socket->advance(cycle_);
   checks_.endOfCycle(cycle_);
+  if (!inReset) presence_.endOfCycle(cycle_, sockets_);
   if ((cycle_ & 255) == 0) {
     for (auto& socket : sockets_) socket->checkTimeouts(cycle_, config_.txnBound);
   }
   ++cycle_;
+}
+
+// Link traffic that the reference model follows: PushData taken by its
+// consumer once both flits are in
+void Plane::noteReceived(int i, int k, const Flit& flit) {
+  if (flit.dest() != i || flit.msgClass() != kClassDat || flit.op() != kOpPushData) return;
+  std::array<int, 4> key{i, k, flit.src(), flit.tag()};
+  if (flit.pos() == 0) {
+    pushHalves_[key] = flit;
+    return;
+  }
+  auto first = pushHalves_.find(key);
+  if (first == pushHalves_.end()) {
+    errors_.report(cycle_, "socket %d link %d: second PushData flit without the first", i, k);
+    return;
+  }
+  LineData data;
+  for (int w = 0; w < 4; ++w) {
+    data[w] = first->second.payloadWord(w);
+    data[4 + w] = flit.payloadWord(w);
+  }
+  uint64_t stamp = 0;
+  bool good = decodeLine(flit.addr(), data, &stamp);
+  ref_.pushArrived(cycle_, i, flit.addr(), stamp, good);
+  pushHalves_.erase(first);
+}
+
+// A new payload flit that socket i's own bridge started
+void Plane::noteSent(int i, const Flit& flit) {
+  int cls = flit.msgClass(), op = flit.op();
+  uint64_t addr = flit.addr();
+  if (cls == kClassReq) {
+    ref_.requestSentOnLink(cycle_, i, op, addr);
+  } else if (cls == kClassRsp) {
+    if (op == kOpRetry) ++retries_;
+    if (op == kOpCreditGrant) ++creditGrants_;
+    if (op == kOpPushAck) ref_.pushAcked(cycle_, i, addr, flit.flags() & kFlagKept);
+    if (op == kOpSnpRsp) ref_.snoopAnsweredOnLink(cycle_, i, addr, flit.flags());
+  } else if (cls == kClassDat) {
+    if (op == kOpSnpRspData) ref_.snoopAnsweredOnLink(cycle_, i, addr, flit.flags());
+    if (op == kOpDataS) ++dataSent_;
+    if (op == kOpPushData) {
+      ++pushesIssued_;
+      checks_.pushSeen(addr, flit.dest(), cycle_);
+    }
+  }
 }
 
 // While rst_n is low no port may accept, and nothing may be offered.
@@ -202,10 +257,7 @@ void Plane::drivePhy(int i) {
         char name[48];
         snprintf(name, sizeof name, "link %d->%d (dimension %d)", partner, i, k);
         bool taken = lane.monitor.received(flit, cycle_, errors_, name);
-        if (taken && flit.dest() == i && flit.msgClass() == kClassDat && flit.op() == kOpPushData &&
-            flit.pos() == 0) {
-          sockets_[i]->notePushArrived(flit.addr());
-        }
+        if (taken) noteReceived(i, k, flit);
         for (auto& hook : hooks_) hook(i, k, false, flit);
       }
       if (wires_[partner][k].output(cycle_)) wake |= 1u << k;
@@ -246,20 +298,14 @@ void Plane::samplePhy(int i, bool inReset) {
         lane.counts.payload += payload;
         lane.counts.idle += !payload;
       }
-      if (payload) lastLinkActivity_ = cycle_;
+      if (payload) {
+        lastLinkActivity_ = cycle_;
+        txPayload_[i][k]++;
+      }
       char name[48];
       snprintf(name, sizeof name, "link %d->%d (dimension %d)", i, i ^ (1 << k), k);
       bool fresh = payload && lane.monitor.sent(flit, cycle_, errors_, name);
-      if (fresh && flit.src() == i && flit.pos() == 0) {
-        int cls = flit.msgClass(), op = flit.op();
-        if (cls == kClassRsp && op == kOpRetry) ++retries_;
-        if (cls == kClassRsp && op == 6) ++creditGrants_;
-        if (cls == kClassReq && op == kOpRdShared) sockets_[i]->noteReadSent(flit.addr());
-        if (cls == kClassDat && op == kOpPushData) {
-          ++pushesIssued_;
-          checks_.pushSeen(flit.addr(), flit.dest(), cycle_);
-        }
-      }
+      if (fresh && flit.src() == i && flit.pos() == 0) noteSent(i, flit);
       for (auto& hook : hooks_) hook(i, k, true, flit);
     }
     if (measuring_) lane.counts.cycles++;
@@ -342,7 +388,7 @@ bool Plane::declareFailedLink() {
   for (int i : {s, partner}) {
     apb(i, true, kRegLinkFailed, 1u << l);
   }
-  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, 0x3);
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(kCtrlQuiesce));
   for (int i = 0; i < config_.sockets; ++i) {
     bool quiesced = false;
     for (int poll = 0; poll < 200 && !quiesced; ++poll) {
@@ -367,8 +413,96 @@ bool Plane::declareFailedLink() {
       }
     }
   }
-  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, 0x2);
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(0));
   return true;
+}
+
+void Plane::setPush(bool on) {
+  config_.push = on;
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(0));
+}
+
+// Every event counter of every instance starts from zero here, and so do
+// the harness counts that are checked against them
+void Plane::clearCounters() {
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(kCtrlCntClear));
+  for (auto& links : txPayload_) links.fill(0);
+  pushesIssued_ = dataSent_ = 0;
+}
+
+InstanceCounters Plane::readCounters(int instance) {
+  InstanceCounters c;
+  auto read = [&](uint32_t addr) -> uint64_t {
+    ApbResult r = apb(instance, false, addr, 0);
+    if (r.done && r.error) errors_.report(cycle_, "socket %d: counter read of 0x%03x gave PSLVERR", instance, addr);
+    return r.data;
+  };
+  c.pushIssued = read(kRegPushIssued);
+  c.pushUsed = read(kRegPushUsed);
+  c.pushUnread = read(kRegPushUnread);
+  c.pushDropped = read(kRegPushDropped);
+  c.remoteReads = read(kRegHtRemoteRead);
+  for (int k = 0; k < kLinks; ++k) c.txPayload[k] = read(kRegLinkTxPayload + 0x20 * k);
+  return c;
+}
+
+// The counters that the report prints, each against the harness's own
+// count of the same events
+void Plane::checkCounters() {
+  figures_ = PushFigures();
+  for (int i = 0; i < config_.sockets; ++i) {
+    InstanceCounters c = readCounters(i);
+    figures_.issued += c.pushIssued;
+    figures_.used += c.pushUsed;
+    figures_.unread += c.pushUnread;
+    figures_.dropped += c.pushDropped;
+    figures_.remoteReads += c.remoteReads;
+    for (int k = 0; k < kLinks; ++k) {
+      uint64_t seen = linkUsed(i, k) ? txPayload_[i][k] : 0;
+      figures_.linkFlits += c.txPayload[k];
+      if (c.txPayload[k] != seen) {
+        errors_.report(cycle_, "socket %d LINK%d_TX_PAYLOAD reads %llu, the PHY model saw %llu payload flits", i, k,
+                       (unsigned long long)c.txPayload[k], (unsigned long long)seen);
+      }
+    }
+  }
+  figures_.read = true;
+  const RefModel::PushCounts& seen = ref_.pushCounts();
+  if (figures_.issued != pushesIssued_) {
+    errors_.report(cycle_, "PUSH_ISSUED sums to %llu, but %llu PushData left the homes",
+                   (unsigned long long)figures_.issued, (unsigned long long)pushesIssued_);
+  }
+  // Upgrades that take a pushed copy are counted when the socket port takes
+  // them, a few cycles before the tracker decides, so they only widen the range
+  uint64_t least = seen.firstHits + seen.racedReads, most = least + seen.upgradeTakes;
+  if (figures_.used < least || figures_.used > most) {
+    errors_.report(cycle_,
+                   "PUSH_USED sums to %llu, but the sockets read %llu pushed copies for the first time from the push "
+                   "buffer and %llu through reads that met their push (and up to %llu through Upgrades)",
+                   (unsigned long long)figures_.used, (unsigned long long)seen.firstHits,
+                   (unsigned long long)seen.racedReads, (unsigned long long)seen.upgradeTakes);
+  }
+  if (figures_.unread < seen.dropped + seen.unusedReports + seen.ownDrops) {
+    errors_.report(cycle_,
+                   "PUSH_UNREAD sums to %llu, fewer than the %llu PushAck without KEPT, %llu snoop answers with "
+                   "PUSHED and without PUSH_USED and %llu unread copies dropped by own requests",
+                   (unsigned long long)figures_.unread, (unsigned long long)seen.dropped,
+                   (unsigned long long)seen.unusedReports, (unsigned long long)seen.ownDrops);
+  }
+  if (figures_.issued < figures_.used + figures_.unread) {
+    errors_.report(cycle_, "PUSH_USED %llu plus PUSH_UNREAD %llu exceed PUSH_ISSUED %llu",
+                   (unsigned long long)figures_.used, (unsigned long long)figures_.unread,
+                   (unsigned long long)figures_.issued);
+  } else if (figures_.left() > ref_.unreadCopies()) {
+    errors_.report(cycle_,
+                   "PUSH_ISSUED - PUSH_USED - PUSH_UNREAD leaves %llu pushes unread in the push buffers, but at most "
+                   "%llu pushed copies can still be there",
+                   (unsigned long long)figures_.left(), (unsigned long long)ref_.unreadCopies());
+  }
+  if (figures_.remoteReads != dataSent_) {
+    errors_.report(cycle_, "HT_REMOTE_READ sums to %llu, but the homes sent %llu DataS",
+                   (unsigned long long)figures_.remoteReads, (unsigned long long)dataSent_);
+  }
 }
 
 double Plane::utilization(int socket, int link) const {
@@ -377,6 +511,7 @@ double Plane::utilization(int socket, int link) const {
 }
 
 void Plane::finalChecks() {
+  if (!standIn_) checkCounters();
   for (auto& socket : sockets_) {
     if (!socket->quiet()) errors_.report(cycle_, "unfinished at the end: %s", socket->describeOutstanding().c_str());
   }
@@ -418,19 +553,37 @@ void Plane::report(bool power) {
     }
   }
 
-  std::printf("\nPushes\n");
-  if (!config_.pushBuilt) {
-    std::printf("  issued not built, used not built, left unread not built\n");
+  std::printf("\nPushes (%s; counters read over APB and summed over the plane, the harness's own count in "
+              "brackets)\n",
+              config_.push ? "push enabled" : "push disabled by --no-push");
+  const RefModel::PushCounts& seen = ref_.pushCounts();
+  if (!figures_.read) {
+    std::printf("  counters not read: %s\n", standIn_ ? "stand-in bridge" : "the run stopped on a watchdog");
   } else {
-    uint64_t used = 0;
-    for (auto& socket : sockets_) used += socket->stats().pushUsed;
-    std::printf("  issued %llu, used %llu, left unread %llu\n", (unsigned long long)pushesIssued_,
-                (unsigned long long)used,
-                (unsigned long long)(pushesIssued_ > used ? pushesIssued_ - used : 0));
+    auto u = [](uint64_t v) { return static_cast<unsigned long long>(v); };
+    std::printf("  issued       %10llu  (%llu PushData sent by the homes)\n", u(figures_.issued), u(pushesIssued_));
+    std::printf("  used         %10llu  (%llu push-buffer hits at the sockets, %llu of them first reads; %llu reads "
+                "that met their push)\n",
+                u(figures_.used), u(seen.hits), u(seen.firstHits), u(seen.racedReads));
+    std::printf("  unread       %10llu  (%llu PushAck without KEPT, %llu snoop answers with PUSHED and without "
+                "PUSH_USED)\n",
+                u(figures_.unread), u(seen.dropped), u(seen.unusedReports));
+    std::printf("  left unread  %10llu  (issued - used - unread; at most %llu pushed copies unread)\n",
+                u(figures_.left()), u(ref_.unreadCopies()));
+    std::printf("  dropped      %10llu  armed pushes dropped before issue\n", u(figures_.dropped));
+    std::printf("  remote reads %10llu  (%llu DataS sent by the homes)\n", u(figures_.remoteReads), u(dataSent_));
+    if (figures_.remoteReads) {
+      std::printf("  pushes never read (issued - used): %.2f%% of remote reads\n",
+                  100.0 * (figures_.issued - std::min(figures_.issued, figures_.used)) / figures_.remoteReads);
+    } else {
+      std::printf("  pushes never read: no remote reads to compare with\n");
+    }
+    std::printf("  link payload flits %llu (LINKk_TX_PAYLOAD)\n", u(figures_.linkFlits));
   }
-  std::printf("  pushed-copy check: %s\n",
-              config_.pushBuilt ? (std::to_string(checks_.pushChecks()) + " pushes checked").c_str()
-                                : "not built");
+  std::printf("  pushed-copy checks: %llu PushData against the writers; presence vectors: %llu lookups covering %llu "
+              "holders\n",
+              (unsigned long long)checks_.pushChecks(), (unsigned long long)presence_.lookups(),
+              (unsigned long long)presence_.holdersSeen());
 
   std::printf("\nRead latency by hop count (cycles, s_req accepted to completion)\n");
   std::printf("  hops    count    min     mean    p50    p90    max\n");

@@ -1,7 +1,9 @@
 // One plane: bridge instances, their sockets and the PHYs between them
 #pragma once
 
+#include <array>
 #include <functional>
+#include <map>
 #include <memory>
 #include <vector>
 
@@ -10,6 +12,7 @@
 #include "common.h"
 #include "monitors.h"
 #include "phy.h"
+#include "presence.h"
 #include "socket.h"
 #include "verilated.h"
 
@@ -24,7 +27,7 @@ struct PlaneConfig {
   int failLink = -1;
   uint64_t txnBound = 20000;
   SocketConfig socket;
-  bool pushBuilt = false;
+  bool push = true;  // CTRL.PUSH_EN as firmware leaves it
   bool standbyBuilt = false;
   bool gatingBuilt = false;
   bool standIn = false;  // socket models against the stand-in bridge, no RTL
@@ -40,10 +43,34 @@ enum Register : uint32_t {
   kRegLinkFailed = 0x014,
   kRegHtRsv = 0x018,
   kRegHtShared = 0x01c,
+  kRegPushCfg = 0x030,
+  kRegPushDelayMin = 0x034,
+  kRegPushDelayMax = 0x038,
+  kRegPushDelayStep = 0x03c,
   kRegErrInfo = 0x040,
   kRegRouteOwn = 0x080,  // set 0, set 1 at +4, neighbor k at 0x088 + 8k
+  kRegLinkTxPayload = 0x100,  // link k at +0x20k
+  kRegHtRemoteRead = 0x164,
+  kRegPushIssued = 0x168,
+  kRegPushUsed = 0x16c,
+  kRegPushUnread = 0x170,
+  kRegPushDropped = 0x174,
   kRegCycles = 0x178,
   kRegUnitEn = 0x180,
+};
+constexpr uint32_t kCtrlQuiesce = 0x1, kCtrlPushEn = 0x2, kCtrlCntClear = 0x100;
+
+// Event counters of one instance, read over APB
+struct InstanceCounters {
+  uint64_t pushIssued = 0, pushUsed = 0, pushUnread = 0, pushDropped = 0, remoteReads = 0;
+  uint64_t txPayload[kLinks] = {};
+};
+
+// Plane totals of the counters above, with the harness's own counts
+struct PushFigures {
+  bool read = false;
+  uint64_t issued = 0, used = 0, unread = 0, dropped = 0, remoteReads = 0, linkFlits = 0;
+  uint64_t left() const { return issued >= used + unread ? issued - used - unread : 0; }
 };
 
 struct ApbResult {
@@ -83,6 +110,11 @@ class Plane {
   uint64_t retries() const { return retries_; }
   uint64_t creditGrants() const { return creditGrants_; }
   uint64_t pushesIssued() const { return pushesIssued_; }
+  void setPush(bool on);
+  bool pushEnabled() const { return config_.push; }
+  void clearCounters();
+  InstanceCounters readCounters(int instance);
+  const PushFigures& figures() const { return figures_; }
   PhyLane& lane(int socket, int link) { return lanes_[socket][link]; }
   bool linkUsed(int socket, int link) const;
   double utilization(int socket, int link) const;
@@ -105,6 +137,10 @@ class Plane {
   void drivePhy(int i);
   void samplePhy(int i, bool inReset);
   void checkResetOutputs(int i);
+  void noteReceived(int i, int k, const Flit& flit);
+  void noteSent(int i, const Flit& flit);
+  void checkCounters();
+  uint32_t ctrlWord(uint32_t extra) const { return (config_.push ? kCtrlPushEn : 0) | extra; }
 
   PlaneConfig config_;
   int dim_;
@@ -126,7 +162,11 @@ class Plane {
   int resetEdges_ = 0;
   std::vector<bool> resetReported_;
   bool measuring_ = false;
-  uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0;
+  uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0, dataSent_ = 0;
+  PresenceCheck presence_;
+  std::map<std::array<int, 4>, Flit> pushHalves_;  // first PushData flit by receiver, link, source, tag
+  std::vector<std::array<uint64_t, kLinks>> txPayload_;  // since the last counter clear
+  PushFigures figures_;
   uint64_t lastLinkActivity_ = 0;
 };
 

@@ -129,6 +129,7 @@ void Socket::sample(const Pins& top, uint64_t cycle, bool inReset) {
   if (!sReq_.empty() && top.s_req_ready) {
     auto it = requests_.find(sReq_.front().tag);
     if (it != requests_.end()) it->second.accepted = cycle;
+    ref_.requestAccepted(cycle, config_.id, sReq_.front().tag);
     lastAccepted_ = cycle;
     sReq_.pop_front();
     active = true;
@@ -337,8 +338,6 @@ void Socket::planeReset(uint64_t) {
   snoopTxn_.clear();
   heldMemory_.clear();
   memoryHolds_.clear();
-  pushArrived_.clear();
-  readSent_.clear();
   for (auto& watch : watch_) watch.reset();
   for (auto& p : presented_) p.valid = false;
 }
@@ -433,6 +432,7 @@ void Socket::dropFromCore(int core, uint64_t line) {
 
 void Socket::install(int core, uint64_t line, Mesi state, uint64_t stamp, uint64_t cycle) {
   touched_.insert(line);
+  if (state == Mesi::M) ref_.checkWriter(cycle, config_.id, line);
   if (CacheEntry* entry = find(core, line)) {
     entry->state = state;
     entry->stamp = stamp;
@@ -815,6 +815,7 @@ void Socket::requestDone(int tag, const Outstanding& request, uint64_t cycle) {
   uint64_t stamp = 0;
   bool good = !hasData || decodeLine(line, request.data, &stamp);
   ref_.requestCompleted(cycle, config_.id, tag, request.rspOp, hasData, stamp, good);
+  bool pushHit = ref_.lastCompletionWasHit();
   stats_.completions[request.rspOp & 7]++;
   orderAccept(line, kTxnRequest | tag, cycle);
   reqPool_.push_back(tag);
@@ -822,13 +823,13 @@ void Socket::requestDone(int tag, const Outstanding& request, uint64_t cycle) {
   if (request.op == kSreqRdShared || request.op == kSreqRdOwn) {
     int hops = popcount(static_cast<unsigned>(config_.id ^ homeOf(line)));
     uint64_t start = request.accepted ? request.accepted : request.issued;
-    stats_.readLatency[hops].push_back(static_cast<uint32_t>(cycle - start));
+    uint32_t latency = static_cast<uint32_t>(cycle - start);
+    stats_.readLatency[hops].push_back(latency);
+    if (readHook_ && (request.rspOp == kGrantS || request.rspOp == kGrantM)) {
+      readHook_(ReadDone{request.op, line, latency, pushHit});
+    }
   }
-  if (request.op == kSreqRdShared && pushArrived_.count(line) && !readSent_.count(line)) {
-    stats_.pushUsed++;
-  }
-  pushArrived_.erase(line);
-  readSent_.erase(line);
+  if (pushHit) stats_.pushUsed++;
   if (request.op == kSreqUpgrade && request.rspOp == kGrantM) stats_.upgradeWithData++;
   if (request.raw) return;
 
@@ -851,10 +852,12 @@ void Socket::requestDone(int tag, const Outstanding& request, uint64_t cycle) {
       agent.state = Mesi::M;
       agent.stamp = stamp;
       resident_.insert(line);
+      ref_.checkWriter(cycle, config_.id, line);
       break;
     case kUpgradeDone:
       agent.state = Mesi::M;
       resident_.insert(line);
+      ref_.checkWriter(cycle, config_.id, line);
       break;
     default:
       // An error completion ends the core's access without data

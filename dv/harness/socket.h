@@ -91,9 +91,14 @@ class Socket {
   bool holds(uint64_t line, bool onlyWriter) const;
   void touchedLines(std::vector<uint64_t>& out) { out.insert(out.end(), touched_.begin(), touched_.end()); touched_.clear(); }
 
-  // Link observations for push accounting
-  void notePushArrived(uint64_t line) { pushArrived_.insert(line); }
-  void noteReadSent(uint64_t line) { readSent_.insert(line); }
+  // Every completed s_req that read remote data, for workload figures
+  struct ReadDone {
+    int op;
+    uint64_t line;
+    uint32_t latency;
+    bool pushHit;
+  };
+  void onReadDone(std::function<void(const ReadDone&)> hook) { readHook_ = std::move(hook); }
 
   int id() const { return config_.id; }
   int cores() const { return config_.cores; }
@@ -255,7 +260,7 @@ class Socket {
   uint64_t lastAccepted_ = 0;
   std::map<int, uint64_t> snoopTxn_;
 
-  std::set<uint64_t> pushArrived_, readSent_;
+  std::function<void(const ReadDone&)> readHook_;
   SocketStats stats_;
 
   // Directed races: memory answers parked per line, and a cache that gives

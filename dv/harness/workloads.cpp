@@ -63,6 +63,27 @@ class RandomShare : public Scenario {
   Rng rng_;
 };
 
+// DR12: random sharing with push, where most pushes go unread unless the
+// throttle holds them back
+class ThrottleShare : public RandomShare {
+ public:
+  using RandomShare::RandomShare;
+  void finish(Plane& plane) override {
+    const PushFigures& f = plane.figures();
+    if (!f.read) return;
+    uint64_t neverRead = f.issued - std::min(f.issued, f.used);
+    double share = f.remoteReads ? static_cast<double>(neverRead) / f.remoteReads : 1;
+    std::printf("DR12: %llu pushes issued, %llu never read, %llu remote reads: %.2f%%, limit 2%%\n",
+                (unsigned long long)f.issued, (unsigned long long)neverRead, (unsigned long long)f.remoteReads,
+                100 * share);
+    if (!f.remoteReads) plane.errors().report(plane.cycle(), "DR12: no remote read was served");
+    if (!f.issued) plane.errors().report(plane.cycle(), "DR12: no push was issued, case not reached");
+    if (share >= 0.02) {
+      plane.errors().report(plane.cycle(), "DR12: unread pushes are %.2f%% of remote reads, limit 2%%", 100 * share);
+    }
+  }
+};
+
 // Idle after a burst: the run goes on for a while once the burst is done
 class IdleAfterBurst : public RandomShare {
  public:
@@ -80,49 +101,108 @@ class IdleAfterBurst : public RandomShare {
   uint64_t idleUntil_ = 0;
 };
 
-// Halo exchange: each socket writes its halo lines, barrier, each neighbor
-// reads them, barrier, next step
+// Halo exchange. In every step each socket's cores write the halo lines
+// they own for each neighbor, a barrier passes, and each neighbor's cores
+// read them. A halo is a run of consecutive lines at the producer, and only
+// the lines of this plane's half take part (about half of them).
 class Halo : public Scenario {
  public:
   explicit Halo(const RunOptions& options) : options_(options), rng_(options.seed, 8) {}
-  void tune(PlaneConfig& config) override { config.socket.coreCapacity = 8; }
+  void tune(PlaneConfig& config) override {
+    config.socket.coreCapacity = 32;
+    config.socket.remoteCapacity = 192;
+  }
   void begin(Plane& plane) override {
+    int half = plane.config().socket.half;
     for (int s = 0; s < plane.sockets(); ++s) {
       for (int k = 0; k < plane.dimension(); ++k) {
-        for (int j = 0; j < 2; ++j) {
-          uint64_t line = lineAddress(s, 0x4000 + k * 16 + j, 0);
+        uint64_t base = (static_cast<uint64_t>(s) << kHomeLsb) | (0x40000 + 0x1000 * k);
+        for (int j = 0; j < options_.haloLines; ++j) {
+          uint64_t line = base + j;
+          if (parityOf(line) != half) continue;
           seedLine(plane, line, rng_);
           halo_[s][k].push_back(line);
+          haloSet_.insert(line);
         }
       }
     }
+    for (int s = 0; s < plane.sockets(); ++s) {
+      plane.socket(s).onReadDone([this](const Socket::ReadDone& read) {
+        if (read.op != kSreqRdShared || !haloSet_.count(read.line)) return;
+        ++figures_.haloReads;
+        figures_.haloHits += read.pushHit;
+        latencySum_ += read.latency;
+      });
+    }
+    figures_.steps = options_.steps;
   }
   void tick(Plane& plane) override {
-    if (step_ >= options_.steps || !coresIdle(plane)) return;
-    if (writing_) {
-      for (int s = 0; s < plane.sockets(); ++s) {
-        for (int k = 0; k < plane.dimension(); ++k) {
-          for (uint64_t line : halo_[s][k]) access(plane, s, 0, OpKind::Write, line);
+    switch (phase_) {
+      case kWrite:
+        if (step_ >= options_.steps) return;
+        for (int s = 0; s < plane.sockets(); ++s) {
+          for (int k = 0; k < plane.dimension(); ++k) {
+            const auto& lines = halo_[s][k];
+            for (size_t j = 0; j < lines.size(); ++j) {
+              access(plane, s, static_cast<int>(j % plane.socket(s).cores()), OpKind::Write, lines[j]);
+            }
+          }
         }
-      }
-    } else {
-      for (int s = 0; s < plane.sockets(); ++s) {
-        for (int k = 0; k < plane.dimension(); ++k) {
-          for (uint64_t line : halo_[s ^ (1 << k)][k]) access(plane, s, 1, OpKind::Read, line);
+        phase_ = kWaitWrites;
+        break;
+      case kWaitWrites:
+        if (!coresIdle(plane)) return;
+        readsAt_ = plane.cycle() + options_.barrier;
+        phase_ = kBarrier;
+        break;
+      case kBarrier:
+        if (plane.cycle() < readsAt_) return;
+        for (int s = 0; s < plane.sockets(); ++s) {
+          for (int k = 0; k < plane.dimension(); ++k) {
+            const auto& lines = halo_[s ^ (1 << k)][k];
+            for (size_t j = 0; j < lines.size(); ++j) {
+              access(plane, s, static_cast<int>(j % plane.socket(s).cores()), OpKind::Read, lines[j]);
+            }
+          }
         }
-      }
-      ++step_;
+        phase_ = kWaitReads;
+        break;
+      case kWaitReads:
+        if (!coresIdle(plane)) return;
+        ++step_;
+        phase_ = kWrite;
+        break;
     }
-    writing_ = !writing_;
   }
   bool done(Plane& plane) override { return step_ >= options_.steps && coresIdle(plane); }
+  void finish(Plane& plane) override {
+    RunFigures f;
+    figures(f);
+    const PushFigures& counters = plane.figures();
+    if (plane.pushEnabled() && counters.read && !counters.issued) {
+      plane.errors().report(plane.cycle(), "halo: no push was issued in %llu steps", (unsigned long long)options_.steps);
+    }
+    std::printf("halo: %zu lines of this half, %d per neighbor of both halves; barrier %llu cycles\n",
+                haloSet_.size(), options_.haloLines, (unsigned long long)options_.barrier);
+    std::printf("halo: %llu neighbor reads of halo lines, %llu served by the push buffer (%.1f%%), mean latency %.1f "
+                "cycles\n",
+                (unsigned long long)f.haloReads, (unsigned long long)f.haloHits,
+                f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, f.haloLatency);
+  }
+  void figures(RunFigures& out) const override {
+    out = figures_;
+    out.haloLatency = figures_.haloReads ? static_cast<double>(latencySum_) / figures_.haloReads : 0;
+  }
 
  private:
+  enum Phase { kWrite, kWaitWrites, kBarrier, kWaitReads };
   RunOptions options_;
   Rng rng_;
   std::vector<uint64_t> halo_[kMaxSockets][kLinks];
-  uint64_t step_ = 0;
-  bool writing_ = true;
+  std::set<uint64_t> haloSet_;
+  uint64_t step_ = 0, readsAt_ = 0, latencySum_ = 0;
+  Phase phase_ = kWrite;
+  RunFigures figures_;
 };
 
 // One-hop reads between every neighbor pair, many in flight, no sharing
@@ -352,53 +432,95 @@ class DesignReview1 : public Script {
   int reached_ = 0;
 };
 
-// DR2 and DR3 need a push to reach socket 1 first
+// Push cases: a writer and a reader are trained on their lines first, so
+// that the directory's confidence for the pair reaches the threshold
 class PushScript : public Script {
  public:
   void begin(Plane& plane) override {
-    plane.onFlit([this](int socket, int, bool transmit, const Flit& flit) {
-      if (!transmit && socket == 1 && flit.kind() == kKindPayload && flit.msgClass() == kClassDat &&
-          flit.op() == kOpPushData && flit.pos() == 0 && flit.dest() == 1) {
-        ++pushes_;
+    plane.onFlit([this, &plane](int socket, int, bool transmit, const Flit& flit) {
+      if (flit.kind() != kKindPayload || flit.pos() != 0 || transmit || flit.dest() != socket) return;
+      if (flit.msgClass() == kClassDat && flit.op() == kOpPushData) {
+        pushed_[flit.addr()]++;
+        lastPush_[flit.addr()] = plane.cycle();
+        pushedTo_[flit.addr()] = socket;
       }
     });
   }
 
  protected:
-  // Training: the home socket writes and socket 1 reads, several times
-  void train(uint64_t line) {
+  void train(std::vector<uint64_t> lines, int writer = 0, int reader = 1, bool arm = true, uint64_t wait = 5000) {
     for (int n = 0; n < 8; ++n) {
-      add([=](Plane& p) { access(p, 0, 0, OpKind::Write, line); });
-      add([=](Plane& p) { access(p, 1, 0, OpKind::Read, line); });
+      add([=](Plane& p) {
+        for (size_t j = 0; j < lines.size(); ++j) access(p, writer, static_cast<int>(j % 4), OpKind::Write, lines[j]);
+      });
+      add([=](Plane& p) {
+        for (size_t j = 0; j < lines.size(); ++j) access(p, reader, static_cast<int>(j % 4), OpKind::Read, lines[j]);
+      });
     }
-    add([=](Plane& p) { access(p, 0, 0, OpKind::Write, line); });
-    pause(5000);
+    if (!arm) return;
+    add([=](Plane& p) {
+      for (uint64_t line : lines) pushed_.erase(line);
+      for (size_t j = 0; j < lines.size(); ++j) access(p, writer, static_cast<int>(j % 4), OpKind::Write, lines[j]);
+    });
+    pause(wait);
+  }
+  void train(uint64_t line, int writer = 0, int reader = 1) { train(std::vector<uint64_t>{line}, writer, reader); }
+
+  bool needPush(Plane& plane, uint64_t line, const char* name) {
+    if (pushed_[line] == 0) {
+      plane.errors().report(plane.cycle(), "%s: no push of line 0x%09llx reached its reader, so the case was not reached",
+                            name, (unsigned long long)line);
+      next_ = steps_.size();
+      return false;
+    }
+    return true;
   }
 
-  void needPush(Plane& plane, const char* name) {
-    if (pushes_ == 0) {
-      plane.errors().report(plane.cycle(), "%s: no push reached socket 1, so the case was not reached", name);
-      next_ = steps_.size();
+  // A long armed window, so that a case can act on an armed line
+  static void holdArmed(Plane& plane, uint32_t cycles) {
+    for (int i = 0; i < plane.sockets(); ++i) {
+      plane.apb(i, true, kRegPushDelayMin, cycles);
+      plane.apb(i, true, kRegPushDelayMax, cycles);
     }
-    pushes_ = 0;
   }
-  int pushes_ = 0;
+  uint64_t dropped(Plane& plane, int instance) {
+    ApbResult r = plane.apb(instance, false, kRegPushDropped, 0);
+    return r.data;
+  }
+
+  std::map<uint64_t, int> pushed_;
+  std::map<uint64_t, uint64_t> lastPush_;
+  std::map<uint64_t, int> pushedTo_;
 };
 
+// DR2: a push-buffer hit stalled on m_dat while the home's write snoops the line
 class DesignReview2 : public PushScript {
  public:
   void begin(Plane& plane) override {
     PushScript::begin(plane);
-    uint64_t x = lineAddress(0, 0x6100, 0);
-    train(x);
-    add([this](Plane& p) { needPush(p, "DR2"); });
-    add([=](Plane& p) {
-      line_ = x;
-      p.socket(1).holdReady(kChMdat0, UINT64_MAX);
-      p.socket(1).holdReady(kChMdat1, UINT64_MAX);
-      armed_ = true;
-      access(p, 1, 0, OpKind::Read, x);
-    });
+    for (int n = 0; n < 3; ++n) {
+      uint64_t x = lineAddress(0, 0x6100 + n, 0);
+      train(x);
+      add([=](Plane& p) {
+        if (!needPush(p, x, "DR2")) return;
+        line_ = x;
+        hits_ = p.ref().pushCounts().hits;
+        p.socket(1).holdReady(kChMdat0, UINT64_MAX);
+        p.socket(1).holdReady(kChMdat1, UINT64_MAX);
+        p.socket(1).holdReady(kChMrsp, UINT64_MAX);
+        armed_ = true;
+        access(p, 1, 0, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        if (p.ref().pushCounts().hits == hits_) {
+          p.errors().report(p.cycle(), "DR2: the read of line 0x%09llx was not served by the push buffer",
+                            (unsigned long long)x);
+        } else {
+          ++reached_;
+        }
+        access(p, 1, 1, OpKind::Read, x);
+      });
+    }
   }
   void react(Plane& plane) override {
     if (!armed_) return;
@@ -408,36 +530,54 @@ class DesignReview2 : public PushScript {
                    (consumer.presented(kChMdat1).valid && consumer.presented(kChMdat1).line == line_);
     if (!offered) return;
     armed_ = false;
-    reached_ = true;
     access(plane, 0, 1, OpKind::Write, line_);
-    consumer.holdReady(kChMdat0, plane.cycle() + 300);
-    consumer.holdReady(kChMdat1, plane.cycle() + 300);
+    uint64_t until = plane.cycle() + 300;
+    consumer.holdReady(kChMdat0, until);
+    consumer.holdReady(kChMdat1, until);
+    consumer.holdReady(kChMrsp, until + 100);
   }
   void finish(Plane& plane) override {
-    if (!reached_) plane.errors().report(plane.cycle(), "DR2: the push-buffer hit was never stalled");
+    std::printf("DR2: %d of 3 push-buffer hits stalled against a SnpInv\n", reached_);
+    if (!reached_) plane.errors().report(plane.cycle(), "DR2: no push-buffer hit was stalled, case not reached");
   }
 
  private:
-  uint64_t line_ = 0;
-  bool armed_ = false, reached_ = false;
+  uint64_t line_ = 0, hits_ = 0;
+  bool armed_ = false;
+  int reached_ = 0;
 };
 
+// DR3: RdOwn after a push, an Upgrade that hits the push buffer, and an
+// Upgrade whose copy was lost before a push re-added the reader's bit
 class DesignReview3 : public PushScript {
  public:
   void begin(Plane& plane) override {
     PushScript::begin(plane);
-    // RdOwn after a push: must come with data
     uint64_t a = lineAddress(0, 0x6200, 0);
     train(a);
-    add([this](Plane& p) { needPush(p, "DR3 RdOwn"); });
-    add([=](Plane& p) { access(p, 1, 0, OpKind::Write, a); });
+    add([=](Plane& p) {
+      if (!needPush(p, a, "DR3 RdOwn")) return;
+      grants_ = p.ref().completions(kGrantM);
+      access(p, 1, 0, OpKind::Write, a);
+    });
+    add([=](Plane& p) {
+      if (p.ref().completions(kGrantM) == grants_) {
+        p.errors().report(p.cycle(), "DR3: the RdOwn after a push did not complete with GRANT_M");
+      }
+    });
 
-    // Upgrade that hits the push buffer: completes with the pushed data
     uint64_t c = lineAddress(0, 0x6201, 0);
     train(c);
-    add([this](Plane& p) { needPush(p, "DR3 Upgrade"); });
-    add([=](Plane& p) { access(p, 1, 0, OpKind::Read, c); });
+    add([=](Plane& p) {
+      if (!needPush(p, c, "DR3 Upgrade")) return;
+      hits_ = p.ref().pushCounts().hits;
+      access(p, 1, 0, OpKind::Read, c);
+    });
     add([this, c](Plane& p) {
+      if (p.ref().pushCounts().hits == hits_) {
+        p.errors().report(p.cycle(), "DR3: the read of line 0x%09llx was not served by the push buffer",
+                          (unsigned long long)c);
+      }
       upgradesWithData_ = p.socket(1).stats().upgradeWithData;
       access(p, 1, 0, OpKind::Write, c);
     });
@@ -447,18 +587,423 @@ class DesignReview3 : public PushScript {
       }
     });
 
-    // Upgrade racing the producer's write, at several offsets
-    uint64_t b = lineAddress(0, 0x6202, 0);
+    // The reader holds S, the writer's ConsultOwn invalidates it while the
+    // reader's Upgrade is on the way, and the push re-adds the reader
+    std::vector<uint64_t> lines;
+    for (int n = 0; n < 8; ++n) lines.push_back(lineAddress(0, 0x6210 + n, 0));
+    train(lines, 0, 1, false);
     for (int offset = 0; offset < 8; ++offset) {
+      uint64_t b = lines[offset];
       add([=](Plane& p) { access(p, 1, 0, OpKind::Read, b); });
       add([=](Plane& p) {
-        access(p, 1, 0, OpKind::Write, b);
-        access(p, 0, 0, OpKind::Write, b, offset * 4);
+        access(p, 1, 0, OpKind::Write, b, offset * 8);
+        access(p, 0, 0, OpKind::Write, b);
       });
     }
   }
+  void finish(Plane& plane) override {
+    std::printf("DR3: %llu Upgrades of socket 1 completed with GRANT_M\n",
+                (unsigned long long)plane.socket(1).stats().upgradeWithData);
+  }
+
  private:
-  uint64_t upgradesWithData_ = 0;
+  uint64_t upgradesWithData_ = 0, hits_ = 0, grants_ = 0;
+};
+
+// A push that meets the consumer's own read of the line: the read is sent
+// when the push takes its copy from the home socket (m_req RD_SHARED), so
+// that PushData reaches the consumer while the read waits at the home
+class PushReadRace : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    for (int n = 0; n < 6; ++n) {
+      uint64_t x = lineAddress(0, 0x6800 + n, 0);
+      train(std::vector<uint64_t>{x}, 0, 1, false);
+      add([=](Plane& p) {
+        line_ = x;
+        delay_ = 8 * n;
+        watching_ = true;
+        access(p, 0, 0, OpKind::Write, x);
+      });
+      pause(5000);
+      add([=](Plane& p) {
+        watching_ = false;
+        access(p, 2, 0, OpKind::Read, x);
+      });
+    }
+  }
+  void react(Plane& plane) override {
+    const Presented& req = plane.socket(0).presented(kChMreq);
+    if (!watching_ || !req.valid || req.line != line_ || req.op != kMreqRdShared) return;
+    watching_ = false;
+    access(plane, 1, 1, OpKind::Read, line_, delay_);
+  }
+  void finish(Plane& plane) override {
+    uint64_t raced = plane.ref().pushCounts().racedReads;
+    std::printf("push-read race: %llu reads met their push\n", (unsigned long long)raced);
+    if (!raced) plane.errors().report(plane.cycle(), "push-read race: no read met its push, case not reached");
+  }
+
+ private:
+  uint64_t line_ = 0;
+  int delay_ = 0;
+  bool watching_ = false;
+};
+
+// The producer is a remote socket. When the push's SnpShared has downgraded
+// it, it writes again, so its Upgrade follows its snoop answer on the link.
+class ProducerReown : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    for (int n = 0; n < 6; ++n) {
+      uint64_t x = lineAddress(0, 0x6900 + n, 0);
+      train(std::vector<uint64_t>{x}, 2, 1, false);
+      add([=](Plane& p) {
+        line_ = x;
+        phase_ = kWaitSnoop;
+        access(p, 2, 0, OpKind::Write, x);
+      });
+      pause(5000);
+      add([=](Plane& p) {
+        phase_ = kIdle;
+        access(p, 1, 2, OpKind::Read, x);
+        access(p, 0, 2, OpKind::Read, x);
+      });
+    }
+  }
+  void react(Plane& plane) override {
+    if (phase_ == kWaitSnoop) {
+      const Presented& snoop = plane.socket(2).presented(kChMsnp);
+      if (snoop.valid && snoop.line == line_ && snoop.op == kMsnpShared) phase_ = kWaitDowngrade;
+    } else if (phase_ == kWaitDowngrade && plane.socket(2).socketState(line_) == Mesi::S) {
+      access(plane, 2, 1, OpKind::Write, line_);
+      phase_ = kIdle;
+      ++reached_;
+    }
+  }
+  void finish(Plane& plane) override {
+    std::printf("producer re-own: %d of 6 writes started while the downgrade answer was on its way\n", reached_);
+    if (!reached_) plane.errors().report(plane.cycle(), "producer re-own: no push downgraded the producer, case not reached");
+  }
+
+ private:
+  enum Phase { kIdle, kWaitSnoop, kWaitDowngrade };
+  uint64_t line_ = 0;
+  Phase phase_ = kIdle;
+  int reached_ = 0;
+};
+
+// Back-invalidation of an armed line: the line's directory set is full of
+// lines with holders, and a run of misses on the set evicts it while its
+// push waits. No PushData may follow the back-invalidation.
+class ArmedBackInvalidation : public PushScript {
+ public:
+  void tune(PlaneConfig& config) override {
+    config.socket.remoteCapacity = 512;
+    config.socket.coreCapacity = 16;
+  }
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    holdArmed(plane, 4000);
+    for (int k = 0; k < 56; ++k) lines_.push_back(lineAddress(0, 0x1a5 + 2048ULL * k, 0));
+    uint64_t x = lines_[0];
+    train(std::vector<uint64_t>{x}, 2, 1, false);
+    add([=](Plane& p) {
+      for (int k = 1; k < 16; ++k) access(p, 3, k % 4, OpKind::Write, lines_[k]);
+    });
+    add([=](Plane& p) {
+      droppedBefore_ = dropped(p, 0);
+      watching_ = true;
+      access(p, 2, 0, OpKind::Write, x);
+    });
+    add([=](Plane& p) {
+      for (int k = 16; k < 56; ++k) access(p, 1 + 2 * (k % 2), k % 4, OpKind::Read, lines_[k]);
+    });
+    pause(6000);
+    add([=](Plane& p) {
+      watching_ = false;
+      if (!evictedAt_) {
+        p.errors().report(p.cycle(), "armed back-invalidation: line 0x%09llx was never evicted, case not reached",
+                          (unsigned long long)x);
+        return;
+      }
+      if (lastPush_.count(x) && lastPush_[x] > evictedAt_) {
+        p.errors().report(p.cycle(), "armed back-invalidation: PushData of line 0x%09llx at cycle %llu, after its "
+                          "back-invalidation at cycle %llu",
+                          (unsigned long long)x, (unsigned long long)lastPush_[x], (unsigned long long)evictedAt_);
+      }
+      uint64_t after = dropped(p, 0);
+      std::printf("armed back-invalidation: evicted at cycle %llu, %s, PUSH_DROPPED %llu to %llu\n",
+                  (unsigned long long)evictedAt_, pushed_[x] ? "pushed before the eviction" : "no push",
+                  (unsigned long long)droppedBefore_, (unsigned long long)after);
+      if (!pushed_[x] && after == droppedBefore_) {
+        p.errors().report(p.cycle(), "armed back-invalidation: the armed push was neither issued nor counted dropped");
+      }
+      for (size_t k = 0; k < lines_.size(); ++k) access(p, 0, k % 4, OpKind::Read, lines_[k]);
+    });
+  }
+  void react(Plane& plane) override {
+    const Presented& snoop = plane.socket(2).presented(kChMsnp);
+    if (watching_ && !evictedAt_ && snoop.valid && snoop.line == lines_[0] && snoop.op == kMsnpInv) {
+      evictedAt_ = plane.cycle();
+    }
+  }
+
+ private:
+  std::vector<uint64_t> lines_;
+  bool watching_ = false;
+  uint64_t evictedAt_ = 0, droppedBefore_ = 0;
+};
+
+// More pushes to one consumer than its push buffer holds, then the
+// consumer reads every line
+class FullPushBuffer : public PushScript {
+ public:
+  void tune(PlaneConfig& config) override {
+    config.socket.remoteCapacity = 256;
+    config.socket.coreCapacity = 32;
+  }
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    std::vector<uint64_t> all;
+    for (int home : {0, 2, 3}) {
+      std::vector<uint64_t> lines;
+      for (int n = 0; n < 24; ++n) lines.push_back(lineAddress(home, 0x6a00 + n, 0));
+      train(lines, home, 1, false);
+      all.insert(all.end(), lines.begin(), lines.end());
+    }
+    add([=](Plane& p) {
+      arrived_ = p.ref().pushCounts().arrived;
+      for (int home : {0, 2, 3}) {
+        for (int n = 0; n < 24; ++n) access(p, home, n % 4, OpKind::Write, lineAddress(home, 0x6a00 + n, 0));
+      }
+    });
+    pause(6000);
+    add([=](Plane& p) {
+      uint64_t pushes = p.ref().pushCounts().arrived - arrived_;
+      hits_ = p.ref().pushCounts().hits;
+      std::printf("full push buffer: %llu pushes reached socket 1 for 72 armed lines\n", (unsigned long long)pushes);
+      if (pushes <= 64) {
+        p.errors().report(p.cycle(), "full push buffer: only %llu pushes reached socket 1, case not reached",
+                          (unsigned long long)pushes);
+      }
+      for (size_t j = 0; j < all.size(); ++j) access(p, 1, static_cast<int>(j % 4), OpKind::Read, all[j]);
+    });
+    add([this](Plane& p) {
+      uint64_t hits = p.ref().pushCounts().hits - hits_;
+      std::printf("full push buffer: %llu of 72 reads served by the push buffer\n", (unsigned long long)hits);
+      if (hits > 64) {
+        p.errors().report(p.cycle(), "full push buffer: %llu reads served by a 64-line push buffer",
+                          (unsigned long long)hits);
+      }
+    });
+  }
+
+ private:
+  uint64_t arrived_ = 0, hits_ = 0;
+};
+
+// DR8: quiesce with an armed push, rewrite the route tables, release. Nothing
+// may move on the links while the plane is quiesced, and quiesce drops the push.
+class QuiesceArmed : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    plane.onFlit([this](int, int, bool transmit, const Flit& flit) {
+      if (transmit && quiesced_ && flit.kind() == kKindPayload) ++duringQuiesce_;
+    });
+    holdArmed(plane, 3000);
+    uint64_t x = lineAddress(0, 0x6b00, 0);
+    train(std::vector<uint64_t>{x}, 0, 1, false);
+    add([=](Plane& p) {
+      droppedBefore_ = dropped(p, 0);
+      pushed_.erase(x);
+      access(p, 0, 0, OpKind::Write, x);
+    });
+    pause(200);
+    add([=](Plane& p) {
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, kCtrlPushEn | kCtrlQuiesce);
+      for (int i = 0; i < p.sockets(); ++i) {
+        bool done = false;
+        for (int poll = 0; poll < 200 && !done; ++poll) {
+          done = p.apb(i, false, kRegStatus, 0).data & 1;
+          if (!done) p.run(20);
+        }
+        if (!done) p.errors().report(p.cycle(), "DR8: socket %d never reports quiesced", i);
+      }
+      quiesced_ = true;
+      for (int i = 0; i < p.sockets(); ++i) {
+        for (int set = 0; set < 2; ++set) {
+          ApbResult r = p.apb(i, true, kRegRouteOwn + 4 * set, Plane::routeWord(i, set, p.sockets(), -1, -1));
+          if (r.error) p.errors().report(p.cycle(), "DR8: route table write refused while quiesced");
+        }
+      }
+      p.run(5000);
+      quiesced_ = false;
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, kCtrlPushEn);
+    });
+    pause(6000);
+    add([=](Plane& p) {
+      uint64_t after = dropped(p, 0);
+      std::printf("DR8: %llu payload flits while quiesced, PUSH_DROPPED %llu to %llu, %d pushes of the line\n",
+                  (unsigned long long)duringQuiesce_, (unsigned long long)droppedBefore_, (unsigned long long)after,
+                  pushed_[x]);
+      if (duringQuiesce_) p.errors().report(p.cycle(), "DR8: %llu payload flits on the links while quiesced",
+                                            (unsigned long long)duringQuiesce_);
+      if (after <= droppedBefore_) p.errors().report(p.cycle(), "DR8: quiesce did not count the armed push dropped");
+      if (pushed_[x]) p.errors().report(p.cycle(), "DR8: the push dropped by quiesce was issued after the release");
+      access(p, 1, 0, OpKind::Read, x);
+    });
+  }
+
+ private:
+  bool quiesced_ = false;
+  uint64_t duringQuiesce_ = 0, droppedBefore_ = 0;
+};
+
+// DR13: an armed push must be dropped once the instance goes idle, so no
+// push leaves after the idle window
+class IdleDrop : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    holdArmed(plane, 4000);
+    uint64_t x = lineAddress(0, 0x6c00, 0);
+    train(std::vector<uint64_t>{x}, 0, 1, false);
+    add([=](Plane& p) {
+      droppedBefore_ = dropped(p, 0);
+      pushed_.erase(x);
+      access(p, 0, 0, OpKind::Write, x);
+    });
+    pause(6000);
+    add([=](Plane& p) {
+      uint64_t after = dropped(p, 0);
+      std::printf("DR13: %d pushes after the burst, PUSH_DROPPED %llu to %llu\n", pushed_[x],
+                  (unsigned long long)droppedBefore_, (unsigned long long)after);
+      if (pushed_[x]) {
+        p.errors().report(p.cycle(), "DR13: the push armed by the last write left at cycle %llu, after the idle window",
+                          (unsigned long long)lastPush_[x]);
+      }
+      if (after <= droppedBefore_) p.errors().report(p.cycle(), "DR13: the idle instance did not drop its armed push");
+    });
+  }
+
+ private:
+  uint64_t droppedBefore_ = 0;
+};
+
+// R2 with push: a push serves socket 1's read, then socket 1's Upgrade
+// crosses a third socket's RdOwn at several offsets
+class PushUpgradeCross : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    std::vector<uint64_t> lines;
+    for (int n = 0; n < 8; ++n) lines.push_back(lineAddress(0, 0x6d00 + n, 0));
+    train(lines);
+    for (int n = 0; n < 8; ++n) {
+      uint64_t x = lines[n];
+      add([=](Plane& p) {
+        hits_ = p.ref().pushCounts().hits;
+        access(p, 1, 0, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        if (p.ref().pushCounts().hits > hits_) ++served_;
+        access(p, 1, 1, OpKind::Write, x);
+        access(p, 3, 1, OpKind::Write, x, 6 * n);
+      });
+      add([=](Plane& p) { access(p, 0, 0, OpKind::Read, x); });
+    }
+  }
+  void finish(Plane& plane) override {
+    std::printf("R2 push: %d of 8 reads served by a push before the crossing Upgrade, %llu Upgrades with GRANT_M\n",
+                served_, (unsigned long long)plane.socket(1).stats().upgradeWithData);
+    if (!served_) plane.errors().report(plane.cycle(), "R2 push: no read was served by a push, case not reached");
+  }
+
+ private:
+  uint64_t hits_ = 0;
+  int served_ = 0;
+};
+
+// R4: a push that reaches a consumer whose own RdOwn, or whose WriteBack,
+// of the line is outstanding must be dropped (PushAck without KEPT). The
+// threshold is 0 so that a push is armed whatever the owners in between.
+class PushMeetsOwnRequest : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    for (int i = 0; i < plane.sockets(); ++i) {
+      plane.apb(i, true, kRegPushCfg, 0x00802000);
+      plane.socket(i).snoopAfterWriteBack(true);
+    }
+    for (int n = 0; n < 4; ++n) {
+      // RdOwn sent as the push starts at the producer
+      uint64_t x = lineAddress(0, 0x6e00 + n, 0);
+      add([=](Plane& p) { access(p, 2, 0, OpKind::Write, x); });
+      add([=](Plane& p) { access(p, 1, 0, OpKind::Read, x); });
+      add([=](Plane& p) {
+        line_ = x;
+        phase_ = kWaitPushSnoop;
+        access(p, 2, 0, OpKind::Write, x);
+      });
+      pause(5000);
+
+      // WriteBack held at the consumer while the push arrives
+      uint64_t y = lineAddress(0, 0x6e10 + n, 0);
+      add([=](Plane& p) { access(p, 2, 0, OpKind::Write, y); });
+      add([=](Plane& p) { access(p, 1, 0, OpKind::Read, y); });
+      add([=](Plane& p) { access(p, 1, 0, OpKind::Write, y); });
+      add([=](Plane& p) {
+        line_ = y;
+        phase_ = kWaitOwnerSnoop;
+        p.socket(1).holdReady(kChMsnp, UINT64_MAX);
+        access(p, 2, 0, OpKind::Write, y);
+      });
+      pause(7000);
+      add([=](Plane& p) {
+        phase_ = kIdle;
+        p.socket(1).holdReady(kChMsnp, 0);
+        p.socket(1).holdReady(kChMrsp, 0);
+        access(p, 0, 0, OpKind::Read, x);
+        access(p, 0, 1, OpKind::Read, y);
+        access(p, 1, 0, OpKind::Read, y);
+      });
+    }
+  }
+  void react(Plane& plane) override {
+    Socket& consumer = plane.socket(1);
+    if (phase_ == kWaitPushSnoop) {
+      const Presented& snoop = plane.socket(2).presented(kChMsnp);
+      if (snoop.valid && snoop.line == line_ && snoop.op == kMsnpShared) {
+        access(plane, 1, 1, OpKind::Write, line_);
+        phase_ = kIdle;
+      }
+    } else if (phase_ == kWaitOwnerSnoop) {
+      const Presented& snoop = consumer.presented(kChMsnp);
+      if (snoop.valid && snoop.line == line_) {
+        access(plane, 1, 1, OpKind::Flush, line_);
+        phase_ = kWaitWriteBack;
+      }
+    } else if (phase_ == kWaitWriteBack && consumer.writeBackTaken(line_)) {
+      // The WriteBack stays outstanding until WB_DONE is accepted
+      consumer.holdReady(kChMrsp, UINT64_MAX);
+      consumer.holdReady(kChMsnp, 0);
+      phase_ = kIdle;
+    }
+  }
+  void finish(Plane& plane) override {
+    uint64_t met = plane.ref().pushCounts().mustDrop;
+    std::printf("R4: %llu pushes met the consumer's own RdOwn or WriteBack of the line\n", (unsigned long long)met);
+    if (!met) plane.errors().report(plane.cycle(), "R4: no push met an outstanding request of its consumer, case not reached");
+  }
+
+ private:
+  enum Phase { kIdle, kWaitPushSnoop, kWaitOwnerSnoop, kWaitWriteBack };
+  Phase phase_ = kIdle;
+  uint64_t line_ = 0;
 };
 
 // DR4: RdOwn from a third socket against a remote dirty owner; the home
@@ -1078,6 +1623,15 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "model-pipeline") return std::unique_ptr<Scenario>(new SetThrash(options));
   if (name == "r3") return std::unique_ptr<Scenario>(new RaceVictim(options));
   if (name == "regs") return std::unique_ptr<Scenario>(new Registers(options));
+  if (name == "push-read-race") return std::unique_ptr<Scenario>(new PushReadRace());
+  if (name == "push-reown") return std::unique_ptr<Scenario>(new ProducerReown());
+  if (name == "push-backinv") return std::unique_ptr<Scenario>(new ArmedBackInvalidation());
+  if (name == "push-full") return std::unique_ptr<Scenario>(new FullPushBuffer());
+  if (name == "dr8") return std::unique_ptr<Scenario>(new QuiesceArmed());
+  if (name == "dr12") return std::unique_ptr<Scenario>(new ThrottleShare(options));
+  if (name == "dr13") return std::unique_ptr<Scenario>(new IdleDrop());
+  if (name == "r2-push") return std::unique_ptr<Scenario>(new PushUpgradeCross());
+  if (name == "r4") return std::unique_ptr<Scenario>(new PushMeetsOwnRequest());
   *error = "unknown scenario '" + name + "'";
   return nullptr;
 }

@@ -25,6 +25,16 @@ struct RunOptions {
   double readyLow = 0.2;
   bool standIn = false;
   std::string regTable = "dv/tests/cases/reg_reset.txt";
+  int haloLines = 16;       // halo lines per neighbor per step, both halves
+  uint64_t barrier = 1200;  // cycles from the last halo write to the first read
+  bool againstNoPush = false;
+};
+
+// What a workload measured, for the comparison against a run without push
+struct RunFigures {
+  uint64_t steps = 0;
+  uint64_t haloReads = 0, haloHits = 0;
+  double haloLatency = 0;  // mean, cycles
 };
 
 class Scenario {
@@ -35,6 +45,7 @@ class Scenario {
   virtual void tick(Plane&) = 0;
   virtual bool done(Plane&) = 0;
   virtual void finish(Plane&) {}
+  virtual void figures(RunFigures&) const {}
 };
 
 std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* error);

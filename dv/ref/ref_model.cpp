@@ -15,6 +15,7 @@ void RefModel::planeReset(const std::function<uint64_t(uint64_t)>& memoryStamp) 
   lines_.clear();
   requests_.clear();
   consults_.clear();
+  pushed_.clear();
 }
 
 uint64_t RefModel::latest(uint64_t line) const {
@@ -84,6 +85,43 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
   requests_.erase(it);
   completions_[op & 7]++;
   unsigned long long addr = request.line;
+  lastHit_ = false;
+  bool remote = mapped(request.line) && homeOf(request.line) != socket;
+  if (remote && request.op != kSreqWriteBack && !request.sent && op != kReqError) {
+    // Nothing left for the home: only a RdShared may be served by the
+    // push buffer, and only from a copy that PushData brought
+    auto copy = pushed_.find({socket, request.line});
+    if (request.op != kSreqRdShared) {
+      errors_.report(cycle, "socket %d tag %d %s line 0x%09llx: completed with %s without a request to the home",
+                     socket, tag, sreqName(request.op), addr, mrspName(op));
+    } else if (copy == pushed_.end()) {
+      errors_.report(cycle,
+                     "socket %d tag %d RdShared line 0x%09llx: completed without a request to the home, "
+                     "and no pushed copy of the line is at the socket",
+                     socket, tag, addr);
+    } else {
+      if (op != kGrantS) {
+        errors_.report(cycle, "socket %d tag %d: push-buffer hit on line 0x%09llx granted %s, not GRANT_S",
+                       socket, tag, addr, mrspName(op));
+      }
+      if (hasData && dataGood && stamp != copy->second.stamp) {
+        errors_.report(cycle,
+                       "socket %d tag %d: push-buffer hit on line 0x%09llx returned version %016llx, "
+                       "the pushed copy is %016llx",
+                       socket, tag, addr, (unsigned long long)stamp, (unsigned long long)copy->second.stamp);
+      }
+      if (!copy->second.used) pushCounts_.firstHits++;
+      copy->second.used = true;
+      pushCounts_.hits++;
+      lastHit_ = true;
+    }
+  } else if (remote && request.pushRaced && request.op == kSreqRdShared && op == kGrantS) {
+    auto copy = pushed_.find({socket, request.line});
+    if (copy != pushed_.end() && !copy->second.used) {
+      copy->second.used = true;
+      pushCounts_.racedReads++;
+    }
+  }
 
   // Expected op
   int expected = predictRequest(socket, request.op, request.line);
@@ -93,7 +131,7 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
   } else {
     // Upgrade: a requester that still holds S may be answered without data.
     // One that lost its copy while the Upgrade travelled must get the data.
-    bool holds = state(socket, request.line) == SocketState::Shared;
+    bool holds = state(socket, request.line) == SocketState::Shared && !request.tookPush;
     opOk = op == kGrantM || (holds && op == kUpgradeDone);
     expected = holds ? kUpgradeDone : kGrantM;
   }
@@ -134,6 +172,163 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
     entry.holder[socket] = SocketState::Modified;
     entry.bridgeDirty = false;
   }
+}
+
+// The socket port has taken an s_req. An own RdOwn, WriteBack or Upgrade
+// takes a kept pushed copy out of the push buffer: the Upgrade takes its data
+// along when no other own request is on the line, the others drop it.
+void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
+  auto it = requests_.find({socket, tag});
+  if (it == requests_.end() || it->second.accepted) return;
+  Pending& request = it->second;
+  request.accepted = cycle;
+  if (request.op == kSreqRdShared) return;
+  auto copy = pushed_.find({socket, request.line});
+  if (copy == pushed_.end()) return;
+  if (!copy->second.acked) {
+    copy->second.dropOnAck = true;
+    return;
+  }
+  bool others = false;
+  for (const auto& entry : requests_) {
+    others = others || (entry.first.first == socket && entry.first.second != tag && entry.second.line == request.line);
+  }
+  if (request.op == kSreqUpgrade && !others) {
+    request.tookPush = true;
+    if (!copy->second.used) pushCounts_.upgradeTakes++;
+  } else if (!copy->second.used) {
+    pushCounts_.ownDrops++;
+  }
+  pushed_.erase(copy);
+}
+
+// A REQ flit that a socket's own bridge sent toward the line's home
+void RefModel::requestSentOnLink(uint64_t, int socket, int, uint64_t addr) {
+  for (auto& entry : requests_) {
+    Pending& request = entry.second;
+    if (entry.first.first != socket || request.line != addr || request.op == kSreqWriteBack) continue;
+    request.sent = true;
+  }
+}
+
+// PushData taken by the consumer's link: the copy must be the newest data,
+// shared, and must not meet the consumer's own RdOwn, Upgrade or WriteBack
+void RefModel::pushArrived(uint64_t cycle, int consumer, uint64_t addr, uint64_t stamp, bool dataGood) {
+  pushCounts_.arrived++;
+  if (!mapped(addr) || homeOf(addr) == consumer) {
+    errors_.report(cycle, "PushData of line 0x%09llx reached socket %d, which is its home or outside the plane",
+                   (unsigned long long)addr, consumer);
+    return;
+  }
+  if (!dataGood) {
+    errors_.report(cycle, "PushData of line 0x%09llx to socket %d: corrupt data", (unsigned long long)addr, consumer);
+  } else if (stamp != latest(addr)) {
+    errors_.report(cycle, "PushData of line 0x%09llx to socket %d: version %016llx, latest write is %016llx",
+                   (unsigned long long)addr, consumer, (unsigned long long)stamp,
+                   (unsigned long long)latest(addr));
+  }
+  const LineState& entry = line(addr);
+  for (int s = 0; s < sockets_; ++s) {
+    if (s != consumer && entry.holder[s] == SocketState::Modified) {
+      errors_.report(cycle, "PushData of line 0x%09llx reached socket %d while socket %d holds it in M",
+                     (unsigned long long)addr, consumer, s);
+    }
+  }
+  PushedCopy copy;
+  copy.stamp = stamp;
+  copy.arrived = cycle;
+  for (auto& request : requests_) {
+    Pending& pending = request.second;
+    if (request.first.first != consumer || pending.line != addr) continue;
+    // The margin covers the path from the socket port to the tracker
+    bool settled = pending.accepted && pending.accepted + 16 <= cycle;
+    if (pending.op == kSreqRdShared && pending.sent) {
+      pending.pushRaced = true;
+      copy.mustKeep = true;
+    }
+    if (settled && pending.op != kSreqRdShared) copy.mustDrop = true;
+    if (pending.accepted && pending.op != kSreqRdShared) copy.dropOnAck = true;
+  }
+  if (copy.mustDrop) copy.mustKeep = false;
+  if (copy.mustDrop) pushCounts_.mustDrop++;
+  pushed_[{consumer, addr}] = copy;
+}
+
+void RefModel::pushAcked(uint64_t cycle, int consumer, uint64_t addr, bool kept) {
+  auto it = pushed_.find({consumer, addr});
+  if (it == pushed_.end() || it->second.acked) {
+    errors_.report(cycle, "socket %d sent PushAck for line 0x%09llx with no PushData waiting for it", consumer,
+                   (unsigned long long)addr);
+    return;
+  }
+  if (kept && it->second.mustDrop) {
+    errors_.report(cycle,
+                   "socket %d kept the push of line 0x%09llx although its own RdOwn, Upgrade or WriteBack of the "
+                   "line was outstanding",
+                   consumer, (unsigned long long)addr);
+  }
+  if (!kept && it->second.mustKeep) {
+    errors_.report(cycle,
+                   "socket %d dropped the push of line 0x%09llx although its own RdShared of the line was waiting at "
+                   "the home",
+                   consumer, (unsigned long long)addr);
+  }
+  it->second.acked = true;
+  if (kept) {
+    pushCounts_.kept++;
+  } else {
+    pushCounts_.dropped++;
+  }
+  if (!kept || it->second.dropOnAck) pushed_.erase(it);
+}
+
+// SnpRsp or SnpRspData leaving a socket: the push flags must match what
+// the socket was pushed and what it read
+void RefModel::snoopAnsweredOnLink(uint64_t cycle, int socket, uint64_t addr, int flags) {
+  bool shared = flags & 1, used = flags & 2, pushedFlag = flags & 4;
+  auto it = pushed_.find({socket, addr});
+  if (pushedFlag && it == pushed_.end()) {
+    errors_.report(cycle, "socket %d answered a snoop of line 0x%09llx with PUSHED but holds no pushed copy",
+                   socket, (unsigned long long)addr);
+  }
+  if (pushedFlag && shared) {
+    errors_.report(cycle, "socket %d answered a snoop of line 0x%09llx with both PUSHED and SHARED", socket,
+                   (unsigned long long)addr);
+  }
+  if (used && !pushedFlag) {
+    errors_.report(cycle, "socket %d answered a snoop of line 0x%09llx with PUSH_USED but without PUSHED", socket,
+                   (unsigned long long)addr);
+  }
+  if (used && it != pushed_.end() && !it->second.used) {
+    errors_.report(cycle, "socket %d reported the pushed copy of line 0x%09llx used, but the socket never read it",
+                   socket, (unsigned long long)addr);
+  }
+  if (pushedFlag) {
+    if (used) {
+      pushCounts_.usedReports++;
+    } else {
+      pushCounts_.unusedReports++;
+    }
+  }
+  if (!shared && it != pushed_.end()) pushed_.erase(it);
+}
+
+bool RefModel::pushedCopy(int socket, uint64_t addr) const { return pushed_.count({socket, addr}) != 0; }
+
+// A socket became a writer of the line: nobody else may hold a pushed copy
+void RefModel::checkWriter(uint64_t cycle, int socket, uint64_t addr) const {
+  for (int s = 0; s < sockets_; ++s) {
+    if (s != socket && pushed_.count({s, addr})) {
+      errors_.report(cycle, "socket %d holds line 0x%09llx in M while socket %d holds a pushed copy", socket,
+                     (unsigned long long)addr, s);
+    }
+  }
+}
+
+uint64_t RefModel::unreadCopies() const {
+  uint64_t count = 0;
+  for (const auto& entry : pushed_) count += !entry.second.used;
+  return count;
 }
 
 void RefModel::consultIssued(uint64_t cycle, int socket, int tag, int op, uint64_t addr) {

@@ -45,6 +45,39 @@ class RefModel {
   // A shared copy left the socket without a message
   void silentDrop(int socket, uint64_t line);
 
+  // Push, as seen on the links: PushData arriving at a consumer, its PushAck,
+  // the consumer's snoop answers and the requests that left for the home
+  void requestAccepted(uint64_t cycle, int socket, int tag);
+  void requestSentOnLink(uint64_t cycle, int socket, int op, uint64_t line);
+  void pushArrived(uint64_t cycle, int consumer, uint64_t line, uint64_t stamp, bool dataGood);
+  void pushAcked(uint64_t cycle, int consumer, uint64_t line, bool kept);
+  void snoopAnsweredOnLink(uint64_t cycle, int socket, uint64_t line, int flags);
+  bool pushedCopy(int socket, uint64_t line) const;
+  void checkWriter(uint64_t cycle, int socket, uint64_t line) const;
+  bool lastCompletionWasHit() const { return lastHit_; }
+  template <class Visit>
+  void forEachLine(Visit visit) const {
+    for (const auto& entry : lines_) visit(entry.first);
+  }
+  template <class Visit>
+  void forEachPushedCopy(Visit visit) const {
+    for (const auto& entry : pushed_) visit(entry.first.first, entry.first.second);
+  }
+
+  struct PushCounts {
+    uint64_t arrived = 0;        // PushData taken by a consumer
+    uint64_t hits = 0;           // RdShared served from the push buffer
+    uint64_t firstHits = 0;      // the first of them for each pushed copy
+    uint64_t racedReads = 0;     // RdShared outstanding when its push arrived
+    uint64_t upgradeTakes = 0;   // Upgrades that took an unread pushed copy
+    uint64_t ownDrops = 0;       // unread copies dropped by an own RdOwn, WriteBack or Upgrade
+    uint64_t kept = 0, dropped = 0;
+    uint64_t usedReports = 0, unusedReports = 0;
+    uint64_t mustDrop = 0;       // pushes that met the consumer's own RdOwn, Upgrade or WriteBack
+  };
+  const PushCounts& pushCounts() const { return pushCounts_; }
+  uint64_t unreadCopies() const;
+
   int outstanding() const { return static_cast<int>(requests_.size() + consults_.size()); }
   uint64_t completions(int op) const { return completions_[op & 7]; }
 
@@ -53,6 +86,19 @@ class RefModel {
     int op;
     uint64_t line;
     uint64_t issued;
+    uint64_t accepted = 0;
+    bool sent = false;
+    bool pushRaced = false;
+    bool tookPush = false;
+  };
+  struct PushedCopy {
+    uint64_t stamp = 0;
+    uint64_t arrived = 0;
+    bool acked = false;
+    bool used = false;
+    bool mustDrop = false;
+    bool mustKeep = false;
+    bool dropOnAck = false;
   };
   struct LineState {
     SocketState holder[kMaxSockets] = {};
@@ -72,6 +118,9 @@ class RefModel {
   std::map<std::pair<int, int>, Pending> requests_;
   std::map<std::pair<int, int>, Pending> consults_;
   uint64_t completions_[8] = {};
+  std::map<std::pair<int, uint64_t>, PushedCopy> pushed_;  // (consumer, line)
+  PushCounts pushCounts_;
+  bool lastHit_ = false;
 };
 
 }  // namespace glc

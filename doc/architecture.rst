@@ -161,10 +161,10 @@ entry, so its line is matched against the RT entries one cycle after arrival.
 Allocation is held in that cycle so that the match sees every entry. The
 outcome is one of three:
 
-* Kept, when no RT entry has the line. The line takes the slot that already
-  holds its address, else a free slot, else a line that the socket has read,
-  else any unpinned line. A replaced line that was never read counts as
-  unread. PushAck with ``KEPT`` goes into a four-place queue.
+* Kept, when no RT entry has the line. The slot is chosen among the unpinned
+  ones in the order that the specification gives, by priority encoders over
+  the valid and used bits. PushAck with ``KEPT`` goes into a four-place
+  queue.
 * Served, when the line's first entry is the RT's own RdShared that has not
   been granted yet (SEND, SENT or RETRY) and every other entry on the line is
   a queued RdShared. The data goes into that entry's line buffer slot and is
@@ -187,14 +187,10 @@ hold it, and a read one goes to the socket on ``m_snp`` as usual. A SnpShared
 leaves the slot and answers with ``SHARED``, again without ``m_snp`` if the
 line was never read.
 
-The RT counts two push events for the registers. ``ev_push_used`` is one
-pulse for a slot read for the first time (a read hit or an Upgrade that
-takes it) and for a served push. ``ev_push_unread`` is one pulse for every
-pushed line that leaves the RT without being read: replaced, invalidated by a
-snoop, invalidated by an own RdOwn, Upgrade behind another entry or
-WriteBack, or dropped on arrival. Two events in one cycle are both counted,
-one a cycle later. Summed over a plane, pushes issued equal used plus unread
-plus the unread lines still in push buffers.
+The RT drives ``ev_push_used`` and ``ev_push_unread`` toward the registers,
+one pulse per counted push as the specification defines them. Up to three
+events can fall in one cycle (a push decided, a snoop and a request), so
+each kind is queued in a small counter and pulsed out one a cycle.
 
 Home tracker
 ------------

@@ -453,6 +453,14 @@ Anything else, for example an own          Dropped, PushAck without ``KEPT``
 ``WRITE_BACK``
 =========================================  ===================================
 
+An own request counts on its line from the requester tracker's allocation
+of it until the socket has accepted its completion and data beats. The
+allocation follows the ``s_req`` transfer by one cycle at the earliest, and
+later when requests ahead of it are still waiting or, for a WriteBack, until
+both ``WB`` beats are in. A push decided before the allocation meets the line
+as if the request had not been made. A WriteBack still counts after the
+home's WbAck, until the socket accepts ``WB_DONE``.
+
 A push is also dropped when every buffer slot holds a line that a socket
 read is still taking. A kept push takes the slot that holds its own line if
 there is one, else a free slot, else a slot whose line the socket has
@@ -529,9 +537,11 @@ Retry and CreditGrant
    with a count above zero, sends that source CreditGrant and lowers its
    count. Each CreditGrant makes the requester resend its oldest retried
    request, which then allocates. The socket sees only a longer wait.
-   Consults are never retried. They are held back on ``s_snp`` instead, and
-   the home socket's own reserve serves only its consults, so it is never
-   handed out with CreditGrant. A consult that finds no room takes part in
+   A request never gets Retry while an entry is held for its source. In the
+   cycle or two in which a held entry is not yet offered to the allocation
+   stage, the request waits at the home instead. Consults are never retried.
+   They are held back on ``s_snp`` instead, and the home socket's own reserve
+   serves only its consults, so it is never handed out with CreditGrant. A consult that finds no room takes part in
    the round-robin of freed entries as the home socket's turn, and the entry
    is held for it without a message.
 

@@ -259,6 +259,84 @@ An entry older than the tracker timeout is logged and raises the interrupt,
 but it is not freed, because freeing it could hand out a line that is still
 in use.
 
+Pushes
+~~~~~~
+
+A push from the push engine is allocated like a consult. It shares the
+consult input of the allocation stage, and the two take turns when both
+wait, which keeps the input choice three wide. A push uses only the push
+reserve, never the shared pool, and ``push_ht_req_ready`` is high only in the
+cycle in which the push is allocated, so a push is never refused. The entry
+keeps the consumer as its socket and the producer in the low bits of its tag
+field, since PushData carries the entry itself in ``TAG``.
+
+The push then joins its line's queue. At the head it issues a Push lookup,
+which is the re-read of the directory. If the directory cancels it, the entry
+ends at once and reports LATE or CANCELLED. Otherwise it is served like a
+RdShared whose requester is the consumer:
+
+* A remote producer owns the line. The HT sends it SnpShared, writes its
+  data to memory with ``m_req WR`` if it answers with SnpRspData, and sends
+  that data in PushData. A producer that answers without data means a memory
+  read.
+* The home socket is the producer. The HT reads the line with ``m_req
+  RD_SHARED``, so the on-die home downgrades its local owner and returns the
+  data, and sends it in PushData.
+
+PushData goes to the consumer with the entry in ``TAG`` and the plain line
+address. When it leaves the tracker, the HT reports ISSUED and pulses
+``ev_push_issued``. The lookup has already added the consumer to the vector,
+so the entry only holds the line until PushAck. With ``KEPT`` the push is
+done. Without it the entry issues a directory ``UPDATE CLEAR`` of the
+consumer's bit and then ``CONF_DOWN``, reports DROPPED, and frees only after
+both have issued. The same-set stall orders the next lookup of the line after
+them.
+
+A request of the consumer (RdShared, RdOwn, Upgrade or WriteBack) that joins
+the line's queue while the push has not yet loaded its lookup marks the push
+late. The allocation stage registers its line compare against every entry
+with the decision, and the push entry checks the requester against its
+consumer a cycle later. The mark travels with the lookup (``ht_dir_req_late``)
+and makes the directory cancel the push, which then reports LATE. A request
+that joins after the lookup was loaded waits behind the push and is served
+after PushAck. The consumer serves its socket from the push and later
+acknowledges its own DataS, as the specification describes for a push
+against a demand read.
+
+A snoop answer to a SnpInv that carries ``PUSHED`` reports USED or UNUSED for
+the answering socket, and the entry that sent the SnpInv issues ``CONF_UP`` or
+``CONF_DOWN`` on its line as an UPDATE of its own before it frees. An entry
+keeps one pending update of each kind, so two answers of the same kind in one
+transaction move the confidence once. ``PUSHED`` in an answer to SnpShared is
+ignored.
+
+Reports come from four places: PushData leaving the HT, the directory's
+cancel, the RSP channel (PushAck and SnpRsp) and the DAT channel
+(SnpRspData). Each is registered into its own two-entry queue, and one report
+a cycle leaves by round robin on ``ht_push_rpt_*``. A bound checker asserts
+that no queue overflows.
+
+``ht_push_kill_*`` is raised for two reasons. The first is a back-invalidation:
+the directory's victim output with holders starts one, and the victim line is
+killed from it. The second is an ownership grant (RdOwn, Upgrade or
+ConsultOwn) whose lookup wrote the line without arming it, which the
+directory reports on ``dir_ht_disarm_*`` in the same D3 cycle as its
+response. We kill from the directory outputs rather than from the HT's own
+decisions because both are already registered there and carry the address.
+One lookup can produce both (an allocating grant that replaced a victim), so
+the two kinds are queued apart and merged one a cycle like the reports. A
+push that was already taken when its line is back-invalidated is cancelled at
+its re-read. If it was allocated before the back-invalidation, the
+back-invalidation is placed in front of it as described in "Directory
+pipeline", and its lookup then misses.
+
+Two cases from the specification come out of the per-line queue. A producer
+that asks for the line again (RdOwn or Upgrade) while its SnpShared or
+memory read for the push is in flight queues behind the push. An Upgrade then
+finds the producer in the vector as a sharer and gets CompUpgrade, or DataM
+if its copy was invalidated meanwhile. A consumer whose RdShared reaches the
+home after PushData queues behind the push and gets DataS after PushAck.
+
 Directory
 ---------
 
@@ -318,7 +396,8 @@ set is locked, the lookup returns ``wait`` and the HT issues it again later.
 A victim with holders starts a back-invalidation from the eviction reserve.
 The new line takes the way at once, and the victim's address stays locked
 by the back-invalidation entry until its snoops and any memory write are
-done. A victim armed in the push engine will be disarmed.
+done. The HT disarms the victim line in the push engine when the
+back-invalidation starts (see "Pushes" above).
 
 Push engine
 -----------
@@ -1039,6 +1118,8 @@ Signal                         Dir   Meaning
                                      clear for ``CLEAR``)
 ``ht_dir_req_writer``          in    Producer of a push, else unused
 ``ht_dir_req_entry``           in    HT entry, returned with the response
+``ht_dir_req_late``            in    Push whose consumer is queued on the
+                                     line, to be cancelled as late
 ``dir_ht_lock_valid/set``      out   D1 set index for the lock compare
 ``ht_dir_lock_mask``           in    ``W`` bits, combinational in the same
                                      cycle
@@ -1050,10 +1131,16 @@ Signal                         Dir   Meaning
 ``dir_ht_rsp_owned/vec``       out   State before the operation (zero on a
                                      miss)
 ``dir_ht_rsp_cancel``          out   Push that must not go ahead
+``dir_ht_rsp_late``            out   With ``cancel``: the consumer holds the
+                                     line or is queued on it
+``dir_ht_rsp_sock``            out   Requester of the operation (the
+                                     consumer of a push)
 ``dir_ht_rsp_victim_*``        out   ``valid``, ``addr``, ``owned`` and
                                      ``vec`` of a replaced way with holders
 ``dir_push_arm_*``             out   ``valid``, ``addr``, ``writer``,
                                      ``reader`` in D3, no handshake
+``dir_ht_disarm_valid/addr``   out   D3 of an ownership grant that wrote the
+                                     line without arming it
 =============================  ====  =========================================
 
 A way whose ``owned`` bit is set with an empty vector is invalid, because an
@@ -1078,10 +1165,12 @@ RdOwn, Upgrade       Owned by ``R`` alone
 WriteBack            Emptied when ``R`` is the owner, else unchanged (stale)
 ConsultShared        ``owned`` cleared
 ConsultOwn           Emptied
-Push                 The consumer and a remote producer as sharers, when the
-                     producer still owns the line (a remote producer as the
-                     only holder, or the own socket as last writer with no
-                     remote owner) and the consumer holds no copy; otherwise
+Push                 The consumer added and ``owned`` cleared, so a remote
+                     producer stays as a sharer, when the producer still
+                     owns the line (a remote producer as the only holder, or
+                     the own socket as last writer with no remote owner),
+                     the consumer holds no copy, is not queued on the line
+                     (``late`` low) and is not the own socket; otherwise
                      unchanged and ``cancel`` is set
 ===================  ==========================================================
 
@@ -1092,8 +1181,17 @@ reader. An ownership grant (RdOwn, Upgrade or ConsultOwn, the last with the
 own socket as writer) to a socket other than the last writer lowers
 confidence and records the new writer. The arm output fires on an ownership
 grant when the written confidence is at or above ``cfg_push_thresh`` and the
-last reader differs from the writer. A newly allocated entry starts with the
-requester as both writer and reader and confidence 0, so it cannot arm.
+last reader differs from the writer and from the own socket. A newly
+allocated entry starts with the requester as both writer and reader and
+confidence 0, so it cannot arm. An entry allocated by a ConsultOwn names the
+own socket as last reader, and the own socket is never pushed to, which is
+why the arm also checks the reader against it. Every other ownership grant
+that writes the line raises ``dir_ht_disarm_valid`` instead.
+
+A cancelled push has ``late`` set when the consumer is in the vector or the
+HT marked it queued, and then the HT reports LATE, otherwise CANCELLED. A push
+that misses is cancelled too. LATE wins when both causes hold, because the
+consumer already has or is about to get the line.
 
 The victim of an allocation is the first way with an empty vector and no
 lock, else the first unlocked way at or after the position given by the low

@@ -22,6 +22,7 @@ module glc_dir (
     input [`GLC_SOCK_W-1:0] ht_dir_req_sock,
     input [`GLC_SOCK_W-1:0] ht_dir_req_writer,
     input [`GLC_HT_IDX_W-1:0] ht_dir_req_entry,
+    input ht_dir_req_late,
 
     output dir_ht_lock_valid,
     output [`GLC_DIR_SET_W-1:0] dir_ht_lock_set,
@@ -35,6 +36,8 @@ module glc_dir (
     output dir_ht_rsp_owned,
     output [`GLC_NSOCK-1:0] dir_ht_rsp_vec,
     output dir_ht_rsp_cancel,
+    output dir_ht_rsp_late,
+    output [`GLC_SOCK_W-1:0] dir_ht_rsp_sock,
     output dir_ht_rsp_victim_valid,
     output [`GLC_LADDR_W-1:0] dir_ht_rsp_victim_addr,
     output dir_ht_rsp_victim_owned,
@@ -45,6 +48,8 @@ module glc_dir (
     output [`GLC_LADDR_W-1:0] dir_push_arm_addr,
     output [`GLC_SOCK_W-1:0] dir_push_arm_writer,
     output [`GLC_SOCK_W-1:0] dir_push_arm_reader,
+    output dir_ht_disarm_valid,
+    output [`GLC_LADDR_W-1:0] dir_ht_disarm_addr,
 
     output dir_idle
 );
@@ -79,6 +84,7 @@ module glc_dir (
   reg [SOCK_W-1:0] d1_sock_reg;
   reg [SOCK_W-1:0] d1_writer_reg;
   reg [IDX_W-1:0] d1_entry_reg;
+  reg d1_late_reg;
 
   reg d2_valid_reg;
   reg d2_op_reg;
@@ -87,6 +93,7 @@ module glc_dir (
   reg [SOCK_W-1:0] d2_sock_reg;
   reg [SOCK_W-1:0] d2_writer_reg;
   reg [IDX_W-1:0] d2_entry_reg;
+  reg d2_late_reg;
   reg [WAYS-1:0] d2_lock_reg;
   reg [WAYS*BANKS-1:0] d2_bank_sel_reg;
 
@@ -100,6 +107,9 @@ module glc_dir (
   reg d3_owned_reg;
   reg [NSOCK-1:0] d3_vec_reg;
   reg d3_cancel_reg;
+  reg d3_late_reg;
+  reg [SOCK_W-1:0] d3_sock_reg;
+  reg d3_disarm_reg;
   reg d3_victim_valid_reg;
   reg [LADDR_W-1:0] d3_victim_addr_reg;
   reg d3_victim_owned_reg;
@@ -340,11 +350,13 @@ module glc_dir (
   wire [CONF_W-1:0] conf_inc = (cur_conf == CONF_MAX) ? cur_conf : cur_conf + 1'b1;
   wire [CONF_W-1:0] conf_dec = (cur_conf == {CONF_W{1'b0}}) ? cur_conf : cur_conf - 1'b1;
 
-  // Push goes ahead only while the writer still owns the line and the reader holds no copy
+  // Push goes ahead only while the writer still owns the line and the reader
+  // neither holds a copy nor is queued on the line (the late bit from the HT)
   wire push_writer_local = d2_writer_reg == strap_socket_id;
   wire push_writer_holds = push_writer_local ? (!cur_owned && cur_writer == d2_writer_reg) :
       (cur_owned && cur_vec == writer_bit && cur_writer == d2_writer_reg);
-  wire push_ok = hit && push_writer_holds && !cur_vec[d2_sock_reg];
+  wire push_late = d2_late_reg || cur_vec[d2_sock_reg];
+  wire push_ok = hit && push_writer_holds && !push_late && d2_sock_reg != strap_socket_id;
   wire write_back_ok = cur_owned && cur_vec == sock_bit;
 
   // Final state and training
@@ -393,7 +405,7 @@ module glc_dir (
     end
 
     if (kind_push && push_ok) begin
-      new_vec   = (push_writer_local ? {NSOCK{1'b0}} : writer_bit) | sock_bit;
+      new_vec   = cur_vec | sock_bit;
       new_owned = 1'b0;
     end
 
@@ -431,8 +443,11 @@ module glc_dir (
     end
   endgenerate
 
+  // A consult's allocation leaves the home socket as last reader, and the
+  // home socket is never pushed to
   wire arm = grants_ownership && writes_entry && new_conf >= cfg_push_thresh &&
-      new_reader != new_writer;
+      new_reader != new_writer && new_reader != strap_socket_id;
+  wire disarm = grants_ownership && writes_entry && !arm;
 
   // Stage advance
   always @(posedge clk) begin
@@ -441,6 +456,7 @@ module glc_dir (
       d2_valid_reg <= 1'b0;
       d3_valid_reg <= 1'b0;
       d3_arm_reg <= 1'b0;
+      d3_disarm_reg <= 1'b0;
       sweep_reg <= 1'b1;
       sweep_row_reg <= {ROW_ADDR_W{1'b0}};
       lfsr_reg <= {{(LFSR_W - 1) {1'b0}}, 1'b1};
@@ -449,6 +465,7 @@ module glc_dir (
       d2_valid_reg <= d1_valid_reg;
       d3_valid_reg <= d2_valid_reg;
       d3_arm_reg <= d2_valid_reg && arm;
+      d3_disarm_reg <= d2_valid_reg && disarm;
       lfsr_reg <= {lfsr_reg[LFSR_W-2:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]};
       if (sweep_reg) begin
         sweep_row_reg <= sweep_row_reg + 1'b1;
@@ -466,6 +483,7 @@ module glc_dir (
       d1_sock_reg <= ht_dir_req_sock;
       d1_writer_reg <= ht_dir_req_writer;
       d1_entry_reg <= ht_dir_req_entry;
+      d1_late_reg <= ht_dir_req_late;
     end
 
     if (d1_valid_reg) begin
@@ -475,6 +493,7 @@ module glc_dir (
       d2_sock_reg <= d1_sock_reg;
       d2_writer_reg <= d1_writer_reg;
       d2_entry_reg <= d1_entry_reg;
+      d2_late_reg <= d1_late_reg;
       d2_lock_reg <= ht_dir_lock_mask;
       d2_bank_sel_reg <= {WAYS{d1_bank_onehot}};
     end
@@ -489,6 +508,8 @@ module glc_dir (
       d3_owned_reg <= cur_owned;
       d3_vec_reg <= cur_vec;
       d3_cancel_reg <= kind_push && !push_ok;
+      d3_late_reg <= push_late;
+      d3_sock_reg <= d2_sock_reg;
       d3_victim_valid_reg <= victim;
       d3_victim_addr_reg <= {victim_upper, victim_low};
       d3_victim_owned_reg <= old_owned;
@@ -511,6 +532,8 @@ module glc_dir (
   assign dir_ht_rsp_owned = d3_owned_reg;
   assign dir_ht_rsp_vec = d3_vec_reg;
   assign dir_ht_rsp_cancel = d3_cancel_reg;
+  assign dir_ht_rsp_late = d3_late_reg;
+  assign dir_ht_rsp_sock = d3_sock_reg;
   assign dir_ht_rsp_victim_valid = d3_valid_reg && d3_victim_valid_reg;
   assign dir_ht_rsp_victim_addr = d3_victim_addr_reg;
   assign dir_ht_rsp_victim_owned = d3_victim_owned_reg;
@@ -520,6 +543,8 @@ module glc_dir (
   assign dir_push_arm_addr = d3_arm_addr_reg;
   assign dir_push_arm_writer = d3_arm_writer_reg;
   assign dir_push_arm_reader = d3_arm_reader_reg;
+  assign dir_ht_disarm_valid = d3_disarm_reg;
+  assign dir_ht_disarm_addr = d3_arm_addr_reg;
 
   assign dir_idle = !sweep_reg && !d1_valid_reg && !d2_valid_reg && !d3_valid_reg;
 

@@ -116,6 +116,7 @@ module glc_ht (
     output [`GLC_SOCK_W-1:0] ht_dir_req_sock,
     output [`GLC_SOCK_W-1:0] ht_dir_req_writer,
     output [`GLC_HT_IDX_W-1:0] ht_dir_req_entry,
+    output ht_dir_req_late,
     input dir_ht_lock_valid,
     input [`GLC_DIR_SET_W-1:0] dir_ht_lock_set,
     output [`GLC_DIR_WAYS-1:0] ht_dir_lock_mask,
@@ -127,10 +128,25 @@ module glc_ht (
     input dir_ht_rsp_owned,
     input [`GLC_NSOCK-1:0] dir_ht_rsp_vec,
     input dir_ht_rsp_cancel,
+    input dir_ht_rsp_late,
+    input [`GLC_SOCK_W-1:0] dir_ht_rsp_sock,
     input dir_ht_rsp_victim_valid,
     input [`GLC_LADDR_W-1:0] dir_ht_rsp_victim_addr,
     input dir_ht_rsp_victim_owned,
     input [`GLC_NSOCK-1:0] dir_ht_rsp_victim_vec,
+    input dir_ht_disarm_valid,
+    input [`GLC_LADDR_W-1:0] dir_ht_disarm_addr,
+
+    input push_ht_req_valid,
+    output push_ht_req_ready,
+    input [`GLC_LADDR_W-1:0] push_ht_req_addr,
+    input [`GLC_SOCK_W-1:0] push_ht_req_writer,
+    input [`GLC_SOCK_W-1:0] push_ht_req_reader,
+    output ht_push_rpt_valid,
+    output [`GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind,
+    output [`GLC_SOCK_W-1:0] ht_push_rpt_reader,
+    output ht_push_kill_valid,
+    output [`GLC_LADDR_W-1:0] ht_push_kill_addr,
 
     input [ 3:0] cfg_ht_rsv_sock,
     input [ 3:0] cfg_ht_rsv_push,
@@ -140,6 +156,7 @@ module glc_ht (
 
     output ev_ht_retry,
     output ev_ht_remote_read,
+    output ev_push_issued,
     output ht_err_valid,
     output [3:0] ht_err_code,
     output [`GLC_LADDR_W-1:0] ht_err_addr,
@@ -173,6 +190,7 @@ module glc_ht (
   wire [N-1:0] e_way_valid;
   wire [N*WAY_W-1:0] e_way;
   wire [N-1:0] e_want_look;
+  wire [N-1:0] e_push_late;
   wire [N-1:0] e_want_upd;
   wire [N*KIND_W-1:0] e_upd_kind;
   wire [N-1:0] e_want_snp;
@@ -182,6 +200,7 @@ module glc_ht (
   wire [N*`GLC_MREQ_OP_W-1:0] e_mreq_op;
   wire [N-1:0] e_want_dat;
   wire [N-1:0] e_dat_exclusive;
+  wire [N-1:0] e_dat_push;
   wire [N-1:0] e_want_rsp;
   wire [N-1:0] e_rsp_upgrade;
   wire [N-1:0] e_want_con;
@@ -230,6 +249,8 @@ module glc_ht (
   wire apply_shared;
   wire apply_victim;
   wire [N-1:0] apply_onehot;
+  wire [N-1:0] apply_match;
+  wire apply_remote;
   wire [N-1:0] head_match;
   wire victim_first;
   wire alloc_head;
@@ -321,6 +342,11 @@ module glc_ht (
       .msg_ht_dat_op(msg_ht_dat_op),
       .msg_ht_dat_tag(msg_ht_dat_tag),
       .msg_ht_dat_addr(msg_ht_dat_addr),
+      .push_ht_req_valid(push_ht_req_valid),
+      .push_ht_req_ready(push_ht_req_ready),
+      .push_ht_req_addr(push_ht_req_addr),
+      .push_ht_req_writer(push_ht_req_writer),
+      .push_ht_req_reader(push_ht_req_reader),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr(dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
@@ -376,6 +402,8 @@ module glc_ht (
       .apply_shared(apply_shared),
       .apply_victim(apply_victim),
       .apply_onehot(apply_onehot),
+      .apply_match(apply_match),
+      .apply_remote(apply_remote),
       .head_match(head_match),
       .victim_first(victim_first),
       .alloc_head(alloc_head),
@@ -435,7 +463,6 @@ module glc_ht (
   glc_ht_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .strap_socket_id(home_sock_reg),
       .e_valid(e_valid),
       .e_head(e_head),
       .e_kind(e_kind),
@@ -445,6 +472,7 @@ module glc_ht (
       .e_way_valid(e_way_valid),
       .e_way(e_way),
       .e_want_look(e_want_look),
+      .e_push_late(e_push_late),
       .e_want_upd(e_want_upd),
       .e_upd_kind(e_upd_kind),
       .e_want_snp(e_want_snp),
@@ -477,6 +505,7 @@ module glc_ht (
       .ht_dir_req_sock(ht_dir_req_sock),
       .ht_dir_req_writer(ht_dir_req_writer),
       .ht_dir_req_entry(ht_dir_req_entry),
+      .ht_dir_req_late(ht_dir_req_late),
       .dir_ht_lock_valid(dir_ht_lock_valid),
       .dir_ht_lock_set(dir_ht_lock_set),
       .ht_dir_lock_mask(ht_dir_lock_mask),
@@ -527,6 +556,7 @@ module glc_ht (
       .e_addr(e_addr),
       .e_want_dat(e_want_dat),
       .e_dat_exclusive(e_dat_exclusive),
+      .e_dat_push(e_dat_push),
       .e_want_spdat(e_want_spdat),
       .e_spdat_consult(e_spdat_consult),
       .e_snp_wait(e_snp_wait),
@@ -672,19 +702,29 @@ module glc_ht (
           .promote_way_valid(promote_way_valid),
           .promote_way(promote_way),
           .demote(apply_valid && apply_victim_first && apply_front == ID),
+          .queued_mark(apply_valid && apply_remote && apply_match[entry]),
+          .queued_sock(apply_sock),
           .look_issue(dir_fire && dir_lookup && dir_entry == ID),
           .upd_issue(dir_fire && !dir_lookup && dir_entry == ID),
+          .upd_issue_kind(ht_dir_req_kind),
           .dir_rsp(dir_ht_rsp_valid && dir_ht_rsp_entry == ID),
           .dir_rsp_wait(dir_ht_rsp_wait),
           .dir_rsp_hit(dir_ht_rsp_hit),
           .dir_rsp_way(dir_ht_rsp_way),
           .dir_rsp_owned(dir_ht_rsp_owned),
           .dir_rsp_vec(dir_ht_rsp_vec),
+          .dir_rsp_cancel(dir_ht_rsp_cancel),
           .snp_sent(snp_sent[entry]),
           .snp_sent_mask(snp_sent_mask),
           .snp_rsp_mask(snp_rsp_mask),
           .snp_rsp_data(dat_here),
-          .push_used(snp_rsp_take && rsp_here && msg_ht_rsp_flags[`GLC_FLAG_PUSH_USED]),
+          .pushed({
+            dat_here && msg_ht_dat_flags[`GLC_FLAG_PUSHED],
+            snp_rsp_take && rsp_here && msg_ht_rsp_flags[`GLC_FLAG_PUSHED]
+          }),
+          .pushed_used({
+            msg_ht_dat_flags[`GLC_FLAG_PUSH_USED], msg_ht_rsp_flags[`GLC_FLAG_PUSH_USED]
+          }),
           .msg_data_written(msg_wr_done && msg_wr_done_entry == ID),
           .mem_data_written(lane_wr_done[0] && lane_wr_done_entry[0+:IDX_W] == ID ||
                             lane_wr_done[1] && lane_wr_done_entry[IDX_W+:IDX_W] == ID),
@@ -713,6 +753,7 @@ module glc_ht (
           .way_valid(e_way_valid[entry]),
           .way(e_way[entry*WAY_W+:WAY_W]),
           .want_look(e_want_look[entry]),
+          .push_late(e_push_late[entry]),
           .want_upd(e_want_upd[entry]),
           .upd_kind(e_upd_kind[entry*KIND_W+:KIND_W]),
           .want_snp(e_want_snp[entry]),
@@ -722,6 +763,7 @@ module glc_ht (
           .mreq_op(e_mreq_op[entry*`GLC_MREQ_OP_W+:`GLC_MREQ_OP_W]),
           .want_dat(e_want_dat[entry]),
           .dat_exclusive(e_dat_exclusive[entry]),
+          .dat_push(e_dat_push[entry]),
           .want_rsp(e_want_rsp[entry]),
           .rsp_upgrade(e_rsp_upgrade[entry]),
           .want_con(e_want_con[entry]),
@@ -739,7 +781,42 @@ module glc_ht (
     end
   endgenerate
 
+  // Push reports
+  wire rsp_pushed = snp_rsp_take && msg_ht_rsp_flags[`GLC_FLAG_PUSHED] && e_snp_inv[rsp_in_entry];
+  wire rsp_dropped = ack_take && msg_ht_rsp_op == `GLC_OP_PUSH_ACK &&
+      !msg_ht_rsp_flags[`GLC_FLAG_KEPT];
+  wire dat_pushed = snp_data_take && msg_ht_dat_flags[`GLC_FLAG_PUSHED] && e_snp_inv[dat_in_entry];
+  wire push_idle;
+
+  glc_ht_push u_push (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issued_valid(ht_msg_dat_valid && ht_msg_dat_ready && ht_msg_dat_op == `GLC_OP_PUSH_DATA),
+      .issued_reader(ht_msg_dat_dest),
+      .cancel_valid(dir_ht_rsp_valid && dir_ht_rsp_cancel),
+      .cancel_late(dir_ht_rsp_late),
+      .cancel_reader(dir_ht_rsp_sock),
+      .rsp_valid(rsp_pushed || rsp_dropped),
+      .rsp_kind(rsp_dropped ? `GLC_PUSH_RPT_DROPPED :
+                msg_ht_rsp_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),
+      .rsp_reader(msg_ht_rsp_src),
+      .dat_valid(dat_pushed),
+      .dat_kind(msg_ht_dat_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),
+      .dat_reader(msg_ht_dat_src),
+      .victim_valid(dir_ht_rsp_victim_valid),
+      .victim_addr(dir_ht_rsp_victim_addr),
+      .disarm_valid(dir_ht_disarm_valid),
+      .disarm_addr(dir_ht_disarm_addr),
+      .ht_push_rpt_valid(ht_push_rpt_valid),
+      .ht_push_rpt_kind(ht_push_rpt_kind),
+      .ht_push_rpt_reader(ht_push_rpt_reader),
+      .ht_push_kill_valid(ht_push_kill_valid),
+      .ht_push_kill_addr(ht_push_kill_addr),
+      .ev_push_issued(ev_push_issued),
+      .idle(push_idle)
+  );
+
   assign ht_idle = !(|e_valid) && !apply_valid && !free_valid && !victim_valid && sched_idle &&
-      data_idle;
+      data_idle && push_idle;
 
 endmodule

@@ -31,6 +31,12 @@ module glc_ht_alloc (
     input [`GLC_TAG_W-1:0] msg_ht_dat_tag,
     input [`GLC_LADDR_W-1:0] msg_ht_dat_addr,
 
+    input push_ht_req_valid,
+    output push_ht_req_ready,
+    input [`GLC_LADDR_W-1:0] push_ht_req_addr,
+    input [`GLC_SOCK_W-1:0] push_ht_req_writer,
+    input [`GLC_SOCK_W-1:0] push_ht_req_reader,
+
     input dir_ht_rsp_victim_valid,
     input [`GLC_LADDR_W-1:0] dir_ht_rsp_victim_addr,
     input dir_ht_rsp_victim_owned,
@@ -90,6 +96,8 @@ module glc_ht_alloc (
     output apply_shared,
     output apply_victim,
     output [`GLC_HT_ENTRIES-1:0] apply_onehot,
+    output [`GLC_HT_ENTRIES-1:0] apply_match,
+    output apply_remote,
 
     output [`GLC_HT_ENTRIES-1:0] head_match,
     output victim_first,
@@ -140,6 +148,8 @@ module glc_ht_alloc (
   reg [SRC_W-1:0] apply_src_reg;
   reg apply_shared_reg;
   reg apply_victim_reg;
+  reg [N-1:0] apply_match_reg;
+  reg apply_remote_reg;
 
   reg [N-1:0] pending_onehot_reg;
 
@@ -215,6 +225,9 @@ module glc_ht_alloc (
     end
   endgenerate
 
+  // Room flags padded to every source number
+  wire [(1<<SRC_W)-1:0] room = {{((1 << SRC_W) - `GLC_NSRC) {1'b0}}, reserve_room};
+
   // Candidates
   wire req_op_ok = msg_ht_req_op == `GLC_OP_RD_SHARED || msg_ht_req_op == `GLC_OP_RD_OWN ||
       msg_ht_req_op == `GLC_OP_UPGRADE;
@@ -225,10 +238,16 @@ module glc_ht_alloc (
   // up the REQ and DAT channels, which must keep draining. A consult's room
   // includes an entry held for the home socket.
   wire home_grant;
-  wire con_room = free_slot_valid && (reserve_room[{1'b0, strap_socket_id}] || can_share) ||
-      home_grant;
-  wire victim_room = free_slot_valid && (reserve_room[`GLC_SRC_EVICT] || can_share);
+  wire con_room = free_slot_valid && (room[{1'b0, strap_socket_id}] || can_share) || home_grant;
+  wire victim_room = free_slot_valid && (room[`GLC_SRC_EVICT] || can_share);
   assign sel_vic = victim_valid && victim_room;
+
+  // Pushes take only their own reserve. They share the consult input and
+  // alternate with consults, so that the input choice stays three wide.
+  wire con_cand = sp_ht_con_valid && con_room;
+  wire push_cand = push_ht_req_valid && free_slot_valid && room[`GLC_SRC_PUSH];
+  reg push_turn_reg;
+  wire pick_push = push_cand && (!con_cand || push_turn_reg);
 
   wire [2:0] input_grant;
 
@@ -237,15 +256,16 @@ module glc_ht_alloc (
   ) u_input_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req({sp_ht_con_valid && con_room, req_cand, wb_cand} & {3{!sel_vic}}),
+      .req({con_cand || push_cand, req_cand, wb_cand} & {3{!sel_vic}}),
       .advance(alloc_fire || retry_fire || error_fire),
       .grant(input_grant)
   );
 
   assign sel_wb = input_grant[0];
   wire sel_req = input_grant[1];
-  wire sel_con = input_grant[2];
-  assign sel_any = sel_vic || sel_wb || sel_req || sel_con;
+  wire sel_con = input_grant[2] && !pick_push;
+  wire sel_push = input_grant[2] && pick_push;
+  assign sel_any = sel_vic || sel_wb || sel_req || input_grant[2];
   wire sel_socket = sel_wb || sel_req;
   wire sel_holder = sel_socket || sel_con;
 
@@ -281,6 +301,13 @@ module glc_ht_alloc (
       addr = sp_ht_con_addr;
       src = {1'b0, strap_socket_id};
     end
+    if (sel_push) begin
+      kind = `GLC_DIR_KIND_PUSH;
+      sock_sel = push_ht_req_reader;
+      tag = {{(TAG_W - SOCK_W) {1'b0}}, push_ht_req_writer};
+      addr = push_ht_req_addr;
+      src = `GLC_SRC_PUSH;
+    end
   end
 
   assign sel_sock = sock_sel;
@@ -315,7 +342,7 @@ module glc_ht_alloc (
   end
 
   // Room
-  wire can_reserve = reserve_room[src];
+  wire can_reserve = room[src];
   assign use_grant = sel_holder && (grant_slot_valid[sock_sel] || grant_from_free ||
       grant_from_recent);
 
@@ -335,6 +362,28 @@ module glc_ht_alloc (
       home_held = home_held || granted[held_index] &&
           granted_sock[held_index*SOCK_W+:SOCK_W] == strap_socket_id;
     end
+  end
+
+  // A request never gets Retry while an entry is held for its socket. In the
+  // cycles in which the held entry is not offered yet (the picker of a
+  // granted entry reloads a cycle after a take) the request waits instead.
+  reg [NSOCK-1:0] held_sock_reg;
+  integer held_sock_index;
+  integer held_entry;
+  reg [NSOCK-1:0] held_sock;
+  always @(*) begin
+    for (held_sock_index = 0; held_sock_index < NSOCK; held_sock_index = held_sock_index + 1) begin
+      held_sock[held_sock_index] = 1'b0;
+      for (held_entry = 0; held_entry < N; held_entry = held_entry + 1) begin
+        held_sock[held_sock_index] = held_sock[held_sock_index] || granted[held_entry] &&
+            granted_sock[held_entry*SOCK_W+:SOCK_W] == held_sock_index[SOCK_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) held_sock_reg <= {NSOCK{1'b0}};
+    else held_sock_reg <= held_sock;
   end
 
   reg con_wait_reg;
@@ -360,7 +409,8 @@ module glc_ht_alloc (
   assign alloc_fire = sel_any && !misdirected && (use_grant || has_room) &&
       (!sel_wb || msg_wr_ready) && !free_line_wait;
   wire retry_ok = rsp_load_ok && !grant_use;
-  assign retry_fire = sel_socket && !misdirected && !use_grant && !has_room && retry_ok;
+  assign retry_fire = sel_socket && !misdirected && !use_grant && !has_room && retry_ok &&
+      !held_sock_reg[sock_sel];
   assign error_fire = misdirected && retry_ok;
 
   // Line match
@@ -392,6 +442,7 @@ module glc_ht_alloc (
   assign msg_ht_req_ready = sel_req && (alloc_fire || retry_fire || error_fire) ||
       msg_ht_req_valid && !req_op_ok;
   assign sp_ht_con_ready = sel_con && alloc_fire;
+  assign push_ht_req_ready = sel_push && alloc_fire;
   assign wb_taken = sel_wb && (alloc_fire || retry_fire || error_fire);
 
   // Registered outcome
@@ -405,9 +456,11 @@ module glc_ht_alloc (
     if (!rst_n) begin
       apply_valid_reg <= 1'b0;
       pending_onehot_reg <= {N{1'b0}};
+      push_turn_reg <= 1'b0;
     end else begin
       apply_valid_reg <= alloc_fire;
       pending_onehot_reg <= alloc_onehot & {N{alloc_fire}};
+      if (alloc_fire && input_grant[2]) push_turn_reg <= !pick_push;
     end
   end
 
@@ -429,6 +482,8 @@ module glc_ht_alloc (
       apply_src_reg <= src;
       apply_shared_reg <= take_shared;
       apply_victim_reg <= sel_vic;
+      apply_match_reg <= match | (pending_onehot_reg & {N{pending_match}});
+      apply_remote_reg <= sel_socket;
     end
   end
 
@@ -450,5 +505,7 @@ module glc_ht_alloc (
   assign apply_shared = apply_shared_reg;
   assign apply_victim = apply_victim_reg;
   assign apply_onehot = pending_onehot_reg;
+  assign apply_match = apply_match_reg;
+  assign apply_remote = apply_remote_reg;
 
 endmodule

@@ -14,6 +14,7 @@ module glc_ht_data (
     input [`GLC_HT_ENTRIES*`GLC_LADDR_W-1:0] e_addr,
     input [`GLC_HT_ENTRIES-1:0] e_want_dat,
     input [`GLC_HT_ENTRIES-1:0] e_dat_exclusive,
+    input [`GLC_HT_ENTRIES-1:0] e_dat_push,
     input [`GLC_HT_ENTRIES-1:0] e_want_spdat,
     input [`GLC_HT_ENTRIES-1:0] e_spdat_consult,
     input [`GLC_HT_ENTRIES*`GLC_NSOCK-1:0] e_snp_wait,
@@ -244,14 +245,19 @@ module glc_ht_data (
       .idle(lbuf_idle)
   );
 
-  // Grant data out
+  // Grant data out. PushData starts a transaction, so it carries the entry
+  // in its tag and a plain line address.
+  wire [LADDR_W-1:0] dat_pick_addr = e_addr[dat_pick*LADDR_W+:LADDR_W];
+  wire dat_pick_push = e_dat_push[dat_pick];
+
   always @(posedge clk) begin
     if (line_rd_grant) begin
       dat_hdr_reg <= {
         e_sock[dat_pick*SOCK_W+:SOCK_W],
-        e_dat_exclusive[dat_pick] ? `GLC_OP_DATA_M : `GLC_OP_DATA_S,
-        e_tag[dat_pick*TAG_W+:TAG_W],
-        with_aux(e_addr[dat_pick*LADDR_W+:LADDR_W], dat_pick)
+        dat_pick_push ? `GLC_OP_PUSH_DATA :
+            e_dat_exclusive[dat_pick] ? `GLC_OP_DATA_M : `GLC_OP_DATA_S,
+        dat_pick_push ? entry_tag(dat_pick) : e_tag[dat_pick*TAG_W+:TAG_W],
+        dat_pick_push ? dat_pick_addr : with_aux(dat_pick_addr, dat_pick)
       };
     end
   end
@@ -279,7 +285,7 @@ module glc_ht_data (
   assign ht_msg_dat_dest = dat_fifo_out[LINE_W+LADDR_W+TAG_W+`GLC_OP_W+:SOCK_W];
   assign ht_msg_dat_flags = {`GLC_FLAGS_W{1'b0}};
   assign dat_sent = dat_grant & {N{line_rd_grant}};
-  assign remote_read = line_rd_grant && !e_dat_exclusive[dat_pick];
+  assign remote_read = line_rd_grant && !e_dat_exclusive[dat_pick] && !dat_pick_push;
 
   // Beats out
   always @(posedge clk) begin

@@ -27,21 +27,26 @@ module glc_ht_entry (
     input promote_way_valid,
     input [`GLC_DIR_WAY_W-1:0] promote_way,
     input demote,
+    input queued_mark,
+    input [`GLC_SOCK_W-1:0] queued_sock,
 
     input look_issue,
     input upd_issue,
+    input [`GLC_DIR_KIND_W-1:0] upd_issue_kind,
     input dir_rsp,
     input dir_rsp_wait,
     input dir_rsp_hit,
     input [`GLC_DIR_WAY_W-1:0] dir_rsp_way,
     input dir_rsp_owned,
     input [`GLC_NSOCK-1:0] dir_rsp_vec,
+    input dir_rsp_cancel,
 
     input snp_sent,
     input [`GLC_NSOCK-1:0] snp_sent_mask,
     input [`GLC_NSOCK-1:0] snp_rsp_mask,
     input snp_rsp_data,
-    input push_used,
+    input [1:0] pushed,
+    input [1:0] pushed_used,
 
     input msg_data_written,
     input mem_data_written,
@@ -74,6 +79,7 @@ module glc_ht_entry (
     output [`GLC_DIR_WAY_W-1:0] way,
 
     output want_look,
+    output push_late,
     output want_upd,
     output [`GLC_DIR_KIND_W-1:0] upd_kind,
     output want_snp,
@@ -83,6 +89,7 @@ module glc_ht_entry (
     output [`GLC_MREQ_OP_W-1:0] mreq_op,
     output want_dat,
     output dat_exclusive,
+    output dat_push,
     output want_rsp,
     output rsp_upgrade,
     output want_con,
@@ -142,8 +149,10 @@ module glc_ht_entry (
   reg con_data_reg;
   reg con_wait_reg;
   reg ack_wait_reg;
-  reg upd_todo_reg;
-  reg [KIND_W-1:0] upd_kind_reg;
+  reg push_late_reg;
+  reg upd_clear_reg;
+  reg upd_up_reg;
+  reg upd_down_reg;
   reg [1:0] age_reg;
   reg err_done_reg;
 
@@ -155,6 +164,8 @@ module glc_ht_entry (
   wire is_consult_shared = kind_reg == `GLC_DIR_KIND_CONSULT_SHARED;
   wire is_consult_own = kind_reg == `GLC_DIR_KIND_CONSULT_OWN;
   wire is_back_inv = kind_reg == KIND_BACK_INV;
+  wire is_push = kind_reg == `GLC_DIR_KIND_PUSH;
+  wire reads_shared = is_rd_shared || is_push && !dir_rsp_cancel;
   wire allocating_kind = is_rd_shared || is_rd_own || is_upgrade || is_consult_own;
 
   // Directory decision
@@ -196,7 +207,10 @@ module glc_ht_entry (
       con_todo_reg <= 1'b0;
       con_wait_reg <= 1'b0;
       ack_wait_reg <= 1'b0;
-      upd_todo_reg <= 1'b0;
+      push_late_reg <= 1'b0;
+      upd_clear_reg <= 1'b0;
+      upd_up_reg <= 1'b0;
+      upd_down_reg <= 1'b0;
       age_reg <= 2'd0;
       err_done_reg <= 1'b0;
     end else if (alloc) begin
@@ -233,7 +247,10 @@ module glc_ht_entry (
       con_data_reg <= 1'b0;
       con_wait_reg <= 1'b0;
       ack_wait_reg <= 1'b0;
-      upd_todo_reg <= 1'b0;
+      push_late_reg <= 1'b0;
+      upd_clear_reg <= 1'b0;
+      upd_up_reg <= 1'b0;
+      upd_down_reg <= 1'b0;
       age_reg <= 2'd0;
       err_done_reg <= 1'b0;
     end else begin
@@ -257,14 +274,22 @@ module glc_ht_entry (
         look_todo_reg <= 1'b0;
         look_busy_reg <= 1'b1;
       end
-      if (upd_issue) upd_todo_reg <= 1'b0;
-      if (push_used) begin
-        upd_todo_reg <= 1'b1;
-        upd_kind_reg <= `GLC_DIR_UPD_CONF_UP;
+
+      // A request of the consumer that joins the line before the push looks
+      // up makes the push late
+      if (queued_mark && is_push && look_todo_reg && queued_sock == sock_reg) begin
+        push_late_reg <= 1'b1;
       end
-      if (ack && !ack_kept && kind_reg == `GLC_DIR_KIND_PUSH) begin
-        upd_todo_reg <= 1'b1;
-        upd_kind_reg <= `GLC_DIR_UPD_CLEAR;
+
+      // Directory updates after a push, each its own operation
+      if (upd_issue && upd_issue_kind == `GLC_DIR_UPD_CLEAR) upd_clear_reg <= 1'b0;
+      if (upd_issue && upd_issue_kind == `GLC_DIR_UPD_CONF_UP) upd_up_reg <= 1'b0;
+      if (upd_issue && upd_issue_kind == `GLC_DIR_UPD_CONF_DOWN) upd_down_reg <= 1'b0;
+      if (snp_inv_reg && |(pushed & pushed_used)) upd_up_reg <= 1'b1;
+      if (snp_inv_reg && |(pushed & ~pushed_used)) upd_down_reg <= 1'b1;
+      if (ack && !ack_kept && is_push) begin
+        upd_clear_reg <= 1'b1;
+        upd_down_reg  <= 1'b1;
       end
 
       if (dir_rsp && look_busy_reg) begin
@@ -275,7 +300,7 @@ module glc_ht_entry (
           way_valid_reg <= dir_rsp_hit || allocating_kind;
           way_reg <= dir_rsp_way;
 
-          if (is_rd_shared) begin
+          if (reads_shared) begin
             if (remote_owner) begin
               snp_todo_reg <= others;
               snp_inv_reg <= 1'b0;
@@ -340,7 +365,7 @@ module glc_ht_entry (
       // The outcome once every snoop has answered
       if (resolve) begin
         defer_reg <= 1'b0;
-        if (is_rd_shared) begin
+        if (is_rd_shared || is_push) begin
           mreq_todo_reg <= 1'b1;
           mreq_op_reg <= snp_data_reg ? `GLC_MREQ_WR : `GLC_MREQ_RD_SHARED;
           spdat_todo_reg <= snp_data_reg;
@@ -412,8 +437,11 @@ module glc_ht_entry (
   // Ready work
   wire live = valid_reg && head_reg;
   assign want_look = live && look_todo_reg;
-  assign want_upd = valid_reg && upd_todo_reg && !look_busy_reg;
-  assign upd_kind = upd_kind_reg;
+  wire upd_todo = upd_clear_reg || upd_up_reg || upd_down_reg;
+  assign want_upd = valid_reg && upd_todo && !look_busy_reg;
+  assign upd_kind = upd_clear_reg ? `GLC_DIR_UPD_CLEAR :
+      upd_down_reg ? `GLC_DIR_UPD_CONF_DOWN : `GLC_DIR_UPD_CONF_UP;
+  assign push_late = push_late_reg;
   assign want_snp = live && snp_todo_reg != {NSOCK{1'b0}};
   assign snp_todo = snp_todo_reg;
   assign snp_inv = snp_inv_reg;
@@ -422,6 +450,7 @@ module glc_ht_entry (
   assign want_dat = live && dat_todo_reg && snoops_done && !defer_reg && !read_pending &&
       data_valid_reg;
   assign dat_exclusive = dat_exclusive_reg;
+  assign dat_push = is_push;
   assign want_rsp = live && rsp_todo_reg && (!rsp_upgrade_reg || (snoops_done && !read_pending));
   assign rsp_upgrade = rsp_upgrade_reg;
   assign want_con = live && con_todo_reg;
@@ -449,7 +478,7 @@ module glc_ht_entry (
   assign done = live && !look_todo_reg && !look_busy_reg && snoops_done && !defer_reg &&
       !mreq_todo_reg && !mreq_acc_reg && !mreq_wait_reg && !mem_data_wait_reg &&
       !spdat_todo_reg && !spdat_wait_reg && !dat_todo_reg && !rsp_todo_reg && !con_todo_reg &&
-      !con_wait_reg && !ack_wait_reg && !upd_todo_reg && (!is_write_back || data_valid_reg);
+      !con_wait_reg && !ack_wait_reg && !upd_todo && (!is_write_back || data_valid_reg);
 
   assign err_todo = valid_reg && age_reg == 2'd2 && !err_done_reg;
 

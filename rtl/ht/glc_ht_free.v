@@ -120,7 +120,8 @@ module glc_ht_free (
 
   // A consult that has no room takes the home socket's turn. Its entry is
   // held for it like a granted one, without a message.
-  wire home_wait = con_wait && !reserve_room[home_src] && !can_share;
+  wire [(1<<SRC_W)-1:0] room = {{((1 << SRC_W) - `GLC_NSRC) {1'b0}}, reserve_room};
+  wire home_wait = con_wait && !room[home_src] && !can_share;
   wire home_pick = grant_sock == home_sock;
   assign free_fire = pick_valid && !free_block && (!grant_eligible || home_pick || rsp_load_ok);
   assign grant_use = free_fire && grant_eligible && !home_pick;

@@ -47,10 +47,13 @@ module glc_ht_pool (
   // Reserve size of a source
   function [3:0] reserve_of;
     input [`GLC_SRC_W-1:0] src;
+    input [3:0] rsv_sock;
+    input [3:0] rsv_push;
+    input [3:0] rsv_evict;
     begin
-      if (src == `GLC_SRC_PUSH) reserve_of = cfg_ht_rsv_push;
-      else if (src == `GLC_SRC_EVICT) reserve_of = cfg_ht_rsv_evict;
-      else reserve_of = cfg_ht_rsv_sock;
+      if (src == `GLC_SRC_PUSH) reserve_of = rsv_push;
+      else if (src == `GLC_SRC_EVICT) reserve_of = rsv_evict;
+      else reserve_of = rsv_sock;
     end
   endfunction
 
@@ -63,7 +66,9 @@ module glc_ht_pool (
   generate
     for (src = 0; src < NSRC; src = src + 1) begin : g_room
       localparam [`GLC_SRC_W-1:0] SRC_ID = src;
-      wire [CNT_W:0] limit = {{(CNT_W - 3) {1'b0}}, reserve_of(SRC_ID)};
+      wire [CNT_W:0] limit = {
+        {(CNT_W - 3) {1'b0}}, reserve_of(SRC_ID, cfg_ht_rsv_sock, cfg_ht_rsv_push, cfg_ht_rsv_evict)
+      };
       wire [CNT_W:0] count = {1'b0, used_reg[src]};
       wire take_here = take_valid && !take_shared && take_src == SRC_ID;
       wire release_here = release_valid && !release_shared && release_src == SRC_ID;

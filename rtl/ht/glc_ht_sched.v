@@ -9,7 +9,6 @@
 module glc_ht_sched (
     input clk,
     input rst_n,
-    input [`GLC_SOCK_W-1:0] strap_socket_id,
 
     input [`GLC_HT_ENTRIES-1:0] e_valid,
     input [`GLC_HT_ENTRIES-1:0] e_head,
@@ -20,6 +19,7 @@ module glc_ht_sched (
     input [`GLC_HT_ENTRIES-1:0] e_way_valid,
     input [`GLC_HT_ENTRIES*`GLC_DIR_WAY_W-1:0] e_way,
     input [`GLC_HT_ENTRIES-1:0] e_want_look,
+    input [`GLC_HT_ENTRIES-1:0] e_push_late,
     input [`GLC_HT_ENTRIES-1:0] e_want_upd,
     input [`GLC_HT_ENTRIES*`GLC_DIR_KIND_W-1:0] e_upd_kind,
     input [`GLC_HT_ENTRIES-1:0] e_want_snp,
@@ -55,6 +55,7 @@ module glc_ht_sched (
     output [`GLC_SOCK_W-1:0] ht_dir_req_sock,
     output [`GLC_SOCK_W-1:0] ht_dir_req_writer,
     output [`GLC_HT_IDX_W-1:0] ht_dir_req_entry,
+    output ht_dir_req_late,
     input dir_ht_lock_valid,
     input [`GLC_DIR_SET_W-1:0] dir_ht_lock_set,
     output [`GLC_DIR_WAYS-1:0] ht_dir_lock_mask,
@@ -142,6 +143,8 @@ module glc_ht_sched (
   reg [LADDR_W-1:0] dir_addr_reg;
   reg [SOCK_W-1:0] dir_sock_reg;
   reg [IDX_W-1:0] dir_entry_reg;
+  reg [SOCK_W-1:0] dir_writer_reg;
+  reg dir_late_reg;
 
   // A lookup waits while a victim is not yet in the tracker, so that no line
   // head can miss on a line whose holders are still to be invalidated
@@ -198,6 +201,9 @@ module glc_ht_sched (
       dir_addr_reg <= e_addr[dir_pick*LADDR_W+:LADDR_W];
       dir_sock_reg <= e_sock[dir_pick*SOCK_W+:SOCK_W];
       dir_entry_reg <= dir_pick;
+      // A push entry keeps its producer in the low bits of its tag field
+      dir_writer_reg <= e_tag[dir_pick*TAG_W+:SOCK_W];
+      dir_late_reg <= e_push_late[dir_pick];
     end
   end
 
@@ -206,7 +212,8 @@ module glc_ht_sched (
   assign ht_dir_req_kind = dir_kind_reg;
   assign ht_dir_req_addr = dir_addr_reg;
   assign ht_dir_req_sock = dir_sock_reg;
-  assign ht_dir_req_writer = strap_socket_id;
+  assign ht_dir_req_writer = dir_writer_reg;
+  assign ht_dir_req_late = dir_late_reg;
   assign ht_dir_req_entry = dir_entry_reg;
   assign dir_lookup = dir_op_reg == `GLC_DIR_OP_LOOKUP;
   assign dir_entry = dir_entry_reg;

@@ -7,4 +7,5 @@ rtl/ht/glc_ht_free.v
 rtl/ht/glc_ht_sched.v
 rtl/ht/glc_ht_data.v
 rtl/ht/glc_ht_inbound.v
+rtl/ht/glc_ht_push.v
 rtl/ht/glc_ht.v

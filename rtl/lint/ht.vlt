@@ -5,12 +5,9 @@ lint_off -rule DECLFILENAME -file "*rtl/sva/ht_*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'sp_ht_dat_done'[1]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'sp_ht_dat_done_tag'[15:8]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_data.v" -match "*'ht_sp_dat_ready'[1]*"
-// REQ and DAT messages to the home define no flags, and RSP flag bit 2 is not assigned
+// REQ messages to the home define no flags, and the home does not need SHARED in a snoop answer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'msg_ht_req_flags'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'msg_ht_dat_flags'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'msg_ht_rsp_flags'[2]*"
-// Push cancel is only meaningful once the push engine feeds the tracker
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'dir_ht_rsp_cancel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'msg_ht_dat_flags'[0]*"
 // Queue space is guaranteed by construction and checked by the bound checker, not used in logic
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_alloc.v" -match "*'victim_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_sched.v" -match "*'reply_count'*"
@@ -33,3 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'head_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'owed'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'used'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'shared_used'*"
+// Push report and disarm queues never fill, which the bound checker asserts
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'queue_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'queue_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'kill_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'kill_count'*"

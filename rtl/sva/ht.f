@@ -1,2 +1,3 @@
 rtl/sva/ht_entry_sva.sv
 rtl/sva/ht_track_sva.sv
+rtl/sva/ht_push_sva.sv

@@ -1,6 +1,7 @@
 // Home tracker entry checks
 
 `include "glc_defines.vh"
+`include "dir/glc_dir_defines.vh"
 
 module glc_ht_entry_sva (
     input clk,
@@ -12,7 +13,14 @@ module glc_ht_entry_sva (
     input rsp_sent,
     input alloc,
     input free,
-    input snoops_done
+    input snoops_done,
+    input is_push,
+    input ack,
+    input ack_kept,
+    input upd_issue,
+    input [`GLC_DIR_KIND_W-1:0] upd_issue_kind,
+    input dir_rsp,
+    input dir_rsp_cancel
 );
 
   // No consult result before the last snoop response
@@ -30,6 +38,42 @@ module glc_ht_entry_sva (
   a_free_active :
   assert property (@(posedge clk) disable iff (!rst_n) free |-> valid_reg && head_reg);
 
+  // Push lifecycle
+  logic push_sent;
+  logic push_acked;
+  logic push_dropped;
+  logic push_cleared;
+  logic push_cancelled;
+  always_ff @(posedge clk) begin
+    if (!rst_n || alloc) begin
+      push_sent <= 1'b0;
+      push_acked <= 1'b0;
+      push_dropped <= 1'b0;
+      push_cleared <= 1'b0;
+      push_cancelled <= 1'b0;
+    end else begin
+      if (dat_sent && is_push) push_sent <= 1'b1;
+      if (ack && is_push) push_acked <= 1'b1;
+      if (ack && is_push && !ack_kept) push_dropped <= 1'b1;
+      if (upd_issue && upd_issue_kind == `GLC_DIR_UPD_CLEAR) push_cleared <= 1'b1;
+      if (dir_rsp && is_push && dir_rsp_cancel) push_cancelled <= 1'b1;
+    end
+  end
+
+  // At most one PushData per push entry, and none after a cancel
+  a_push_data_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_sent && is_push |-> !push_sent);
+  a_push_cancel_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_sent && is_push |-> !push_cancelled);
+
+  // The line stays held until PushAck, and a drop clears the consumer's bit first
+  a_push_held_to_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) free && push_sent |-> push_acked);
+  a_push_clear_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n) free && push_dropped |-> push_cleared);
+  a_push_ack_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) ack && is_push |-> push_sent);
+
 endmodule
 
 bind glc_ht_entry glc_ht_entry_sva u_ht_entry_sva (
@@ -42,5 +86,12 @@ bind glc_ht_entry glc_ht_entry_sva u_ht_entry_sva (
     .rsp_sent(rsp_sent),
     .alloc(alloc),
     .free(free),
-    .snoops_done(snoops_done)
+    .snoops_done(snoops_done),
+    .is_push(is_push),
+    .ack(ack),
+    .ack_kept(ack_kept),
+    .upd_issue(upd_issue),
+    .upd_issue_kind(upd_issue_kind),
+    .dir_rsp(dir_rsp),
+    .dir_rsp_cancel(dir_rsp_cancel)
 );

@@ -374,6 +374,11 @@ module glc_top (
   wire                          dir_ht_rsp_owned;
   wire [        `GLC_NSOCK-1:0] dir_ht_rsp_vec;
   wire                          dir_ht_rsp_cancel;
+  wire                          ht_dir_req_late;
+  wire                          dir_ht_rsp_late;
+  wire [       `GLC_SOCK_W-1:0] dir_ht_rsp_sock;
+  wire                          dir_ht_disarm_valid;
+  wire [                AW-1:0] dir_ht_disarm_addr;
   wire                          dir_ht_rsp_victim_valid;
   wire [                AW-1:0] dir_ht_rsp_victim_addr;
   wire                          dir_ht_rsp_victim_owned;
@@ -735,6 +740,7 @@ module glc_top (
       .ht_dir_req_sock        (ht_dir_req_sock),
       .ht_dir_req_writer      (ht_dir_req_writer),
       .ht_dir_req_entry       (ht_dir_req_entry),
+      .ht_dir_req_late        (ht_dir_req_late),
       .dir_ht_lock_valid      (dir_ht_lock_valid),
       .dir_ht_lock_set        (dir_ht_lock_set),
       .ht_dir_lock_mask       (ht_dir_lock_mask),
@@ -746,10 +752,25 @@ module glc_top (
       .dir_ht_rsp_owned       (dir_ht_rsp_owned),
       .dir_ht_rsp_vec         (dir_ht_rsp_vec),
       .dir_ht_rsp_cancel      (dir_ht_rsp_cancel),
+      .dir_ht_rsp_late        (dir_ht_rsp_late),
+      .dir_ht_rsp_sock        (dir_ht_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr (dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
       .dir_ht_rsp_victim_vec  (dir_ht_rsp_victim_vec),
+      .dir_ht_disarm_valid    (dir_ht_disarm_valid),
+      .dir_ht_disarm_addr     (dir_ht_disarm_addr),
+      .push_ht_req_valid      (push_ht_req_valid),
+      .push_ht_req_ready      (push_ht_req_ready),
+      .push_ht_req_addr       (push_ht_req_addr),
+      .push_ht_req_writer     (push_ht_req_writer),
+      .push_ht_req_reader     (push_ht_req_reader),
+      .ht_push_rpt_valid      (ht_push_rpt_valid),
+      .ht_push_rpt_kind       (ht_push_rpt_kind),
+      .ht_push_rpt_reader     (ht_push_rpt_reader),
+      .ht_push_kill_valid     (ht_push_kill_valid),
+      .ht_push_kill_addr      (ht_push_kill_addr),
+      .ev_push_issued         (ev_push_issued),
       .cfg_ht_rsv_sock        (cfg_ht_rsv_sock),
       .cfg_ht_rsv_push        (cfg_ht_rsv_push),
       .cfg_ht_rsv_evict       (cfg_ht_rsv_evict),
@@ -952,6 +973,7 @@ module glc_top (
       .ht_dir_req_sock        (ht_dir_req_sock),
       .ht_dir_req_writer      (ht_dir_req_writer),
       .ht_dir_req_entry       (ht_dir_req_entry),
+      .ht_dir_req_late        (ht_dir_req_late),
       .dir_ht_lock_valid      (dir_ht_lock_valid),
       .dir_ht_lock_set        (dir_ht_lock_set),
       .ht_dir_lock_mask       (ht_dir_lock_mask),
@@ -963,6 +985,8 @@ module glc_top (
       .dir_ht_rsp_owned       (dir_ht_rsp_owned),
       .dir_ht_rsp_vec         (dir_ht_rsp_vec),
       .dir_ht_rsp_cancel      (dir_ht_rsp_cancel),
+      .dir_ht_rsp_late        (dir_ht_rsp_late),
+      .dir_ht_rsp_sock        (dir_ht_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr (dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
@@ -972,6 +996,8 @@ module glc_top (
       .dir_push_arm_addr      (dir_push_arm_addr),
       .dir_push_arm_writer    (dir_push_arm_writer),
       .dir_push_arm_reader    (dir_push_arm_reader),
+      .dir_ht_disarm_valid    (dir_ht_disarm_valid),
+      .dir_ht_disarm_addr     (dir_ht_disarm_addr),
       .dir_idle               (dir_idle)
   );
 
@@ -1009,15 +1035,6 @@ module glc_top (
       .push_idle          (push_idle)
   );
 
-  // Home tracker side of push, tied until the tracker drives it: no kills,
-  // no reports, no push taken, nothing issued.
-  assign ht_push_kill_valid = 1'b0;
-  assign ht_push_kill_addr = {AW{1'b0}};
-  assign push_ht_req_ready = 1'b0;
-  assign ht_push_rpt_valid = 1'b0;
-  assign ht_push_rpt_kind = `GLC_PUSH_RPT_ISSUED;
-  assign ht_push_rpt_reader = {`GLC_SOCK_W{1'b0}};
-  assign ev_push_issued = 1'b0;
 
   // Registers. No clock is gated yet, so every unit's enable reads as on.
   glc_regs u_regs (

@@ -7,7 +7,7 @@ HT_TB_TOP := dv/tb/ht/tb_ht_top.v
 HT_TB_LISTS := rtl/common/common.f rtl/dir/dir.f rtl/ht/ht.f $(wildcard rtl/sva/dir.f rtl/sva/ht.f)
 HT_TB_DEPS := $(HT_TB_SRC) $(HT_TB_TOP) $(HT_TB_LISTS) rtl/glc_defines.vh rtl/dir/glc_dir_defines.vh \
   $(shell cat $(HT_TB_LISTS) 2>/dev/null)
-HT_TB_FLAGS := --cc --exe --build -j 4 --threads 1 --assert --x-assign unique --x-initial unique \
+HT_TB_FLAGS := --cc --exe --build -j 2 --threads 1 --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module tb_ht_top -o Vtb_ht \
   $(addprefix -f ,$(HT_TB_LISTS)) $(HT_TB_TOP)
 HT_TB_CYCLES ?= 20000

@@ -37,7 +37,11 @@ enum { SNP_SHARED = 0, SNP_INV = 1 };
 enum { RSP_SNP_RSP = 0, RSP_COMP_ACK = 1, RSP_PUSH_ACK = 2, RSP_COMP_UPGRADE = 3 };
 enum { RSP_WB_ACK = 4, RSP_RETRY = 5, RSP_CREDIT_GRANT = 6, RSP_ERR_RSP = 7 };
 enum { DAT_DATA_S = 0, DAT_DATA_M = 1, DAT_SNP_RSP_DATA = 2, DAT_WRITE_BACK = 3, DAT_PUSH_DATA = 4 };
-enum { FLAG_SHARED = 1 };
+enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
+enum { RPT_ISSUED = 0, RPT_USED = 1, RPT_UNUSED = 2, RPT_DROPPED = 3, RPT_LATE = 4, RPT_CANCELLED = 5 };
+static const char *kRptName[6] = {"ISSUED", "USED", "UNUSED", "DROPPED", "LATE", "CANCELLED"};
+enum { DIR_UPD_CLEAR = 0, DIR_UPD_CONF_UP = 1, DIR_UPD_CONF_DOWN = 2 };
+enum { KIND_RD_OWN = 1, KIND_UPGRADE = 2, KIND_CONSULT_OWN = 5, KIND_PUSH = 6 };
 
 // Socket encodings
 enum { CON_SHARED = 0, CON_OWN = 1 };
@@ -146,6 +150,9 @@ struct Stats {
   uint64_t errors_seen = 0;
   uint64_t max_latency = 0;
   uint64_t max_consult = 0;
+  uint64_t pushes_taken = 0, push_data = 0, push_acks_kept = 0, push_acks_dropped = 0;
+  uint64_t rpt[6] = {};
+  uint64_t ev_push_issued = 0, arms = 0, kills = 0, push_served_read = 0;
 };
 static Stats stats;
 
@@ -184,6 +191,13 @@ struct Knobs {
   int answer_delay = 20;
   int ack_min = 1, ack_delay = 20;
   int mem_min = 4, mem_max = 60;
+  int snoop_keep_percent = 50;
+  int push_keep_percent = 80;
+  int push_use_percent = 30;
+  int push_ack_min = 1, push_ack_delay = 20;
+  int arm_delay_min = 64, arm_delay_max = 400;
+  int stray_push_percent = 0;
+  bool arm_pushes = false;
 };
 static Knobs knobs;
 
@@ -194,6 +208,8 @@ static const char *kStateName[3] = {"I", "S", "M"};
 struct CacheLine {
   State state = I;
   uint64_t stamp = 0;
+  bool pushed = false;
+  bool used = false;
 };
 
 struct Request {
@@ -334,6 +350,30 @@ static LaneTrack out_lane[2];
 
 // Forced stalls for directed cases
 static bool hold_sp_rsp = false;
+
+// The push engine's side: armed lines, pushes waiting for the tracker, and
+// what the tracker must report
+struct PushReq {
+  uint64_t line = 0;
+  int writer = 0, reader = 0;
+  uint64_t due = 0;
+};
+static std::map<uint64_t, PushReq> armed;
+static std::deque<PushReq> push_queue;
+static bool push_holding = false;
+static PushReq push_cur;
+static std::deque<int> expect_issued;                 // reader of each PushData, in sending order
+static std::multiset<std::pair<int, int>> expect_rpt;  // DROPPED, USED and UNUSED as kind and reader
+static std::multiset<uint64_t> expect_kill;
+static std::map<uint64_t, int> drop_clear;  // line to the consumer whose bit the next lookup must not show
+static std::map<uint64_t, std::array<int, 3>> dir_updates;  // CLEAR, CONF_UP, CONF_DOWN per line
+struct Report {
+  uint64_t cycle;
+  int kind, reader;
+};
+static std::vector<Report> reports;
+static std::vector<uint64_t> victims_seen;
+static int pushes_open = 0;  // taken, and neither cancelled, late, acknowledged as kept nor reported dropped
 
 static bool in_reset = false;
 
@@ -517,12 +557,20 @@ static void remote_activity(int sock) {
   if (st == I) {
     issue(sock, chance(knobs.own_percent) ? REQ_RD_OWN : REQ_RD_SHARED, line);
   } else if (st == S) {
+    CacheLine &copy = r.cache[line];
+    if (copy.pushed && chance(knobs.push_use_percent)) {
+      copy.used = true;
+      return;
+    }
     int roll = pick(0, 99);
     if (roll < knobs.drop_percent) {
-      r.cache[line].state = I;
+      copy.state = I;
+      copy.pushed = false;
     } else if (roll < 60) {
+      copy.pushed = false;
       issue(sock, REQ_UPGRADE, line);
     } else if (roll < 75) {
+      copy.pushed = false;
       issue(sock, REQ_RD_OWN, line);
     }
   } else {
@@ -566,16 +614,18 @@ static void remote_snoop(int sock, const Msg &msg) {
     bool clean = entry.stamp == mem_value(line);
     with_data = !clean || chance(50);
     answer.data = line_of(entry.stamp);
-    if (msg.op == SNP_SHARED && chance(50)) {
+    if (msg.op == SNP_SHARED && chance(knobs.snoop_keep_percent)) {
       entry.state = S;
       answer.flags = FLAG_SHARED;
     } else {
       entry.state = I;
     }
   } else if (entry.state == S) {
+    if (msg.op == SNP_INV && entry.pushed) answer.flags |= FLAG_PUSHED | (entry.used ? FLAG_PUSH_USED : 0);
     if (msg.op == SNP_SHARED && chance(70)) answer.flags = FLAG_SHARED;
     else entry.state = I;
   }
+  if (entry.state == I) entry.pushed = false;
   check_line(line, "a snoop answer");
   if (with_data) {
     stats.snoop_data++;
@@ -599,9 +649,53 @@ static void send_comp_ack(int sock, int entry, uint64_t line) {
   send(CLS_RSP, sock, ack, delay);
 }
 
+// PushData reaches a consumer. The consumer keeps the line unless its own
+// RdOwn, Upgrade or WriteBack of the line is outstanding, and serves its own
+// outstanding RdShared from the push.
+static void remote_push(int sock, const Msg &msg) {
+  Remote &r = remotes[sock];
+  uint64_t line = msg.addr;
+  stats.push_data++;
+  TRACE(line, "socket %d gets PushData from entry %d", sock, msg.tag);
+  CHECK(msg.tag < kHtEntries, "PushData to socket %d carries tag %d, not a home entry", sock, msg.tag);
+  CHECK(home_of(line) == home_id && parity(line) == half, "PushData names line %09llx not homed here",
+        (unsigned long long)line);
+  CHECK(well_formed(msg.data), "PushData for line %09llx to socket %d is corrupt", (unsigned long long)line, sock);
+  CHECK(stamp_of(msg.data) == latest_value(line), "PushData for line %09llx to socket %d carries %llx, newest is %llx",
+        (unsigned long long)line, sock, (unsigned long long)stamp_of(msg.data),
+        (unsigned long long)latest_value(line));
+  CacheLine &copy = r.cache[line];
+  CHECK(copy.state == I, "PushData for line %09llx to socket %d, which holds it in %s", (unsigned long long)line, sock,
+        kStateName[copy.state]);
+  auto own = r.line_tag.find(line);
+  int own_op = own == r.line_tag.end() ? -1 : r.out[own->second].op;
+  bool keep = own_op == REQ_RD_SHARED || (own_op < 0 && chance(knobs.push_keep_percent));
+  if (keep && copy.state == I) {
+    copy.state = S;
+    copy.stamp = stamp_of(msg.data);
+    copy.pushed = true;
+    copy.used = own_op == REQ_RD_SHARED;
+    if (copy.used) stats.push_served_read++;
+  }
+  check_line(line, "PushData");
+  Msg ack;
+  ack.op = RSP_PUSH_ACK;
+  ack.tag = msg.tag;
+  ack.addr = line;
+  ack.flags = keep ? FLAG_KEPT : 0;
+  int delay = pick(knobs.push_ack_min, knobs.push_ack_delay);
+  uint64_t ack_at = cycle + delay;
+  if (!r.acking.count(line) || r.acking[line] < ack_at) r.acking[line] = ack_at;
+  send(CLS_RSP, sock, ack, delay);
+}
+
 // A grant, WbAck, Retry, CreditGrant or ErrRsp reaches a remote requester
 static void remote_response(int sock, int cls, const Msg &msg) {
   Remote &r = remotes[sock];
+  if (msg.op == DAT_PUSH_DATA && cls == OUT_DAT) {
+    remote_push(sock, msg);
+    return;
+  }
   if (msg.op == RSP_CREDIT_GRANT && cls == OUT_RSP) {
     stats.credit_grants++;
     CHECK(msg.tag == 0 && msg.addr == 0, "CreditGrant to socket %d carries tag %d addr %llx", sock,
@@ -1009,6 +1103,17 @@ static void drive() {
   top->sp_ht_dat_tag = tags;
   top->sp_ht_dat_beat = beats;
 
+  // Push engine
+  if (!push_holding && !in_reset && !push_queue.empty() && push_queue.front().due <= cycle) {
+    push_cur = push_queue.front();
+    push_queue.pop_front();
+    push_holding = true;
+  }
+  top->push_ht_req_valid = push_holding && !in_reset;
+  top->push_ht_req_addr = push_cur.line;
+  top->push_ht_req_writer = push_cur.writer;
+  top->push_ht_req_reader = push_cur.reader;
+
   // Done strobes of the previous cycle's acceptances
   top->sp_ht_req_done = done_req && !in_reset;
   top->sp_ht_req_done_tag = done_req_tag;
@@ -1039,6 +1144,9 @@ struct Fired {
   uint64_t dir_req_addr = 0;
   int dir_rsp_entry = 0, dir_rsp_vec = 0;
   bool dir_rsp_hit = false, dir_rsp_owned = false;
+  bool push_taken = false, rpt = false, kill = false, ev_issued = false, arm = false;
+  int rpt_kind = 0, rpt_reader = 0, arm_writer = 0, arm_reader = 0;
+  uint64_t kill_addr = 0, arm_addr = 0;
 };
 
 // Line named by a grant or CompUpgrade, from the requester's own record
@@ -1059,6 +1167,7 @@ static Fired sample() {
   for (int lane = 0; lane < 2; lane++)
     f.lane[lane] = ((top->sp_ht_dat_valid & top->sp_ht_dat_ready) >> lane) & 1;
 
+  f.push_taken = top->push_ht_req_valid && top->push_ht_req_ready;
   if (in_reset) return f;
 
   // Network outputs
@@ -1092,6 +1201,10 @@ static Fired sample() {
         grant_hold[line] = {v.dest, int(v.addr & 0xff), cycle, false};
       } else if (c == OUT_RSP && v.op == RSP_WB_ACK) {
         check_holds(v.addr, "WbAck", false, -1);
+      } else if (c == OUT_DAT && v.op == DAT_PUSH_DATA) {
+        check_holds(v.addr, "PushData", false, -1);
+        check_backinv_done(v.addr, "PushData");
+        grant_hold[v.addr] = {v.dest, v.tag, cycle, true};
       } else if (c == OUT_DAT && (v.op == DAT_DATA_S || v.op == DAT_DATA_M) && grant_line(v.dest, v.tag, line)) {
         check_holds(line, v.op == DAT_DATA_S ? "DataS" : "DataM", false, -1);
         check_backinv_done(line, v.op == DAT_DATA_S ? "DataS" : "DataM");
@@ -1184,6 +1297,16 @@ static Fired sample() {
   f.dir_rsp_hit = top->mon_dir_rsp_hit;
   f.dir_rsp_owned = top->mon_dir_rsp_owned;
   f.dir_rsp_vec = top->mon_dir_rsp_vec;
+  f.rpt = top->ht_push_rpt_valid;
+  f.rpt_kind = top->ht_push_rpt_kind;
+  f.rpt_reader = top->ht_push_rpt_reader;
+  f.kill = top->ht_push_kill_valid;
+  f.kill_addr = top->ht_push_kill_addr;
+  f.ev_issued = top->ev_push_issued;
+  f.arm = top->dir_arm_valid;
+  f.arm_addr = top->dir_arm_addr;
+  f.arm_writer = top->dir_arm_writer;
+  f.arm_reader = top->dir_arm_reader;
   return f;
 }
 
@@ -1205,8 +1328,28 @@ static void process_inbound(const Fired &f) {
       auto it = grant_hold.find(m.addr);
       if (it != grant_hold.end() && it->second.sock == m.sock && it->second.entry == m.tag) grant_hold.erase(it);
     }
-    if ((c == CLS_RSP && m.op == RSP_SNP_RSP) || (c == CLS_DAT && m.op == DAT_SNP_RSP_DATA))
+    if (c == CLS_RSP && m.op == RSP_PUSH_ACK) {
+      auto it = grant_hold.find(m.addr);
+      if (it != grant_hold.end() && it->second.sock == m.sock && it->second.entry == m.tag) grant_hold.erase(it);
+      if (m.flags & FLAG_KEPT) {
+        stats.push_acks_kept++;
+        pushes_open--;
+      } else {
+        stats.push_acks_dropped++;
+        expect_rpt.insert({RPT_DROPPED, m.sock});
+        drop_clear[m.addr] = m.sock;
+      }
+    }
+    if ((c == CLS_RSP && m.op == RSP_SNP_RSP) || (c == CLS_DAT && m.op == DAT_SNP_RSP_DATA)) {
       r.snooping.erase(m.addr);
+      if (m.flags & FLAG_PUSHED) expect_rpt.insert({(m.flags & FLAG_PUSH_USED) ? RPT_USED : RPT_UNUSED, m.sock});
+    }
+  }
+  if (f.push_taken) {
+    push_holding = false;
+    stats.pushes_taken++;
+    pushes_open++;
+    TRACE(push_cur.line, "home tracker takes a push from socket %d to socket %d", push_cur.writer, push_cur.reader);
   }
   if (f.con) {
     con_holding = false;
@@ -1241,6 +1384,7 @@ static void process_outbound(const Fired &f) {
     TRACE(named, "home tracker sends %s opcode %d to socket %d tag %d addr %llx", c == OUT_SNP ? "SNP" : c == OUT_RSP ? "RSP" : "DAT",
           m.op, m.sock, m.tag, (unsigned long long)m.addr);
     if (c == OUT_RSP && m.op == RSP_RETRY) stats.retries_sent++;
+    if (c == OUT_DAT && m.op == DAT_PUSH_DATA) expect_issued.push_back(m.sock);
     if (c == OUT_RSP && m.op == RSP_WB_ACK && m.sock < kSockets) {
       auto it = remotes[m.sock].out.find(m.tag);
       if (it != remotes[m.sock].out.end()) it->second.wb_acked = true;
@@ -1399,7 +1543,21 @@ static void process_events(const Fired &f) {
     if (it != dir_ops.end()) {
       TRACE(it->second.line, "directory answers entry %d: hit %d owned %d vector %02x", f.dir_rsp_entry, f.dir_rsp_hit,
             f.dir_rsp_owned, f.dir_rsp_vec);
-      if (it->second.op == 0) check_lookup(it->second, f.dir_rsp_hit, f.dir_rsp_owned, f.dir_rsp_vec);
+      const DirOp &op = it->second;
+      if (op.op == 0) check_lookup(op, f.dir_rsp_hit, f.dir_rsp_owned, f.dir_rsp_vec);
+      auto clear = drop_clear.find(op.line);
+      if (op.op == 0 && clear != drop_clear.end()) {
+        CHECK(!((f.dir_rsp_vec >> clear->second) & 1),
+              "lookup of line %09llx after a dropped push still shows consumer %d (vector %02x)",
+              (unsigned long long)op.line, clear->second, f.dir_rsp_vec);
+        drop_clear.erase(clear);
+      }
+      // An ownership grant that does not arm the line disarms it
+      bool grant = op.op == 0 && (op.kind == KIND_RD_OWN || op.kind == KIND_UPGRADE || op.kind == KIND_CONSULT_OWN);
+      if (grant && !f.arm) expect_kill.insert(op.line);
+      if (grant && f.arm)
+        CHECK(f.arm_addr == op.line, "arm of line %09llx with the grant of line %09llx",
+              (unsigned long long)f.arm_addr, (unsigned long long)op.line);
       dir_ops.erase(it);
     }
   } else if (f.dir_wait) {
@@ -1409,6 +1567,8 @@ static void process_events(const Fired &f) {
   }
   if (f.dir_req) {
     dir_ops[f.dir_req_entry] = {f.dir_req_op, f.dir_req_kind, f.dir_req_addr};
+    if (f.dir_req_op == 1 && f.dir_req_kind <= DIR_UPD_CONF_DOWN) dir_updates[f.dir_req_addr][f.dir_req_kind]++;
+    CHECK(f.dir_req_op == 0 || f.dir_req_kind <= DIR_UPD_CONF_DOWN, "directory UPDATE of kind %d", f.dir_req_kind);
     TRACE(f.dir_req_addr, "directory op %d kind %d for socket %d entry %d issued", f.dir_req_op, f.dir_req_kind,
           f.dir_req_sock, f.dir_req_entry);
   }
@@ -1448,6 +1608,47 @@ static void process_events(const Fired &f) {
     CHECK(!((f.victim_vec >> home_id) & 1), "victim vector %02x names the home socket", f.victim_vec);
     if (latest_value(line) != mem_value(line)) stats.victims_dirty++;
     backinv[line] = bi;
+    victims_seen.push_back(line);
+    expect_kill.insert(line);
+  }
+
+  // Push reports and disarms
+  if (f.rpt) {
+    CHECK(f.rpt_kind <= RPT_CANCELLED, "push report of kind %d", f.rpt_kind);
+    int kind = f.rpt_kind <= RPT_CANCELLED ? f.rpt_kind : 0;
+    stats.rpt[kind]++;
+    reports.push_back({cycle, kind, f.rpt_reader});
+    if (kind == RPT_ISSUED) {
+      CHECK(!expect_issued.empty(), "ISSUED report for socket %d without PushData", f.rpt_reader);
+      if (!expect_issued.empty()) {
+        CHECK(expect_issued.front() == f.rpt_reader, "ISSUED report names socket %d, PushData went to socket %d",
+              f.rpt_reader, expect_issued.front());
+        expect_issued.pop_front();
+      }
+    } else if (kind == RPT_DROPPED || kind == RPT_USED || kind == RPT_UNUSED) {
+      auto it = expect_rpt.find({kind, f.rpt_reader});
+      CHECK(it != expect_rpt.end(), "%s report for socket %d without a matching PushAck or snoop answer", kRptName[kind],
+            f.rpt_reader);
+      if (it != expect_rpt.end()) expect_rpt.erase(it);
+      if (kind == RPT_DROPPED) pushes_open--;
+    } else {
+      pushes_open--;
+    }
+  }
+  if (f.ev_issued) stats.ev_push_issued++;
+  if (f.kill) {
+    stats.kills++;
+    auto it = expect_kill.find(f.kill_addr);
+    CHECK(it != expect_kill.end(), "push kill of line %09llx without a back-invalidation or an unarmed grant",
+          (unsigned long long)f.kill_addr);
+    if (it != expect_kill.end()) expect_kill.erase(it);
+    armed.erase(f.kill_addr);
+  }
+  if (f.arm) {
+    stats.arms++;
+    if (knobs.arm_pushes)
+      armed[f.arm_addr] = {f.arm_addr, f.arm_writer, f.arm_reader,
+                           cycle + pick(knobs.arm_delay_min, knobs.arm_delay_max)};
   }
 }
 
@@ -1466,6 +1667,8 @@ static void deliver() {
 }
 
 static void reset_models();
+
+static int other(int k) { return (home_id + 1 + k) % kSockets; }
 
 static void step() {
   top->clk = 0;
@@ -1491,6 +1694,24 @@ static void step() {
   }
   if (in_reset) return;
   deliver();
+  for (auto it = armed.begin(); it != armed.end();) {
+    if (it->second.due <= cycle) {
+      PushReq req = it->second;
+      req.due = cycle;
+      push_queue.push_back(req);
+      it = armed.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  if (knobs.traffic && !knobs.lines.empty() && chance(knobs.stray_push_percent)) {
+    PushReq req;
+    req.line = knobs.lines[rng() % knobs.lines.size()];
+    req.writer = pick(0, kSockets - 1);
+    req.reader = other(pick(0, kSockets - 2));
+    req.due = cycle;
+    if (req.reader != req.writer) push_queue.push_back(req);
+  }
   if (knobs.traffic) {
     for (int s : knobs.sources) if (chance(knobs.req_percent)) remote_activity(s);
     home_activity();
@@ -1507,6 +1728,9 @@ static bool quiet() {
       if (!net_in[c].fifo[s].empty() || !net_out[c][s].empty()) return false;
   }
   for (int c = 0; c < 3; c++) if (net_in[c].holding) return false;
+  if (!armed.empty() || !push_queue.empty() || push_holding || pushes_open || !expect_rpt.empty() ||
+      !expect_issued.empty())
+    return false;
   return consults.empty() && mreqs.empty() && con_fifo.empty() && srsp_pending.empty() &&
          !srsp_holding && lane_fifo[0].empty() && lane_fifo[1].empty() && !lane_holding[0] &&
          !lane_holding[1] && grant_hold.empty() && consult_hold.empty();
@@ -1618,6 +1842,23 @@ static void end_checks(const char *phase) {
   CHECK(stats.retry_events == stats.retries_sent, "%s: %llu Retry events against %llu Retry messages", phase,
         (unsigned long long)stats.retry_events, (unsigned long long)stats.retries_sent);
   CHECK(expected_errs == 0, "%s: %d expected error reports missing", phase, expected_errs);
+  CHECK(expect_issued.empty(), "%s: %zu PushData without an ISSUED report", phase, expect_issued.size());
+  for (auto &e : expect_rpt)
+    CHECK(false, "%s: %s report for socket %d missing", phase, kRptName[e.first], e.second);
+  expect_rpt.clear();
+  for (uint64_t line : expect_kill)
+    CHECK(false, "%s: no push kill for line %09llx after its back-invalidation or unarmed grant", phase,
+          (unsigned long long)line);
+  expect_kill.clear();
+  CHECK(stats.pushes_taken == stats.rpt[RPT_ISSUED] + stats.rpt[RPT_LATE] + stats.rpt[RPT_CANCELLED],
+        "%s: %llu pushes taken, but %llu ISSUED, %llu LATE and %llu CANCELLED", phase,
+        (unsigned long long)stats.pushes_taken, (unsigned long long)stats.rpt[RPT_ISSUED],
+        (unsigned long long)stats.rpt[RPT_LATE], (unsigned long long)stats.rpt[RPT_CANCELLED]);
+  CHECK(stats.push_data == stats.rpt[RPT_ISSUED] && stats.ev_push_issued == stats.push_data,
+        "%s: %llu PushData, %llu ISSUED reports, %llu issue events", phase, (unsigned long long)stats.push_data,
+        (unsigned long long)stats.rpt[RPT_ISSUED], (unsigned long long)stats.ev_push_issued);
+  CHECK(stats.push_acks_dropped == stats.rpt[RPT_DROPPED], "%s: %llu dropping PushAcks, %llu DROPPED reports", phase,
+        (unsigned long long)stats.push_acks_dropped, (unsigned long long)stats.rpt[RPT_DROPPED]);
   expected_errs = 0;
   CHECK(top->ht_idle && top->dir_idle, "%s: nothing in flight, but ht_idle %d dir_idle %d", phase, top->ht_idle,
         top->dir_idle);
@@ -1647,6 +1888,15 @@ static void print_stats(const char *phase, uint64_t start) {
               (unsigned long long)stats.lookups, (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
               (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency,
               (unsigned long long)stats.max_consult);
+  if (stats.pushes_taken || stats.arms || stats.kills)
+    std::printf("  pushes taken %llu, PushData %llu (serving a read %llu), PushAck kept %llu dropped %llu, reports"
+                " ISSUED %llu USED %llu UNUSED %llu DROPPED %llu LATE %llu CANCELLED %llu, arms %llu kills %llu\n",
+                (unsigned long long)stats.pushes_taken, (unsigned long long)stats.push_data,
+                (unsigned long long)stats.push_served_read, (unsigned long long)stats.push_acks_kept,
+                (unsigned long long)stats.push_acks_dropped, (unsigned long long)stats.rpt[0],
+                (unsigned long long)stats.rpt[1], (unsigned long long)stats.rpt[2], (unsigned long long)stats.rpt[3],
+                (unsigned long long)stats.rpt[4], (unsigned long long)stats.rpt[5], (unsigned long long)stats.arms,
+                (unsigned long long)stats.kills);
 }
 
 static void set_config(int rsv_sock, int rsv_push, int rsv_evict, int shared) {
@@ -1689,6 +1939,14 @@ static void reset_models() {
   consult_hold.clear();
   backinv.clear();
   dir_ops.clear();
+  armed.clear();
+  push_queue.clear();
+  push_holding = false;
+  expect_issued.clear();
+  expect_rpt.clear();
+  expect_kill.clear();
+  drop_clear.clear();
+  pushes_open = 0;
   for (auto &st : stable_out) st = Stability();
   for (int i = 0; i < 4; i++) out_seen[i] = false;
   for (auto &entry : local_state) entry.second = I;
@@ -1714,7 +1972,6 @@ static std::vector<int> remote_ids() {
   return ids;
 }
 
-static int other(int k) { return (home_id + 1 + k) % kSockets; }
 
 static void wait_quiet(const char *what) {
   if (!drain(what, 20000)) std::printf("  (%s)\n", what);
@@ -2010,11 +2267,330 @@ static void phase_reset(uint64_t cycles) {
   print_stats("reset", start);
 }
 
+// ---------------------------------------------------------------------------
+// Phase 5: push flows
+
+// One directory entry, read from the bank models
+struct DirEntry {
+  bool found = false, owned = false;
+  int vec = 0, writer = 0, reader = 0, conf = 0;
+};
+
+static DirEntry dir_entry(uint64_t line) {
+  const int tag_bits = 34 - kSetBits - 1;
+  const int entry_bits = tag_bits + 1 + kSockets + 6 + 2;
+  top->peek_set = set_of(line);
+  top->eval();
+  DirEntry result;
+  for (int way = 0; way < kWays; way++) {
+    int lsb = way * entry_bits;
+    uint64_t tag = get_wide(top->peek_row.data(), lsb + 17, tag_bits);
+    int vec = int(get_wide(top->peek_row.data(), lsb + 8, kSockets));
+    bool owned = get_wide(top->peek_row.data(), lsb + 16, 1);
+    if (owned && vec == 0) continue;
+    if (tag != line >> (kSetBits + 1)) continue;
+    result.found = true;
+    result.owned = owned;
+    result.vec = vec;
+    result.conf = int(get_wide(top->peek_row.data(), lsb, 2));
+    result.reader = int(get_wide(top->peek_row.data(), lsb + 2, 3));
+    result.writer = int(get_wide(top->peek_row.data(), lsb + 5, 3));
+  }
+  return result;
+}
+
+static void push_now(uint64_t line, int writer, int reader) {
+  PushReq req;
+  req.line = line;
+  req.writer = writer;
+  req.reader = reader;
+  req.due = cycle;
+  push_queue.push_back(req);
+}
+
+// The reports since the mark, as text, for the messages
+static std::string reports_since(size_t mark) {
+  std::string text;
+  for (size_t i = mark; i < reports.size(); i++)
+    text += std::string(" ") + kRptName[reports[i].kind] + "(" + std::to_string(reports[i].reader) + ")";
+  return text.empty() ? " none" : text;
+}
+
+static bool reported(size_t mark, int kind, int reader) {
+  for (size_t i = mark; i < reports.size(); i++)
+    if (reports[i].kind == kind && reports[i].reader == reader) return true;
+  return false;
+}
+
+static int updates(uint64_t line, int kind) {
+  auto it = dir_updates.find(line);
+  return it == dir_updates.end() ? 0 : it->second[kind];
+}
+
+static void phase_push_directed() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+  top->cfg_push_thresh = 3;
+  knobs.push_keep_percent = 100;
+  int w = other(0), r = other(1), x = other(2);
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 12; i++) lines.push_back(make_addr(home_id, 0x700 + i, (7 * i + 11) % (1 << kSetBits)));
+  size_t mark;
+
+  // Remote producer with a clean line
+  issue(w, REQ_RD_OWN, lines[0]);
+  wait_quiet("owner before a clean push");
+  mark = reports.size();
+  push_now(lines[0], w, r);
+  wait_quiet("push from a clean remote producer");
+  CHECK(reports.size() == mark + 1 && reported(mark, RPT_ISSUED, r), "clean push: reports%s, ISSUED(%d) expected",
+        reports_since(mark).c_str(), r);
+  CHECK(remote_state(r, lines[0]) == S && remote_state(w, lines[0]) != M, "clean push: final states %s",
+        holders(lines[0]).c_str());
+  DirEntry e = dir_entry(lines[0]);
+  CHECK(e.found && !e.owned && e.vec == ((1 << w) | (1 << r)),
+        "clean push: directory entry found %d owned %d vector %02x, producer %d and consumer %d as sharers expected",
+        e.found, e.owned, e.vec, w, r);
+
+  // Remote producer with a dirty line: the data also goes to memory
+  issue(w, REQ_RD_OWN, lines[1]);
+  wait_quiet("owner before a dirty push");
+  remote_write(w, lines[1]);
+  uint64_t writes = stats.mreq[MREQ_WR];
+  mark = reports.size();
+  push_now(lines[1], w, r);
+  wait_quiet("push from a dirty remote producer");
+  CHECK(reported(mark, RPT_ISSUED, r), "dirty push: reports%s", reports_since(mark).c_str());
+  CHECK(stats.mreq[MREQ_WR] == writes + 1 && memory[lines[1]] == latest[lines[1]],
+        "dirty push: %llu memory writes, memory %llx, newest %llx", (unsigned long long)(stats.mreq[MREQ_WR] - writes),
+        (unsigned long long)memory[lines[1]], (unsigned long long)latest[lines[1]]);
+  CHECK(remote_state(r, lines[1]) == S, "dirty push: consumer holds %s", kStateName[remote_state(r, lines[1])]);
+
+  // The home socket as producer: a memory read downgrades the local owner
+  issue_consult(CON_OWN, lines[2]);
+  wait_quiet("local owner before a push");
+  uint64_t stamp = new_stamp();
+  memory[lines[2]] = stamp;
+  latest[lines[2]] = stamp;
+  uint64_t reads = stats.mreq[MREQ_RD_SHARED];
+  mark = reports.size();
+  push_now(lines[2], home_id, r);
+  wait_quiet("push from the home socket");
+  CHECK(reported(mark, RPT_ISSUED, r), "push from the home socket: reports%s", reports_since(mark).c_str());
+  CHECK(stats.mreq[MREQ_RD_SHARED] == reads + 1 && local_state[lines[2]] == S && remote_state(r, lines[2]) == S,
+        "push from the home socket: %llu memory reads, final states %s",
+        (unsigned long long)(stats.mreq[MREQ_RD_SHARED] - reads), holders(lines[2]).c_str());
+  e = dir_entry(lines[2]);
+  CHECK(e.found && !e.owned && e.vec == (1 << r), "push from the home socket: directory vector %02x owned %d", e.vec,
+        e.owned);
+
+  // The producer lost the line: cancelled at the re-read
+  issue(w, REQ_RD_OWN, lines[3]);
+  wait_quiet("owner before a cancelled push");
+  issue(x, REQ_RD_OWN, lines[3]);
+  wait_quiet("new owner before a cancelled push");
+  uint64_t pushed = stats.push_data;
+  mark = reports.size();
+  push_now(lines[3], w, r);
+  wait_quiet("cancelled push");
+  CHECK(reports.size() == mark + 1 && reported(mark, RPT_CANCELLED, r) && stats.push_data == pushed,
+        "cancelled push: reports%s", reports_since(mark).c_str());
+
+  // The consumer already holds the line
+  issue(w, REQ_RD_OWN, lines[4]);
+  wait_quiet("owner before a late push");
+  issue(r, REQ_RD_SHARED, lines[4]);
+  wait_quiet("consumer read before a late push");
+  mark = reports.size();
+  push_now(lines[4], w, r);
+  wait_quiet("late push");
+  CHECK(reports.size() == mark + 1 && reported(mark, RPT_LATE, r), "push to a holder: reports%s",
+        reports_since(mark).c_str());
+
+  // The consumer's read joins the line behind the push before it looks up.
+  // A first push to x holds the line until its slow PushAck.
+  issue_consult(CON_OWN, lines[5]);
+  wait_quiet("local owner before a queued read");
+  knobs.push_ack_min = knobs.push_ack_delay = 600;
+  mark = reports.size();
+  push_now(lines[5], home_id, x);
+  run(200);
+  push_now(lines[5], home_id, r);
+  run(40);
+  issue(r, REQ_RD_SHARED, lines[5], 1);
+  wait_quiet("read queued behind a push");
+  knobs.push_ack_min = Knobs().push_ack_min;
+  knobs.push_ack_delay = Knobs().push_ack_delay;
+  CHECK(reports.size() == mark + 2 && reported(mark, RPT_ISSUED, x) && reported(mark, RPT_LATE, r),
+        "push with the consumer queued: reports%s, ISSUED(%d) LATE(%d) expected", reports_since(mark).c_str(), x, r);
+  CHECK(remote_state(r, lines[5]) == S, "queued read after a late push left the consumer in %s",
+        kStateName[remote_state(r, lines[5])]);
+
+  // A dropped push: the consumer's bit is cleared before the line is released
+  issue(w, REQ_RD_OWN, lines[6]);
+  wait_quiet("owner before a dropped push");
+  knobs.push_keep_percent = 0;
+  mark = reports.size();
+  push_now(lines[6], w, r);
+  issue(x, REQ_RD_SHARED, lines[6], 60);
+  wait_quiet("dropped push");
+  knobs.push_keep_percent = 100;
+  CHECK(reported(mark, RPT_ISSUED, r) && reported(mark, RPT_DROPPED, r), "dropped push: reports%s",
+        reports_since(mark).c_str());
+  CHECK(updates(lines[6], DIR_UPD_CLEAR) == 1 && updates(lines[6], DIR_UPD_CONF_DOWN) == 1,
+        "dropped push: %d CLEAR and %d CONF_DOWN updates, one each expected", updates(lines[6], DIR_UPD_CLEAR),
+        updates(lines[6], DIR_UPD_CONF_DOWN));
+  e = dir_entry(lines[6]);
+  CHECK(e.found && !((e.vec >> r) & 1) && ((e.vec >> x) & 1), "dropped push: directory vector %02x", e.vec);
+
+  // A used and an unused pushed copy, reported by the SnpInv answers
+  remotes[r].cache[lines[0]].used = true;
+  int conf = dir_entry(lines[0]).conf;
+  mark = reports.size();
+  issue(x, REQ_RD_OWN, lines[0]);
+  wait_quiet("used pushed copy");
+  CHECK(reported(mark, RPT_USED, r) && updates(lines[0], DIR_UPD_CONF_UP) == 1, "used push: reports%s, %d CONF_UP",
+        reports_since(mark).c_str(), updates(lines[0], DIR_UPD_CONF_UP));
+  int expected_conf = std::min(3, std::max(0, conf - 1) + 1);
+  CHECK(dir_entry(lines[0]).conf == expected_conf, "used push: confidence %d, %d expected", dir_entry(lines[0]).conf,
+        expected_conf);
+  remotes[r].cache[lines[1]].used = false;
+  mark = reports.size();
+  issue(x, REQ_RD_OWN, lines[1]);
+  wait_quiet("unused pushed copy");
+  CHECK(reported(mark, RPT_UNUSED, r) && updates(lines[1], DIR_UPD_CONF_DOWN) == 1,
+        "unused push: reports%s, %d CONF_DOWN", reports_since(mark).c_str(), updates(lines[1], DIR_UPD_CONF_DOWN));
+
+  // PushData reaches the consumer while its own RdShared travels
+  issue(w, REQ_RD_OWN, lines[7]);
+  wait_quiet("owner before a push against a read");
+  uint64_t served = stats.push_served_read, grants = stats.grants_s;
+  mark = reports.size();
+  issue(r, REQ_RD_SHARED, lines[7], 300);
+  push_now(lines[7], w, r);
+  wait_quiet("push against a read");
+  CHECK(reports.size() == mark + 1 && reported(mark, RPT_ISSUED, r) && stats.push_served_read == served + 1 &&
+            stats.grants_s == grants + 1,
+        "push against a read: reports%s, %llu reads served from the push, %llu DataS",
+        reports_since(mark).c_str(), (unsigned long long)(stats.push_served_read - served),
+        (unsigned long long)(stats.grants_s - grants));
+
+  // The producer asks for the line again while its downgrade travels
+  issue(w, REQ_RD_OWN, lines[8]);
+  wait_quiet("owner before a producer's new request");
+  knobs.snoop_keep_percent = 100;
+  uint64_t upgrades = stats.comp_upgrades;
+  push_now(lines[8], w, r);
+  uint64_t limit = cycle + 2000;
+  while (remote_state(w, lines[8]) == M && cycle < limit) step();
+  issue(w, remote_state(w, lines[8]) == S ? REQ_UPGRADE : REQ_RD_OWN, lines[8], 1);
+  wait_quiet("producer's request behind its push");
+  knobs.snoop_keep_percent = Knobs().snoop_keep_percent;
+  CHECK(stats.comp_upgrades == upgrades + 1 && remote_state(w, lines[8]) == M && remote_state(r, lines[8]) == I,
+        "producer's Upgrade behind its push: %llu CompUpgrade, final states %s",
+        (unsigned long long)(stats.comp_upgrades - upgrades), holders(lines[8]).c_str());
+
+  end_checks("push flows");
+  print_stats("push flows", start);
+}
+
+// An armed line is back-invalidated, and a push for it that enters anyway is
+// cancelled at its re-read
+static void phase_push_backinv() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+  top->cfg_push_thresh = 0;
+  int w = other(0), r = other(1), x = other(2);
+  uint64_t set = rng() & ((1ull << kSetBits) - 1);
+  uint64_t armed_line = make_addr(home_id, 0x900, set);
+  issue(w, REQ_RD_OWN, armed_line);
+  wait_quiet("owner of the armed line");
+  issue(r, REQ_RD_SHARED, armed_line);
+  wait_quiet("reader of the armed line");
+  uint64_t arms = stats.arms;
+  issue(w, REQ_RD_OWN, armed_line);
+  wait_quiet("grant that arms the line");
+  CHECK(stats.arms == arms + 1, "ownership grant after a read by another socket did not arm the line");
+
+  bool evicted = false;
+  size_t mark = reports.size();
+  for (int i = 0; i < 400 && !evicted; i++) {
+    size_t seen = victims_seen.size();
+    issue(x, REQ_RD_OWN, make_addr(home_id, 0x901 + i, set));
+    uint64_t limit = cycle + 3000;
+    while (!quiet() && cycle < limit) {
+      step();
+      bool hit = false;
+      for (size_t v = seen; v < victims_seen.size(); v++) hit = hit || victims_seen[v] == armed_line;
+      if (hit && !evicted) {
+        evicted = true;
+        push_now(armed_line, w, r);
+      }
+    }
+    wait_quiet("allocation in the armed line's set");
+  }
+  CHECK(evicted, "the armed line %09llx was never chosen as a victim", (unsigned long long)armed_line);
+  if (evicted)
+    CHECK(reports.size() == mark + 1 && reported(mark, RPT_CANCELLED, r),
+          "push entering during the back-invalidation: reports%s, CANCELLED(%d) expected", reports_since(mark).c_str(),
+          r);
+  top->cfg_push_thresh = 3;
+  end_checks("push against a back-invalidation");
+  print_stats("push against a back-invalidation", start);
+}
+
+// Random traffic with pushes from arms and stray pushes on the same lines
+static void phase_push_random(uint64_t cycles, bool one_set) {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(one_set ? kRsvSock : 2, 2, 2, one_set ? kShared : 4);
+  top->cfg_push_thresh = 0;
+  knobs.traffic = true;
+  knobs.sources = remote_ids();
+  knobs.arm_pushes = true;
+  knobs.arm_delay_min = 20;
+  knobs.arm_delay_max = 300;
+  knobs.stray_push_percent = 2;
+  knobs.push_keep_percent = 75;
+  knobs.push_use_percent = 40;
+  knobs.push_ack_delay = 40;
+  if (one_set) {
+    uint64_t set = rng() & ((1ull << kSetBits) - 1);
+    for (int i = 0; i < 3 * kWays; i++) knobs.lines.push_back(make_addr(home_id, 0xa00 + 5 * i, set));
+    knobs.drop_percent = 2;
+    knobs.own_percent = 50;
+    knobs.write_percent = 80;
+  } else {
+    int count = pick(4, 12);
+    for (int i = 0; i < count; i++) knobs.lines.push_back(random_line(home_id));
+  }
+  knobs.req_percent = 8;
+  knobs.consult_percent = 4;
+  knobs.max_out = 4;
+  run(cycles);
+  knobs.traffic = false;
+  knobs.arm_pushes = false;
+  drain(one_set ? "push with back-invalidations" : "push under random traffic");
+  top->cfg_push_thresh = 3;
+  const char *name = one_set ? "push with back-invalidations" : "push under random traffic";
+  CHECK(stats.rpt[RPT_ISSUED] > 0 && stats.rpt[RPT_CANCELLED] + stats.rpt[RPT_LATE] > 0,
+        "%s: %llu pushes issued, %llu cancelled or late, both expected", name,
+        (unsigned long long)stats.rpt[RPT_ISSUED],
+        (unsigned long long)(stats.rpt[RPT_CANCELLED] + stats.rpt[RPT_LATE]));
+  end_checks(name);
+  print_stats(name, start);
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   uint64_t length = 20000;
-  int phases = 31;
+  int phases = 255;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (!std::strncmp(argv[i], "+exhaust=", 9))
@@ -2062,6 +2638,20 @@ int main(int argc, char **argv) {
   if (phases & 16) {
     rng.seed(seed * 1000 + 6);
     phase_full_pool_writeback();
+  }
+  if (phases & 32) {
+    rng.seed(seed * 1000 + 7);
+    phase_push_directed();
+    rng.seed(seed * 1000 + 8);
+    phase_push_backinv();
+  }
+  if (phases & 64) {
+    rng.seed(seed * 1000 + 9);
+    phase_push_random(length, false);
+  }
+  if (phases & 128) {
+    rng.seed(seed * 1000 + 10);
+    phase_push_random(length, true);
   }
 
   top->final();

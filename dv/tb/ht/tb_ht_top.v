@@ -15,6 +15,27 @@ module tb_ht_top (
     input [23:0] cfg_trk_timeout,
     input [`GLC_DIR_CONF_W-1:0] cfg_push_thresh,
 
+    // Push engine side
+    input push_ht_req_valid,
+    output push_ht_req_ready,
+    input [`GLC_LADDR_W-1:0] push_ht_req_addr,
+    input [`GLC_SOCK_W-1:0] push_ht_req_writer,
+    input [`GLC_SOCK_W-1:0] push_ht_req_reader,
+    output ht_push_rpt_valid,
+    output [`GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind,
+    output [`GLC_SOCK_W-1:0] ht_push_rpt_reader,
+    output ht_push_kill_valid,
+    output [`GLC_LADDR_W-1:0] ht_push_kill_addr,
+    output ev_push_issued,
+    output dir_arm_valid,
+    output [`GLC_LADDR_W-1:0] dir_arm_addr,
+    output [`GLC_SOCK_W-1:0] dir_arm_writer,
+    output [`GLC_SOCK_W-1:0] dir_arm_reader,
+
+    // Directory contents read straight from the bank models
+    input [`GLC_DIR_SET_W-1:0] peek_set,
+    output [`GLC_DIR_WAYS*`GLC_DIR_ENTRY_W-1:0] peek_row,
+
     // Consults
     input sp_ht_con_valid,
     output sp_ht_con_ready,
@@ -164,14 +185,15 @@ module tb_ht_top (
   wire dir_rsp_owned;
   wire [`GLC_NSOCK-1:0] dir_rsp_vec;
   wire dir_rsp_cancel;
+  wire dir_req_late;
+  wire dir_rsp_late;
+  wire [`GLC_SOCK_W-1:0] dir_rsp_sock;
+  wire dir_disarm_valid;
+  wire [`GLC_LADDR_W-1:0] dir_disarm_addr;
   wire dir_rsp_victim_valid;
   wire [`GLC_LADDR_W-1:0] dir_rsp_victim_addr;
   wire dir_rsp_victim_owned;
   wire [`GLC_NSOCK-1:0] dir_rsp_victim_vec;
-  wire dir_arm_valid;
-  wire [`GLC_LADDR_W-1:0] dir_arm_addr;
-  wire [`GLC_SOCK_W-1:0] dir_arm_writer;
-  wire [`GLC_SOCK_W-1:0] dir_arm_reader;
 
   glc_ht u_ht (
       .clk(clk),
@@ -272,6 +294,7 @@ module tb_ht_top (
       .ht_dir_req_sock(dir_req_sock),
       .ht_dir_req_writer(dir_req_writer),
       .ht_dir_req_entry(dir_req_entry),
+      .ht_dir_req_late(dir_req_late),
       .dir_ht_lock_valid(dir_lock_valid),
       .dir_ht_lock_set(dir_lock_set),
       .ht_dir_lock_mask(dir_lock_mask),
@@ -283,10 +306,25 @@ module tb_ht_top (
       .dir_ht_rsp_owned(dir_rsp_owned),
       .dir_ht_rsp_vec(dir_rsp_vec),
       .dir_ht_rsp_cancel(dir_rsp_cancel),
+      .dir_ht_rsp_late(dir_rsp_late),
+      .dir_ht_rsp_sock(dir_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_rsp_victim_valid),
       .dir_ht_rsp_victim_addr(dir_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_rsp_victim_owned),
       .dir_ht_rsp_victim_vec(dir_rsp_victim_vec),
+      .dir_ht_disarm_valid(dir_disarm_valid),
+      .dir_ht_disarm_addr(dir_disarm_addr),
+      .push_ht_req_valid(push_ht_req_valid),
+      .push_ht_req_ready(push_ht_req_ready),
+      .push_ht_req_addr(push_ht_req_addr),
+      .push_ht_req_writer(push_ht_req_writer),
+      .push_ht_req_reader(push_ht_req_reader),
+      .ht_push_rpt_valid(ht_push_rpt_valid),
+      .ht_push_rpt_kind(ht_push_rpt_kind),
+      .ht_push_rpt_reader(ht_push_rpt_reader),
+      .ht_push_kill_valid(ht_push_kill_valid),
+      .ht_push_kill_addr(ht_push_kill_addr),
+      .ev_push_issued(ev_push_issued),
       .ev_ht_retry(ev_ht_retry),
       .ev_ht_remote_read(ev_ht_remote_read),
       .ht_err_valid(ht_err_valid),
@@ -307,6 +345,7 @@ module tb_ht_top (
       .ht_dir_req_sock(dir_req_sock),
       .ht_dir_req_writer(dir_req_writer),
       .ht_dir_req_entry(dir_req_entry),
+      .ht_dir_req_late(dir_req_late),
       .dir_ht_lock_valid(dir_lock_valid),
       .dir_ht_lock_set(dir_lock_set),
       .ht_dir_lock_mask(dir_lock_mask),
@@ -318,6 +357,8 @@ module tb_ht_top (
       .dir_ht_rsp_owned(dir_rsp_owned),
       .dir_ht_rsp_vec(dir_rsp_vec),
       .dir_ht_rsp_cancel(dir_rsp_cancel),
+      .dir_ht_rsp_late(dir_rsp_late),
+      .dir_ht_rsp_sock(dir_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_rsp_victim_valid),
       .dir_ht_rsp_victim_addr(dir_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_rsp_victim_owned),
@@ -327,8 +368,20 @@ module tb_ht_top (
       .dir_push_arm_addr(dir_arm_addr),
       .dir_push_arm_writer(dir_arm_writer),
       .dir_push_arm_reader(dir_arm_reader),
+      .dir_ht_disarm_valid(dir_disarm_valid),
+      .dir_ht_disarm_addr(dir_disarm_addr),
       .dir_idle(dir_idle)
   );
+
+  // Bank b holds the sets whose low two index bits are b
+  localparam PEEK_ROW_W = `GLC_DIR_WAYS * `GLC_DIR_ENTRY_W;
+  wire [`GLC_DIR_SET_W-3:0] peek_index = peek_set[`GLC_DIR_SET_W-1:2];
+  wire [PEEK_ROW_W-1:0] peek_bank0 = u_dir.g_bank[0].u_ram.g_flop.mem_reg[peek_index];
+  wire [PEEK_ROW_W-1:0] peek_bank1 = u_dir.g_bank[1].u_ram.g_flop.mem_reg[peek_index];
+  wire [PEEK_ROW_W-1:0] peek_bank2 = u_dir.g_bank[2].u_ram.g_flop.mem_reg[peek_index];
+  wire [PEEK_ROW_W-1:0] peek_bank3 = u_dir.g_bank[3].u_ram.g_flop.mem_reg[peek_index];
+  assign peek_row = peek_set[1:0] == 2'd0 ? peek_bank0 : peek_set[1:0] == 2'd1 ? peek_bank1 :
+      peek_set[1:0] == 2'd2 ? peek_bank2 : peek_bank3;
 
   assign mon_dir_req_fire = dir_req_valid & dir_req_ready;
   assign mon_dir_req_op = dir_req_op;

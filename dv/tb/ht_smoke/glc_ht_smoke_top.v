@@ -142,6 +142,20 @@ module glc_ht_smoke_top (
   wire dir_ht_rsp_owned;
   wire [`GLC_NSOCK-1:0] dir_ht_rsp_vec;
   wire dir_ht_rsp_cancel;
+  wire ht_dir_req_late;
+  wire dir_ht_rsp_late;
+  wire [`GLC_SOCK_W-1:0] dir_ht_rsp_sock;
+  wire dir_ht_disarm_valid;
+  wire [`GLC_LADDR_W-1:0] dir_ht_disarm_addr;
+
+  // No push engine in this bench
+  wire push_ht_req_ready;
+  wire ht_push_rpt_valid;
+  wire [`GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind;
+  wire [`GLC_SOCK_W-1:0] ht_push_rpt_reader;
+  wire ht_push_kill_valid;
+  wire [`GLC_LADDR_W-1:0] ht_push_kill_addr;
+  wire ev_push_issued;
   wire dir_ht_rsp_victim_valid;
   wire [`GLC_LADDR_W-1:0] dir_ht_rsp_victim_addr;
   wire dir_ht_rsp_victim_owned;
@@ -241,6 +255,7 @@ module glc_ht_smoke_top (
       .ht_dir_req_sock(ht_dir_req_sock),
       .ht_dir_req_writer(ht_dir_req_writer),
       .ht_dir_req_entry(ht_dir_req_entry),
+      .ht_dir_req_late(ht_dir_req_late),
       .dir_ht_lock_valid(dir_ht_lock_valid),
       .dir_ht_lock_set(dir_ht_lock_set),
       .ht_dir_lock_mask(ht_dir_lock_mask),
@@ -252,10 +267,25 @@ module glc_ht_smoke_top (
       .dir_ht_rsp_owned(dir_ht_rsp_owned),
       .dir_ht_rsp_vec(dir_ht_rsp_vec),
       .dir_ht_rsp_cancel(dir_ht_rsp_cancel),
+      .dir_ht_rsp_late(dir_ht_rsp_late),
+      .dir_ht_rsp_sock(dir_ht_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr(dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
       .dir_ht_rsp_victim_vec(dir_ht_rsp_victim_vec),
+      .dir_ht_disarm_valid(dir_ht_disarm_valid),
+      .dir_ht_disarm_addr(dir_ht_disarm_addr),
+      .push_ht_req_valid(1'b0),
+      .push_ht_req_ready(push_ht_req_ready),
+      .push_ht_req_addr({`GLC_LADDR_W{1'b0}}),
+      .push_ht_req_writer({`GLC_SOCK_W{1'b0}}),
+      .push_ht_req_reader({`GLC_SOCK_W{1'b0}}),
+      .ht_push_rpt_valid(ht_push_rpt_valid),
+      .ht_push_rpt_kind(ht_push_rpt_kind),
+      .ht_push_rpt_reader(ht_push_rpt_reader),
+      .ht_push_kill_valid(ht_push_kill_valid),
+      .ht_push_kill_addr(ht_push_kill_addr),
+      .ev_push_issued(ev_push_issued),
       .cfg_ht_rsv_sock(cfg_ht_rsv_sock),
       .cfg_ht_rsv_push(cfg_ht_rsv_push),
       .cfg_ht_rsv_evict(cfg_ht_rsv_evict),
@@ -281,6 +311,7 @@ module glc_ht_smoke_top (
       .ht_dir_req_sock(ht_dir_req_sock),
       .ht_dir_req_writer(ht_dir_req_writer),
       .ht_dir_req_entry(ht_dir_req_entry),
+      .ht_dir_req_late(ht_dir_req_late),
       .dir_ht_lock_valid(dir_ht_lock_valid),
       .dir_ht_lock_set(dir_ht_lock_set),
       .ht_dir_lock_mask(ht_dir_lock_mask),
@@ -292,6 +323,8 @@ module glc_ht_smoke_top (
       .dir_ht_rsp_owned(dir_ht_rsp_owned),
       .dir_ht_rsp_vec(dir_ht_rsp_vec),
       .dir_ht_rsp_cancel(dir_ht_rsp_cancel),
+      .dir_ht_rsp_late(dir_ht_rsp_late),
+      .dir_ht_rsp_sock(dir_ht_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr(dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
@@ -301,6 +334,8 @@ module glc_ht_smoke_top (
       .dir_push_arm_addr(dir_push_arm_addr),
       .dir_push_arm_writer(dir_push_arm_writer),
       .dir_push_arm_reader(dir_push_arm_reader),
+      .dir_ht_disarm_valid(dir_ht_disarm_valid),
+      .dir_ht_disarm_addr(dir_ht_disarm_addr),
       .dir_idle(dir_idle)
   );
 

@@ -5,7 +5,7 @@ TESTS += test-ht-smoke
 HT_SMOKE_DIR := $(BUILD)/tb_ht_smoke
 HT_SMOKE_LISTS := rtl/common/common.f rtl/dir/dir.f rtl/ht/ht.f rtl/sva/dir.f rtl/sva/ht.f
 HT_SMOKE_RTL := $(shell cat $(HT_SMOKE_LISTS) 2>/dev/null) rtl/dir/glc_dir_defines.vh
-HT_SMOKE_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+HT_SMOKE_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -O1 --threads 1 -Wno-fatal -Wno-lint -Wno-style -Irtl -DGLC_PNR_SIZE \
   --top-module glc_ht_smoke_top -CFLAGS -O1
 

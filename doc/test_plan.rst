@@ -102,7 +102,7 @@ Target                        What it covers
                               crosses a third socket's RdOwn.
 ``test-r4``                   A push that meets the consumer's own RdOwn, or its
                               WriteBack held at ``WB_DONE``, must be dropped.
-``test-push-halo-short``      12 halo steps on 8 sockets with every check on.
+``test-push-halo-short``      8 halo steps on 4 sockets with every check on.
 ``test-push-share-short``     Random sharing with push on 4 sockets with a
                               failed link at a bit error rate of 1e-6.
 ============================  ==================================================

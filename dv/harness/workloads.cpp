@@ -716,6 +716,8 @@ class ArmedBackInvalidation : public PushScript {
     add([=](Plane& p) {
       droppedBefore_ = dropped(p, 0);
       watching_ = true;
+      pushed_.erase(x);
+      lastPush_.erase(x);
       access(p, 2, 0, OpKind::Write, x);
     });
     add([=](Plane& p) {
@@ -767,6 +769,8 @@ class FullPushBuffer : public PushScript {
   }
   void begin(Plane& plane) override {
     PushScript::begin(plane);
+    // The throttle would hold the pushes back below the buffer size
+    for (int i = 0; i < plane.sockets(); ++i) plane.apb(i, true, kRegPushCfg, 0x0080ff02);
     std::vector<uint64_t> all;
     for (int home : {0, 2, 3}) {
       std::vector<uint64_t> lines;
@@ -961,9 +965,12 @@ class PushMeetsOwnRequest : public PushScript {
         phase_ = kWaitOwnerSnoop;
         p.socket(1).holdReady(kChMsnp, UINT64_MAX);
         access(p, 2, 0, OpKind::Write, y);
+        // The held channels keep the plane from going quiet
+        settled_ = [](Plane&) { return true; };
       });
       pause(7000);
       add([=](Plane& p) {
+        settled_ = nullptr;
         phase_ = kIdle;
         p.socket(1).holdReady(kChMsnp, 0);
         p.socket(1).holdReady(kChMrsp, 0);

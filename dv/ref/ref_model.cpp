@@ -237,11 +237,16 @@ void RefModel::pushArrived(uint64_t cycle, int consumer, uint64_t addr, uint64_t
   PushedCopy copy;
   copy.stamp = stamp;
   copy.arrived = cycle;
+  int own = 0;
+  for (const auto& request : requests_) own += request.first.first == consumer && request.second.line == addr;
   for (auto& request : requests_) {
     Pending& pending = request.second;
     if (request.first.first != consumer || pending.line != addr) continue;
-    // The margin covers the path from the socket port to the tracker
-    bool settled = pending.accepted && pending.accepted + 16 <= cycle;
+    // An own request counts from its allocation in the tracker, which can
+    // follow the s_req transfer by some cycles (a WriteBack waits for its
+    // beats). A request queued behind another own one is left to the tracker.
+    uint64_t margin = pending.op == kSreqWriteBack ? 64 : 16;
+    bool settled = own == 1 && pending.accepted && pending.accepted + margin <= cycle;
     if (pending.op == kSreqRdShared && pending.sent) {
       pending.pushRaced = true;
       copy.mustKeep = true;

@@ -1035,7 +1035,6 @@ module glc_top (
       .push_idle          (push_idle)
   );
 
-
   // Registers. No clock is gated yet, so every unit's enable reads as on.
   glc_regs u_regs (
       .clk                (clk),

@@ -615,6 +615,44 @@ static void test_hit_snoop(Bench &b) {
   finish(b);
 }
 
+// A read and a SnpInv of an unread pushed line, presented a few cycles apart
+// in both orders. A read served from the buffer must end before the SnpRsp
+// and be followed by m_snp, so the socket never keeps the line.
+static void test_hit_snoop_race(Bench &b) {
+  test_name = "hit against SnpInv, swept";
+  for (int offset = -4; offset <= 8; offset++) {
+    b.reset();
+    uint64_t l = remote_line();
+    Line d = random_line();
+    push_kept(b, 0x60, l, d);
+    b.run(5);
+    if (offset < 0) {
+      b.request(SREQ_RD_SHARED, 31, l);
+      b.run(-offset);
+      b.home_snoop(OP_SNP_INV, 0x61, l);
+    } else {
+      b.home_snoop(OP_SNP_INV, 0x61, l);
+      b.run(offset);
+      b.request(SREQ_RD_SHARED, 31, l);
+    }
+    b.run_until([&] { return b.find_rsp(OP_SNP_RSP, l) != nullptr && (b.find_req(l) || b.grants.count(31)); });
+    if (b.find_req(l)) b.home_dat(OP_DATA_S, 31, 0x62, home_of(l), random_line(), 5);
+    bool done = b.run_until([&] { return b.grants.count(31) && b.grants[31].beats == 2 && b.grants[31].op >= 0; });
+    CHECK(done, "read not completed at offset %d", offset);
+    const Out *r = b.find_rsp(OP_SNP_RSP, l);
+    CHECK(r != nullptr, "no SnpRsp at offset %d", offset);
+    if (done && r && !b.find_req(l)) {
+      CHECK(b.grants[31].data == d, "hit data at offset %d", offset);
+      CHECK(b.grants[31].last_cyc < r->cyc, "buffer read ended after the SnpRsp at offset %d", offset);
+      bool snooped = false;
+      for (const Out &o : b.msnp) snooped = snooped || (o.addr == l && o.cyc > b.grants[31].last_cyc);
+      CHECK(snooped, "socket kept a buffer read across the SnpInv at offset %d", offset);
+      CHECK(r->flags == (FLAG_PUSHED | FLAG_PUSH_USED), "SnpRsp flags %d at offset %d", r->flags, offset);
+    }
+    finish(b);
+  }
+}
+
 // DR3: an Upgrade that hits completes with GRANT_M and the pushed data
 static void test_upgrade_hit(Bench &b) {
   test_name = "Upgrade hit";
@@ -1025,6 +1063,7 @@ int main(int argc, char **argv) {
       {"drop with own RdOwn, Upgrade, WriteBack", [&] { test_drop(b); }},
       {"push during own RdShared", [&] { test_push_during_read(b); }},
       {"hit against SnpInv (DR2)", [&] { test_hit_snoop(b); }},
+      {"hit against SnpInv, swept", [&] { test_hit_snoop_race(b); }},
       {"Upgrade hit (DR3)", [&] { test_upgrade_hit(b); }},
       {"RdOwn on a pushed line", [&] { test_rdown(b); }},
       {"full push buffer", [&] { test_full(b); }},

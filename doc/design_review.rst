@@ -34,8 +34,8 @@ each row, or the planned test where none runs yet.
      - A push-buffer hit is an RT transaction on its line until the last
        beat is accepted, and the snoop waits for it. The same holds for
        PushAck when a push meets the consumer's own read.
-     - ``test-dr2``, a push-buffer hit held on ``m_dat`` against the home's
-       SnpInv. It fails today because no push reaches the consumer yet.
+     - ``test-dr2``, a push-buffer hit held on ``m_dat`` and ``m_rsp``
+       against the home's SnpInv.
    * - DR3
      - A consumer drops a pushed line whose presence bit stays set. Its later
        RdOwn, or an Upgrade whose copy was lost before a push re-added the
@@ -44,8 +44,7 @@ each row, or the planned test where none runs yet.
      - RdOwn is always answered with DataM. PushAck says kept or dropped, and
        a drop clears the bit. An Upgrade that hits the push buffer completes
        with the pushed data.
-     - ``test-dr3``, one directed case per sequence. It fails today because
-       no push reaches the consumer yet.
+     - ``test-dr3``, one directed case per sequence.
    * - DR4
      - RdOwn against a remote dirty owner. A memory read through ``m_req``
        lands in the line slot after the snoop data and overwrites it.

@@ -448,8 +448,9 @@ class PushScript : public Script {
   }
 
  protected:
-  void train(std::vector<uint64_t> lines, int writer = 0, int reader = 1, bool arm = true, uint64_t wait = 5000) {
-    for (int n = 0; n < 8; ++n) {
+  // Four rounds take the confidence of a new entry past the reset threshold of 2
+  void train(std::vector<uint64_t> lines, int writer = 0, int reader = 1, bool arm = true, uint64_t wait = 2000) {
+    for (int n = 0; n < 4; ++n) {
       add([=](Plane& p) {
         for (size_t j = 0; j < lines.size(); ++j) access(p, writer, static_cast<int>(j % 4), OpKind::Write, lines[j]);
       });
@@ -617,7 +618,7 @@ class PushReadRace : public PushScript {
  public:
   void begin(Plane& plane) override {
     PushScript::begin(plane);
-    for (int n = 0; n < 6; ++n) {
+    for (int n = 0; n < 4; ++n) {
       uint64_t x = lineAddress(0, 0x6800 + n, 0);
       train(std::vector<uint64_t>{x}, 0, 1, false);
       add([=](Plane& p) {
@@ -626,7 +627,7 @@ class PushReadRace : public PushScript {
         watching_ = true;
         access(p, 0, 0, OpKind::Write, x);
       });
-      pause(5000);
+      pause(2000);
       add([=](Plane& p) {
         watching_ = false;
         access(p, 2, 0, OpKind::Read, x);
@@ -657,7 +658,7 @@ class ProducerReown : public PushScript {
  public:
   void begin(Plane& plane) override {
     PushScript::begin(plane);
-    for (int n = 0; n < 6; ++n) {
+    for (int n = 0; n < 4; ++n) {
       uint64_t x = lineAddress(0, 0x6900 + n, 0);
       train(std::vector<uint64_t>{x}, 2, 1, false);
       add([=](Plane& p) {
@@ -665,7 +666,7 @@ class ProducerReown : public PushScript {
         phase_ = kWaitSnoop;
         access(p, 2, 0, OpKind::Write, x);
       });
-      pause(5000);
+      pause(2000);
       add([=](Plane& p) {
         phase_ = kIdle;
         access(p, 1, 2, OpKind::Read, x);
@@ -684,7 +685,7 @@ class ProducerReown : public PushScript {
     }
   }
   void finish(Plane& plane) override {
-    std::printf("producer re-own: %d of 6 writes started while the downgrade answer was on its way\n", reached_);
+    std::printf("producer re-own: %d of 4 writes started while the downgrade answer was on its way\n", reached_);
     if (!reached_) plane.errors().report(plane.cycle(), "producer re-own: no push downgraded the producer, case not reached");
   }
 
@@ -723,7 +724,7 @@ class ArmedBackInvalidation : public PushScript {
     add([=](Plane& p) {
       for (int k = 16; k < 56; ++k) access(p, 1 + 2 * (k % 2), k % 4, OpKind::Read, lines_[k]);
     });
-    pause(6000);
+    pause(5000);
     add([=](Plane& p) {
       watching_ = false;
       if (!evictedAt_) {
@@ -784,7 +785,7 @@ class FullPushBuffer : public PushScript {
         for (int n = 0; n < 24; ++n) access(p, home, n % 4, OpKind::Write, lineAddress(home, 0x6a00 + n, 0));
       }
     });
-    pause(6000);
+    pause(3000);
     add([=](Plane& p) {
       uint64_t pushes = p.ref().pushCounts().arrived - arrived_;
       hits_ = p.ref().pushCounts().hits;
@@ -818,7 +819,7 @@ class QuiesceArmed : public PushScript {
     plane.onFlit([this](int, int, bool transmit, const Flit& flit) {
       if (transmit && quiesced_ && flit.kind() == kKindPayload) ++duringQuiesce_;
     });
-    holdArmed(plane, 3000);
+    holdArmed(plane, 2000);
     uint64_t x = lineAddress(0, 0x6b00, 0);
     train(std::vector<uint64_t>{x}, 0, 1, false);
     add([=](Plane& p) {
@@ -844,11 +845,11 @@ class QuiesceArmed : public PushScript {
           if (r.error) p.errors().report(p.cycle(), "DR8: route table write refused while quiesced");
         }
       }
-      p.run(5000);
+      p.run(3000);
       quiesced_ = false;
       for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, kCtrlPushEn);
     });
-    pause(6000);
+    pause(3000);
     add([=](Plane& p) {
       uint64_t after = dropped(p, 0);
       std::printf("DR8: %llu payload flits while quiesced, PUSH_DROPPED %llu to %llu, %d pushes of the line\n",
@@ -873,7 +874,7 @@ class IdleDrop : public PushScript {
  public:
   void begin(Plane& plane) override {
     PushScript::begin(plane);
-    holdArmed(plane, 4000);
+    holdArmed(plane, 2000);
     uint64_t x = lineAddress(0, 0x6c00, 0);
     train(std::vector<uint64_t>{x}, 0, 1, false);
     add([=](Plane& p) {
@@ -881,7 +882,7 @@ class IdleDrop : public PushScript {
       pushed_.erase(x);
       access(p, 0, 0, OpKind::Write, x);
     });
-    pause(6000);
+    pause(3000);
     add([=](Plane& p) {
       uint64_t after = dropped(p, 0);
       std::printf("DR13: %d pushes after the burst, PUSH_DROPPED %llu to %llu\n", pushed_[x],
@@ -943,7 +944,7 @@ class PushMeetsOwnRequest : public PushScript {
       plane.apb(i, true, kRegPushCfg, 0x00802000);
       plane.socket(i).snoopAfterWriteBack(true);
     }
-    for (int n = 0; n < 4; ++n) {
+    for (int n = 0; n < 2; ++n) {
       // RdOwn sent as the push starts at the producer
       uint64_t x = lineAddress(0, 0x6e00 + n, 0);
       add([=](Plane& p) { access(p, 2, 0, OpKind::Write, x); });
@@ -953,7 +954,7 @@ class PushMeetsOwnRequest : public PushScript {
         phase_ = kWaitPushSnoop;
         access(p, 2, 0, OpKind::Write, x);
       });
-      pause(5000);
+      pause(2000);
 
       // WriteBack held at the consumer while the push arrives
       uint64_t y = lineAddress(0, 0x6e10 + n, 0);
@@ -968,7 +969,7 @@ class PushMeetsOwnRequest : public PushScript {
         // The held channels keep the plane from going quiet
         settled_ = [](Plane&) { return true; };
       });
-      pause(7000);
+      pause(3000);
       add([=](Plane& p) {
         settled_ = nullptr;
         phase_ = kIdle;

@@ -759,13 +759,19 @@ struct HomeLine {
   std::deque<std::function<void()>> queue;
 };
 
-static void test_random(Bench &b, int cycles) {
-  test_name = "random push traffic";
+static void test_random(Bench &b, int cycles, int line_count, int push_percent) {
+  test_name = line_count > kPushLines ? "random push traffic, many lines" : "random push traffic";
   b.reset();
   b.stall = 15;
   std::vector<uint64_t> lines;
-  for (int i = 0; i < 12; i++) lines.push_back(remote_line());
   std::map<uint64_t, HomeLine> home;
+  while (lines.size() < size_t(line_count)) {
+    uint64_t l = remote_line();
+    if (!home.count(l)) {
+      home[l];
+      lines.push_back(l);
+    }
+  }
   for (uint64_t l : lines) home[l].value = random_line();
   enum { I, S, M };
   std::map<uint64_t, int> cache;
@@ -776,6 +782,7 @@ static void test_random(Bench &b, int cycles) {
   std::map<int, std::function<void(const Out &)>> wait_rsp;  // home tag to handler
   int next_htag = 0;
   long pushes = 0, kept = 0, dropped = 0, served = 0, hits = 0, upgrade_hits = 0, snoops = 0, pushed_flags = 0;
+  long most_live = 0;            // most lines kept since their last SnpInv at once
   std::set<int> tag_sent;        // socket tags whose request reached the home
   std::set<int> tag_upgraded;    // socket tags answered with CompUpgrade
   std::set<uint64_t> push_open;  // lines with a PushData not yet acknowledged
@@ -1007,9 +1014,12 @@ static void test_random(Bench &b, int cycles) {
       uint64_t l = lines[rng() % lines.size()];
       if (cache[l] == S && !sock_busy.count(l)) cache[l] = I;
     }
-    if (chance(3)) push_line(lines[rng() % lines.size()]);
+    if (chance(push_percent)) push_line(lines[rng() % lines.size()]);
     if (chance(2)) remote_write(lines[rng() % lines.size()]);
     b.tick();
+    long live = 0;
+    for (uint64_t l : lines) live += home[l].pushed_live;
+    if (live > most_live) most_live = live;
     // A shared copy at the socket always holds the home's value
     for (uint64_t l : lines)
       if (cache[l] == S && !home[l].owner) {
@@ -1034,6 +1044,7 @@ static void test_random(Bench &b, int cycles) {
               pushes, kept, dropped, b.ev_used, b.ev_unread, snoops, pushed_flags);
   std::printf("  random: %ld reads from the push buffer, %ld reads served by a push, %ld Upgrades with pushed data\n",
               hits, served, upgrade_hits);
+  std::printf("  random: at most %ld lines kept since their last SnpInv at once\n", most_live);
   b.on_home_req = nullptr;
   b.on_home_dat = nullptr;
   b.on_home_rsp = nullptr;
@@ -1067,7 +1078,8 @@ int main(int argc, char **argv) {
       {"Upgrade hit (DR3)", [&] { test_upgrade_hit(b); }},
       {"RdOwn on a pushed line", [&] { test_rdown(b); }},
       {"full push buffer", [&] { test_full(b); }},
-      {"random push traffic", [&] { test_random(b, cycles); }},
+      {"random push traffic", [&] { test_random(b, cycles, 12, 3); }},
+      {"random push traffic, many lines", [&] { test_random(b, cycles, 96, 30); }},
   };
   for (Case &c : cases) {
     int before = errors;

@@ -84,8 +84,7 @@ each row, or the planned test where none runs yet.
        firmware rewrites the route tables.
      - medium
      - Quiesce drops armed pushes and holds push issue until released.
-     - ``test-dr8``, quiesce with an armed push, table rewrite, release. It
-       fails today because no push is armed yet.
+     - ``test-dr8``, quiesce with an armed push, table rewrite, release.
    * - DR9
      - The router's local port moves one flit a cycle, but one-hop traffic at
        85% needs 2.55 flits a cycle in and out of the socket, so links stop
@@ -149,8 +148,7 @@ each row, or the planned test where none runs yet.
        outstanding is dropped.
      - ``test-r2-upgrade`` (Upgrades crossing a SnpInv) and
        ``test-model-fix-b`` (a retried Upgrade must be resent as RdOwn).
-       ``test-r2-push`` for the push sequence, which fails today because no
-       push reaches the reader yet.
+       ``test-r2-push`` for the push sequence.
    * - R3
      - A directory entry whose vector is empty is chosen as victim while its
        line is being pushed, so the push's sharer is never recorded.

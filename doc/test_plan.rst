@@ -94,8 +94,9 @@ Target                        What it covers
 ``test-dr8``                  Quiesce with an armed push, route-table rewrite
                               and release. No payload flit while quiesced, the
                               push counted dropped and never issued.
-``test-dr12``                 Random sharing with push. Pushes never read stay
-                              below 2% of remote reads.
+``test-dr12``                 Random sharing with the push threshold at 0. The
+                              throttle keeps issued less used less drained pushes
+                              within its cap.
 ``test-dr13``                 An armed push after a trained burst is dropped
                               when the instance goes idle.
 ``test-r2-push``              A push serves a read, then the reader's Upgrade

@@ -244,6 +244,7 @@ bool compareTargets(const RunOptions& options, const RunResult& with, const RunR
 }  // namespace
 
 int main(int argc, char** argv) {
+  setvbuf(stdout, nullptr, _IOLBF, 0);
   RunOptions options = parse(argc, argv);
   if (options.againstNoPush && (!options.scenario.empty() || !options.push ||
                                 (options.workload != "halo" && options.workload != "random-share"))) {

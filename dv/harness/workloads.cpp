@@ -63,23 +63,34 @@ class RandomShare : public Scenario {
   Rng rng_;
 };
 
-// DR12: random sharing with push, where most pushes go unread unless the
-// throttle holds them back
+// DR12: random sharing with the threshold at 0, so that every ownership
+// grant with another last reader arms a push and most pushes go unread. The
+// throttle bucket of each home (issued, less used reports, less one per 128
+// remote reads) may pass the cap by at most one charge, the 32 armed slots
+// and the push in the issue register.
 class ThrottleShare : public RandomShare {
  public:
   using RandomShare::RandomShare;
+  void begin(Plane& plane) override {
+    for (int i = 0; i < plane.sockets(); ++i) plane.apb(i, true, kRegPushCfg, 0x00802000);
+    RandomShare::begin(plane);
+  }
   void finish(Plane& plane) override {
     const PushFigures& f = plane.figures();
     if (!f.read) return;
+    uint64_t used = plane.ref().pushCounts().usedReports;
+    uint64_t drains = f.remoteReads / 128;
+    int64_t bucket = static_cast<int64_t>(f.issued) - static_cast<int64_t>(used) - static_cast<int64_t>(drains);
+    int64_t limit = static_cast<int64_t>(plane.sockets()) * (0x20 + 1 + 32 + 1);
     uint64_t neverRead = f.issued - std::min(f.issued, f.used);
-    double share = f.remoteReads ? static_cast<double>(neverRead) / f.remoteReads : 1;
-    std::printf("DR12: %llu pushes issued, %llu never read, %llu remote reads: %.2f%%, limit 2%%\n",
-                (unsigned long long)f.issued, (unsigned long long)neverRead, (unsigned long long)f.remoteReads,
-                100 * share);
-    if (!f.remoteReads) plane.errors().report(plane.cycle(), "DR12: no remote read was served");
+    std::printf("DR12: %llu pushes issued, %llu used reports, %llu remote reads; buckets sum to at least %lld, limit %lld; "
+                "pushes never read %.2f%% of remote reads\n",
+                (unsigned long long)f.issued, (unsigned long long)used, (unsigned long long)f.remoteReads,
+                (long long)bucket, (long long)limit, f.remoteReads ? 100.0 * neverRead / f.remoteReads : 0.0);
     if (!f.issued) plane.errors().report(plane.cycle(), "DR12: no push was issued, case not reached");
-    if (share >= 0.02) {
-      plane.errors().report(plane.cycle(), "DR12: unread pushes are %.2f%% of remote reads, limit 2%%", 100 * share);
+    if (bucket > limit) {
+      plane.errors().report(plane.cycle(), "DR12: issued less used less drained pushes reach %lld, over the throttle's %lld",
+                            (long long)bucket, (long long)limit);
     }
   }
 };
@@ -708,7 +719,7 @@ class ArmedBackInvalidation : public PushScript {
   void begin(Plane& plane) override {
     PushScript::begin(plane);
     holdArmed(plane, 4000);
-    for (int k = 0; k < 56; ++k) lines_.push_back(lineAddress(0, 0x1a5 + 2048ULL * k, 0));
+    for (int k = 0; k < 80; ++k) lines_.push_back(lineAddress(0, 0x1a5 + 2048ULL * k, 0));
     uint64_t x = lines_[0];
     train(std::vector<uint64_t>{x}, 2, 1, false);
     add([=](Plane& p) {
@@ -722,11 +733,15 @@ class ArmedBackInvalidation : public PushScript {
       access(p, 2, 0, OpKind::Write, x);
     });
     add([=](Plane& p) {
-      for (int k = 16; k < 56; ++k) access(p, 1 + 2 * (k % 2), k % 4, OpKind::Read, lines_[k]);
+      for (int k = 16; k < 48; ++k) access(p, 1 + 2 * (k % 2), k % 4, OpKind::Read, lines_[k]);
+    });
+    add([=](Plane& p) {
+      for (int k = 48; k < 80; ++k) access(p, 1 + 2 * (k % 2), k % 4, OpKind::Read, lines_[k]);
     });
     pause(5000);
     add([=](Plane& p) {
       watching_ = false;
+      std::printf("armed back-invalidation: %zu lines of the set back-invalidated during 64 misses\n", evicted_.size());
       if (!evictedAt_) {
         p.errors().report(p.cycle(), "armed back-invalidation: line 0x%09llx was never evicted, case not reached",
                           (unsigned long long)x);
@@ -748,14 +763,18 @@ class ArmedBackInvalidation : public PushScript {
     });
   }
   void react(Plane& plane) override {
-    const Presented& snoop = plane.socket(2).presented(kChMsnp);
-    if (watching_ && !evictedAt_ && snoop.valid && snoop.line == lines_[0] && snoop.op == kMsnpInv) {
-      evictedAt_ = plane.cycle();
+    if (!watching_) return;
+    for (int s = 1; s < plane.sockets(); ++s) {
+      const Presented& snoop = plane.socket(s).presented(kChMsnp);
+      if (!snoop.valid || snoop.op != kMsnpInv) continue;
+      if (std::find(lines_.begin(), lines_.end(), snoop.line) != lines_.end()) evicted_.insert(snoop.line);
+      if (s == 2 && !evictedAt_ && snoop.line == lines_[0]) evictedAt_ = plane.cycle();
     }
   }
 
  private:
   std::vector<uint64_t> lines_;
+  std::set<uint64_t> evicted_;
   bool watching_ = false;
   uint64_t evictedAt_ = 0, droppedBefore_ = 0;
 };

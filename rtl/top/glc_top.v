@@ -1,8 +1,9 @@
 `include "glc_defines.vh"
 `include "dir/glc_dir_defines.vh"
 
-// One bridge instance: socket port, trackers, directory, message layer,
-// router, three links, registers and the quiesce part of the power manager.
+// One bridge instance: socket port, trackers, directory, push engine,
+// message layer, router, three links, registers and the quiesce part of the
+// power manager.
 // There is no logic here beyond wiring and constant ties.
 module glc_top (
     input  wire                              clk,

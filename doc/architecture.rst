@@ -416,7 +416,7 @@ deadline. An arm request is taken when ``cfg_push_en`` is high, neither
 ``pm_quiesce`` nor ``pm_push_drop`` is high, and the throttle bucket is at or
 below ``cfg_throttle_cap``. A taken request for a line that a slot already
 holds re-arms that slot with the new producer, consumer and deadline, and a
-slot that had already fallen due goes back to waiting. Otherwise the request
+slot that had already fallen due starts timing again. Otherwise the request
 takes the lowest-numbered free slot. When every slot is busy the request is
 lost, and this is not counted as a drop. Matching is a parallel compare of
 the 32 registered line tags, and the free slot is a priority pick over the
@@ -429,7 +429,11 @@ deadline with the count each cycle. We chose this over a down counter per
 slot because only one counter toggles, the deadlines are written only when a
 line is armed, and the 13-bit equality compare is a few gates deep, far
 inside the 360 MHz cycle at full size. Since delays stay below 8,192 cycles,
-the compare never matches early. A slot armed in cycle ``t`` with delay ``d``
+the compare never matches early. Every input except ``push_ht_req_ready``
+leaves a register of its source unit (the directory's D3 register, the HT's
+kill and report registers, the register block), so the longest path, from
+the delay bounds through the clamp, the 8-to-1 delay pick and the 13-bit
+add into a deadline, starts at a flop. A slot armed in cycle ``t`` with delay ``d``
 falls due at the end of cycle ``t + d``.
 
 Due slots wait for the issue register, which holds one push toward the HT. In
@@ -473,8 +477,8 @@ The throttle bucket is 9 bits wide. An ISSUED report adds one, and a USED
 report and a drain each take one. The charge is applied first, so a charge
 and a drain in one cycle leave the bucket unchanged. The bucket stays at 0
 when there is nothing to take and at 511 when it is full. A counter of
-``ev_ht_remote_read`` drains the bucket on the read that brings it to
-``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the drain
+``ev_ht_remote_read`` drains the bucket on the read that brings it to or
+past ``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the drain
 off. The bucket compared with the cap is the one at the start of the cycle.
 CANCELLED reports change nothing in the engine. Confidence is kept by the HT,
 which sends the directory ``CONF_UP`` on USED, ``CONF_DOWN`` on UNUSED and

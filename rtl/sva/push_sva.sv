@@ -15,6 +15,8 @@ module glc_push_sva (
     input [`GLC_PUSH_SLOTS-1:0] valid_reg,
     input [`GLC_PUSH_SLOTS-1:0] due_reg,
     input [`GLC_PUSH_SLOTS-1:0] issuing,
+    input [`GLC_PUSH_SLOTS-1:0] oldest,
+    input [`GLC_PUSH_SLOTS*`GLC_PUSH_SLOTS-1:0] older_reg,
     input [`GLC_PUSH_SLOTS*`GLC_LADDR_W-1:0] addr_reg,
     input issue_valid_reg,
     input [`GLC_PUSH_SLOTS-1:0] arm_new,
@@ -28,8 +30,10 @@ module glc_push_sva (
   localparam AW = `GLC_LADDR_W;
   localparam BW = `GLC_PUSH_BUCKET_W;
 
-  // Pairs of valid slots that hold the same line
+  // Pairs of valid slots that hold the same line, and pairs of due slots
+  // whose expiry order is not exactly one way round
   wire [S*S-1:0] same_line;
+  wire [S*S-1:0] order_broken;
   genvar i;
   genvar j;
   generate
@@ -38,8 +42,11 @@ module glc_push_sva (
         if (j > i) begin : g_pair
           assign same_line[i*S+j] = valid_reg[i] && valid_reg[j] &&
               (addr_reg[i*AW+:AW] == addr_reg[j*AW+:AW]);
+          assign order_broken[i*S+j] = due_reg[i] && due_reg[j] &&
+              (older_reg[i*S+j] == older_reg[j*S+i]);
         end else begin : g_none
           assign same_line[i*S+j] = 1'b0;
+          assign order_broken[i*S+j] = 1'b0;
         end
       end
     end
@@ -47,6 +54,14 @@ module glc_push_sva (
 
   a_one_slot_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) same_line == {S * S{1'b0}});
+
+  a_expiry_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_broken == {S * S{1'b0}});
+
+  a_oldest_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      oldest
+  ) && ((due_reg != {S{1'b0}}) == (oldest != {S{1'b0}})));
 
   // An offer holds until taken, unless quiesce or an idle drop withdraws it
   a_req_stable :
@@ -127,6 +142,8 @@ bind glc_push glc_push_sva u_push_sva (
     .valid_reg(valid_reg),
     .due_reg(due_reg),
     .issuing(issuing),
+    .oldest(oldest),
+    .older_reg(older_reg),
     .addr_reg(addr_reg),
     .issue_valid_reg(issue_valid_reg),
     .arm_new(arm_new),

@@ -57,11 +57,13 @@ module glc_rt_push_sva (
 
   // A hit starts only on a line without entries, and then owns the line
   a_hit_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && alloc_local |-> !line_active(sp_rt_req_addr, alloc_index));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && alloc_local |-> !line_active(
+      sp_rt_req_addr, alloc_index
+  ));
   a_hit_owns_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && line_hit_open(sp_rt_req_addr) |-> alloc_state == ST_WAIT);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && line_hit_open(
+      sp_rt_req_addr
+  ) |-> alloc_state == ST_WAIT);
 
   // No SnpInv reaches the socket for a line whose hit data is still on its way
   reg snp_held;
@@ -75,7 +77,9 @@ module glc_rt_push_sva (
   wire snp_new = rt_sp_snp_valid && !snp_held;
   a_snoop_after_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_new && rt_sp_snp_op == `GLC_MSNP_INV |-> !line_hit_open(rt_sp_snp_addr));
+      snp_new && rt_sp_snp_op == `GLC_MSNP_INV |-> !line_hit_open(
+      rt_sp_snp_addr
+  ));
 
   // Exactly one PushAck for each PushData, by home and home entry
   reg [`GLC_NSOCK*(1<<T)-1:0] owed;

@@ -29,6 +29,8 @@ module glc_push_sva (
   localparam S = `GLC_PUSH_SLOTS;
   localparam AW = `GLC_LADDR_W;
   localparam BW = `GLC_PUSH_BUCKET_W;
+  localparam [BW-1:0] BUCKET_MAX = {BW{1'b1}};
+  localparam [BW-1:0] BUCKET_NEAR_MAX = BUCKET_MAX - 2;
 
   // Pairs of valid slots that hold the same line, and pairs of due slots
   // whose expiry order is not exactly one way round
@@ -100,23 +102,23 @@ module glc_push_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arm_new | rearm));
 
   // The bucket saturates instead of wrapping, and moves by at most two
+  reg [BW-1:0] bucket_last;
+  reg checked_last;
+  always @(posedge clk) begin
+    bucket_last  <= bucket;
+    checked_last <= rst_n;
+  end
+
+  wire [BW-1:0] bucket_rise = bucket - bucket_last;
+  wire [BW-1:0] bucket_fall = bucket_last - bucket;
+
   a_bucket_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> (bucket >= $past(
-      bucket
-  )) ? (bucket - $past(
-      bucket
-  ) <= 1) : ($past(
-      bucket
-  ) - bucket <= 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked_last |-> (bucket >= bucket_last) ? (bucket_rise <= 1) : (bucket_fall <= 2));
 
   a_bucket_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && $past(
-      bucket
-  ) == {BW{1'b1}} |-> bucket >= {BW{1'b1}} - 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked_last && bucket_last == BUCKET_MAX |-> bucket >= BUCKET_NEAR_MAX);
 
   // Every waiting drop was a slot, and slots are armed one a cycle while
   // drops are counted one a cycle, so they never outnumber the table

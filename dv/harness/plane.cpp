@@ -19,6 +19,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   context_->randSeed(static_cast<int>(config.seed & 0x7fffffff));
   context_->assertOn(true);
 
+  ref_.followLinks(!config_.standIn);
   if (config_.standIn) {
     standIn_.reset(new IdealBridge(config_.sockets, config_.socket.half, config_.seed, config_.phyLatency));
     pins_.resize(config_.sockets);

@@ -1,7 +1,22 @@
 // Transaction-level model of the cross-socket protocol
 #include "ref_model.h"
 
+#include <cstdlib>
+
 namespace glc {
+
+// GLC_TRACE_LINE=0x... prints the push events of one line
+static uint64_t traceLine() {
+  static const uint64_t line = [] {
+    const char* text = std::getenv("GLC_TRACE_LINE");
+    return text ? std::strtoull(text, nullptr, 0) : ~0ULL;
+  }();
+  return line;
+}
+#define TRACE(addr, ...) \
+  do {                   \
+    if ((addr) == traceLine()) std::printf(__VA_ARGS__); \
+  } while (0)
 
 static const char* stateName(SocketState s) {
   return s == SocketState::Modified ? "M" : s == SocketState::Shared ? "S" : "I";
@@ -84,10 +99,12 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
   Pending request = it->second;
   requests_.erase(it);
   completions_[op & 7]++;
+  TRACE(request.line, "trace %llu: socket %d %s tag %d completed %s\n", (unsigned long long)cycle, socket,
+        sreqName(request.op), tag, mrspName(op));
   unsigned long long addr = request.line;
   lastHit_ = false;
   bool remote = mapped(request.line) && homeOf(request.line) != socket;
-  if (remote && request.op != kSreqWriteBack && !request.sent && op != kReqError) {
+  if (followLinks_ && remote && request.op != kSreqWriteBack && !request.sent && op != kReqError) {
     // Nothing left for the home: only a RdShared may be served by the
     // push buffer, and only from a copy that PushData brought
     auto copy = pushed_.find({socket, request.line});
@@ -117,9 +134,10 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
     }
   } else if (remote && request.pushRaced && request.op == kSreqRdShared && op == kGrantS) {
     auto copy = pushed_.find({socket, request.line});
-    if (copy != pushed_.end() && !copy->second.used) {
+    if (copy != pushed_.end()) {
+      if (!copy->second.used) pushCounts_.racedReads++;
       copy->second.used = true;
-      pushCounts_.racedReads++;
+      copy->second.servedRead = true;
     }
   }
 
@@ -182,6 +200,8 @@ void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
   if (it == requests_.end() || it->second.accepted) return;
   Pending& request = it->second;
   request.accepted = cycle;
+  TRACE(request.line, "trace %llu: socket %d accepted %s tag %d\n", (unsigned long long)cycle, socket,
+        sreqName(request.op), tag);
   if (request.op == kSreqRdShared) return;
   auto copy = pushed_.find({socket, request.line});
   if (copy == pushed_.end()) return;
@@ -193,7 +213,9 @@ void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
   for (const auto& entry : requests_) {
     others = others || (entry.first.first == socket && entry.first.second != tag && entry.second.line == request.line);
   }
-  if (request.op == kSreqUpgrade && !others) {
+  // Whether a copy that served a waiting read stays in the buffer is not
+  // stated, so an Upgrade after it may complete either way
+  if (request.op == kSreqUpgrade && !others && !copy->second.servedRead) {
     request.tookPush = true;
     if (!copy->second.used) pushCounts_.upgradeTakes++;
   } else if (!copy->second.used) {
@@ -203,7 +225,8 @@ void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
 }
 
 // A REQ flit that a socket's own bridge sent toward the line's home
-void RefModel::requestSentOnLink(uint64_t, int socket, int, uint64_t addr) {
+void RefModel::requestSentOnLink(uint64_t cycle, int socket, int op, uint64_t addr) {
+  TRACE(addr, "trace %llu: socket %d sent request op %d\n", (unsigned long long)cycle, socket, op);
   for (auto& entry : requests_) {
     Pending& request = entry.second;
     if (entry.first.first != socket || request.line != addr || request.op == kSreqWriteBack) continue;
@@ -215,6 +238,7 @@ void RefModel::requestSentOnLink(uint64_t, int socket, int, uint64_t addr) {
 // shared, and must not meet the consumer's own RdOwn, Upgrade or WriteBack
 void RefModel::pushArrived(uint64_t cycle, int consumer, uint64_t addr, uint64_t stamp, bool dataGood) {
   pushCounts_.arrived++;
+  TRACE(addr, "trace %llu: PushData reached socket %d\n", (unsigned long long)cycle, consumer);
   if (!mapped(addr) || homeOf(addr) == consumer) {
     errors_.report(cycle, "PushData of line 0x%09llx reached socket %d, which is its home or outside the plane",
                    (unsigned long long)addr, consumer);
@@ -260,6 +284,7 @@ void RefModel::pushArrived(uint64_t cycle, int consumer, uint64_t addr, uint64_t
 }
 
 void RefModel::pushAcked(uint64_t cycle, int consumer, uint64_t addr, bool kept) {
+  TRACE(addr, "trace %llu: socket %d PushAck kept %d\n", (unsigned long long)cycle, consumer, kept);
   auto it = pushed_.find({consumer, addr});
   if (it == pushed_.end() || it->second.acked) {
     errors_.report(cycle, "socket %d sent PushAck for line 0x%09llx with no PushData waiting for it", consumer,
@@ -291,6 +316,7 @@ void RefModel::pushAcked(uint64_t cycle, int consumer, uint64_t addr, bool kept)
 // the socket was pushed and what it read
 void RefModel::snoopAnsweredOnLink(uint64_t cycle, int socket, uint64_t addr, int flags) {
   bool shared = flags & 1, used = flags & 2, pushedFlag = flags & 4;
+  TRACE(addr, "trace %llu: socket %d snoop answer flags %d\n", (unsigned long long)cycle, socket, flags);
   auto it = pushed_.find({socket, addr});
   if (pushedFlag && it == pushed_.end()) {
     errors_.report(cycle, "socket %d answered a snoop of line 0x%09llx with PUSHED but holds no pushed copy",
@@ -395,7 +421,8 @@ void RefModel::consultCompleted(uint64_t cycle, int socket, int tag, int op, boo
   }
 }
 
-void RefModel::snoopSeen(uint64_t cycle, int socket, int, uint64_t addr) {
+void RefModel::snoopSeen(uint64_t cycle, int socket, int op, uint64_t addr) {
+  TRACE(addr, "trace %llu: socket %d m_snp op %d\n", (unsigned long long)cycle, socket, op);
   if (!mapped(addr) || homeOf(addr) == socket) {
     errors_.report(cycle, "socket %d snooped for line 0x%09llx that it does not request remotely",
                    socket, (unsigned long long)addr);

@@ -47,6 +47,7 @@ class RefModel {
 
   // Push, as seen on the links: PushData arriving at a consumer, its PushAck,
   // the consumer's snoop answers and the requests that left for the home
+  void followLinks(bool on) { followLinks_ = on; }  // off for the stand-in, which has no links
   void requestAccepted(uint64_t cycle, int socket, int tag);
   void requestSentOnLink(uint64_t cycle, int socket, int op, uint64_t line);
   void pushArrived(uint64_t cycle, int consumer, uint64_t line, uint64_t stamp, bool dataGood);
@@ -99,6 +100,7 @@ class RefModel {
     bool mustDrop = false;
     bool mustKeep = false;
     bool dropOnAck = false;
+    bool servedRead = false;
   };
   struct LineState {
     SocketState holder[kMaxSockets] = {};
@@ -121,6 +123,7 @@ class RefModel {
   std::map<std::pair<int, uint64_t>, PushedCopy> pushed_;  // (consumer, line)
   PushCounts pushCounts_;
   bool lastHit_ = false;
+  bool followLinks_ = true;
 };
 
 }  // namespace glc

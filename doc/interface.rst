@@ -461,6 +461,12 @@ both ``WB`` beats are in. A push decided before the allocation meets the line
 as if the request had not been made. A WriteBack still counts after the
 home's WbAck, until the socket accepts ``WB_DONE``.
 
+A push that serves an outstanding read does not enter the push buffer. A
+later request for the line therefore finds no pushed line (an Upgrade, for
+example, goes to the home as Upgrade and completes with ``UPGRADE_DONE`` on
+CompUpgrade, because the socket holds the line from the read), and a SnpInv
+of the line is answered with ``PUSHED`` clear.
+
 A push is also dropped when every buffer slot holds a line that a socket
 read is still taking. A kept push takes the slot that holds its own line if
 there is one, else a free slot, else a slot whose line the socket has

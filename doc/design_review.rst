@@ -116,9 +116,9 @@ each row, or the planned test where none runs yet.
      - high
      - The bucket fills on every issued push, empties on every used report,
        and drains by one per 128 remote reads served.
-     - ``test-dr12`` on the test seed, and the two random-share targets in
-       ``test-push-share`` and ``test-push-share-failed``. ``test-dr12`` fails
-       today because no push is issued yet.
+     - ``test-dr12``, random sharing with every ownership grant arming a
+       push, against the throttle's bound. The two random-share targets are
+       measured by ``test-push-share`` and ``test-push-share-failed``.
    * - DR13
      - A push armed by the last write of a burst fires up to 4,096 cycles
        later, keeping the push engine clocked and waking a link after the
@@ -157,8 +157,9 @@ each row, or the planned test where none runs yet.
        both victim choices, whether or not its vector is empty.
      - ``test-r3``, with the lock held by a consult and by a parked memory
        read. ``test-model-pipeline`` hammers one set for the allocation race of
-       the pipeline model and fails today at some seeds. Planned, feature not
-       built: the push sequence.
+       the pipeline model and fails today at some seeds. Planned: the push
+       sequence, a line with an empty vector chosen as victim while it is
+       pushed.
    * - R4
      - A snoop of a pushed line is answered from an older write-back copy
        that the consumer's RT still holds, so stale data reaches the home.
@@ -166,8 +167,7 @@ each row, or the planned test where none runs yet.
      - A push to a consumer with its own RdOwn, Upgrade or WriteBack
        outstanding on the line is dropped, and PushAck reports the drop.
      - ``test-r4``, a push that meets the consumer's own RdOwn, or its
-       WriteBack held before ``WB_DONE`` is accepted. It fails today because
-       no push reaches the consumer yet.
+       WriteBack held before ``WB_DONE`` is accepted.
    * - R5
      - A wake arrives during the standby handshake. The awake side finishes
        its standby entry anyway, and its partner, taking any flit as proof,

@@ -194,24 +194,38 @@ customer's command with push and again with ``--no-push``
 on a missed target. They take minutes and stay outside ``make test``, which
 runs ``test-push-halo-short`` and ``test-push-share-short`` instead.
 
-==============================================  ==================  ==========================
-Figure                                          Target              Make target
-==============================================  ==================  ==========================
-Halo neighbor reads that hit the push buffer    at least 70%        ``test-push-halo``
-(``PUSH_USED`` over halo reads)
-Mean latency of those reads against             at least 40% lower  ``test-push-halo``
-``--no-push``
-Link flits per step against ``--no-push``       no rise             ``test-push-halo``
-Random-share pushes never read against remote   below 2%            ``test-push-share``,
-reads                                                               ``test-push-share-failed``
-Random-share link flits against ``--no-push``   within 3%           ``test-push-share``,
-                                                                    ``test-push-share-failed``
-==============================================  ==================  ==========================
+=============================================  ============  ===========================  =========================
+Figure                                         Target        Make target                  Result
+=============================================  ============  ===========================  =========================
+Halo neighbor reads that hit the push buffer   at least 70%  ``test-push-halo``           not measured at 200 steps
+(``PUSH_USED`` over halo reads)                                                           (92.5% at 40 steps)
+Mean latency of those reads against            at least 40%  ``test-push-halo``           not measured at 200 steps
+``--no-push``                                  lower                                      (88.9% lower at 40 steps)
+Link flits per step against ``--no-push``      no rise       ``test-push-halo``           not measured at 200 steps
+                                                                                          (964.8 against 1,142.4 at
+                                                                                          40 steps)
+Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.33%, and 0.00% with the
+reads                                                        ``test-push-share-failed``   failed link, met
+Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,         -1.59%, and -0.08% with
+                                                             ``test-push-share-failed``   the failed link, met
+=============================================  ============  ===========================  =========================
 
 ``test-push-halo`` runs ``--sockets 8 --workload halo --steps 200 --phy-lat
 24 --seed 7``. ``test-push-share`` runs ``--sockets 4 --workload
 random-share --seed 3``, and ``test-push-share-failed`` adds ``--fail-link
 2:0 --ber 1e-6``.
+
+The random-share results were measured with both make targets. On
+random-share the predictor rarely reaches the threshold, so only 2 pushes
+were issued with push on (599 remote reads), and the run says little about
+the throttle, which ``test-dr12`` covers. ``test-push-halo`` needs about
+500,000 cycles per run on 8 sockets and did not finish in the time
+available, so its three figures are not measured yet. The figures in
+brackets come from the same two commands with ``--steps 40`` run by hand
+(192 halo lines of this half, 7,680 neighbor reads in each run, 7,104 of
+them served by the push buffer, mean latency 21.8 against 196.6 cycles).
+They are information, not the target. ``test-push-halo-overflow`` was not
+run.
 
 Planned
 -------

@@ -181,9 +181,10 @@ Option            Default  Reason
                            memory latency 100.
 ================  =======  =====================================================
 
-``--halo-lines 48`` overflows the slots (about 72 armed lines per home and
-step). It runs as ``make test-push-halo-overflow`` and is reported as
-information, without a target.
+``--halo-lines 48`` overflows the slots. On 4 sockets a home then arms about
+48 lines a step for its two neighbors. It runs as ``make
+test-push-halo-overflow`` (20 steps) and is reported as information, without
+a target.
 
 Push figures
 ------------

@@ -213,6 +213,18 @@ are not retried. The SP holds ``s_snp`` back while no entry is free. The home
 socket's own reserve is kept for consults, and a waiting consult counts as
 the home socket in the round-robin, so remote traffic cannot starve it.
 
+An entry held for a socket is offered to that socket's requests by a picker
+over the held entries, and for the first two cycles after the grant by the
+free stage's registered outcome. The picker reloads a cycle after each take,
+so for a cycle a held entry can exist without being offered. A request never
+gets Retry in that case. The allocation stage keeps a registered flag per
+socket, the OR of its held entries, and a request that finds no offered entry
+while its flag is set waits at the input instead, for at most a few cycles.
+
+The free stage picks one finished line head a cycle. The entry returns to
+its pool's count in the cycle after the pick, together with the entry
+itself, so the pool looks one entry fuller for that cycle.
+
 Per-line order
 ~~~~~~~~~~~~~~
 
@@ -248,6 +260,9 @@ writes memory through ``m_req``. Some cases worth knowing:
 * A consult that misses the directory answers at once. Otherwise the HT
   snoops the remote copies and answers on ``m_rsp`` when the last answer is
   in, with ``m_dat`` if a remote owner had dirty data.
+
+``ev_ht_remote_read`` pulses once for every DataS that the HT sends, that is
+for every RdShared served. DataM, CompUpgrade and PushData do not count.
 
 Every entry has a 512-bit slot in the HT line buffer. At full throughput the
 buffer sees 1.28 accesses a cycle, so it is split into the four banks, each
@@ -354,6 +369,9 @@ Bits     Field       Meaning
 16       owned       The vector names an owner
 38:17    tag         Line address bits above the set index
 =======  ==========  =====================================================
+
+A row holds the 16 ways of a set side by side, way ``w`` in bits
+``39w+38`` to ``39w``.
 
 The set index is line address bits [11:1]. Bit 0 is not stored, because the
 half strap fixes the parity of the whole address, so bit 0 follows from the

@@ -320,7 +320,8 @@ module glc_ht (
   wire spdat_done_take;
   wire con_done_take;
   wire age_tick;
-  wire [N-1:0] err_sent;
+  wire err_sent_valid;
+  wire [IDX_W-1:0] err_sent_entry;
 
   glc_ht_alloc u_alloc (
       .clk(clk),
@@ -661,7 +662,8 @@ module glc_ht (
       .spdat_done_take(spdat_done_take),
       .con_done_take(con_done_take),
       .age_tick(age_tick),
-      .err_sent(err_sent),
+      .err_sent_valid(err_sent_valid),
+      .err_sent_entry(err_sent_entry),
       .ev_ht_retry(ev_ht_retry),
       .ev_ht_remote_read(ev_ht_remote_read),
       .ht_err_valid(ht_err_valid),
@@ -740,7 +742,7 @@ module glc_ht (
           .ack(ack_take && rsp_here),
           .ack_kept(msg_ht_rsp_flags[`GLC_FLAG_KEPT]),
           .age_tick(age_tick),
-          .err_sent(err_sent[entry]),
+          .err_sent(err_sent_valid && err_sent_entry == ID),
           .free(free_valid && free_apply_entry == ID),
           .valid(e_valid[entry]),
           .head(e_head[entry]),

@@ -127,6 +127,23 @@ module glc_ht_free (
   assign grant_use = free_fire && grant_eligible && !home_pick;
   assign home_turn = free_fire && grant_eligible && home_pick;
 
+  // A freed entry returns to its pool a cycle after the free decision, when
+  // the entry itself frees. This keeps the free pick off the pool counters,
+  // and the pool only looks fuller for that cycle.
+  reg release_valid_reg;
+  reg [SRC_W-1:0] release_src_reg;
+  reg release_shared_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) release_valid_reg <= 1'b0;
+    else release_valid_reg <= free_fire && !grant_eligible;
+  end
+
+  always @(posedge clk) begin
+    release_src_reg <= pick_src;
+    release_shared_reg <= pick_shared;
+  end
+
   glc_ht_pool u_pool (
       .clk(clk),
       .rst_n(rst_n),
@@ -139,9 +156,9 @@ module glc_ht_free (
       .take_valid(alloc_fire && !use_grant),
       .take_src(sel_src),
       .take_shared(take_shared),
-      .release_valid(free_fire && !grant_eligible),
-      .release_src(pick_src),
-      .release_shared(pick_shared),
+      .release_valid(release_valid_reg),
+      .release_src(release_src_reg),
+      .release_shared(release_shared_reg),
       .retry_valid(retry_fire),
       .retry_sock(sel_sock),
       .home_sock(home_sock),

@@ -57,7 +57,8 @@ module glc_ht_inbound (
     output spdat_done_take,
     output con_done_take,
     output age_tick,
-    output [`GLC_HT_ENTRIES-1:0] err_sent,
+    output err_sent_valid,
+    output [`GLC_HT_IDX_W-1:0] err_sent_entry,
 
     output ev_ht_retry,
     output ev_ht_remote_read,
@@ -146,7 +147,23 @@ module glc_ht_inbound (
       .index(err_pick)
   );
 
-  assign err_sent = err_grant & {N{err_timeout_sent}};
+  // The entry hears of its report a cycle late, which keeps the inbound error
+  // check off the entries' inputs. The late-take picker does not offer the
+  // entry again in the meantime.
+  reg err_sent_valid_reg;
+  reg [IDX_W-1:0] err_sent_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) err_sent_valid_reg <= 1'b0;
+    else err_sent_valid_reg <= err_timeout_sent;
+  end
+
+  always @(posedge clk) begin
+    err_sent_entry_reg <= err_pick;
+  end
+
+  assign err_sent_valid = err_sent_valid_reg;
+  assign err_sent_entry = err_sent_entry_reg;
 
   // Entries age by one every timeout period and report at the second step,
   // so a report comes between one and two periods after allocation
@@ -190,10 +207,16 @@ module glc_ht_inbound (
     end
   end
 
+  // A bad RSP message decides late in the cycle, so its address is chosen
+  // after the registers
+  reg err_rsp_reg;
+  reg [LADDR_W-1:0] err_rsp_addr_reg;
+
   always @(posedge clk) begin
     err_code_reg <= err_inbound ? ERR_UNEXPECTED : ERR_TIMEOUT;
+    err_rsp_reg <= rsp_bad && !error_fire;
+    err_rsp_addr_reg <= msg_ht_rsp_addr;
     if (error_fire) err_addr_reg <= sel_addr;
-    else if (rsp_bad) err_addr_reg <= msg_ht_rsp_addr;
     else if (dat_bad) err_addr_reg <= msg_ht_dat_addr;
     else if (sp_rsp_bad || |lane_bad || done_bad) err_addr_reg <= {LADDR_W{1'b0}};
     else err_addr_reg <= e_addr[err_pick*LADDR_W+:LADDR_W];
@@ -201,7 +224,7 @@ module glc_ht_inbound (
 
   assign ht_err_valid = err_valid_reg;
   assign ht_err_code = err_code_reg;
-  assign ht_err_addr = err_addr_reg;
+  assign ht_err_addr = err_rsp_reg ? err_rsp_addr_reg : err_addr_reg;
   assign ev_ht_retry = retry_event_reg;
   assign ev_ht_remote_read = read_event_reg;
 

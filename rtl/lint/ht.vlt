@@ -22,6 +22,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'beat_rd_data_vali
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_alloc.v" -match "*'free_slot_grant'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_alloc.v" -match "*'slot_grant'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_sched.v" -match "*'dir_grant'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_inbound.v" -match "*'err_grant'*"
 // Allocation, free and pool state observed only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'head_match'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'victim_first'*"

@@ -77,12 +77,8 @@ module glc_ht_track_sva (
   end
 
   // Entry conservation: every counted slot is an active or a granted entry. The
-  // counts change when an allocation or a free is decided, a cycle before the entry.
-  logic [`GLC_HT_ENTRIES-1:0] released;
-  always_comb begin
-    released = '0;
-    released[free_apply_entry] = free_valid && !free_apply_grant;
-  end
+  // counts change when an allocation is decided, a cycle before the entry, and
+  // when a free is applied, together with the entry.
 
   function automatic int slots_counted();
     int total = int'(shared_used);
@@ -92,7 +88,7 @@ module glc_ht_track_sva (
 
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n) slots_counted() == $countones(
-      e_valid & ~released | granted_reg | apply_onehot
+      e_valid | granted_reg | apply_onehot
   ));
   a_granted_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (e_valid & granted_reg) == '0);

@@ -225,8 +225,12 @@ available, so its three figures are not measured yet. The figures in
 brackets come from the same two commands with ``--steps 40`` run by hand
 (192 halo lines of this half, 7,680 neighbor reads in each run, 7,104 of
 them served by the push buffer, mean latency 21.8 against 196.6 cycles).
-They are information, not the target. ``test-push-halo-overflow`` was not
-run.
+They are information, not the target.
+
+``test-push-halo-overflow`` (48 halo lines of this half per home over two
+neighbors, 20 steps) served 2,367 of 3,840 neighbor reads from the push
+buffer (61.6%) with a mean latency of 80.1 cycles. This is information
+without a target.
 
 Planned
 -------

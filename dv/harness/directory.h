@@ -18,9 +18,8 @@ struct DirEntry {
 };
 
 // Entry layout from the microarchitecture's Directory section: 39 bits per
-// way (conf, reader, writer, vector, owned, tag from bit 0 up), 16 ways a
-// row, four banks picked by set index bits [1:0]. The order of the ways in
-// a row is not stated, so every 39-bit field of the row is compared.
+// way (conf, reader, writer, vector, owned, tag from bit 0 up), way w in
+// bits 39w+38 to 39w of a row, four banks picked by set index bits [1:0]
 class DirectoryView {
  public:
   static constexpr int kWays = 16;

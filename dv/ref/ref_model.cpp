@@ -213,9 +213,8 @@ void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
   for (const auto& entry : requests_) {
     others = others || (entry.first.first == socket && entry.first.second != tag && entry.second.line == request.line);
   }
-  // Whether a copy that served a waiting read stays in the buffer is not
-  // stated, so an Upgrade after it may complete either way
-  if (request.op == kSreqUpgrade && !others && !copy->second.servedRead) {
+  if (copy->second.servedRead) return;
+  if (request.op == kSreqUpgrade && !others) {
     request.tookPush = true;
     if (!copy->second.used) pushCounts_.upgradeTakes++;
   } else if (!copy->second.used) {
@@ -309,7 +308,8 @@ void RefModel::pushAcked(uint64_t cycle, int consumer, uint64_t addr, bool kept)
   } else {
     pushCounts_.dropped++;
   }
-  if (!kept || it->second.dropOnAck) pushed_.erase(it);
+  // A push that served a waiting read never enters the push buffer
+  if (!kept || it->second.dropOnAck || it->second.servedRead) pushed_.erase(it);
 }
 
 // SnpRsp or SnpRspData leaving a socket: the push flags must match what

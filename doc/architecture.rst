@@ -17,12 +17,14 @@ Unit                   Prefix        Job
 Socket port            ``glc_sp``    Skid registers, address checks, steering,
                                      ordered merge toward the socket
 Requester tracker      ``glc_rt``    This socket's requests to remote homes,
-                                     home snoops and their races (the push
-                                     buffer is planned, not built yet)
+                                     home snoops and their races, the push
+                                     buffer
 Home tracker           ``glc_ht``    Transactions on local lines that involve
                                      remote sockets
 Directory              ``glc_dir``   Remote caching of local lines
-Push engine            ``glc_push``  Planned, not built yet
+Push engine            ``glc_push``  Armed lines, delay timers, push issue
+                                     through the HT, delay adaptation,
+                                     throttle
 Message layer          ``glc_msg``   Packing and unpacking of flits
 Router                 ``glc_rtr``   Four ports, eight VCs each
 Link layer             ``glc_link``  Three copies, CRC, replay and credits
@@ -115,13 +117,81 @@ so that the snoop finds the line installed. Three races need care:
 WriteBack data stays in the RT until WbAck, so that a crossing snoop can be
 answered from it.
 
-The push buffer is planned but not built yet. It will hold 64 pushed lines,
-with tags in flops and data in a 64 by 512 macro, and serve the socket's
-RdShared misses from there. A hit counts as an RT transaction on its line
-until the socket accepts the last beat. RdOwn drops a pushed line and goes to
-the home, and an Upgrade that hits takes the pushed data and completes with
-``GRANT_M``. A push that arrives while the RT has its own RdOwn, Upgrade or
-WriteBack outstanding on the line is dropped, and PushAck reports the drop.
+Push buffer
+~~~~~~~~~~~
+
+The push buffer (``glc_rt_push``) holds up to 64 lines that homes have pushed
+to this socket. Each slot has its line address, a valid bit, a used bit (the
+socket has read it) and a pin bit in flops. The data sits in one 64 by 512
+single-port RAM behind the RAM wrapper, on a macro in the shipped build.
+
+The tags are compared in parallel against the request in the allocation
+stage, next to the compare against the RT entries, so a hit costs no extra
+stage and the request path stays at six register stages. What a request does
+with a hit depends on its opcode and on whether its line already has an RT
+entry:
+
+==============  ========================================  ======================
+Request         Line has no RT entry                      Line has an RT entry
+==============  ========================================  ======================
+``RD_SHARED``   Served from the buffer. The entry goes    Queues as usual, and
+                straight to DONE with ``GRANT_S`` and no  the slot stays
+                CompAck, and the slot is marked used and
+                pinned
+``UPGRADE``     Sent as Upgrade, taking the slot.         Sent as RdOwn, and
+                CompUpgrade completes with ``GRANT_M``    the slot is
+                and the pushed data, DataM with its own   invalidated
+                data
+``RD_OWN``      Slot invalidated, sent as usual           The same
+``WRITE_BACK``  Slot invalidated, sent as usual           The same
+==============  ========================================  ======================
+
+A read served from the buffer is an ordinary RT entry from the socket's
+point of view. It owns its line until the socket has accepted the completion
+and both beats, so a later request for the line queues behind it and a
+SnpInv for the line waits in its snoop slot as it does for a grant that is
+still being delivered. The delivery read goes to the push RAM instead of the
+line buffer, picked by the same round-robin as grant data. A pinned slot is
+never reused, and the pin is released when the entry that holds it frees.
+A hit is not taken in the cycle in which a SnpInv for the same line is
+handled, so the socket never installs a line that the snoop has just
+invalidated.
+
+PushData arrives on the data path like a grant, but it names the home's
+entry, so its line is matched against the RT entries one cycle after arrival.
+Allocation is held in that cycle so that the match sees every entry. The
+outcome is one of three:
+
+* Kept, when no RT entry has the line. The slot is chosen among the unpinned
+  ones in the order that the specification gives, by priority encoders over
+  the valid and used bits. PushAck with ``KEPT`` goes into a four-place
+  queue.
+* Served, when the line's first entry is the RT's own RdShared that has not
+  been granted yet (SEND, SENT or RETRY) and every other entry on the line is
+  a queued RdShared. The data goes into that entry's line buffer slot and is
+  delivered as ``GRANT_S``. PushAck with ``KEPT`` leaves once the socket has
+  accepted everything, with the home's entry kept in the entry's AUX field.
+  The RdShared then completes at the home as usual, and its DataS is
+  acknowledged with CompAck without a second delivery. The socket's tag stays
+  busy until then.
+* Dropped otherwise, which covers an own RdOwn, Upgrade or WriteBack on the
+  line and a buffer with every slot pinned. PushAck goes out without ``KEPT``.
+
+The intake of data messages stops while the PushAck queue has fewer than two
+free places. This is safe because PushAck travels in the RSP class, which the
+homes always accept.
+
+A snoop checks the buffer when it checks the RT entries. A SnpInv invalidates
+the slot and answers with ``PUSHED``, and with ``PUSH_USED`` if the socket
+read the line. An unread line is answered at once, because the socket cannot
+hold it, and a read one goes to the socket on ``m_snp`` as usual. A SnpShared
+leaves the slot and answers with ``SHARED``, again without ``m_snp`` if the
+line was never read.
+
+The RT drives ``ev_push_used`` and ``ev_push_unread`` toward the registers,
+one pulse per counted push as the specification defines them. Up to three
+events can fall in one cycle (a push decided, a snoop and a request), so
+each kind is queued in a small counter and pulsed out one a cycle.
 
 Home tracker
 ------------
@@ -143,6 +213,18 @@ source in round-robin order, sends CreditGrant and lowers the count. Consults
 are not retried. The SP holds ``s_snp`` back while no entry is free. The home
 socket's own reserve is kept for consults, and a waiting consult counts as
 the home socket in the round-robin, so remote traffic cannot starve it.
+
+An entry held for a socket is offered to that socket's requests by a picker
+over the held entries, and for the first two cycles after the grant by the
+free stage's registered outcome. The picker reloads a cycle after each take,
+so for a cycle a held entry can exist without being offered. A request never
+gets Retry in that case. The allocation stage keeps a registered flag per
+socket, the OR of its held entries, and a request that finds no offered entry
+while its flag is set waits at the input instead, for at most a few cycles.
+
+The free stage picks one finished line head a cycle. The entry returns to
+its pool's count in the cycle after the pick, together with the entry
+itself, so the pool looks one entry fuller for that cycle.
 
 Per-line order
 ~~~~~~~~~~~~~~
@@ -180,6 +262,9 @@ writes memory through ``m_req``. Some cases worth knowing:
   snoops the remote copies and answers on ``m_rsp`` when the last answer is
   in, with ``m_dat`` if a remote owner had dirty data.
 
+``ev_ht_remote_read`` pulses once for every DataS that the HT sends, that is
+for every RdShared served. DataM, CompUpgrade and PushData do not count.
+
 Every entry has a 512-bit slot in the HT line buffer. At full throughput the
 buffer sees 1.28 accesses a cycle, so it is split into the four banks, each
 two 64 by 256 single-port macros (one per beat). A beat that finds its bank
@@ -189,6 +274,84 @@ way.
 An entry older than the tracker timeout is logged and raises the interrupt,
 but it is not freed, because freeing it could hand out a line that is still
 in use.
+
+Pushes
+~~~~~~
+
+A push from the push engine is allocated like a consult. It shares the
+consult input of the allocation stage, and the two take turns when both
+wait, which keeps the input choice three wide. A push uses only the push
+reserve, never the shared pool, and ``push_ht_req_ready`` is high only in the
+cycle in which the push is allocated, so a push is never refused. The entry
+keeps the consumer as its socket and the producer in the low bits of its tag
+field, since PushData carries the entry itself in ``TAG``.
+
+The push then joins its line's queue. At the head it issues a Push lookup,
+which is the re-read of the directory. If the directory cancels it, the entry
+ends at once and reports LATE or CANCELLED. Otherwise it is served like a
+RdShared whose requester is the consumer:
+
+* A remote producer owns the line. The HT sends it SnpShared, writes its
+  data to memory with ``m_req WR`` if it answers with SnpRspData, and sends
+  that data in PushData. A producer that answers without data means a memory
+  read.
+* The home socket is the producer. The HT reads the line with ``m_req
+  RD_SHARED``, so the on-die home downgrades its local owner and returns the
+  data, and sends it in PushData.
+
+PushData goes to the consumer with the entry in ``TAG`` and the plain line
+address. When it leaves the tracker, the HT reports ISSUED and pulses
+``ev_push_issued``. The lookup has already added the consumer to the vector,
+so the entry only holds the line until PushAck. With ``KEPT`` the push is
+done. Without it the entry issues a directory ``UPDATE CLEAR`` of the
+consumer's bit and then ``CONF_DOWN``, reports DROPPED, and frees only after
+both have issued. The same-set stall orders the next lookup of the line after
+them.
+
+A request of the consumer (RdShared, RdOwn, Upgrade or WriteBack) that joins
+the line's queue while the push has not yet loaded its lookup marks the push
+late. The allocation stage registers its line compare against every entry
+with the decision, and the push entry checks the requester against its
+consumer a cycle later. The mark travels with the lookup (``ht_dir_req_late``)
+and makes the directory cancel the push, which then reports LATE. A request
+that joins after the lookup was loaded waits behind the push and is served
+after PushAck. The consumer serves its socket from the push and later
+acknowledges its own DataS, as the specification describes for a push
+against a demand read.
+
+A snoop answer to a SnpInv that carries ``PUSHED`` reports USED or UNUSED for
+the answering socket, and the entry that sent the SnpInv issues ``CONF_UP`` or
+``CONF_DOWN`` on its line as an UPDATE of its own before it frees. An entry
+keeps one pending update of each kind, so two answers of the same kind in one
+transaction move the confidence once. ``PUSHED`` in an answer to SnpShared is
+ignored.
+
+Reports come from four places: PushData leaving the HT, the directory's
+cancel, the RSP channel (PushAck and SnpRsp) and the DAT channel
+(SnpRspData). Each is registered into its own two-entry queue, and one report
+a cycle leaves by round robin on ``ht_push_rpt_*``. A bound checker asserts
+that no queue overflows.
+
+``ht_push_kill_*`` is raised for two reasons. The first is a back-invalidation:
+the directory's victim output with holders starts one, and the victim line is
+killed from it. The second is an ownership grant (RdOwn, Upgrade or
+ConsultOwn) whose lookup wrote the line without arming it, which the
+directory reports on ``dir_ht_disarm_*`` in the same D3 cycle as its
+response. We kill from the directory outputs rather than from the HT's own
+decisions because both are already registered there and carry the address.
+One lookup can produce both (an allocating grant that replaced a victim), so
+the two kinds are queued apart and merged one a cycle like the reports. A
+push that was already taken when its line is back-invalidated is cancelled at
+its re-read. If it was allocated before the back-invalidation, the
+back-invalidation is placed in front of it as described in "Directory
+pipeline", and its lookup then misses.
+
+Two cases from the specification come out of the per-line queue. A producer
+that asks for the line again (RdOwn or Upgrade) while its SnpShared or
+memory read for the push is in flight queues behind the push. An Upgrade then
+finds the producer in the vector as a sharer and gets CompUpgrade, or DataM
+if its copy was invalidated meanwhile. A consumer whose RdShared reaches the
+home after PushData queues behind the push and gets DataS after PushAck.
 
 Directory
 ---------
@@ -207,6 +370,9 @@ Bits     Field       Meaning
 16       owned       The vector names an owner
 38:17    tag         Line address bits above the set index
 =======  ==========  =====================================================
+
+A row holds the 16 ways of a set side by side, way ``w`` in bits
+``39w+38`` to ``39w``.
 
 The set index is line address bits [11:1]. Bit 0 is not stored, because the
 half strap fixes the parity of the whole address, so bit 0 follows from the
@@ -249,34 +415,139 @@ set is locked, the lookup returns ``wait`` and the HT issues it again later.
 A victim with holders starts a back-invalidation from the eviction reserve.
 The new line takes the way at once, and the victim's address stays locked
 by the back-invalidation entry until its snoops and any memory write are
-done. A victim armed in the push engine will be disarmed.
+done. The HT disarms the victim line in the push engine when the
+back-invalidation starts (see "Pushes" above).
 
 Push engine
 -----------
 
-The push engine is planned but not built yet. It will keep the halo lines of
-a producer-consumer pattern moving to their reader before the reader asks.
+The push engine moves the halo lines of a producer-consumer pattern to their
+reader before the reader asks. The predictor lives in the directory entry. A
+RdShared by R after a write by W records R as last reader, and confidence
+rises when the same writer and reader repeat. When the home grants ownership
+to a writer (a remote RdOwn or Upgrade, or a local ConsultOwn) while the
+entry names another socket as last reader with confidence at or above
+``cfg_push_thresh``, the directory raises ``dir_push_arm_*`` in D3 and the
+engine arms the line.
 
-The predictor lives in the directory entry. A RdShared by R after a write by
-W records R as last reader, and confidence rises when the same writer and
-reader repeat. When the home grants ownership to W and confidence is at the
-threshold, the engine arms the line in one of 32 slots with the reader's
-current delay (64 to 4,096 cycles). On expiry it enters a push into the HT
-from the push reserve. The HT re-reads the directory and cancels the push if
-the writer no longer owns the line, or the reader already holds it or is
-queued on it. Otherwise it takes a shared copy from the writer, writes dirty
-data to memory, sends PushData, and adds the reader as a sharer. A pushed
-copy is always shared.
+The engine has 32 slots, each with a line address, producer, consumer and
+deadline. An arm request is taken when ``cfg_push_en`` is high, neither
+``pm_quiesce`` nor ``pm_push_drop`` is high, and the throttle bucket is at or
+below ``cfg_throttle_cap``. A taken request for a line that a slot already
+holds re-arms that slot with the new producer, consumer and deadline, and a
+slot that had already fallen due starts timing again. Otherwise the request
+takes the lowest-numbered free slot. When every slot is busy the request is
+lost, and this is not counted as a drop. Matching is a parallel compare of
+the 32 registered line tags, and the free slot is a priority pick over the
+registered valid vector, so a slot freed in a cycle can be armed from the
+next one.
 
-The consumer's PushAck says whether it kept the line, and a later SnpInv
-reports whether the pushed copy was read. A used push raises confidence and an
-unused one lowers it and lengthens that consumer's delay. A throttle bucket
-fills by one for every issued push, empties by one for every used report, and
-drains by one for every 128 remote reads that the home serves (register). We
-charge at issue because the RT drops unread lines silently, so most unread
-pushes would never be reported. Quiesce and the idle timer drop every armed
-push, so a timer never starts traffic during a table change or holds the
-instance awake.
+Time is kept by a free-running 13-bit cycle count. Arming stores the
+deadline, the count plus the consumer's delay, and every slot compares its
+deadline with the count each cycle. We chose this over a down counter per
+slot because only one counter toggles, the deadlines are written only when a
+line is armed, and the 13-bit equality compare is a few gates deep, far
+inside the 360 MHz cycle at full size. Since delays stay below 8,192 cycles,
+the compare never matches early. Every input except ``push_ht_req_ready``
+leaves a register of its source unit (the directory's D3 register, the HT's
+kill and report registers, the register block), so the longest path, from
+the delay bounds through the clamp, the 8-to-1 delay pick and the 13-bit
+add into a deadline, starts at a flop. A slot armed in cycle ``t`` with delay ``d``
+falls due at the end of cycle ``t + d``.
+
+Due slots wait for the issue register, which holds one push toward the HT. In
+a cycle in which that register is empty or handing its push over, it loads
+the slot that fell due first, and among slots that fell due in the same
+cycle the lowest-numbered one. An age matrix of 32 by 32 bits records the
+order, so the pick is a parallel AND over registered bits. The loaded push
+is offered on ``push_ht_req_*`` from the next cycle, so a push armed in cycle
+``t`` is offered in cycle ``t + d + 2`` at the earliest, and one push can
+enter the HT a cycle. The slot stays valid, and still holds its line, until
+the HT takes the push. Kills and re-arms of a line whose push is in the
+issue register are ignored, because the HT re-reads the directory before it
+pushes and cancels a push that is no longer right. If the slot that would
+be loaded is killed or re-armed in the same cycle, nothing is loaded in that
+cycle.
+
+``ht_push_kill_*`` frees the slot that holds the line, unless that slot is in
+the issue register or is re-armed in the same cycle. The HT raises it when a
+back-invalidation of the line starts, and when an ownership grant for the
+line did not re-arm it. Quiesce and the idle drop free every slot, including
+the one in the issue register, and ``push_ht_req_valid`` is low in every
+cycle in which ``pm_quiesce`` is high. These are the only cases in which an
+offered push is withdrawn before it is taken. A push that the HT takes in
+the cycle of ``pm_push_drop`` counts as issued. Every freed slot that was not
+taken by the HT counts as a drop. A mass drop can free 32 slots at once,
+while ``ev_push_dropped`` counts one a cycle, so drops wait in a counter and
+are reported one a cycle from the cycle after the drop. ``push_idle`` is high
+when no slot is valid and no drop is left to report.
+
+Each consumer socket has its own delay register, which reads as its value
+clamped to ``cfg_push_delay_min`` and ``cfg_push_delay_max`` (the minimum
+wins if the bounds cross). It resets to zero, so it reads as the minimum
+until the first report, and a change of the bounds applies at once. An
+UNUSED or DROPPED report sets the consumer's delay to the clamp of the read
+value plus ``cfg_push_delay_step``, and a LATE report to the clamp of the
+read value minus the step (zero if the step is larger). A report changes the
+delay from the next cycle, and an arm request reads the delay as it stands
+at the start of its cycle. A delay that reads as zero acts as one cycle.
+
+The throttle bucket is 9 bits wide. An ISSUED report adds one, and a USED
+report and a drain each take one. The charge is applied first, so a charge
+and a drain in one cycle leave the bucket unchanged. The bucket stays at 0
+when there is nothing to take and at 511 when it is full. A counter of
+``ev_ht_remote_read`` drains the bucket on the read that brings it to or
+past ``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the drain
+off. The bucket compared with the cap is the one at the start of the cycle.
+CANCELLED reports change nothing in the engine. Confidence is kept by the HT,
+which sends the directory ``CONF_UP`` on USED, ``CONF_DOWN`` on UNUSED and
+DROPPED, and ``CLEAR`` of the consumer's bit on DROPPED.
+
+The engine is joined to the other units by the signals below. The report
+kinds are the ``GLC_PUSH_RPT_*`` macros of ``rtl/glc_defines.vh``.
+
+============================  ==========  =====================================
+Signal                        Direction   Meaning
+============================  ==========  =====================================
+``dir_push_arm_valid``        dir to      D3 of an ownership grant that may
+                              push        arm the line, no handshake
+``dir_push_arm_addr``         dir to      Line address
+                              push
+``dir_push_arm_writer``       dir to      Producer, the new owner
+                              push
+``dir_push_arm_reader``       dir to      Consumer, the last reader
+                              push
+``ht_push_kill_valid``        ht to push  Disarm the slot holding the line
+``ht_push_kill_addr``         ht to push  Line address of the kill
+``push_ht_req_valid``         push to ht  Push from the push reserve
+``push_ht_req_ready``         ht to push  High only when the HT can take the
+                                          push into an entry now, so a push
+                                          never gets Retry
+``push_ht_req_addr``          push to ht  Line address of the push
+``push_ht_req_writer``        push to ht  Producer
+``push_ht_req_reader``        push to ht  Consumer
+``ht_push_rpt_valid``         ht to push  One push outcome, at most one a
+                                          cycle
+``ht_push_rpt_kind``          ht to push  ``ISSUED``, ``USED``, ``UNUSED``,
+                                          ``DROPPED``, ``LATE`` or
+                                          ``CANCELLED``
+``ht_push_rpt_reader``        ht to push  Consumer of the push
+``ev_ht_remote_read``         ht to push  Remote read served by the home
+``pm_quiesce``                pm to push  No arming, no issue, drop every slot
+``pm_push_drop``              pm to push  One-cycle strobe from the instance
+                                          idle timer, drop every slot
+``push_idle``                 push to pm  No slot valid, no drop to report
+``ev_push_dropped``           push to     One dropped slot
+                              regs
+============================  ==========  =====================================
+
+The reports mean the following. ISSUED is sent when the HT sends PushData.
+USED comes from a SnpRsp or SnpRspData with ``PUSHED`` and ``PUSH_USED``, and
+UNUSED from one with ``PUSHED`` but without ``PUSH_USED``. DROPPED comes from a
+PushAck without ``KEPT``. LATE means that at the directory re-read the
+consumer already held the line or was queued on it, and CANCELLED that the
+producer no longer owns the line. The power manager does not drive
+``pm_push_drop`` yet, so it is tied low in ``glc_top``.
 
 Message layer
 -------------
@@ -511,7 +782,7 @@ HT line buffer          4 banks of 64 by 512        4 banks of 16 by 512        
                                                                                 by 256
                                                                                 per bank
 RT line buffer          4 banks of 64 by 512        4 banks of 16 by 512        as HT
-Push buffer             64 by 512, tags in flops    not built                   1RW
+Push buffer             64 by 512, tags in flops    64 by 512, tags in flops    1RW
 ======================  ==========================  ==========================  ==========
 
 Unit interfaces
@@ -914,6 +1185,8 @@ Signal                         Dir   Meaning
                                      clear for ``CLEAR``)
 ``ht_dir_req_writer``          in    Producer of a push, else unused
 ``ht_dir_req_entry``           in    HT entry, returned with the response
+``ht_dir_req_late``            in    Push whose consumer is queued on the
+                                     line, to be cancelled as late
 ``dir_ht_lock_valid/set``      out   D1 set index for the lock compare
 ``ht_dir_lock_mask``           in    ``W`` bits, combinational in the same
                                      cycle
@@ -925,10 +1198,16 @@ Signal                         Dir   Meaning
 ``dir_ht_rsp_owned/vec``       out   State before the operation (zero on a
                                      miss)
 ``dir_ht_rsp_cancel``          out   Push that must not go ahead
+``dir_ht_rsp_late``            out   With ``cancel``: the consumer holds the
+                                     line or is queued on it
+``dir_ht_rsp_sock``            out   Requester of the operation (the
+                                     consumer of a push)
 ``dir_ht_rsp_victim_*``        out   ``valid``, ``addr``, ``owned`` and
                                      ``vec`` of a replaced way with holders
 ``dir_push_arm_*``             out   ``valid``, ``addr``, ``writer``,
                                      ``reader`` in D3, no handshake
+``dir_ht_disarm_valid/addr``   out   D3 of an ownership grant that wrote the
+                                     line without arming it
 =============================  ====  =========================================
 
 A way whose ``owned`` bit is set with an empty vector is invalid, because an
@@ -953,10 +1232,12 @@ RdOwn, Upgrade       Owned by ``R`` alone
 WriteBack            Emptied when ``R`` is the owner, else unchanged (stale)
 ConsultShared        ``owned`` cleared
 ConsultOwn           Emptied
-Push                 The consumer and a remote producer as sharers, when the
-                     producer still owns the line (a remote producer as the
-                     only holder, or the own socket as last writer with no
-                     remote owner) and the consumer holds no copy; otherwise
+Push                 The consumer added and ``owned`` cleared, so a remote
+                     producer stays as a sharer, when the producer still
+                     owns the line (a remote producer as the only holder, or
+                     the own socket as last writer with no remote owner),
+                     the consumer holds no copy, is not queued on the line
+                     (``late`` low) and is not the own socket; otherwise
                      unchanged and ``cancel`` is set
 ===================  ==========================================================
 
@@ -967,8 +1248,17 @@ reader. An ownership grant (RdOwn, Upgrade or ConsultOwn, the last with the
 own socket as writer) to a socket other than the last writer lowers
 confidence and records the new writer. The arm output fires on an ownership
 grant when the written confidence is at or above ``cfg_push_thresh`` and the
-last reader differs from the writer. A newly allocated entry starts with the
-requester as both writer and reader and confidence 0, so it cannot arm.
+last reader differs from the writer and from the own socket. A newly
+allocated entry starts with the requester as both writer and reader and
+confidence 0, so it cannot arm. An entry allocated by a ConsultOwn names the
+own socket as last reader, and the own socket is never pushed to, which is
+why the arm also checks the reader against it. Every other ownership grant
+that writes the line raises ``dir_ht_disarm_valid`` instead.
+
+A cancelled push has ``late`` set when the consumer is in the vector or the
+HT marked it queued, and then the HT reports LATE, otherwise CANCELLED. A push
+that misses is cancelled too. LATE wins when both causes hold, because the
+consumer already has or is about to get the line.
 
 The victim of an allocation is the first way with an empty vector and no
 lock, else the first unlocked way at or after the position given by the low

@@ -34,9 +34,8 @@ each row, or the planned test where none runs yet.
      - A push-buffer hit is an RT transaction on its line until the last
        beat is accepted, and the snoop waits for it. The same holds for
        PushAck when a push meets the consumer's own read.
-     - Planned, feature not built: push-buffer hit with ``m_dat`` stalled and a
-       SnpInv to the same line. It is written as ``test-dr2``, which stops with
-       "no push reached socket 1" until push is built.
+     - ``test-dr2``, a push-buffer hit held on ``m_dat`` and ``m_rsp``
+       against the home's SnpInv.
    * - DR3
      - A consumer drops a pushed line whose presence bit stays set. Its later
        RdOwn, or an Upgrade whose copy was lost before a push re-added the
@@ -45,9 +44,7 @@ each row, or the planned test where none runs yet.
      - RdOwn is always answered with DataM. PushAck says kept or dropped, and
        a drop clears the bit. An Upgrade that hits the push buffer completes
        with the pushed data.
-     - Planned, feature not built: one directed test per push sequence, the
-       RdOwn case included. They are written as ``test-dr3``, which stops
-       before its first case until push is built.
+     - ``test-dr3``, one directed case per sequence.
    * - DR4
      - RdOwn against a remote dirty owner. A memory read through ``m_req``
        lands in the line slot after the snoop data and overwrites it.
@@ -90,8 +87,7 @@ each row, or the planned test where none runs yet.
        firmware rewrites the route tables.
      - medium
      - Quiesce drops armed pushes and holds push issue until released.
-     - Planned, feature not built: quiesce with armed pushes, table rewrite,
-       release.
+     - ``test-dr8``, quiesce with an armed push, table rewrite, release.
    * - DR9
      - The router's local port moves one flit a cycle, but one-hop traffic at
        85% needs 2.55 flits a cycle in and out of the socket, so links stop
@@ -123,16 +119,17 @@ each row, or the planned test where none runs yet.
      - high
      - The bucket fills on every issued push, empties on every used report,
        and drains by one per 128 remote reads served.
-     - Planned, feature not built: random-share push run with both push
-       targets measured.
+     - ``test-dr12``, random sharing with every ownership grant arming a
+       push, against the throttle's bound. The two random-share targets are
+       measured by ``test-push-share`` and ``test-push-share-failed``.
    * - DR13
      - A push armed by the last write of a burst fires up to 4,096 cycles
        later, keeping the push engine clocked and waking a link after the
        1,000-cycle idle window.
      - medium
      - The instance idle timer drops armed pushes.
-     - Planned, feature not built: idle-after-burst power run after a
-       trained halo burst.
+     - ``test-dr13``, an armed push after a trained burst. It fails until the
+       power manager drives the idle drop.
    * - R1
      - A WriteBack crosses a snoop at the socket port. The snoop reaches the
        socket, which has meanwhile written the line back and answers without
@@ -154,9 +151,7 @@ each row, or the planned test where none runs yet.
        outstanding is dropped.
      - ``test-r2-upgrade`` (Upgrades crossing a SnpInv) and
        ``test-model-fix-b`` (a retried Upgrade must be resent as RdOwn).
-       Planned, feature not built: a push serves a read at socket 1 while its
-       Upgrade of the line waits, then a third socket's RdOwn, and the Upgrade
-       must end with GRANT_M and the current data.
+       ``test-r2-push`` for the push sequence.
    * - R3
      - A directory entry whose vector is empty is chosen as victim while its
        line is being pushed, so the push's sharer is never recorded.
@@ -165,18 +160,17 @@ each row, or the planned test where none runs yet.
        both victim choices, whether or not its vector is empty.
      - ``test-r3``, with the lock held by a consult and by a parked memory
        read. ``test-model-pipeline`` hammers one set for the allocation race of
-       the pipeline model and fails today at some seeds. Planned, feature not
-       built: the push sequence.
+       the pipeline model and fails today at some seeds. Planned: the push
+       sequence, a line with an empty vector chosen as victim while it is
+       pushed.
    * - R4
      - A snoop of a pushed line is answered from an older write-back copy
        that the consumer's RT still holds, so stale data reaches the home.
      - high
      - A push to a consumer with its own RdOwn, Upgrade or WriteBack
        outstanding on the line is dropped, and PushAck reports the drop.
-     - Planned, feature not built: push to a consumer with a WriteBack in
-       flight, then a SnpInv of the line. PushAck must report the drop and the
-       home must get the written data. The push cannot yet be timed from the
-       ports, so no target is registered.
+     - ``test-r4``, a push that meets the consumer's own RdOwn, or its
+       WriteBack held before ``WB_DONE`` is accepted.
    * - R5
      - A wake arrives during the standby handshake. The awake side finishes
        its standby entry anyway, and its partner, taking any flit as proof,

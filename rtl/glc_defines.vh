@@ -49,11 +49,24 @@
 `define GLC_SNP_SLOTS 32
 `define GLC_SNP_IDX_W 5
 `define GLC_PUSH_SLOTS 32
+`define GLC_PUSH_SLOT_W 5
+`define GLC_PUSH_DELAY_W 13
+`define GLC_PUSH_BUCKET_W 9
 `define GLC_PUSHBUF_LINES 64
+`define GLC_PB_IDX_W 6
 `define GLC_NSRC 10
 `define GLC_SRC_W 4
 `define GLC_SRC_PUSH 4'd8
 `define GLC_SRC_EVICT 4'd9
+
+// Push reports from the home tracker to the push engine
+`define GLC_PUSH_RPT_W 3
+`define GLC_PUSH_RPT_ISSUED 3'd0
+`define GLC_PUSH_RPT_USED 3'd1
+`define GLC_PUSH_RPT_UNUSED 3'd2
+`define GLC_PUSH_RPT_DROPPED 3'd3
+`define GLC_PUSH_RPT_LATE 3'd4
+`define GLC_PUSH_RPT_CANCELLED 3'd5
 
 // Directory: set index is line address bits [SET_W:1], bit 0 is implied by
 // the half parity and is never stored
@@ -235,7 +248,7 @@
 `define GLC_PM_HOLD_W 9
 
 // Power manager: arrivals watched per unit
-`define GLC_PM_HT_IN_W 13
+`define GLC_PM_HT_IN_W 14
 `define GLC_PM_RT_IN_W 11
 `define GLC_PM_DIR_IN_W 1
 `define GLC_PM_MSG_IN_W 12

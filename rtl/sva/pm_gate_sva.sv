@@ -3,63 +3,64 @@
 `include "glc_defines.vh"
 
 module glc_pm_gate_sva (
-    input                            clk,
-    input                            rst_n,
-    input [     `GLC_PM_UNITS-1:0] pm_unit_en,
+    input                     clk,
+    input                     rst_n,
+    input [`GLC_PM_UNITS-1:0] pm_unit_en,
     // Home tracker inputs
-    input                            sp_ht_con_valid,
-    input                            sp_ht_rsp_valid,
-    input [                   1:0] sp_ht_dat_valid,
-    input                            sp_ht_req_done,
-    input                            sp_ht_rsp_done,
-    input [                   1:0] sp_ht_dat_done,
-    input                            msg_ht_req_valid,
-    input                            msg_ht_rsp_valid,
-    input                            msg_ht_dat_valid,
-    input                            dir_ht_lock_valid,
-    input                            dir_ht_rsp_valid,
-    input                            dir_ht_rsp_victim_valid,
+    input                     sp_ht_con_valid,
+    input                     push_ht_req_valid,
+    input                     sp_ht_rsp_valid,
+    input [              1:0] sp_ht_dat_valid,
+    input                     sp_ht_req_done,
+    input                     sp_ht_rsp_done,
+    input [              1:0] sp_ht_dat_done,
+    input                     msg_ht_req_valid,
+    input                     msg_ht_rsp_valid,
+    input                     msg_ht_dat_valid,
+    input                     dir_ht_lock_valid,
+    input                     dir_ht_rsp_valid,
+    input                     dir_ht_rsp_victim_valid,
     // Requester tracker inputs
-    input                            sp_rt_req_valid,
-    input                            sp_rt_rsp_valid,
-    input [                   1:0] sp_rt_dat_valid,
-    input                            sp_rt_rsp_done,
-    input [                   1:0] sp_rt_dat_done,
-    input                            sp_rt_snp_done,
-    input                            msg_rt_snp_valid,
-    input                            msg_rt_rsp_valid,
-    input                            msg_rt_dat_valid,
+    input                     sp_rt_req_valid,
+    input                     sp_rt_rsp_valid,
+    input [              1:0] sp_rt_dat_valid,
+    input                     sp_rt_rsp_done,
+    input [              1:0] sp_rt_dat_done,
+    input                     sp_rt_snp_done,
+    input                     msg_rt_snp_valid,
+    input                     msg_rt_rsp_valid,
+    input                     msg_rt_dat_valid,
     // Directory inputs
-    input                            ht_dir_req_valid,
+    input                     ht_dir_req_valid,
     // Message layer inputs
-    input                            rt_msg_req_valid,
-    input                            rt_msg_rsp_valid,
-    input                            rt_msg_dat_valid,
-    input                            ht_msg_snp_valid,
-    input                            ht_msg_rsp_valid,
-    input                            ht_msg_dat_valid,
-    input [        `GLC_NLINK-1:0] rtr_msg_inj_free_valid,
-    input [        `GLC_NLINK-1:0] rtr_msg_ej_valid,
+    input                     rt_msg_req_valid,
+    input                     rt_msg_rsp_valid,
+    input                     rt_msg_dat_valid,
+    input                     ht_msg_snp_valid,
+    input                     ht_msg_rsp_valid,
+    input                     ht_msg_dat_valid,
+    input [   `GLC_NLINK-1:0] rtr_msg_inj_free_valid,
+    input [   `GLC_NLINK-1:0] rtr_msg_ej_valid,
     // Router inputs
-    input [        `GLC_NLINK-1:0] link_rtr_valid,
-    input [        `GLC_NLINK-1:0] link_rtr_crd_valid,
-    input [        `GLC_NLINK-1:0] msg_rtr_inj_valid,
-    input [        `GLC_NLINK-1:0] msg_rtr_ej_free_valid,
+    input [   `GLC_NLINK-1:0] link_rtr_valid,
+    input [   `GLC_NLINK-1:0] link_rtr_crd_valid,
+    input [   `GLC_NLINK-1:0] msg_rtr_inj_valid,
+    input [   `GLC_NLINK-1:0] msg_rtr_ej_free_valid,
     // Link inputs
-    input [        `GLC_NLINK-1:0] rtr_link_valid,
-    input [        `GLC_NLINK-1:0] rtr_link_free_valid,
-    input [        `GLC_NLINK-1:0] phy_rx_valid,
-    input [        `GLC_NLINK-1:0] phy_wake_in,
+    input [   `GLC_NLINK-1:0] rtr_link_valid,
+    input [   `GLC_NLINK-1:0] rtr_link_free_valid,
+    input [   `GLC_NLINK-1:0] phy_rx_valid,
+    input [   `GLC_NLINK-1:0] phy_wake_in,
     // Unit state
-    input                            rt_idle,
-    input                            ht_idle,
-    input                            dir_idle,
-    input                            msg_idle,
-    input                            rtr_idle,
-    input [        `GLC_NLINK-1:0] ev_link_standby,
-    input [        `GLC_NLINK-1:0] link_rtr_stall,
-    input [        `GLC_NLINK-1:0] cfg_link_en,
-    input [        `GLC_NLINK-1:0] cfg_link_failed
+    input                     rt_idle,
+    input                     ht_idle,
+    input                     dir_idle,
+    input                     msg_idle,
+    input                     rtr_idle,
+    input [   `GLC_NLINK-1:0] ev_link_standby,
+    input [   `GLC_NLINK-1:0] link_rtr_stall,
+    input [   `GLC_NLINK-1:0] cfg_link_en,
+    input [   `GLC_NLINK-1:0] cfg_link_failed
 );
 
   wire ht_en = pm_unit_en[`GLC_PM_HT];
@@ -81,7 +82,8 @@ module glc_pm_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (sp_ht_con_valid || sp_ht_rsp_valid || |sp_ht_dat_valid || sp_ht_req_done ||
        sp_ht_rsp_done || |sp_ht_dat_done || msg_ht_req_valid || msg_ht_rsp_valid ||
-       msg_ht_dat_valid || dir_ht_lock_valid || dir_ht_rsp_valid || dir_ht_rsp_victim_valid)
+       msg_ht_dat_valid || dir_ht_lock_valid || dir_ht_rsp_valid || dir_ht_rsp_victim_valid ||
+       push_ht_req_valid)
       |-> ht_en);
 
   a_rt_arrival :

@@ -1,9 +1,9 @@
 `include "glc_defines.vh"
 `include "dir/glc_dir_defines.vh"
 
-// One bridge instance: socket port, trackers, directory, message layer,
-// router, three links, registers and the power manager. There is no logic
-// here beyond wiring, constant ties and the clock gates.
+// One bridge instance: socket port, trackers, directory, push engine,
+// message layer, router, three links, registers and the power manager.
+// There is no logic here beyond wiring, constant ties and the clock gates.
 module glc_top (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -106,8 +106,6 @@ module glc_top (
   wire [    `GLC_PM_IDLE_W-1:0] pm_unit_idle;
   wire [     `GLC_PM_UNITS-1:0] pm_unit_en;
   wire [                NL-1:0] pm_link_stby_allow;
-  // Drop strobe for armed pushes, left open until the push engine is built
-  wire                          pm_push_drop_unused;
   wire                          cfg_pm_gate_en;
   wire                          cfg_pm_stby_en;
   wire [                   7:0] cfg_pm_hold;
@@ -132,7 +130,6 @@ module glc_top (
   wire                          rtr_idle;
   wire [                NL-1:0] link_idle;
   // The push engine is not built, so it never holds work
-  wire                          push_idle = 1'b1;
 
   // Configuration
   wire [    2*`GLC_NSOCK*3-1:0] cfg_route_own;
@@ -393,6 +390,11 @@ module glc_top (
   wire                          dir_ht_rsp_owned;
   wire [        `GLC_NSOCK-1:0] dir_ht_rsp_vec;
   wire                          dir_ht_rsp_cancel;
+  wire                          ht_dir_req_late;
+  wire                          dir_ht_rsp_late;
+  wire [       `GLC_SOCK_W-1:0] dir_ht_rsp_sock;
+  wire                          dir_ht_disarm_valid;
+  wire [                AW-1:0] dir_ht_disarm_addr;
   wire                          dir_ht_rsp_victim_valid;
   wire [                AW-1:0] dir_ht_rsp_victim_addr;
   wire                          dir_ht_rsp_victim_owned;
@@ -402,6 +404,24 @@ module glc_top (
   wire [                AW-1:0] dir_push_arm_addr;
   wire [       `GLC_SOCK_W-1:0] dir_push_arm_writer;
   wire [       `GLC_SOCK_W-1:0] dir_push_arm_reader;
+
+  // Push engine and home tracker
+  wire                          ht_push_kill_valid;
+  wire [                AW-1:0] ht_push_kill_addr;
+  wire                          push_ht_req_valid;
+  wire                          push_ht_req_ready;
+  wire [                AW-1:0] push_ht_req_addr;
+  wire [       `GLC_SOCK_W-1:0] push_ht_req_writer;
+  wire [       `GLC_SOCK_W-1:0] push_ht_req_reader;
+  wire                          ht_push_rpt_valid;
+  wire [   `GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind;
+  wire [       `GLC_SOCK_W-1:0] ht_push_rpt_reader;
+  wire                          pm_push_drop;
+  wire                          push_idle;
+  wire                          ev_push_issued;
+  wire                          ev_push_dropped;
+  wire                          ev_push_used;
+  wire                          ev_push_unread;
 
   // Socket port
   glc_sp u_sp (
@@ -636,6 +656,8 @@ module glc_top (
       .rt_err_valid      (rt_err_valid),
       .rt_err_code       (rt_err_code),
       .rt_err_addr       (rt_err_addr),
+      .ev_push_used      (ev_push_used),
+      .ev_push_unread    (ev_push_unread),
       .rt_idle           (rt_idle)
   );
 
@@ -734,6 +756,7 @@ module glc_top (
       .ht_dir_req_sock        (ht_dir_req_sock),
       .ht_dir_req_writer      (ht_dir_req_writer),
       .ht_dir_req_entry       (ht_dir_req_entry),
+      .ht_dir_req_late        (ht_dir_req_late),
       .dir_ht_lock_valid      (dir_ht_lock_valid),
       .dir_ht_lock_set        (dir_ht_lock_set),
       .ht_dir_lock_mask       (ht_dir_lock_mask),
@@ -745,10 +768,25 @@ module glc_top (
       .dir_ht_rsp_owned       (dir_ht_rsp_owned),
       .dir_ht_rsp_vec         (dir_ht_rsp_vec),
       .dir_ht_rsp_cancel      (dir_ht_rsp_cancel),
+      .dir_ht_rsp_late        (dir_ht_rsp_late),
+      .dir_ht_rsp_sock        (dir_ht_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr (dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
       .dir_ht_rsp_victim_vec  (dir_ht_rsp_victim_vec),
+      .dir_ht_disarm_valid    (dir_ht_disarm_valid),
+      .dir_ht_disarm_addr     (dir_ht_disarm_addr),
+      .push_ht_req_valid      (push_ht_req_valid),
+      .push_ht_req_ready      (push_ht_req_ready),
+      .push_ht_req_addr       (push_ht_req_addr),
+      .push_ht_req_writer     (push_ht_req_writer),
+      .push_ht_req_reader     (push_ht_req_reader),
+      .ht_push_rpt_valid      (ht_push_rpt_valid),
+      .ht_push_rpt_kind       (ht_push_rpt_kind),
+      .ht_push_rpt_reader     (ht_push_rpt_reader),
+      .ht_push_kill_valid     (ht_push_kill_valid),
+      .ht_push_kill_addr      (ht_push_kill_addr),
+      .ev_push_issued         (ev_push_issued),
       .cfg_ht_rsv_sock        (cfg_ht_rsv_sock),
       .cfg_ht_rsv_push        (cfg_ht_rsv_push),
       .cfg_ht_rsv_evict       (cfg_ht_rsv_evict),
@@ -952,6 +990,7 @@ module glc_top (
       .ht_dir_req_sock        (ht_dir_req_sock),
       .ht_dir_req_writer      (ht_dir_req_writer),
       .ht_dir_req_entry       (ht_dir_req_entry),
+      .ht_dir_req_late        (ht_dir_req_late),
       .dir_ht_lock_valid      (dir_ht_lock_valid),
       .dir_ht_lock_set        (dir_ht_lock_set),
       .ht_dir_lock_mask       (ht_dir_lock_mask),
@@ -963,6 +1002,8 @@ module glc_top (
       .dir_ht_rsp_owned       (dir_ht_rsp_owned),
       .dir_ht_rsp_vec         (dir_ht_rsp_vec),
       .dir_ht_rsp_cancel      (dir_ht_rsp_cancel),
+      .dir_ht_rsp_late        (dir_ht_rsp_late),
+      .dir_ht_rsp_sock        (dir_ht_rsp_sock),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr (dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
@@ -972,10 +1013,43 @@ module glc_top (
       .dir_push_arm_addr      (dir_push_arm_addr),
       .dir_push_arm_writer    (dir_push_arm_writer),
       .dir_push_arm_reader    (dir_push_arm_reader),
+      .dir_ht_disarm_valid    (dir_ht_disarm_valid),
+      .dir_ht_disarm_addr     (dir_ht_disarm_addr),
       .dir_idle               (dir_idle)
   );
 
-  // Registers. The push engine is not built, so its events are tied low.
+  // Push engine
+  glc_push u_push (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dir_push_arm_valid (dir_push_arm_valid),
+      .dir_push_arm_addr  (dir_push_arm_addr),
+      .dir_push_arm_writer(dir_push_arm_writer),
+      .dir_push_arm_reader(dir_push_arm_reader),
+      .ht_push_kill_valid (ht_push_kill_valid),
+      .ht_push_kill_addr  (ht_push_kill_addr),
+      .push_ht_req_valid  (push_ht_req_valid),
+      .push_ht_req_ready  (push_ht_req_ready),
+      .push_ht_req_addr   (push_ht_req_addr),
+      .push_ht_req_writer (push_ht_req_writer),
+      .push_ht_req_reader (push_ht_req_reader),
+      .ht_push_rpt_valid  (ht_push_rpt_valid),
+      .ht_push_rpt_kind   (ht_push_rpt_kind),
+      .ht_push_rpt_reader (ht_push_rpt_reader),
+      .ev_ht_remote_read  (ev_ht_remote_read),
+      .pm_quiesce         (pm_quiesce),
+      .pm_push_drop       (pm_push_drop),
+      .cfg_push_en        (cfg_push_en),
+      .cfg_push_delay_min (cfg_push_delay_min),
+      .cfg_push_delay_max (cfg_push_delay_max),
+      .cfg_push_delay_step(cfg_push_delay_step),
+      .cfg_throttle_cap   (cfg_throttle_cap),
+      .cfg_throttle_leak  (cfg_throttle_leak),
+      .ev_push_dropped    (ev_push_dropped),
+      .push_idle          (push_idle)
+  );
+
+  // Registers
   glc_regs u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -1004,10 +1078,10 @@ module glc_top (
       .ev_link_down       (ev_link_down),
       .ev_ht_retry        (ev_ht_retry),
       .ev_ht_remote_read  (ev_ht_remote_read),
-      .ev_push_issued     (1'b0),
-      .ev_push_used       (1'b0),
-      .ev_push_unread     (1'b0),
-      .ev_push_dropped    (1'b0),
+      .ev_push_issued     (ev_push_issued),
+      .ev_push_used       (ev_push_used),
+      .ev_push_unread     (ev_push_unread),
+      .ev_push_dropped    (ev_push_dropped),
       .ev_unit_en         (pm_unit_en),
       .sp_err_valid       (sp_err_valid),
       .sp_err_code        (sp_err_code),
@@ -1062,7 +1136,8 @@ module glc_top (
     msg_ht_rsp_valid,
     msg_ht_dat_valid,
     dir_ht_lock_valid,
-    dir_ht_rsp_valid
+    dir_ht_rsp_valid,
+    push_ht_req_valid
   };
   wire [`GLC_PM_RT_IN_W-1:0] rt_arrive = {
     sp_rt_req_valid,
@@ -1123,7 +1198,7 @@ module glc_top (
       .link_arrive       (link_arrive),
       .pm_unit_en        (pm_unit_en),
       .pm_link_stby_allow(pm_link_stby_allow),
-      .pm_push_drop      (pm_push_drop_unused),
+      .pm_push_drop      (pm_push_drop),
       .pm_quiesce        (pm_quiesce),
       .pm_quiesced       (pm_quiesced),
       .pm_inst_idle      (pm_inst_idle),

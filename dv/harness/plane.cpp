@@ -517,6 +517,8 @@ bool Plane::checkUnitCounters(int i, uint32_t* values) {
     if (values) values[u] = r.data;
   }
   return good;
+}
+
 void Plane::setPush(bool on) {
   config_.push = on;
   for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(0));

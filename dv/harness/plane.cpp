@@ -163,6 +163,12 @@ void Plane::tick() {
       else enSeen_[i][u] += on;
       if (inWindow) enWindow_[i][u] += on;
     }
+    // CTRL.CNT_CLEAR restarts the counters from the cycle after its setup cycle
+    const ApbPort& request = apb_[i];
+    if (!inReset && request.active && !request.access && request.write && request.addr == kRegCtrl &&
+        (request.data & kCtrlCntClear) && (request.strobe & 0x2)) {
+      enSeen_[i].fill(0);
+    }
     enRing_[i][cycle_ & 3] = enSeen_[i];
     sockets_[i]->sample(t, cycle_, inReset);
     samplePhy(i, inReset);

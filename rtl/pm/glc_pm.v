@@ -61,6 +61,7 @@ module glc_pm (
   reg [`GLC_PM_IDLE_W-1:0] unit_idle_reg;
   reg all_idle_reg;
   reg [15:0] idle_count_reg;
+  reg quiet_reg;
   reg inst_idle_reg;
   reg [NL*16-1:0] link_quiet_reg;
   reg [NL-1:0] allow_reg;
@@ -75,8 +76,10 @@ module glc_pm (
   wire [NL-1:0] link_present = cfg_link_en & ~cfg_link_failed;
   wire [NL-1:0] link_idle_or_off = link_idle | ~link_present;
 
+  // Armed pushes are not work: the idle timer runs over every other unit,
+  // so that it can drop them
   wire all_idle = sp_idle && rt_idle && ht_idle && dir_idle && msg_idle && rtr_idle &&
-      (&link_idle_or_off) && push_idle;
+      (&link_idle_or_off);
 
   // Idle is sampled one cycle after the request reaches the socket port, so
   // a request accepted in the same cycle is already counted as busy
@@ -93,13 +96,15 @@ module glc_pm (
 
   // Instance idle timer
   wire idle_count_full = (idle_count_reg == 16'hFFFF);
-  wire inst_idle_next = all_idle_reg && (idle_count_reg >= cfg_pm_idle);
+  wire quiet_next = all_idle_reg && (idle_count_reg >= cfg_pm_idle);
+  wire inst_idle_next = quiet_next && push_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       unit_idle_reg  <= {`GLC_PM_IDLE_W{1'b0}};
       all_idle_reg   <= 1'b0;
       idle_count_reg <= 16'd0;
+      quiet_reg      <= 1'b0;
       inst_idle_reg  <= 1'b0;
     end else begin
       unit_idle_reg <= {
@@ -108,6 +113,7 @@ module glc_pm (
       all_idle_reg <= all_idle;
       if (!all_idle_reg) idle_count_reg <= 16'd0;
       else if (!idle_count_full) idle_count_reg <= idle_count_reg + 1'b1;
+      quiet_reg <= quiet_next;
       inst_idle_reg <= inst_idle_next;
     end
   end
@@ -142,7 +148,7 @@ module glc_pm (
   // is requested
   always @(posedge clk) begin
     if (!rst_n) drop_reg <= 1'b0;
-    else drop_reg <= (inst_idle_next && !inst_idle_reg) || (cfg_quiesce && !quiesce_reg);
+    else drop_reg <= (quiet_next && !quiet_reg) || (cfg_quiesce && !quiesce_reg);
   end
 
   // Busy and arrivals per gated unit

@@ -9,8 +9,9 @@ module glc_pm_sva (
     input                     cfg_pm_gate_en,
     input                     cfg_quiesce,
     input                     inst_idle_reg,
+    input                     quiet_reg,
     input                     all_idle_reg,
-    input [`GLC_NLINK-1:0] pm_link_stby_allow,
+    input [   `GLC_NLINK-1:0] pm_link_stby_allow,
     input                     pm_push_drop,
     input                     pm_quiesce,
     input [`GLC_PM_GATES-1:0] gate_en
@@ -18,26 +19,32 @@ module glc_pm_sva (
 
   // Standby is allowed only while enabled, one cycle behind the register
   a_allow_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |pm_link_stby_allow |-> $past(cfg_pm_stby_en));
+  assert property (@(posedge clk) disable iff (!rst_n) |pm_link_stby_allow |-> $past(
+      cfg_pm_stby_en
+  ));
 
   // The instance is idle only after every unit was idle
   a_idle_needs_units :
   assert property (@(posedge clk) disable iff (!rst_n) inst_idle_reg |-> $past(all_idle_reg));
 
-  // The drop strobe follows the instance going idle or a quiesce request
+  // The drop strobe follows the idle timer or a quiesce request
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pm_push_drop |-> inst_idle_reg || (pm_quiesce && !$past(pm_quiesce)));
+      pm_push_drop |-> quiet_reg || (pm_quiesce && !$past(
+      pm_quiesce
+  )));
 
   // With gating off every gate is open
   a_gating_off :
   assert property (@(posedge clk) !cfg_pm_gate_en |-> &gate_en);
 
   // Covers
-  c_idle : cover property (@(posedge clk) disable iff (!rst_n) $rose(inst_idle_reg));
-  c_gated : cover property (@(posedge clk) disable iff (!rst_n) !(&gate_en));
-  c_drop : cover property (@(posedge clk) disable iff (!rst_n) pm_push_drop);
+  c_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(inst_idle_reg));
+  c_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) !(&gate_en));
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) pm_push_drop);
 
 endmodule
 
@@ -48,6 +55,7 @@ bind glc_pm glc_pm_sva u_pm_sva (
     .cfg_pm_gate_en    (cfg_pm_gate_en),
     .cfg_quiesce       (cfg_quiesce),
     .inst_idle_reg     (inst_idle_reg),
+    .quiet_reg         (quiet_reg),
     .all_idle_reg      (all_idle_reg),
     .pm_link_stby_allow(pm_link_stby_allow),
     .pm_push_drop      (pm_push_drop),

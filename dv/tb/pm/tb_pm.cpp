@@ -51,6 +51,7 @@ struct Model {
   unsigned unitIdle = 0;
   bool allIdle = false;
   unsigned idleCount = 0;
+  bool instQuiet = false;
   bool instIdle = false;
   unsigned quiet[kLinks] = {};
   unsigned allow = 0;
@@ -67,7 +68,7 @@ unsigned present(const Inputs& in) { return in.linkEn & ~in.linkFailed & 7; }
 
 bool allIdle(const Inputs& in) {
   unsigned links = (in.linkIdle | ~present(in)) & 7;
-  return in.sp && in.rt && in.ht && in.dir && in.msg && in.rtr && links == 7 && in.push;
+  return in.sp && in.rt && in.ht && in.dir && in.msg && in.rtr && links == 7;
 }
 
 unsigned busyOf(const Inputs& in) {
@@ -129,7 +130,9 @@ void modelEdge(const Inputs& in) {
                   unsigned(in.msg) << 4 | unsigned(in.rtr) << 5 | (in.linkIdle & 7) << 6 | unsigned(in.push) << 9;
   next.allIdle = allIdle(in);
   next.idleCount = !model.allIdle ? 0 : std::min(model.idleCount + 1, 0xffffu);
-  bool instNext = model.allIdle && model.idleCount >= in.idleTime;
+  bool quietNext = model.allIdle && model.idleCount >= in.idleTime;
+  next.instQuiet = quietNext;
+  bool instNext = quietNext && in.push;
   next.instIdle = instNext;
   next.allow = 0;
   for (int k = 0; k < kLinks; ++k) {
@@ -137,7 +140,7 @@ void modelEdge(const Inputs& in) {
     bool alone = in.linkIdleTime != 0 && model.quiet[k] >= in.linkIdleTime;
     next.allow |= unsigned(in.stbyEn && (model.instIdle || alone)) << k;
   }
-  next.drop = (instNext && !model.instIdle) || (in.quiesce && !model.quiesce);
+  next.drop = (quietNext && !model.instQuiet) || (in.quiesce && !model.quiesce);
   unsigned a = arriveOf(in);
   for (int u = 0; u < kGates; ++u) {
     if (((model.busy >> u) & 1) || ((a >> u) & 1) || model.wakeAll) next.hold[u] = in.hold + 1;

@@ -10,6 +10,11 @@ module glc_msg_inj_sva #(
     input [NCHAN-1:0] ch_valid,
     input [NCHAN-1:0] ch_ready,
     input [NCHAN*3-1:0] route,
+    input [`GLC_NLINK*NCHAN-1:0] stage_push,
+    input [`GLC_NLINK*NCHAN-1:0] stage_pop,
+    input [`GLC_NLINK*NCHAN-1:0] stage_valid,
+    input [`GLC_NLINK*NCHAN-1:0] stage_full,
+    input [`GLC_NLINK*NCHAN-1:0] lane_grant,
     input [`GLC_NLINK-1:0] msg_rtr_inj_valid,
     input [`GLC_NLINK*`GLC_RFLIT_W-1:0] msg_rtr_inj_flit
 );
@@ -26,6 +31,21 @@ module glc_msg_inj_sva #(
       a_not_local :
       assert property (@(posedge clk) disable iff (!rst_n)
           ch_valid[c] |-> route[c*3+:2] != `GLC_PORT_LOCAL);
+    end
+  endgenerate
+
+  // Staging queues neither overflow nor underflow, and an arrival leaves
+  // at once only through an empty queue
+  genvar q;
+  generate
+    for (q = 0; q < `GLC_NLINK * NCHAN; q = q + 1) begin : g_stage
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) stage_push[q] |-> !stage_full[q]);
+      a_no_underflow :
+      assert property (@(posedge clk) disable iff (!rst_n) stage_pop[q] |-> stage_valid[q]);
+      a_queue_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_grant[q] && stage_valid[q] |-> stage_pop[q]);
     end
   endgenerate
 
@@ -76,6 +96,11 @@ bind glc_msg_inj glc_msg_inj_sva #(
     .ch_valid(ch_valid),
     .ch_ready(ch_ready),
     .route(route),
+    .stage_push(stage_push),
+    .stage_pop(stage_pop),
+    .stage_valid(stage_valid),
+    .stage_full(stage_full),
+    .lane_grant(lane_grant),
     .msg_rtr_inj_valid(msg_rtr_inj_valid),
     .msg_rtr_inj_flit(msg_rtr_inj_flit)
 );

@@ -3,7 +3,7 @@ TESTS += test-msg
 
 MSG_TB_SRC := dv/tb/msg/tb_msg.cpp
 MSG_TB_RTL := -f rtl/common/common.f -f rtl/msg/msg.f -f rtl/sva/msg.f
-MSG_TB_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+MSG_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module glc_msg -CFLAGS -O1
 
 $(BUILD)/tb_msg/full/Vglc_msg: $(MSG_TB_SRC) $(wildcard rtl/msg/*.v rtl/sva/msg_*.sv rtl/common/*.v)

@@ -33,6 +33,7 @@ const int kReserve = 2;
 const int kPool = kBufFlits - kNvc * kReserve;
 const int kEjDepth = 4;
 const int kLanes = 3;
+const int kStageDepth = 2;
 }  // namespace fmt
 
 using Flit = std::array<uint32_t, fmt::kFlitWords>;
@@ -187,7 +188,11 @@ int main(int argc, char **argv) {
   for (int k = 0; k < fmt::kLanes; k++)
     for (int v = 0; v < 8; v++) ej_space[k][v] = fmt::kEjDepth;
 
-  // Latency check: an accepted message is on its lane one cycle later
+  // Staging: messages accepted for each lane and channel and not yet on the lane
+  int staged[fmt::kLanes][6] = {{0}};
+  uint64_t ready_checks = 0, fast_checks = 0;
+
+  // Latency check: a message accepted while its lane is idle is on it one cycle later
   std::vector<std::pair<int, uint64_t>> due;
 
   // Phases: random traffic, then a saturated burst, then drain
@@ -306,8 +311,9 @@ int main(int argc, char **argv) {
     top->eval();
 
     // Sample handshakes before the edge
-    bool out_fire[6], in_fire[6];
+    bool out_fire[6], in_fire[6], out_ready[6];
     for (int c = 0; c < 6; c++) {
+      out_ready[c] = *out[c].ready;
       out_fire[c] = *out[c].valid && *out[c].ready;
       in_fire[c] = *in[c].valid && *in[c].ready;
     }
@@ -351,6 +357,7 @@ int main(int argc, char **argv) {
         inj_open[k][cls] = !pos;
       }
       if (pos == 0) {
+        if (origin < 6) staged[k][origin]--;
         int n = cls == fmt::kDat ? 2 : 1;
         int shared = 0;
         for (int v = 0; v < 4; v++) shared += std::max(0, inj_occ[k][v] - fmt::kReserve);
@@ -378,6 +385,37 @@ int main(int argc, char **argv) {
       CHECK(ej_space[k][v] <= fmt::kEjDepth, "lane %d VC %d freed more than it got", k, v);
     }
 
+    // Outbound ready: a channel waits only while its own lane's queue is full,
+    // whatever the other lanes hold
+    for (int c = 0; c < 6; c++) {
+      if (pending[c].empty()) continue;
+      int k = table_port[pending[c].front().dest];
+      CHECK(staged[k][c] >= 0 && staged[k][c] <= fmt::kStageDepth,
+            "%s holds %d messages on lane %d", kOutName[c], staged[k][c], k);
+      CHECK(out_ready[c] == (staged[k][c] < fmt::kStageDepth),
+            "%s ready %d with %d messages staged on lane %d", kOutName[c], out_ready[c],
+            staged[k][c], k);
+      ready_checks++;
+    }
+
+    // Lanes that may inject an accepted message on the next cycle: nothing
+    // staged, no data packet open and room in the router buffer as the layer
+    // counts it, which does not yet include this cycle's free
+    int accepts[fmt::kLanes] = {0};
+    for (int c = 0; c < 6; c++)
+      if (out_fire[c]) accepts[table_port[pending[c].front().dest]]++;
+    auto fits = [&](int k, int cls) {
+      int occ[4];
+      for (int v = 0; v < 4; v++)
+        occ[v] = inj_occ[k][v] + (((free_valid >> k) & 1) && ((free_vc >> (3 * k)) & 7) == v);
+      int n = cls == fmt::kDat ? 2 : 1;
+      int shared = 0;
+      for (int v = 0; v < 4; v++) shared += std::max(0, occ[v] - fmt::kReserve);
+      int after = shared - std::max(0, occ[cls] - fmt::kReserve) +
+                  std::max(0, occ[cls] + n - fmt::kReserve);
+      return occ[cls] + n <= fmt::kReserve || after <= fmt::kPool;
+    };
+
     // Outbound accepts
     for (int c = 0; c < 6; c++) {
       if (!out_fire[c]) continue;
@@ -385,7 +423,14 @@ int main(int argc, char **argv) {
       pending[c].pop_front();
       m.accepted = cycle;
       expect[std::make_tuple(c, m.dest, inbound_channel(kOutClass[c], m.op))].push_back(m);
-      due.push_back({table_port[m.dest], m.addr});
+      int k = table_port[m.dest];
+      int waiting = 0;
+      for (int q = 0; q < 6; q++) waiting += staged[k][q];
+      if (waiting == 0 && accepts[k] == 1 && !inj_open[k][fmt::kDat] && fits(k, kOutClass[c])) {
+        due.push_back({k, m.addr});
+        fast_checks++;
+      }
+      staged[k][c]++;
     }
 
     // Inbound deliveries against the expected streams
@@ -467,6 +512,9 @@ int main(int argc, char **argv) {
   std::printf("checked %d messages: channel, src, fields, data, order per stream, header,\n"
               "lookahead, credit rule, one-cycle injection latency, ejection credits\n",
               total);
+  std::printf("ready checked %llu times, one-cycle injection checked %llu times\n",
+              (unsigned long long)ready_checks, (unsigned long long)fast_checks);
+  CHECK(fast_checks > 100, "the one-cycle injection case was hardly reached");
   std::printf("peak injection buffer use: %d of %d flits\n", peak_occ, fmt::kBufFlits);
   std::printf("saturated injection: %.2f flits a cycle over %llu cycles\n",
               burst_cycles ? double(burst_flits) / burst_cycles : 0.0,

@@ -4,6 +4,8 @@
 // transaction still sits in an output register or half way through a lane,
 // so the socket accepts one line's messages in the order we loaded them. A
 // grant or consult result and its own data beats are exempt from that wait.
+// The RT's responses and snoops pass an input stage first, so that the line
+// compares between them start from registers.
 `include "glc_defines.vh"
 
 module glc_sp_outbound (
@@ -169,16 +171,71 @@ module glc_sp_outbound (
   wire [1:0] lane_busy = dat_valid_reg | dat_mid_reg;
   wire [1:0] lane_ready = {m_dat1_ready, m_dat0_ready};
 
+  // RT input stages
+  // A snoop is not taken while the RT offers a response that its stage
+  // refuses, so a snoop never gets ahead of a response offered before or
+  // with it. Both stages are then compared entry by entry.
+  wire rt_rsp_valid;
+  wire rt_rsp_ready;
+  wire [OW-1:0] rt_rsp_op;
+  wire [T-1:0] rt_rsp_tag;
+  wire [A-1:0] rt_rsp_addr;
+  wire rt_rsp_spare_valid;
+  wire [OW-1:0] rt_rsp_spare_op;
+  wire [T-1:0] rt_rsp_spare_tag;
+  wire [A-1:0] rt_rsp_spare_addr;
+  wire rt_rsp_in_ready;
+
+  glc_sp_stage #(
+      .WIDTH(OW + T + A)
+  ) u_rt_rsp_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rt_sp_rsp_valid),
+      .in_ready(rt_rsp_in_ready),
+      .in_data({rt_sp_rsp_op, rt_sp_rsp_tag, rt_sp_rsp_addr}),
+      .out_valid(rt_rsp_valid),
+      .out_ready(rt_rsp_ready),
+      .out_data({rt_rsp_op, rt_rsp_tag, rt_rsp_addr}),
+      .spare_valid(rt_rsp_spare_valid),
+      .spare_data({rt_rsp_spare_op, rt_rsp_spare_tag, rt_rsp_spare_addr})
+  );
+
+  assign rt_sp_rsp_ready = rt_rsp_in_ready;
+
+  wire rt_snp_valid;
+  wire rt_snp_ready;
+  wire rt_snp_op;
+  wire [T-1:0] rt_snp_tag;
+  wire [A-1:0] rt_snp_addr;
+  wire rt_snp_in_ready;
+  wire rt_snp_in_valid = rt_sp_snp_valid && !(rt_sp_rsp_valid && !rt_rsp_in_ready);
+
+  glc_sp_skid #(
+      .WIDTH(1 + T + A)
+  ) u_rt_snp_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rt_snp_in_valid),
+      .in_ready(rt_snp_in_ready),
+      .in_data({rt_sp_snp_op, rt_sp_snp_tag, rt_sp_snp_addr}),
+      .out_valid(rt_snp_valid),
+      .out_ready(rt_snp_ready),
+      .out_data({rt_snp_op, rt_snp_tag, rt_snp_addr})
+  );
+
+  assign rt_sp_snp_ready = rt_snp_in_ready && !(rt_sp_rsp_valid && !rt_rsp_in_ready);
+
   // Response sources
-  wire [NRSP-1:0] rsp_src_valid = {err_snp_valid, err_req_valid, ht_sp_rsp_valid, rt_sp_rsp_valid};
+  wire [NRSP-1:0] rsp_src_valid = {err_snp_valid, err_req_valid, ht_sp_rsp_valid, rt_rsp_valid};
   wire [OW-1:0] rsp_src_op[0:NRSP-1];
   wire [T-1:0] rsp_src_tag[0:NRSP-1];
   wire [A-1:0] rsp_src_addr[0:NRSP-1];
   wire [1:0] rsp_src_unit[0:NRSP-1];
 
-  assign rsp_src_op[0]   = rt_sp_rsp_op;
-  assign rsp_src_tag[0]  = rt_sp_rsp_tag;
-  assign rsp_src_addr[0] = rt_sp_rsp_addr;
+  assign rsp_src_op[0]   = rt_rsp_op;
+  assign rsp_src_tag[0]  = rt_rsp_tag;
+  assign rsp_src_addr[0] = rt_rsp_addr;
   assign rsp_src_unit[0] = UNIT_RT;
   assign rsp_src_op[1]   = ht_sp_rsp_op;
   assign rsp_src_tag[1]  = ht_sp_rsp_tag;
@@ -251,7 +308,7 @@ module glc_sp_outbound (
     end
   end
 
-  assign rt_sp_rsp_ready = rsp_load && rsp_grant[0];
+  assign rt_rsp_ready    = rsp_load && rsp_grant[0];
   assign ht_sp_rsp_ready = rsp_load && rsp_grant[1];
   assign err_req_ready   = rsp_load && rsp_grant[2];
   assign err_snp_ready   = rsp_load && rsp_grant[3];
@@ -262,17 +319,18 @@ module glc_sp_outbound (
   genvar j;
   generate
     for (j = 0; j < 2; j = j + 1) begin : g_snp_lane
-      assign snp_lane_hit[j] = lane_busy[j] && (dat_addr_reg[j] == rt_sp_snp_addr);
-      assign snp_rt_lane_same[j] = rt_sp_dat_valid[j] && (rt_sp_dat_addr[j*A+:A] == rt_sp_snp_addr);
+      assign snp_lane_hit[j] = lane_busy[j] && (dat_addr_reg[j] == rt_snp_addr);
+      assign snp_rt_lane_same[j] = rt_sp_dat_valid[j] && (rt_sp_dat_addr[j*A+:A] == rt_snp_addr);
     end
   endgenerate
 
-  wire snp_blocked = (rsp_valid_reg && (rsp_addr_reg == rt_sp_snp_addr)) || (|snp_lane_hit);
-  wire snp_yield = (rt_sp_rsp_valid && (rt_sp_rsp_addr == rt_sp_snp_addr)) || (|snp_rt_lane_same);
+  wire snp_blocked = (rsp_valid_reg && (rsp_addr_reg == rt_snp_addr)) || (|snp_lane_hit);
+  wire snp_yield = (rt_rsp_valid && (rt_rsp_addr == rt_snp_addr)) ||
+      (rt_rsp_spare_valid && (rt_rsp_spare_addr == rt_snp_addr)) || (|snp_rt_lane_same);
   wire snp_free = !snp_valid_reg || m_snp_ready;
-  wire snp_load = run_reg && snp_free && rt_sp_snp_valid && !snp_blocked && !snp_yield;
+  wire snp_load = run_reg && snp_free && rt_snp_valid && !snp_blocked && !snp_yield;
 
-  assign rt_sp_snp_ready = snp_load;
+  assign rt_snp_ready = snp_load;
 
   // Memory requests are ordered by the HT itself
   wire req_free = !req_valid_reg || m_req_ready;
@@ -306,8 +364,10 @@ module glc_sp_outbound (
       )) || (snp_valid_reg && (snp_addr_reg == ht_addr)) || (other_busy && (other_addr == ht_addr));
 
       // Held back by an older-ranked offer of the same unit in this cycle
-      wire rt_yield = (rt_sp_rsp_valid && (rt_sp_rsp_addr == rt_addr) && !same_transaction(
-          UNIT_RT, rt_sp_rsp_op, rt_sp_rsp_tag, 1'b0, rt_kind, rt_tag
+      wire rt_yield = (rt_rsp_valid && (rt_rsp_addr == rt_addr) && !same_transaction(
+          UNIT_RT, rt_rsp_op, rt_rsp_tag, 1'b0, rt_kind, rt_tag
+      )) || (rt_rsp_spare_valid && (rt_rsp_spare_addr == rt_addr) && !same_transaction(
+          UNIT_RT, rt_rsp_spare_op, rt_rsp_spare_tag, 1'b0, rt_kind, rt_tag
       )) || ((j == 1) && rt_sp_dat_valid[0] && (rt_sp_dat_addr[0+:A] == rt_addr));
       wire ht_yield = (ht_sp_rsp_valid && (ht_sp_rsp_addr == ht_addr) && !same_transaction(
           UNIT_HT, ht_sp_rsp_op, ht_sp_rsp_tag, 1'b1, ht_kind, ht_tag
@@ -417,9 +477,9 @@ module glc_sp_outbound (
       rsp_unit_reg <= rsp_sel_unit;
     end
     if (snp_load) begin
-      snp_op_reg   <= rt_sp_snp_op;
-      snp_tag_reg  <= rt_sp_snp_tag;
-      snp_addr_reg <= rt_sp_snp_addr;
+      snp_op_reg   <= rt_snp_op;
+      snp_tag_reg  <= rt_snp_tag;
+      snp_addr_reg <= rt_snp_addr;
     end
     if (req_load) begin
       req_op_reg   <= ht_sp_req_op;
@@ -487,7 +547,7 @@ module glc_sp_outbound (
   assign sp_ht_dat_done = ht_dat_done_reg;
   assign sp_ht_dat_done_tag = dat_done_tag_reg;
 
-  assign out_idle = !rsp_valid_reg && !snp_valid_reg && !req_valid_reg && !(|dat_valid_reg) &&
+  assign out_idle = !rt_rsp_valid && !rt_snp_valid && !rsp_valid_reg && !snp_valid_reg && !req_valid_reg && !(|dat_valid_reg) &&
       !(|dat_mid_reg) && !rt_rsp_done_reg && !ht_rsp_done_reg && !snp_done_reg && !req_done_reg &&
       !(|rt_dat_done_reg) && !(|ht_dat_done_reg);
 

@@ -3,9 +3,11 @@
 // free list through the same chain flops. A flit whose VC queue is empty may
 // win allocation in its arrival cycle and then skips the buffer through the
 // bypass register. Every cycle the port offers one VC to the outputs, oldest
-// packet first by a matrix of arrival order. A departure leaves its list one
-// cycle after the grant, and until then the offer looks past it to the next
-// slot, so the grant only reaches a few flops.
+// packet first by a matrix of arrival order. An arrival that finds its queue
+// empty is always the newest packet, so it is offered only when no queued VC
+// can go, and the age pick sees registers alone. A departure leaves its list
+// one cycle after the grant, and until then the offer looks past it to the
+// next slot, so the grant only reaches a few flops.
 `include "glc_defines.vh"
 
 module glc_rtr_in #(
@@ -112,8 +114,7 @@ module glc_rtr_in #(
     end
   end
 
-  // Candidates, one per VC
-  reg [       NVC-1:0] cand_valid;
+  // Queued candidates, one per VC, from registers only
   reg [       NVC-1:0] cand_head;
   reg [       NVC-1:0] cand_tail;
   reg [       NVC-1:0] cand_two;
@@ -126,8 +127,7 @@ module glc_rtr_in #(
 
   always @(*) begin
     for (v = 0; v < NVC; v = v + 1) begin
-      cand_valid[v] = queued[v] | (in_valid & (in_vc == v[VC_W-1:0]));
-      info = queued[v] ? front_info[v] : in_info;
+      info = front_info[v];
       port = (INJECT != 0) ? LANE[PORT_W-1:0] : info[PORT_W-1:0];
       cand_head[v] = ~info[INFO_W-1];
       cand_two[v] = v[`GLC_CLASS_W-1:0] == `GLC_CLASS_DAT;
@@ -139,7 +139,7 @@ module glc_rtr_in #(
 
       cand_port[v*PORT_W+:PORT_W] = port;
       cand_out_vc[v*VC_W+:VC_W] = out_vc;
-      eligible[v] = cand_valid[v] & ~port_stall[port];
+      eligible[v] = queued[v] & ~port_stall[port];
       if (cand_head[v]) begin
         eligible[v] = eligible[v] & ~port_held[{port, out_vc}];
         if (cand_two[v]) eligible[v] = eligible[v] & port_fits_two[{port, out_vc}];
@@ -148,11 +148,33 @@ module glc_rtr_in #(
     end
   end
 
-  // VC pick
-  wire [ NVC-1:0] pick;
+  // Arrival candidate, when its VC has nothing queued
+  reg               arrive_ok;
+  reg  [PORT_W-1:0] arrive_port;
+  reg  [  VC_W-1:0] arrive_out_vc;
+  wire              arrive_two = in_vc[`GLC_CLASS_W-1:0] == `GLC_CLASS_DAT;
+  wire              arrive_tail = ~arrive_two | ~in_head;
+
+  always @(*) begin
+    arrive_port = (INJECT != 0) ? LANE[PORT_W-1:0] : in_info[PORT_W-1:0];
+    if (arrive_port == `GLC_PORT_LOCAL) arrive_out_vc = in_vc;
+    else arrive_out_vc = {in_info[PORT_W], in_vc[`GLC_CLASS_W-1:0]};
+    arrive_ok = in_valid & ~queued[in_vc] & ~port_stall[arrive_port];
+    if (in_head) begin
+      arrive_ok = arrive_ok & ~port_held[{arrive_port, arrive_out_vc}];
+      if (arrive_two) arrive_ok = arrive_ok & port_fits_two[{arrive_port, arrive_out_vc}];
+      else arrive_ok = arrive_ok & port_fits_one[{arrive_port, arrive_out_vc}];
+    end
+  end
+
+  // VC pick, queued packets first
+  wire [ NVC-1:0] queued_pick;
   reg  [ NVC-1:0] arrive_held;
   reg  [ NVC-1:0] arrive_served;
-  reg  [VC_W-1:0] pick_vc;
+  reg  [VC_W-1:0] queued_vc;
+  wire            any_queued = |eligible;
+  wire [ NVC-1:0] pick;
+  wire [VC_W-1:0] pick_vc;
 
   glc_rtr_age #(
       .N(NVC)
@@ -163,22 +185,25 @@ module glc_rtr_in #(
       .arrive_advance(arrive_served),
       .req           (eligible),
       .advance       (grant),
-      .grant         (pick)
+      .grant         (queued_pick)
   );
 
   always @(*) begin
-    pick_vc = {VC_W{1'b0}};
+    queued_vc = {VC_W{1'b0}};
     for (v = 0; v < NVC; v = v + 1) begin
-      pick_vc = pick_vc | (v[VC_W-1:0] & {VC_W{pick[v]}});
+      queued_vc = queued_vc | (v[VC_W-1:0] & {VC_W{queued_pick[v]}});
     end
   end
 
-  assign req_valid  = |eligible;
-  assign req_port   = cand_port[pick_vc*PORT_W+:PORT_W];
-  assign req_out_vc = cand_out_vc[pick_vc*VC_W+:VC_W];
-  assign req_head   = cand_head[pick_vc];
-  assign req_tail   = cand_tail[pick_vc];
-  assign req_two    = cand_two[pick_vc];
+  assign pick = any_queued ? queued_pick : ({{(NVC - 1) {1'b0}}, arrive_ok} << in_vc);
+  assign pick_vc = any_queued ? queued_vc : in_vc;
+
+  assign req_valid = any_queued | arrive_ok;
+  assign req_port = any_queued ? cand_port[queued_vc*PORT_W+:PORT_W] : arrive_port;
+  assign req_out_vc = any_queued ? cand_out_vc[queued_vc*VC_W+:VC_W] : arrive_out_vc;
+  assign req_head = any_queued ? cand_head[queued_vc] : in_head;
+  assign req_tail = any_queued ? cand_tail[queued_vc] : arrive_tail;
+  assign req_two = any_queued ? cand_two[queued_vc] : arrive_two;
 
   // Departure: from the buffer or straight through the bypass
   // Every arrival is written to a slot and joins its list, also when it leaves
@@ -192,11 +217,11 @@ module glc_rtr_in #(
   wire [IDX_W-1:0] freed_slot;
   wire             in_queued;
 
-  assign bypass     = grant & ~queued[pick_vc];
+  assign bypass     = grant & ~any_queued;
   assign free_none  = free_count_reg == {CNT_W{1'b0}};
   assign slot       = free_none ? pop_slot_reg : free_head_reg;
-  assign front_slot = front[pick_vc];
-  assign freed_slot = queued[pick_vc] ? front_slot : slot;
+  assign front_slot = front[queued_vc];
+  assign freed_slot = any_queued ? front_slot : slot;
   assign in_queued  = queued[in_vc];
 
   // Per-VC lists
@@ -269,7 +294,7 @@ module glc_rtr_in #(
   reg in_remain_zero;
 
   always @(*) begin
-    if (queued[pick_vc] && pick_vc == in_vc) in_remain_zero = single[in_vc];
+    if (any_queued && queued_vc == in_vc) in_remain_zero = single[in_vc];
     else in_remain_zero = ~in_queued;
 
     arrive_held = {NVC{1'b0}};
@@ -347,7 +372,7 @@ module glc_rtr_in #(
       .we   (in_valid),
       .waddr(slot),
       .wdata(in_flit),
-      .re   (req_valid),
+      .re   (any_queued),
       .raddr(front_slot),
       .rdata(ram_rdata)
   );

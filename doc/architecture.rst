@@ -134,8 +134,12 @@ Allocation
 
 Entries are split by source. Each of the eight sockets, the push engine and
 directory eviction has a reserve, and the rest form a shared pool, with the
-split in registers (by default 12 per socket, 8 for push, 8 for eviction and
-144 shared). A remote request that finds neither a reserved nor a shared
+split in registers (by default 4 per socket, 8 for push, 8 for eviction and
+208 shared). A reserve only has to keep its source moving, and the pool
+carries the bandwidth. With 12 a socket, a home serving two or three busy
+neighbours ran out of entries while the reserves of the other sockets sat
+idle, and from then on nearly every new request was answered with Retry,
+because each freed entry went to an owed CreditGrant. A remote request that finds neither a reserved nor a shared
 entry gets Retry, and the HT adds one to its source's owed count. When an
 entry frees while some count is above zero, the HT holds it for the next owed
 source in round-robin order, sends CreditGrant and lowers the count. Consults

@@ -46,8 +46,8 @@ uses the strap itself and neighbor copy ``k`` uses the strap with bit ``k``
 inverted. Link enable resets to the links below the dimension strap, so a
 two-socket plane starts with link 0 only.
 
-The home tracker reservation resets to 12 entries a socket, 8 for the push
-engine and 8 for eviction, with a shared pool of 144, which adds up to the
+The home tracker reservation resets to 4 entries a socket, 8 for the push
+engine and 8 for eviction, with a shared pool of 208, which adds up to the
 256 entries of the full size. The layout size, with 64 entries, resets to 4
 a socket, 4, 4 and a pool of 24.
 

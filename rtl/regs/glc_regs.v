@@ -100,10 +100,10 @@ module glc_regs (
   localparam [3:0] RSV_EVICT_RESET = 4'd4;
   localparam [8:0] SHARED_RESET = 9'd24;
 `else
-  localparam [3:0] RSV_SOCK_RESET = 4'd12;
+  localparam [3:0] RSV_SOCK_RESET = 4'd4;
   localparam [3:0] RSV_PUSH_RESET = 4'd8;
   localparam [3:0] RSV_EVICT_RESET = 4'd8;
-  localparam [8:0] SHARED_RESET = 9'd144;
+  localparam [8:0] SHARED_RESET = 9'd208;
 `endif
 
   // Register offsets

@@ -228,16 +228,17 @@ module glc_rtr (
         glc_rtr_credit #(
             .RESERVE(`GLC_VC_RESERVE),
             .POOL   (`GLC_BUF_FLITS - NVC * `GLC_VC_RESERVE),
-            .CNT_W  (`GLC_CRD_W)
+            .CNT_W  (`GLC_CRD_W),
+            .RET_REG(1)
         ) u_crd (
             .clk         (clk),
             .rst_n       (rst_n),
             .charge_valid(win_valid[j] & win_head[j]),
             .charge_vc   (vc),
             .charge_two  (win_two[j]),
-            .ret_valid   (link_rtr_crd_valid[j]),
-            .ret_vc      (link_rtr_crd_vc[j*VC_W+:VC_W]),
-            .ret_num     (link_rtr_crd_num[j*`GLC_CRD_W+:`GLC_CRD_W]),
+            .ret_in_valid(link_rtr_crd_valid[j]),
+            .ret_in_vc   (link_rtr_crd_vc[j*VC_W+:VC_W]),
+            .ret_in_num  (link_rtr_crd_num[j*`GLC_CRD_W+:`GLC_CRD_W]),
             .fits_one    (out_fits_one[j*NVC+:NVC]),
             .fits_two    (out_fits_two[j*NVC+:NVC]),
             .empty       (out_empty[j])
@@ -246,16 +247,17 @@ module glc_rtr (
         glc_rtr_credit #(
             .RESERVE(`GLC_EJ_DEPTH),
             .POOL   (0),
-            .CNT_W  (EJ_CNT_W)
+            .CNT_W  (EJ_CNT_W),
+            .RET_REG(0)
         ) u_crd (
             .clk         (clk),
             .rst_n       (rst_n),
             .charge_valid(win_valid[j] & win_head[j]),
             .charge_vc   (vc),
             .charge_two  (win_two[j]),
-            .ret_valid   (msg_rtr_ej_free_valid[j-NLINK]),
-            .ret_vc      (msg_rtr_ej_free_vc[(j-NLINK)*VC_W+:VC_W]),
-            .ret_num     ({{(EJ_CNT_W - 1) {1'b0}}, 1'b1}),
+            .ret_in_valid(msg_rtr_ej_free_valid[j-NLINK]),
+            .ret_in_vc   (msg_rtr_ej_free_vc[(j-NLINK)*VC_W+:VC_W]),
+            .ret_in_num  ({{(EJ_CNT_W - 1) {1'b0}}, 1'b1}),
             .fits_one    (out_fits_one[j*NVC+:NVC]),
             .fits_two    (out_fits_two[j*NVC+:NVC]),
             .empty       (out_empty[j])

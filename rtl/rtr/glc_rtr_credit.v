@@ -4,7 +4,8 @@
 module glc_rtr_credit #(
     parameter RESERVE = `GLC_VC_RESERVE,
     parameter POOL    = `GLC_BUF_FLITS - `GLC_NVC * `GLC_VC_RESERVE,
-    parameter CNT_W   = `GLC_CRD_W
+    parameter CNT_W   = `GLC_CRD_W,
+    parameter RET_REG = 0
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -13,9 +14,9 @@ module glc_rtr_credit #(
     input  wire [`GLC_VC_W-1:0] charge_vc,
     input  wire                 charge_two,
     // flits freed downstream
-    input  wire                 ret_valid,
-    input  wire [`GLC_VC_W-1:0] ret_vc,
-    input  wire [    CNT_W-1:0] ret_num,
+    input  wire                 ret_in_valid,
+    input  wire [`GLC_VC_W-1:0] ret_in_vc,
+    input  wire [    CNT_W-1:0] ret_in_num,
     // space for a packet of one or two flits
     output reg  [ `GLC_NVC-1:0] fits_one,
     output reg  [ `GLC_NVC-1:0] fits_two,
@@ -30,6 +31,39 @@ module glc_rtr_credit #(
 
   integer v;
   integer m;
+
+  // Returns from a link are registered first, because they come from the
+  // link's receive stage and the pool update behind them is long. A return
+  // used a cycle late only holds flits back, it never lets one overrun.
+  wire ret_valid;
+  wire [`GLC_VC_W-1:0] ret_vc;
+  wire [CNT_W-1:0] ret_num;
+
+  generate
+    if (RET_REG != 0) begin : g_ret_reg
+      reg ret_valid_reg;
+      reg [`GLC_VC_W-1:0] ret_vc_reg;
+      reg [CNT_W-1:0] ret_num_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) ret_valid_reg <= 1'b0;
+        else ret_valid_reg <= ret_in_valid;
+      end
+
+      always @(posedge clk) begin
+        ret_vc_reg  <= ret_in_vc;
+        ret_num_reg <= ret_in_num;
+      end
+
+      assign ret_valid = ret_valid_reg;
+      assign ret_vc = ret_vc_reg;
+      assign ret_num = ret_num_reg;
+    end else begin : g_ret_direct
+      assign ret_valid = ret_in_valid;
+      assign ret_vc = ret_in_vc;
+      assign ret_num = ret_in_num;
+    end
+  endgenerate
 
   // The charge of a grant is registered and added in the next cycle, because
   // the grant settles too late for the counters. occ holds the counts with

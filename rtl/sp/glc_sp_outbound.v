@@ -4,8 +4,9 @@
 // transaction still sits in an output register or half way through a lane,
 // so the socket accepts one line's messages in the order we loaded them. A
 // grant or consult result and its own data beats are exempt from that wait.
-// The RT's responses and snoops pass an input stage first, so that the line
-// compares between them start from registers.
+// The RT's responses and snoops and the HT's responses pass an input stage
+// first, so that the line compares and the response merge start from
+// registers.
 `include "glc_defines.vh"
 
 module glc_sp_outbound (
@@ -226,8 +227,34 @@ module glc_sp_outbound (
 
   assign rt_sp_snp_ready = rt_snp_in_ready && !(rt_sp_rsp_valid && !rt_rsp_in_ready);
 
+  // HT input stage
+  wire ht_rsp_valid;
+  wire ht_rsp_ready;
+  wire [OW-1:0] ht_rsp_op;
+  wire [T-1:0] ht_rsp_tag;
+  wire [A-1:0] ht_rsp_addr;
+  wire ht_rsp_spare_valid;
+  wire [OW-1:0] ht_rsp_spare_op;
+  wire [T-1:0] ht_rsp_spare_tag;
+  wire [A-1:0] ht_rsp_spare_addr;
+
+  glc_sp_stage #(
+      .WIDTH(OW + T + A)
+  ) u_ht_rsp_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ht_sp_rsp_valid),
+      .in_ready(ht_sp_rsp_ready),
+      .in_data({ht_sp_rsp_op, ht_sp_rsp_tag, ht_sp_rsp_addr}),
+      .out_valid(ht_rsp_valid),
+      .out_ready(ht_rsp_ready),
+      .out_data({ht_rsp_op, ht_rsp_tag, ht_rsp_addr}),
+      .spare_valid(ht_rsp_spare_valid),
+      .spare_data({ht_rsp_spare_op, ht_rsp_spare_tag, ht_rsp_spare_addr})
+  );
+
   // Response sources
-  wire [NRSP-1:0] rsp_src_valid = {err_snp_valid, err_req_valid, ht_sp_rsp_valid, rt_rsp_valid};
+  wire [NRSP-1:0] rsp_src_valid = {err_snp_valid, err_req_valid, ht_rsp_valid, rt_rsp_valid};
   wire [OW-1:0] rsp_src_op[0:NRSP-1];
   wire [T-1:0] rsp_src_tag[0:NRSP-1];
   wire [A-1:0] rsp_src_addr[0:NRSP-1];
@@ -237,9 +264,9 @@ module glc_sp_outbound (
   assign rsp_src_tag[0]  = rt_rsp_tag;
   assign rsp_src_addr[0] = rt_rsp_addr;
   assign rsp_src_unit[0] = UNIT_RT;
-  assign rsp_src_op[1]   = ht_sp_rsp_op;
-  assign rsp_src_tag[1]  = ht_sp_rsp_tag;
-  assign rsp_src_addr[1] = ht_sp_rsp_addr;
+  assign rsp_src_op[1]   = ht_rsp_op;
+  assign rsp_src_tag[1]  = ht_rsp_tag;
+  assign rsp_src_addr[1] = ht_rsp_addr;
   assign rsp_src_unit[1] = UNIT_HT;
   assign rsp_src_op[2]   = `GLC_MRSP_REQ_ERROR;
   assign rsp_src_tag[2]  = err_req_tag;
@@ -308,10 +335,10 @@ module glc_sp_outbound (
     end
   end
 
-  assign rt_rsp_ready    = rsp_load && rsp_grant[0];
-  assign ht_sp_rsp_ready = rsp_load && rsp_grant[1];
-  assign err_req_ready   = rsp_load && rsp_grant[2];
-  assign err_snp_ready   = rsp_load && rsp_grant[3];
+  assign rt_rsp_ready  = rsp_load && rsp_grant[0];
+  assign ht_rsp_ready  = rsp_load && rsp_grant[1];
+  assign err_req_ready = rsp_load && rsp_grant[2];
+  assign err_snp_ready = rsp_load && rsp_grant[3];
 
   // Snoops, after any same-line response or beat that the RT offers now
   wire [1:0] snp_lane_hit;
@@ -369,8 +396,10 @@ module glc_sp_outbound (
       )) || (rt_rsp_spare_valid && (rt_rsp_spare_addr == rt_addr) && !same_transaction(
           UNIT_RT, rt_rsp_spare_op, rt_rsp_spare_tag, 1'b0, rt_kind, rt_tag
       )) || ((j == 1) && rt_sp_dat_valid[0] && (rt_sp_dat_addr[0+:A] == rt_addr));
-      wire ht_yield = (ht_sp_rsp_valid && (ht_sp_rsp_addr == ht_addr) && !same_transaction(
-          UNIT_HT, ht_sp_rsp_op, ht_sp_rsp_tag, 1'b1, ht_kind, ht_tag
+      wire ht_yield = (ht_rsp_valid && (ht_rsp_addr == ht_addr) && !same_transaction(
+          UNIT_HT, ht_rsp_op, ht_rsp_tag, 1'b1, ht_kind, ht_tag
+      )) || (ht_rsp_spare_valid && (ht_rsp_spare_addr == ht_addr) && !same_transaction(
+          UNIT_HT, ht_rsp_spare_op, ht_rsp_spare_tag, 1'b1, ht_kind, ht_tag
       )) || ((j == 1) && ht_sp_dat_valid[0] && (ht_sp_dat_addr[0+:A] == ht_addr));
 
       wire [1:0] start_ok = {
@@ -547,7 +576,7 @@ module glc_sp_outbound (
   assign sp_ht_dat_done = ht_dat_done_reg;
   assign sp_ht_dat_done_tag = dat_done_tag_reg;
 
-  assign out_idle = !rt_rsp_valid && !rt_snp_valid && !rsp_valid_reg && !snp_valid_reg && !req_valid_reg && !(|dat_valid_reg) &&
+  assign out_idle = !rt_rsp_valid && !rt_snp_valid && !ht_rsp_valid && !rsp_valid_reg && !snp_valid_reg && !req_valid_reg && !(|dat_valid_reg) &&
       !(|dat_mid_reg) && !rt_rsp_done_reg && !ht_rsp_done_reg && !snp_done_reg && !req_done_reg &&
       !(|rt_dat_done_reg) && !(|ht_dat_done_reg);
 

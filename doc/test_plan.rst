@@ -70,7 +70,13 @@ Target                        What it covers
                               request to first link flit (6 cycles or fewer).
 ``test-top-regs``             Register reset values and PSLVERR at the top.
 ``test-dr1`` to               Directed cases of the design review (see the
-``test-dr5``, ``test-dr11``   design review document).
+``test-dr5``                  design review document).
+``test-dr11``,                All-to-all one-hop reads on four and on eight
+``test-dr11-8``               sockets (DR11), PHY latency 24, memory latency
+                              100: every link direction at least 85% busy.
+                              Completed reads per cycle and the share of Retry
+                              and CreditGrant flits are printed per direction
+                              beside the figure.
 ``test-r1``, ``test-r3``,     Directed cases of the second review.
 ``test-r2-upgrade``
 ``test-model-fix-a``,         Counterexamples of the protocol models, driven
@@ -79,6 +85,18 @@ Target                        What it covers
 ``test-harness-standin``      The harness against a transaction-level stand-in
                               bridge, to show that its checks work without RTL.
 ============================  ==================================================
+
+Throughput workload
+-------------------
+
+DR11 keeps 192 reads in flight at every socket, eight cores with 24
+outstanding reads each, spread evenly over the neighbors (96 a neighbor on
+four sockets, 64 on eight). At 85% a link pair completes 0.2125 reads a
+cycle in each direction, and an uncontended read takes about 195 cycles, so
+the bandwidth-delay product of a pair is about 40 reads. The workload holds
+well over that, so the links and not the workload set the figure. Every
+line is read once, so there is no sharing. The figure is taken over 5,000
+cycles, starting 3,000 cycles after the first request.
 
 Planned
 -------

@@ -31,12 +31,12 @@ $(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harn
 harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 
 TESTS += test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
-TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
+TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-dr11-8 test-top-regs
 TESTS += test-harness-standin
 TESTS += test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 .PHONY: test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
-.PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
+.PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-dr11-8 test-top-regs
 .PHONY: test-harness-standin
 .PHONY: test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
@@ -72,6 +72,9 @@ test-dr5: $(HARNESS)
 
 test-dr11: $(HARNESS)
 	$(HARNESS) $(call harness_args,dr11) --seed $(SEED)
+
+test-dr11-8: $(HARNESS)
+	$(HARNESS) $(call harness_args,dr11-8) --seed $(SEED)
 
 test-top-regs: $(HARNESS)
 	$(HARNESS) $(call harness_args,top-regs) --seed $(SEED)

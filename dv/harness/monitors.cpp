@@ -140,4 +140,21 @@ bool LinkMonitor::received(const Flit& flit, uint64_t cycle, Errors& errors, con
   return true;
 }
 
+// RSP opcodes counted in the mix
+constexpr int kOpCompAck = 1;
+constexpr int kOpCreditGrant = 6;
+
+void TrafficMix::count(int socket, int link, const Flit& flit) {
+  if (flit.kind() != kKindPayload || flit.pos() != 0 || flit.msgClass() != kClassRsp) return;
+  Counts& c = counts_[socket * kLinks + link];
+  if (flit.op() == kOpRetry) ++c.retry;
+  if (flit.op() == kOpCreditGrant) ++c.creditGrant;
+  if (flit.op() == kOpCompAck) ++c.compAck;
+}
+
+uint64_t TrafficMix::completedReads(int socket, int link) const {
+  int partner = socket ^ (1 << link);
+  return counts_[partner * kLinks + link].compAck;
+}
+
 }  // namespace glc

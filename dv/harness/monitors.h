@@ -77,4 +77,26 @@ class LinkMonitor {
   std::deque<Flit> inFlight_;  // sent, not yet taken by the receiver
 };
 
+// Message mix of every link direction inside a measurement window. The
+// completed reads of direction i->j are the CompAck flits that j sends back
+// to i, one for every read of j that home i served.
+class TrafficMix {
+ public:
+  explicit TrafficMix(int sockets) : counts_(sockets * kLinks) {}
+  void count(int socket, int link, const Flit& flit);
+  uint64_t retries(int socket, int link) const { return counts_[socket * kLinks + link].retry; }
+  uint64_t creditGrants(int socket, int link) const {
+    return counts_[socket * kLinks + link].creditGrant;
+  }
+  uint64_t completedReads(int socket, int link) const;
+
+ private:
+  struct Counts {
+    uint64_t retry = 0;
+    uint64_t creditGrant = 0;
+    uint64_t compAck = 0;
+  };
+  std::vector<Counts> counts_;
+};
+
 }  // namespace glc

@@ -900,7 +900,10 @@ class DesignReview5 : public Script {
   Rng rng_;
 };
 
-// DR11: all-to-all one-hop reads keep every link direction 85% busy
+// DR11: all-to-all one-hop reads keep every link direction 85% busy.
+// Busy slots alone could be filled with Retry traffic, so the useful work of
+// each direction (completed reads) and its Retry and CreditGrant share are
+// printed beside the figure.
 class Throughput : public AllToAll {
  public:
   using AllToAll::AllToAll;
@@ -908,9 +911,23 @@ class Throughput : public AllToAll {
     AllToAll::begin(plane);
     start_ = plane.cycle() + 3000;
     stop_ = start_ + 5000;
+    mix_.reset(new TrafficMix(plane.sockets()));
+    plane.onFlit([this, &plane](int socket, int link, bool transmit, const Flit& flit) {
+      if (transmit && plane.cycle() >= start_ && plane.cycle() < stop_) mix_->count(socket, link, flit);
+    });
   }
   void tick(Plane& plane) override { plane.measure(plane.cycle() >= start_ && plane.cycle() < stop_); }
   void finish(Plane& plane) override {
+    double window = static_cast<double>(stop_ - start_);
+    std::printf("\nDR11 per link direction over %.0f cycles\n", window);
+    std::printf("  link    busy   reads/cycle   Retry  CreditGrant\n");
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int k = 0; k < plane.dimension(); ++k) {
+        std::printf("  %d->%d  %5.1f%%  %11.3f  %5.2f%%  %10.2f%%\n", i, i ^ (1 << k),
+                    100.0 * plane.utilization(i, k), mix_->completedReads(i, k) / window,
+                    100.0 * mix_->retries(i, k) / window, 100.0 * mix_->creditGrants(i, k) / window);
+      }
+    }
     for (int i = 0; i < plane.sockets(); ++i) {
       for (int k = 0; k < plane.dimension(); ++k) {
         double busy = plane.utilization(i, k);
@@ -924,6 +941,7 @@ class Throughput : public AllToAll {
 
  private:
   uint64_t start_ = 0, stop_ = 0;
+  std::unique_ptr<TrafficMix> mix_;
 };
 
 // Registers through APB at the top

@@ -5,7 +5,7 @@ RTR_TB_DIR := $(BUILD)/tb_rtr
 RTR_TB_SRC := dv/tb/rtr/tb_rtr.cpp
 RTR_TB_LISTS := rtl/common/common.f rtl/rtr/rtr.f rtl/sva/rtr.f
 RTR_TB_DEPS := $(RTR_TB_SRC) $(RTR_TB_LISTS) rtl/glc_defines.vh $(shell cat $(RTR_TB_LISTS) 2>/dev/null)
-RTR_TB_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+RTR_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
   -O1 --threads 1 -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module glc_rtr \
   $(addprefix -f ,$(RTR_TB_LISTS))
 

@@ -75,8 +75,16 @@ request itself follows only when both beats are in.
 Outbound, the SP merges the RT's and HT's messages onto the socket's
 channels, one output register per channel. It keeps the bridge's side of
 socket rule 6 by comparing the line of each candidate against the lines still
-waiting for acceptance on the other channels. A message whose line is
-pending elsewhere waits, and others go past it. Because the trackers must act
+waiting for acceptance on the other channels. A message whose line is pending
+elsewhere waits, and others go past it. A snoop from the RT also yields to an
+RT response or data beat for its line that is offered at the same time. The
+RT's responses and snoops and the HT's responses first pass a two-entry input
+stage in the SP, so that these compares and the response merge start from
+registers, and every compare covers both entries of a response stage. A snoop
+is not taken into its stage while the RT offers a response that the response
+stage refuses, so a snoop never gets ahead of a response offered before or
+with it. The stages add a cycle to the way of a grant or a consult result to
+the socket, which is not on the request path. Because the trackers must act
 on the socket's acceptance rather than the SP's (CompAck, a consult's
 release, a snoop's wait), the SP returns a ``done`` strobe with the tag when
 the socket takes the transfer.
@@ -286,10 +294,32 @@ Message layer
 
 The message layer turns tracker messages into router flits and back. A REQ,
 SNP or RSP message is one flit, and a DAT message two flits with the same
-header. Outbound, it looks the destination up in the own route table, which
-names the first hop, and writes the flit straight into the injection
-register of that hop's lane. Each lane has its own credit counters for its
-input buffer in the router. Inbound, each ejection lane fills per-VC queues
+header.
+
+Outbound, the lane of a message is decided once, where the message layer
+takes it. Each tracker channel looks its registered destination up in the
+own route table, which names the first hop and so the lane, and the message
+goes into a staging queue of that channel on that lane. There are eighteen
+queues (six channels on three lanes), each two messages deep and held in
+flops, with the whole line in the queues of the two DAT channels. A channel
+is ready whenever the queue of its message's lane has room, so it waits only
+while its own lane already holds two of its messages, and never behind a
+message for another lane. We added the queues because a single channel head
+that serves two or three lanes was the limit on throughput: a DAT message
+holds its lane for two cycles, and the next message on that channel waited
+even when its own lane was free.
+
+Each lane picks round-robin among the heads of its six queues that fit the
+credit rule and loads the winner into its injection register. An empty
+queue passes an arriving message straight to the pick, so a message for an
+idle lane reaches the injection register in the cycle after it is taken and
+a socket request still reaches its first link flit in six cycles. A DAT
+packet locks its lane for the cycle after its first flit, which carries
+beat 0, and the second flit with beat 1 follows at once. Every class keeps
+its own VC on every lane, so the class order is kept. Each lane has its own
+credit counters for its input buffer in the router.
+
+Inbound, each ejection lane fills per-VC queues
 of four flits in flops, and the DAT queues release a message only when both
 its flits are in. The queues merge round-robin onto the tracker channels,
 with RSP and DAT steered to the RT or the HT by opcode.
@@ -317,6 +347,13 @@ picks one input, in both cases the oldest local arrival first, with ties
 broken round-robin. The age comparison is a matrix of all pairs, because a
 comparator tree would not fit behind the CRC check in one stage. A head flit
 holds its output VC until its tail has gone.
+
+A flit that arrives on a VC with nothing queued is the newest packet of its
+input, so the input offers it only when none of its queued VCs can go. The
+age pick among queued VCs then works on registers alone, and the arriving
+header reaches only its own check against the output state and the final
+select of the offer. This keeps the arrival's path from the link's receive
+register to the grant short enough for the allocation stage.
 
 The pass-through pipeline has four stages:
 
@@ -722,12 +759,14 @@ Channel            Dir   Messages
 ``msg_ht_dat``     in    SnpRspData, WriteBack
 =================  ====  ==================================================
 
-Each channel moves at most one message a cycle. Inbound RSP and DAT
-channels may deassert ready only for a bounded time that does not depend on
-any other message arriving, because RSP and DAT must drain for the class
-order to stay deadlock free. The message layer never delivers a message to
-a tracker for the tracker's own socket; a request whose home is the own
-socket never reaches the network.
+Each channel moves at most one message a cycle. An outbound channel is ready
+exactly when the staging queue of that channel on the lane of the offered
+message's destination holds fewer than two messages, whatever the other lanes
+hold. Inbound RSP and DAT channels may deassert ready only for a bounded time
+that does not depend on any other message arriving, because RSP and DAT must
+drain for the class order to stay deadlock free. The message layer never
+delivers a message to a tracker for the tracker's own socket; a request whose
+home is the own socket never reaches the network.
 
 Message layer to router
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -758,8 +797,10 @@ and the router starts a packet toward ejection lane ``k`` only when that VC
 has room for the whole packet.
 
 On injection the header's ``set`` is 0, and ``la_port`` and ``la_set`` come
-from the own route table entry for the destination in set 0. The flit goes
-on lane ``la_port``.
+from the own route table entry for the destination in set 0. The flit goes on
+lane ``la_port``. A message taken while its lane has nothing staged, no DAT
+packet half sent and room under the credit rule is on that lane in the next
+cycle.
 
 Router to link layer
 ~~~~~~~~~~~~~~~~~~~~
@@ -793,11 +834,15 @@ Signal                         Dir   Meaning
 
 Credit rule, used by every upstream sender (router output toward a link,
 message layer toward an injection lane). The sender tracks ``occ[v]``, the
-flits of VC ``v`` that it sent and that are not yet freed, and the shared
-use ``sum(max(0, occ[v] - GLC_VC_RESERVE))``. A packet of ``n`` flits on VC
-``v`` may start when ``occ[v] + n <= GLC_VC_RESERVE``, or when the shared use
-after the packet is at most ``GLC_BUF_FLITS - GLC_NVC * GLC_VC_RESERVE``.
-The whole packet then goes without a further check (virtual cut-through).
+flits of VC ``v`` that it sent and that are not yet freed, and the shared use
+``sum(max(0, occ[v] - GLC_VC_RESERVE))``. A packet of ``n`` flits on VC ``v``
+may start when ``occ[v] + n <= GLC_VC_RESERVE``, or when the shared use after
+the packet is at most ``GLC_BUF_FLITS - GLC_NVC * GLC_VC_RESERVE``. The whole
+packet then goes without a further check (virtual cut-through). The router
+registers each credit return from a link before it counts it, because the
+return comes from the link's receive stage and the pool update behind it is
+long. A credit counted a cycle late only holds a flit back, and the loop has
+room for it in the 128-flit buffer.
 
 The pass-through hop is four register stages: (1) link receive register,
 (2) CRC and sequence check, buffer write and allocation, with the bypass

@@ -100,7 +100,8 @@ is marked so.
 |---|---|---|---|
 | Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured |
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
-| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 84.0% to 84.8%, missed |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.5% to 86.6% at seeds 7 and 3, with 0.216 to 0.217 completed reads a cycle per direction and no Retry or CreditGrant flits |
+| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 70.6% at seeds 7 and 3, with 0.176 to 0.177 completed reads a cycle per direction and no Retry or CreditGrant flits, missed |
 | Halo neighbor reads that hit the push buffer | at least 70% | none | push not built |
 | Halo read latency against `--no-push` | at least 40% lower | none | push not built |
 | Halo link flits per step against `--no-push` | no rise | none | push not built |
@@ -131,13 +132,16 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   unconnected. The push, standby and idle figures above cannot be measured.
 - `test-dr2` and `test-dr3` fail because their push sequences need the push
   engine (listed in `dv/known_failures.txt`).
-- Throughput: all-to-all one-hop reads keep each link direction 84.0% to
-  84.8% busy on four sockets against the 85% target (`make test-dr11`,
-  listed in `dv/known_failures.txt`). Every idle slot has a message waiting
-  behind a single tracker channel head that serves two or three lanes. One
-  head per lane in the trackers and the message layer reached the target in
-  a trial but broke timing in those units and overfilled the home tracker
-  with Retry traffic, so it was not taken.
+- Throughput on eight sockets: all-to-all one-hop reads keep each link
+  direction 70.6% busy against the 85% target (`make test-dr11-8`, listed
+  in `dv/known_failures.txt`). The links, the router and the message layer
+  have almost nothing queued. The limit is the directory: the home tracker
+  offers one operation at a time, and the directory refuses an operation
+  whose bank it writes back in the cycle in which the operation would read.
+  The workload brings runs of lines in one bank, so the directory takes one
+  lookup every other cycle, about 0.53 a cycle against the 0.64 needed, and
+  about 85 home tracker entries wait for their lookup. Four sockets need
+  0.43 lookups a cycle and meet the target.
 - Timing at full size (`make synth`): the worst path, -193 ps before layout,
   runs from a link's receive register through the CRC check into the
   router's allocation in the same cycle. Two rounds of restructuring in the

@@ -111,7 +111,7 @@ is marked so.
 | Clock-enable duty when idle | below 5% | none | clock gating not built |
 | One-line RTL faults (30 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 24 killed, 3 proved equivalent, 1 waived, 2 out of the table because the design lint refuses them |
 | Line and branch coverage | 90% | none | not run yet |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -193 ps worst, -18.9 ns total, missed; the synthesis estimate of the routed result is +10 ps |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -217 ps worst, -20.2 ns total, missed; the synthesis estimate of the routed result is 0 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
 
 Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
@@ -142,12 +142,15 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   lookup every other cycle, about 0.53 a cycle against the 0.64 needed, and
   about 85 home tracker entries wait for their lookup. Four sockets need
   0.43 lookups a cycle and meet the target.
-- Timing at full size (`make synth`): the worst path, -193 ps before layout,
-  runs from a link's receive register through the CRC check into the
-  router's allocation in the same cycle. Two rounds of restructuring in the
-  router did not close it. Alone, `glc_rtr` misses by -222 ps and `glc_sp`
-  by -113 ps on paths from their input ports under the 30% port budget of
-  `syn/constraints.sdc`.
+- Timing at full size (`make synth`): the worst path, -217 ps before
+  layout, runs inside the router from the credit register of an ejection
+  lane through the space test and both allocation stages. About 640 ps of
+  it are the unbuffered fan-out of that register. The path from a link's
+  receive register through the CRC check into the router's allocation no
+  longer appears among the worst endpoints, because the router now offers
+  an arriving flit only when no queued VC can go. Alone, `glc_rtr` misses
+  by -114 ps on the same kind of path (estimate +122 ps), and `glc_sp`
+  passes with +1.7 ps (see `syn/README.rst`).
 - Layout (`make pnr`), line and branch coverage, formal proofs, the
   gate-level run and the equivalence check of the routed netlist are not set
   up yet. Only the floorplan step of the layout flow was tried.

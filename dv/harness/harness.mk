@@ -27,13 +27,13 @@ $(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harn
 harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 
 TESTS += test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
-TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
+TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-dr11-8 test-top-regs
 TESTS += test-harness-standin
 TESTS += test-idle-power-short
 TESTS += test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 .PHONY: test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
-.PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-top-regs
+.PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-dr11-8 test-top-regs
 .PHONY: test-harness-standin test-idle-power test-idle-power-short
 .PHONY: test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
@@ -69,6 +69,9 @@ test-dr5: $(HARNESS)
 
 test-dr11: $(HARNESS)
 	$(HARNESS) $(call harness_args,dr11) --seed $(SEED)
+
+test-dr11-8: $(HARNESS)
+	$(HARNESS) $(call harness_args,dr11-8) --seed $(SEED)
 
 test-top-regs: $(HARNESS)
 	$(HARNESS) $(call harness_args,top-regs) --seed $(SEED)

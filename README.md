@@ -100,7 +100,8 @@ is marked so.
 |---|---|---|---|
 | Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured |
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
-| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 84.0% to 84.8%, missed |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.5% to 86.6% at seeds 7 and 3, with 0.216 to 0.217 completed reads a cycle per direction and no Retry or CreditGrant flits |
+| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 70.6% at seeds 7 and 3, with 0.176 to 0.177 completed reads a cycle per direction and no Retry or CreditGrant flits, missed |
 | Halo neighbor reads that hit the push buffer | at least 70% | none | push not built |
 | Halo read latency against `--no-push` | at least 40% lower | none | push not built |
 | Halo link flits per step against `--no-push` | no rise | none | push not built |
@@ -110,7 +111,7 @@ is marked so.
 | Clock-enable duty when idle | below 5% | none | clock gating not built |
 | One-line RTL faults (30 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 24 killed, 3 proved equivalent, 1 waived, 2 out of the table because the design lint refuses them |
 | Line and branch coverage | 90% | none | not run yet |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -193 ps worst, -18.9 ns total, missed; the synthesis estimate of the routed result is +10 ps |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -217 ps worst, -20.2 ns total, missed; the synthesis estimate of the routed result is 0 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
 
 Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
@@ -131,19 +132,25 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   unconnected. The push, standby and idle figures above cannot be measured.
 - `test-dr2` and `test-dr3` fail because their push sequences need the push
   engine (listed in `dv/known_failures.txt`).
-- Throughput: all-to-all one-hop reads keep each link direction 84.0% to
-  84.8% busy on four sockets against the 85% target (`make test-dr11`,
-  listed in `dv/known_failures.txt`). Every idle slot has a message waiting
-  behind a single tracker channel head that serves two or three lanes. One
-  head per lane in the trackers and the message layer reached the target in
-  a trial but broke timing in those units and overfilled the home tracker
-  with Retry traffic, so it was not taken.
-- Timing at full size (`make synth`): the worst path, -193 ps before layout,
-  runs from a link's receive register through the CRC check into the
-  router's allocation in the same cycle. Two rounds of restructuring in the
-  router did not close it. Alone, `glc_rtr` misses by -222 ps and `glc_sp`
-  by -113 ps on paths from their input ports under the 30% port budget of
-  `syn/constraints.sdc`.
+- Throughput on eight sockets: all-to-all one-hop reads keep each link
+  direction 70.6% busy against the 85% target (`make test-dr11-8`, listed
+  in `dv/known_failures.txt`). The links, the router and the message layer
+  have almost nothing queued. The limit is the directory: the home tracker
+  offers one operation at a time, and the directory refuses an operation
+  whose bank it writes back in the cycle in which the operation would read.
+  The workload brings runs of lines in one bank, so the directory takes one
+  lookup every other cycle, about 0.53 a cycle against the 0.64 needed, and
+  about 85 home tracker entries wait for their lookup. Four sockets need
+  0.43 lookups a cycle and meet the target.
+- Timing at full size (`make synth`): the worst path, -217 ps before
+  layout, runs inside the router from the credit register of an ejection
+  lane through the space test and both allocation stages. About 640 ps of
+  it are the unbuffered fan-out of that register. The path from a link's
+  receive register through the CRC check into the router's allocation no
+  longer appears among the worst endpoints, because the router now offers
+  an arriving flit only when no queued VC can go. Alone, `glc_rtr` misses
+  by -114 ps on the same kind of path (estimate +122 ps), and `glc_sp`
+  passes with +1.7 ps (see `syn/README.rst`).
 - Layout (`make pnr`), line and branch coverage, formal proofs, the
   gate-level run and the equivalence check of the routed netlist are not set
   up yet. Only the floorplan step of the layout flow was tried.

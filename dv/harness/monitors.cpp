@@ -140,10 +140,6 @@ bool LinkMonitor::received(const Flit& flit, uint64_t cycle, Errors& errors, con
   return true;
 }
 
-// RSP opcodes counted in the mix
-constexpr int kOpCompAck = 1;
-constexpr int kOpCreditGrant = 6;
-
 void TrafficMix::count(int socket, int link, const Flit& flit) {
   if (flit.kind() != kKindPayload || flit.pos() != 0 || flit.msgClass() != kClassRsp) return;
   Counts& c = counts_[socket * kLinks + link];

@@ -95,6 +95,9 @@ void Plane::reset(int cycles) {
   }
   presence_.reset();
   pushHalves_.clear();
+  // Reset clears the event counters, and the harness's counts with them
+  for (auto& links : txPayload_) links.fill(0);
+  pushesIssued_ = dataSent_ = 0;
   if (standIn_) standIn_->reset();
 }
 

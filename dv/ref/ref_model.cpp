@@ -2,20 +2,22 @@
 #include "ref_model.h"
 
 #include <cstdlib>
+#include <cstring>
 
 namespace glc {
 
-// GLC_TRACE_LINE=0x... prints the push events of one line
-static uint64_t traceLine() {
-  static const uint64_t line = [] {
-    const char* text = std::getenv("GLC_TRACE_LINE");
-    return text ? std::strtoull(text, nullptr, 0) : ~0ULL;
-  }();
-  return line;
+// GLC_TRACE_LINE=0x... prints the push events of one line, "all" of every line
+static bool traced(uint64_t addr) {
+  static const char* text = std::getenv("GLC_TRACE_LINE");
+  static const uint64_t line = text ? std::strtoull(text, nullptr, 0) : ~0ULL;
+  return text && (addr == line || std::strcmp(text, "all") == 0);
 }
-#define TRACE(addr, ...) \
-  do {                   \
-    if ((addr) == traceLine()) std::printf(__VA_ARGS__); \
+#define TRACE(addr, ...)                                        \
+  do {                                                          \
+    if (traced(addr)) {                                         \
+      std::printf("line 0x%09llx ", (unsigned long long)(addr)); \
+      std::printf(__VA_ARGS__);                                 \
+    }                                                           \
   } while (0)
 
 static const char* stateName(SocketState s) {
@@ -31,6 +33,7 @@ void RefModel::planeReset(const std::function<uint64_t(uint64_t)>& memoryStamp) 
   requests_.clear();
   consults_.clear();
   pushed_.clear();
+  pushCounts_ = PushCounts();
 }
 
 uint64_t RefModel::latest(uint64_t line) const {
@@ -132,9 +135,11 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
       pushCounts_.hits++;
       lastHit_ = true;
     }
-  } else if (remote && request.pushRaced && request.op == kSreqRdShared && op == kGrantS) {
+  } else if (remote && request.op == kSreqRdShared && op == kGrantS) {
+    // The home holds the line until PushAck, so a read that completes
+    // before its push is acknowledged was served by the push
     auto copy = pushed_.find({socket, request.line});
-    if (copy != pushed_.end()) {
+    if (copy != pushed_.end() && !copy->second.acked) {
       if (!copy->second.used) pushCounts_.racedReads++;
       copy->second.used = true;
       copy->second.servedRead = true;
@@ -205,13 +210,16 @@ void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
   if (request.op == kSreqRdShared) return;
   auto copy = pushed_.find({socket, request.line});
   if (copy == pushed_.end()) return;
-  if (!copy->second.acked) {
-    copy->second.dropOnAck = true;
-    return;
-  }
   bool others = false;
   for (const auto& entry : requests_) {
     others = others || (entry.first.first == socket && entry.first.second != tag && entry.second.line == request.line);
+  }
+  if (!copy->second.acked) {
+    // The tracker may have kept the push a few cycles before its PushAck
+    // leaves, so an Upgrade now may take it or see it dropped
+    if (request.op == kSreqUpgrade && !others && !copy->second.used) pushCounts_.upgradeTakes++;
+    copy->second.dropOnAck = true;
+    return;
   }
   if (copy->second.servedRead) return;
   if (request.op == kSreqUpgrade && !others) {
@@ -271,7 +279,6 @@ void RefModel::pushArrived(uint64_t cycle, int consumer, uint64_t addr, uint64_t
     uint64_t margin = pending.op == kSreqWriteBack ? 64 : 16;
     bool settled = own == 1 && pending.accepted && pending.accepted + margin <= cycle;
     if (pending.op == kSreqRdShared && pending.sent) {
-      pending.pushRaced = true;
       copy.mustKeep = true;
     }
     if (settled && pending.op != kSreqRdShared) copy.mustDrop = true;

@@ -89,7 +89,6 @@ class RefModel {
     uint64_t issued;
     uint64_t accepted = 0;
     bool sent = false;
-    bool pushRaced = false;
     bool tookPush = false;
   };
   struct PushedCopy {

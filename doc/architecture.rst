@@ -172,7 +172,9 @@ outcome is one of three:
   accepted everything, with the home's entry kept in the entry's AUX field.
   The RdShared then completes at the home as usual, and its DataS is
   acknowledged with CompAck without a second delivery. The socket's tag stays
-  busy until then.
+  busy until then. An ErrRsp in its place leaves the delivery from the push
+  untouched, raises error 5 with the line address, and frees the entry
+  without CompAck once the socket has everything and PushAck has left.
 * Dropped otherwise, which covers an own RdOwn, Upgrade or WriteBack on the
   line and a buffer with every slot pinned. PushAck goes out without ``KEPT``.
 

@@ -221,6 +221,7 @@ module glc_rt (
   wire [W-1:0] push_serve_index;
   wire push_serve;
   wire push_room;
+  wire served_error;
   wire pack_valid;
   wire pack_ready;
   wire [HW-1:0] pack_dest;
@@ -279,6 +280,7 @@ module glc_rt (
       .push_serve_ok(push_serve_ok),
       .push_serve_index(push_serve_index),
       .push_serve(push_serve),
+      .served_error(served_error),
       .snp_match_valid(snp_match_valid),
       .snp_match_addr(snp_match_addr),
       .snp_match_inv(snp_match_inv),
@@ -713,7 +715,7 @@ module glc_rt (
   glc_rt_errlog u_errlog (
       .clk(clk),
       .rst_n(rst_n),
-      .rsp_bad(rsp_bad),
+      .rsp_bad(rsp_bad || served_error),
       .rsp_addr(rsp_bad_addr),
       .dat_bad(dat_bad),
       .dat_addr(dat_bad_addr),

@@ -51,6 +51,7 @@ module glc_rt_table (
     output wire                     push_serve_ok,
     output wire [`GLC_RT_IDX_W-1:0] push_serve_index,
     input  wire                     push_serve,
+    output wire                     served_error,
 
     input  wire                     snp_match_valid,
     input  wire [ `GLC_LADDR_W-1:0] snp_match_addr,
@@ -248,6 +249,9 @@ module glc_rt_table (
   assign push_serve_ok = (|(push_hit & read_open)) && !(|(push_hit & ~read_open & ~read_wait));
   assign push_serve_index = push_index;
 
+  // ErrRsp to a read the socket already has from a push
+  assign served_error = rsp_final && served_reg[rsp_index];
+
   // Acceptance strobes, registered on the way in
   reg rsp_done_reg;
   reg [W-1:0] rsp_done_index_reg;
@@ -339,22 +343,23 @@ module glc_rt_table (
       // Answers from the home
       if (rsp_final && (rsp_index == i[W-1:0])) begin
         state_next[3*i+:3] = ST_DONE;
-        need_data_next[i]  = 1'b0;
-        need_ack_next[i]   = rsp_upgrade;
-        rsp_pend_next[i]   = 1'b1;
-        rsp_seen_next[i]   = 1'b0;
-        dat_seen_next[i]   = 1'b0;
-        // An Upgrade that took a pushed line completes with it
-        if (rsp_upgrade && pb_reg[i]) begin
-          need_data_next[i] = 1'b1;
-          dlv_pend_next[i]  = 1'b1;
-        end
-        // A read already served by a push ends quietly on an error
-        if (served_reg[i] && !rsp_upgrade) begin
+        if (served_reg[i]) begin
+          // An ErrRsp to a read already served by a push cannot reach the
+          // socket. Its completion from the push goes on, and the entry then
+          // ends without a CompAck.
           need_ack_next[i] = 1'b1;
           local_next[i]    = 1'b1;
-          rsp_pend_next[i] = 1'b0;
-          rsp_seen_next[i] = 1'b1;
+        end else begin
+          need_data_next[i] = 1'b0;
+          need_ack_next[i]  = rsp_upgrade;
+          rsp_pend_next[i]  = 1'b1;
+          rsp_seen_next[i]  = 1'b0;
+          dat_seen_next[i]  = 1'b0;
+          // An Upgrade that took a pushed line completes with it
+          if (rsp_upgrade && pb_reg[i]) begin
+            need_data_next[i] = 1'b1;
+            dlv_pend_next[i]  = 1'b1;
+          end
         end
       end
       if (rsp_retry && (rsp_index == i[W-1:0])) begin
@@ -470,7 +475,7 @@ module glc_rt_table (
       if (link_valid && tail_hit[i]) begin
         next_reg[W*i+:W] <= alloc_index;
       end
-      if (rsp_final && (rsp_index == i[W-1:0])) begin
+      if (rsp_final && (rsp_index == i[W-1:0]) && !served_reg[i]) begin
         rsp_op_reg[RW*i+:RW] <= (rsp_upgrade && pb_reg[i]) ? `GLC_MRSP_GRANT_M : rsp_result;
         if (rsp_upgrade) begin
           aux_reg[T*i+:T] <= rsp_aux;

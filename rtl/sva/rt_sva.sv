@@ -35,7 +35,8 @@ module glc_rt_sva (
     input alloc_valid,
     input alloc_local,
     input push_serve,
-    input [`GLC_RT_IDX_W-1:0] push_serve_index
+    input [`GLC_RT_IDX_W-1:0] push_serve_index,
+    input served_error
 );
 
   localparam N = `GLC_RT_ENTRIES;
@@ -111,6 +112,8 @@ module glc_rt_sva (
         dat_seen[rsp_index] <= 1'b0;
         granted[rsp_index]  <= 1'b1;
       end
+      // An ErrRsp ends a read that a push served, without CompAck
+      if (served_error) granted[rsp_index] <= 1'b1;
       if (ack_send) granted[ack_index] <= 1'b0;
     end
   end
@@ -169,5 +172,6 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .alloc_valid(alloc_valid),
     .alloc_local(alloc_local),
     .push_serve(push_serve),
-    .push_serve_index(push_serve_index)
+    .push_serve_index(push_serve_index),
+    .served_error(served_error)
 );

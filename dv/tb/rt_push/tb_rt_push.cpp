@@ -33,7 +33,7 @@ enum { MSNP_SHARED = 0, MSNP_INV = 1 };
 enum { OP_RD_SHARED = 0, OP_RD_OWN = 1, OP_UPGRADE = 2 };
 enum { OP_SNP_SHARED = 0, OP_SNP_INV = 1 };
 enum { OP_SNP_RSP = 0, OP_COMP_ACK = 1, OP_PUSH_ACK = 2, OP_COMP_UPGRADE = 3, OP_WB_ACK = 4, OP_RETRY = 5,
-       OP_CREDIT_GRANT = 6 };
+       OP_CREDIT_GRANT = 6, OP_ERR_RSP = 7 };
 enum { OP_DATA_S = 0, OP_DATA_M = 1, OP_SNP_RSP_DATA = 2, OP_WRITE_BACK = 3, OP_PUSH_DATA = 4 };
 enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
 
@@ -133,6 +133,8 @@ struct Bench {
   int lane_beat[2] = {0, 0};
   int rsp_done_tag = -1, dat_done_tag[2] = {-1, -1};
   long ev_used = 0, ev_unread = 0;
+  std::vector<std::pair<int, uint64_t>> err_seen;  // error reports a case expects
+  bool err_expected = false;
   std::function<void(const Out &)> on_home_rsp, on_home_dat, on_home_req, on_snoop;
   std::function<void(int tag)> on_grant_done;
 
@@ -163,6 +165,8 @@ struct Bench {
     stall = 0;
     mdat_hold = false;
     auto_snoop = true;
+    err_seen.clear();
+    err_expected = false;
     top->strap_socket_id = kSocket;
     top->cfg_trk_timeout = 0;
     top->rst_n = 0;
@@ -354,7 +358,9 @@ struct Bench {
       mdat_home.push_back(o);
       if (on_home_dat) on_home_dat(o);
     }
-    if (top->rt_err_valid) {
+    if (top->rt_err_valid && err_expected) {
+      err_seen.push_back({int(top->rt_err_code), uint64_t(top->rt_err_addr)});
+    } else if (top->rt_err_valid) {
       std::printf("%s, cycle %llu: error report code %d\n", test_name, (unsigned long long)cyc,
                   int(top->rt_err_code));
       errors++;
@@ -588,6 +594,59 @@ static void test_push_during_read(Bench &b) {
   for (auto &t : b.done_tags) n += t.first == 20;
   CHECK(n == 1, "socket saw %d completions for one read", n);
   finish(b);
+}
+
+// An ErrRsp to a read that a push has already served cannot reach the
+// socket, so it is logged with code 5 and the tag ends without a CompAck.
+// The ErrRsp comes once after the socket took the data and once while m_dat
+// is held, when the socket's GRANT_S must still go out whole.
+static void test_push_read_error(Bench &b) {
+  test_name = "push during own read, then ErrRsp";
+  for (int early = 0; early < 2; early++) {
+    b.reset();
+    b.err_expected = true;
+    uint64_t l = remote_line();
+    b.request(SREQ_RD_SHARED, 21, l);
+    b.run_until([&] { return b.find_req(l) != nullptr; });
+    Line d = random_line();
+    b.mdat_hold = early;
+    b.push(0x35, l, d);
+    if (early) {
+      b.run(20);
+      b.home_rsp(OP_ERR_RSP, 21, l, 1);
+      b.run(40);
+      CHECK(b.find_rsp(OP_PUSH_ACK, l) == nullptr, "PushAck before the socket took the data");
+      b.mdat_hold = false;
+    }
+    b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, l) != nullptr; });
+    const Out *a = b.find_rsp(OP_PUSH_ACK, l);
+    CHECK(a && a->flags == FLAG_KEPT && a->tag == 0x35, "PushAck after the read");
+    CHECK(b.grants.count(21) && b.grants[21].op == MRSP_GRANT_S && b.grants[21].beats == 2 &&
+              b.grants[21].data == d,
+          "socket not granted from the push");
+    if (!early) {
+      CHECK(b.err_seen.empty(), "error report before the ErrRsp");
+      b.home_rsp(OP_ERR_RSP, 21, l, 3);
+    }
+    b.run(40);
+    CHECK(b.err_seen.size() == 1, "%zu error reports for one ErrRsp", b.err_seen.size());
+    if (!b.err_seen.empty())
+      CHECK(b.err_seen[0].first == 5 && b.err_seen[0].second == l, "error code %d line 0x%llx",
+            b.err_seen[0].first, (unsigned long long)b.err_seen[0].second);
+    CHECK(b.find_rsp(OP_COMP_ACK, l) == nullptr, "CompAck after an ErrRsp");
+    int n = 0;
+    for (auto &t : b.done_tags) n += t.first == 21;
+    CHECK(n == 1, "socket saw %d completions for one read", n);
+    CHECK(b.grants[21].beats == 2, "%d beats for one read", b.grants[21].beats);
+    CHECK(b.ev_used == 1 && b.ev_unread == 0, "counts used %ld unread %ld", b.ev_used, b.ev_unread);
+    // The tag is free again
+    b.request(SREQ_RD_SHARED, 21, l);
+    b.run_until([&] { return b.mreq.size() >= 2; });
+    CHECK(b.mreq.size() == 2 && b.mreq.back().tag == 21, "tag not reused after the ErrRsp");
+    b.home_dat(OP_DATA_S, 21, 0x36, home_of(l), d, 2);
+    b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l) != nullptr; });
+    finish(b);
+  }
 }
 
 // DR2: a hit whose data is stalled holds off a SnpInv of its line
@@ -1073,6 +1132,7 @@ int main(int argc, char **argv) {
       {"snoops of unread pushes", [&] { test_unread_snoops(b); }},
       {"drop with own RdOwn, Upgrade, WriteBack", [&] { test_drop(b); }},
       {"push during own RdShared", [&] { test_push_during_read(b); }},
+      {"ErrRsp to a read served by a push", [&] { test_push_read_error(b); }},
       {"hit against SnpInv (DR2)", [&] { test_hit_snoop(b); }},
       {"hit against SnpInv, swept", [&] { test_hit_snoop_race(b); }},
       {"Upgrade hit (DR3)", [&] { test_upgrade_hit(b); }},

@@ -775,6 +775,39 @@ because packets in its buffers and on routes through it are lost. A link known
 to be broken is declared failed by firmware at plane init, before any
 traffic, and the route tables then send traffic around it.
 
+Failed link
+-----------
+
+Firmware declares a broken link failed at plane init, after reset and before
+the sockets start traffic, in four steps:
+
+1. Set ``CTRL.QUIESCE`` on every instance of the plane, then poll
+   ``STATUS.QUIESCED`` on each instance until it reads 1.
+2. Set the link's bit in ``LINK_FAILED`` at both ends of the link.
+3. On every instance, write the own route table and the three neighbor
+   copies, both route sets, with the detour tables below.
+4. Clear ``CTRL.QUIESCE`` on every instance.
+
+The detour tables differ from the reset tables in two ways. At the two ends
+of the failed link, in dimension ``d`` of an ``n``-dimensional plane, every
+set-0 entry whose hop would cross the failed link names port
+``(d+1) mod n`` and next set 1 instead. Set 1 is dimension order with ``d``
+first and the other dimensions ascending, and every set-1 entry names set 1
+as its next set. A neighbor copy holds the tables computed for the
+neighbor's socket id. For example, with link 0 between sockets 2 and 3 of a
+4-socket plane failed, socket 2 sends a message for socket 3 on link 1 into
+set 1. Socket 0 then sends it on link 0 to socket 1, which sends it on link 1
+to socket 3.
+
+A detour makes a path at most two hops longer, five hops at most in the
+8-socket cube, and the links next to the failed one carry its traffic beside
+their own. Every transaction that starts after the release still completes.
+A request or consult completes within 60,000 cycles of being presented on
+the socket port, against 20,000 cycles in a plane without a failed link,
+provided that the sockets keep the socket rules and answer ``m_req`` in
+about the memory latency of 100 cycles. Firmware sets ``TRK_TIMEOUT`` to the
+bound, so that a tracker entry that outlives it is logged with code 6 or 7.
+
 Standby and wake
 ----------------
 

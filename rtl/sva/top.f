@@ -1,0 +1,1 @@
+rtl/sva/top_reset_sva.sv

@@ -19,13 +19,15 @@ PREBUILD += harness
 harness: $(HARNESS)
 
 $(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harness.mk
+	@mkdir -p $(HARNESS_OBJ)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module glc_top -Irtl +incdir+rtl \
 	  -f $(RTL_F) $(HARNESS_SVA) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(HARNESS_OBJ) -o glc_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -lz \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
 	  $(abspath $(HARNESS_SOURCES))
-	cp $(HARNESS_OBJ)/glc_harness $@
+	cp $(HARNESS_OBJ)/glc_harness $@.new
+	mv -f $@.new $@
 
 # Each test runs the harness once with the arguments kept in dv/tests/cases
 harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
@@ -98,3 +100,81 @@ test-model-fix-b: $(HARNESS)
 
 test-model-pipeline: $(HARNESS)
 	$(HARNESS) $(call harness_args,model-pipeline) --seed $(SEED)
+
+# The customer's runs, shortened on the customer's seeds
+TESTS += test-halo test-halo-no-push test-fail-link4 test-idle-power
+.PHONY: test-halo test-halo-no-push test-fail-link4 test-idle-power
+
+test-halo: $(HARNESS)
+	$(HARNESS) $(call harness_args,halo)
+
+test-halo-no-push: $(HARNESS)
+	$(HARNESS) $(call harness_args,halo-no-push)
+
+test-fail-link4: $(HARNESS)
+	$(HARNESS) $(call harness_args,fail-link4)
+
+test-idle-power: $(HARNESS)
+	$(HARNESS) $(call harness_args,idle-power)
+
+# The customer's runs exactly as written, outside make test
+.PHONY: run-customer run-halo run-halo-no-push run-fail-link run-idle-power
+run-customer: run-halo run-halo-no-push run-fail-link run-idle-power
+
+run-halo: $(HARNESS)
+	$(HARNESS) --sockets 8 --workload halo --steps 200 --phy-lat 24 --seed 7
+
+run-halo-no-push: $(HARNESS)
+	$(HARNESS) --sockets 8 --workload halo --no-push --seed 7
+
+run-fail-link: $(HARNESS)
+	$(HARNESS) --sockets 4 --workload random-share --fail-link 2:0 --ber 1e-6 --seed 3
+
+run-idle-power: $(HARNESS)
+	$(HARNESS) --sockets 8 --workload idle-after-burst --report power
+
+# A failed link in each dimension of the cube, under random sharing and
+# under all-to-all reads that fill the detour's buffers
+TESTS += test-fail-link8-d0 test-fail-link8-d1 test-fail-link8-d2
+.PHONY: test-fail-link8-d0 test-fail-link8-d1 test-fail-link8-d2
+
+test-fail-link8-d0: $(HARNESS)
+	$(HARNESS) $(call harness_args,fail8-d0-share) --seed $(SEED)
+	$(HARNESS) $(call harness_args,fail8-d0-all) --seed $(SEED)
+
+test-fail-link8-d1: $(HARNESS)
+	$(HARNESS) $(call harness_args,fail8-d1-share) --seed $(SEED)
+	$(HARNESS) $(call harness_args,fail8-d1-all) --seed $(SEED)
+
+test-fail-link8-d2: $(HARNESS)
+	$(HARNESS) $(call harness_args,fail8-d2-share) --seed $(SEED)
+	$(HARNESS) $(call harness_args,fail8-d2-all) --seed $(SEED)
+
+# A link cut in traffic is fatal: the run must stop with the link down in
+# the error log at both ends, the interrupt raised and the stuck
+# transactions listed, so the harness fails and the target checks why
+TESTS += test-link-cut
+.PHONY: test-link-cut
+test-link-cut: $(HARNESS)
+	@mkdir -p $(BUILD)/logs
+	@$(HARNESS) $(call harness_args,link-cut) --seed $(SEED) >$(BUILD)/logs/link-cut.out 2>&1; \
+	  rc=$$?; cat $(BUILD)/logs/link-cut.out; \
+	  if [ $$rc -ne 1 ]; then echo "test-link-cut: harness exit code $$rc, expected 1"; exit 1; fi; \
+	  grep -q '^link-cut: the plane stopped as specified' $(BUILD)/logs/link-cut.out && \
+	  grep -q '^Stuck transactions' $(BUILD)/logs/link-cut.out
+
+# Whole-plane reset in traffic, then every port in the first cycle after it
+TESTS += test-reset-ports
+.PHONY: test-reset-ports
+test-reset-ports: $(HARNESS)
+	$(HARNESS) $(call harness_args,reset-ports) --seed $(SEED)
+
+# Bit errors at 1e-6 with forced errors on the second flit of data packets;
+# the long run stays outside make test
+TESTS += test-ber-short
+.PHONY: test-ber-short run-ber-long
+test-ber-short: $(HARNESS)
+	$(HARNESS) $(call harness_args,ber-short) --seed $(SEED)
+
+run-ber-long: $(HARNESS)
+	$(HARNESS) $(call harness_args,ber-long) --seed $(SEED)

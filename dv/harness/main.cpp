@@ -2,8 +2,10 @@
 #include <cstdlib>
 #include <cstring>
 #include <string>
+#include <tuple>
 
 #include "plane.h"
+#include "scenarios_plane.h"
 #include "workloads.h"
 
 using namespace glc;
@@ -16,7 +18,9 @@ void usage() {
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
-      "scenarios: plane2 reset latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
+      "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
+      "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
+      "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline\n");
 }
 
@@ -32,7 +36,14 @@ uint64_t number(const char* text, const char* option) {
   return value;
 }
 
-RunOptions parse(int argc, char** argv) {
+std::pair<int, int> linkPair(const std::string& spec, const char* option) {
+  size_t colon = spec.find(':');
+  if (colon == std::string::npos) fail(std::string(option) + " takes SOCKET:LINK");
+  return {static_cast<int>(number(spec.substr(0, colon).c_str(), option)),
+          static_cast<int>(number(spec.substr(colon + 1).c_str(), option))};
+}
+
+RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
   RunOptions options;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
@@ -59,11 +70,23 @@ RunOptions parse(int argc, char** argv) {
     } else if (arg == "--no-push") {
       options.push = false;
     } else if (arg == "--fail-link") {
-      std::string spec = value();
-      size_t colon = spec.find(':');
-      if (colon == std::string::npos) fail("--fail-link takes SOCKET:LINK");
-      options.failSocket = static_cast<int>(number(spec.substr(0, colon).c_str(), "--fail-link"));
-      options.failLink = static_cast<int>(number(spec.substr(colon + 1).c_str(), "--fail-link"));
+      std::tie(options.failSocket, options.failLink) = linkPair(value(), "--fail-link");
+    } else if (arg == "--cut-link") {
+      std::tie(plane.cutSocket, plane.cutLink) = linkPair(value(), "--cut-link");
+    } else if (arg == "--cut-after") {
+      plane.cutAfter = number(value(), "--cut-after");
+    } else if (arg == "--expect-fill") {
+      plane.expectFill = true;
+    } else if (arg == "--min-replays") {
+      plane.minReplays = number(value(), "--min-replays");
+    } else if (arg == "--min-data-second") {
+      plane.minDataSecond = number(value(), "--min-data-second");
+    } else if (arg == "--force-data-second") {
+      plane.forceDataSecond = std::atof(value());
+      if (plane.forceDataSecond < 0 || plane.forceDataSecond > 0.5) fail("--force-data-second must be 0 to 0.5");
+    } else if (arg == "--tracker-timeout") {
+      plane.trackerTimeout = number(value(), "--tracker-timeout");
+      if (plane.trackerTimeout >= (1u << 24)) fail("--tracker-timeout must fit in 24 bits");
     } else if (arg == "--ber") {
       options.ber = std::atof(value());
       if (options.ber < 0 || options.ber > 1e-2) fail("--ber must be between 0 and 0.01");
@@ -96,15 +119,25 @@ RunOptions parse(int argc, char** argv) {
       fail("--fail-link names a link outside the plane");
     }
   }
+  if (plane.cutLink >= 0) {
+    if (plane.cutSocket < 0 || plane.cutSocket >= options.sockets || plane.cutLink >= dim) {
+      fail("--cut-link names a link outside the plane");
+    }
+    if (plane.cutLink == options.failLink &&
+        (plane.cutSocket == options.failSocket || (plane.cutSocket ^ (1 << plane.cutLink)) == options.failSocket)) {
+      fail("--cut-link names the failed link");
+    }
+  }
   return options;
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  RunOptions options = parse(argc, argv);
+  PlaneOptions planeOptions;
+  RunOptions options = parse(argc, argv, planeOptions);
   std::string error;
-  std::unique_ptr<Scenario> scenario = makeScenario(options, &error);
+  std::unique_ptr<Scenario> scenario = makePlaneScenario(options, planeOptions, &error);
   if (!scenario) fail(error);
 
   PlaneConfig config;
@@ -120,6 +153,11 @@ int main(int argc, char** argv) {
   config.pushBuilt = GLC_PUSH_BUILT;
   config.standbyBuilt = GLC_STANDBY_BUILT;
   config.gatingBuilt = GLC_GATING_BUILT;
+  config.forceDataSecond = planeOptions.forceDataSecond;
+
+  // With a failed link the bridge's own trackers check the transaction bound too
+  config.trackerTimeout = planeOptions.trackerTimeout;
+  if (options.failLink >= 0 && !config.trackerTimeout) config.trackerTimeout = config.txnBound;
   scenario->tune(config);
   if (options.maxCycles == 0) options.maxCycles = 200000 + options.steps * 4000;
 
@@ -136,6 +174,10 @@ int main(int argc, char** argv) {
   if (!options.push) {
     for (int i = 0; i < options.sockets; ++i) plane.apb(i, true, kRegCtrl, 0);
   }
+  if (config.trackerTimeout && !config.standIn) {
+    std::printf("tracker timeout %llu cycles\n", (unsigned long long)config.trackerTimeout);
+    for (int i = 0; i < options.sockets; ++i) plane.apb(i, true, kRegTrkTimeout, static_cast<uint32_t>(config.trackerTimeout));
+  }
   if (options.failLink >= 0) {
     std::printf("declaring link %d:%d failed\n", options.failSocket, options.failLink);
     plane.declareFailedLink();
@@ -143,13 +185,18 @@ int main(int argc, char** argv) {
   scenario->begin(plane);
   plane.measure(options.scenario != "dr11");
 
+  // After the first error the run goes on for a while so that the report
+  // shows the consequences. A link that went down gets longer, so that the
+  // other end can reach its replay limit as well.
   uint64_t firstError = 0;
   bool watchdog = false;
   while (!(scenario->done(plane) && plane.quiet())) {
     plane.tick();
     scenario->tick(plane);
+    plane.service();
     if (errors.count() && !firstError) firstError = plane.cycle();
-    if (firstError && plane.cycle() > firstError + 2000) break;
+    uint64_t grace = plane.linkDowns().empty() ? 2000 : 12000;
+    if (firstError && plane.cycle() > firstError + grace) break;
     if (plane.cycle() >= options.maxCycles) {
       errors.report(plane.cycle(), "watchdog: run passed --max-cycles %llu", (unsigned long long)options.maxCycles);
       watchdog = true;
@@ -161,6 +208,7 @@ int main(int argc, char** argv) {
     // Drain: every payload flit must reach its receiver
     plane.run(4 * options.phyLatency + 400);
   }
+  plane.service();
   if (!watchdog) plane.finalChecks();
   scenario->finish(plane);
   plane.report(options.reportPower);

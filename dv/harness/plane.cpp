@@ -11,7 +11,8 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
       dim_(config.sockets == 8 ? 3 : config.sockets == 4 ? 2 : 1),
       errors_(errors),
       ref_(config.sockets, config.socket.half, errors),
-      checks_(errors) {
+      checks_(errors),
+      forceRng_(config.seed, 77) {
   // Random initial state of every register, seeded
   context_.reset(new VerilatedContext);
   context_->randReset(2);
@@ -45,6 +46,15 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     }
   }
   apb_.resize(config_.sockets);
+  laneErrors_.assign(config_.sockets, std::vector<LaneErrors>(kLinks));
+  buffers_.assign(config_.sockets, std::vector<LaneBuffer>(kLinks));
+  shadow_.assign(config_.sockets, std::vector<std::vector<Flit>>(kLinks, std::vector<Flit>(config_.phyLatency)));
+  cut_.assign(config_.sockets, std::vector<bool>(kLinks, false));
+  txSeen_.assign(config_.sockets, std::vector<bool>(kLinks, false));
+  txDown_.assign(config_.sockets, std::vector<bool>(kLinks, false));
+  irqLevel_.assign(config_.sockets, false);
+  pokes_.resize(config_.sockets);
+  first_.resize(config_.sockets);
 
   for (int i = 0; i < static_cast<int>(tops_.size()); ++i) {
     Vglc_top& t = *tops_[i];
@@ -83,10 +93,82 @@ void Plane::reset(int cycles) {
       lanes_[i][k].monitor.reset();
       ends_[i][k].reset();
       wires_[i][k].clear();
+      laneErrors_[i][k] = LaneErrors();
+      buffers_[i][k] = LaneBuffer();
+      txSeen_[i][k] = false;
+      txDown_[i][k] = false;
     }
     apb_[i] = ApbPort();
+    irqLevel_[i] = false;
+    pokes_[i] = ResetPoke();
+    first_[i] = FirstCycle();
   }
+  irqPending_.clear();
+  downPending_.clear();
+  pushesSinceReset_ = 0;
+  firstAfterReset_ = false;
+  allAsleep_ = false;
   if (standIn_) standIn_->reset();
+}
+
+void Plane::cutLink(int socket, int link) {
+  int partner = socket ^ (1 << link);
+  cut_[socket][link] = cut_[partner][link] = true;
+  lanes_[socket][link].clear();
+  lanes_[partner][link].clear();
+}
+
+bool Plane::linkCut(int socket, int link) const { return cut_[socket][link]; }
+
+bool Plane::pokesPending() const {
+  for (const ResetPoke& poke : pokes_) {
+    if (poke.rsp || poke.dat[0] || poke.dat[1]) return true;
+  }
+  return false;
+}
+
+// Idle-slot answers beside the socket model, only while its own channel is empty
+void Plane::drivePokes(int i) {
+  Vglc_top& t = *tops_[i];
+  ResetPoke& poke = pokes_[i];
+  if (poke.rsp && !t.s_rsp_valid) {
+    t.s_rsp_valid = 1;
+    t.s_rsp_op = poke.rspOp;
+    t.s_rsp_tag = poke.rspTag;
+  }
+  if (poke.dat[0] && !t.s_dat0_valid) {
+    t.s_dat0_valid = 1;
+    t.s_dat0_kind = poke.datKind[0];
+    t.s_dat0_tag = poke.datTag[0];
+    t.s_dat0_beat = poke.datBeat[0];
+    for (int w = 0; w < 8; ++w) t.s_dat0_data[w] = 0x5a5a0000u + w;
+  }
+  if (poke.dat[1] && !t.s_dat1_valid) {
+    t.s_dat1_valid = 1;
+    t.s_dat1_kind = poke.datKind[1];
+    t.s_dat1_tag = poke.datTag[1];
+    t.s_dat1_beat = poke.datBeat[1];
+    for (int w = 0; w < 8; ++w) t.s_dat1_data[w] = 0xa5a50000u + w;
+  }
+}
+
+void Plane::samplePokes(int i) {
+  Vglc_top& t = *tops_[i];
+  ResetPoke& poke = pokes_[i];
+  bool ours[2] = {poke.dat[0] && t.s_dat0_kind == poke.datKind[0] && t.s_dat0_tag == poke.datTag[0],
+                  poke.dat[1] && t.s_dat1_kind == poke.datKind[1] && t.s_dat1_tag == poke.datTag[1]};
+  if (poke.rsp && t.s_rsp_valid && t.s_rsp_ready && t.s_rsp_op == poke.rspOp && t.s_rsp_tag == poke.rspTag) {
+    poke.rsp = false;
+    poke.acceptedAt = cycle_;
+  }
+  bool ready[2] = {static_cast<bool>(t.s_dat0_ready), static_cast<bool>(t.s_dat1_ready)};
+  for (int lane = 0; lane < 2; ++lane) {
+    if (!ours[lane] || !ready[lane]) continue;
+    if (++poke.datBeat[lane] == 2) {
+      poke.dat[lane] = false;
+      poke.acceptedAt = cycle_;
+    }
+  }
 }
 
 // The same cycle against the stand-in bridge: its outputs, the sockets'
@@ -118,10 +200,16 @@ void Plane::tickStandIn() {
 void Plane::tick() {
   if (standIn_) return tickStandIn();
   bool inReset = resetLeft_ > 0;
+  bool first = !inReset && firstAfterReset_;
+  firstAfterReset_ = false;
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
     t.rst_n = !inReset;
     sockets_[i]->drive(t, cycle_, inReset);
+    if (!inReset) drivePokes(i);
+    if (first && pokes_[i].mReady) {
+      t.m_req_ready = t.m_snp_ready = t.m_rsp_ready = t.m_dat0_ready = t.m_dat1_ready = 1;
+    }
     drivePhy(i);
     ApbPort& port = apb_[i];
     t.s_apb_psel = port.active;
@@ -131,6 +219,17 @@ void Plane::tick() {
     t.s_apb_pwdata = port.data;
     t.s_apb_pstrb = port.strobe;
     t.s_apb_pprot = 0;
+    if (first) {
+      FirstCycle& f = first_[i];
+      f.seen = true;
+      f.sReq = t.s_req_valid;
+      f.sSnp = t.s_snp_valid;
+      f.sRsp = t.s_rsp_valid;
+      f.sDat0 = t.s_dat0_valid;
+      f.sDat1 = t.s_dat1_valid;
+      f.apb = t.s_apb_psel;
+      f.mReadyHigh = t.m_req_ready && t.m_snp_ready && t.m_rsp_ready && t.m_dat0_ready && t.m_dat1_ready;
+    }
   }
   for (auto& t : tops_) {
     t->clk = 0;
@@ -139,8 +238,15 @@ void Plane::tick() {
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
     if (inReset && resetEdges_ >= 1) checkResetOutputs(i);
+    if (first) {
+      first_[i].mValid = t.m_req_valid || t.m_snp_valid || t.m_rsp_valid || t.m_dat0_valid || t.m_dat1_valid;
+    }
     sockets_[i]->sample(t, cycle_, inReset);
+    if (!inReset) samplePokes(i);
     samplePhy(i, inReset);
+    bool irq = !inReset && t.irq;
+    if (irq && !irqLevel_[i]) irqPending_.push_back(i);
+    irqLevel_[i] = irq;
     ApbPort& port = apb_[i];
     if (port.active && port.access && !inReset && t.s_apb_pready) {
       port.result.done = true;
@@ -158,7 +264,19 @@ void Plane::tick() {
   if (inReset) {
     --resetLeft_;
     ++resetEdges_;
+    firstAfterReset_ = resetLeft_ == 0;
   }
+
+  // Every used link end asleep, for the idle figure
+  bool asleep = !inReset;
+  for (int i = 0; i < config_.sockets && asleep; ++i) {
+    for (int k = 0; k < dim_; ++k) {
+      if (linkUsed(i, k) && ends_[i][k].awake()) asleep = false;
+    }
+  }
+  if (asleep && !allAsleep_) allAsleepSince_ = cycle_;
+  allAsleep_ = asleep;
+
   for (auto& socket : sockets_) socket->advance(cycle_);
   checks_.endOfCycle(cycle_);
   if ((cycle_ & 255) == 0) {
@@ -193,12 +311,25 @@ void Plane::drivePhy(int i) {
     if (linkUsed(i, k)) {
       int partner = i ^ (1 << k);
       PhyLane& lane = lanes_[partner][k];
-      present = lane.pop(cycle_, &flit);
+      present = !cut_[i][k] && lane.pop(cycle_, &flit);
       if (present && !ends_[i][k].awake()) {
         if (flit.kind() == kKindPayload) lane.counts.lostAsleep++;
         present = false;
       }
       if (present) {
+        LaneErrors& errors = laneErrors_[partner][k];
+        const Flit& sent = shadow_[partner][k][cycle_ % shadow_[partner][k].size()];
+        if (flit.computeCrc() != flit.crcField()) {
+          errors.corrupted++;
+          errors.corruptedUp += errors.goodPayloadSeen;
+          if (sent.kind() == kKindPayload) {
+            errors.payloadHit++;
+            if (sent.msgClass() == kClassDat && sent.pos() == 1) errors.dataSecondHit++;
+          }
+        } else {
+          if (flit.kind() == kKindPayload) errors.goodPayloadSeen = true;
+          watchCredits(i, k, flit);
+        }
         char name[48];
         snprintf(name, sizeof name, "link %d->%d (dimension %d)", partner, i, k);
         bool taken = lane.monitor.received(flit, cycle_, errors_, name);
@@ -228,6 +359,25 @@ void Plane::samplePhy(int i, bool inReset) {
     }
     PhyLane& lane = lanes_[i][k];
     bool valid = !inReset && ((t.phy_tx_valid >> k) & 1);
+
+    // A link that stops sending while its PHY is awake has gone down
+    if (!inReset) {
+      bool sleeping = (t.phy_sleep >> k) & 1;
+      if (valid) {
+        txSeen_[i][k] = true;
+      } else if (txSeen_[i][k] && !txDown_[i][k] && ends_[i][k].awake() && !sleeping) {
+        txDown_[i][k] = true;
+        downPending_.push_back({i, k});
+        std::printf("cycle %llu: socket %d stopped sending on link %d (to socket %d)\n",
+                    (unsigned long long)cycle_, i, k, i ^ (1 << k));
+      }
+    }
+    if (cut_[i][k]) {
+      bool payload = valid && (t.phy_tx_flit[k * kFlitWords + kCtrlLsb / 32] & 3) == kKindPayload;
+      laneErrors_[i][k].payloadAfterCut += payload;
+      lane.push(cycle_, false, Flit());
+      continue;
+    }
     Flit flit;
     for (int w = 0; w < kFlitWords; ++w) flit.w[w] = t.phy_tx_flit[k * kFlitWords + w];
     if (valid && !ends_[i][k].awake()) {
@@ -250,6 +400,18 @@ void Plane::samplePhy(int i, bool inReset) {
       char name[48];
       snprintf(name, sizeof name, "link %d->%d (dimension %d)", i, i ^ (1 << k), k);
       bool fresh = payload && lane.monitor.sent(flit, cycle_, errors_, name);
+      laneErrors_[i][k].payload += payload;
+      if (fresh) {
+        LaneBuffer& buffer = buffers_[i][k];
+        buffer.occupancy[flit.bits(kHdrLsb + 6, 3)]++;
+        int total = 0, shared = 0;
+        for (int v = 0; v < 8; ++v) {
+          total += buffer.occupancy[v];
+          shared += std::max(0, buffer.occupancy[v] - kVcReserve);
+        }
+        buffer.peakTotal = std::max(buffer.peakTotal, total);
+        buffer.peakShared = std::max(buffer.peakShared, shared);
+      }
       if (fresh && flit.src() == i && flit.pos() == 0) {
         int cls = flit.msgClass(), op = flit.op();
         if (cls == kClassRsp && op == kOpRetry) ++retries_;
@@ -257,13 +419,30 @@ void Plane::samplePhy(int i, bool inReset) {
         if (cls == kClassReq && op == kOpRdShared) sockets_[i]->noteReadSent(flit.addr());
         if (cls == kClassDat && op == kOpPushData) {
           ++pushesIssued_;
+          ++pushesSinceReset_;
           checks_.pushSeen(flit.addr(), flit.dest(), cycle_);
         }
       }
       for (auto& hook : hooks_) hook(i, k, true, flit);
     }
     if (measuring_) lane.counts.cycles++;
-    lane.push(cycle_, valid, flit);
+
+    // The customer's corner case: a bit error on the second flit of a data
+    // packet, forced on top of the random ones. The shadow keeps the flit as
+    // sent, so that errors can be told apart at the receiver.
+    Flit wire = flit;
+    if (valid && config_.forceDataSecond > 0 && flit.kind() == kKindPayload && flit.msgClass() == kClassDat &&
+        flit.pos() == 1 && forceRng_.chance(config_.forceDataSecond)) {
+      wire.flip(static_cast<int>(forceRng_.below(kFlitBits)));
+      laneErrors_[i][k].forced++;
+    }
+    shadow_[i][k][cycle_ % shadow_[i][k].size()] = valid ? flit : Flit();
+    if (buffers_[i][k].peakShared > 0) {
+      int shared = 0;
+      for (int v = 0; v < 8; ++v) shared += std::max(0, buffers_[i][k].occupancy[v] - kVcReserve);
+      buffers_[i][k].cyclesShared += shared >= kSharedFull;
+    }
+    lane.push(cycle_, valid, wire);
     ends_[i][k].step((t.phy_sleep >> k) & 1);
     if (!ends_[i][k].awake()) lane.counts.asleepCycles++;
     wires_[i][k].input(cycle_, (t.phy_wake_out >> k) & 1);
@@ -334,15 +513,32 @@ uint32_t Plane::routeWord(int owner, int set, int sockets, int failSocket, int f
   return word;
 }
 
-// Firmware: declare the failed link, quiesce, rewrite every route table,
-// release. Returns false if the plane never reports quiesced.
+// Credits carried back by the partner free flits of this side's lane
+void Plane::watchCredits(int i, int k, const Flit& flit) {
+  LaneBuffer& buffer = buffers_[i][k];
+  int vc = static_cast<int>(flit.bits(kCtrlLsb + 21, 3));
+  uint32_t count = static_cast<uint32_t>(flit.bits(kCtrlLsb + 24, 8));
+  int freed = static_cast<int>((count - buffer.freed[vc]) & 0xff);
+  buffer.freed[vc] = count;
+  buffer.occupancy[vc] -= freed;
+  if (buffer.occupancy[vc] < 0) {
+    errors_.report(cycle_, "link %d->%d: VC %d credits return %d flits more than were sent", i, i ^ (1 << k), vc,
+                   -buffer.occupancy[vc]);
+    buffer.occupancy[vc] = 0;
+  }
+}
+
+// Firmware procedure for a failed link: quiesce every instance, mark the
+// link failed at both ends, rewrite every route table, release. Returns
+// false if the plane never reports quiesced.
 bool Plane::declareFailedLink() {
   int s = config_.failSocket, l = config_.failLink;
   int partner = s ^ (1 << l);
-  for (int i : {s, partner}) {
-    apb(i, true, kRegLinkFailed, 1u << l);
+  std::vector<uint32_t> ctrl(config_.sockets);
+  for (int i = 0; i < config_.sockets; ++i) {
+    ctrl[i] = apb(i, false, kRegCtrl, 0).data & 0x3;
+    apb(i, true, kRegCtrl, ctrl[i] | 0x1);
   }
-  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, 0x3);
   for (int i = 0; i < config_.sockets; ++i) {
     bool quiesced = false;
     for (int poll = 0; poll < 200 && !quiesced; ++poll) {
@@ -356,6 +552,10 @@ bool Plane::declareFailedLink() {
       return false;
     }
   }
+  for (int i : {s, partner}) {
+    uint32_t failed = apb(i, false, kRegLinkFailed, 0).data;
+    apb(i, true, kRegLinkFailed, failed | (1u << l));
+  }
   for (int i = 0; i < config_.sockets; ++i) {
     for (int set = 0; set < 2; ++set) {
       uint32_t own = routeWord(i, set, config_.sockets, s, l);
@@ -367,8 +567,88 @@ bool Plane::declareFailedLink() {
       }
     }
   }
-  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, 0x2);
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrl[i]);
   return true;
+}
+
+// Interrupts and links that went down since the last call. A link that goes
+// down in traffic is fatal to the plane by the specification, so it ends the
+// run with the error log of both ends.
+bool Plane::service() {
+  if (standIn_) return false;
+  bool fatal = false;
+  for (int rounds = 0; rounds < 8 && (!downPending_.empty() || !irqPending_.empty()); ++rounds) {
+    std::vector<std::pair<int, int>> downs;
+    downs.swap(downPending_);
+    std::vector<int> irqs;
+    irqs.swap(irqPending_);
+    for (auto& down : downs) {
+      int i = down.first, k = down.second;
+      LinkDownEvent event;
+      event.socket = i;
+      event.link = k;
+      event.cycle = cycle_;
+      event.status = apb(i, false, kRegStatus, 0).data;
+      event.irqStatus = apb(i, false, kRegIrqStatus, 0).data;
+      event.errInfo = apb(i, false, kRegErrInfo, 0).data;
+      event.errAddr = apb(i, false, kRegErrAddrLo, 0).data |
+                      (static_cast<uint64_t>(apb(i, false, kRegErrAddrHi, 0).data & 3) << 32);
+      event.irq = tops_[i]->irq;
+      int code = (event.errInfo >> 8) & 0xf, unit = (event.errInfo >> 4) & 7;
+      std::printf("link down: socket %d link %d (to socket %d) at cycle %llu: STATUS.LINK_DOWN 0x%x, "
+                  "IRQ_STATUS 0x%02x, irq %d, error log %s code %d unit %d%s\n",
+                  i, k, i ^ (1 << k), (unsigned long long)cycle_, (event.status >> 4) & 7, event.irqStatus,
+                  event.irq, event.errInfo & 1 ? "valid" : "empty", code, unit,
+                  event.errInfo & 2 ? " with overflow" : "");
+      if (!((event.status >> 4) & (1u << k))) {
+        errors_.report(cycle_, "socket %d link %d stopped sending but STATUS.LINK_DOWN does not show it", i, k);
+      }
+      if (!((event.irqStatus >> 3) & (1u << k)) || !event.irq) {
+        errors_.report(cycle_, "socket %d link %d is down but its interrupt is not raised (IRQ_STATUS 0x%02x, irq %d)",
+                       i, k, event.irqStatus, event.irq);
+      }
+      errors_.report(cycle_, "fatal: socket %d link %d is down (error code %d in the log), the plane must be reset",
+                     i, k, code);
+      linkDowns_.push_back(event);
+      fatal = true;
+    }
+    for (int i : irqs) {
+      uint32_t info = apb(i, false, kRegErrInfo, 0).data;
+      uint32_t irqStatus = apb(i, false, kRegIrqStatus, 0).data;
+      uint64_t addr = apb(i, false, kRegErrAddrLo, 0).data |
+                      (static_cast<uint64_t>(apb(i, false, kRegErrAddrHi, 0).data & 3) << 32);
+      int code = (info >> 8) & 0xf, unit = (info >> 4) & 7;
+      std::printf("interrupt: socket %d at cycle %llu, IRQ_STATUS 0x%02x, error log code %d unit %d line 0x%09llx%s\n",
+                  i, (unsigned long long)cycle_, irqStatus, code, unit, (unsigned long long)addr,
+                  info & 2 ? " with overflow" : "");
+      if (code == kErrHtTimeout || code == kErrRtTimeout) {
+        errors_.report(cycle_, "socket %d: tracker timeout (error code %d) on line 0x%09llx", i, code,
+                       (unsigned long long)addr);
+      }
+      int link = unit - 3;
+      bool linkCode = code == kErrReplayLimit || code == kErrInitFail || code == kErrPhyAsleep;
+      // A link marked failed does not train, so it cannot fail its init
+      if (linkCode && link >= 0 && link < dim_ && !linkUsed(i, link)) {
+        errors_.report(cycle_, "socket %d logged error code %d for link %d, which firmware declared failed", i, code,
+                       link);
+      }
+      if (linkCode && link >= 0 && link < dim_ && linkUsed(i, link) && !txDown_[i][link]) {
+        errors_.report(cycle_, "fatal: socket %d link %d logged error code %d while it still sends", i, link, code);
+        fatal = true;
+      }
+    }
+  }
+  return fatal;
+}
+
+// Every transaction left open once a link has gone down, with its state
+void Plane::listStuck() {
+  std::printf("\nStuck transactions at cycle %llu\n", (unsigned long long)cycle_);
+  errors_.setQuietLimit(80);
+  for (auto& socket : sockets_) {
+    std::printf("  %s\n", socket->describeOutstanding().c_str());
+    socket->checkTimeouts(cycle_, 0);
+  }
 }
 
 double Plane::utilization(int socket, int link) const {
@@ -380,9 +660,10 @@ void Plane::finalChecks() {
   for (auto& socket : sockets_) {
     if (!socket->quiet()) errors_.report(cycle_, "unfinished at the end: %s", socket->describeOutstanding().c_str());
   }
+  if (!linkDowns_.empty()) listStuck();
   for (int i = 0; i < config_.sockets; ++i) {
     for (int k = 0; k < dim_; ++k) {
-      if (!linkUsed(i, k)) continue;
+      if (!linkUsed(i, k) || cut_[i][k] || txDown_[i][k] || txDown_[i ^ (1 << k)][k]) continue;
       const LinkMonitor& m = lanes_[i][k].monitor;
       if (m.missing()) {
         errors_.report(cycle_, "link %d->%d: %llu payload flits sent were never taken in order", i,
@@ -401,9 +682,16 @@ static void latencyLine(int hops, std::vector<uint32_t> values) {
               values[n / 2], values[(n * 9) / 10], values.back());
 }
 
-void Plane::report(bool power) {
+uint32_t Plane::sumRegister(uint32_t addr) {
+  uint32_t sum = 0;
+  for (int i = 0; i < config_.sockets; ++i) sum += apb(i, false, addr, 0).data;
+  return sum;
+}
+
+// Link flits from the PHY side, then the bridge's own counters over APB
+void Plane::reportLinks() {
   std::printf("\nLink flits (transmit side, measured window)\n");
-  std::printf("  link      payload       idle   util  replays  corrupted\n");
+  std::printf("  link      payload       idle   util  replayed  corrupted\n");
   for (int i = 0; i < config_.sockets; ++i) {
     for (int k = 0; k < dim_; ++k) {
       if (!linkUsed(i, k)) {
@@ -411,22 +699,78 @@ void Plane::report(bool power) {
         continue;
       }
       const PhyLane& lane = lanes_[i][k];
-      std::printf("  %d->%d  %11llu  %9llu  %5.1f%%  %7llu  %9llu\n", i, i ^ (1 << k),
+      std::printf("  %d->%d  %11llu  %9llu  %5.1f%%  %8llu  %9llu%s\n", i, i ^ (1 << k),
                   (unsigned long long)lane.counts.payload, (unsigned long long)lane.counts.idle,
                   100.0 * utilization(i, k), (unsigned long long)lane.monitor.replayed(),
-                  (unsigned long long)lane.counts.corrupted);
+                  (unsigned long long)lane.counts.corrupted, cut_[i][k] ? "  cut" : "");
     }
   }
 
+  std::printf("\nLink errors since reset (bad CRC at the receiver; bridge counters: replays at the sender,\n"
+              "CRC errors and payload taken at the receiver; peak: partner's input buffer, sender's view)\n");
+  std::printf("  link   bad-CRC  payload  data-2nd  forced   replays  crc-err   rx-payload  peak  shared-full\n");
+  bool counters = !standIn_;
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int k = 0; k < dim_; ++k) {
+      if (!linkUsed(i, k)) continue;
+      int j = i ^ (1 << k);
+      const LaneErrors& e = laneErrors_[i][k];
+      const LaneBuffer& b = buffers_[i][k];
+      std::printf("  %d->%d  %8llu  %7llu  %8llu  %6llu", i, j, (unsigned long long)e.corrupted,
+                  (unsigned long long)e.payloadHit, (unsigned long long)e.dataSecondHit,
+                  (unsigned long long)e.forced);
+      if (!counters) {
+        std::printf("   no bridge (stand-in)  %4d  %llu\n", b.peakTotal, (unsigned long long)b.cyclesShared);
+        continue;
+      }
+      uint32_t replays = apb(i, false, kRegLinkCounters + 0x20 * k + 0x10, 0).data;
+      uint32_t crc = apb(j, false, kRegLinkCounters + 0x20 * k + 0x0c, 0).data;
+      uint32_t rx = apb(j, false, kRegLinkCounters + 0x20 * k + 0x08, 0).data;
+      std::printf("  %8u  %7u  %11u  %4d  %llu\n", replays, crc, rx, b.peakTotal,
+                  (unsigned long long)b.cyclesShared);
+      if (cut_[i][k] || txDown_[i][k] || txDown_[j][k]) continue;
+      if (crc < e.corruptedUp || crc > e.corrupted) {
+        errors_.report(cycle_, "link %d->%d: socket %d counts %u CRC errors, %llu flits arrived corrupted "
+                       "(%llu after the first good payload flit)", i, j, j, crc,
+                       (unsigned long long)e.corrupted, (unsigned long long)e.corruptedUp);
+      }
+      if (rx != static_cast<uint32_t>(lanes_[i][k].monitor.accepted())) {
+        errors_.report(cycle_, "link %d->%d: socket %d counts %u payload flits taken, %llu were taken in order",
+                       i, j, j, rx, (unsigned long long)lanes_[i][k].monitor.accepted());
+      }
+      if (lanes_[i][k].monitor.replayed() > 0 && replays == 0) {
+        errors_.report(cycle_, "link %d->%d: %llu flits were replayed but socket %d counts no replay", i, j,
+                       (unsigned long long)lanes_[i][k].monitor.replayed(), i);
+      }
+    }
+  }
+}
+
+// Pushes, standby and clock gating from the bridge's counters. A feature that
+// is not built says so, with what its counter reads.
+void Plane::reportPower(bool idleWindow) {
+  bool counters = !standIn_;
   std::printf("\nPushes\n");
-  if (!config_.pushBuilt) {
-    std::printf("  issued not built, used not built, left unread not built\n");
+  if (!counters) {
+    std::printf("  no bridge counters against the stand-in bridge\n");
   } else {
-    uint64_t used = 0;
-    for (auto& socket : sockets_) used += socket->stats().pushUsed;
-    std::printf("  issued %llu, used %llu, left unread %llu\n", (unsigned long long)pushesIssued_,
-                (unsigned long long)used,
-                (unsigned long long)(pushesIssued_ > used ? pushesIssued_ - used : 0));
+    uint32_t issued = sumRegister(kRegPushIssued), used = sumRegister(kRegPushUsed);
+    uint32_t unread = sumRegister(kRegPushUnread), dropped = sumRegister(kRegPushDropped);
+    if (!config_.pushBuilt) {
+      std::printf("  issued not built, used not built, left unread not built "
+                  "(PUSH_ISSUED, PUSH_USED, PUSH_UNREAD and PUSH_DROPPED read %u, %u, %u, %u)\n",
+                  issued, used, unread, dropped);
+    } else {
+      uint64_t socketUsed = 0;
+      for (auto& socket : sockets_) socketUsed += socket->stats().pushUsed;
+      std::printf("  issued %u, used %u, left unread %u, dropped %u\n", issued, used, unread, dropped);
+      std::printf("  harness: %llu PushData seen on the links, %llu reads served from a push\n",
+                  (unsigned long long)pushesSinceReset_, (unsigned long long)socketUsed);
+      if (issued != pushesSinceReset_) {
+        errors_.report(cycle_, "PUSH_ISSUED sums to %u but %llu PushData left the instances", issued,
+                       (unsigned long long)pushesSinceReset_);
+      }
+    }
   }
   std::printf("  pushed-copy check: %s\n",
               config_.pushBuilt ? (std::to_string(checks_.pushChecks()) + " pushes checked").c_str()
@@ -444,39 +788,90 @@ void Plane::report(bool power) {
   for (auto& entry : merged) latencyLine(entry.first, entry.second);
 
   std::printf("\nStandby residency\n");
-  if (!config_.standbyBuilt) {
-    std::printf("  not built\n");
+  std::vector<uint32_t> cycles(config_.sockets, 0);
+  if (!counters) {
+    std::printf("  no bridge counters against the stand-in bridge\n");
+  } else if (!config_.standbyBuilt) {
+    uint32_t sum = 0;
+    for (int i = 0; i < config_.sockets; ++i) {
+      for (int k = 0; k < dim_; ++k) sum += apb(i, false, kRegLinkCounters + 0x20 * k + 0x14, 0).data;
+    }
+    std::printf("  not built (the LINKk_STANDBY counters sum to %u)\n", sum);
   } else {
     for (int i = 0; i < config_.sockets; ++i) {
       for (int k = 0; k < dim_; ++k) {
         if (!linkUsed(i, k)) continue;
-        std::printf("  socket %d link %d: %.1f%% of %llu cycles asleep\n", i, k,
-                    100.0 * lanes_[i][k].counts.asleepCycles / std::max<uint64_t>(1, cycle_),
-                    (unsigned long long)cycle_);
+        uint32_t standby = apb(i, false, kRegLinkCounters + 0x20 * k + 0x14, 0).data;
+        cycles[i] = apb(i, false, kRegCycles, 0).data;
+        std::printf("  socket %d link %d: %.1f%% of %u cycles in standby, PHY asleep %.1f%%\n", i, k,
+                    cycles[i] ? 100.0 * standby / cycles[i] : 0.0, cycles[i],
+                    100.0 * lanes_[i][k].counts.asleepCycles / std::max<uint64_t>(1, cycle_));
       }
     }
   }
 
-  std::printf("\nClock-enable duty per unit\n");
-  if (!config_.gatingBuilt) {
-    std::printf("  not built\n");
+  std::printf("\nClock-enable duty per unit (UNIT0_EN to UNIT15_EN against CYCLES)\n");
+  if (!counters) {
+    std::printf("  no bridge counters against the stand-in bridge\n");
   } else {
+    // Every unit is read before CYCLES, so that no duty reads above 100%
     for (int i = 0; i < config_.sockets; ++i) {
-      ApbResult cycles = apb(i, false, kRegCycles, 0);
-      std::printf("  socket %d:", i);
-      for (int u = 0; u < 16; ++u) {
-        ApbResult enabled = apb(i, false, kRegUnitEn + 4 * u, 0);
-        std::printf(" %.1f%%", cycles.data ? 100.0 * enabled.data / cycles.data : 0.0);
-      }
+      uint32_t enabled[16];
+      for (int u = 0; u < 16; ++u) enabled[u] = apb(i, false, kRegUnitEn + 4 * u, 0).data;
+      cycles[i] = apb(i, false, kRegCycles, 0).data;
+      std::printf("  socket %d%s:", i, config_.gatingBuilt ? "" : " (not built)");
+      for (int u = 0; u < 16; ++u) std::printf(" %.1f%%", cycles[i] ? 100.0 * enabled[u] / cycles[i] : 0.0);
       std::printf("\n");
     }
+    if (!config_.gatingBuilt) std::printf("  not built\n");
   }
-  if (power) {
-    std::printf("\nIdle after the last transaction (cycle %llu)\n",
-                (unsigned long long)lastActivity());
-    std::printf("  standby within 1,000 cycles: %s\n",
-                config_.standbyBuilt ? "see residency above" : "not built");
+
+  if (!idleWindow) return;
+  uint64_t last = lastActivity();
+  std::printf("\nIdle after the last transaction (cycle %llu, now %llu)\n", (unsigned long long)last,
+              (unsigned long long)cycle_);
+  if (!counters) {
+    std::printf("  no bridge counters against the stand-in bridge\n");
+    return;
   }
+  if (!config_.standbyBuilt) {
+    std::printf("  every link in standby within 1,000 cycles: not built\n");
+  } else if (!allAsleep_) {
+    errors_.report(cycle_, "idle: not every link is in standby %llu cycles after the last transaction",
+                   (unsigned long long)(cycle_ - last));
+  } else {
+    uint64_t after = allAsleepSince_ > last ? allAsleepSince_ - last : 0;
+    std::printf("  every link in standby %llu cycles after the last transaction (target 1,000)\n",
+                (unsigned long long)after);
+    if (after > 1000) errors_.report(cycle_, "idle: links reached standby %llu cycles after the last transaction", (unsigned long long)after);
+  }
+  if (!config_.gatingBuilt) {
+    std::printf("  clock-enable duty below 5%% when idle: not built\n");
+    return;
+  }
+
+  // Duty over a window of 1,000 idle cycles
+  std::vector<std::vector<uint32_t>> before(config_.sockets, std::vector<uint32_t>(17));
+  for (int i = 0; i < config_.sockets; ++i) {
+    before[i][16] = apb(i, false, kRegCycles, 0).data;
+    for (int u = 0; u < 16; ++u) before[i][u] = apb(i, false, kRegUnitEn + 4 * u, 0).data;
+  }
+  run(1000);
+  double worst = 0;
+  for (int i = 0; i < config_.sockets; ++i) {
+    uint32_t window = apb(i, false, kRegCycles, 0).data - before[i][16];
+    for (int u = 0; u < 16; ++u) {
+      uint32_t enabled = apb(i, false, kRegUnitEn + 4 * u, 0).data - before[i][u];
+      worst = std::max(worst, window ? static_cast<double>(enabled) / window : 1.0);
+    }
+  }
+  std::printf("  highest clock-enable duty over 1,000 idle cycles: %.1f%% (target below 5%%)\n", 100.0 * worst);
+  if (worst >= 0.05) errors_.report(cycle_, "idle: clock-enable duty %.1f%%, target below 5%%", 100.0 * worst);
+}
+
+void Plane::report(bool power) {
+  reportLinks();
+  reportPower(power);
 }
 
 }  // namespace glc

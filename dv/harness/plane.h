@@ -28,6 +28,47 @@ struct PlaneConfig {
   bool standbyBuilt = false;
   bool gatingBuilt = false;
   bool standIn = false;  // socket models against the stand-in bridge, no RTL
+  double forceDataSecond = 0;   // chance of a forced bit error on a DAT flit with POS 1
+  uint64_t trackerTimeout = 0;  // written to TRK_TIMEOUT at set-up when nonzero
+};
+
+// Link counters of one transmit lane, kept by the harness since the last reset
+struct LaneErrors {
+  uint64_t payload = 0;         // payload flits on the wire, replays included
+  uint64_t corrupted = 0;       // flits that arrived with a bad CRC
+  uint64_t corruptedUp = 0;     // of those, after the first good payload flit arrived
+  uint64_t payloadHit = 0;      // corrupted payload flits
+  uint64_t dataSecondHit = 0;   // corrupted second flits of data packets
+  uint64_t forced = 0;          // second flits given a forced error
+  uint64_t payloadAfterCut = 0; // payload flits sent into a cut cable
+  bool goodPayloadSeen = false;
+};
+
+// Input buffer of the partner router as the sender sees it through the
+// credit counts that come back: flits sent on each VC less flits freed
+struct LaneBuffer {
+  int occupancy[8] = {};
+  uint32_t freed[8] = {};
+  int peakTotal = 0;
+  int peakShared = 0;
+  uint64_t cyclesShared = 0;    // cycles with the shared part at least nearly full
+};
+
+struct LinkDownEvent {
+  int socket = 0;
+  int link = 0;
+  uint64_t cycle = 0;
+  bool irq = false;
+  uint32_t status = 0, irqStatus = 0, errInfo = 0;
+  uint64_t errAddr = 0;
+};
+
+// Pin values of one instance in the first cycle after reset
+struct FirstCycle {
+  bool seen = false;
+  bool sReq = false, sSnp = false, sRsp = false, sDat0 = false, sDat1 = false, apb = false;
+  bool mReadyHigh = false;
+  bool mValid = false;
 };
 
 // Register offsets used by the harness
@@ -40,11 +81,42 @@ enum Register : uint32_t {
   kRegLinkFailed = 0x014,
   kRegHtRsv = 0x018,
   kRegHtShared = 0x01c,
+  kRegTrkTimeout = 0x020,
+  kRegReplayTimeout = 0x024,
+  kRegReplayLimit = 0x028,
   kRegErrInfo = 0x040,
+  kRegErrAddrLo = 0x044,
+  kRegErrAddrHi = 0x048,
+  kRegIrqStatus = 0x050,
   kRegRouteOwn = 0x080,  // set 0, set 1 at +4, neighbor k at 0x088 + 8k
+  kRegLinkCounters = 0x100,  // link k at +0x20k: tx payload, tx idle, rx payload, CRC, replay, standby
+  kRegPushIssued = 0x168,
+  kRegPushUsed = 0x16c,
+  kRegPushUnread = 0x170,
+  kRegPushDropped = 0x174,
   kRegCycles = 0x178,
   kRegUnitEn = 0x180,
 };
+
+// Error codes of the error log
+enum ErrorCode { kErrHtTimeout = 6, kErrRtTimeout = 7, kErrReplayLimit = 8, kErrInitFail = 9, kErrPhyAsleep = 10 };
+
+// Answers driven onto the socket inputs in the first cycle after reset,
+// beside the socket model, for idle snoop slots
+struct ResetPoke {
+  bool rsp = false;
+  int rspOp = 0, rspTag = 0;
+  bool dat[2] = {false, false};
+  int datKind[2] = {0, 0}, datTag[2] = {0, 0}, datBeat[2] = {0, 0};
+  bool mReady = false;
+  uint64_t acceptedAt = 0;
+};
+
+// Credit rule of the router input buffers (the specification's figures)
+constexpr int kBufferFlits = 128;
+constexpr int kVcReserve = 2;
+constexpr int kSharedPool = kBufferFlits - 8 * kVcReserve;
+constexpr int kSharedFull = kSharedPool - 2;  // no room left for a data packet
 
 struct ApbResult {
   bool done = false;
@@ -90,6 +162,19 @@ class Plane {
   void finalChecks();
   void report(bool power);
 
+  // Firmware and error service between cycles: interrupts and links that
+  // went down, read over APB. Returns true when a fatal link error was seen.
+  bool service();
+  const std::vector<LinkDownEvent>& linkDowns() const { return linkDowns_; }
+  void cutLink(int socket, int link);
+  bool linkCut(int socket, int link) const;
+  void pokeAfterReset(int instance, const ResetPoke& poke) { pokes_[instance] = poke; }
+  bool pokesPending() const;
+  const FirstCycle& firstCycle(int instance) const { return first_[instance]; }
+  const LaneErrors& laneErrors(int socket, int link) const { return laneErrors_[socket][link]; }
+  const LaneBuffer& laneBuffer(int socket, int link) const { return buffers_[socket][link]; }
+  void listStuck();
+
   static uint32_t routeWord(int owner, int set, int sockets, int failSocket, int failLink);
 
  private:
@@ -105,6 +190,12 @@ class Plane {
   void drivePhy(int i);
   void samplePhy(int i, bool inReset);
   void checkResetOutputs(int i);
+  void watchCredits(int i, int k, const Flit& flit);
+  void drivePokes(int i);
+  void samplePokes(int i);
+  uint32_t sumRegister(uint32_t addr);
+  void reportLinks();
+  void reportPower(bool idleWindow);
 
   PlaneConfig config_;
   int dim_;
@@ -126,8 +217,24 @@ class Plane {
   int resetEdges_ = 0;
   std::vector<bool> resetReported_;
   bool measuring_ = false;
-  uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0;
+  uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0, pushesSinceReset_ = 0;
   uint64_t lastLinkActivity_ = 0;
+
+  Rng forceRng_;
+  std::vector<std::vector<LaneErrors>> laneErrors_;
+  std::vector<std::vector<LaneBuffer>> buffers_;
+  std::vector<std::vector<std::vector<Flit>>> shadow_;  // flit as sent, by lane and PHY slot
+  std::vector<std::vector<bool>> cut_;
+  std::vector<std::vector<bool>> txSeen_, txDown_;
+  std::vector<bool> irqLevel_;
+  std::vector<int> irqPending_;
+  std::vector<LinkDownEvent> linkDowns_;
+  std::vector<std::pair<int, int>> downPending_;
+  std::vector<ResetPoke> pokes_;
+  std::vector<FirstCycle> first_;
+  bool firstAfterReset_ = false;
+  uint64_t allAsleepSince_ = 0;
+  bool allAsleep_ = false;
 };
 
 }  // namespace glc

@@ -1,0 +1,285 @@
+// Plane-level scenarios: failed and cut links, long error runs, resets
+#include "scenarios_plane.h"
+
+#include <algorithm>
+
+namespace glc {
+
+namespace {
+
+// A workload or scenario with the plane checks of the options around it
+class Checked : public Scenario {
+ public:
+  Checked(std::unique_ptr<Scenario> base, const PlaneOptions& options) : base_(std::move(base)), options_(options) {}
+  void tune(PlaneConfig& config) override { base_->tune(config); }
+  void begin(Plane& plane) override {
+    base_->begin(plane);
+    start_ = plane.cycle();
+    if (options_.cutLink >= 0) {
+      replayTimeout_ = plane.apb(options_.cutSocket, false, kRegReplayTimeout, 0).data & 0xffff;
+      replayLimit_ = plane.apb(options_.cutSocket, false, kRegReplayLimit, 0).data & 0xff;
+    }
+  }
+  void tick(Plane& plane) override {
+    base_->tick(plane);
+    if (options_.cutLink >= 0 && !cutAt_ && plane.cycle() >= start_ + options_.cutAfter) {
+      cutAt_ = plane.cycle();
+      errorsAtCut_ = plane.errors().count();
+      std::printf("cutting link %d:%d in traffic at cycle %llu\n", options_.cutSocket, options_.cutLink,
+                  (unsigned long long)cutAt_);
+      plane.cutLink(options_.cutSocket, options_.cutLink);
+    }
+  }
+  bool done(Plane& plane) override { return base_->done(plane); }
+  void finish(Plane& plane) override {
+    base_->finish(plane);
+    if (options_.expectFill) checkFill(plane);
+    if (options_.minReplays || options_.minDataSecond) checkErrors(plane);
+    if (options_.cutLink >= 0) checkCut(plane);
+  }
+
+ private:
+  // The detour hop leaves each end of the failed link on dimension
+  // (d + 1) mod n, into the input buffer of the next router
+  void checkFill(Plane& plane) {
+    const PlaneConfig& config = plane.config();
+    if (config.failLink < 0) {
+      plane.errors().report(plane.cycle(), "detour fill: no failed link in this run");
+      return;
+    }
+    int d = config.failLink, n = plane.dimension();
+    int detour = (d + 1) % n;
+    for (int end : {config.failSocket, config.failSocket ^ (1 << d)}) {
+      const LaneBuffer& buffer = plane.laneBuffer(end, detour);
+      std::printf("detour %d->%d: peak %d flits in the partner's input buffer, shared part %d of %d, "
+                  "%llu cycles with the shared part full\n",
+                  end, end ^ (1 << detour), buffer.peakTotal, buffer.peakShared, kSharedPool,
+                  (unsigned long long)buffer.cyclesShared);
+      if (buffer.peakShared < kSharedFull) {
+        plane.errors().report(plane.cycle(), "detour fill: the input buffer behind detour %d->%d never filled "
+                              "(shared part peaked at %d of %d), case not reached",
+                              end, end ^ (1 << detour), buffer.peakShared, kSharedPool);
+      }
+    }
+  }
+
+  void checkErrors(Plane& plane) {
+    uint64_t dataSecond = 0, forced = 0, fewest = ~0ULL;
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int k = 0; k < plane.dimension(); ++k) {
+        if (!plane.linkUsed(i, k)) continue;
+        dataSecond += plane.laneErrors(i, k).dataSecondHit;
+        forced += plane.laneErrors(i, k).forced;
+        uint64_t replayed = plane.lane(i, k).monitor.replayed();
+        fewest = std::min(fewest, replayed);
+        if (replayed < options_.minReplays) {
+          plane.errors().report(plane.cycle(), "errors: link %d->%d replayed %llu flits, fewer than %llu, "
+                                "case not reached", i, i ^ (1 << k), (unsigned long long)replayed,
+                                (unsigned long long)options_.minReplays);
+        }
+      }
+    }
+    std::printf("errors: second flits of data packets hit %llu times (%llu forced), fewest replayed flits "
+                "on a link direction %llu\n",
+                (unsigned long long)dataSecond, (unsigned long long)forced, (unsigned long long)fewest);
+    if (dataSecond < options_.minDataSecond) {
+      plane.errors().report(plane.cycle(), "errors: %llu second flits of data packets hit, fewer than %llu, "
+                            "case not reached", (unsigned long long)dataSecond,
+                            (unsigned long long)options_.minDataSecond);
+    }
+  }
+
+  // A link cut in traffic: every end that has flits to deliver must reach
+  // the replay limit, fail its retrain and go down with error 8 and the
+  // interrupt, and the harness must stop with that report
+  void checkCut(Plane& plane) {
+    Errors& errors = plane.errors();
+    int s = options_.cutSocket, k = options_.cutLink;
+    if (!cutAt_) {
+      errors.report(plane.cycle(), "link-cut: the traffic ended before the cut, case not reached");
+      return;
+    }
+    if (errorsAtCut_) errors.report(plane.cycle(), "link-cut: %d errors before the cut", errorsAtCut_);
+    uint64_t bound = 4ULL * (replayLimit_ + 1) * replayTimeout_;
+    bool asSpecified = errorsAtCut_ == 0;
+    int downEnds = 0;
+    for (int end : {s, s ^ (1 << k)}) {
+      const LaneErrors& lane = plane.laneErrors(end, k);
+      bool owes = plane.lane(end, k).monitor.missing() > 0 || lane.payloadAfterCut > 0;
+      const LinkDownEvent* event = nullptr;
+      for (const LinkDownEvent& e : plane.linkDowns()) {
+        if (e.socket == end && e.link == k) event = &e;
+      }
+      if (!event) {
+        if (owes) {
+          errors.report(plane.cycle(), "link-cut: socket %d had flits to deliver on link %d but the link never "
+                        "went down", end, k);
+          asSpecified = false;
+        }
+        continue;
+      }
+      ++downEnds;
+      int code = (event->errInfo >> 8) & 0xf, unit = (event->errInfo >> 4) & 7;
+      if (event->cycle > cutAt_ + bound) {
+        errors.report(plane.cycle(), "link-cut: socket %d link %d went down %llu cycles after the cut, bound %llu",
+                      end, k, (unsigned long long)(event->cycle - cutAt_), (unsigned long long)bound);
+        asSpecified = false;
+      }
+      if (!(event->errInfo & 1) || code != kErrReplayLimit || unit != 3 + k) {
+        errors.report(plane.cycle(), "link-cut: socket %d logged code %d unit %d, not code %d for link %d", end, code,
+                      unit, kErrReplayLimit, k);
+        asSpecified = false;
+      }
+      if (!event->irq || !((event->irqStatus >> 3) & (1u << k)) || !((event->status >> 4) & (1u << k))) {
+        asSpecified = false;
+      }
+    }
+    for (const LinkDownEvent& e : plane.linkDowns()) {
+      if (e.link != k || (e.socket != s && e.socket != (s ^ (1 << k)))) {
+        errors.report(plane.cycle(), "link-cut: socket %d link %d went down as well", e.socket, e.link);
+        asSpecified = false;
+      }
+    }
+    if (downEnds == 0) {
+      errors.report(plane.cycle(), "link-cut: no end of the cut link went down");
+      asSpecified = false;
+    }
+    if (asSpecified) {
+      std::printf("link-cut: the plane stopped as specified: link %d:%d down at %d end%s with error code %d "
+                  "and the interrupt within %llu cycles of the cut\n",
+                  s, k, downEnds, downEnds == 1 ? "" : "s", kErrReplayLimit, (unsigned long long)bound);
+    }
+  }
+
+  std::unique_ptr<Scenario> base_;
+  PlaneOptions options_;
+  uint64_t start_ = 0, cutAt_ = 0;
+  int errorsAtCut_ = 0;
+  uint32_t replayTimeout_ = 0, replayLimit_ = 0;
+};
+
+// Whole-plane reset in mid-traffic, then an access on every port in the
+// first cycle after reset: s_req, s_snp, answers for idle snoop slots on
+// s_rsp and both s_dat lanes, every m_* ready high, and an APB read
+class ResetPorts : public Scenario {
+ public:
+  ResetPorts(std::unique_ptr<Scenario> base, uint64_t seed) : base_(std::move(base)), rng_(seed, 21) {}
+  void tune(PlaneConfig& config) override { base_->tune(config); }
+  void begin(Plane& plane) override {
+    base_->begin(plane);
+    resetAt_ = plane.cycle() + 1500 + rng_.below(1500);
+  }
+  void tick(Plane& plane) override {
+    base_->tick(plane);
+    if (phase_ == 0 && plane.cycle() >= resetAt_) {
+      resetInTraffic(plane);
+    } else if (phase_ == 1 && !plane.pokesPending() && plane.cycle() >= settleAt_) {
+      checkLog(plane);
+    } else if (phase_ == 1 && plane.pokesPending() && plane.cycle() > deadline_) {
+      plane.errors().report(plane.cycle(), "reset-ports: the answers driven in the first cycle after reset "
+                            "were not all accepted within 2,000 cycles");
+      phase_ = 2;
+    } else if (phase_ == 1 && plane.pokesPending()) {
+      settleAt_ = plane.cycle() + 8;
+    }
+  }
+  bool done(Plane& plane) override { return phase_ == 2 && base_->done(plane); }
+
+ private:
+  static constexpr int kPoked = 2;
+
+  void resetInTraffic(Plane& plane) {
+    std::printf("plane reset at cycle %llu\n", (unsigned long long)plane.cycle());
+    plane.reset(12);
+    plane.socket(1).issueRaw(kSreqRdShared, lineAddress(0, 0x3101, 0));
+    plane.socket(0).issueRawConsult(kConsultShared, lineAddress(0, 0x3102, 0));
+    for (int i = 0; i < plane.sockets(); ++i) {
+      ResetPoke poke;
+      poke.mReady = true;
+      if (i == kPoked) {
+        poke.rsp = true;
+        poke.rspOp = kSrspSnpI;
+        poke.rspTag = 5;
+        for (int lane = 0; lane < 2; ++lane) {
+          poke.dat[lane] = true;
+          poke.datKind[lane] = kSdatSnp;
+          poke.datTag[lane] = 6 + lane;
+        }
+      }
+      plane.pokeAfterReset(i, poke);
+    }
+    plane.run(12);
+    ApbResult id = plane.apb(3, false, kRegId, 0);
+    if (!id.done || id.error || id.data != 0x474c4301) {
+      plane.errors().report(plane.cycle(), "reset-ports: ID read started in the first cycle after reset gave "
+                            "0x%08x%s", id.data, id.error ? " with PSLVERR" : "");
+    }
+    checkFirstCycle(plane);
+    phase_ = 1;
+    deadline_ = plane.cycle() + 2000;
+    settleAt_ = plane.cycle() + 8;
+  }
+
+  void checkFirstCycle(Plane& plane) {
+    const FirstCycle& poked = plane.firstCycle(kPoked);
+    bool reached = plane.firstCycle(1).sReq && plane.firstCycle(0).sSnp && poked.sRsp && poked.sDat0 &&
+                   poked.sDat1 && plane.firstCycle(3).apb;
+    for (int i = 0; i < plane.sockets(); ++i) {
+      const FirstCycle& f = plane.firstCycle(i);
+      reached = reached && f.seen && f.mReadyHigh;
+      if (f.mValid) {
+        plane.errors().report(plane.cycle(), "reset-ports: socket %d presents an m_* transfer in the first cycle "
+                              "after reset", i);
+      }
+    }
+    if (!reached) {
+      plane.errors().report(plane.cycle(), "reset-ports: not every port had an access in the first cycle after "
+                            "reset, case not reached");
+    }
+  }
+
+  // Answers for idle snoop slots are dropped and logged as code 5 at the
+  // requester tracker, and the three reports overflow the log
+  void checkLog(Plane& plane) {
+    phase_ = 2;
+    uint32_t info = plane.apb(kPoked, false, kRegErrInfo, 0).data;
+    uint32_t irqStatus = plane.apb(kPoked, false, kRegIrqStatus, 0).data;
+    int code = (info >> 8) & 0xf, unit = (info >> 4) & 7;
+    std::printf("reset-ports: idle-slot answers accepted by cycle %llu, socket %d logs code %d unit %d%s, "
+                "IRQ_STATUS 0x%02x, irq %d\n",
+                (unsigned long long)plane.cycle(), kPoked, code, unit, info & 2 ? " with overflow" : "", irqStatus,
+                plane.top(kPoked).irq);
+    if (!(info & 1) || code != 5 || unit != 1 || !(info & 2) || !(irqStatus & 2) || !plane.top(kPoked).irq) {
+      plane.errors().report(plane.cycle(), "reset-ports: answers for idle snoop slots should log code 5 at the "
+                            "requester tracker with overflow and raise irq; ERR_INFO 0x%03x, IRQ_STATUS 0x%02x",
+                            info, irqStatus);
+    }
+  }
+
+  std::unique_ptr<Scenario> base_;
+  Rng rng_;
+  uint64_t resetAt_ = 0, deadline_ = 0, settleAt_ = 0;
+  int phase_ = 0;
+};
+
+}  // namespace
+
+std::unique_ptr<Scenario> makePlaneScenario(const RunOptions& options, const PlaneOptions& plane,
+                                            std::string* error) {
+  if (options.scenario == "reset-ports") {
+    RunOptions base = options;
+    base.scenario.clear();
+    base.workload = "random-share";
+    std::unique_ptr<Scenario> workload = makeScenario(base, error);
+    if (!workload) return nullptr;
+    return std::unique_ptr<Scenario>(new ResetPorts(std::move(workload), options.seed));
+  }
+  std::unique_ptr<Scenario> scenario = makeScenario(options, error);
+  if (!scenario) return nullptr;
+  if (plane.cutLink >= 0 || plane.expectFill || plane.minReplays || plane.minDataSecond) {
+    return std::unique_ptr<Scenario>(new Checked(std::move(scenario), plane));
+  }
+  return scenario;
+}
+
+}  // namespace glc

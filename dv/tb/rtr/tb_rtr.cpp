@@ -1,5 +1,6 @@
 // Router testbench: random and directed traffic against a credit and routing model
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -96,6 +97,36 @@ Table random_table(int own, std::mt19937_64& rng) {
     for (int d = 0; d < 8; d++) {
       t.port[s][d] = (d == own) ? 3 : (int)(rng() % 3);
       t.next_set[s][d] = (s == 1) ? 1 : (int)(rng() % 2);
+    }
+  }
+  return t;
+}
+
+// Detour tables of the 8-socket cube for a failed link in dimension d at
+// fail_socket: set 0 is e-cube except at the two ends, where a hop that
+// would cross d goes on dimension (d+1) mod 3 into set 1. Set 1 crosses d
+// first and the rest ascending, and never leaves set 1.
+Table detour_table(int own, int fail_socket, int d) {
+  Table t;
+  bool end = own == fail_socket || own == (fail_socket ^ (1 << d));
+  for (int s = 0; s < 2; s++) {
+    for (int dest = 0; dest < 8; dest++) {
+      int diff = own ^ dest;
+      int lowest = 3;
+      for (int b = 2; b >= 0; b--) {
+        if (diff & (1 << b)) lowest = b;
+      }
+      if (!diff) {
+        t.port[s][dest] = 3;
+        t.next_set[s][dest] = s;
+      } else if (s == 0) {
+        bool detour = end && lowest == d;
+        t.port[s][dest] = detour ? (d + 1) % 3 : lowest;
+        t.next_set[s][dest] = detour ? 1 : 0;
+      } else {
+        t.port[s][dest] = (diff >> d) & 1 ? d : lowest;
+        t.next_set[s][dest] = 1;
+      }
     }
   }
   return t;
@@ -242,6 +273,16 @@ class Bench {
       own_ = ecube_table(socket_);
       for (int k = 0; k < kLinks; k++) nbr_[k] = ecube_table(socket_ ^ (1 << k));
     }
+    load_tables();
+  }
+
+  void use_detour(int fail_socket, int d) {
+    own_ = detour_table(socket_, fail_socket, d);
+    for (int k = 0; k < kLinks; k++) nbr_[k] = detour_table(socket_ ^ (1 << k), fail_socket, d);
+    load_tables();
+  }
+
+  void load_tables() {
     for (int word = 0; word < 5; word++) dut_->cfg_route_nbr[word] = 0;
     for (int k = 0; k < kLinks; k++) {
       for (int s = 0; s < 2; s++) {
@@ -323,7 +364,29 @@ class Bench {
     return fit[rng_() % fit.size()];
   }
 
+  // A packet that the detour tables can bring to this router: nothing
+  // arrives on the failed link, set 1 mostly, and no set-1 packet that would
+  // need the failed link here, since set 1 crosses it on its first hop
+  bool queue_detour_packet(int input) {
+    if (input % kLinks == failed_port_) return false;
+    int vc = input < kLinks ? ((int)(rng_() % 100) < 80 ? 4 : 0) + (int)(rng_() % 4) : (int)(rng_() % 4);
+    int set = vc >> 2;
+    for (int tries = 0; tries < 16; tries++) {
+      int dest = pick_dest(input, set, mode_.eject_bias_pct);
+      int port = input < kLinks ? own_.port[set][dest] : own_.port[0][dest];
+      if (input < kLinks && set == 1 && port == failed_port_) continue;
+      if (port == failed_port_) continue;
+      senders_[input].queue[vc].push_back(make_packet(input, vc, dest));
+      return true;
+    }
+    return false;
+  }
+
   void queue_random_packet(int input) {
+    if (failed_port_ >= 0) {
+      queue_detour_packet(input);
+      return;
+    }
     int vc;
     if (input < kLinks) {
       vc = (int)(rng_() % kVcs);
@@ -522,6 +585,10 @@ class Bench {
     std::snprintf(buf, sizeof(buf), "output %d input %d vc %d seq %llu", o, r.input, r.in_vc,
                   (unsigned long long)r.seq);
     if (r.out != o) fail("wrong output port", buf);
+    if (failed_port_ >= 0 && o == failed_port_) fail("flit sent toward the failed link", buf);
+    if (detour_ && o < kLinks && (r.in_vc >> 2) == 1 && r.input < kLinks && h_set(f.hdr()) == 0) {
+      fail("set-1 packet back in set 0", buf);
+    }
     if (!(f == r.expect)) fail("flit or lookahead mismatch", buf);
     if (r.seq != expect_seq_[r.input][r.in_vc]) {
       fail("lost or reordered flit", buf);
@@ -892,6 +959,48 @@ class Bench {
                 held_vc, blocked_out, stream, pass_vc);
   }
 
+  // Detour tables at full load with the downstream buffers slow to drain:
+  // this router as an end of the failed link, then as the router that the
+  // detour hop reaches. Every flit must leave and every credit come back.
+  void run_detour(int cycles) {
+    detour_ = true;
+    for (int d = 0; d < kLinks; d++) {
+      for (int role = 0; role < 2; role++) {
+        int fail_socket = role == 0 ? socket_ : socket_ ^ (1 << ((d + 1) % kLinks));
+        use_detour(fail_socket, d);
+        failed_port_ = role == 0 ? d : -1;
+        mode_ = Mode();
+        mode_.traffic = true;
+        mode_.stalls = true;
+        mode_.load_pct = 100;
+        mode_.drain_pct = 35;
+        mode_.return_pct = 35;
+        mode_.eject_bias_pct = 15;
+        uint64_t in0 = flits_in_;
+        int peak0 = 0, saved[kLinks];
+        for (int o = 0; o < kLinks; o++) {
+          saved[o] = down_[o].peak_total;
+          down_[o].peak_total = 0;
+        }
+        for (int c = 0; c < cycles; c++) step();
+        for (int o = 0; o < kLinks; o++) {
+          peak0 = std::max(peak0, down_[o].peak_total);
+          down_[o].peak_total = std::max(saved[o], down_[o].peak_total);
+        }
+        char phase[80];
+        std::snprintf(phase, sizeof(phase), "detour, link %d:%d failed, %s", fail_socket, d,
+                      role == 0 ? "this router at its end" : "this router after the detour hop");
+        std::printf("  %s: %llu flits sent, peak downstream use %d flits\n", phase,
+                    (unsigned long long)(flits_in_ - in0), peak0);
+        if (peak0 < kBuf - kVcs) fail("detour load never filled a downstream buffer", phase);
+        drain(phase, 20000);
+      }
+    }
+    failed_port_ = -1;
+    detour_ = false;
+    use_tables(false);
+  }
+
   void summary() {
     std::printf("flits in %llu, flits out %llu, packets out %llu, credits returned %llu\n",
                 (unsigned long long)flits_in_, (unsigned long long)flits_out_, (unsigned long long)packets_out_,
@@ -924,6 +1033,8 @@ class Bench {
   bool forced_stall_[kLinks] = {};
   Mode mode_;
   bool directed_ = false;
+  int failed_port_ = -1;
+  bool detour_ = false;
   bool in_reset_ = false;
   int reset_cycles_seen_ = 0;
   bool fairness_phase_ = false;
@@ -968,6 +1079,9 @@ int main(int argc, char** argv) {
   bench.run_fairness(cycles / 2);
   bench.run_reset_under_traffic();
   bench.run_first_after_reset();
+
+  std::printf("detour tables of a failed link, full load\n");
+  bench.run_detour(cycles / 6);
 
   std::printf("random legal tables\n");
   bench.use_tables(true);

@@ -26,7 +26,12 @@ Target              What it covers
                     before a head leaves, credits back at the end, every VC's
                     reserve usable while the shared pool is full, a fairness
                     bound, the 2-cycle router share of the hop, reset in
-                    traffic and a transfer in the first cycle after it.
+                    traffic and a transfer in the first cycle after it,
+                    and the detour tables of a failed link at full load on
+                    mostly set-1 traffic, with the router at the failed
+                    link and after the detour hop: every buffer fills,
+                    everything drains, nothing goes back to set 0 or
+                    toward the failed link.
 ``test-link``       Two links through a PHY model with 8 to 48 cycles of
                     latency and seeded bit errors: every CRC against zlib,
                     errors on the second flit of a data packet, on idle flits
@@ -78,7 +83,58 @@ Target                        What it covers
 ``test-model-pipeline``
 ``test-harness-standin``      The harness against a transaction-level stand-in
                               bridge, to show that its checks work without RTL.
+``test-halo``,                The customer's runs, shortened, on the customer's
+``test-halo-no-push``,        seeds: halo with and without push on eight
+``test-fail-link4``,          sockets, random sharing on four sockets with link
+``test-idle-power``           2:0 failed at a bit error rate of 1e-6, and
+                              idle after a burst with the power report. Every
+                              report line reads the bridge's counters over
+                              APB, or says that its feature is not built.
+``test-fail-link8-d0`` to     A failed link in each dimension of the 8-socket
+``test-fail-link8-d2``        cube, declared by the firmware procedure of the
+                              interface specification, once under random
+                              sharing and once under all-to-all reads that
+                              fill the input buffer behind each detour hop
+                              (seen through the returned credits). The
+                              transaction bound of the specification is
+                              checked at the sockets and by the trackers'
+                              own timeout.
+``test-link-cut``             A link cut in traffic: each end with flits to
+                              deliver goes down with error 8 and raises the
+                              interrupt, and the harness stops with the link
+                              down and the stuck transactions listed. The
+                              harness run fails by design and the target
+                              checks that it failed for this reason.
+``test-reset-ports``          Whole-plane reset in mid-traffic, then in the
+                              first cycle after it a request, a consult,
+                              answers for idle snoop slots on ``s_rsp`` and
+                              both ``s_dat`` lanes, every ``m_*`` ready high
+                              and an APB read. The answers must be dropped
+                              and logged as error 5.
+``test-ber-short``            Bit errors at 1e-6 with errors forced on the
+                              second flit of data packets, every link
+                              replaying, the bridge's CRC and payload
+                              counters against the PHY model.
 ============================  ==================================================
+
+Every plane test also runs the port checker of the top (ready low and
+nothing offered while in reset) and reports a link that stops sending, with
+the error log of its instance.
+
+Runs outside ``make test``
+--------------------------
+
+=====================  =========================================================
+Target                 What it runs
+=====================  =========================================================
+``run-halo``,          The customer's four harness command lines exactly as
+``run-halo-no-push``,  written (``run-customer`` runs all four).
+``run-fail-link``,
+``run-idle-power``
+``run-ber-long``       A long run at a bit error rate of 1e-6 in which every
+                       link replays many times, with errors forced on the
+                       second flit of data packets and counted in the report.
+=====================  =========================================================
 
 Planned
 -------

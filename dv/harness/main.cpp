@@ -134,6 +134,8 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  // Line-buffered, so that a long run shows its progress in a log file
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   PlaneOptions planeOptions;
   RunOptions options = parse(argc, argv, planeOptions);
   std::string error;

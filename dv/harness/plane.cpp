@@ -627,10 +627,14 @@ bool Plane::service() {
       }
       int link = unit - 3;
       bool linkCode = code == kErrReplayLimit || code == kErrInitFail || code == kErrPhyAsleep;
-      // A link marked failed does not train, so it cannot fail its init
+      // A link marked failed does not train, so it cannot fail its init. This
+      // is counted at the end, so that the run still goes through its traffic.
       if (linkCode && link >= 0 && link < dim_ && !linkUsed(i, link)) {
-        errors_.report(cycle_, "socket %d logged error code %d for link %d, which firmware declared failed", i, code,
-                       link);
+        char text[160];
+        snprintf(text, sizeof text, "socket %d logged error code %d for link %d, which firmware declared failed", i,
+                 code, link);
+        std::printf("%s\n", text);
+        deferred_.push_back(text);
       }
       if (linkCode && link >= 0 && link < dim_ && linkUsed(i, link) && !txDown_[i][link]) {
         errors_.report(cycle_, "fatal: socket %d link %d logged error code %d while it still sends", i, link, code);
@@ -657,6 +661,7 @@ double Plane::utilization(int socket, int link) const {
 }
 
 void Plane::finalChecks() {
+  for (const std::string& text : deferred_) errors_.report(cycle_, "%s", text.c_str());
   for (auto& socket : sockets_) {
     if (!socket->quiet()) errors_.report(cycle_, "unfinished at the end: %s", socket->describeOutstanding().c_str());
   }
@@ -709,7 +714,9 @@ void Plane::reportLinks() {
   std::printf("\nLink errors since reset (bad CRC at the receiver; bridge counters: replays at the sender,\n"
               "CRC errors and payload taken at the receiver; peak: partner's input buffer, sender's view)\n");
   std::printf("  link   bad-CRC  payload  data-2nd  forced   replays  crc-err   rx-payload  peak  shared-full\n");
+  // The counters are compared only after a clean drain, when no flit moves
   bool counters = !standIn_;
+  bool compare = counters && errors_.count() == static_cast<int>(deferred_.size());
   for (int i = 0; i < config_.sockets; ++i) {
     for (int k = 0; k < dim_; ++k) {
       if (!linkUsed(i, k)) continue;
@@ -728,7 +735,7 @@ void Plane::reportLinks() {
       uint32_t rx = apb(j, false, kRegLinkCounters + 0x20 * k + 0x08, 0).data;
       std::printf("  %8u  %7u  %11u  %4d  %llu\n", replays, crc, rx, b.peakTotal,
                   (unsigned long long)b.cyclesShared);
-      if (cut_[i][k] || txDown_[i][k] || txDown_[j][k]) continue;
+      if (!compare || cut_[i][k] || txDown_[i][k] || txDown_[j][k]) continue;
       if (crc < e.corruptedUp || crc > e.corrupted) {
         errors_.report(cycle_, "link %d->%d: socket %d counts %u CRC errors, %llu flits arrived corrupted "
                        "(%llu after the first good payload flit)", i, j, j, crc,

@@ -3,6 +3,7 @@
 
 #include <functional>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "../ref/ref_model.h"
@@ -232,6 +233,7 @@ class Plane {
   std::vector<std::pair<int, int>> downPending_;
   std::vector<ResetPoke> pokes_;
   std::vector<FirstCycle> first_;
+  std::vector<std::string> deferred_;  // findings reported at the end of the run
   bool firstAfterReset_ = false;
   uint64_t allAsleepSince_ = 0;
   bool allAsleep_ = false;

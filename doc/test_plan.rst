@@ -11,7 +11,8 @@ model. Every test starts from random register state (``--x-initial unique``)
 and runs with the bound SVA checkers on. Expected values come from the
 testbench's own models, written from the specification, never from the RTL.
 
-Every target below is part of ``make test`` and takes ``SEED``. A test fails
+Every target below is part of ``make test`` and takes ``SEED``, except the
+shortened customer runs, which keep the customer's seeds. A test fails
 on any mismatch, assertion or cycle watchdog.
 
 Unit testbenches

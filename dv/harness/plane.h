@@ -117,7 +117,7 @@ struct ResetPoke {
 constexpr int kBufferFlits = 128;
 constexpr int kVcReserve = 2;
 constexpr int kSharedPool = kBufferFlits - 8 * kVcReserve;
-constexpr int kSharedFull = kSharedPool - 2;  // no room left for a data packet
+constexpr int kSharedFull = kSharedPool - 2;  // full to within one data packet
 
 struct ApbResult {
   bool done = false;

@@ -134,21 +134,25 @@ run-idle-power: $(HARNESS)
 	$(HARNESS) --sockets 8 --workload idle-after-burst --report power
 
 # A failed link in each dimension of the cube, under random sharing and
-# under all-to-all reads that fill the detour's buffers
+# under all-to-all reads that fill the detour's buffers. Both runs go even
+# when the first fails.
 TESTS += test-fail-link8-d0 test-fail-link8-d1 test-fail-link8-d2
 .PHONY: test-fail-link8-d0 test-fail-link8-d1 test-fail-link8-d2
 
 test-fail-link8-d0: $(HARNESS)
-	$(HARNESS) $(call harness_args,fail8-d0-share) --seed $(SEED)
-	$(HARNESS) $(call harness_args,fail8-d0-all) --seed $(SEED)
+	$(HARNESS) $(call harness_args,fail8-d0-share) --seed $(SEED); share=$$?; \
+	  $(HARNESS) $(call harness_args,fail8-d0-all) --seed $(SEED); all=$$?; \
+	  test $$share -eq 0 && test $$all -eq 0
 
 test-fail-link8-d1: $(HARNESS)
-	$(HARNESS) $(call harness_args,fail8-d1-share) --seed $(SEED)
-	$(HARNESS) $(call harness_args,fail8-d1-all) --seed $(SEED)
+	$(HARNESS) $(call harness_args,fail8-d1-share) --seed $(SEED); share=$$?; \
+	  $(HARNESS) $(call harness_args,fail8-d1-all) --seed $(SEED); all=$$?; \
+	  test $$share -eq 0 && test $$all -eq 0
 
 test-fail-link8-d2: $(HARNESS)
-	$(HARNESS) $(call harness_args,fail8-d2-share) --seed $(SEED)
-	$(HARNESS) $(call harness_args,fail8-d2-all) --seed $(SEED)
+	$(HARNESS) $(call harness_args,fail8-d2-share) --seed $(SEED); share=$$?; \
+	  $(HARNESS) $(call harness_args,fail8-d2-all) --seed $(SEED); all=$$?; \
+	  test $$share -eq 0 && test $$all -eq 0
 
 # A link cut in traffic is fatal: the run must stop with the link down in
 # the error log at both ends, the interrupt raised and the stuck

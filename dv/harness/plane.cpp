@@ -59,6 +59,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   shadow_.assign(config_.sockets, std::vector<std::vector<Flit>>(kLinks, std::vector<Flit>(config_.phyLatency)));
   cut_.assign(config_.sockets, std::vector<bool>(kLinks, false));
   txSeen_.assign(config_.sockets, std::vector<bool>(kLinks, false));
+  awakeBefore_.assign(config_.sockets, std::vector<bool>(kLinks, false));
   txDown_.assign(config_.sockets, std::vector<bool>(kLinks, false));
   irqLevel_.assign(config_.sockets, false);
   pokes_.resize(config_.sockets);
@@ -109,6 +110,7 @@ void Plane::reset(int cycles) {
       buffers_[i][k] = LaneBuffer();
       txSeen_[i][k] = false;
       txDown_[i][k] = false;
+      awakeBefore_[i][k] = false;
     }
     apb_[i] = ApbPort();
     irqLevel_[i] = false;
@@ -425,12 +427,15 @@ void Plane::samplePhy(int i, bool inReset) {
     PhyLane& lane = lanes_[i][k];
     bool valid = !inReset && ((t.phy_tx_valid >> k) & 1);
 
-    // A link that stops sending while its PHY is awake has gone down
+    // A link must send in every cycle after one in which its PHY was awake,
+    // so one that stops then has gone down
+    bool awakeBefore = awakeBefore_[i][k];
+    awakeBefore_[i][k] = !inReset && ((t.phy_awake >> k) & 1);
     if (!inReset) {
       bool sleeping = (t.phy_sleep >> k) & 1;
       if (valid) {
         txSeen_[i][k] = true;
-      } else if (txSeen_[i][k] && !txDown_[i][k] && ends_[i][k].awake() && !sleeping) {
+      } else if (txSeen_[i][k] && !txDown_[i][k] && awakeBefore && ends_[i][k].awake() && !sleeping) {
         txDown_[i][k] = true;
         downPending_.push_back({i, k});
         std::printf("cycle %llu: socket %d stopped sending on link %d (to socket %d)\n",

@@ -1399,8 +1399,38 @@ Unit   Enable of               Gated while
                                ``phy_wake_in``) for the hold time, and its
                                stall toward the router was high in this
                                cycle and the last
-8-15   None                    The counters read 0
+8      Push engine             ``push_idle`` and no arm, kill, push report,
+                               remote read or drop strobe for the hold time
+9-15   None                    The counters read 0
 =====  ======================  ==============================================
+
+The push engine's slots are all empty while ``push_idle`` is high, so only
+the arrivals in the table can change it. Its free-running cycle count stops
+with its clock, which is harmless because every deadline is taken from that
+count when the line is armed, with the engine clocked.
+
+Inside the units, the buffer RAMs have gates of their own, each enabled only
+in a cycle in which the RAM is written or read. The RAM sees no clock edge
+otherwise, so its read register holds, just as with its enable low.
+
+==========================  ====================  ==========================
+RAM                         Unit                  Enable
+==========================  ====================  ==========================
+Directory bank 0 to 3       ``glc_dir``           Reset sweep, D1 read or D3
+                                                  write of that bank
+Push buffer data            ``glc_rt_push``       Push kept or line read
+Router input buffer         ``glc_rtr_in``        Flit arrives or the buffer
+(one per input port)                              offers one
+Replay buffer (per link)    ``glc_link``          New flit sent or a replay
+                                                  read
+==========================  ====================  ==========================
+
+These gates sit under the unit's own gate, so they add no counter and leave
+the duty of the idle target as the Bridge interface specification defines
+it, over the enables 0 to 7. The push engine's enable (8) is counted but is
+not part of that duty. The RAM gates save the RAMs' clock power while the
+unit is clocked but its buffers are not in use, for example a router that
+forwards on one port only. The tracker entry banks are not gated separately yet.
 
 A link that is up and awake sends a flit every cycle, so its gate closes
 only in standby, and then the whole link is gated, its standby controller
@@ -1427,8 +1457,7 @@ The instance is idle once the SP, RT, HT, directory, message layer, router,
 every enabled link and the push engine have all reported idle for
 ``PM_IDLE`` cycles (128 by default). The push engine counts as idle while it
 only holds armed lines waiting for their timers, because armed pushes must
-not keep the instance awake. The push engine is not built yet, so
-``push_idle`` is tied high in ``glc_top``.
+not keep the instance awake.
 
 The standby policy is a level per link, ``pm_link_stby_allow``. It is high
 for every link while the instance is idle, and for one link once that link
@@ -1454,8 +1483,7 @@ because the links on its path wake one after another.
 
 Armed pushes are dropped with the strobe ``pm_push_drop`` when the
 instance becomes idle and when quiesce is requested, so they can neither keep
-the push engine clocked nor start traffic during a table change. The strobe
-is left open in ``glc_top`` until the push engine is built.
+the push engine clocked nor start traffic during a table change.
 
 Quiesce reaches the SP (stop ``s_req`` and ``s_snp``) and the push engine as
 ``pm_quiesce``. ``pm_quiesced`` is set once the SP, both trackers, the

@@ -236,15 +236,16 @@
 `define GLC_APB_DATA_W 32
 
 // Power manager: clock-gated units, in the order of the UNITn_EN counters.
-// Counters 8 to 15 have no enable yet and read 0.
+// Counters 9 to 15 have no enable yet and read 0.
 `define GLC_PM_UNITS 16
-`define GLC_PM_GATES 8
+`define GLC_PM_GATES 9
 `define GLC_PM_HT 0
 `define GLC_PM_RT 1
 `define GLC_PM_DIR 2
 `define GLC_PM_MSG 3
 `define GLC_PM_RTR 4
 `define GLC_PM_LINK0 5
+`define GLC_PM_PUSH 8
 `define GLC_PM_HOLD_W 9
 
 // Power manager: arrivals watched per unit
@@ -254,6 +255,7 @@
 `define GLC_PM_MSG_IN_W 12
 `define GLC_PM_RTR_IN_W 12
 `define GLC_PM_LINK_IN_W 4
+`define GLC_PM_PUSH_IN_W 5
 
 // Power manager: unit idle bits of the status register
 `define GLC_PM_IDLE_W 10

@@ -142,23 +142,36 @@ module glc_dir (
   assign dir_ht_req_ready = issue_ready;
 
   // Banks
+  // Each bank has its own clock gate, open only in a cycle that reads or
+  // writes it, so an idle bank's RAM and read register see no clock edge
   wire [BANKS*ROW_W-1:0] bank_rdata;
+  wire [BANKS-1:0] bank_clk_en;
 
   genvar bank_index;
   generate
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin : g_bank
       wire read_here = d1_valid_reg && d1_bank == bank_index;
       wire write_here = d3_valid_reg && d3_bank == bank_index;
+      wire bank_clk;
       wire [ROW_ADDR_W-1:0] row_addr = sweep_reg ? sweep_row_reg :
           write_here ? d3_set_reg[SET_W-1:BANK_W] : d1_set[SET_W-1:BANK_W];
       wire [ROW_W-1:0] row_wdata = sweep_reg ? {WAYS{INVALID_ENTRY}} : d3_row_reg;
+
+      assign bank_clk_en[bank_index] = sweep_reg || read_here || write_here;
+
+      glc_clock_gate u_gate (
+          .clk    (clk),
+          .en     (bank_clk_en[bank_index]),
+          .test_en(1'b0),
+          .gclk   (bank_clk)
+      );
 
       glc_ram_1rw #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(ROW_W)
       ) u_ram (
-          .clk(clk),
-          .ce(sweep_reg || read_here || write_here),
+          .clk(bank_clk),
+          .ce(bank_clk_en[bank_index]),
           .we(sweep_reg || write_here),
           .addr(row_addr),
           .wdata(row_wdata),

@@ -173,12 +173,23 @@ module glc_ht_lbuf (
         end
       end
 
+      // Clocked only in a cycle that writes or reads this RAM
+      wire ram_clk_en = write_here || line_here || beat_here;
+      wire ram_clk;
+
+      glc_clock_gate u_gate (
+          .clk    (clk),
+          .en     (ram_clk_en),
+          .test_en(1'b0),
+          .gclk   (ram_clk)
+      );
+
       glc_ram_1rw #(
           .DEPTH(DEPTH),
           .WIDTH(BEAT_W)
       ) u_ram (
-          .clk(clk),
-          .ce(write_here || line_here || beat_here),
+          .clk(ram_clk),
+          .ce(ram_clk_en),
           .we(write_here),
           .addr(row),
           .wdata(wdata),

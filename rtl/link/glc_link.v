@@ -487,11 +487,22 @@ module glc_link (
       !rtr_link_valid && stall_reg && stall_d1_reg;
 
   // Replay buffer
+  // Its clock runs only in a cycle that writes a new flit or reads one back
+  wire replay_clk_en = send_new || read_en;
+  wire replay_clk;
+
+  glc_clock_gate u_replay_gate (
+      .clk    (clk),
+      .en     (replay_clk_en),
+      .test_en(1'b0),
+      .gclk   (replay_clk)
+  );
+
   glc_ram_1r1w #(
       .DEPTH(`GLC_BUF_FLITS),
       .WIDTH(RFLIT_W)
   ) u_replay_ram (
-      .clk  (clk),
+      .clk  (replay_clk),
       .we   (send_new),
       .waddr(next_seq_reg[IDX_W-1:0]),
       .wdata(new_flit),

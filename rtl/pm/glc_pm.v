@@ -38,6 +38,7 @@ module glc_pm (
     input  wire [            `GLC_PM_MSG_IN_W-1:0] msg_arrive,
     input  wire [            `GLC_PM_RTR_IN_W-1:0] rtr_arrive,
     input  wire [`GLC_NLINK*`GLC_PM_LINK_IN_W-1:0] link_arrive,
+    input  wire [           `GLC_PM_PUSH_IN_W-1:0] push_arrive,
     // Outputs
     output wire [               `GLC_PM_UNITS-1:0] pm_unit_en,
     output wire [                  `GLC_NLINK-1:0] pm_link_stby_allow,
@@ -160,6 +161,8 @@ module glc_pm (
   assign arrive[`GLC_PM_DIR] = |dir_arrive;
   assign arrive[`GLC_PM_MSG] = |msg_arrive;
   assign arrive[`GLC_PM_RTR] = |rtr_arrive;
+  assign busy[`GLC_PM_PUSH] = !push_idle;
+  assign arrive[`GLC_PM_PUSH] = |push_arrive;
 
   // A link runs unless it sleeps with the router idle, or is held off
   genvar g;
@@ -176,6 +179,7 @@ module glc_pm (
   endgenerate
 
   assign unsettled[`GLC_PM_LINK0-1:0] = {`GLC_PM_LINK0{1'b0}};
+  assign unsettled[`GLC_PM_PUSH] = 1'b0;
 
   // Hold counters
   // A counter reloads while its unit is busy or has an arrival, and the

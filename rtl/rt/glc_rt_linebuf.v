@@ -113,12 +113,23 @@ module glc_rt_linebuf (
         wire [BW-1:0] wdata = line_hit ? line_wr_data[m*BW+:BW] :
             beat0_hit ? stage_data_reg[0] : stage_data_reg[1];
 
+        // Clocked only in a cycle that writes or reads this RAM
+        wire ram_clk_en = we || read_hit;
+        wire ram_clk;
+
+        glc_clock_gate u_gate (
+            .clk    (clk),
+            .en     (ram_clk_en),
+            .test_en(1'b0),
+            .gclk   (ram_clk)
+        );
+
         glc_ram_1rw #(
             .DEPTH(DEPTH),
             .WIDTH(BW)
         ) ram (
-            .clk(clk),
-            .ce(we || read_hit),
+            .clk(ram_clk),
+            .ce(ram_clk_en),
             .we(we),
             .addr(addr),
             .wdata(wdata),

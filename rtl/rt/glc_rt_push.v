@@ -198,12 +198,23 @@ module glc_rt_push (
   end
 
   // Line data
+  // The buffer's RAM is clocked only in a cycle that writes or reads it
+  wire data_clk_en = keep || rd_valid;
+  wire data_clk;
+
+  glc_clock_gate u_data_gate (
+      .clk    (clk),
+      .en     (data_clk_en),
+      .test_en(1'b0),
+      .gclk   (data_clk)
+  );
+
   glc_ram_1rw #(
       .DEPTH(P),
       .WIDTH(LW)
   ) u_data (
-      .clk(clk),
-      .ce(keep || rd_valid),
+      .clk(data_clk),
+      .ce(data_clk_en),
       .we(keep),
       .addr(keep ? victim : rd_slot),
       .wdata(push_data),

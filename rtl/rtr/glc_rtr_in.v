@@ -337,13 +337,23 @@ module glc_rtr_in #(
   // Flit buffer
   // The offered slot is read whenever there is an offer, so the read enable
   // waits for no grant. A read that loses or comes with a bypass is ignored.
+  // Its clock runs only while a flit is written or the buffer offers one
   wire [`GLC_RFLIT_W-1:0] ram_rdata;
+  wire buf_clk_en = in_valid || req_valid;
+  wire buf_clk;
+
+  glc_clock_gate u_buf_gate (
+      .clk    (clk),
+      .en     (buf_clk_en),
+      .test_en(1'b0),
+      .gclk   (buf_clk)
+  );
 
   glc_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(`GLC_RFLIT_W)
   ) u_buf (
-      .clk  (clk),
+      .clk  (buf_clk),
       .we   (in_valid),
       .waddr(slot),
       .wdata(in_flit),

@@ -51,7 +51,14 @@ module glc_pm_gate_sva (
     input [   `GLC_NLINK-1:0] rtr_link_free_valid,
     input [   `GLC_NLINK-1:0] phy_rx_valid,
     input [   `GLC_NLINK-1:0] phy_wake_in,
+    // Push engine inputs
+    input                     dir_push_arm_valid,
+    input                     ht_push_kill_valid,
+    input                     ht_push_rpt_valid,
+    input                     ev_ht_remote_read,
+    input                     pm_push_drop,
     // Unit state
+    input                     push_idle,
     input                     rt_idle,
     input                     ht_idle,
     input                     dir_idle,
@@ -68,6 +75,7 @@ module glc_pm_gate_sva (
   wire dir_en = pm_unit_en[`GLC_PM_DIR];
   wire msg_en = pm_unit_en[`GLC_PM_MSG];
   wire rtr_en = pm_unit_en[`GLC_PM_RTR];
+  wire push_en = pm_unit_en[`GLC_PM_PUSH];
 
   // Every gate is open during reset
   a_open_in_reset :
@@ -106,6 +114,11 @@ module glc_pm_gate_sva (
       (|link_rtr_valid || |link_rtr_crd_valid || |msg_rtr_inj_valid || |msg_rtr_ej_free_valid)
       |-> rtr_en);
 
+  a_push_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dir_push_arm_valid || ht_push_kill_valid || ht_push_rpt_valid || ev_ht_remote_read ||
+       pm_push_drop) |-> push_en);
+
   // Busy units
   a_ht_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !ht_idle |-> ht_en);
@@ -117,6 +130,8 @@ module glc_pm_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !msg_idle |-> msg_en);
   a_rtr_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !rtr_idle |-> rtr_en);
+  a_push_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !push_idle |-> push_en);
 
   // A link is gated only while it sleeps in standby or is held off
   genvar k;
@@ -142,3 +157,38 @@ module glc_pm_gate_sva (
 endmodule
 
 bind glc_top glc_pm_gate_sva u_pm_gate_sva (.*);
+
+// Directory banks: every read, write and sweep cycle finds its bank's clock on
+
+module glc_pm_dir_bank_sva (
+    input                      clk,
+    input                      rst_n,
+    input                      sweep_reg,
+    input                      d1_valid_reg,
+    input                      d3_valid_reg,
+    input [`GLC_DIR_SET_W-1:0] d1_set,
+    input [`GLC_DIR_SET_W-1:0] d3_set_reg,
+    input [`GLC_DIR_BANKS-1:0] bank_clk_en
+);
+
+  localparam BANK_W = $clog2(`GLC_DIR_BANKS);
+
+  a_sweep_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_reg |-> &bank_clk_en);
+
+  a_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d1_valid_reg |-> bank_clk_en[d1_set[BANK_W-1:0]]);
+
+  a_write_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d3_valid_reg |-> bank_clk_en[d3_set_reg[BANK_W-1:0]]);
+
+  // An idle bank stays off
+  a_bank_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweep_reg && !d1_valid_reg && !d3_valid_reg |-> bank_clk_en == '0);
+
+endmodule
+
+bind glc_dir glc_pm_dir_bank_sva u_pm_dir_bank_sva (.*);

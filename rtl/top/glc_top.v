@@ -119,6 +119,7 @@ module glc_top (
   wire                          dir_clk;
   wire                          msg_clk;
   wire                          rtr_clk;
+  wire                          push_clk;
   wire [                NL-1:0] link_clk;
 
   // Idle
@@ -1020,7 +1021,7 @@ module glc_top (
 
   // Push engine
   glc_push u_push (
-      .clk                (clk),
+      .clk                (push_clk),
       .rst_n              (rst_n),
       .dir_push_arm_valid (dir_push_arm_valid),
       .dir_push_arm_addr  (dir_push_arm_addr),
@@ -1167,6 +1168,13 @@ module glc_top (
   // A link also wakes on its partner's wake pin and on a flit from its PHY
   wire [NL*`GLC_PM_LINK_IN_W-1:0] link_arrive;
 
+  // The push engine's slots are empty while it is idle, so besides an arm
+  // only a report or a remote read (its delay and throttle state) and a drop
+  // change it
+  wire [`GLC_PM_PUSH_IN_W-1:0] push_arrive = {
+    dir_push_arm_valid, ht_push_kill_valid, ht_push_rpt_valid, ev_ht_remote_read, pm_push_drop
+  };
+
   // Power manager
   glc_pm u_pm (
       .clk               (clk),
@@ -1196,6 +1204,7 @@ module glc_top (
       .msg_arrive        (msg_arrive),
       .rtr_arrive        (rtr_arrive),
       .link_arrive       (link_arrive),
+      .push_arrive       (push_arrive),
       .pm_unit_en        (pm_unit_en),
       .pm_link_stby_allow(pm_link_stby_allow),
       .pm_push_drop      (pm_push_drop),
@@ -1239,6 +1248,13 @@ module glc_top (
       .en     (pm_unit_en[`GLC_PM_RTR]),
       .test_en(1'b0),
       .gclk   (rtr_clk)
+  );
+
+  glc_clock_gate u_push_gate (
+      .clk    (clk),
+      .en     (pm_unit_en[`GLC_PM_PUSH]),
+      .test_en(1'b0),
+      .gclk   (push_clk)
   );
 
   genvar gate;

@@ -23,7 +23,8 @@ module pm_miter (
     input wire [            `GLC_PM_DIR_IN_W-1:0] dir_arrive,
     input wire [            `GLC_PM_MSG_IN_W-1:0] msg_arrive,
     input wire [            `GLC_PM_RTR_IN_W-1:0] rtr_arrive,
-    input wire [`GLC_NLINK*`GLC_PM_LINK_IN_W-1:0] link_arrive
+    input wire [`GLC_NLINK*`GLC_PM_LINK_IN_W-1:0] link_arrive,
+    input wire [           `GLC_PM_PUSH_IN_W-1:0] push_arrive
 );
 
   localparam OUT_W = `GLC_PM_UNITS + `GLC_NLINK + 4 + `GLC_PM_IDLE_W;
@@ -59,6 +60,7 @@ module pm_miter (
       .msg_arrive        (msg_arrive),
       .rtr_arrive        (rtr_arrive),
       .link_arrive       (link_arrive),
+      .push_arrive       (push_arrive),
       .pm_unit_en        (out_gold[0+:`GLC_PM_UNITS]),
       .pm_link_stby_allow(out_gold[`GLC_PM_UNITS+:`GLC_NLINK]),
       .pm_push_drop      (out_gold[`GLC_PM_UNITS+`GLC_NLINK]),
@@ -96,6 +98,7 @@ module pm_miter (
       .msg_arrive        (msg_arrive),
       .rtr_arrive        (rtr_arrive),
       .link_arrive       (link_arrive),
+      .push_arrive       (push_arrive),
       .pm_unit_en        (out_mut[0+:`GLC_PM_UNITS]),
       .pm_link_stby_allow(out_mut[`GLC_PM_UNITS+:`GLC_NLINK]),
       .pm_push_drop      (out_mut[`GLC_PM_UNITS+`GLC_NLINK]),

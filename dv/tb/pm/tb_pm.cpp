@@ -27,8 +27,8 @@ static uint64_t now = 0;
 namespace {
 
 constexpr int kLinks = 3;
-constexpr int kGates = 8;
-constexpr int kHt = 0, kRt = 1, kDir = 2, kMsg = 3, kRtr = 4, kLink0 = 5;
+constexpr int kGates = 9;
+constexpr int kHt = 0, kRt = 1, kDir = 2, kMsg = 3, kRtr = 4, kLink0 = 5, kPush = 8;
 constexpr unsigned kHoldAfterReset = 511;
 
 std::mt19937_64 rng;
@@ -43,6 +43,7 @@ struct Inputs {
   bool sp = true, rt = true, ht = true, dir = true, msg = true, rtr = true, push = true;
   unsigned linkIdle = 7, standby = 0, stall = 7;
   unsigned htArrive = 0, rtArrive = 0, dirArrive = 0, msgArrive = 0, rtrArrive = 0, linkArrive = 0;
+  unsigned pushArrive = 0;
 };
 
 // State of the model
@@ -77,6 +78,7 @@ unsigned busyOf(const Inputs& in) {
   b |= (!in.dir) << kDir;
   b |= (!in.msg) << kMsg;
   b |= (!in.rtr) << kRtr;
+  b |= (!in.push) << kPush;
   for (int k = 0; k < kLinks; ++k) {
     // A sleeping link needs its clock while the router may hold a flit for it
     bool on = ((present(in) >> k) & 1) && (!((in.standby >> k) & 1) || !in.rtr);
@@ -92,6 +94,7 @@ unsigned arriveOf(const Inputs& in) {
   a |= unsigned(in.dirArrive != 0) << kDir;
   a |= unsigned(in.msgArrive != 0) << kMsg;
   a |= unsigned(in.rtrArrive != 0) << kRtr;
+  a |= unsigned(in.pushArrive != 0) << kPush;
   for (int k = 0; k < kLinks; ++k) a |= unsigned(((in.linkArrive >> (4 * k)) & 15) != 0) << (kLink0 + k);
   return a;
 }
@@ -103,7 +106,7 @@ unsigned expectedEnables(const Inputs& in) {
   for (int u = 0; u < kGates; ++u) {
     bool on = ((a >> u) & 1) || ((model.busy >> u) & 1) || model.wakeAll || model.hold[u] != 0;
     // A link gate closes only after two cycles of high stall
-    if (u >= kLink0) {
+    if (u >= kLink0 && u < kLink0 + kLinks) {
       int k = u - kLink0;
       on = on || !(((in.stall >> k) & 1) && ((model.stallPrev >> k) & 1));
     }
@@ -176,6 +179,7 @@ void drive(Vglc_pm& top, const Inputs& in) {
   top.msg_arrive = in.msgArrive;
   top.rtr_arrive = in.rtrArrive;
   top.link_arrive = in.linkArrive;
+  top.push_arrive = in.pushArrive;
 }
 
 void check(const Vglc_pm& top, const Inputs& in) {
@@ -202,7 +206,7 @@ void cycle() {
   top->eval();
   check(*top, in);
   if (!in.reset) {
-    gatedCycles += ((top->pm_unit_en & 0xff) != 0xff);
+    gatedCycles += ((top->pm_unit_en & 0x1ff) != 0x1ff);
     dropped += top->pm_push_drop;
     allowed += top->pm_link_stby_allow != 0;
     idleCycles += top->pm_inst_idle;
@@ -235,6 +239,7 @@ void randomInputs(int busyPercent, int arrivePercent) {
   in.msgArrive = arrivals(12);
   in.rtrArrive = arrivals(12);
   in.linkArrive = arrivals(12);
+  in.pushArrive = arrivals(5);
   in.write = chance(arrivePercent / 4);
   in.quiesce = chance(2) ? !in.quiesce : in.quiesce;
 }
@@ -242,7 +247,7 @@ void randomInputs(int busyPercent, int arrivePercent) {
 void quietInputs() {
   in.sp = in.rt = in.ht = in.dir = in.msg = in.rtr = in.push = true;
   in.linkIdle = 7;
-  in.htArrive = in.rtArrive = in.dirArrive = in.msgArrive = in.rtrArrive = in.linkArrive = 0;
+  in.htArrive = in.rtArrive = in.dirArrive = in.msgArrive = in.rtrArrive = in.linkArrive = in.pushArrive = 0;
   in.write = false;
 }
 

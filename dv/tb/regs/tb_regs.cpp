@@ -206,7 +206,7 @@ static void cycle(bool reset, const Pending *effect) {
   top->ev_push_dropped = dropped;
   top->ev_unit_en = unit_en;
   pm_status_at[now] = uint32_t(pm_unit_idle) | uint32_t(pm_inst_idle) << 10 |
-                      uint32_t(standby) << 12 | uint32_t(~unit_en & 0xff) << 16;
+                      uint32_t(standby) << 12 | ((uint32_t(~unit_en) << GLC_REG_PM_STATUS_GATED_SHIFT) & GLC_REG_PM_STATUS_GATED_MASK);
 
   // Error reports
   int err_vec = 0;

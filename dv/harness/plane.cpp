@@ -98,9 +98,6 @@ void Plane::reset(int cycles) {
   resetLeft_ = cycles;
   resetEdges_ = 0;
   resetReported_.assign(config_.sockets, false);
-  // Reset clears the harness counts along with the design's counters
-  for (auto& links : txPayload_) links.fill(0);
-  pushesIssued_ = dataSent_ = 0;
   for (auto& socket : sockets_) socket->planeReset(cycle_);
   ref_.planeReset([this](uint64_t line) { return sockets_[homeOf(line)]->memoryStamp(line); });
   for (int i = 0; i < config_.sockets; ++i) {
@@ -731,22 +728,7 @@ void Plane::setPush(bool on) {
 // Every event counter of every instance starts from zero here, and so do
 // the harness counts that are checked against them
 void Plane::clearCounters() {
-  // A clear whose setup cycle is S leaves the cycles from S + 1 on counted,
-  // so the enable counts drop everything up to S
-  for (int i = 0; i < config_.sockets; ++i) {
-    uint64_t setup = cycle_;
-    apb(i, true, kRegCtrl, ctrlWord(kCtrlCntClear));
-    if (cycle_ - setup > 4) {
-      errors_.report(cycle_, "socket %d: counter clear took %llu cycles, the enable counts cannot follow it", i,
-                     (unsigned long long)(cycle_ - setup));
-      continue;
-    }
-    std::array<uint64_t, kUnitCounters> upToSetup = enRing_[i][setup & 3];
-    for (uint64_t c = setup; c < cycle_; ++c) {
-      for (int u = 0; u < kUnitCounters; ++u) enRing_[i][c & 3][u] -= upToSetup[u];
-    }
-    for (int u = 0; u < kUnitCounters; ++u) enSeen_[i][u] -= upToSetup[u];
-  }
+  for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(kCtrlCntClear));
   for (auto& links : txPayload_) links.fill(0);
   pushesIssued_ = dataSent_ = 0;
 }

@@ -438,8 +438,10 @@ void Plane::samplePhy(int i, bool inReset) {
       } else if (txSeen_[i][k] && !txDown_[i][k] && awakeBefore && ends_[i][k].awake() && !sleeping) {
         txDown_[i][k] = true;
         downPending_.push_back({i, k});
-        std::printf("cycle %llu: socket %d stopped sending on link %d (to socket %d)\n",
-                    (unsigned long long)cycle_, i, k, i ^ (1 << k));
+        std::printf("cycle %llu: socket %d stopped sending on link %d (to socket %d), phy_sleep %d phy_awake %d "
+                    "phy_wake_out %d phy_wake_in %d\n",
+                    (unsigned long long)cycle_, i, k, i ^ (1 << k), sleeping, (t.phy_awake >> k) & 1,
+                    (t.phy_wake_out >> k) & 1, (t.phy_wake_in >> k) & 1);
       }
     }
     if (cut_[i][k]) {

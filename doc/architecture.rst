@@ -1188,6 +1188,19 @@ Directory pipeline
 The HT issues at most one directory operation a cycle. An operation is a
 read-modify-write of a whole set and passes four stages.
 
+The HT keeps one issue register in front of D0 and one entry picker per
+directory bank, each a round robin over the line heads that want a lookup or
+an update in that bank. When the issue register is loaded, the bank of the
+operation now in D1 is skipped, because that operation is in D2 in the next
+cycle and its bank would refuse the issue. A round robin over the remaining
+banks with a waiting head chooses the picker. A run of lines in one bank
+therefore no longer holds the issue register for a cycle out of two while
+heads in other banks wait. The skip uses only the directory's registered D1
+set, and a same-set stall still holds the issue register until the earlier
+operation has written back. Each line's operations stay in one picker, so a
+line is served in allocation order and only heads of different lines are
+reordered.
+
 ======  =====================================================================
 Stage   Work
 ======  =====================================================================

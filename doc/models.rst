@@ -152,7 +152,9 @@ of the line's head, which is demoted. Lookups are held in the issue register
 while a victim waits in the FIFO or is being placed. A demoted head's lookup is
 dropped from the issue register, and the head cannot be loaded in the cycle in
 which it is demoted. The tracker's entry picker is replaced by a free choice
-among the heads that want to issue, including no choice at all.
+among the heads that want to issue, including no choice at all. The
+per-bank pickers and the skip of the bank in D1 only narrow that choice, so
+the model covers them.
 
 A reference copy of each set is updated when an operation decides in D2. The
 model checks that the set read in D1 equals the reference when the operation

@@ -164,24 +164,73 @@ module glc_ht_sched (
     if (demoting) dir_mask[apply_front] = 1'b1;
   end
 
-  wire dir_pick_valid;
-  wire [N-1:0] dir_grant;
-  wire [IDX_W-1:0] dir_pick;
+  // One picker per directory bank (line address bits 2:1). The output register
+  // is loaded from a bank that the directory will not be writing in the next
+  // cycle, which is the bank of the operation now in D1, so that runs of lines
+  // in one bank leave room for the other banks instead of stalling the issue.
+  localparam DIR_BANKS = 4;
+
+  wire [N-1:0] dir_req = e_want_look | e_want_upd;
+  wire [DIR_BANKS-1:0] dir_bank_valid;
+  wire [DIR_BANKS*IDX_W-1:0] dir_bank_index;
+  wire [DIR_BANKS-1:0] dir_bank_take;
+
+  // Bank barred from the next issue
+  wire [DIR_BANKS-1:0] dir_bank_busy =
+      {{(DIR_BANKS - 1) {1'b0}}, dir_ht_lock_valid} << dir_ht_lock_set[1:0];
+  wire [DIR_BANKS-1:0] dir_bank_open = dir_bank_valid & ~dir_bank_busy;
+  wire [DIR_BANKS-1:0] dir_bank_grant;
+  wire dir_pick_valid = |dir_bank_open;
   wire dir_load = dir_load_ok && dir_pick_valid && !demote_dir;
 
-  glc_ht_pick #(
-      .N(N),
-      .IDX_W(IDX_W)
-  ) u_dir_pick (
-      .clk  (clk),
+  glc_arb_rr #(
+      .N(DIR_BANKS)
+  ) u_dir_bank_arb (
+      .clk(clk),
       .rst_n(rst_n),
-      .req  (e_want_look | e_want_upd),
-      .mask (dir_mask),
-      .take (dir_load),
-      .valid(dir_pick_valid),
-      .grant(dir_grant),
-      .index(dir_pick)
+      .req(dir_bank_open),
+      .advance(dir_load),
+      .grant(dir_bank_grant)
   );
+
+  assign dir_bank_take = dir_bank_grant & {DIR_BANKS{dir_load}};
+
+  genvar dir_bank;
+  generate
+    for (dir_bank = 0; dir_bank < DIR_BANKS; dir_bank = dir_bank + 1) begin : g_dir_bank
+      wire [N-1:0] bank_req;
+      wire [N-1:0] bank_grant_unused;
+      genvar entry;
+      for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
+        assign bank_req[entry] = dir_req[entry] && e_addr[entry*LADDR_W+1+:2] == dir_bank;
+      end
+
+      glc_ht_pick #(
+          .N(N),
+          .IDX_W(IDX_W)
+      ) u_dir_pick (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (bank_req),
+          .mask (dir_mask),
+          .take (dir_bank_take[dir_bank]),
+          .valid(dir_bank_valid[dir_bank]),
+          .grant(bank_grant_unused),
+          .index(dir_bank_index[dir_bank*IDX_W+:IDX_W])
+      );
+    end
+  endgenerate
+
+  reg [IDX_W-1:0] dir_pick;
+  integer pick_bank;
+  always @(*) begin
+    dir_pick = {IDX_W{1'b0}};
+    for (pick_bank = 0; pick_bank < DIR_BANKS; pick_bank = pick_bank + 1) begin
+      if (dir_bank_grant[pick_bank]) begin
+        dir_pick = dir_bank_index[pick_bank*IDX_W+:IDX_W];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

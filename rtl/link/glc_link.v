@@ -602,7 +602,7 @@ module glc_link (
   assign link_err_code = err_code_reg;
   assign link_err_addr = {`GLC_LADDR_W{1'b0}};
 
-  assign link_idle = !state_train && (unacked == {SEQ_W{1'b0}}) && (hold_count_reg == 2'd0) &&
+  assign link_idle = (unacked == {SEQ_W{1'b0}}) && (hold_count_reg == 2'd0) &&
       !replay_active_reg && !replay_pending_reg && !initack_pending_reg &&
       !replay_req_pending_reg && !rtr_link_valid && !link_rtr_valid && !rtr_link_free_valid;
 

@@ -36,3 +36,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'queue_in_rea
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'queue_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'kill_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_push.v" -match "*'kill_count'*"
+// The directory issue takes the index of each bank's picker, its grant vector is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_sched.v" -match "*'bank_grant_unused'*"

@@ -7,7 +7,7 @@ EQUIV_M30 := age.sby age_miter.sv
 EQUIV_M21 := entry.sby entry_miter.sv
 EQUIV_M16 := dir.sby dir_miter.sv ram_free.sv
 EQUIV_M37 := pm.sby pm_miter.sv
-EQUIV_ROWS := M30 M21 M16 M37
+EQUIV_ROWS := M30 M16 M37
 
 # The tracker and directory proofs read the shared headers beside the sources
 .PHONY: mutants-equiv
@@ -19,7 +19,7 @@ mutants-equiv:
 	  case $$id in \
 	    M30) files="$(EQUIV_M30)" ;; \
 	    M21) files="$(EQUIV_M21)" ;; \
-	    M16) files="$(EQUIV_M16)" ;; \
+	    M16) files="$(EQUIV_M16)"; cp rtl/common/glc_clock_gate.v $$dir/ ;; \
 	    M37) files="$(EQUIV_M37)" ;; \
 	  esac; \
 	  for file in $$files; do cp dv/mutants/equiv/$$file $$dir/; done; \

@@ -14,6 +14,7 @@ module dir_miter (
     input wire [`GLC_SOCK_W-1:0] ht_dir_req_sock,
     input wire [`GLC_SOCK_W-1:0] ht_dir_req_writer,
     input wire [`GLC_HT_IDX_W-1:0] ht_dir_req_entry,
+    input wire ht_dir_req_late,
     input wire [`GLC_DIR_WAYS-1:0] ht_dir_lock_mask,
     input wire [`GLC_DIR_CONF_W-1:0] cfg_push_thresh
 );
@@ -40,6 +41,10 @@ module dir_miter (
   wire [`GLC_NSOCK-1:0] dir_ht_rsp_vec_mut;
   wire dir_ht_rsp_cancel_gold;
   wire dir_ht_rsp_cancel_mut;
+  wire dir_ht_rsp_late_gold;
+  wire dir_ht_rsp_late_mut;
+  wire [`GLC_SOCK_W-1:0] dir_ht_rsp_sock_gold;
+  wire [`GLC_SOCK_W-1:0] dir_ht_rsp_sock_mut;
   wire dir_ht_rsp_victim_valid_gold;
   wire dir_ht_rsp_victim_valid_mut;
   wire [`GLC_LADDR_W-1:0] dir_ht_rsp_victim_addr_gold;
@@ -56,6 +61,10 @@ module dir_miter (
   wire [`GLC_SOCK_W-1:0] dir_push_arm_writer_mut;
   wire [`GLC_SOCK_W-1:0] dir_push_arm_reader_gold;
   wire [`GLC_SOCK_W-1:0] dir_push_arm_reader_mut;
+  wire dir_ht_disarm_valid_gold;
+  wire dir_ht_disarm_valid_mut;
+  wire [`GLC_LADDR_W-1:0] dir_ht_disarm_addr_gold;
+  wire [`GLC_LADDR_W-1:0] dir_ht_disarm_addr_mut;
   wire dir_idle_gold;
   wire dir_idle_mut;
 
@@ -70,6 +79,7 @@ module dir_miter (
       .ht_dir_req_sock(ht_dir_req_sock),
       .ht_dir_req_writer(ht_dir_req_writer),
       .ht_dir_req_entry(ht_dir_req_entry),
+      .ht_dir_req_late(ht_dir_req_late),
       .ht_dir_lock_mask(ht_dir_lock_mask),
       .cfg_push_thresh(cfg_push_thresh),
       .dir_ht_req_ready(dir_ht_req_ready_gold),
@@ -83,6 +93,8 @@ module dir_miter (
       .dir_ht_rsp_owned(dir_ht_rsp_owned_gold),
       .dir_ht_rsp_vec(dir_ht_rsp_vec_gold),
       .dir_ht_rsp_cancel(dir_ht_rsp_cancel_gold),
+      .dir_ht_rsp_late(dir_ht_rsp_late_gold),
+      .dir_ht_rsp_sock(dir_ht_rsp_sock_gold),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid_gold),
       .dir_ht_rsp_victim_addr(dir_ht_rsp_victim_addr_gold),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned_gold),
@@ -91,6 +103,8 @@ module dir_miter (
       .dir_push_arm_addr(dir_push_arm_addr_gold),
       .dir_push_arm_writer(dir_push_arm_writer_gold),
       .dir_push_arm_reader(dir_push_arm_reader_gold),
+      .dir_ht_disarm_valid(dir_ht_disarm_valid_gold),
+      .dir_ht_disarm_addr(dir_ht_disarm_addr_gold),
       .dir_idle(dir_idle_gold)
   );
 
@@ -105,6 +119,7 @@ module dir_miter (
       .ht_dir_req_sock(ht_dir_req_sock),
       .ht_dir_req_writer(ht_dir_req_writer),
       .ht_dir_req_entry(ht_dir_req_entry),
+      .ht_dir_req_late(ht_dir_req_late),
       .ht_dir_lock_mask(ht_dir_lock_mask),
       .cfg_push_thresh(cfg_push_thresh),
       .dir_ht_req_ready(dir_ht_req_ready_mut),
@@ -118,6 +133,8 @@ module dir_miter (
       .dir_ht_rsp_owned(dir_ht_rsp_owned_mut),
       .dir_ht_rsp_vec(dir_ht_rsp_vec_mut),
       .dir_ht_rsp_cancel(dir_ht_rsp_cancel_mut),
+      .dir_ht_rsp_late(dir_ht_rsp_late_mut),
+      .dir_ht_rsp_sock(dir_ht_rsp_sock_mut),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid_mut),
       .dir_ht_rsp_victim_addr(dir_ht_rsp_victim_addr_mut),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned_mut),
@@ -126,6 +143,8 @@ module dir_miter (
       .dir_push_arm_addr(dir_push_arm_addr_mut),
       .dir_push_arm_writer(dir_push_arm_writer_mut),
       .dir_push_arm_reader(dir_push_arm_reader_mut),
+      .dir_ht_disarm_valid(dir_ht_disarm_valid_mut),
+      .dir_ht_disarm_addr(dir_ht_disarm_addr_mut),
       .dir_idle(dir_idle_mut)
   );
 
@@ -134,6 +153,7 @@ module dir_miter (
 
   always @(posedge clk) first <= 1'b0;
 
+  // The bank gates run the wrapper's latch model on clk, and the stand-in banks ignore their clock.
   // The banks are free read data here. While the two copies hold the same
   // registers they drive their banks alike, so we let both copies read the same data.
   always @(*) begin
@@ -146,6 +166,7 @@ module dir_miter (
       assume (u_gold.d1_sock_reg == u_mut.d1_sock_reg);
       assume (u_gold.d1_writer_reg == u_mut.d1_writer_reg);
       assume (u_gold.d1_entry_reg == u_mut.d1_entry_reg);
+      assume (u_gold.d1_late_reg == u_mut.d1_late_reg);
       assume (u_gold.d2_valid_reg == u_mut.d2_valid_reg);
       assume (u_gold.d2_op_reg == u_mut.d2_op_reg);
       assume (u_gold.d2_kind_reg == u_mut.d2_kind_reg);
@@ -153,6 +174,7 @@ module dir_miter (
       assume (u_gold.d2_sock_reg == u_mut.d2_sock_reg);
       assume (u_gold.d2_writer_reg == u_mut.d2_writer_reg);
       assume (u_gold.d2_entry_reg == u_mut.d2_entry_reg);
+      assume (u_gold.d2_late_reg == u_mut.d2_late_reg);
       assume (u_gold.d2_lock_reg == u_mut.d2_lock_reg);
       assume (u_gold.d2_bank_sel_reg == u_mut.d2_bank_sel_reg);
       assume (u_gold.d3_valid_reg == u_mut.d3_valid_reg);
@@ -165,6 +187,9 @@ module dir_miter (
       assume (u_gold.d3_owned_reg == u_mut.d3_owned_reg);
       assume (u_gold.d3_vec_reg == u_mut.d3_vec_reg);
       assume (u_gold.d3_cancel_reg == u_mut.d3_cancel_reg);
+      assume (u_gold.d3_late_reg == u_mut.d3_late_reg);
+      assume (u_gold.d3_sock_reg == u_mut.d3_sock_reg);
+      assume (u_gold.d3_disarm_reg == u_mut.d3_disarm_reg);
       assume (u_gold.d3_victim_valid_reg == u_mut.d3_victim_valid_reg);
       assume (u_gold.d3_victim_addr_reg == u_mut.d3_victim_addr_reg);
       assume (u_gold.d3_victim_owned_reg == u_mut.d3_victim_owned_reg);
@@ -186,6 +211,7 @@ module dir_miter (
     assert (u_gold.d1_sock_reg == u_mut.d1_sock_reg);
     assert (u_gold.d1_writer_reg == u_mut.d1_writer_reg);
     assert (u_gold.d1_entry_reg == u_mut.d1_entry_reg);
+    assert (u_gold.d1_late_reg == u_mut.d1_late_reg);
     assert (u_gold.d2_valid_reg == u_mut.d2_valid_reg);
     assert (u_gold.d2_op_reg == u_mut.d2_op_reg);
     assert (u_gold.d2_kind_reg == u_mut.d2_kind_reg);
@@ -193,6 +219,7 @@ module dir_miter (
     assert (u_gold.d2_sock_reg == u_mut.d2_sock_reg);
     assert (u_gold.d2_writer_reg == u_mut.d2_writer_reg);
     assert (u_gold.d2_entry_reg == u_mut.d2_entry_reg);
+    assert (u_gold.d2_late_reg == u_mut.d2_late_reg);
     assert (u_gold.d2_lock_reg == u_mut.d2_lock_reg);
     assert (u_gold.d2_bank_sel_reg == u_mut.d2_bank_sel_reg);
     assert (u_gold.d3_valid_reg == u_mut.d3_valid_reg);
@@ -205,6 +232,9 @@ module dir_miter (
     assert (u_gold.d3_owned_reg == u_mut.d3_owned_reg);
     assert (u_gold.d3_vec_reg == u_mut.d3_vec_reg);
     assert (u_gold.d3_cancel_reg == u_mut.d3_cancel_reg);
+    assert (u_gold.d3_late_reg == u_mut.d3_late_reg);
+    assert (u_gold.d3_sock_reg == u_mut.d3_sock_reg);
+    assert (u_gold.d3_disarm_reg == u_mut.d3_disarm_reg);
     assert (u_gold.d3_victim_valid_reg == u_mut.d3_victim_valid_reg);
     assert (u_gold.d3_victim_addr_reg == u_mut.d3_victim_addr_reg);
     assert (u_gold.d3_victim_owned_reg == u_mut.d3_victim_owned_reg);
@@ -229,6 +259,8 @@ module dir_miter (
     assert (dir_ht_rsp_owned_gold == dir_ht_rsp_owned_mut);
     assert (dir_ht_rsp_vec_gold == dir_ht_rsp_vec_mut);
     assert (dir_ht_rsp_cancel_gold == dir_ht_rsp_cancel_mut);
+    assert (dir_ht_rsp_late_gold == dir_ht_rsp_late_mut);
+    assert (dir_ht_rsp_sock_gold == dir_ht_rsp_sock_mut);
     assert (dir_ht_rsp_victim_valid_gold == dir_ht_rsp_victim_valid_mut);
     assert (dir_ht_rsp_victim_addr_gold == dir_ht_rsp_victim_addr_mut);
     assert (dir_ht_rsp_victim_owned_gold == dir_ht_rsp_victim_owned_mut);
@@ -237,6 +269,8 @@ module dir_miter (
     assert (dir_push_arm_addr_gold == dir_push_arm_addr_mut);
     assert (dir_push_arm_writer_gold == dir_push_arm_writer_mut);
     assert (dir_push_arm_reader_gold == dir_push_arm_reader_mut);
+    assert (dir_ht_disarm_valid_gold == dir_ht_disarm_valid_mut);
+    assert (dir_ht_disarm_addr_gold == dir_ht_disarm_addr_mut);
     assert (dir_idle_gold == dir_idle_mut);
   end
 

@@ -21,19 +21,24 @@ module entry_miter (
     input wire promote_way_valid,
     input wire [`GLC_DIR_WAY_W-1:0] promote_way,
     input wire demote,
+    input wire queued_mark,
+    input wire [`GLC_SOCK_W-1:0] queued_sock,
     input wire look_issue,
     input wire upd_issue,
+    input wire [`GLC_DIR_KIND_W-1:0] upd_issue_kind,
     input wire dir_rsp,
     input wire dir_rsp_wait,
     input wire dir_rsp_hit,
     input wire [`GLC_DIR_WAY_W-1:0] dir_rsp_way,
     input wire dir_rsp_owned,
     input wire [`GLC_NSOCK-1:0] dir_rsp_vec,
+    input wire dir_rsp_cancel,
     input wire snp_sent,
     input wire [`GLC_NSOCK-1:0] snp_sent_mask,
     input wire [`GLC_NSOCK-1:0] snp_rsp_mask,
     input wire snp_rsp_data,
-    input wire push_used,
+    input wire [1:0] pushed,
+    input wire [1:0] pushed_used,
     input wire msg_data_written,
     input wire mem_data_written,
     input wire mreq_sent,
@@ -74,6 +79,8 @@ module entry_miter (
   wire [`GLC_DIR_WAY_W-1:0] way_mut;
   wire want_look_gold;
   wire want_look_mut;
+  wire push_late_gold;
+  wire push_late_mut;
   wire want_upd_gold;
   wire want_upd_mut;
   wire [`GLC_DIR_KIND_W-1:0] upd_kind_gold;
@@ -92,6 +99,8 @@ module entry_miter (
   wire want_dat_mut;
   wire dat_exclusive_gold;
   wire dat_exclusive_mut;
+  wire dat_push_gold;
+  wire dat_push_mut;
   wire want_rsp_gold;
   wire want_rsp_mut;
   wire rsp_upgrade_gold;
@@ -137,19 +146,24 @@ module entry_miter (
       .promote_way_valid(promote_way_valid),
       .promote_way(promote_way),
       .demote(demote),
+      .queued_mark(queued_mark),
+      .queued_sock(queued_sock),
       .look_issue(look_issue),
       .upd_issue(upd_issue),
+      .upd_issue_kind(upd_issue_kind),
       .dir_rsp(dir_rsp),
       .dir_rsp_wait(dir_rsp_wait),
       .dir_rsp_hit(dir_rsp_hit),
       .dir_rsp_way(dir_rsp_way),
       .dir_rsp_owned(dir_rsp_owned),
       .dir_rsp_vec(dir_rsp_vec),
+      .dir_rsp_cancel(dir_rsp_cancel),
       .snp_sent(snp_sent),
       .snp_sent_mask(snp_sent_mask),
       .snp_rsp_mask(snp_rsp_mask),
       .snp_rsp_data(snp_rsp_data),
-      .push_used(push_used),
+      .pushed(pushed),
+      .pushed_used(pushed_used),
       .msg_data_written(msg_data_written),
       .mem_data_written(mem_data_written),
       .mreq_sent(mreq_sent),
@@ -177,6 +191,7 @@ module entry_miter (
       .way_valid(way_valid_gold),
       .way(way_gold),
       .want_look(want_look_gold),
+      .push_late(push_late_gold),
       .want_upd(want_upd_gold),
       .upd_kind(upd_kind_gold),
       .want_snp(want_snp_gold),
@@ -186,6 +201,7 @@ module entry_miter (
       .mreq_op(mreq_op_gold),
       .want_dat(want_dat_gold),
       .dat_exclusive(dat_exclusive_gold),
+      .dat_push(dat_push_gold),
       .want_rsp(want_rsp_gold),
       .rsp_upgrade(rsp_upgrade_gold),
       .want_con(want_con_gold),
@@ -219,19 +235,24 @@ module entry_miter (
       .promote_way_valid(promote_way_valid),
       .promote_way(promote_way),
       .demote(demote),
+      .queued_mark(queued_mark),
+      .queued_sock(queued_sock),
       .look_issue(look_issue),
       .upd_issue(upd_issue),
+      .upd_issue_kind(upd_issue_kind),
       .dir_rsp(dir_rsp),
       .dir_rsp_wait(dir_rsp_wait),
       .dir_rsp_hit(dir_rsp_hit),
       .dir_rsp_way(dir_rsp_way),
       .dir_rsp_owned(dir_rsp_owned),
       .dir_rsp_vec(dir_rsp_vec),
+      .dir_rsp_cancel(dir_rsp_cancel),
       .snp_sent(snp_sent),
       .snp_sent_mask(snp_sent_mask),
       .snp_rsp_mask(snp_rsp_mask),
       .snp_rsp_data(snp_rsp_data),
-      .push_used(push_used),
+      .pushed(pushed),
+      .pushed_used(pushed_used),
       .msg_data_written(msg_data_written),
       .mem_data_written(mem_data_written),
       .mreq_sent(mreq_sent),
@@ -259,6 +280,7 @@ module entry_miter (
       .way_valid(way_valid_mut),
       .way(way_mut),
       .want_look(want_look_mut),
+      .push_late(push_late_mut),
       .want_upd(want_upd_mut),
       .upd_kind(upd_kind_mut),
       .want_snp(want_snp_mut),
@@ -268,6 +290,7 @@ module entry_miter (
       .mreq_op(mreq_op_mut),
       .want_dat(want_dat_mut),
       .dat_exclusive(dat_exclusive_mut),
+      .dat_push(dat_push_mut),
       .want_rsp(want_rsp_mut),
       .rsp_upgrade(rsp_upgrade_mut),
       .want_con(want_con_mut),
@@ -325,8 +348,10 @@ module entry_miter (
       assume (u_gold.con_data_reg == u_mut.con_data_reg);
       assume (u_gold.con_wait_reg == u_mut.con_wait_reg);
       assume (u_gold.ack_wait_reg == u_mut.ack_wait_reg);
-      assume (u_gold.upd_todo_reg == u_mut.upd_todo_reg);
-      assume (u_gold.upd_kind_reg == u_mut.upd_kind_reg);
+      assume (u_gold.push_late_reg == u_mut.push_late_reg);
+      assume (u_gold.upd_clear_reg == u_mut.upd_clear_reg);
+      assume (u_gold.upd_up_reg == u_mut.upd_up_reg);
+      assume (u_gold.upd_down_reg == u_mut.upd_down_reg);
       assume (u_gold.age_reg == u_mut.age_reg);
       assume (u_gold.err_done_reg == u_mut.err_done_reg);
     end
@@ -341,6 +366,7 @@ module entry_miter (
     assert (way_valid_gold == way_valid_mut);
     assert (way_gold == way_mut);
     assert (want_look_gold == want_look_mut);
+    assert (push_late_gold == push_late_mut);
     assert (want_upd_gold == want_upd_mut);
     assert (upd_kind_gold == upd_kind_mut);
     assert (want_snp_gold == want_snp_mut);
@@ -350,6 +376,7 @@ module entry_miter (
     assert (mreq_op_gold == mreq_op_mut);
     assert (want_dat_gold == want_dat_mut);
     assert (dat_exclusive_gold == dat_exclusive_mut);
+    assert (dat_push_gold == dat_push_mut);
     assert (want_rsp_gold == want_rsp_mut);
     assert (rsp_upgrade_gold == rsp_upgrade_mut);
     assert (want_con_gold == want_con_mut);

@@ -5,7 +5,8 @@
 # refuses does not build and leaves the table; a wall-clock time-out is
 # reported and is not a kill.
 set -uo pipefail
-build=${BUILD:-build}/mutants
+build_root=${BUILD:-build}
+build=$build_root/mutants
 jobs=${JOBS:-2}
 limit=${MUTANT_TIMEOUT:-900}
 table=dv/mutants/mutants.tsv
@@ -17,7 +18,7 @@ run_one() {
   local dir=$build/$id
   rm -rf "$dir"
   mkdir -p "$dir/tree"
-  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$dir/tree"
+  tar -cf - --exclude=./build --exclude="./$build_root" --exclude=./.git . | tar -xf - -C "$dir/tree"
   if [ "$(sed -n "${line}p" "$dir/tree/$file")" != "$old" ]; then
     echo "$id GONE $file:$line no longer holds the drawn text" >"$build/$id.result"
     return
@@ -41,7 +42,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build limit
+export build build_root limit
 
 # Rows of the units whose own tests pass
 grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do

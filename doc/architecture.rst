@@ -722,8 +722,9 @@ them. It counts the instance as idle once every unit has been idle for a
 register-set time, and then allows every link into standby and drops armed
 pushes. A link may also sleep alone once it has carried nothing for a longer
 time. The enables, the policy and their registers are in "Power manager"
-under "Unit interfaces" below. Clock enables per tracker bank and per SRAM
-bank are not built, so a busy tracker or directory is clocked as a whole.
+under "Unit interfaces" below. The directory banks, the buffer RAMs and the
+push engine have gates of their own. Clock enables per tracker bank are not
+built, so the entries of a busy tracker are clocked as a whole.
 
 Quiesce stops ``s_req`` and ``s_snp`` at the SP, keeps serving remote
 requests and snoops, and reports quiesced when the SP, the trackers, the

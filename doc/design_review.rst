@@ -103,8 +103,7 @@ each row, or the planned test where none runs yet.
      - high
      - Each line buffer is four banks of 64 entries, each two 64 by 256
        macros.
-     - ``test-dr11``, which fails today. Planned: a line-buffer bank-conflict
-       unit test.
+     - ``test-dr11``. Planned: a line-buffer bank-conflict unit test.
    * - DR11
      - The socket interface has one 256-bit data channel each way, which
        carries at most half a line a cycle and caps the links at 67%.
@@ -160,7 +159,7 @@ each row, or the planned test where none runs yet.
        both victim choices, whether or not its vector is empty.
      - ``test-r3``, with the lock held by a consult and by a parked memory
        read. ``test-model-pipeline`` hammers one set for the allocation race of
-       the pipeline model and fails today at some seeds. Planned: the push
+       the pipeline model. Planned: the push
        sequence, a line with an empty vector chosen as victim while it is
        pushed.
    * - R4

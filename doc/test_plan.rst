@@ -73,6 +73,17 @@ Target              What it covers
                     strobe and quiesce, under random idle, arrival and standby
                     inputs and random settings, with reset in work and
                     arrivals in the first cycle after it.
+``test-push``       Push engine against a cycle model of its slots: arming,
+                    re-arm, kill, expiry order with a full table and the
+                    request held, delay adaptation at both bounds, the
+                    throttle's charge, refund, drain and cap, quiesce and
+                    idle drops, random traffic and reset in traffic.
+``test-rt-push``    Requester tracker with its push buffer against home and
+                    socket models: keep and hit, drops against own RdOwn,
+                    Upgrade and WriteBack, a push during the own RdShared, a
+                    hit against SnpInv with ``m_dat`` stalled (DR2), the
+                    Upgrade hit (DR3), a full buffer, an ErrRsp to a read
+                    served by a push, and random push traffic.
 ``test-ht-smoke``,  Short directed bring-up benches of the home tracker, the
 ``test-rt-smoke``,  requester tracker and the socket port.
 ``test-sp-smoke``

@@ -18,10 +18,10 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
               |                               |
    +----------v----------+         +----------v----------+    +-----------+
    |  requester tracker  |         |    home tracker     |<-->| directory |
-   |  push buffer (*)    |         |                     |    +-----------+
+   |  push buffer        |         |                     |    +-----------+
    +----------+----------+         +----------+----------+<-->+-----------+
               |                               |               |push engine|
-              |                               |               |    (*)    |
+              |                               |               |           |
    +----------v-------------------------------v----------+    +-----------+
    |                     message layer                   |
    +-----------+---------------+---------------+---------+    +-----------+
@@ -30,13 +30,11 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
    |              router, 4 ports, 8 VCs each            |    +-----------+
    +-----------+---------------+---------------+---------+    +-----------+
                |               |               |              |   power   |
-         +-----v----+    +-----v----+    +-----v----+         | manager(*)|
+         +-----v----+    +-----v----+    +-----v----+         |  manager  |
          |  link 0  |    |  link 1  |    |  link 2  |         +-----------+
          +-----+----+    +-----+----+    +-----+----+
                |               |               |
              PHY 0           PHY 1           PHY 2
-
-(*) not built yet
 ```
 
 ## Features
@@ -45,7 +43,11 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
   with an owner or 8-bit presence vector per line
 - 256 home-tracker entries with per-line ordering, per-source reservation, a
   shared pool, Retry and CreditGrant
-- 256 requester-tracker entries that resolve request and snoop races
+- 256 requester-tracker entries that resolve request and snoop races, with
+  a 64-line push buffer that serves the socket's reads of pushed lines
+- Producer-consumer push: a confidence predictor in the directory entry, a
+  push engine with 32 armed lines, per-consumer delays of 64 to 4,096 cycles
+  and a throttle, and used and unread reports back to the home
 - A socket port with four channel types each way and two 256-bit data lanes
 - A message layer with one virtual channel per message class and three lanes
   to the router
@@ -53,11 +55,12 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
   128-flit input buffers, lookahead routing and fused age-first allocation,
   with e-cube routing and a detour route set for a failed link
 - Three 384-bit links with CRC-32, sequence numbers, go-back-N replay from a
-  128-flit buffer, piggybacked credits, retrain and link-down reporting
+  128-flit buffer, piggybacked credits, retrain and link-down reporting, and
+  standby with wake on demand
+- A power manager with idle detection, clock gates per unit and per SRAM
+  bank, the standby policy and quiesce
 - APB4 registers for route tables, timers, predictor settings, error logs and
   counters, with an interrupt
-- Producer-consumer push, clock gating and link standby are planned (see
-  Known issues)
 
 ## Build and test
 
@@ -69,6 +72,7 @@ make elab          # design lint of the whole design for latches, loops and driv
 make mutants       # the drawn one-line faults of the units whose tests pass
 make model         # protocol models, outside CI
 make synth         # full-size synthesis at the slow corner, outside CI
+make run-customer  # the four harness lines below exactly as written, outside CI
 ```
 
 The tests are listed in `doc/test_plan.rst`, the mutant table in
@@ -100,18 +104,18 @@ is marked so.
 |---|---|---|---|
 | Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured |
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
-| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.5% to 86.6% at seeds 7 and 3, with 0.216 to 0.217 completed reads a cycle per direction and no Retry or CreditGrant flits |
-| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 70.6% at seeds 7 and 3, with 0.176 to 0.177 completed reads a cycle per direction and no Retry or CreditGrant flits, missed |
-| Halo neighbor reads that hit the push buffer | at least 70% | none | push not built |
-| Halo read latency against `--no-push` | at least 40% lower | none | push not built |
-| Halo link flits per step against `--no-push` | no rise | none | push not built |
-| Random-share unread pushes | below 2% of remote reads | none | push not built |
-| Random-share link flits against `--no-push` | within 3% | none | push not built |
-| Time from last transaction to all links in standby | 1,000 cycles or fewer | none | standby not built |
-| Clock-enable duty when idle | below 5% | none | clock gating not built |
-| One-line RTL faults (30 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 24 killed, 3 proved equivalent, 1 waived, 2 out of the table because the design lint refuses them |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.5% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits |
+| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 84.9% to 85.3% at seed 7, 0.211 completed reads a cycle per direction, no Retry or CreditGrant flits, missed by 0.1 point |
+| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured at 200 steps (92.5% at 40 steps, information) |
+| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured at 200 steps (88.9% lower at 40 steps, information) |
+| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured at 200 steps (964.8 against 1,142.4 flits a step at 40 steps, information) |
+| Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.33%, and 0.00% with the failed link, met (measured before the power and link branches were merged, not run again) |
+| Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | -1.59%, and -0.08% with the failed link, met (same run) |
+| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 476 cycles on eight sockets, met (measured on the power manager's branch before push was merged); `make test-idle-power-short` checks it in every CI run |
+| Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
+| One-line RTL faults (46 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | MUTANTS |
 | Line and branch coverage | 90% | none | not run yet |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -217 ps worst, -20.2 ns total, missed; the synthesis estimate of the routed result is 0 ps |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -347 ps worst, -63.2 ns total, missed; the synthesis estimate of the routed result is +9 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
 
 Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
@@ -125,41 +129,63 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 
 ## Known issues
 
-- The push buffer, the push engine, clock gating and link standby are not
-  built. The power manager has only its quiesce part. Standby and the AWAKE
-  answer are reserved in the link encoding, the requester tracker sends the
-  push flags of SnpRsp as zero, and the directory's push-arm output is left
-  unconnected. The push, standby and idle figures above cannot be measured.
-- `test-dr2` and `test-dr3` fail because their push sequences need the push
-  engine (listed in `dv/known_failures.txt`).
-- Throughput on eight sockets: all-to-all one-hop reads keep each link
-  direction 70.6% busy against the 85% target (`make test-dr11-8`, listed
-  in `dv/known_failures.txt`). The links, the router and the message layer
-  have almost nothing queued. The limit is the directory: the home tracker
-  offers one operation at a time, and the directory refuses an operation
-  whose bank it writes back in the cycle in which the operation would read.
-  The workload brings runs of lines in one bank, so the directory takes one
-  lookup every other cycle, about 0.53 a cycle against the 0.64 needed, and
-  about 85 home tracker entries wait for their lookup. Four sockets need
-  0.43 lookups a cycle and meet the target.
-- Timing at full size (`make synth`): the worst path, -217 ps before
-  layout, runs inside the router from the credit register of an ejection
-  lane through the space test and both allocation stages. About 640 ps of
-  it are the unbuffered fan-out of that register. The path from a link's
-  receive register through the CRC check into the router's allocation no
-  longer appears among the worst endpoints, because the router now offers
-  an arriving flit only when no queued VC can go. Alone, `glc_rtr` misses
-  by -114 ps on the same kind of path (estimate +122 ps), and `glc_sp`
-  passes with +1.7 ps (see `syn/README.rst`).
+- Clock gating per tracker bank is not built. The home and requester
+  trackers' entries are gated only with their unit, while the directory
+  banks, line-buffer and push-buffer RAMs, router input buffers, replay
+  buffers and the push engine have their own gates. `UNIT9_EN` to
+  `UNIT15_EN` have no enable assigned and read 0.
+- Throughput on eight sockets: all-to-all one-hop reads keep the link
+  directions 84.9% to 85.3% busy at seed 7, so the lowest directions miss
+  the 85% target by 0.1 point (`make test-dr11-8`, listed in
+  `dv/known_failures.txt`). Picking the directory issue per bank took the
+  figure from 70.6%. The rest is thought to be same-set stalls at the
+  directory, which was not measured.
+- Timing at full size (`make synth`): -347 ps worst and -63.2 ns total
+  before layout. The 20 worst end points are the push engine's delay
+  registers, on a path from the delay-bound registers through the clamp of
+  the stored delay, the step add and a second clamp. Registering the clamped
+  delays would split it. `glc_rtr` alone missed by -114 ps and `glc_ht` met
+  with +54 ps in runs before the merge (`syn/README.rst`), and the directory
+  issue pick of the home tracker was changed after them without a new unit
+  run.
+- The halo push figures were not measured with the customer's 200 steps,
+  because each of the two runs takes about 500,000 cycles on eight sockets
+  and did not finish in the time available. The same command with 40 steps,
+  run by hand before the merge, gave 92.5% push-buffer hits, 88.9% lower
+  read latency and 964.8 against 1,142.4 link flits a step. These are
+  information, not the target.
+- The random-share push runs issue few pushes (2 in the measured run), so
+  the unread-push figure says little about the throttle. `test-dr12` arms a
+  push on every ownership grant and checks the throttle bound.
+- `test-fail-link8-d2` fails at seed 7: with link 3:2 failed under random
+  sharing on eight sockets, `HT_REMOTE_READ` sums to 600 while the homes sent
+  623 DataS. The cause is not found.
+- The design lint (`make elab`) prints 21 warnings (SV-258) per size about
+  registers whose clock passes through the clock-gate wrapper, which the lint
+  reads as a black box. The gated clocks come only from the wrapper.
+- Mutant M21 (a reset value in the home tracker entry) is waived with its
+  reason in `dv/mutants/waivers.tsv`; its unit-level proof fails on an input
+  that the tracker never drives. M02 and M23 left the table because their
+  lines were rewritten.
+- The first read after the plane has gone idle waits for every link on its
+  path to wake in turn, 860 cycles for three hops in `make run-idle-power`.
+- The transaction bounds of the specification's "Failed link" section
+  (20,000 cycles, 60,000 with a failed link) are the harness's bounds, not
+  derived figures.
 - Layout (`make pnr`), line and branch coverage, formal proofs, the
   gate-level run and the equivalence check of the routed netlist are not set
   up yet. Only the floorplan step of the layout flow was tried.
 - `glc_top.v` and `glc_ht.v` are longer than 600 lines, almost all of it
   port lists, declarations and connections.
 - The message-level protocol model needs about 250 s of its five-minute
-  budget on an idle machine and checks one line per run (`make model`).
+  budget on an idle machine and checks one line per run (`make model`). Its
+  last run, on a loaded machine, was cut off at the limit, which counts as a
+  failure.
 - An earlier version of the home tracker lost coherence under the
-  set-thrash stress (`test-model-pipeline` at seeds 2, 3, 5 and 8). The
-  current version passes seeds 1 to 20 of that stress, but the cause of the
-  earlier failure was not isolated.
+  set-thrash stress (`test-model-pipeline` at seeds 2, 3, 5 and 8). A
+  back-invalidation placed in front of a head that had not looked up could
+  still let that head load into the directory issue register in the same
+  cycle, and it then issued while the back-invalidation ran. The current
+  design holds lookups while a victim is placed and masks the demoted head,
+  so it cannot reach that case; `test-model-pipeline` keeps the stress.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.

@@ -303,13 +303,12 @@ runs ``test-push-halo-short`` and ``test-push-share-short`` instead.
 =============================================  ============  ===========================  =========================
 Figure                                         Target        Make target                  Result
 =============================================  ============  ===========================  =========================
-Halo neighbor reads that hit the push buffer   at least 70%  ``test-push-halo``           not measured at 200 steps
-(``PUSH_USED`` over halo reads)                                                           (92.5% at 40 steps)
-Mean latency of those reads against            at least 40%  ``test-push-halo``           not measured at 200 steps
-``--no-push``                                  lower                                      (88.9% lower at 40 steps)
-Link flits per step against ``--no-push``      no rise       ``test-push-halo``           not measured at 200 steps
-                                                                                          (964.8 against 1,142.4 at
-                                                                                          40 steps)
+Halo neighbor reads that hit the push buffer   at least 70%  ``test-push-halo``           98.5%, met
+(``PUSH_USED`` over halo reads)
+Mean latency of those reads against            at least 40%  ``test-push-halo``           95.2% lower (11.1 against
+``--no-push``                                  lower                                      232.8 cycles), met
+Link flits per step against ``--no-push``      no rise       ``test-push-halo``           961.0 against 1,150.1,
+                                                                                          met
 Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.33%, and 0.00% with the
 reads                                                        ``test-push-share-failed``   failed link, met
 Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,         -1.59%, and -0.08% with
@@ -324,13 +323,10 @@ random-share --seed 3``, and ``test-push-share-failed`` adds ``--fail-link
 The random-share results were measured with both make targets. On
 random-share the predictor rarely reaches the threshold, so only 2 pushes
 were issued with push on (599 remote reads), and the run says little about
-the throttle, which ``test-dr12`` covers. ``test-push-halo`` needs about
-500,000 cycles per run on 8 sockets and did not finish in the time
-available, so its three figures are not measured yet. The figures in
-brackets come from the same two commands with ``--steps 40`` run by hand
-(192 halo lines of this half, 7,680 neighbor reads in each run, 7,104 of
-them served by the push buffer, mean latency 21.8 against 196.6 cycles).
-They are information, not the target.
+the throttle, which ``test-dr12`` covers. The two runs of
+``test-push-halo`` were started side by side by hand on the merged design
+(552,141 cycles with push, 817,939 without); 37,824 of the 38,400 neighbor
+reads were served by the push buffer.
 
 ``test-push-halo-overflow`` (48 halo lines of this half per home over two
 neighbors, 20 steps) served 2,367 of 3,840 neighbor reads from the push

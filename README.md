@@ -106,9 +106,9 @@ is marked so.
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.5% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits |
 | Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 84.9% to 85.3% at seed 7, 0.211 completed reads a cycle per direction, no Retry or CreditGrant flits, missed by 0.1 point |
-| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured at 200 steps (92.5% at 40 steps, information) |
-| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured at 200 steps (88.9% lower at 40 steps, information) |
-| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured at 200 steps (964.8 against 1,142.4 flits a step at 40 steps, information) |
+| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met |
+| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 95.2% lower (11.1 against 232.8 cycles), met |
+| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step, met |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.33%, and 0.00% with the failed link, met (measured before the power and link branches were merged, not run again) |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | -1.59%, and -0.08% with the failed link, met (same run) |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 476 cycles on eight sockets, met (measured on the power manager's branch before push was merged); `make test-idle-power-short` checks it in every CI run |
@@ -148,12 +148,9 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   with +54 ps in runs before the merge (`syn/README.rst`), and the directory
   issue pick of the home tracker was changed after them without a new unit
   run.
-- The halo push figures were not measured with the customer's 200 steps,
-  because each of the two runs takes about 500,000 cycles on eight sockets
-  and did not finish in the time available. The same command with 40 steps,
-  run by hand before the merge, gave 92.5% push-buffer hits, 88.9% lower
-  read latency and 964.8 against 1,142.4 link flits a step. These are
-  information, not the target.
+- The halo figures come from the two runs of `make test-push-halo`, started
+  side by side by hand (552,141 cycles with push and 817,939 without). Each
+  takes tens of minutes, so `make test` carries `test-push-halo-short`.
 - The random-share push runs issue few pushes (2 in the measured run), so
   the unread-push figure says little about the throttle. `test-dr12` arms a
   push on every ownership grant and checks the throttle bound.

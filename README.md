@@ -113,7 +113,7 @@ is marked so.
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | -1.59%, and -0.08% with the failed link, met (same run) |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 476 cycles on eight sockets, met (measured on the power manager's branch before push was merged); `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults (46 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | MUTANTS |
+| One-line RTL faults (46 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 37 killed, 3 proved equivalent, 2 waived, 4 out of the table (2 lines rewritten, 2 refused by the design lint) |
 | Line and branch coverage | 90% | none | not run yet |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -347 ps worst, -63.2 ns total, missed; the synthesis estimate of the routed result is +9 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
@@ -186,3 +186,7 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   design holds lookups while a victim is placed and masks the demoted head,
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
+- A clean `bash .ci/run` took about 40 minutes on 8 cores on a machine that
+  also ran other jobs, over the half hour aimed at. The longest tests are
+  `test-dr11-8` and the eight-socket failed-link and halo runs, and the
+  mutants rebuild the harness for each harness-tested row.

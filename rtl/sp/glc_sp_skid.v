@@ -1,4 +1,5 @@
-// Two-entry skid register with a registered ready
+// Two-entry skid register with a registered ready: the input stage without
+// its second entry given out
 module glc_sp_skid #(
     parameter WIDTH = 8
 ) (
@@ -12,61 +13,19 @@ module glc_sp_skid #(
     output wire [WIDTH-1:0] out_data
 );
 
-  reg              head_valid_reg;
-  reg              head_valid_next;
-  reg  [WIDTH-1:0] head_data_reg;
-  reg  [WIDTH-1:0] head_data_next;
-  reg              spare_valid_reg;
-  reg              spare_valid_next;
-  reg  [WIDTH-1:0] spare_data_reg;
-  reg  [WIDTH-1:0] spare_data_next;
-  reg              ready_reg;
-
-  wire             in_fire;
-  wire             out_fire;
-
-  assign in_fire   = in_valid && ready_reg;
-  assign out_fire  = head_valid_reg && out_ready;
-  assign in_ready  = ready_reg;
-  assign out_valid = head_valid_reg;
-  assign out_data  = head_data_reg;
-
-  always @(*) begin
-    head_valid_next  = head_valid_reg;
-    head_data_next   = head_data_reg;
-    spare_valid_next = spare_valid_reg;
-    spare_data_next  = spare_data_reg;
-
-    if (!head_valid_reg || out_fire) begin
-      if (spare_valid_reg) begin
-        head_valid_next  = 1'b1;
-        head_data_next   = spare_data_reg;
-        spare_valid_next = 1'b0;
-      end else begin
-        head_valid_next = in_fire;
-        head_data_next  = in_data;
-      end
-    end else if (in_fire) begin
-      spare_valid_next = 1'b1;
-      spare_data_next  = in_data;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid_reg  <= 1'b0;
-      spare_valid_reg <= 1'b0;
-      ready_reg       <= 1'b0;
-    end else begin
-      head_valid_reg  <= head_valid_next;
-      spare_valid_reg <= spare_valid_next;
-      ready_reg       <= !spare_valid_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    head_data_reg  <= head_data_next;
-    spare_data_reg <= spare_data_next;
-  end
+  glc_sp_stage #(
+      .WIDTH(WIDTH)
+  ) u_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_ready   (in_ready),
+      .in_data    (in_data),
+      .out_valid  (out_valid),
+      .out_ready  (out_ready),
+      .out_data   (out_data),
+      .spare_valid(),
+      .spare_data ()
+  );
 
 endmodule

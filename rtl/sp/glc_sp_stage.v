@@ -1,5 +1,5 @@
 // Two-entry input register with a registered ready, both entries visible
-// Like the skid register, but the entry behind the head is also given out,
+// The entry behind the head is given out too,
 // so that line compares can cover every message the stage has taken.
 module glc_sp_stage #(
     parameter WIDTH = 8

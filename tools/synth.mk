@@ -3,7 +3,7 @@
 PYTHON ?= python3
 SYN_BUILD := $(BUILD)/syn
 SYN_SDC := syn/constraints.sdc
-SYN_UNITS := sp rt ht dir msg rtr link regs pm
+SYN_UNITS := sp rt ht dir push msg rtr link regs pm
 
 # full or pnr
 SYN_SIZE ?= full

@@ -465,9 +465,9 @@ inside the 360 MHz cycle at full size. Since delays stay below 8,192 cycles,
 the compare never matches early. Every input except ``push_ht_req_ready``
 leaves a register of its source unit (the directory's D3 register, the HT's
 kill and report registers, the register block), so the longest path, from
-the delay bounds through the clamp, the 8-to-1 delay pick and the 13-bit
-add into a deadline, starts at a flop. A slot armed in cycle ``t`` with delay ``d``
-falls due at the end of cycle ``t + d``.
+the engine's copy of the delay bounds through the clamp, the 8-to-1 delay
+pick and the 13-bit add into a deadline, starts at a flop. A slot armed in
+cycle ``t`` with delay ``d`` falls due at the end of cycle ``t + d``.
 
 Due slots wait for the issue register, which holds one push toward the HT. In
 a cycle in which that register is empty or handing its push over, it loads
@@ -497,14 +497,27 @@ are reported one a cycle from the cycle after the drop. ``push_idle`` is high
 when no slot is valid and no drop is left to report.
 
 Each consumer socket has its own delay register, which reads as its value
-clamped to ``cfg_push_delay_min`` and ``cfg_push_delay_max`` (the minimum
-wins if the bounds cross). It resets to zero, so it reads as the minimum
-until the first report, and a change of the bounds applies at once. An
-UNUSED or DROPPED report sets the consumer's delay to the clamp of the read
-value plus ``cfg_push_delay_step``, and a LATE report to the clamp of the
-read value minus the step (zero if the step is larger). A report changes the
-delay from the next cycle, and an arm request reads the delay as it stands
-at the start of its cycle. A delay that reads as zero acts as one cycle.
+clamped to the engine's copies of ``cfg_push_delay_min`` and
+``cfg_push_delay_max`` (the minimum wins if the bounds cross). The register
+keeps its own value, so a delay cut by a lower maximum comes back when the
+maximum is raised again. It resets to zero, so it reads as the minimum until
+the first report. An UNUSED or DROPPED report sets the consumer's delay to
+the clamp of the read value plus the copied ``cfg_push_delay_step``, and a
+LATE report to the clamp of the read value minus the step (zero if the step
+is larger). A report changes the delay from the next cycle, and an arm
+request reads the delay as it stands at the start of its cycle. A delay that
+reads as zero acts as one cycle.
+
+The engine copies the two bounds and the step into registers of its own
+every cycle, so it works with the values that ``cfg_push_delay_*`` had in
+the previous cycle. A new bound or step therefore takes effect one cycle
+after it reaches the engine's inputs, and an arm request or a report in
+that first cycle still sees the old one. With the copies the engine also
+registers the points at which the step saturates (the maximum less the
+step, and the minimum plus the step), so the step add and the compare that
+picks its clamp run side by side. For example, with bounds of 64 and 400
+and a step of 100, an UNUSED report against a delay of 350 finds 350 above
+300 and writes 400 without waiting for the sum.
 
 The throttle bucket is 9 bits wide. An ISSUED report adds one, and a USED
 report and a drain each take one. The charge is applied first, so a charge

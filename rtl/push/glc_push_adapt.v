@@ -1,8 +1,10 @@
 // Push delay per consumer and the unread-push throttle.
-// Each consumer's delay register is clamped to the configured bounds when it
-// is read, so a reset value of zero reads as the minimum and a change of the
-// bounds applies at once. The bucket is charged by ISSUED reports, refunded
-// by USED reports and drained once every cfg_throttle_leak remote reads.
+// The delay bounds and step are copied into registers here, together with
+// the thresholds at which the step add saturates, so the add runs beside
+// the compare that decides its clamp. Each consumer's stored delay reads as
+// its value clamped to the copied bounds. The bucket is charged by ISSUED
+// reports, refunded by USED reports and drained once every
+// cfg_throttle_leak remote reads.
 
 `include "glc_defines.vh"
 
@@ -36,31 +38,42 @@ module glc_push_adapt (
   reg [BW-1:0] bucket_reg;
   reg [7:0] leak_count_reg;
 
-  // The maximum is applied first, so the minimum wins when the bounds cross
-  function [DW-1:0] clamp;
-    input [DW:0] value;
-    input [DW-1:0] low;
-    input [DW-1:0] high;
-    reg [DW-1:0] below_high;
-    begin
-      below_high = (value > {1'b0, high}) ? high : value[DW-1:0];
-      clamp = (below_high < low) ? low : below_high;
-    end
-  endfunction
+  // Bounds, step and saturation thresholds, one cycle behind the registers
+  reg [DW-1:0] bound_min_reg;
+  reg [DW-1:0] bound_max_reg;
+  reg [DW-1:0] step_reg;
+  reg crossed_reg;
+  reg up_over_always_reg;
+  reg [DW-1:0] up_limit_reg;
+  reg [DW:0] down_limit_reg;
 
-  // Delays as read, within the bounds
-  wire [NSOCK*DW-1:0] delay_eff;
+  // These follow the register block every cycle and need no reset
+  always @(posedge clk) begin
+    bound_min_reg <= cfg_push_delay_min;
+    bound_max_reg <= cfg_push_delay_max;
+    step_reg <= cfg_push_delay_step;
+    crossed_reg <= cfg_push_delay_min > cfg_push_delay_max;
+    up_over_always_reg <= cfg_push_delay_step > cfg_push_delay_max;
+    up_limit_reg <= cfg_push_delay_max - cfg_push_delay_step;
+    down_limit_reg <= {1'b0, cfg_push_delay_min} + {1'b0, cfg_push_delay_step};
+  end
+
+  // Delays as read. The maximum is applied first, so the minimum wins when
+  // the bounds cross.
+  wire [NSOCK*DW-1:0] delay_read;
   genvar c;
   generate
-    for (c = 0; c < NSOCK; c = c + 1) begin : g_eff
-      assign delay_eff[c*DW+:DW] = clamp(
-          {1'b0, delay_reg[c*DW+:DW]}, cfg_push_delay_min, cfg_push_delay_max
-      );
+    for (c = 0; c < NSOCK; c = c + 1) begin : g_read
+      wire [DW-1:0] stored = delay_reg[c*DW+:DW];
+      wire over = stored > bound_max_reg;
+      wire under = stored < bound_min_reg;
+      wire to_min = over ? crossed_reg : under;
+      assign delay_read[c*DW+:DW] = to_min ? bound_min_reg : over ? bound_max_reg : stored;
     end
   endgenerate
 
   // A zero delay would be missed by the deadline compare, so it acts as one
-  wire [DW-1:0] reader_delay = delay_eff[arm_reader*DW+:DW];
+  wire [DW-1:0] reader_delay = delay_read[arm_reader*DW+:DW];
   assign arm_delay = (reader_delay == {DW{1'b0}}) ? {{(DW - 1) {1'b0}}, 1'b1} : reader_delay;
 
   // Report decode
@@ -70,13 +83,22 @@ module glc_push_adapt (
   wire charge = rpt_valid && (rpt_kind == `GLC_PUSH_RPT_ISSUED);
   wire refund = rpt_valid && (rpt_kind == `GLC_PUSH_RPT_USED);
 
-  wire [DW-1:0] rpt_delay = delay_eff[rpt_reader*DW+:DW];
-  wire [DW:0] delay_up = {1'b0, rpt_delay} + {1'b0, cfg_push_delay_step};
-  wire [DW:0] delay_down = (rpt_delay > cfg_push_delay_step) ?
-      {1'b0, rpt_delay - cfg_push_delay_step} : {(DW + 1) {1'b0}};
-  wire [DW-1:0] delay_new = clamp(
-      rpt_longer ? delay_up : delay_down, cfg_push_delay_min, cfg_push_delay_max
-  );
+  // Step add and subtract, each beside the compare that decides its clamp.
+  // The delay as read is already inside the copied bounds, so a longer delay
+  // can only pass the maximum and a shorter one only drop below the minimum.
+  // Crossed bounds read as the minimum and keep it.
+  wire [DW-1:0] rpt_delay = delay_read[rpt_reader*DW+:DW];
+  wire [DW-1:0] delay_up = rpt_delay + step_reg;
+  wire [DW-1:0] delay_down = rpt_delay - step_reg;
+
+  wire up_over = up_over_always_reg || (rpt_delay > up_limit_reg);
+  wire [DW-1:0] up_bound = crossed_reg ? bound_min_reg : bound_max_reg;
+  wire [DW-1:0] up_clamped = up_over ? up_bound : delay_up;
+
+  wire down_under = crossed_reg || ({1'b0, rpt_delay} < down_limit_reg);
+  wire [DW-1:0] down_clamped = down_under ? bound_min_reg : delay_down;
+
+  wire [DW-1:0] delay_new = rpt_longer ? up_clamped : down_clamped;
 
   always @(posedge clk) begin
     if (!rst_n) begin

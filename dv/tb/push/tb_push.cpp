@@ -65,17 +65,23 @@ struct Model {
   uint64_t issue_addr = 0;
   int issue_writer = 0, issue_reader = 0;
   int delay[kSockets] = {};
+  // The engine's copy of the delay bounds and step, one cycle behind
+  Config bounds;
   int bucket = 0, leak_count = 0, pending = 0;
   uint64_t cycle = 0;
 
   // Coverage of the interesting events
   uint64_t arms = 0, rearms = 0, kills = 0, full = 0, blocked = 0, issued = 0, mass = 0, late_pick = 0;
 
-  void reset() { *this = Model(); }
+  // Reset loads the bounds that were driven during it
+  void reset(const Config& cfg) {
+    *this = Model();
+    bounds = cfg;
+  }
 
   // Maximum first, so the minimum wins when the bounds cross
   static int clamp(int v, int lo, int hi) { return std::max(std::min(v, hi), lo); }
-  int read_delay(int c, const Config& cfg) const { return clamp(delay[c], cfg.delay_min, cfg.delay_max); }
+  int read_delay(int c) const { return clamp(delay[c], bounds.delay_min, bounds.delay_max); }
 
   Outputs outputs(const Inputs& in) const {
     Outputs o;
@@ -120,7 +126,7 @@ struct Model {
       int h = holder(in.kill_addr);
       if (h >= 0 && !issuing(h) && h != rearm) kill = h;
     }
-    int d = read_delay(in.arm_reader, cfg);
+    int d = read_delay(in.arm_reader);
     if (d == 0) d = 1;
 
     // Oldest due slot
@@ -186,10 +192,11 @@ struct Model {
 
     // Delay adaptation
     if (in.rpt && (in.rpt_kind == kUnused || in.rpt_kind == kDropped || in.rpt_kind == kLate)) {
-      int r = read_delay(in.rpt_reader, cfg);
-      int v = in.rpt_kind == kLate ? std::max(r - cfg.delay_step, 0) : r + cfg.delay_step;
-      delay[in.rpt_reader] = clamp(v, cfg.delay_min, cfg.delay_max);
+      int r = read_delay(in.rpt_reader);
+      int v = in.rpt_kind == kLate ? std::max(r - bounds.delay_step, 0) : r + bounds.delay_step;
+      delay[in.rpt_reader] = clamp(v, bounds.delay_min, bounds.delay_max);
     }
+    bounds = cfg;
 
     // Throttle
     bool drain = false;
@@ -316,7 +323,7 @@ struct Bench {
       cycle++;
     }
     dut->rst_n = 1;
-    model.reset();
+    model.reset(cfg);
   }
 
   void idle(int n, bool ready = true) {
@@ -438,12 +445,12 @@ void directed(Bench& b) {
 
   // Same-cycle expiries go by slot number
   b.phase = "same-cycle order";
-  b.reset();
   b.cfg.delay_min = 100;
   b.cfg.delay_max = 100;
-  b.tick(b.arm(0x50, 0, 1));
+  b.reset();
   b.cfg.delay_min = 99;
   b.cfg.delay_max = 99;
+  b.tick(b.arm(0x50, 0, 1));
   b.tick(b.arm(0x51, 0, 1));
   b.cfg = Config();
   b.idle(130);
@@ -451,10 +458,10 @@ void directed(Bench& b) {
 
   // Delay adaptation at its bounds
   b.phase = "delay bounds";
-  b.reset();
   b.cfg.delay_min = 64;
   b.cfg.delay_max = 400;
   b.cfg.delay_step = 100;
+  b.reset();
   for (int i = 0; i < 3; i++) b.tick(b.report(kUnused, 6));
   b.idle(2);
   b.expect(b.time_to_offer(0x600, 6) == 364 + 2, "three unused reports: 64 + 300");
@@ -469,11 +476,50 @@ void directed(Bench& b) {
   b.tick(b.report(kUsed, 6));
   b.idle(2);
   b.expect(b.time_to_offer(0x604, 6) == 64 + 2, "cancelled and used leave the delay");
-  // Lowering the maximum applies at once
+  // A new maximum applies from the cycle after it is written, and the
+  // stored delay comes back when the maximum rises again
+  b.cfg.delay_step = 64;
+  b.idle(1);
   for (int i = 0; i < 5; i++) b.tick(b.report(kUnused, 2));
-  b.cfg.delay_max = 150;
   b.idle(2);
-  b.expect(b.time_to_offer(0x605, 2) == 150 + 2, "a lower maximum clamps at once");
+  b.cfg.delay_max = 150;
+  b.expect(b.time_to_offer(0x605, 2) == 384 + 2, "an arm in the cycle of the write sees the old maximum");
+  b.expect(b.time_to_offer(0x606, 2) == 150 + 2, "the lower maximum clamps from the next cycle");
+  b.cfg.delay_max = 4096;
+  b.idle(2);
+  b.expect(b.time_to_offer(0x607, 2) == 384 + 2, "the stored delay reads again under the higher maximum");
+
+  // The same holds for the step
+  b.cfg.delay_step = 10;
+  b.tick(b.report(kLate, 2));
+  b.tick(b.report(kLate, 2));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x608, 2) == 384 - 64 - 10 + 2, "a report in the cycle of the write uses the old step");
+
+  // Saturation at the top of the range and steps past the bounds
+  b.cfg.delay_min = 8000;
+  b.cfg.delay_max = 8191;
+  b.cfg.delay_step = 8191;
+  b.idle(2);
+  b.tick(b.report(kUnused, 3));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x609, 3) == 8191 + 2, "a step past the maximum stops at the maximum");
+  b.tick(b.report(kLate, 3));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x60a, 3) == 8000 + 2, "a step past zero stops at the minimum");
+  b.cfg.delay_min = 0;
+  b.idle(2);
+  b.tick(b.report(kLate, 3));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x60b, 3) == 1 + 2, "a delay of zero acts as one cycle");
+  b.cfg.delay_min = 300;
+  b.cfg.delay_max = 200;
+  b.cfg.delay_step = 50;
+  b.idle(2);
+  b.tick(b.report(kUnused, 3));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x60c, 3) == 300 + 2, "crossed bounds read as the minimum");
+  b.cfg = Config();
 
   // Throttle: charge, cap, refund, drain
   b.phase = "throttle";
@@ -604,6 +650,12 @@ void random_traffic(Bench& b, uint64_t cycles) {
       if (pct(b.rng) < 10) b.cfg.delay_max = b.cfg.delay_min / 2;
       if (pct(b.rng) < 5) b.cfg.delay_min = 0;
       b.cfg.delay_step = b.rng() % 40;
+      if (pct(b.rng) < 10) {
+        // Anywhere in the field, for the saturation at its ends
+        b.cfg.delay_min = b.rng() % 8192;
+        b.cfg.delay_max = b.rng() % 8192;
+        b.cfg.delay_step = b.rng() % 8192;
+      }
       b.cfg.cap = b.rng() % 24;
       b.cfg.leak = b.rng() % 6;
       ready_bias = 10 + b.rng() % 91;

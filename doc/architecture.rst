@@ -619,8 +619,20 @@ whose second flit is held up by a replay therefore blocks only its own VC.
 Allocation is separable and fused. Each input offers one VC and each output
 picks one input, in both cases the oldest local arrival first, with ties
 broken round-robin. The age comparison is a matrix of all pairs, because a
-comparator tree would not fit behind the CRC check in one stage. A head flit
-holds its output VC until its tail has gone.
+comparator tree would not fit in the allocation stage. A head flit holds its
+output VC until its tail has gone.
+
+An input marks at most one VC a cycle as its newest, and a VC gets its mark
+before it can queue anything, so the queued VCs of an input are always in a
+strict order. The input's pick is therefore the oldest queued VC with no
+round-robin stage behind it. The outputs keep theirs, because inputs that
+have not yet sent a packet through an output are tied there after reset.
+
+The grant settles at the end of the allocation stage, so its effects at the
+outputs (the output VC it holds and the charge of the packet against the
+downstream credits) are registered one flag per VC and applied at the start
+of the next cycle. The space test of each VC then starts from its own flags,
+and no register fans out to the tests of all eight VCs.
 
 A flit that arrives on a VC with nothing queued is the newest packet of its
 input, so the input offers it only when none of its queued VCs can go. The

@@ -53,7 +53,7 @@ module glc_rtr (
   // Inputs 0 to 2 are the link inputs, 3 to 5 the injection lanes.
   // Outputs 0 to 2 are the links, 3 to 5 the ejection lanes.
   wire [        NIN-1:0] req_valid;
-  wire [ NIN*PORT_W-1:0] req_port;
+  wire [  NIN*NPORT-1:0] req_to;
   wire [   NIN*VC_W-1:0] req_out_vc;
   wire [        NIN-1:0] req_head;
   wire [        NIN-1:0] req_tail;
@@ -103,7 +103,7 @@ module glc_rtr (
           .port_fits_one({out_fits_one[(NLINK+LANE)*NVC+:NVC], out_fits_one[NLINK*NVC-1:0]}),
           .port_fits_two({out_fits_two[(NLINK+LANE)*NVC+:NVC], out_fits_two[NLINK*NVC-1:0]}),
           .req_valid    (req_valid[i]),
-          .req_port     (req_port[i*PORT_W+:PORT_W]),
+          .req_to       (req_to[i*NPORT+:NPORT]),
           .req_out_vc   (req_out_vc[i*VC_W+:VC_W]),
           .req_head     (req_head[i]),
           .req_tail     (req_tail[i]),
@@ -138,7 +138,7 @@ module glc_rtr (
       wire [NPORT-1:0] two;
 
       for (i = 0; i < NLINK; i = i + 1) begin : g_src
-        assign want[i] = req_valid[i] & (req_port[i*PORT_W+:PORT_W] == j);
+        assign want[i] = req_to[i*NPORT+j];
         assign tail[i] = req_tail[i];
         assign head[i] = req_head[i];
         assign two[i] = req_two[i];
@@ -176,7 +176,7 @@ module glc_rtr (
     end
 
     for (j = 0; j < NLINK; j = j + 1) begin : g_ej_arb
-      assign ej_gnt[j] = req_valid[j] & (req_port[j*PORT_W+:PORT_W] == `GLC_PORT_LOCAL);
+      assign ej_gnt[j] = req_to[j*NPORT+NLINK];
       assign win_valid[NLINK+j] = ej_gnt[j];
       assign win_head[NLINK+j] = req_head[j];
       assign win_tail[NLINK+j] = req_tail[j];
@@ -194,31 +194,25 @@ module glc_rtr (
   generate
     for (j = 0; j < NOUT; j = j + 1) begin : g_out
       reg  [ NVC-1:0] held_reg;
-      reg  [ NVC-1:0] held;
-      reg             take_reg;
-      reg             drop_reg;
-      reg  [VC_W-1:0] vc_reg;
+      wire [ NVC-1:0] held;
+      reg  [ NVC-1:0] take_reg;
+      reg  [ NVC-1:0] drop_reg;
       wire [VC_W-1:0] vc = win_out_vc[j*VC_W+:VC_W];
+      wire [ NVC-1:0] vc_hit = {{(NVC - 1) {1'b0}}, 1'b1} << vc;
 
-      // The winner of a cycle is registered and marks its VC at the start of
-      // the next one, to keep the grant off the hold flops
-      always @(*) begin
-        held = held_reg;
-        if (take_reg) held[vc_reg] = 1'b1;
-        if (drop_reg) held[vc_reg] = 1'b0;
-      end
+      // The winner of a cycle is registered, decoded by VC, and marks its VC
+      // at the start of the next one, to keep the grant off the hold flops
+      assign held = (held_reg | take_reg) & ~drop_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           held_reg <= {NVC{1'b0}};
-          take_reg <= 1'b0;
-          drop_reg <= 1'b0;
-          vc_reg   <= {VC_W{1'b0}};
+          take_reg <= {NVC{1'b0}};
+          drop_reg <= {NVC{1'b0}};
         end else begin
           held_reg <= held;
-          take_reg <= win_valid[j] & win_head[j] & ~win_tail[j];
-          drop_reg <= win_valid[j] & win_tail[j] & ~win_head[j];
-          vc_reg   <= vc;
+          take_reg <= vc_hit & {NVC{win_valid[j] & win_head[j] & ~win_tail[j]}};
+          drop_reg <= vc_hit & {NVC{win_valid[j] & win_tail[j] & ~win_head[j]}};
         end
       end
 

@@ -6,9 +6,11 @@
 // follow the output grants, which settle at the end of the cycle. The grants
 // are the same as with both updated at the edge. The arrivals of a cycle
 // with a winner come in apart from the others, so the winner only selects
-// among registers.
+// among registers. A user whose requesters are all ordered, with no ties,
+// sets ROUND_ROBIN to 0 and the oldest requester is the grant.
 module glc_rtr_age #(
-    parameter N = 4
+    parameter N = 4,
+    parameter ROUND_ROBIN = 1
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -26,10 +28,6 @@ module glc_rtr_age #(
   reg     [  N-1:0] arrived;
   reg     [N*N-1:0] older;
   reg     [  N-1:0] oldest;
-  reg     [  N-1:0] mask_reg;
-  reg     [  N-1:0] mask;
-  reg               advance_reg;
-  reg     [  N-1:0] winner_reg;
   integer           i;
   integer           j;
 
@@ -57,36 +55,52 @@ module glc_rtr_age #(
     end
   end
 
-  // Round-robin among the oldest, from the mask of requesters past the last winner
-  wire [N-1:0] masked = oldest & mask;
-  wire [N-1:0] first_masked = masked & ~(masked - 1'b1);
-  wire [N-1:0] first_plain = oldest & ~(oldest - 1'b1);
-
-  always @(*) begin
-    if (advance_reg) mask = ~((winner_reg << 1) - 1'b1);
-    else mask = mask_reg;
-  end
-
-  assign grant = (|masked) ? first_masked : first_plain;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      older_reg   <= {N * N{1'b0}};
-      arrive_reg  <= {N{1'b0}};
+      older_reg <= {N * N{1'b0}};
+      arrive_reg <= {N{1'b0}};
       arrive_advance_reg <= {N{1'b0}};
-      took_reg    <= 1'b0;
-      mask_reg    <= {N{1'b1}};
-      advance_reg <= 1'b0;
-      winner_reg  <= {N{1'b0}};
+      took_reg <= 1'b0;
     end else begin
-      older_reg   <= older;
-      arrive_reg  <= arrive;
+      older_reg <= older;
+      arrive_reg <= arrive;
       arrive_advance_reg <= arrive_advance;
-      took_reg    <= advance;
-      mask_reg    <= mask;
-      advance_reg <= advance & (|oldest);
-      winner_reg  <= grant;
+      took_reg <= advance;
     end
   end
+
+  // Round-robin among the oldest, from the mask of requesters past the last winner
+  generate
+    if (ROUND_ROBIN != 0) begin : g_rr
+      reg  [N-1:0] mask_reg;
+      reg  [N-1:0] mask;
+      reg          advance_reg;
+      reg  [N-1:0] winner_reg;
+      wire [N-1:0] masked = oldest & mask;
+      wire [N-1:0] first_masked = masked & ~(masked - 1'b1);
+      wire [N-1:0] first_plain = oldest & ~(oldest - 1'b1);
+
+      always @(*) begin
+        if (advance_reg) mask = ~((winner_reg << 1) - 1'b1);
+        else mask = mask_reg;
+      end
+
+      assign grant = (|masked) ? first_masked : first_plain;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          mask_reg    <= {N{1'b1}};
+          advance_reg <= 1'b0;
+          winner_reg  <= {N{1'b0}};
+        end else begin
+          mask_reg    <= mask;
+          advance_reg <= advance & (|oldest);
+          winner_reg  <= grant;
+        end
+      end
+    end else begin : g_oldest
+      assign grant = oldest;
+    end
+  endgenerate
 
 endmodule

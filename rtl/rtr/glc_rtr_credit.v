@@ -71,9 +71,10 @@ module glc_rtr_credit #(
   // registered in the cycle before, where bit m-1 of reserve_room_reg[v] tells
   // that VC v has m more flits of reserve and bit k-1 of pool_room_reg that
   // the pool takes k more flits. A charge moves the flags by at most two.
-  reg charge_valid_reg;
-  reg [`GLC_VC_W-1:0] charge_vc_reg;
-  reg charge_two_reg;
+  // The charge is registered decoded, one flag per VC and size, so that no
+  // register fans out to every VC's space test.
+  reg [NVC-1:0] charge_one_reg;
+  reg [NVC-1:0] charge_two_reg;
   reg [CNT_W-1:0] occ_reg[0:NVC-1];
   reg [CNT_W-1:0] occ[0:NVC-1];
   reg [CNT_W-1:0] occ_next[0:NVC-1];
@@ -96,22 +97,24 @@ module glc_rtr_credit #(
   endfunction
 
   // Charge
-  reg [1:0] charge_num;
-  reg [1:0] charged_room;
+  // A charge takes from the pool the flits that do not fit in the reserve of
+  // its VC, one or two, which is read from the charged VC's flags.
+  reg excess_one;
+  reg excess_two;
   reg [1:0] charge_excess;
 
   always @(*) begin
-    charge_num   = charge_two_reg ? 2'd2 : 2'd1;
-    charged_room = reserve_room_reg[charge_vc_reg][1:0];
-    if (!charge_valid_reg) charge_excess = 2'd0;
-    else if (!charged_room[0]) charge_excess = charge_num;
-    else if (!charged_room[1]) charge_excess = charge_num - 2'd1;
-    else charge_excess = 2'd0;
+    excess_one = 1'b0;
+    excess_two = 1'b0;
+    for (v = 0; v < NVC; v = v + 1) begin
+      excess_one = excess_one | (charge_one_reg[v] & ~reserve_room_reg[v][0]) |
+          (charge_two_reg[v] & reserve_room_reg[v][0] & ~reserve_room_reg[v][1]);
+      excess_two = excess_two | (charge_two_reg[v] & ~reserve_room_reg[v][0]);
+    end
+    charge_excess = {excess_two, excess_one};
 
     for (v = 0; v < NVC; v = v + 1) begin
-      occ[v] = occ_reg[v];
-      if (charge_valid_reg && charge_vc_reg == v[`GLC_VC_W-1:0])
-        occ[v] = occ[v] + {{(CNT_W - 2) {1'b0}}, charge_num};
+      occ[v] = occ_reg[v] + {{(CNT_W - 2) {1'b0}}, charge_two_reg[v], charge_one_reg[v]};
       occ_zero[v] = occ[v] == {CNT_W{1'b0}};
     end
     shared_use = shared_reg + {{(SUM_W - 2) {1'b0}}, charge_excess};
@@ -152,9 +155,8 @@ module glc_rtr_credit #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      charge_valid_reg <= 1'b0;
-      charge_vc_reg <= {`GLC_VC_W{1'b0}};
-      charge_two_reg <= 1'b0;
+      charge_one_reg <= {NVC{1'b0}};
+      charge_two_reg <= {NVC{1'b0}};
       shared_reg <= {SUM_W{1'b0}};
       for (m = 0; m < ROOM_N; m = m + 1) begin
         pool_room_reg[m] <= m + 1 <= POOL;
@@ -166,9 +168,10 @@ module glc_rtr_credit #(
         end
       end
     end else begin
-      charge_valid_reg <= charge_valid;
-      charge_vc_reg <= charge_vc;
-      charge_two_reg <= charge_two;
+      for (v = 0; v < NVC; v = v + 1) begin
+        charge_one_reg[v] <= charge_valid & ~charge_two & (charge_vc == v[`GLC_VC_W-1:0]);
+        charge_two_reg[v] <= charge_valid & charge_two & (charge_vc == v[`GLC_VC_W-1:0]);
+      end
       shared_reg <= shared_next;
       pool_room_reg <= pool_room_next;
       for (v = 0; v < NVC; v = v + 1) begin
@@ -188,13 +191,24 @@ module glc_rtr_credit #(
   reg pool_two;
 
   always @(*) begin
-    pool_one = pool_room_reg[charge_excess];
-    pool_two = pool_room_reg[charge_excess+2'd1];
+    case (charge_excess)
+      2'd1: begin
+        pool_one = pool_room_reg[1];
+        pool_two = pool_room_reg[2];
+      end
+      2'd2: begin
+        pool_one = pool_room_reg[2];
+        pool_two = pool_room_reg[3];
+      end
+      default: begin
+        pool_one = pool_room_reg[0];
+        pool_two = pool_room_reg[1];
+      end
+    endcase
     for (v = 0; v < NVC; v = v + 1) begin
       room = reserve_room_reg[v];
-      if (charge_valid_reg && charge_vc_reg == v[`GLC_VC_W-1:0]) begin
-        room = charge_two_reg ? room >> 2 : room >> 1;
-      end
+      if (charge_two_reg[v]) room = room >> 2;
+      else if (charge_one_reg[v]) room = room >> 1;
       reserve_one = room[0];
       reserve_two = room[1];
       fits_one[v] = reserve_one | pool_one;

@@ -26,7 +26,7 @@ module glc_rtr_in #(
     input  wire [`GLC_NPORT*`GLC_NVC-1:0] port_fits_two,
     // request to the output arbiters
     output wire                           req_valid,
-    output wire [        `GLC_PORT_W-1:0] req_port,
+    output wire [         `GLC_NPORT-1:0] req_to,
     output wire [          `GLC_VC_W-1:0] req_out_vc,
     output wire                           req_head,
     output wire                           req_tail,
@@ -168,6 +168,11 @@ module glc_rtr_in #(
   end
 
   // VC pick, queued packets first
+  // Every queued VC got its age mark when its head found the queue empty,
+  // and at most one VC is marked a cycle, so the queued VCs are always in a
+  // strict order and the oldest is the grant without a round-robin stage.
+  // The pick is one-hot, and the request fields are taken from it by AND-OR
+  // instead of through an encoded index.
   wire [ NVC-1:0] queued_pick;
   reg  [ NVC-1:0] arrive_held;
   reg  [ NVC-1:0] arrive_served;
@@ -177,7 +182,8 @@ module glc_rtr_in #(
   wire [VC_W-1:0] pick_vc;
 
   glc_rtr_age #(
-      .N(NVC)
+      .N          (NVC),
+      .ROUND_ROBIN(0)
   ) u_vc_arb (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -188,22 +194,44 @@ module glc_rtr_in #(
       .grant         (queued_pick)
   );
 
+  reg [`GLC_NPORT-1:0] queued_to;
+  reg [      VC_W-1:0] queued_out_vc;
+  reg                  queued_head;
+  reg                  queued_tail;
+  reg                  queued_two;
+  reg [     IDX_W-1:0] front_slot;
+
   always @(*) begin
     queued_vc = {VC_W{1'b0}};
+    queued_to = {`GLC_NPORT{1'b0}};
+    queued_out_vc = {VC_W{1'b0}};
+    queued_head = 1'b0;
+    queued_tail = 1'b0;
+    queued_two = 1'b0;
+    front_slot = {IDX_W{1'b0}};
     for (v = 0; v < NVC; v = v + 1) begin
       queued_vc = queued_vc | (v[VC_W-1:0] & {VC_W{queued_pick[v]}});
+      queued_to = queued_to | ({`GLC_NPORT{queued_pick[v]}} &
+          ({{(`GLC_NPORT - 1) {1'b0}}, 1'b1} << cand_port[v*PORT_W+:PORT_W]));
+      queued_out_vc = queued_out_vc | ({VC_W{queued_pick[v]}} & cand_out_vc[v*VC_W+:VC_W]);
+      queued_head = queued_head | (queued_pick[v] & cand_head[v]);
+      queued_tail = queued_tail | (queued_pick[v] & cand_tail[v]);
+      queued_two = queued_two | (queued_pick[v] & cand_two[v]);
+      front_slot = front_slot | ({IDX_W{queued_pick[v]}} & front[v]);
     end
   end
+
+  wire [`GLC_NPORT-1:0] arrive_to = {{(`GLC_NPORT - 1) {1'b0}}, arrive_ok} << arrive_port;
 
   assign pick = any_queued ? queued_pick : ({{(NVC - 1) {1'b0}}, arrive_ok} << in_vc);
   assign pick_vc = any_queued ? queued_vc : in_vc;
 
   assign req_valid = any_queued | arrive_ok;
-  assign req_port = any_queued ? cand_port[queued_vc*PORT_W+:PORT_W] : arrive_port;
-  assign req_out_vc = any_queued ? cand_out_vc[queued_vc*VC_W+:VC_W] : arrive_out_vc;
-  assign req_head = any_queued ? cand_head[queued_vc] : in_head;
-  assign req_tail = any_queued ? cand_tail[queued_vc] : arrive_tail;
-  assign req_two = any_queued ? cand_two[queued_vc] : arrive_two;
+  assign req_to = any_queued ? queued_to : arrive_to;
+  assign req_out_vc = any_queued ? queued_out_vc : arrive_out_vc;
+  assign req_head = any_queued ? queued_head : in_head;
+  assign req_tail = any_queued ? queued_tail : arrive_tail;
+  assign req_two = any_queued ? queued_two : arrive_two;
 
   // Departure: from the buffer or straight through the bypass
   // Every arrival is written to a slot and joins its list, also when it leaves
@@ -213,14 +241,12 @@ module glc_rtr_in #(
   wire             bypass;
   wire             free_none;
   wire [IDX_W-1:0] slot;
-  wire [IDX_W-1:0] front_slot;
   wire [IDX_W-1:0] freed_slot;
   wire             in_queued;
 
   assign bypass     = grant & ~any_queued;
   assign free_none  = free_count_reg == {CNT_W{1'b0}};
   assign slot       = free_none ? pop_slot_reg : free_head_reg;
-  assign front_slot = front[queued_vc];
   assign freed_slot = any_queued ? front_slot : slot;
   assign in_queued  = queued[in_vc];
 
@@ -294,7 +320,7 @@ module glc_rtr_in #(
   reg in_remain_zero;
 
   always @(*) begin
-    if (any_queued && queued_vc == in_vc) in_remain_zero = single[in_vc];
+    if (queued_pick[in_vc]) in_remain_zero = single[in_vc];
     else in_remain_zero = ~in_queued;
 
     arrive_held = {NVC{1'b0}};

@@ -16,6 +16,7 @@ module glc_rtr_in_sva #(
     input [`GLC_VC_W-1:0] pick_vc,
     input [`GLC_VC_W-1:0] in_vc,
     input [`GLC_NVC-1:0] queued,
+    input [`GLC_NVC-1:0] queued_pick,
     input [`GLC_NVC-1:0] pop_reg,
     input [`GLC_BUF_IDX_W:0] free_count_reg,
     input [`GLC_BUF_IDX_W-1:0] free_head_reg,
@@ -48,6 +49,9 @@ module glc_rtr_in_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop_reg));
   a_bypass_arrival :
   assert property (@(posedge clk) disable iff (!rst_n) bypass |-> in_valid && in_vc == pick_vc && !queued[pick_vc]);
+  // The queued VCs are strictly ordered by age, so the oldest is unique
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queued_pick));
   a_unload_queued :
   assert property (@(posedge clk) disable iff (!rst_n) unload |-> queued[pick_vc]);
 
@@ -93,6 +97,7 @@ bind glc_rtr_in glc_rtr_in_sva #(
     .pick_vc(pick_vc),
     .in_vc(in_vc),
     .queued(queued),
+    .queued_pick(queued_pick),
     .pop_reg(pop_reg),
     .free_count_reg(free_count_reg),
     .free_head_reg(free_head_reg),

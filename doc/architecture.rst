@@ -672,6 +672,11 @@ flit carries the cumulative ack and one VC's cumulative credit count, the VC
 rotating by one a flit. Commands ride on idle flits. Only payload flits take
 sequence numbers and places in the 128-flit replay buffer (a 1R1W macro of
 the 320 router bits, with control and CRC formed again on every send).
+Because the CRC is affine in its data, the transmitter forms the payload's
+share and the control field's share apart and adds them. The payload comes
+from the replay buffer exactly when a replay read is valid, so its share
+starts from a source chosen by a register, and the late choice between a
+payload and an idle flit only gates 32 bits.
 
 Replay is go-back-N. The receiver drops a bad flit and every later payload
 flit until the expected one arrives, and asks for replay once per gap. The

@@ -211,10 +211,11 @@ module glc_link (
   // Room for what the router may still send
   // A replay, a command or training takes the transmitter away from the
   // router only when the holding queue can absorb every flit that the router
-  // may already have granted, counted from the last two stall values.
-  wire [2:0] may_arrive = {1'b0, hold_count_reg} + {2'b0, rtr_link_valid} +
-      {2'b0, !stall_d1_reg} + {2'b0, !stall_reg};
-  wire quiet = (may_arrive <= 3'd2);
+  // may already have granted, counted from the last two stall values. The
+  // count without the router's flit of this cycle is formed from registers,
+  // and that flit only picks one of two compares.
+  wire [2:0] may_arrive = {1'b0, hold_count_reg} + {2'b0, !stall_d1_reg} + {2'b0, !stall_reg};
+  wire quiet = rtr_link_valid ? (may_arrive <= 3'd1) : (may_arrive <= 3'd2);
 
   // Transmit choice
   wire cmd_wanted = initack_pending_reg || (state_up && (replay_req_pending_reg || stby_cmd_wanted));
@@ -373,14 +374,21 @@ module glc_link (
   end
 
   // Stall toward the router
-  wire [SEQ_W-1:0] unacked_next = next_seq_next - oldest_upd;
-  wire [8:0] places_next = (BUF_FLITS - {1'b0, unacked_next}) +
-      (HOLD_FLITS - {7'd0, hold_count_next});
+  // A flit from the router takes one place, in the replay buffer when it is
+  // sent at once and in the holding queue otherwise, and a send from the
+  // queue moves a flit from one to the other. The places left therefore
+  // follow from registers and the router's valid alone, without the send
+  // decision, and both compares are formed ahead of the valid.
+  wire [SEQ_W-1:0] unacked_kept = next_seq_reg - oldest_upd;
+  wire [8:0] places_kept = (BUF_FLITS - {1'b0, unacked_kept}) +
+      (HOLD_FLITS - {7'd0, hold_count_reg});
+  wire flit_taken = rtr_link_valid && (state_reg != STATE_DOWN);
+  wire places_low = flit_taken ? (places_kept - 9'd1 < 9'd3) : (places_kept < 9'd3);
 
   always @* begin
     stall_next = !probe_ok && ((state_next != STATE_UP) || !phy_awake || replay_active_next ||
         replay_pending_next || initack_pending_next || replay_req_pending_next ||
-        stby_cmd_wanted_next || !stby_run_next || (places_next < 9'd3));
+        stby_cmd_wanted_next || !stby_run_next || places_low);
   end
 
   // Credit counts
@@ -393,6 +401,13 @@ module glc_link (
   end
 
   // Transmit flit
+  // A payload flit is a replay exactly when a replay read is valid, so the
+  // payload source is chosen by a register
+  wire [RFLIT_W-1:0] payload = read_valid_reg ? replay_rdata : new_flit;
+  wire [RFLIT_W-1:0] idle_data = {
+    {(RFLIT_W - `GLC_BEAT_W - 8) {1'b0}}, send_idle ? stby_exchange : 8'd0, {`GLC_BEAT_W{1'b0}}
+  };
+
   always @* begin
     if (state_train) tx_cmd = initack_pending_reg ? `GLC_CMD_INIT_ACK : `GLC_CMD_INIT;
     else if (initack_pending_reg) tx_cmd = `GLC_CMD_INIT_ACK;
@@ -404,10 +419,7 @@ module glc_link (
     else if (replay_started) tx_seq = oldest_reg;
     else tx_seq = sent_seq_reg;
 
-    if (send_replay) tx_data = replay_rdata;
-    else if (send_new) tx_data = new_flit;
-    else tx_data = {RFLIT_W{1'b0}};
-    if (send_idle) tx_data[`GLC_BEAT_W+:8] = stby_exchange;
+    tx_data = send_idle ? idle_data : payload;
 
     tx_ctrl = {`GLC_CTRL_W{1'b0}};
     tx_ctrl[`GLC_C_KIND] = send_idle ? `GLC_KIND_IDLE : `GLC_KIND_PAYLOAD;
@@ -418,10 +430,32 @@ module glc_link (
     tx_ctrl[`GLC_C_CRD_CNT] = crd_count_reg[crd_vc_reg*CRD_W+:CRD_W];
   end
 
-  glc_crc32 u_tx_crc (
-      .data({tx_ctrl, tx_data}),
-      .crc (tx_crc)
+  // Transmit CRC
+  // The CRC is affine in the data, so the payload's share is formed apart from
+  // the control field's, and the late choice between a payload and an idle
+  // flit gates 32 bits instead of the 320 in front of the CRC tree. Data and
+  // CRC are chosen by send_idle, so that their load stays off the send
+  // decision, and what they hold while the PHY sleeps is never sent.
+  wire [`GLC_CRC_W-1:0] crc_ctrl;
+  wire [`GLC_CRC_W-1:0] crc_payload;
+  wire [`GLC_CRC_W-1:0] crc_empty;
+
+  glc_crc32 u_tx_crc_ctrl (
+      .data({tx_ctrl, idle_data}),
+      .crc (crc_ctrl)
   );
+
+  glc_crc32 u_tx_crc_payload (
+      .data({{`GLC_CTRL_W{1'b0}}, payload}),
+      .crc (crc_payload)
+  );
+
+  glc_crc32 u_tx_crc_empty (
+      .data({`GLC_CRC_DATA_W{1'b0}}),
+      .crc (crc_empty)
+  );
+
+  assign tx_crc = crc_ctrl ^ ({`GLC_CRC_W{!send_idle}} & (crc_payload ^ crc_empty));
 
   // Replay pending, timer and count
   always @* begin

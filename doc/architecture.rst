@@ -632,8 +632,20 @@ whose second flit is held up by a replay therefore blocks only its own VC.
 Allocation is separable and fused. Each input offers one VC and each output
 picks one input, in both cases the oldest local arrival first, with ties
 broken round-robin. The age comparison is a matrix of all pairs, because a
-comparator tree would not fit behind the CRC check in one stage. A head flit
-holds its output VC until its tail has gone.
+comparator tree would not fit in the allocation stage. A head flit holds its
+output VC until its tail has gone.
+
+An input marks at most one VC a cycle as its newest, and a VC gets its mark
+before it can queue anything, so the queued VCs of an input are always in a
+strict order. The input's pick is therefore the oldest queued VC with no
+round-robin stage behind it. The outputs keep theirs, because inputs that
+have not yet sent a packet through an output are tied there after reset.
+
+The grant settles at the end of the allocation stage, so its effects at the
+outputs (the output VC it holds and the charge of the packet against the
+downstream credits) are registered one flag per VC and applied at the start
+of the next cycle. The space test of each VC then starts from its own flags,
+and no register fans out to the tests of all eight VCs.
 
 A flit that arrives on a VC with nothing queued is the newest packet of its
 input, so the input offers it only when none of its queued VCs can go. The
@@ -673,6 +685,11 @@ flit carries the cumulative ack and one VC's cumulative credit count, the VC
 rotating by one a flit. Commands ride on idle flits. Only payload flits take
 sequence numbers and places in the 128-flit replay buffer (a 1R1W macro of
 the 320 router bits, with control and CRC formed again on every send).
+Because the CRC is affine in its data, the transmitter forms the payload's
+share and the control field's share apart and adds them. The payload comes
+from the replay buffer exactly when a replay read is valid, so its share
+starts from a source chosen by a register, and the late choice between a
+payload and an idle flit only gates 32 bits.
 
 Replay is go-back-N. The receiver drops a bad flit and every later payload
 flit until the expected one arrives, and asks for replay once per gap. The

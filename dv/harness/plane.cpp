@@ -54,6 +54,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   enRing_.assign(config_.sockets, {});
   enWindow_.assign(config_.sockets, {});
   txPayload_.assign(config_.sockets, {});
+  bounced_.assign(config_.sockets, {});
   laneErrors_.assign(config_.sockets, std::vector<LaneErrors>(kLinks));
   buffers_.assign(config_.sockets, std::vector<LaneBuffer>(kLinks));
   shadow_.assign(config_.sockets, std::vector<std::vector<Flit>>(kLinks, std::vector<Flit>(config_.phyLatency)));
@@ -119,6 +120,7 @@ void Plane::reset(int cycles) {
   }
   presence_.reset();
   pushHalves_.clear();
+  for (auto& flits : bounced_) flits.clear();
   // Reset clears the event counters, and the harness's counts with them
   for (auto& links : txPayload_) links.fill(0);
   pushesIssued_ = dataSent_ = 0;
@@ -335,6 +337,23 @@ void Plane::noteReceived(int i, int k, const Flit& flit) {
   pushHalves_.erase(first);
 }
 
+// Header without the fields that change from hop to hop
+uint64_t Plane::routeFree(const Flit& flit) {
+  return flit.bits(kHdrLsb, 64) & ~(uint64_t{0xf} << 8);
+}
+
+// A detour can take a packet back through its source. With link 3:2 failed,
+// 2 sends a message for 7 toward 3, and 3 turns it back to 2 on dimension 0.
+// On its second pass it leaves 2 as a new flit with 2 as its source, so we
+// remember every own flit that 2 takes from a link and skip it once when it
+// leaves again.
+bool Plane::passedBack(int i, const Flit& flit) {
+  auto it = bounced_[i].find(routeFree(flit));
+  if (it == bounced_[i].end()) return false;
+  if (--it->second == 0) bounced_[i].erase(it);
+  return true;
+}
+
 // A new payload flit that socket i's own bridge started
 void Plane::noteSent(int i, const Flit& flit) {
   int cls = flit.msgClass(), op = flit.op();
@@ -404,6 +423,7 @@ void Plane::drivePhy(int i) {
         snprintf(name, sizeof name, "link %d->%d (dimension %d)", partner, i, k);
         bool taken = lane.monitor.received(flit, cycle_, errors_, name);
         if (taken) noteReceived(i, k, flit);
+        if (taken && flit.src() == i && flit.dest() != i) bounced_[i][routeFree(flit)]++;
         for (auto& hook : hooks_) hook(i, k, false, flit);
       }
       if (wires_[partner][k].output(cycle_)) wake |= 1u << k;
@@ -475,7 +495,7 @@ void Plane::samplePhy(int i, bool inReset) {
       char name[48];
       snprintf(name, sizeof name, "link %d->%d (dimension %d)", i, i ^ (1 << k), k);
       bool fresh = payload && lane.monitor.sent(flit, cycle_, errors_, name);
-      if (fresh && flit.src() == i && flit.pos() == 0) noteSent(i, flit);
+      if (fresh && flit.src() == i && !passedBack(i, flit) && flit.pos() == 0) noteSent(i, flit);
       laneErrors_[i][k].payload += payload;
       if (fresh) {
         LaneBuffer& buffer = buffers_[i][k];

@@ -240,6 +240,8 @@ class Plane {
   void checkResetOutputs(int i);
   void noteReceived(int i, int k, const Flit& flit);
   void noteSent(int i, const Flit& flit);
+  static uint64_t routeFree(const Flit& flit);
+  bool passedBack(int i, const Flit& flit);
   void checkCounters();
   uint32_t ctrlWord(uint32_t extra) const { return (config_.push ? kCtrlPushEn : 0) | extra; }
   void watchCredits(int i, int k, const Flit& flit);
@@ -271,6 +273,7 @@ class Plane {
   uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0, dataSent_ = 0;
   PresenceCheck presence_;
   std::map<std::array<int, 4>, Flit> pushHalves_;  // first PushData flit by receiver, link, source, tag
+  std::vector<std::map<uint64_t, int>> bounced_;  // own flits back from a detour, by socket and route-free header
   std::vector<std::array<uint64_t, kLinks>> txPayload_;  // since the last counter clear
   PushFigures figures_;
   uint64_t lastLinkActivity_ = 0;

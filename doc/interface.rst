@@ -899,11 +899,75 @@ to socket 3.
 A detour makes a path at most two hops longer, five hops at most in the
 8-socket cube, and the links next to the failed one carry its traffic beside
 their own. Every transaction that starts after the release still completes.
-A request or consult completes within 60,000 cycles of being presented on
-the socket port, against 20,000 cycles in a plane without a failed link,
-provided that the sockets keep the socket rules and answer ``m_req`` in
-about the memory latency of 100 cycles. Firmware sets ``TRK_TIMEOUT`` to the
-bound, so that a tracker entry that outlives it is logged with code 6 or 7.
+
+Transaction bound
+~~~~~~~~~~~~~~~~~
+
+A request or consult completes within a bound ``B`` of being presented on
+the socket port, in a plane with or without a failed link, provided that the
+sockets keep the socket rules and answer ``m_snp`` and ``m_req`` within the
+memory latency. Firmware sets ``TRK_TIMEOUT`` to the bound, so that a tracker
+entry that outlives it is logged with code 6 or 7. The bound is a budget
+built from the figures below. It is not a proof, and it is loose where the
+load is light.
+
+=========  ==================================================================
+Figure     Meaning
+=========  ==================================================================
+``N``      Sockets in the plane
+``H``      Hops of the longest path: the cube dimension, and two more with a
+           failed link
+``L``      PHY latency each way, in cycles
+``M``      Memory latency of the sockets (100 cycles in the testbench)
+``T``      Tags that one socket can have in use at once, requests and
+           consults together
+``b``      Bit error rate of the links
+=========  ==================================================================
+
+We add up these terms:
+
+1. One message takes ``m = H(L + 4) + 13`` cycles from port to port. Each hop
+   costs the PHY latency and the 4-cycle pass-through, each end costs the 6
+   cycles of the request path, and a line takes one more cycle for its
+   second flit.
+2. A transaction holds its line at the home for at most ``s = 4m + 2M``: a
+   snoop, the socket's answer and the snoop answer, a memory access, the
+   grant and its CompAck.
+3. The requester tracker keeps one transaction per line, so at most ``N - 1``
+   remote requests, a consult, a push and a back-invalidation are ahead of a
+   transaction on its line. With its own, the line queue costs
+   ``(N + 3)s``.
+4. A request that gets Retry adds ``3m`` for Retry, CreditGrant and the
+   resent request. Its wait for a freed entry is part of the next term,
+   because CreditGrant goes to the owed sources in turn and the requester
+   resends its oldest retried request first.
+5. The link load is ``NT(N + 5)``. Each outstanding transaction puts at most
+   ``N + 5`` flits on one link direction (its line, the request and its
+   resend, Retry or CreditGrant, CompAck, and a snoop or snoop answer for
+   every socket), and a link moves one flit a cycle.
+6. With ``b`` above zero, every link of the path may replay once more than
+   the number of bad flits that a busy link takes in the time of terms 3 to
+   5, which is ``384b`` times that time, rounded up. A replay can wait out
+   the replay timeout of 256 cycles, a round trip and the whole 128-flit
+   replay buffer, ``2(L + 4) + 384`` cycles.
+
+The failed-link procedure adds nothing. It ends before the sockets start
+traffic, and a transaction is timed from its presentation.
+
+For example, the testbench's sockets use 64 request tags and 32 consult tags,
+so ``T`` is 96, and all-to-all reads raise the request tags to 224, so ``T``
+is 256. At PHY latency 24 this gives:
+
+=============================================  ===  ====  ======  ==========
+Plane and workload                             H    m     s       ``B``
+=============================================  ===  ====  ======  ==========
+8 sockets, random sharing                      3    97    588     16,743
+8 sockets, random sharing, failed link         5    153   812     19,375
+8 sockets, all-to-all reads                    3    97    588     33,383
+8 sockets, all-to-all reads, failed link       5    153   812     36,015
+4 sockets, random sharing, failed link, 1e-6   4    125   700     17,531
+8 sockets at full size, ``T`` = 512            3    97    588     60,007
+=============================================  ===  ====  ======  ==========
 
 Standby and wake
 ----------------

@@ -160,16 +160,20 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) 
   config.seed = options.seed;
   config.failSocket = options.failSocket;
   config.failLink = options.failLink;
-  config.txnBound = options.failLink >= 0 ? options.txnBound * 3 : options.txnBound;
   config.socket.readyLow = options.readyLow;
   config.standIn = options.standIn;
   config.push = options.push;
   config.forceDataSecond = planeOptions.forceDataSecond;
+  scenario->tune(config);
+
+  // The bound follows from the run's own figures, after the scenario has set
+  // its tags and latencies. A run that names one keeps it.
+  TransactionBound bound = transactionBound(config);
+  config.txnBound = options.txnBound ? options.txnBound : bound.total;
 
   // With a failed link the bridge's own trackers check the transaction bound too
   config.trackerTimeout = planeOptions.trackerTimeout;
   if (options.failLink >= 0 && !config.trackerTimeout) config.trackerTimeout = config.txnBound;
-  scenario->tune(config);
   uint64_t maxCycles = options.maxCycles ? options.maxCycles : 200000 + options.steps * 4000;
 
   Errors errors;
@@ -178,6 +182,13 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) 
               options.scenario.empty() ? options.workload.c_str() : ("scenario " + options.scenario).c_str(),
               (unsigned long long)options.steps, options.phyLatency, (unsigned long long)options.seed,
               options.push ? "" : ", no push", options.failLink >= 0 ? ", failed link" : "");
+
+  std::printf("transaction bound %llu cycles: %d hops, message %llu, line hold %llu, line queue %llu, retry %llu, "
+              "link load %llu, %llu replays %llu%s\n",
+              (unsigned long long)config.txnBound, bound.hops, (unsigned long long)bound.message,
+              (unsigned long long)bound.hold, (unsigned long long)bound.line, (unsigned long long)bound.retry,
+              (unsigned long long)bound.load, (unsigned long long)bound.replays, (unsigned long long)bound.replay,
+              options.txnBound ? " (the run names its own)" : "");
 
   // Reset, firmware set-up, then traffic
   plane.reset(16);

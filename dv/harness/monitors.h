@@ -36,6 +36,7 @@ struct SocketStats {
   uint64_t memRequests[4] = {};
   uint64_t snoops = 0;
   uint64_t snoopsAfterWriteBack = 0;
+  uint64_t oldest = 0;  // largest age of a completed request or consult, from its issue
 };
 
 class PlaneChecks {

@@ -2,6 +2,7 @@
 #include "plane.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstring>
 
 #include "Vglc_top___024root.h"
@@ -83,6 +84,42 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
 
 Plane::~Plane() {
   for (auto& t : tops_) t->final();
+}
+
+// The budget of the specification's "Failed link" section. A message
+// crosses the longest path at PHY latency plus the 4-cycle hop, with 6
+// cycles at each end and one for the second flit of a line. A transaction
+// holds its line for a snoop round trip, the socket's answer, a memory access,
+// the grant and its CompAck. Up to N + 2 transactions can be ahead on one line.
+TransactionBound transactionBound(const PlaneConfig& config) {
+  TransactionBound bound;
+  int dimension = config.sockets == 8 ? 3 : config.sockets == 4 ? 2 : 1;
+  uint64_t sockets = static_cast<uint64_t>(config.sockets);
+  uint64_t memory = static_cast<uint64_t>(std::max(config.socket.memLatency, config.socket.writeLatency));
+  uint64_t hop = static_cast<uint64_t>(config.phyLatency) + kHopCycles;
+  bound.hops = dimension + (config.failLink >= 0 ? 2 : 0);
+  bound.message = 2 * kEndCycles + bound.hops * hop + 1;
+  bound.hold = 4 * bound.message + 2 * memory;
+  bound.line = (sockets + 3) * bound.hold;
+  bound.retry = 3 * bound.message;
+
+  // Outstanding transactions are capped by the sockets' tags, and each puts
+  // at most a line, its request, a resend, Retry or CreditGrant, CompAck and
+  // one snoop or answer for every socket on one link direction
+  uint64_t tags = static_cast<uint64_t>(config.socket.reqTags + config.socket.consultTags);
+  bound.load = sockets * tags * (sockets + 5);
+  uint64_t quiet = bound.line + bound.retry + bound.load;
+
+  // Every link on the path may replay as often as a busy link direction
+  // takes a bad flit in that time, and each replay can wait out the replay
+  // timer and resend the whole replay buffer
+  if (config.ber > 0) {
+    double perLink = config.ber * kFlitBits * static_cast<double>(quiet);
+    bound.replays = static_cast<uint64_t>(bound.hops) * (static_cast<uint64_t>(std::ceil(perLink)) + 1);
+    bound.replay = bound.replays * (kReplayTimeout + 2 * hop + kReplayFlits);
+  }
+  bound.total = quiet + bound.replay;
+  return bound;
 }
 
 bool Plane::linkUsed(int socket, int link) const {
@@ -1052,6 +1089,11 @@ void Plane::reportPower(bool power) {
   }
   if (merged.empty()) std::printf("  no reads completed\n");
   for (auto& entry : merged) latencyLine(entry.first, entry.second);
+
+  uint64_t oldest = 0;
+  for (auto& socket : sockets_) oldest = std::max(oldest, socket->stats().oldest);
+  std::printf("\nLargest transaction age %llu cycles, issue to completion, against the bound of %llu\n",
+              (unsigned long long)oldest, (unsigned long long)config_.txnBound);
 
   std::printf("\nStandby residency\n");
   for (int i = 0; i < config_.sockets; ++i) {

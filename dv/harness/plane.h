@@ -26,13 +26,28 @@ struct PlaneConfig {
   uint64_t seed = 1;
   int failSocket = -1;
   int failLink = -1;
-  uint64_t txnBound = 20000;
+  uint64_t txnBound = 0;  // from transactionBound unless the run names one
   SocketConfig socket;
   bool push = true;  // CTRL.PUSH_EN as firmware leaves it
   bool standIn = false;  // socket models against the stand-in bridge, no RTL
   double forceDataSecond = 0;   // chance of a forced bit error on a DAT flit with POS 1
   uint64_t trackerTimeout = 0;  // written to TRK_TIMEOUT at set-up when nonzero
 };
+
+// The transaction bound of the specification's "Failed link" section,
+// computed from the plane's figures and the workload's
+struct TransactionBound {
+  int hops = 0;            // longest path, two more with a failed link
+  uint64_t message = 0;    // one message from port to port, uncontended
+  uint64_t hold = 0;       // one transaction holding its line at the home
+  uint64_t line = 0;       // the transactions ahead on the line and its own
+  uint64_t retry = 0;      // Retry, CreditGrant and the resent request
+  uint64_t load = 0;       // every flit that outstanding transactions can put ahead on one link
+  uint64_t replays = 0;    // replays budgeted on the path at the bit error rate
+  uint64_t replay = 0;     // cycles for those replays
+  uint64_t total = 0;
+};
+TransactionBound transactionBound(const PlaneConfig& config);
 
 // Link counters of one transmit lane, kept by the harness since the last reset
 struct LaneErrors {
@@ -149,6 +164,12 @@ constexpr int kBufferFlits = 128;
 constexpr int kVcReserve = 2;
 constexpr int kSharedPool = kBufferFlits - 8 * kVcReserve;
 constexpr int kSharedFull = kSharedPool - 2;  // full to within one data packet
+
+// Figures of the specification that the transaction bound is built from
+constexpr uint64_t kHopCycles = 4;        // pass-through hop, phy_rx_flit to phy_tx_flit
+constexpr uint64_t kEndCycles = 6;        // socket port to the first link flit, and back
+constexpr uint64_t kReplayTimeout = 256;  // REPLAY_TIMEOUT after reset
+constexpr uint64_t kReplayFlits = 128;    // replay buffer
 
 struct ApbResult {
   bool done = false;

@@ -815,6 +815,7 @@ void Socket::requestDone(int tag, const Outstanding& request, uint64_t cycle) {
   uint64_t stamp = 0;
   bool good = !hasData || decodeLine(line, request.data, &stamp);
   ref_.requestCompleted(cycle, config_.id, tag, request.rspOp, hasData, stamp, good);
+  stats_.oldest = std::max(stats_.oldest, cycle - request.issued);
   bool pushHit = ref_.lastCompletionWasHit();
   stats_.completions[request.rspOp & 7]++;
   orderAccept(line, kTxnRequest | tag, cycle);
@@ -877,6 +878,7 @@ void Socket::consultDone(int tag, const Outstanding& consult, uint64_t cycle) {
   uint64_t stamp = 0;
   bool good = !hasData || decodeLine(line, consult.data, &stamp);
   ref_.consultCompleted(cycle, config_.id, tag, consult.rspOp, hasData, stamp, good);
+  stats_.oldest = std::max(stats_.oldest, cycle - consult.issued);
   stats_.completions[consult.rspOp & 7]++;
   orderAccept(line, kTxnConsult | tag, cycle);
   consultPool_.push_back(tag);

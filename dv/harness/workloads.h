@@ -21,7 +21,7 @@ struct RunOptions {
   double ber = 0;
   bool reportPower = false;
   uint64_t maxCycles = 0;
-  uint64_t txnBound = 20000;
+  uint64_t txnBound = 0;  // 0 takes the derived bound
   double readyLow = 0.2;
   bool standIn = false;
   std::string regTable = "dv/tests/cases/reg_reset.txt";

@@ -921,6 +921,9 @@ Figure     Meaning
 ``M``      Memory latency of the sockets (100 cycles in the testbench)
 ``T``      Tags that one socket can have in use at once, requests and
            consults together
+``E``      Home tracker entries open to requests and consults,
+           ``HT_SHARED`` plus ``N`` times ``HT_RSV.SOCK`` (240 on eight
+           sockets after reset)
 ``b``      Bit error rate of the links
 =========  ==================================================================
 
@@ -938,9 +941,10 @@ We add up these terms:
    transaction on its line. With its own, the line queue costs
    ``(N + 3)s``.
 4. A request that gets Retry adds ``3m`` for Retry, CreditGrant and the
-   resent request. Its wait for a freed entry is part of the next term,
-   because CreditGrant goes to the owed sources in turn and the requester
-   resends its oldest retried request first.
+   resent request, and it waits for a freed entry. Every entry frees at
+   least once in ``s``, CreditGrant goes to the owed sources in turn, and
+   the requester resends its oldest retried request first, so the wait is
+   at most ``ceil(NT / E) s``.
 5. The link load is ``NT(N + 5)``. Each outstanding transaction puts at most
    ``N + 5`` flits on one link direction (its line, the request and its
    resend, Retry or CreditGrant, CompAck, and a snoop or snoop answer for
@@ -961,12 +965,12 @@ is 256. At PHY latency 24 this gives:
 =============================================  ===  ====  ======  ==========
 Plane and workload                             H    m     s       ``B``
 =============================================  ===  ====  ======  ==========
-8 sockets, random sharing                      3    97    588     16,743
-8 sockets, random sharing, failed link         5    153   812     19,375
-8 sockets, all-to-all reads                    3    97    588     33,383
-8 sockets, all-to-all reads, failed link       5    153   812     36,015
-4 sockets, random sharing, failed link, 1e-6   4    125   700     17,531
-8 sockets at full size, ``T`` = 512            3    97    588     60,007
+8 sockets, random sharing                      3    97    588     19,095
+8 sockets, random sharing, failed link         5    153   812     22,623
+8 sockets, all-to-all reads                    3    97    588     38,675
+8 sockets, all-to-all reads, failed link       5    153   812     43,323
+4 sockets, random sharing, failed link, 1e-6   4    125   700     18,931
+8 sockets, every tag in use (``T`` = 512)      3    97    588     70,591
 =============================================  ===  ====  ======  ==========
 
 Standby and wake

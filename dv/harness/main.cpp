@@ -184,11 +184,11 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) 
               options.push ? "" : ", no push", options.failLink >= 0 ? ", failed link" : "");
 
   std::printf("transaction bound %llu cycles: %d hops, message %llu, line hold %llu, line queue %llu, retry %llu, "
-              "link load %llu, %llu replays %llu%s\n",
+              "entry wait %llu, link load %llu, %llu replays %llu%s\n",
               (unsigned long long)config.txnBound, bound.hops, (unsigned long long)bound.message,
               (unsigned long long)bound.hold, (unsigned long long)bound.line, (unsigned long long)bound.retry,
-              (unsigned long long)bound.load, (unsigned long long)bound.replays, (unsigned long long)bound.replay,
-              options.txnBound ? " (the run names its own)" : "");
+              (unsigned long long)bound.entry, (unsigned long long)bound.load, (unsigned long long)bound.replays,
+              (unsigned long long)bound.replay, options.txnBound ? " (the run names its own)" : "");
 
   // Reset, firmware set-up, then traffic
   plane.reset(16);

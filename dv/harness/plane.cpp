@@ -103,12 +103,19 @@ TransactionBound transactionBound(const PlaneConfig& config) {
   bound.line = (sockets + 3) * bound.hold;
   bound.retry = 3 * bound.message;
 
-  // Outstanding transactions are capped by the sockets' tags, and each puts
-  // at most a line, its request, a resend, Retry or CreditGrant, CompAck and
-  // one snoop or answer for every socket on one link direction
+  // Outstanding transactions are capped by the sockets' tags. A home frees
+  // each entry open to them at least once a line hold, and CreditGrant goes
+  // round the owed sources, so a retried request waits for at most one round
+  // of entries per that many transactions.
   uint64_t tags = static_cast<uint64_t>(config.socket.reqTags + config.socket.consultTags);
+  uint64_t entries = static_cast<uint64_t>(config.homeShared + config.sockets * config.homeReserve);
+  bound.entry = (sockets * tags + entries - 1) / entries * bound.hold;
+
+  // Each outstanding transaction puts at most a line, its request, a resend,
+  // Retry or CreditGrant, CompAck and one snoop or answer for every socket on
+  // one link direction
   bound.load = sockets * tags * (sockets + 5);
-  uint64_t quiet = bound.line + bound.retry + bound.load;
+  uint64_t quiet = bound.line + bound.retry + bound.entry + bound.load;
 
   // Every link on the path may replay as often as a busy link direction
   // takes a bad flit in that time, and each replay can wait out the replay

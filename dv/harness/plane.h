@@ -32,6 +32,8 @@ struct PlaneConfig {
   bool standIn = false;  // socket models against the stand-in bridge, no RTL
   double forceDataSecond = 0;   // chance of a forced bit error on a DAT flit with POS 1
   uint64_t trackerTimeout = 0;  // written to TRK_TIMEOUT at set-up when nonzero
+  int homeShared = 208;         // HT_SHARED as the scenario leaves it
+  int homeReserve = 4;          // HT_RSV.SOCK as the scenario leaves it
 };
 
 // The transaction bound of the specification's "Failed link" section,
@@ -42,6 +44,7 @@ struct TransactionBound {
   uint64_t hold = 0;       // one transaction holding its line at the home
   uint64_t line = 0;       // the transactions ahead on the line and its own
   uint64_t retry = 0;      // Retry, CreditGrant and the resent request
+  uint64_t entry = 0;      // waiting for a freed home tracker entry after Retry
   uint64_t load = 0;       // every flit that outstanding transactions can put ahead on one link
   uint64_t replays = 0;    // replays budgeted on the path at the bit error rate
   uint64_t replay = 0;     // cycles for those replays

@@ -1470,6 +1470,10 @@ class RaceVictim : public Script {
 // socket 1 whose memory answers are parked at the home.
 class RetriedUpgrade : public Script {
  public:
+  void tune(PlaneConfig& config) override {
+    config.homeShared = 1;
+    config.homeReserve = 1;
+  }
   void begin(Plane& plane) override {
     for (int i = 0; i < plane.sockets(); ++i) {
       plane.apb(i, true, kRegHtRsv, 0x010101);
@@ -1629,6 +1633,8 @@ class DesignReview5 : public Script {
     config.socket.coreOutstanding = 8;
     config.socket.reqTags = 128;
     config.socket.remoteCapacity = 256;
+    config.homeShared = 2;
+    config.homeReserve = 1;
   }
   void begin(Plane& plane) override {
     for (int i = 0; i < plane.sockets(); ++i) {

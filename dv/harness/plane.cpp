@@ -167,7 +167,7 @@ void Plane::reset(int cycles) {
   for (auto& flits : bounced_) flits.clear();
   // Reset clears the event counters, and the harness's counts with them
   for (auto& links : txPayload_) links.fill(0);
-  pushesIssued_ = dataSent_ = 0;
+  pushesIssued_ = dataSent_ = passedBack_ = 0;
   irqPending_.clear();
   downPending_.clear();
   firstAfterReset_ = false;
@@ -395,6 +395,7 @@ bool Plane::passedBack(int i, const Flit& flit) {
   auto it = bounced_[i].find(routeFree(flit));
   if (it == bounced_[i].end()) return false;
   if (--it->second == 0) bounced_[i].erase(it);
+  ++passedBack_;
   return true;
 }
 
@@ -796,7 +797,7 @@ void Plane::setPush(bool on) {
 void Plane::clearCounters() {
   for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(kCtrlCntClear));
   for (auto& links : txPayload_) links.fill(0);
-  pushesIssued_ = dataSent_ = 0;
+  pushesIssued_ = dataSent_ = passedBack_ = 0;
 }
 
 InstanceCounters Plane::readCounters(int instance) {
@@ -1072,7 +1073,8 @@ void Plane::reportPower(bool power) {
     std::printf("  left unread  %10llu  (issued - used - unread; at most %llu pushed copies unread)\n",
                 u(figures_.left()), u(ref_.unreadCopies()));
     std::printf("  dropped      %10llu  armed pushes dropped before issue\n", u(figures_.dropped));
-    std::printf("  remote reads %10llu  (%llu DataS sent by the homes)\n", u(figures_.remoteReads), u(dataSent_));
+    std::printf("  remote reads %10llu  (%llu DataS sent by the homes, %llu flits passed back through their source)\n",
+                u(figures_.remoteReads), u(dataSent_), u(passedBack_));
     if (figures_.remoteReads) {
       std::printf("  pushes never read (issued - used): %.2f%% of remote reads\n",
                   100.0 * (figures_.issued - std::min(figures_.issued, figures_.used)) / figures_.remoteReads);

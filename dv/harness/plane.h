@@ -298,6 +298,7 @@ class Plane {
   PresenceCheck presence_;
   std::map<std::array<int, 4>, Flit> pushHalves_;  // first PushData flit by receiver, link, source, tag
   std::vector<std::map<uint64_t, int>> bounced_;  // own flits back from a detour, by socket and route-free header
+  uint64_t passedBack_ = 0;
   std::vector<std::array<uint64_t, kLinks>> txPayload_;  // since the last counter clear
   PushFigures figures_;
   uint64_t lastLinkActivity_ = 0;

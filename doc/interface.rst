@@ -956,7 +956,11 @@ We add up these terms:
    replay buffer, ``2(L + 4) + 384`` cycles.
 
 The failed-link procedure adds nothing. It ends before the sockets start
-traffic, and a transaction is timed from its presentation.
+traffic, and a transaction is timed from its presentation. The budget leaves
+out the wait for a directory set whose every way is held by an active
+transaction (see `Where requests meet`_). A workload that aims many lines at
+one set makes them wait for back-invalidations one after another, and that
+can take longer than the bound.
 
 For example, the testbench's sockets use 64 request tags and 32 consult tags,
 so ``T`` is 96, and all-to-all reads raise the request tags to 224, so ``T``

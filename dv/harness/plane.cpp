@@ -105,8 +105,8 @@ TransactionBound transactionBound(const PlaneConfig& config) {
 
   // Outstanding transactions are capped by the sockets' tags. A home frees
   // each entry open to them at least once a line hold, and CreditGrant goes
-  // round the owed sources, so a retried request waits for at most one round
-  // of entries per that many transactions.
+  // round the owed sources, so a retried request waits one line hold for
+  // every round of entries that the plane's transactions can fill.
   uint64_t tags = static_cast<uint64_t>(config.socket.reqTags + config.socket.consultTags);
   uint64_t entries = static_cast<uint64_t>(config.homeShared + config.sockets * config.homeReserve);
   bound.entry = (sockets * tags + entries - 1) / entries * bound.hold;

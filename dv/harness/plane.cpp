@@ -2,6 +2,7 @@
 #include "plane.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstring>
 
 #include "Vglc_top___024root.h"
@@ -54,6 +55,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   enRing_.assign(config_.sockets, {});
   enWindow_.assign(config_.sockets, {});
   txPayload_.assign(config_.sockets, {});
+  bounced_.assign(config_.sockets, {});
   laneErrors_.assign(config_.sockets, std::vector<LaneErrors>(kLinks));
   buffers_.assign(config_.sockets, std::vector<LaneBuffer>(kLinks));
   shadow_.assign(config_.sockets, std::vector<std::vector<Flit>>(kLinks, std::vector<Flit>(config_.phyLatency)));
@@ -82,6 +84,49 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
 
 Plane::~Plane() {
   for (auto& t : tops_) t->final();
+}
+
+// The budget of the specification's "Failed link" section. A message
+// crosses the longest path at PHY latency plus the 4-cycle hop, with 6
+// cycles at each end and one for the second flit of a line. A transaction
+// holds its line for a snoop round trip, the socket's answer, a memory access,
+// the grant and its CompAck. Up to N + 2 transactions can be ahead on one line.
+TransactionBound transactionBound(const PlaneConfig& config) {
+  TransactionBound bound;
+  int dimension = config.sockets == 8 ? 3 : config.sockets == 4 ? 2 : 1;
+  uint64_t sockets = static_cast<uint64_t>(config.sockets);
+  uint64_t memory = static_cast<uint64_t>(std::max(config.socket.memLatency, config.socket.writeLatency));
+  uint64_t hop = static_cast<uint64_t>(config.phyLatency) + kHopCycles;
+  bound.hops = dimension + (config.failLink >= 0 ? 2 : 0);
+  bound.message = 2 * kEndCycles + bound.hops * hop + 1;
+  bound.hold = 4 * bound.message + 2 * memory;
+  bound.line = (sockets + 3) * bound.hold;
+  bound.retry = 3 * bound.message;
+
+  // Outstanding transactions are capped by the sockets' tags. A home frees
+  // each entry open to them at least once a line hold, and CreditGrant goes
+  // round the owed sources, so a retried request waits one line hold for
+  // every round of entries that the plane's transactions can fill.
+  uint64_t tags = static_cast<uint64_t>(config.socket.reqTags + config.socket.consultTags);
+  uint64_t entries = static_cast<uint64_t>(config.homeShared + config.sockets * config.homeReserve);
+  bound.entry = (sockets * tags + entries - 1) / entries * bound.hold;
+
+  // Each outstanding transaction puts at most a line, its request, a resend,
+  // Retry or CreditGrant, CompAck and one snoop or answer for every socket on
+  // one link direction
+  bound.load = sockets * tags * (sockets + 5);
+  uint64_t quiet = bound.line + bound.retry + bound.entry + bound.load;
+
+  // Every link on the path may replay as often as a busy link direction
+  // takes a bad flit in that time, and each replay can wait out the replay
+  // timer and resend the whole replay buffer
+  if (config.ber > 0) {
+    double perLink = config.ber * kFlitBits * static_cast<double>(quiet);
+    bound.replays = static_cast<uint64_t>(bound.hops) * (static_cast<uint64_t>(std::ceil(perLink)) + 1);
+    bound.replay = bound.replays * (kReplayTimeout + 2 * hop + kReplayFlits);
+  }
+  bound.total = quiet + bound.replay;
+  return bound;
 }
 
 bool Plane::linkUsed(int socket, int link) const {
@@ -119,9 +164,10 @@ void Plane::reset(int cycles) {
   }
   presence_.reset();
   pushHalves_.clear();
+  for (auto& flits : bounced_) flits.clear();
   // Reset clears the event counters, and the harness's counts with them
   for (auto& links : txPayload_) links.fill(0);
-  pushesIssued_ = dataSent_ = 0;
+  pushesIssued_ = dataSent_ = passedBack_ = 0;
   irqPending_.clear();
   downPending_.clear();
   firstAfterReset_ = false;
@@ -335,6 +381,24 @@ void Plane::noteReceived(int i, int k, const Flit& flit) {
   pushHalves_.erase(first);
 }
 
+// Header without the fields that change from hop to hop
+uint64_t Plane::routeFree(const Flit& flit) {
+  return flit.bits(kHdrLsb, 64) & ~(uint64_t{0xf} << 8);
+}
+
+// A detour can take a packet back through its source. With link 3:2 failed,
+// 2 sends a message for 7 toward 3, and 3 turns it back to 2 on dimension 0.
+// On its second pass it leaves 2 as a new flit with 2 as its source, so we
+// remember every own flit that 2 takes from a link and skip it once when it
+// leaves again.
+bool Plane::passedBack(int i, const Flit& flit) {
+  auto it = bounced_[i].find(routeFree(flit));
+  if (it == bounced_[i].end()) return false;
+  if (--it->second == 0) bounced_[i].erase(it);
+  ++passedBack_;
+  return true;
+}
+
 // A new payload flit that socket i's own bridge started
 void Plane::noteSent(int i, const Flit& flit) {
   int cls = flit.msgClass(), op = flit.op();
@@ -404,6 +468,7 @@ void Plane::drivePhy(int i) {
         snprintf(name, sizeof name, "link %d->%d (dimension %d)", partner, i, k);
         bool taken = lane.monitor.received(flit, cycle_, errors_, name);
         if (taken) noteReceived(i, k, flit);
+        if (taken && flit.src() == i && flit.dest() != i) bounced_[i][routeFree(flit)]++;
         for (auto& hook : hooks_) hook(i, k, false, flit);
       }
       if (wires_[partner][k].output(cycle_)) wake |= 1u << k;
@@ -475,7 +540,7 @@ void Plane::samplePhy(int i, bool inReset) {
       char name[48];
       snprintf(name, sizeof name, "link %d->%d (dimension %d)", i, i ^ (1 << k), k);
       bool fresh = payload && lane.monitor.sent(flit, cycle_, errors_, name);
-      if (fresh && flit.src() == i && flit.pos() == 0) noteSent(i, flit);
+      if (fresh && flit.src() == i && !passedBack(i, flit) && flit.pos() == 0) noteSent(i, flit);
       laneErrors_[i][k].payload += payload;
       if (fresh) {
         LaneBuffer& buffer = buffers_[i][k];
@@ -732,7 +797,7 @@ void Plane::setPush(bool on) {
 void Plane::clearCounters() {
   for (int i = 0; i < config_.sockets; ++i) apb(i, true, kRegCtrl, ctrlWord(kCtrlCntClear));
   for (auto& links : txPayload_) links.fill(0);
-  pushesIssued_ = dataSent_ = 0;
+  pushesIssued_ = dataSent_ = passedBack_ = 0;
 }
 
 InstanceCounters Plane::readCounters(int instance) {
@@ -1008,7 +1073,8 @@ void Plane::reportPower(bool power) {
     std::printf("  left unread  %10llu  (issued - used - unread; at most %llu pushed copies unread)\n",
                 u(figures_.left()), u(ref_.unreadCopies()));
     std::printf("  dropped      %10llu  armed pushes dropped before issue\n", u(figures_.dropped));
-    std::printf("  remote reads %10llu  (%llu DataS sent by the homes)\n", u(figures_.remoteReads), u(dataSent_));
+    std::printf("  remote reads %10llu  (%llu DataS sent by the homes, %llu flits passed back through their source)\n",
+                u(figures_.remoteReads), u(dataSent_), u(passedBack_));
     if (figures_.remoteReads) {
       std::printf("  pushes never read (issued - used): %.2f%% of remote reads\n",
                   100.0 * (figures_.issued - std::min(figures_.issued, figures_.used)) / figures_.remoteReads);
@@ -1032,6 +1098,11 @@ void Plane::reportPower(bool power) {
   }
   if (merged.empty()) std::printf("  no reads completed\n");
   for (auto& entry : merged) latencyLine(entry.first, entry.second);
+
+  uint64_t oldest = 0;
+  for (auto& socket : sockets_) oldest = std::max(oldest, socket->stats().oldest);
+  std::printf("\nLargest transaction age %llu cycles, issue to completion, against the bound of %llu\n",
+              (unsigned long long)oldest, (unsigned long long)config_.txnBound);
 
   std::printf("\nStandby residency\n");
   for (int i = 0; i < config_.sockets; ++i) {

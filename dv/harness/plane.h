@@ -26,13 +26,31 @@ struct PlaneConfig {
   uint64_t seed = 1;
   int failSocket = -1;
   int failLink = -1;
-  uint64_t txnBound = 20000;
+  uint64_t txnBound = 0;  // from transactionBound unless the run names one
   SocketConfig socket;
   bool push = true;  // CTRL.PUSH_EN as firmware leaves it
   bool standIn = false;  // socket models against the stand-in bridge, no RTL
   double forceDataSecond = 0;   // chance of a forced bit error on a DAT flit with POS 1
   uint64_t trackerTimeout = 0;  // written to TRK_TIMEOUT at set-up when nonzero
+  int homeShared = 208;         // HT_SHARED as the scenario leaves it
+  int homeReserve = 4;          // HT_RSV.SOCK as the scenario leaves it
 };
+
+// The transaction bound of the specification's "Failed link" section,
+// computed from the plane's figures and the workload's
+struct TransactionBound {
+  int hops = 0;            // longest path, two more with a failed link
+  uint64_t message = 0;    // one message from port to port, uncontended
+  uint64_t hold = 0;       // one transaction holding its line at the home
+  uint64_t line = 0;       // the transactions ahead on the line and its own
+  uint64_t retry = 0;      // Retry, CreditGrant and the resent request
+  uint64_t entry = 0;      // waiting for a freed home tracker entry after Retry
+  uint64_t load = 0;       // every flit that outstanding transactions can put ahead on one link
+  uint64_t replays = 0;    // replays budgeted on the path at the bit error rate
+  uint64_t replay = 0;     // cycles for those replays
+  uint64_t total = 0;
+};
+TransactionBound transactionBound(const PlaneConfig& config);
 
 // Link counters of one transmit lane, kept by the harness since the last reset
 struct LaneErrors {
@@ -150,6 +168,12 @@ constexpr int kVcReserve = 2;
 constexpr int kSharedPool = kBufferFlits - 8 * kVcReserve;
 constexpr int kSharedFull = kSharedPool - 2;  // full to within one data packet
 
+// Figures of the specification that the transaction bound is built from
+constexpr uint64_t kHopCycles = 4;        // pass-through hop, phy_rx_flit to phy_tx_flit
+constexpr uint64_t kEndCycles = 6;        // socket port to the first link flit, and back
+constexpr uint64_t kReplayTimeout = 256;  // REPLAY_TIMEOUT after reset
+constexpr uint64_t kReplayFlits = 128;    // replay buffer
+
 struct ApbResult {
   bool done = false;
   bool error = false;
@@ -240,6 +264,8 @@ class Plane {
   void checkResetOutputs(int i);
   void noteReceived(int i, int k, const Flit& flit);
   void noteSent(int i, const Flit& flit);
+  static uint64_t routeFree(const Flit& flit);
+  bool passedBack(int i, const Flit& flit);
   void checkCounters();
   uint32_t ctrlWord(uint32_t extra) const { return (config_.push ? kCtrlPushEn : 0) | extra; }
   void watchCredits(int i, int k, const Flit& flit);
@@ -271,6 +297,8 @@ class Plane {
   uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0, dataSent_ = 0;
   PresenceCheck presence_;
   std::map<std::array<int, 4>, Flit> pushHalves_;  // first PushData flit by receiver, link, source, tag
+  std::vector<std::map<uint64_t, int>> bounced_;  // own flits back from a detour, by socket and route-free header
+  uint64_t passedBack_ = 0;
   std::vector<std::array<uint64_t, kLinks>> txPayload_;  // since the last counter clear
   PushFigures figures_;
   uint64_t lastLinkActivity_ = 0;

@@ -240,6 +240,13 @@ The free stage picks one finished line head a cycle. The entry returns to
 its pool's count in the cycle after the pick, together with the entry
 itself, so the pool looks one entry fuller for that cycle.
 
+A CreditGrant waits a cycle in a register of its own and then leaves ahead of
+every other reply. Retry only needs that register to be empty, so the free
+pick of the same cycle stays off the allocation stage's paths. The pool
+counters also take the allocations, Retries and grants of a cycle through
+registers, and the room flags and owed counts that the stages read add the
+ones still in flight.
+
 Per-line order
 ~~~~~~~~~~~~~~
 

@@ -280,6 +280,7 @@ module glc_ht (
 
   // Schedulers and data
   wire rsp_load_ok;
+  wire credit_ready;
   wire con_order_valid;
   wire [IDX_W-1:0] con_order_entry;
   wire dir_fire;
@@ -364,7 +365,6 @@ module glc_ht (
       .can_share(can_share),
       .msg_wr_ready(msg_wr_ready),
       .rsp_load_ok(rsp_load_ok),
-      .grant_use(grant_use),
       .home_turn(home_turn),
       .free_pending(free_valid),
       .free_pending_addr(free_apply_addr),
@@ -433,7 +433,7 @@ module glc_ht (
       .use_grant(use_grant),
       .take_shared(take_shared),
       .retry_fire(retry_fire),
-      .rsp_load_ok(rsp_load_ok),
+      .credit_ready(credit_ready),
       .con_wait(con_wait),
       .apply_valid(apply_valid),
       .apply_entry(apply_entry),
@@ -498,6 +498,7 @@ module glc_ht (
       .sel_tag(sel_tag),
       .sel_addr(sel_addr),
       .rsp_load_ok(rsp_load_ok),
+      .credit_ready(credit_ready),
       .ht_dir_req_valid(ht_dir_req_valid),
       .dir_ht_req_ready(dir_ht_req_ready),
       .ht_dir_req_op(ht_dir_req_op),

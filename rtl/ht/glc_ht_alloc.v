@@ -55,7 +55,6 @@ module glc_ht_alloc (
     input can_share,
     input msg_wr_ready,
     input rsp_load_ok,
-    input grant_use,
     input home_turn,
     input free_pending,
     input [`GLC_LADDR_W-1:0] free_pending_addr,
@@ -408,10 +407,9 @@ module glc_ht_alloc (
 
   assign alloc_fire = sel_any && !misdirected && (use_grant || has_room) &&
       (!sel_wb || msg_wr_ready) && !free_line_wait;
-  wire retry_ok = rsp_load_ok && !grant_use;
-  assign retry_fire = sel_socket && !misdirected && !use_grant && !has_room && retry_ok &&
+  assign retry_fire = sel_socket && !misdirected && !use_grant && !has_room && rsp_load_ok &&
       !held_sock_reg[sock_sel];
-  assign error_fire = misdirected && retry_ok;
+  assign error_fire = misdirected && rsp_load_ok;
 
   // Line match
   reg [N-1:0] match;

@@ -31,7 +31,7 @@ module glc_ht_free (
     input use_grant,
     input take_shared,
     input retry_fire,
-    input rsp_load_ok,
+    input credit_ready,
     input con_wait,
 
     input apply_valid,
@@ -123,7 +123,7 @@ module glc_ht_free (
   wire [(1<<SRC_W)-1:0] room = {{((1 << SRC_W) - `GLC_NSRC) {1'b0}}, reserve_room};
   wire home_wait = con_wait && !room[home_src] && !can_share;
   wire home_pick = grant_sock == home_sock;
-  assign free_fire = pick_valid && !free_block && (!grant_eligible || home_pick || rsp_load_ok);
+  assign free_fire = pick_valid && !free_block && (!grant_eligible || home_pick || credit_ready);
   assign grant_use = free_fire && grant_eligible && !home_pick;
   assign home_turn = free_fire && grant_eligible && home_pick;
 

@@ -57,6 +57,43 @@ module glc_ht_pool (
     end
   endfunction
 
+  // The take, Retry and grant strobes are decided late in the cycle, so they
+  // reach the counters a cycle later through registers. Each count as of now
+  // is its register plus the strobes in flight, formed from registers alone,
+  // and the room flags add this cycle's take only at the last compare.
+  reg take_valid_reg;
+  reg [`GLC_SRC_W-1:0] take_src_reg;
+  reg take_shared_reg;
+  reg retry_valid_reg;
+  reg [`GLC_SOCK_W-1:0] retry_sock_reg;
+  reg grant_valid_reg;
+  reg [`GLC_SOCK_W-1:0] grant_sock_reg;
+  wire [`GLC_SOCK_W-1:0] grant_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid_reg  <= 1'b0;
+      retry_valid_reg <= 1'b0;
+      grant_valid_reg <= 1'b0;
+    end else begin
+      take_valid_reg  <= take_valid;
+      retry_valid_reg <= retry_valid;
+      grant_valid_reg <= grant_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    take_src_reg <= take_src;
+    take_shared_reg <= take_shared;
+    retry_sock_reg <= retry_sock;
+    grant_sock_reg <= grant_index;
+  end
+
+  wire [CNT_W-1:0] used_now[0:NSRC-1];
+  wire [CNT_W-1:0] used_next[0:NSRC-1];
+  wire [CNT_W-1:0] owed_now[0:NSOCK-1];
+  wire [CNT_W-1:0] shared_next;
+
   // Room flags are registered from the next counts, so that a take in one
   // cycle is already seen by the allocation in the next
   reg [NSRC-1:0] reserve_room_reg;
@@ -69,36 +106,33 @@ module glc_ht_pool (
       wire [CNT_W:0] limit = {
         {(CNT_W - 3) {1'b0}}, reserve_of(SRC_ID, cfg_ht_rsv_sock, cfg_ht_rsv_push, cfg_ht_rsv_evict)
       };
-      wire [CNT_W:0] count = {1'b0, used_reg[src]};
+      wire took = take_valid_reg && !take_shared_reg && take_src_reg == SRC_ID;
+      wire released = release_valid && !release_shared && release_src == SRC_ID;
+      assign used_now[src]  = used_reg[src] + {{(CNT_W - 1) {1'b0}}, took};
+      assign used_next[src] = used_now[src] - {{(CNT_W - 1) {1'b0}}, released};
+      wire [CNT_W:0] count = {1'b0, used_next[src]};
+      wire room_if_take = count + 1'b1 < limit;
+      wire room_if_not = count < limit;
       wire take_here = take_valid && !take_shared && take_src == SRC_ID;
-      wire release_here = release_valid && !release_shared && release_src == SRC_ID;
-      reg room_next;
-      always @(*) begin
-        room_next = count < limit;
-        if (take_here && !release_here) room_next = count + 1'b1 < limit;
-        if (release_here && !take_here) room_next = count < limit + 1'b1;
-      end
       always @(posedge clk) begin
         if (!rst_n) reserve_room_reg[src] <= 1'b0;
-        else reserve_room_reg[src] <= room_next;
+        else reserve_room_reg[src] <= take_here ? room_if_take : room_if_not;
       end
     end
   endgenerate
 
+  wire share_took = take_valid_reg && take_shared_reg;
+  wire share_released = release_valid && release_shared;
+  wire [CNT_W-1:0] shared_now = shared_used_reg + {{(CNT_W - 1) {1'b0}}, share_took};
+  assign shared_next = shared_now - {{(CNT_W - 1) {1'b0}}, share_released};
   wire [9:0] share_limit = {1'b0, cfg_ht_shared};
-  wire [9:0] share_count = {{(10 - CNT_W) {1'b0}}, shared_used_reg};
-  wire share_take = take_valid && take_shared;
-  wire share_release = release_valid && release_shared;
-  reg share_next;
-  always @(*) begin
-    share_next = share_count < share_limit;
-    if (share_take && !share_release) share_next = share_count + 1'b1 < share_limit;
-    if (share_release && !share_take) share_next = share_count < share_limit + 1'b1;
-  end
+  wire [9:0] share_count = {{(10 - CNT_W) {1'b0}}, shared_next};
+  wire share_if_take = share_count + 1'b1 < share_limit;
+  wire share_if_not = share_count < share_limit;
 
   always @(posedge clk) begin
     if (!rst_n) can_share_reg <= 1'b0;
-    else can_share_reg <= share_next;
+    else can_share_reg <= take_valid && take_shared ? share_if_take : share_if_not;
   end
 
   assign reserve_room = reserve_room_reg;
@@ -111,8 +145,12 @@ module glc_ht_pool (
   generate
     for (sock = 0; sock < NSOCK; sock = sock + 1) begin : g_owed
       localparam [`GLC_SOCK_W-1:0] SOCK_ID = sock;
-      assign owed_any[sock] = owed_reg[sock] != {CNT_W{1'b0}} || home_wait && home_sock == SOCK_ID;
-      assign owed[sock*CNT_W+:CNT_W] = owed_reg[sock];
+      wire retried = retry_valid_reg && retry_sock_reg == SOCK_ID;
+      wire granted = grant_valid_reg && grant_sock_reg == SOCK_ID;
+      assign owed_now[sock] = owed_reg[sock] + {{(CNT_W - 1) {1'b0}}, retried} -
+          {{(CNT_W - 1) {1'b0}}, granted};
+      assign owed_any[sock] = owed_now[sock] != {CNT_W{1'b0}} || home_wait && home_sock == SOCK_ID;
+      assign owed[sock*CNT_W+:CNT_W] = owed_now[sock];
     end
   endgenerate
 
@@ -126,16 +164,17 @@ module glc_ht_pool (
       .grant(grant_onehot)
   );
 
-  reg [`GLC_SOCK_W-1:0] grant_index;
+  reg [`GLC_SOCK_W-1:0] grant_pick;
   integer pick;
   always @(*) begin
-    grant_index = {`GLC_SOCK_W{1'b0}};
+    grant_pick = {`GLC_SOCK_W{1'b0}};
     for (pick = 0; pick < NSOCK; pick = pick + 1) begin
-      if (grant_onehot[pick]) grant_index = pick[`GLC_SOCK_W-1:0];
+      if (grant_onehot[pick]) grant_pick = pick[`GLC_SOCK_W-1:0];
     end
   end
+  assign grant_index = grant_pick;
 
-  assign any_owed   = |owed_any;
+  assign any_owed = |owed_any;
   assign grant_sock = grant_index;
 
   // Counters
@@ -146,26 +185,17 @@ module glc_ht_pool (
       for (index = 0; index < NSOCK; index = index + 1) owed_reg[index] <= {CNT_W{1'b0}};
       shared_used_reg <= {CNT_W{1'b0}};
     end else begin
-      for (index = 0; index < NSRC; index = index + 1) begin
-        used_reg[index] <= used_reg[index] +
-            {{(CNT_W - 1) {1'b0}}, take_valid && !take_shared && take_src == index[`GLC_SRC_W-1:0]} -
-            {{(CNT_W - 1) {1'b0}}, release_valid && !release_shared && release_src == index[`GLC_SRC_W-1:0]};
-      end
-      shared_used_reg <= shared_used_reg + {{(CNT_W - 1) {1'b0}}, take_valid && take_shared} -
-          {{(CNT_W - 1) {1'b0}}, release_valid && release_shared};
-      for (index = 0; index < NSOCK; index = index + 1) begin
-        owed_reg[index] <= owed_reg[index] +
-            {{(CNT_W - 1) {1'b0}}, retry_valid && retry_sock == index[`GLC_SOCK_W-1:0]} -
-            {{(CNT_W - 1) {1'b0}}, grant_fire && grant_index == index[`GLC_SOCK_W-1:0]};
-      end
+      for (index = 0; index < NSRC; index = index + 1) used_reg[index] <= used_next[index];
+      for (index = 0; index < NSOCK; index = index + 1) owed_reg[index] <= owed_now[index];
+      shared_used_reg <= shared_next;
     end
   end
 
   generate
     for (sock = 0; sock < NSRC; sock = sock + 1) begin : g_used
-      assign used[sock*CNT_W+:CNT_W] = used_reg[sock];
+      assign used[sock*CNT_W+:CNT_W] = used_now[sock];
     end
   endgenerate
-  assign shared_used = shared_used_reg;
+  assign shared_used = shared_now;
 
 endmodule

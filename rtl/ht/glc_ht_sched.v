@@ -46,6 +46,7 @@ module glc_ht_sched (
     input [`GLC_TAG_W-1:0] sel_tag,
     input [`GLC_LADDR_W-1:0] sel_addr,
     output rsp_load_ok,
+    output credit_ready,
 
     output ht_dir_req_valid,
     input dir_ht_req_ready,
@@ -399,25 +400,45 @@ module glc_ht_sched (
         e_rsp_upgrade[rsp_pick] ? with_aux(rsp_pick_addr, rsp_pick) : rsp_pick_addr
       }),
       .out_valid(reply_out_valid),
-      .out_ready(rsp_load_ok && !grant_use && !retry_fire && !error_fire),
+      .out_ready(rsp_load_ok && !retry_fire && !error_fire),
       .out_data(reply_out),
       .count(reply_count)
   );
 
-  assign rsp_load_ok = !rsp_valid_reg || ht_msg_rsp_ready;
+  // A CreditGrant waits a cycle in its own register and then goes out first.
+  // Retry then only looks at that register, not at the free decision of the
+  // same cycle, which keeps the free pick off the request channel's ready.
+  reg credit_valid_reg;
+  reg [SOCK_W-1:0] credit_sock_reg;
+  wire rsp_free = !rsp_valid_reg || ht_msg_rsp_ready;
+
+  assign credit_ready = !credit_valid_reg || rsp_free;
+  assign rsp_load_ok  = rsp_free && !credit_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
-    end else if (rsp_load_ok) begin
-      rsp_valid_reg <= grant_use || retry_fire || error_fire || reply_out_valid;
+      credit_valid_reg <= 1'b0;
+    end else if (credit_ready) begin
+      credit_valid_reg <= grant_use;
     end
   end
 
   always @(posedge clk) begin
-    if (rsp_load_ok) begin
-      if (grant_use) begin
-        rsp_reg <= {grant_sock, `GLC_OP_CREDIT_GRANT, {TAG_W{1'b0}}, {LADDR_W{1'b0}}};
+    if (grant_use) credit_sock_reg <= grant_sock;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else if (rsp_free) begin
+      rsp_valid_reg <= credit_valid_reg || retry_fire || error_fire || reply_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_free) begin
+      if (credit_valid_reg) begin
+        rsp_reg <= {credit_sock_reg, `GLC_OP_CREDIT_GRANT, {TAG_W{1'b0}}, {LADDR_W{1'b0}}};
       end else if (retry_fire || error_fire) begin
         rsp_reg <= {sel_sock, retry_fire ? `GLC_OP_RETRY : `GLC_OP_ERR_RSP, sel_tag, sel_addr};
       end else if (reply_out_valid) begin
@@ -550,7 +571,8 @@ module glc_ht_sched (
   assign ht_sp_rsp_addr = con_addr_reg;
   assign con_sent = con_grant & {N{con_load}};
 
-  assign idle = !dir_valid_reg && !snp_valid_reg && !rsp_valid_reg && !reply_out_valid &&
+  assign idle = !dir_valid_reg && !snp_valid_reg && !rsp_valid_reg && !credit_valid_reg &&
+      !reply_out_valid &&
       !mreq_valid_reg && !con_valid_reg;
 
 endmodule

@@ -346,10 +346,20 @@ module glc_dir (
   wire old_owned = old_entry[`GLC_DE_OWNED_BIT];
   wire [TAG_W-1:0] old_tag = old_entry[`GLC_DE_TAG_LSB+:TAG_W];
 
-  // Victim address: line-address bit 0 makes the parity equal to the requester's
+  // Victim address: line-address bit 0 makes the parity equal to the requester's.
+  // The tag parity of every way is formed from the row, beside the way
+  // choice, so that only one bit waits for the choice.
+  reg [WAYS-1:0] tag_parity;
+  integer parity_way;
+  always @(*) begin
+    for (parity_way = 0; parity_way < WAYS; parity_way = parity_way + 1) begin
+      tag_parity[parity_way] = ^row[parity_way*ENTRY_W+`GLC_DE_TAG_LSB+:TAG_W];
+    end
+  end
+
   wire victim = allocates && !op_wait && !use_free;
   wire [LADDR_W-1:1] victim_upper = {old_tag, d2_set};
-  wire victim_low = (^d2_addr_reg) ^ (^victim_upper);
+  wire victim_low = (^d2_addr_reg) ^ (^d2_set) ^ (|(tag_parity & way_onehot));
 
   // Present state, or a fresh entry for an allocation
   wire [NSOCK-1:0] cur_vec = hit_entry[`GLC_DE_VEC_LSB+:NSOCK];

@@ -96,7 +96,7 @@ Requester tracker
 -----------------
 
 The RT has 256 entries, indexed directly by the socket's ``s_req`` tag, in
-four banks of 64. An entry follows one request from the socket to its home
+four clock banks of 64 (see "Tracker entry banks"). An entry follows one request from the socket to its home
 and back, holding the line slot that its data will land in. Since every entry
 owns its slot, RSP and DAT messages from the network can always be taken
 without waiting, which is what the class order needs.
@@ -208,7 +208,8 @@ Home tracker
 
 The HT has 256 entries for transactions on local lines that involve a remote
 socket: remote requests, consults, pushes and back-invalidations. The entries
-sit in four banks of 64 that match the line buffer banks.
+sit in four clock banks of 64 (see "Tracker entry banks"), and their line
+buffer slots in four RAM banks.
 
 Allocation
 ~~~~~~~~~~
@@ -723,8 +724,8 @@ register-set time, and then allows every link into standby and drops armed
 pushes. A link may also sleep alone once it has carried nothing for a longer
 time. The enables, the policy and their registers are in "Power manager"
 under "Unit interfaces" below. The directory banks, the buffer RAMs and the
-push engine have gates of their own. Clock enables per tracker bank are not
-built, so the entries of a busy tracker are clocked as a whole.
+push engine have gates of their own, and the entries of each tracker are
+gated in four banks under their unit's gate.
 
 Quiesce stops ``s_req`` and ``s_snp`` at the SP, keeps serving remote
 requests and snoops, and reports quiesced when the SP, the trackers, the
@@ -1406,7 +1407,7 @@ Signal                          Width  Use
 ``ev_push_used``                1      Push reported used
 ``ev_push_unread``              1      Push reported unread
 ``ev_push_dropped``             1      Armed push dropped
-``ev_unit_en``                  16     Level: clock enable of each gated unit,
+``ev_unit_en``                  17     Level: clock enable of each gated unit,
                                        in the order of the power manager
                                        table below
 ==============================  =====  ==========================================
@@ -1466,7 +1467,8 @@ Unit   Enable of               Gated while
                                cycle and the last
 8      Push engine             ``push_idle`` and no arm, kill, push report,
                                remote read or drop strobe for the hold time
-9-15   None                    The counters read 0
+9-12   HT entry bank 0 to 3    See "Tracker entry banks" below
+13-16  RT entry bank 0 to 3    See "Tracker entry banks" below
 =====  ======================  ==============================================
 
 The push engine's slots are all empty while ``push_idle`` is high, so only
@@ -1495,7 +1497,7 @@ the duty of the idle target as the Bridge interface specification defines
 it, over the enables 0 to 7. The push engine's enable (8) is counted but is
 not part of that duty. The RAM gates save the RAMs' clock power while the
 unit is clocked but its buffers are not in use, for example a router that
-forwards on one port only. The tracker entry banks are not gated separately yet.
+forwards on one port only.
 
 A link that is up and awake sends a flit every cycle, so its gate closes
 only in standby, and then the whole link is gated, its standby controller
@@ -1564,3 +1566,110 @@ valid and done strobe that enters each unit, that no transfer reaches a unit
 whose enable is low, that a busy unit's enable is high, that every gate is
 open in reset, and that a link gate closes only in standby or while the link
 is disabled.
+
+Tracker entry banks
+~~~~~~~~~~~~~~~~~~~
+
+The entries of the HT and of the RT are clocked in four banks each, under
+their unit's gate. Clock bank ``b`` holds the entries whose index has ``b``
+in its top two bits, entries 64b to 64b+63 at full size and 16b to 16b+15 at
+layout size. These are not the line buffer banks, which are chosen by the
+index's low two bits, so the entries of one clock bank spread their line
+buffer traffic over all four RAM banks. The HT entry index is the tag of the
+entry's ``m_req`` requests, and the RT entry index is the ``s_req`` tag.
+
+A bank's gate clocks these registers of the bank's entries:
+
+* HT: every register of the entry (``glc_ht_entry``): the transaction, its
+  place in the line queue, the pending work, the directory way and the age.
+* RT: the entry table's registers (state, opcode, line address, next entry,
+  aux tag, response opcode, the per-entry flags and the push buffer slot) and
+  the entry's age in the timeout.
+
+The rest of each tracker stays on the unit clock: the pickers, the
+reservation and pool counts, the CreditGrant holds, the schedulers, the
+inbound and outbound registers, the line and push buffers and the timeout's
+tick counter, scan and report bits.
+
+An entry is busy while it holds a transaction (HT: ``e_valid``, RT: state
+not idle). Apart from the write that allocates it, every write into an entry
+is addressed to a busy entry: a directory response, a message, response or
+data write for it, a send or acceptance strobe, a queue link, promotion or
+free, and a timeout tick. An event that names an idle entry is dropped before
+the entries, and logged where the error table says so. So a bank enable only
+has to cover the bank's busy cycles and its allocations.
+
+Each tracker drives its own bank gates. The HT registers, in every cycle,
+whether the bank will need the next edge: an entry of the bank is valid, or
+an allocation into the bank is written in this cycle or was chosen in this
+cycle. The allocation stage chooses an entry in one cycle and writes it in
+the next, so the register is already high when the entry is written. The RT
+writes a new entry in the cycle in which the socket port's request register
+offers it, so its enable adds that arrival, decoded from the tag in that
+register. For bank ``b`` in cycle ``t``:
+
+======  ================================================================
+Unit    Bank enable
+======  ================================================================
+HT      ``!rst_n`` or ``!PM_CFG.GATE_EN`` or, in ``t-1``, an entry of the
+        bank valid, an allocation into the bank written, or an allocation
+        into the bank chosen
+RT      ``!rst_n`` or ``!PM_CFG.GATE_EN`` or, in ``t-1``, an entry of the
+        bank active or a request written into the bank, or, in ``t``,
+        ``sp_rt_req_valid`` with ``sp_rt_req_tag`` in the bank
+======  ================================================================
+
+So a bank enable rises at the latest in the cycle in which the first
+transaction is written into the bank, and falls in the second cycle after
+the bank's last entry was freed, unless a new allocation into the bank is
+on its way. A request that waits at the RT's input (its tag's entry still
+busy, a push decision, quiesce) keeps its bank open while it waits. Both
+enables come from a register, or for the RT from a two-bit decode of the
+socket port's request register, so they reach the gate in a few gates at
+360 MHz and add no cycle to any path.
+
+The HT's free entries come from four pickers, one for each group of entries
+that share the index's low two bits, and allocation takes the picks of the
+groups in round-robin order. Each picker holds the lowest free entry of its
+group (not valid, not held for a CreditGrant and not being written), chosen
+when its last pick was taken. The HT therefore fills bank 0 first and moves
+up a bank only once a group has no free entry left below. While at most 15
+entries (3 at layout size) are busy or held for a CreditGrant, every
+allocation goes into bank 0. The reservations and the shared pool are counts
+per source, not sets of entries, so any free entry serves any source and the
+bank choice does not depend on them. An entry held for a CreditGrant is not
+busy, and its bank can stay gated until the socket's request is allocated
+into it, which opens the bank like any other allocation.
+
+The RT cannot choose, because its entry is the socket's tag. A socket that
+hands out its lowest free tag keeps the RT's upper banks gated while no more
+than 64 requests (16 at layout size) are outstanding, and the harness's
+socket model does so.
+
+The power manager counts the bank enables as units 9 to 16. A counted enable
+is high in the cycles in which the bank's clock runs, that is with both the
+unit's enable and the bank's enable high. ``UNIT9_EN`` to ``UNIT12_EN``
+count HT banks 0 to 3 and ``UNIT13_EN`` to ``UNIT16_EN`` RT banks 0 to 3.
+The bank enables run only under the enables of their trackers (0 and 1), so
+they stay out of the duty of the idle target, which keeps the enables 0 to 7
+as the Bridge interface specification defines it. ``PM_STATUS.GATED`` keeps
+its nine bits for the unit gates.
+
+The harness may read these signals of each instance:
+
+==========================  =====  ===========================================
+Signal                      Width  Meaning
+==========================  =====  ===========================================
+``glc_top.pm_unit_en``      17     Counted enables, bit ``n`` for ``UNITn_EN``
+``glc_top.ht_bank_en``      4      HT bank enables as driven into the gates
+``glc_top.rt_bank_en``      4      RT bank enables as driven into the gates
+``glc_top.u_ht.e_valid``    256    HT entry busy, one bit per entry (64 at
+                                   layout size)
+``glc_top.u_rt.active``     256    RT entry busy, one bit per entry (64 at
+                                   layout size)
+==========================  =====  ===========================================
+
+A bound checker (``glc_trk_bank_sva``, one instance in each tracker) asserts,
+from its own list of the strobes that address an entry, that none reaches an
+entry whose bank enable is low, that a busy entry's bank enable is high, and
+that every bank enable is high in reset.

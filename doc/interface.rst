@@ -346,7 +346,10 @@ Tag                Chosen by    Range             Free for reuse when
 =================  ===========  ================  ==============================
 
 An ``s_req`` tag is the index of a requester tracker entry, so the socket must
-keep every tag of its outstanding requests distinct and inside the range. A
+keep every tag of its outstanding requests distinct and inside the range.
+The tracker's entries are clocked in banks by the tag's top two bits, so a
+socket that hands out its lowest free tag keeps the upper banks gated under
+light load. Any order of tags is correct. A
 tag in use or out of range is a protocol violation of the socket and its
 outcome is not defined. The same holds for a consult tag in use. Data beats
 are told apart by kind first, so an ``RD`` beat and a ``MEM_WR`` beat may carry
@@ -1146,4 +1149,8 @@ These are the specification's figures, measured by the harness at 360 MHz.
   mean over its counted enables: the home tracker, requester tracker,
   directory, message layer and router (``UNIT0_EN`` to ``UNIT4_EN``) and the
   links below the dimension strap (``UNIT5_EN`` to ``UNIT7_EN``). The target
-  holds for every instance of the plane.
+  holds for every instance of the plane. The tracker entry bank enables
+  (``UNIT9_EN`` to ``UNIT16_EN``) are not part of the duty, because each runs
+  only under its tracker's enable. They are defined in section "Tracker
+  entry banks" of the Bridge microarchitecture, with the signals that a
+  testbench may read.

@@ -478,6 +478,10 @@
 #define GLC_REG_UNIT15_EN_COUNT_SHIFT 0u
 #define GLC_REG_UNIT15_EN_COUNT_MASK 0xFFFFFFFFu
 #define GLC_REG_UNIT15_EN_COUNT_RESET 0x0u
+#define GLC_REG_UNIT16_EN 0x1C0u
+#define GLC_REG_UNIT16_EN_COUNT_SHIFT 0u
+#define GLC_REG_UNIT16_EN_COUNT_MASK 0xFFFFFFFFu
+#define GLC_REG_UNIT16_EN_COUNT_RESET 0x0u
 
 enum glc_reg_access {
   GLC_ACCESS_RO,
@@ -660,6 +664,7 @@ static const struct glc_reg_field glc_reg_fields[] = {
     {0x1B4u, "UNIT13_EN", "COUNT", 0, 32, GLC_ACCESS_RO, GLC_RESET_CONST, 0x0u, 0x0u},
     {0x1B8u, "UNIT14_EN", "COUNT", 0, 32, GLC_ACCESS_RO, GLC_RESET_CONST, 0x0u, 0x0u},
     {0x1BCu, "UNIT15_EN", "COUNT", 0, 32, GLC_ACCESS_RO, GLC_RESET_CONST, 0x0u, 0x0u},
+    {0x1C0u, "UNIT16_EN", "COUNT", 0, 32, GLC_ACCESS_RO, GLC_RESET_CONST, 0x0u, 0x0u},
 };
 
 #define GLC_REG_FIELD_COUNT (sizeof(glc_reg_fields) / sizeof(glc_reg_fields[0]))

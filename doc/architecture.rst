@@ -1643,8 +1643,7 @@ into it, which opens the bank like any other allocation.
 
 The RT cannot choose, because its entry is the socket's tag. A socket that
 hands out its lowest free tag keeps the RT's upper banks gated while no more
-than 64 requests (16 at layout size) are outstanding, and the harness's
-socket model does so.
+than 64 requests (16 at layout size) are outstanding.
 
 The power manager counts the bank enables as units 9 to 16. A counted enable
 is high in the cycles in which the bank's clock runs, that is with both the
@@ -1669,7 +1668,7 @@ Signal                      Width  Meaning
                                    layout size)
 ==========================  =====  ===========================================
 
-A bound checker (``glc_trk_bank_sva``, one instance in each tracker) asserts,
-from its own list of the strobes that address an entry, that none reaches an
-entry whose bank enable is low, that a busy entry's bank enable is high, and
-that every bank enable is high in reset.
+The bound checkers ``glc_ht_bank_sva`` and ``glc_rt_bank_sva`` assert,
+each from its own list of the strobes that address an entry, that none
+reaches an entry whose bank enable is low, that a busy entry's bank enable is
+high, and that every bank enable is high in reset.

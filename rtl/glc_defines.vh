@@ -236,8 +236,8 @@
 `define GLC_APB_DATA_W 32
 
 // Power manager: clock-gated units, in the order of the UNITn_EN counters.
-// Counters 9 to 15 have no enable yet and read 0.
-`define GLC_PM_UNITS 16
+// Counters 9 to 16 count the tracker entry banks, under the unit gates.
+`define GLC_PM_UNITS 17
 `define GLC_PM_GATES 9
 `define GLC_PM_HT 0
 `define GLC_PM_RT 1
@@ -246,6 +246,8 @@
 `define GLC_PM_RTR 4
 `define GLC_PM_LINK0 5
 `define GLC_PM_PUSH 8
+`define GLC_PM_HT_BANK0 9
+`define GLC_PM_RT_BANK0 13
 `define GLC_PM_HOLD_W 9
 
 // Power manager: arrivals watched per unit

@@ -637,7 +637,8 @@ bool Plane::declareFailedLink() {
 }
 
 const char* unitName(int unit) {
-  static const char* const names[] = {"HT", "RT", "DIR", "MSG", "RTR", "LINK0", "LINK1", "LINK2", "PUSH"};
+  static const char* const names[] = {"HT",   "RT",   "DIR",  "MSG",  "RTR",  "LINK0", "LINK1", "LINK2", "PUSH",
+                                      "HTB0", "HTB1", "HTB2", "HTB3", "RTB0", "RTB1",  "RTB2",  "RTB3"};
   return unit < int(sizeof(names) / sizeof(names[0])) ? names[unit] : "none";
 }
 
@@ -1058,6 +1059,18 @@ void Plane::reportPower(bool power) {
     std::printf("  %6d", i);
     for (int u = 0; u < kGatedUnits; ++u) {
       std::printf(" %5.1f%%", cycles.data ? 100.0 * values[u] / cycles.data : 0.0);
+    }
+    std::printf("\n");
+  }
+  std::printf("\nTracker entry bank duty, whole run (UNIT9_EN to UNIT16_EN over CYCLES)\n  socket");
+  for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) std::printf(" %6s", unitName(u));
+  std::printf("\n");
+  for (int i = 0; i < config_.sockets; ++i) {
+    ApbResult cycles = apb(i, false, kRegCycles, 0);
+    std::printf("  %6d", i);
+    for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) {
+      ApbResult r = apb(i, false, kRegUnitEn + 4 * u, 0);
+      std::printf(" %5.1f%%", cycles.data ? 100.0 * r.data / cycles.data : 0.0);
     }
     std::printf("\n");
   }

@@ -125,9 +125,12 @@ struct PushFigures {
 };
 
 // Clock enables of the power manager, in the order of the UNITn_EN counters
-constexpr int kUnitCounters = 16;
+constexpr int kUnitCounters = 17;
 constexpr int kGatedUnits = 8;
 constexpr int kUnitLink0 = 5;
+// Tracker entry banks: HT banks 0 to 3, then RT banks 0 to 3
+constexpr int kUnitBank0 = 9;
+constexpr int kTrackerBanks = 8;
 const char* unitName(int unit);
 
 // Error codes of the error log
@@ -209,6 +212,8 @@ class Plane {
   double windowDuty(int i, int unit) const;
   double instanceDuty(int i) const;
   bool checkUnitCounters(int i, uint32_t* values = nullptr);
+  // Cycles since reset in which an enable was seen high
+  uint64_t enabledCycles(int i, int unit) const { return enSeen_[i][unit]; }
 
   // Firmware and error service between cycles: interrupts and links that
   // went down, read over APB. Returns true when a fatal link error was seen.

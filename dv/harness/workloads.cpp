@@ -244,6 +244,15 @@ class IdleAfterBurst : public RandomShare {
       }
     }
     std::printf("clock-enable duty in the idle window: highest instance %.2f%% (limit 5%%)\n", 100.0 * highest);
+    // No tracker holds an entry once the plane is idle, so every bank is off
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) {
+        if (plane.windowDuty(i, u) > 0) {
+          plane.errors().report(plane.cycle(), "idle-after-burst: socket %d %s enable high in %.2f%% of the idle window",
+                                i, unitName(u), 100.0 * plane.windowDuty(i, u));
+        }
+      }
+    }
     for (int i = 0; i < plane.sockets(); ++i) plane.checkUnitCounters(i);
   }
 
@@ -588,6 +597,24 @@ class Latency : public Script {
     std::printf("latency: %zu pass-through hops, worst %llu cycles; %zu requests, worst %llu cycles to the first flit\n",
                 hops_.size(), (unsigned long long)worstHop, requestLatency_.size(),
                 (unsigned long long)worstRequest);
+    // One request at a time: only bank 0 of each tracker may be clocked
+    uint64_t lowest[2] = {};
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int t = 0; t < 2; ++t) {
+        int bank0 = kUnitBank0 + 4 * t;
+        lowest[t] += plane.enabledCycles(i, bank0);
+        for (int u = bank0 + 1; u < bank0 + 4; ++u) {
+          if (plane.enabledCycles(i, u)) {
+            plane.errors().report(plane.cycle(), "latency: socket %d %s clocked %llu cycles under light load", i,
+                                  unitName(u), (unsigned long long)plane.enabledCycles(i, u));
+          }
+        }
+      }
+      plane.checkUnitCounters(i);
+    }
+    if (!lowest[0] || !lowest[1]) plane.errors().report(plane.cycle(), "latency: a tracker's bank 0 was never clocked");
+    std::printf("latency: tracker bank 0 clocked %llu (HT) and %llu (RT) cycles over the plane, upper banks never\n",
+                (unsigned long long)lowest[0], (unsigned long long)lowest[1]);
   }
 
  private:

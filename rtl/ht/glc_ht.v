@@ -148,11 +148,12 @@ module glc_ht (
     output ht_push_kill_valid,
     output [`GLC_LADDR_W-1:0] ht_push_kill_addr,
 
-    input [ 3:0] cfg_ht_rsv_sock,
-    input [ 3:0] cfg_ht_rsv_push,
-    input [ 3:0] cfg_ht_rsv_evict,
-    input [ 8:0] cfg_ht_shared,
+    input [3:0] cfg_ht_rsv_sock,
+    input [3:0] cfg_ht_rsv_push,
+    input [3:0] cfg_ht_rsv_evict,
+    input [8:0] cfg_ht_shared,
     input [23:0] cfg_trk_timeout,
+    input cfg_pm_gate_en,
 
     output ev_ht_retry,
     output ev_ht_remote_read,
@@ -160,6 +161,7 @@ module glc_ht (
     output ht_err_valid,
     output [3:0] ht_err_code,
     output [`GLC_LADDR_W-1:0] ht_err_addr,
+    output [`GLC_TRK_BANKS-1:0] ht_bank_en,
     output ht_idle
 );
 
@@ -671,6 +673,39 @@ module glc_ht (
       .ht_err_addr(ht_err_addr)
   );
 
+  // Entry bank clocks
+  // A bank needs the next edge while one of its entries is valid, and for an
+  // allocation, which is chosen a cycle before the entry is written. The
+  // enable therefore comes straight from a register.
+  localparam BANKS = `GLC_TRK_BANKS;
+  localparam BANK_N = N / BANKS;
+
+  reg  [BANKS-1:0] bank_busy_reg;
+  wire [BANKS-1:0] bank_clk;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire holds = |e_valid[bank*BANK_N+:BANK_N];
+      wire applied = |apply_onehot[bank*BANK_N+:BANK_N];
+      wire chosen = alloc_fire && alloc_entry[IDX_W-1-:`GLC_TRK_BANK_W] == bank;
+
+      always @(posedge clk) begin
+        if (!rst_n) bank_busy_reg[bank] <= 1'b0;
+        else bank_busy_reg[bank] <= holds || applied || chosen;
+      end
+
+      assign ht_bank_en[bank] = !rst_n || !cfg_pm_gate_en || bank_busy_reg[bank];
+
+      glc_clock_gate u_bank_gate (
+          .clk    (clk),
+          .en     (ht_bank_en[bank]),
+          .test_en(1'b0),
+          .gclk   (bank_clk[bank])
+      );
+    end
+  endgenerate
+
   // Entries
   wire [NSOCK-1:0] rsp_src_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << msg_ht_rsp_src;
   wire [NSOCK-1:0] dat_src_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << msg_ht_dat_src;
@@ -686,7 +721,7 @@ module glc_ht (
           (dat_here ? dat_src_bit : {NSOCK{1'b0}});
 
       glc_ht_entry u_entry (
-          .clk(clk),
+          .clk(bank_clk[entry/BANK_N]),
           .rst_n(rst_n),
           .home_sock(home_sock_reg),
           .alloc(alloc_here),

@@ -182,7 +182,8 @@ module glc_ht_alloc (
       .N(N),
       .IDX_W(IDX_W),
       .LATE_TAKE(1),
-      .STABLE(1)
+      .STABLE(1),
+      .LOWEST(1)
   ) u_free_slot (
       .clk  (clk),
       .rst_n(rst_n),

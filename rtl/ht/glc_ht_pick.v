@@ -1,14 +1,17 @@
 // Two-level entry picker: a registered round-robin pick in each of the four
 // entry banks (bank is the index's low two bits), then a round-robin choice
 // among the banks whose held pick still asks. A bank picks again when its
-// pick is taken or has gone stale.
+// pick is taken or has gone stale. With LOWEST a bank picks its lowest
+// request instead, which keeps the free entries of the upper clock banks
+// unused under light load.
 
 module glc_ht_pick #(
     parameter N = 256,
     parameter IDX_W = 8,
     parameter RETAKE = 0,
     parameter LATE_TAKE = 0,
-    parameter STABLE = 0
+    parameter STABLE = 0,
+    parameter LOWEST = 0
 ) (
     input clk,
     input rst_n,
@@ -87,7 +90,7 @@ module glc_ht_pick #(
       reg [BANK_N-1:0] pointer_reg;
       wire [BANK_N-1:0] above = prefix_or(bank_candidate & pointer_reg);
       wire [BANK_N-1:0] any = prefix_or(bank_candidate);
-      wire [BANK_N-1:0] reach = above[BANK_N-1] ? above : any;
+      wire [BANK_N-1:0] reach = LOWEST == 0 && above[BANK_N-1] ? above : any;
       assign bank_pick = reach & ~(reach << 1);
 
       always @(posedge clk) begin

@@ -39,6 +39,9 @@ module glc_pm (
     input  wire [            `GLC_PM_RTR_IN_W-1:0] rtr_arrive,
     input  wire [`GLC_NLINK*`GLC_PM_LINK_IN_W-1:0] link_arrive,
     input  wire [           `GLC_PM_PUSH_IN_W-1:0] push_arrive,
+    // Entry bank enables of the trackers
+    input  wire [              `GLC_TRK_BANKS-1:0] ht_bank_en,
+    input  wire [              `GLC_TRK_BANKS-1:0] rt_bank_en,
     // Outputs
     output wire [               `GLC_PM_UNITS-1:0] pm_unit_en,
     output wire [                  `GLC_NLINK-1:0] pm_link_stby_allow,
@@ -231,7 +234,12 @@ module glc_pm (
     end
   end
 
-  assign pm_unit_en = {{(`GLC_PM_UNITS - GATES) {1'b0}}, gate_en};
+  // A bank's clock runs only while its tracker's gate is open too
+  assign pm_unit_en = {
+    rt_bank_en & {`GLC_TRK_BANKS{gate_en[`GLC_PM_RT]}},
+    ht_bank_en & {`GLC_TRK_BANKS{gate_en[`GLC_PM_HT]}},
+    gate_en
+  };
   assign pm_link_stby_allow = allow_reg;
   assign pm_push_drop = drop_reg;
   assign pm_quiesce = quiesce_reg;

@@ -97,7 +97,7 @@ module glc_regs (
 
   // Counter words from offset 0x100, unmapped words have no counter. The
   // word index has six bits, so every one of its 64 words reads something.
-  localparam NCNT = 48;
+  localparam NCNT = 49;
   localparam NCNT_SPAN = 64;
   localparam CNT_LINK_STRIDE = 8;
   localparam CNT_HT_RETRY = 24;
@@ -228,7 +228,7 @@ module glc_regs (
   wire [`GLC_APB_ADDR_W-1:0] addr = s_apb_paddr;
   wire in_route = addr[11:5] == A_ROUTE[11:5];
   wire [2:0] route_index = addr[4:2];
-  wire in_counter = addr[11:8] == A_COUNTER[11:8] && addr[7:6] != 2'b11;
+  wire in_counter = addr[11:8] == A_COUNTER[11:8] && (addr[7:6] != 2'b11 || addr[5:2] == 4'd0);
   wire [5:0] counter_index = addr[7:2];
 
   reg counter_mapped;

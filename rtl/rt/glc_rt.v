@@ -13,6 +13,7 @@ module glc_rt (
 
     input wire [`GLC_SOCK_W-1:0] strap_socket_id,
     input wire [           23:0] cfg_trk_timeout,
+    input wire                   cfg_pm_gate_en,
 
     input  wire                      sp_rt_req_valid,
     output wire                      sp_rt_req_ready,
@@ -116,7 +117,8 @@ module glc_rt (
     output wire ev_push_used,
     output wire ev_push_unread,
 
-    output wire rt_idle
+    output wire [`GLC_TRK_BANKS-1:0] rt_bank_en,
+    output wire                      rt_idle
 );
 
   localparam N = `GLC_RT_ENTRIES;
@@ -239,9 +241,43 @@ module glc_rt (
   wire [LW-1:0] pb_rd_data;
   wire push_idle;
 
+  // Entry bank clocks
+  // A request is written into its entry in the cycle in which the socket port
+  // offers it, so the enable adds that arrival, decoded from the tag in the
+  // port's request register. Every later write goes to an active entry.
+  localparam BANKS = `GLC_TRK_BANKS;
+  localparam BANK_N = N / BANKS;
+
+  reg  [BANKS-1:0] bank_busy_reg;
+  wire [BANKS-1:0] bank_clk;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire holds = |active[bank*BANK_N+:BANK_N];
+      wire written = alloc_valid && alloc_index[W-1-:`GLC_TRK_BANK_W] == bank;
+      wire arrives = sp_rt_req_valid && sp_rt_req_tag[W-1-:`GLC_TRK_BANK_W] == bank;
+
+      always @(posedge clk) begin
+        if (!rst_n) bank_busy_reg[bank] <= 1'b0;
+        else bank_busy_reg[bank] <= holds || written;
+      end
+
+      assign rt_bank_en[bank] = !rst_n || !cfg_pm_gate_en || bank_busy_reg[bank] || arrives;
+
+      glc_clock_gate u_bank_gate (
+          .clk    (clk),
+          .en     (rt_bank_en[bank]),
+          .test_en(1'b0),
+          .gclk   (bank_clk[bank])
+      );
+    end
+  endgenerate
+
   glc_rt_table u_table (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_clk(bank_clk),
       .cfg_trk_timeout(cfg_trk_timeout),
       .timeout_valid(timeout_valid),
       .timeout_ready(timeout_ready),

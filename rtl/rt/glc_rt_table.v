@@ -7,6 +7,7 @@
 module glc_rt_table (
     input wire clk,
     input wire rst_n,
+    input wire [`GLC_TRK_BANKS-1:0] bank_clk,
 
     input  wire [             23:0] cfg_trk_timeout,
     output wire                     timeout_valid,
@@ -109,6 +110,9 @@ module glc_rt_table (
   localparam RW = `GLC_MRSP_OP_W;
   localparam PW = `GLC_PB_IDX_W;
 
+  localparam BANKS = `GLC_TRK_BANKS;
+  localparam BANK_N = N / BANKS;
+
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd1;
   localparam [2:0] ST_SEND = 3'd2;
@@ -117,40 +121,40 @@ module glc_rt_table (
   localparam [2:0] ST_DONE = 3'd5;
   localparam [2:0] ST_ACK = 3'd6;
 
-  reg [3*N-1:0] state_reg;
+  wire [3*N-1:0] state_reg;
   reg [3*N-1:0] state_next;
-  reg [OW*N-1:0] op_reg;
-  reg [A*N-1:0] addr_reg;
-  reg [W*N-1:0] next_reg;
-  reg [T*N-1:0] aux_reg;
-  reg [RW*N-1:0] rsp_op_reg;
-  reg [N-1:0] convert_reg;
+  wire [OW*N-1:0] op_reg;
+  wire [A*N-1:0] addr_reg;
+  wire [W*N-1:0] next_reg;
+  wire [T*N-1:0] aux_reg;
+  wire [RW*N-1:0] rsp_op_reg;
+  wire [N-1:0] convert_reg;
   reg [N-1:0] convert_next;
-  reg [N-1:0] has_next_reg;
+  wire [N-1:0] has_next_reg;
   reg [N-1:0] has_next_next;
-  reg [N-1:0] need_data_reg;
+  wire [N-1:0] need_data_reg;
   reg [N-1:0] need_data_next;
-  reg [N-1:0] need_ack_reg;
+  wire [N-1:0] need_ack_reg;
   reg [N-1:0] need_ack_next;
-  reg [N-1:0] rsp_pend_reg;
+  wire [N-1:0] rsp_pend_reg;
   reg [N-1:0] rsp_pend_next;
-  reg [N-1:0] dlv_pend_reg;
+  wire [N-1:0] dlv_pend_reg;
   reg [N-1:0] dlv_pend_next;
-  reg [N-1:0] rsp_seen_reg;
+  wire [N-1:0] rsp_seen_reg;
   reg [N-1:0] rsp_seen_next;
-  reg [N-1:0] dat_seen_reg;
+  wire [N-1:0] dat_seen_reg;
   reg [N-1:0] dat_seen_next;
-  reg [N-1:0] local_reg;
+  wire [N-1:0] local_reg;
   reg [N-1:0] local_next;
-  reg [N-1:0] pb_reg;
+  wire [N-1:0] pb_reg;
   reg [N-1:0] pb_next;
-  reg [N-1:0] pin_reg;
+  wire [N-1:0] pin_reg;
   reg [N-1:0] pin_next;
-  reg [N-1:0] served_reg;
+  wire [N-1:0] served_reg;
   reg [N-1:0] served_next;
-  reg [N-1:0] pack_pend_reg;
+  wire [N-1:0] pack_pend_reg;
   reg [N-1:0] pack_pend_next;
-  reg [PW*N-1:0] slot_reg;
+  wire [PW*N-1:0] slot_reg;
 
   // Entry views
   reg [N-1:0] is_active;
@@ -206,6 +210,7 @@ module glc_rt_table (
   glc_rt_timeout u_timeout (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_clk(bank_clk),
       .cfg_trk_timeout(cfg_trk_timeout),
       .active(is_active),
       .alloc_valid(alloc_valid),
@@ -435,61 +440,113 @@ module glc_rt_table (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= {N{ST_IDLE}};
-      rsp_pend_reg <= {N{1'b0}};
-      dlv_pend_reg <= {N{1'b0}};
-      has_next_reg <= {N{1'b0}};
-      pin_reg <= {N{1'b0}};
-      pack_pend_reg <= {N{1'b0}};
-    end else begin
-      state_reg <= state_next;
-      rsp_pend_reg <= rsp_pend_next;
-      dlv_pend_reg <= dlv_pend_next;
-      has_next_reg <= has_next_next;
-      pin_reg <= pin_next;
-      pack_pend_reg <= pack_pend_next;
-    end
-    convert_reg   <= convert_next;
-    need_data_reg <= need_data_next;
-    need_ack_reg  <= need_ack_next;
-    rsp_seen_reg  <= rsp_seen_next;
-    dat_seen_reg  <= dat_seen_next;
-    local_reg     <= local_next;
-    pb_reg        <= pb_next;
-    served_reg    <= served_next;
-  end
+  // Entry registers, clocked by bank
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam LO = bank * BANK_N;
 
-  // Fields written by one event each
-  always @(posedge clk) begin
-    for (i = 0; i < N; i = i + 1) begin
-      if (alloc_valid && (alloc_index == i[W-1:0])) begin
-        op_reg[OW*i+:OW]   <= alloc_op;
-        addr_reg[A*i+:A]   <= alloc_addr;
-        slot_reg[PW*i+:PW] <= alloc_slot;
-        if (alloc_local) begin
-          rsp_op_reg[RW*i+:RW] <= `GLC_MRSP_GRANT_S;
+      reg [3*BANK_N-1:0] state_bank_reg;
+      reg [BANK_N-1:0] rsp_pend_bank_reg;
+      reg [BANK_N-1:0] dlv_pend_bank_reg;
+      reg [BANK_N-1:0] has_next_bank_reg;
+      reg [BANK_N-1:0] pin_bank_reg;
+      reg [BANK_N-1:0] pack_pend_bank_reg;
+      reg [BANK_N-1:0] convert_bank_reg;
+      reg [BANK_N-1:0] need_data_bank_reg;
+      reg [BANK_N-1:0] need_ack_bank_reg;
+      reg [BANK_N-1:0] rsp_seen_bank_reg;
+      reg [BANK_N-1:0] dat_seen_bank_reg;
+      reg [BANK_N-1:0] local_bank_reg;
+      reg [BANK_N-1:0] pb_bank_reg;
+      reg [BANK_N-1:0] served_bank_reg;
+      reg [OW*BANK_N-1:0] op_bank_reg;
+      reg [A*BANK_N-1:0] addr_bank_reg;
+      reg [PW*BANK_N-1:0] slot_bank_reg;
+      reg [RW*BANK_N-1:0] rsp_op_bank_reg;
+      reg [W*BANK_N-1:0] next_bank_reg;
+      reg [T*BANK_N-1:0] aux_bank_reg;
+
+      always @(posedge bank_clk[bank]) begin
+        if (!rst_n) begin
+          state_bank_reg <= {BANK_N{ST_IDLE}};
+          rsp_pend_bank_reg <= {BANK_N{1'b0}};
+          dlv_pend_bank_reg <= {BANK_N{1'b0}};
+          has_next_bank_reg <= {BANK_N{1'b0}};
+          pin_bank_reg <= {BANK_N{1'b0}};
+          pack_pend_bank_reg <= {BANK_N{1'b0}};
+        end else begin
+          state_bank_reg <= state_next[3*LO+:3*BANK_N];
+          rsp_pend_bank_reg <= rsp_pend_next[LO+:BANK_N];
+          dlv_pend_bank_reg <= dlv_pend_next[LO+:BANK_N];
+          has_next_bank_reg <= has_next_next[LO+:BANK_N];
+          pin_bank_reg <= pin_next[LO+:BANK_N];
+          pack_pend_bank_reg <= pack_pend_next[LO+:BANK_N];
+        end
+        convert_bank_reg   <= convert_next[LO+:BANK_N];
+        need_data_bank_reg <= need_data_next[LO+:BANK_N];
+        need_ack_bank_reg  <= need_ack_next[LO+:BANK_N];
+        rsp_seen_bank_reg  <= rsp_seen_next[LO+:BANK_N];
+        dat_seen_bank_reg  <= dat_seen_next[LO+:BANK_N];
+        local_bank_reg     <= local_next[LO+:BANK_N];
+        pb_bank_reg        <= pb_next[LO+:BANK_N];
+        served_bank_reg    <= served_next[LO+:BANK_N];
+      end
+
+      // Fields written by one event each
+      integer e;
+      always @(posedge bank_clk[bank]) begin
+        for (e = LO; e < LO + BANK_N; e = e + 1) begin
+          if (alloc_valid && (alloc_index == e[W-1:0])) begin
+            op_bank_reg[OW*(e-LO)+:OW]   <= alloc_op;
+            addr_bank_reg[A*(e-LO)+:A]   <= alloc_addr;
+            slot_bank_reg[PW*(e-LO)+:PW] <= alloc_slot;
+            if (alloc_local) begin
+              rsp_op_bank_reg[RW*(e-LO)+:RW] <= `GLC_MRSP_GRANT_S;
+            end
+          end
+          if (link_valid && tail_hit[e]) begin
+            next_bank_reg[W*(e-LO)+:W] <= alloc_index;
+          end
+          if (rsp_final && (rsp_index == e[W-1:0]) && !served_reg[e]) begin
+            rsp_op_bank_reg[RW*(e-LO)+:RW] <= (rsp_upgrade && pb_reg[e]) ? `GLC_MRSP_GRANT_M :
+                rsp_result;
+            if (rsp_upgrade) begin
+              aux_bank_reg[T*(e-LO)+:T] <= rsp_aux;
+            end
+          end
+          if (grant_valid && (grant_index == e[W-1:0])) begin
+            aux_bank_reg[T*(e-LO)+:T] <= grant_aux;
+            rsp_op_bank_reg[RW*(e-LO)+:RW] <= grant_shared ? `GLC_MRSP_GRANT_S : `GLC_MRSP_GRANT_M;
+          end
+          if (push_serve && (push_serve_index == e[W-1:0])) begin
+            aux_bank_reg[T*(e-LO)+:T] <= push_tag;
+            rsp_op_bank_reg[RW*(e-LO)+:RW] <= `GLC_MRSP_GRANT_S;
+          end
         end
       end
-      if (link_valid && tail_hit[i]) begin
-        next_reg[W*i+:W] <= alloc_index;
-      end
-      if (rsp_final && (rsp_index == i[W-1:0]) && !served_reg[i]) begin
-        rsp_op_reg[RW*i+:RW] <= (rsp_upgrade && pb_reg[i]) ? `GLC_MRSP_GRANT_M : rsp_result;
-        if (rsp_upgrade) begin
-          aux_reg[T*i+:T] <= rsp_aux;
-        end
-      end
-      if (grant_valid && (grant_index == i[W-1:0])) begin
-        aux_reg[T*i+:T] <= grant_aux;
-        rsp_op_reg[RW*i+:RW] <= grant_shared ? `GLC_MRSP_GRANT_S : `GLC_MRSP_GRANT_M;
-      end
-      if (push_serve && (push_serve_index == i[W-1:0])) begin
-        aux_reg[T*i+:T] <= push_tag;
-        rsp_op_reg[RW*i+:RW] <= `GLC_MRSP_GRANT_S;
-      end
+
+      assign state_reg[3*LO+:3*BANK_N] = state_bank_reg;
+      assign rsp_pend_reg[LO+:BANK_N] = rsp_pend_bank_reg;
+      assign dlv_pend_reg[LO+:BANK_N] = dlv_pend_bank_reg;
+      assign has_next_reg[LO+:BANK_N] = has_next_bank_reg;
+      assign pin_reg[LO+:BANK_N] = pin_bank_reg;
+      assign pack_pend_reg[LO+:BANK_N] = pack_pend_bank_reg;
+      assign convert_reg[LO+:BANK_N] = convert_bank_reg;
+      assign need_data_reg[LO+:BANK_N] = need_data_bank_reg;
+      assign need_ack_reg[LO+:BANK_N] = need_ack_bank_reg;
+      assign rsp_seen_reg[LO+:BANK_N] = rsp_seen_bank_reg;
+      assign dat_seen_reg[LO+:BANK_N] = dat_seen_bank_reg;
+      assign local_reg[LO+:BANK_N] = local_bank_reg;
+      assign pb_reg[LO+:BANK_N] = pb_bank_reg;
+      assign served_reg[LO+:BANK_N] = served_bank_reg;
+      assign op_reg[OW*LO+:OW*BANK_N] = op_bank_reg;
+      assign addr_reg[A*LO+:A*BANK_N] = addr_bank_reg;
+      assign slot_reg[PW*LO+:PW*BANK_N] = slot_bank_reg;
+      assign rsp_op_reg[RW*LO+:RW*BANK_N] = rsp_op_bank_reg;
+      assign next_reg[W*LO+:W*BANK_N] = next_bank_reg;
+      assign aux_reg[T*LO+:T*BANK_N] = aux_bank_reg;
     end
-  end
+  endgenerate
 
 endmodule

@@ -8,6 +8,7 @@
 module glc_rt_timeout (
     input wire clk,
     input wire rst_n,
+    input wire [`GLC_TRK_BANKS-1:0] bank_clk,
 
     input wire [               23:0] cfg_trk_timeout,
     input wire [`GLC_RT_ENTRIES-1:0] active,
@@ -22,10 +23,12 @@ module glc_rt_timeout (
   localparam N = `GLC_RT_ENTRIES;
   localparam W = `GLC_RT_IDX_W;
   localparam [2:0] AGE_OLD = 3'd5;
+  localparam BANKS = `GLC_TRK_BANKS;
+  localparam BANK_N = N / BANKS;
 
   reg [23:0] tick_count_reg;
   reg [W-1:0] scan_reg;
-  reg [2:0] age_reg[0:N-1];
+  wire [3*N-1:0] age;
   reg [N-1:0] reported_reg;
   reg report_valid_reg;
   reg [W-1:0] report_index_reg;
@@ -41,20 +44,34 @@ module glc_rt_timeout (
     end
   end
 
-  // Ages
-  integer i;
-  always @(posedge clk) begin
-    for (i = 0; i < N; i = i + 1) begin
-      if (!rst_n || (alloc_valid && (alloc_index == i[W-1:0]))) begin
-        age_reg[i] <= 3'd0;
-      end else if (tick && active[i] && (age_reg[i] != AGE_OLD)) begin
-        age_reg[i] <= age_reg[i] + 3'd1;
+  // Ages, clocked with their entries
+  genvar bank;
+  genvar entry;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam LO = bank * BANK_N;
+      reg [2:0] age_reg[0:BANK_N-1];
+      integer e;
+
+      always @(posedge bank_clk[bank]) begin
+        for (e = LO; e < LO + BANK_N; e = e + 1) begin
+          if (!rst_n || (alloc_valid && (alloc_index == e[W-1:0]))) begin
+            age_reg[e-LO] <= 3'd0;
+          end else if (tick && active[e] && (age_reg[e-LO] != AGE_OLD)) begin
+            age_reg[e-LO] <= age_reg[e-LO] + 3'd1;
+          end
+        end
+      end
+
+      for (entry = 0; entry < BANK_N; entry = entry + 1) begin : g_age
+        assign age[3*(LO+entry)+:3] = age_reg[entry];
       end
     end
-  end
+  endgenerate
 
   // Scan
-  wire scan_hit = enabled && active[scan_reg] && (age_reg[scan_reg] == AGE_OLD) &&
+  integer i;
+  wire scan_hit = enabled && active[scan_reg] && (age[3*scan_reg+:3] == AGE_OLD) &&
       !reported_reg[scan_reg];
   wire scan_take = scan_hit && (!report_valid_reg || report_ready);
 

@@ -81,9 +81,11 @@ module glc_pm_gate_sva (
   a_open_in_reset :
   assert property (@(posedge clk) !rst_n |-> &pm_unit_en[`GLC_PM_GATES-1:0]);
 
-  // Counters without a gate
-  a_no_enable :
-  assert property (@(posedge clk) pm_unit_en[`GLC_PM_UNITS-1:`GLC_PM_GATES] == '0);
+  // A tracker bank counts only under its tracker's gate
+  a_ht_bank_under_unit :
+  assert property (@(posedge clk) |pm_unit_en[`GLC_PM_HT_BANK0+:`GLC_TRK_BANKS] |-> ht_en);
+  a_rt_bank_under_unit :
+  assert property (@(posedge clk) |pm_unit_en[`GLC_PM_RT_BANK0+:`GLC_TRK_BANKS] |-> rt_en);
 
   // Arrivals
   a_ht_arrival :

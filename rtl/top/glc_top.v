@@ -121,6 +121,8 @@ module glc_top (
   wire                          rtr_clk;
   wire                          push_clk;
   wire [                NL-1:0] link_clk;
+  wire [    `GLC_TRK_BANKS-1:0] ht_bank_en;
+  wire [    `GLC_TRK_BANKS-1:0] rt_bank_en;
 
   // Idle
   wire                          sp_idle;
@@ -572,6 +574,7 @@ module glc_top (
       .rst_n             (rst_n),
       .strap_socket_id   (strap_socket_id),
       .cfg_trk_timeout   (cfg_trk_timeout),
+      .cfg_pm_gate_en    (cfg_pm_gate_en),
       .sp_rt_req_valid   (sp_rt_req_valid),
       .sp_rt_req_ready   (sp_rt_req_ready),
       .sp_rt_req_op      (sp_rt_req_op),
@@ -659,6 +662,7 @@ module glc_top (
       .rt_err_addr       (rt_err_addr),
       .ev_push_used      (ev_push_used),
       .ev_push_unread    (ev_push_unread),
+      .rt_bank_en        (rt_bank_en),
       .rt_idle           (rt_idle)
   );
 
@@ -793,11 +797,13 @@ module glc_top (
       .cfg_ht_rsv_evict       (cfg_ht_rsv_evict),
       .cfg_ht_shared          (cfg_ht_shared),
       .cfg_trk_timeout        (cfg_trk_timeout),
+      .cfg_pm_gate_en         (cfg_pm_gate_en),
       .ev_ht_retry            (ev_ht_retry),
       .ev_ht_remote_read      (ev_ht_remote_read),
       .ht_err_valid           (ht_err_valid),
       .ht_err_code            (ht_err_code),
       .ht_err_addr            (ht_err_addr),
+      .ht_bank_en             (ht_bank_en),
       .ht_idle                (ht_idle)
   );
 
@@ -1205,6 +1211,8 @@ module glc_top (
       .rtr_arrive        (rtr_arrive),
       .link_arrive       (link_arrive),
       .push_arrive       (push_arrive),
+      .ht_bank_en        (ht_bank_en),
+      .rt_bank_en        (rt_bank_en),
       .pm_unit_en        (pm_unit_en),
       .pm_link_stby_allow(pm_link_stby_allow),
       .pm_push_drop      (pm_push_drop),

@@ -204,6 +204,7 @@ module tb_ht_top (
       .cfg_ht_rsv_evict(cfg_ht_rsv_evict),
       .cfg_ht_shared(cfg_ht_shared),
       .cfg_trk_timeout(cfg_trk_timeout),
+      .cfg_pm_gate_en(1'b1),
       .sp_ht_con_valid(sp_ht_con_valid),
       .sp_ht_con_ready(sp_ht_con_ready),
       .sp_ht_con_op(sp_ht_con_op),
@@ -330,6 +331,7 @@ module tb_ht_top (
       .ht_err_valid(ht_err_valid),
       .ht_err_code(ht_err_code),
       .ht_err_addr(ht_err_addr),
+      .ht_bank_en(),
       .ht_idle(ht_idle)
   );
 

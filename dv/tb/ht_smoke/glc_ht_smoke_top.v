@@ -291,11 +291,13 @@ module glc_ht_smoke_top (
       .cfg_ht_rsv_evict(cfg_ht_rsv_evict),
       .cfg_ht_shared(cfg_ht_shared),
       .cfg_trk_timeout(cfg_trk_timeout),
+      .cfg_pm_gate_en(1'b1),
       .ev_ht_retry(ev_ht_retry),
       .ev_ht_remote_read(ev_ht_remote_read),
       .ht_err_valid(ht_err_valid),
       .ht_err_code(ht_err_code),
       .ht_err_addr(ht_err_addr),
+      .ht_bank_en(),
       .ht_idle(ht_idle)
   );
 

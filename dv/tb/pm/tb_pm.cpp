@@ -29,6 +29,8 @@ namespace {
 constexpr int kLinks = 3;
 constexpr int kGates = 9;
 constexpr int kHt = 0, kRt = 1, kDir = 2, kMsg = 3, kRtr = 4, kLink0 = 5, kPush = 8;
+constexpr int kHtBank0 = 9, kRtBank0 = 13;
+constexpr unsigned kAllEnables = (1u << 17) - 1;
 constexpr unsigned kHoldAfterReset = 511;
 
 std::mt19937_64 rng;
@@ -44,6 +46,7 @@ struct Inputs {
   unsigned linkIdle = 7, standby = 0, stall = 7;
   unsigned htArrive = 0, rtArrive = 0, dirArrive = 0, msgArrive = 0, rtrArrive = 0, linkArrive = 0;
   unsigned pushArrive = 0;
+  unsigned htBank = 0, rtBank = 0;
 };
 
 // State of the model
@@ -100,9 +103,17 @@ unsigned arriveOf(const Inputs& in) {
   return a;
 }
 
+// A tracker's bank enables count only while the tracker's own gate is open
+unsigned bankEnables(const Inputs& in, unsigned units) {
+  unsigned en = 0;
+  if (units & (1u << kHt)) en |= (in.htBank & 15) << kHtBank0;
+  if (units & (1u << kRt)) en |= (in.rtBank & 15) << kRtBank0;
+  return en;
+}
+
 // Enables of this cycle, before the edge
 unsigned expectedEnables(const Inputs& in) {
-  if (in.reset || !in.gateEn) return (1u << kGates) - 1;
+  if (in.reset || !in.gateEn) return ((1u << kGates) - 1) | bankEnables(in, 3);
   unsigned a = arriveOf(in), en = 0;
   for (int u = 0; u < kGates; ++u) {
     bool on = ((a >> u) & 1) || ((model.busy >> u) & 1) || model.wakeAll || model.hold[u] != 0;
@@ -113,7 +124,7 @@ unsigned expectedEnables(const Inputs& in) {
     }
     en |= unsigned(on) << u;
   }
-  return en;
+  return en | bankEnables(in, en);
 }
 
 void modelEdge(const Inputs& in) {
@@ -183,11 +194,13 @@ void drive(Vglc_pm& top, const Inputs& in) {
   top.rtr_arrive = in.rtrArrive;
   top.link_arrive = in.linkArrive;
   top.push_arrive = in.pushArrive;
+  top.ht_bank_en = in.htBank;
+  top.rt_bank_en = in.rtBank;
 }
 
 void check(const Vglc_pm& top, const Inputs& in) {
   unsigned en = expectedEnables(in);
-  CHECK((top.pm_unit_en & 0xffff) == en, "enables 0x%04x, expected 0x%04x", top.pm_unit_en, en);
+  CHECK((top.pm_unit_en & kAllEnables) == en, "enables 0x%05x, expected 0x%05x", top.pm_unit_en, en);
   if (in.reset) return;
   CHECK(top.pm_quiesce == model.quiesce, "pm_quiesce %d, expected %d", top.pm_quiesce, model.quiesce);
   CHECK(top.pm_quiesced == model.quiesced, "pm_quiesced %d, expected %d", top.pm_quiesced, model.quiesced);
@@ -203,11 +216,47 @@ Vglc_pm* top;
 Inputs in;
 uint64_t gatedCycles = 0, dropped = 0, allowed = 0, idleCycles = 0;
 
+// Tracker load of a spell: the banks that hold entries follow it, as the
+// trackers fill bank 0 first
+enum class Load { Idle, Light, Heavy };
+Load load = Load::Idle;
+uint64_t bankCycles[8] = {};
+uint64_t upperInLight = 0, openInHeavy = 0, openInIdle = 0;
+
+void bankInputs(bool reset, bool gateEn) {
+  auto pick = [&]() -> unsigned {
+    if (reset || !gateEn) return 15u;
+    switch (load) {
+      case Load::Idle: return 0u;
+      case Load::Light: return chance(60) ? 1u : 0u;
+      case Load::Heavy: return chance(70) ? 15u : unsigned(rng() & 15);
+    }
+    return 0u;
+  };
+  in.htBank = pick();
+  in.rtBank = pick();
+  // A tracker that holds entries is busy
+  if (in.htBank && !reset && gateEn) in.ht = false;
+  if (in.rtBank && !reset && gateEn) in.rt = false;
+}
+
+// Counted bank enables against the load of the spell
+void bankCount(const Vglc_pm& top) {
+  unsigned banks = (top.pm_unit_en >> kHtBank0) & 0xff;
+  for (int b = 0; b < 8; ++b) bankCycles[b] += (banks >> b) & 1;
+  if (in.reset || !in.gateEn) return;
+  if (load == Load::Light) upperInLight += (banks & 0xee) != 0;
+  if (load == Load::Heavy) openInHeavy += banks == 0xff;
+  if (load == Load::Idle) openInIdle += banks != 0;
+}
+
 void cycle() {
+  bankInputs(in.reset, in.gateEn);
   drive(*top, in);
   top->clk = 0;
   top->eval();
   check(*top, in);
+  bankCount(*top);
   if (!in.reset) {
     gatedCycles += ((top->pm_unit_en & 0x1ff) != 0x1ff);
     dropped += top->pm_push_drop;
@@ -284,10 +333,12 @@ int main(int argc, char** argv) {
     in.linkFailed = chance(80) ? 0u : unsigned(rng() & 7);
     int busy = int(rng() % 60), arrive = int(rng() % 40);
     int spell = 20 + int(rng() % 200);
+    load = chance(50) ? Load::Light : Load::Heavy;
     for (int i = 0; i < spell; ++i) {
       randomInputs(busy, arrive);
       cycle();
     }
+    load = Load::Idle;
     quietInputs();
     in.quiesce = false;
     int rest = int(in.idleTime) + int(in.hold) + 20 + int(rng() % 800);
@@ -313,6 +364,13 @@ int main(int argc, char** argv) {
               (unsigned long long)seed, (unsigned long long)now, (unsigned long long)gatedCycles,
               (unsigned long long)idleCycles, (unsigned long long)allowed, (unsigned long long)dropped);
   CHECK(idleCycles > 0 && allowed > 0 && dropped > 0, "the instance never went idle, allowed standby or dropped");
+  std::printf("tracker banks: %llu cycles with every bank counted under heavy load, %llu with an upper bank under "
+              "light load, %llu with a bank open while idle\n",
+              (unsigned long long)openInHeavy, (unsigned long long)upperInLight, (unsigned long long)openInIdle);
+  CHECK(openInHeavy > 0, "heavy load never counted every bank");
+  CHECK(upperInLight == 0, "an upper bank counted under light load");
+  CHECK(openInIdle == 0, "a bank counted while the trackers were idle");
+  for (int b = 0; b < 8; ++b) CHECK(bankCycles[b] > 0, "bank enable %d never counted", b);
   std::printf("%s after %llu cycles, %d errors\n", errors ? "FAIL" : "PASS", (unsigned long long)now, errors);
   top->final();
   delete top;

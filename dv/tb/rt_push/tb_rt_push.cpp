@@ -169,6 +169,7 @@ struct Bench {
     err_expected = false;
     top->strap_socket_id = kSocket;
     top->cfg_trk_timeout = 0;
+    top->cfg_pm_gate_en = 1;
     top->rst_n = 0;
     for (int i = 0; i < 8; i++) {
       top->clk = 0;

@@ -190,7 +190,7 @@ static void cycle(bool reset, const Pending *effect) {
     used = rng() & 1;
     unread = rng() & 1;
     dropped = rng() & 1;
-    unit_en = rng() & 0xffff;
+    unit_en = rng() & 0x1ffff;
   }
   top->ev_link_tx_payload = tx_payload;
   top->ev_link_tx_idle = tx_idle;
@@ -299,7 +299,7 @@ static void cycle(bool reset, const Pending *effect) {
     int single[7] = {retry, remote, issued, used, unread, dropped, 1};
     for (int i = 0; i < 7; i++)
       if (single[i]) event_cycles[GLC_REG_HT_RETRY + 4 * i].push_back(now);
-    for (int u = 0; u < 16; u++)
+    for (int u = 0; u < 17; u++)
       if ((unit_en >> u) & 1) event_cycles[GLC_REG_UNIT0_EN + 4 * u].push_back(now);
   }
   now++;

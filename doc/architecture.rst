@@ -1620,9 +1620,9 @@ RT      ``!rst_n`` or ``!PM_CFG.GATE_EN`` or, in ``t-1``, an entry of the
 ======  ================================================================
 
 So a bank enable rises at the latest in the cycle in which the first
-transaction is written into the bank, and falls in the second cycle after
-the bank's last entry was freed, unless a new allocation into the bank is
-on its way. A request that waits at the RT's input (its tag's entry still
+transaction is written into the bank. If the bank's last busy entry is
+freed at the end of cycle ``t``, the enable is still high in ``t+1`` and low
+from ``t+2``, unless a new allocation into the bank is on its way. A request that waits at the RT's input (its tag's entry still
 busy, a push decision, quiesce) keeps its bank open while it waits. Both
 enables come from a register, or for the RT from a two-bit decode of the
 socket port's request register, so they reach the gate in a few gates at

@@ -72,7 +72,10 @@ Target              What it covers
                     hold counters, instance idle timer, standby allow, drop
                     strobe and quiesce, under random idle, arrival and standby
                     inputs and random settings, with reset in work and
-                    arrivals in the first cycle after it.
+                    arrivals in the first cycle after it. The tracker bank
+                    enables are counted only under their tracker's gate, in
+                    light spells (bank 0), heavy spells (every bank) and idle
+                    spells (none).
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
                     request held, delay adaptation at both bounds, the

@@ -1633,9 +1633,10 @@ that share the index's low two bits, and allocation takes the picks of the
 groups in round-robin order. Each picker holds the lowest free entry of its
 group (not valid, not held for a CreditGrant and not being written), chosen
 when its last pick was taken. The HT therefore fills bank 0 first and moves
-up a bank only once a group has no free entry left below. While at most 15
-entries (3 at layout size) are busy or held for a CreditGrant, every
-allocation goes into bank 0. The reservations and the shared pool are counts
+up a bank only once a group has no free entry left below. While fewer than
+15 entries (3 at layout size) are busy or held for a CreditGrant, every
+allocation goes into bank 0, because the entry being written is the only
+other one that a picker skips. The reservations and the shared pool are counts
 per source, not sets of entries, so any free entry serves any source and the
 bank choice does not depend on them. An entry held for a CreditGrant is not
 busy, and its bank can stay gated until the socket's request is allocated

@@ -53,6 +53,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   enSeen_.assign(config_.sockets, {});
   enRing_.assign(config_.sockets, {});
   enWindow_.assign(config_.sockets, {});
+  htBusyMost_.assign(config_.sockets, 0);
   txPayload_.assign(config_.sockets, {});
   laneErrors_.assign(config_.sockets, std::vector<LaneErrors>(kLinks));
   buffers_.assign(config_.sockets, std::vector<LaneBuffer>(kLinks));
@@ -272,6 +273,8 @@ void Plane::tick() {
       enSeen_[i].fill(0);
     }
     enRing_[i][cycle_ & 3] = enSeen_[i];
+    if (inReset) htBusyMost_[i] = 0;
+    else if (!standIn_) htBusyMost_[i] = std::max(htBusyMost_[i], htBusy(i));
     if (first) {
       first_[i].mValid = t.m_req_valid || t.m_snp_valid || t.m_rsp_valid || t.m_dat0_valid || t.m_dat1_valid;
     }
@@ -640,6 +643,28 @@ const char* unitName(int unit) {
   static const char* const names[] = {"HT",   "RT",   "DIR",  "MSG",  "RTR",  "LINK0", "LINK1", "LINK2", "PUSH",
                                       "HTB0", "HTB1", "HTB2", "HTB3", "RTB0", "RTB1",  "RTB2",  "RTB3"};
   return unit < int(sizeof(names) / sizeof(names[0])) ? names[unit] : "none";
+}
+
+int Plane::htBusy(int i) const {
+  const auto& valid = tops_[i]->rootp->glc_top__DOT__u_ht__DOT__e_valid;
+  int busy = 0;
+  for (int w = 0; w < kHtEntries / 32; ++w) busy += __builtin_popcount(valid[w]);
+  return busy;
+}
+
+int Plane::checkLightHtBanks(const char* who) {
+  int applied = 0;
+  for (int i = 0; i < config_.sockets && !standIn_; ++i) {
+    if (htBusyMost_[i] >= 15 || apb(i, false, kRegHtRetry, 0).data != 0) continue;
+    ++applied;
+    for (int u = kUnitBank0 + 1; u < kUnitBank0 + 4; ++u) {
+      if (enSeen_[i][u]) {
+        errors_.report(cycle_, "%s: socket %d %s clocked %llu cycles with at most %d HT entries busy", who, i,
+                       unitName(u), (unsigned long long)enSeen_[i][u], htBusyMost_[i]);
+      }
+    }
+  }
+  return applied;
 }
 
 unsigned Plane::unitEnables(int i) const {

@@ -101,6 +101,7 @@ enum Register : uint32_t {
   kRegLinkCounters = 0x100,  // link k at +0x20k: tx payload, tx idle, rx payload, CRC, replay, standby
   kRegLinkTxPayload = 0x100,  // link k at +0x20k
   kRegLinkStandby = 0x114,  // link k at +0x20k
+  kRegHtRetry = 0x160,
   kRegHtRemoteRead = 0x164,
   kRegPushIssued = 0x168,
   kRegPushUsed = 0x16c,
@@ -131,6 +132,7 @@ constexpr int kUnitLink0 = 5;
 // Tracker entry banks: HT banks 0 to 3, then RT banks 0 to 3
 constexpr int kUnitBank0 = 9;
 constexpr int kTrackerBanks = 8;
+constexpr int kHtEntries = 256;
 const char* unitName(int unit);
 
 // Error codes of the error log
@@ -204,6 +206,7 @@ class Plane {
 
   // Power: clock enables as the harness sees them, standby at the PHYs
   unsigned unitEnables(int i) const;
+  int htBusy(int i) const;
   bool unitCounted(int unit) const;
   bool linkAsleep(int i, int k) const;
   bool allLinksAsleep() const;
@@ -214,6 +217,10 @@ class Plane {
   bool checkUnitCounters(int i, uint32_t* values = nullptr);
   // Cycles since reset in which an enable was seen high
   uint64_t enabledCycles(int i, int unit) const { return enSeen_[i][unit]; }
+  // The HT allocation rule under light load: with fewer than 15 entries busy
+  // and no Retry, nothing is allocated above bank 0. Returns the instances
+  // the rule applied to.
+  int checkLightHtBanks(const char* who);
 
   // Firmware and error service between cycles: interrupts and links that
   // went down, read over APB. Returns true when a fatal link error was seen.
@@ -285,6 +292,7 @@ class Plane {
   std::vector<std::array<uint64_t, kUnitCounters>> enSeen_;
   std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> enRing_;
   std::vector<std::array<uint64_t, kUnitCounters>> enWindow_;
+  std::vector<int> htBusyMost_;  // most HT entries valid at once since reset
   uint64_t windowStart_ = 0, windowEnd_ = 0;
 
   Rng forceRng_;

@@ -495,6 +495,9 @@ class PlaneTwo : public Script {
         plane.errors().report(plane.cycle(), "plane2: no %s completion was seen", mrspName(op));
       }
     }
+    int light = plane.checkLightHtBanks("plane2");
+    std::printf("plane2: HT bank rule under light load checked on %d of %d instances\n", light, plane.sockets());
+    if (!light) plane.errors().report(plane.cycle(), "plane2: the HT bank rule under light load was never checked");
   }
 
  private:

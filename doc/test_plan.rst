@@ -99,7 +99,10 @@ Plane tests
 Target                        What it covers
 ============================  ==================================================
 ``test-plane2``               Two sockets end to end: reads, ownership,
-                              upgrades, write-backs and consults.
+                              upgrades, write-backs and consults. On an
+                              instance that never had 15 HT entries busy and
+                              sent no Retry, no HT entry bank above bank 0
+                              was clocked.
 ``test-plane4``,              Random sharing on four and eight sockets with
 ``test-plane8``               multi-hop routing and backpressure on every
                               socket channel, four sockets at a bit error rate
@@ -107,7 +110,8 @@ Target                        What it covers
 ``test-plane-reset``          Whole-plane reset in mid-traffic, then requests
                               in the first cycle after reset.
 ``test-latency``              Pass-through hop (4 cycles or fewer) and socket
-                              request to first link flit (6 cycles or fewer).
+                              request to first link flit (6 cycles or fewer),
+                              with only bank 0 of each tracker clocked.
 ``test-top-regs``             Register reset values and PSLVERR at the top.
 ``test-dr1`` to               Directed cases of the design review (see the
 ``test-dr5``                  design review document).
@@ -127,13 +131,14 @@ Target                        What it covers
 ``test-idle-power-short``     The idle target on eight sockets after a random
                               burst: every link in standby within 1,000 cycles
                               of the last transaction, clock-enable duty below
-                              5% per instance over the next 1,000 cycles, each
-                              ``UNITn_EN`` counter against the enables seen by
-                              the harness, the wake latency of the first read,
-                              a second burst, and plane resets with the links
-                              in standby and while they wake, each followed by
-                              requests in the first cycle after reset, with a
-                              burst of 10 steps. The customer's full run is
+                              5% per instance over the next 1,000 cycles, every
+                              tracker entry bank enable low in that window,
+                              each ``UNITn_EN`` counter against the enables
+                              seen by the harness, the wake latency of the
+                              first read, a second burst, and plane resets with
+                              the links in standby and while they wake, each
+                              followed by requests in the first cycle after
+                              reset, with a burst of 10 steps. The customer's full run is
                               ``run-idle-power``.
 ``test-dr2``                  A push-buffer hit held on ``m_dat`` and ``m_rsp``
                               while the home's write snoops the line.

@@ -667,6 +667,29 @@ int Plane::checkLightHtBanks(const char* who) {
   return applied;
 }
 
+void Plane::checkHeavyBanks(const char* who) {
+  constexpr int kBankEntries = kHtEntries / 4;
+  for (int i = 0; i < config_.sockets && !standIn_; ++i) {
+    std::printf("%s: socket %d, at most %d HT entries busy, banks clocked", who, i, htBusyMost_[i]);
+    for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) {
+      if (enSeen_[i][u]) std::printf(" %s", unitName(u));
+    }
+    std::printf("\n");
+    for (int b = 0; b < 4; ++b) {
+      int rt = kUnitBank0 + 4 + b;
+      if (b * kBankEntries < config_.socket.reqTags && !enSeen_[i][rt]) {
+        errors_.report(cycle_, "%s: socket %d %s never clocked, though the socket uses its tags", who, i, unitName(rt));
+      }
+      uint64_t above = 0;
+      for (int u = kUnitBank0 + b; u < kUnitBank0 + 4; ++u) above += enSeen_[i][u];
+      if (htBusyMost_[i] > b * kBankEntries && !above) {
+        errors_.report(cycle_, "%s: socket %d had %d HT entries busy, but no HT bank from %d up was clocked", who, i,
+                       htBusyMost_[i], b);
+      }
+    }
+  }
+}
+
 unsigned Plane::unitEnables(int i) const {
   if (standIn_) return 0;
   return tops_[i]->rootp->glc_top__DOT__pm_unit_en;

@@ -221,6 +221,10 @@ class Plane {
   // and no Retry, nothing is allocated above bank 0. Returns the instances
   // the rule applied to.
   int checkLightHtBanks(const char* who);
+  // Under heavy load: every RT bank that holds socket tags was clocked, and
+  // an HT that had more than 64b entries busy at once clocked a bank of b or
+  // above
+  void checkHeavyBanks(const char* who);
 
   // Firmware and error service between cycles: interrupts and links that
   // went down, read over APB. Returns true when a fatal link error was seen.

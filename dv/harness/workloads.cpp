@@ -1730,6 +1730,7 @@ class Throughput : public AllToAll {
         }
       }
     }
+    plane.checkHeavyBanks("DR11");
   }
 
  private:

@@ -24,7 +24,9 @@ module pm_miter (
     input wire [            `GLC_PM_MSG_IN_W-1:0] msg_arrive,
     input wire [            `GLC_PM_RTR_IN_W-1:0] rtr_arrive,
     input wire [`GLC_NLINK*`GLC_PM_LINK_IN_W-1:0] link_arrive,
-    input wire [           `GLC_PM_PUSH_IN_W-1:0] push_arrive
+    input wire [           `GLC_PM_PUSH_IN_W-1:0] push_arrive,
+    input wire [              `GLC_TRK_BANKS-1:0] ht_bank_en,
+    input wire [              `GLC_TRK_BANKS-1:0] rt_bank_en
 );
 
   localparam OUT_W = `GLC_PM_UNITS + `GLC_NLINK + 4 + `GLC_PM_IDLE_W;
@@ -61,6 +63,8 @@ module pm_miter (
       .rtr_arrive        (rtr_arrive),
       .link_arrive       (link_arrive),
       .push_arrive       (push_arrive),
+      .ht_bank_en        (ht_bank_en),
+      .rt_bank_en        (rt_bank_en),
       .pm_unit_en        (out_gold[0+:`GLC_PM_UNITS]),
       .pm_link_stby_allow(out_gold[`GLC_PM_UNITS+:`GLC_NLINK]),
       .pm_push_drop      (out_gold[`GLC_PM_UNITS+`GLC_NLINK]),
@@ -99,6 +103,8 @@ module pm_miter (
       .rtr_arrive        (rtr_arrive),
       .link_arrive       (link_arrive),
       .push_arrive       (push_arrive),
+      .ht_bank_en        (ht_bank_en),
+      .rt_bank_en        (rt_bank_en),
       .pm_unit_en        (out_mut[0+:`GLC_PM_UNITS]),
       .pm_link_stby_allow(out_mut[`GLC_PM_UNITS+:`GLC_NLINK]),
       .pm_push_drop      (out_mut[`GLC_PM_UNITS+`GLC_NLINK]),

@@ -120,7 +120,10 @@ Target                        What it covers
                               100: every link direction at least 85% busy.
                               Completed reads per cycle and the share of Retry
                               and CreditGrant flits are printed per direction
-                              beside the figure.
+                              beside the figure. Every RT bank that holds
+                              socket tags is clocked, and an HT that had more
+                              than 64b entries busy at once clocked a bank of
+                              b or above.
 ``test-r1``, ``test-r3``,     Directed cases of the second review.
 ``test-r2-upgrade``
 ``test-model-fix-a``,         Counterexamples of the protocol models, driven

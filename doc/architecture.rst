@@ -96,8 +96,9 @@ Requester tracker
 -----------------
 
 The RT has 256 entries, indexed directly by the socket's ``s_req`` tag, in
-four clock banks of 64 (see "Tracker entry banks"). An entry follows one request from the socket to its home
-and back, holding the line slot that its data will land in. Since every entry
+four clock banks of 64 (see "Tracker entry banks"). An entry follows one
+request from the socket to its home and back, holding the line slot that its
+data will land in. Since every entry
 owns its slot, RSP and DAT messages from the network can always be taken
 without waiting, which is what the class order needs.
 
@@ -1595,9 +1596,11 @@ An entry is busy while it holds a transaction (HT: ``e_valid``, RT: state
 not idle). Apart from the write that allocates it, every write into an entry
 is addressed to a busy entry: a directory response, a message, response or
 data write for it, a send or acceptance strobe, a queue link, promotion or
-free, and a timeout tick. An event that names an idle entry is dropped before
-the entries, and logged where the error table says so. So a bank enable only
-has to cover the bank's busy cycles and its allocations.
+free. An event that names an idle entry is dropped before the entries, and
+logged where the error table says so. The HT's timeout tick reaches every
+entry, but only a busy entry's age is ever read, and allocation clears it.
+So a bank enable only has to cover the bank's busy cycles and its
+allocations.
 
 Each tracker drives its own bank gates. The HT registers, in every cycle,
 whether the bank will need the next edge: an entry of the bank is valid, or
@@ -1622,11 +1625,12 @@ RT      ``!rst_n`` or ``!PM_CFG.GATE_EN`` or, in ``t-1``, an entry of the
 So a bank enable rises at the latest in the cycle in which the first
 transaction is written into the bank. If the bank's last busy entry is
 freed at the end of cycle ``t``, the enable is still high in ``t+1`` and low
-from ``t+2``, unless a new allocation into the bank is on its way. A request that waits at the RT's input (its tag's entry still
-busy, a push decision, quiesce) keeps its bank open while it waits. Both
-enables come from a register, or for the RT from a two-bit decode of the
-socket port's request register, so they reach the gate in a few gates at
-360 MHz and add no cycle to any path.
+from ``t+2``, unless a new allocation into the bank is on its way. A request
+that waits at the RT's input (its tag's entry still busy, a push decision,
+quiesce) keeps its bank open while it waits. Both enables come from a
+register, or for the RT from a two-bit decode of the socket port's request
+register, so they reach the gate in a few gates at 360 MHz and add no cycle
+to any path.
 
 The HT's free entries come from four pickers, one for each group of entries
 that share the index's low two bits, and allocation takes the picks of the
@@ -1644,7 +1648,13 @@ into it, which opens the bank like any other allocation.
 
 The RT cannot choose, because its entry is the socket's tag. A socket that
 hands out its lowest free tag keeps the RT's upper banks gated while no more
-than 64 requests (16 at layout size) are outstanding.
+than 64 requests (16 at layout size) are outstanding. The harness's socket
+model hands out 64 tags in turn unless a scenario sets more, so at full size
+its RT uses bank 0 only, while DR11 with 224 tags uses all four.
+
+As an example at seed 7, ``make test-plane4`` clocked only bank 0 of each
+tracker, and in ``make test-dr11`` the HTs reached 194 busy entries and every
+bank of both trackers was clocked for 90% to 95% of the run.
 
 The power manager counts the bank enables as units 9 to 16. A counted enable
 is high in the cycles in which the bank's clock runs, that is with both the

@@ -98,9 +98,9 @@ Requester tracker
 The RT has 256 entries, indexed directly by the socket's ``s_req`` tag, in
 four clock banks of 64 (see "Tracker entry banks"). An entry follows one
 request from the socket to its home and back, holding the line slot that its
-data will land in. Since every entry
-owns its slot, RSP and DAT messages from the network can always be taken
-without waiting, which is what the class order needs.
+data will land in. Since every entry owns its slot, RSP and DAT messages
+from the network can always be taken without waiting, which is what the class
+order needs.
 
 A new request compares its line against all active entries in the allocation
 stage. The RT keeps at most one transaction per line, so a second request

@@ -54,6 +54,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   enSeen_.assign(config_.sockets, {});
   enRing_.assign(config_.sockets, {});
   enWindow_.assign(config_.sockets, {});
+  htBusyMost_.assign(config_.sockets, 0);
   txPayload_.assign(config_.sockets, {});
   bounced_.assign(config_.sockets, {});
   laneErrors_.assign(config_.sockets, std::vector<LaneErrors>(kLinks));
@@ -318,6 +319,8 @@ void Plane::tick() {
       enSeen_[i].fill(0);
     }
     enRing_[i][cycle_ & 3] = enSeen_[i];
+    if (inReset) htBusyMost_[i] = 0;
+    else if (!standIn_) htBusyMost_[i] = std::max(htBusyMost_[i], htBusy(i));
     if (first) {
       first_[i].mValid = t.m_req_valid || t.m_snp_valid || t.m_rsp_valid || t.m_dat0_valid || t.m_dat1_valid;
     }
@@ -702,8 +705,54 @@ bool Plane::declareFailedLink() {
 }
 
 const char* unitName(int unit) {
-  static const char* const names[] = {"HT", "RT", "DIR", "MSG", "RTR", "LINK0", "LINK1", "LINK2", "PUSH"};
+  static const char* const names[] = {"HT",   "RT",   "DIR",  "MSG",  "RTR",  "LINK0", "LINK1", "LINK2", "PUSH",
+                                      "HTB0", "HTB1", "HTB2", "HTB3", "RTB0", "RTB1",  "RTB2",  "RTB3"};
   return unit < int(sizeof(names) / sizeof(names[0])) ? names[unit] : "none";
+}
+
+int Plane::htBusy(int i) const {
+  const auto& valid = tops_[i]->rootp->glc_top__DOT__u_ht__DOT__e_valid;
+  int busy = 0;
+  for (int w = 0; w < kHtEntries / 32; ++w) busy += __builtin_popcount(valid[w]);
+  return busy;
+}
+
+int Plane::checkLightHtBanks(const char* who) {
+  int applied = 0;
+  for (int i = 0; i < config_.sockets && !standIn_; ++i) {
+    if (htBusyMost_[i] >= 15 || apb(i, false, kRegHtRetry, 0).data != 0) continue;
+    ++applied;
+    for (int u = kUnitBank0 + 1; u < kUnitBank0 + 4; ++u) {
+      if (enSeen_[i][u]) {
+        errors_.report(cycle_, "%s: socket %d %s clocked %llu cycles with at most %d HT entries busy", who, i,
+                       unitName(u), (unsigned long long)enSeen_[i][u], htBusyMost_[i]);
+      }
+    }
+  }
+  return applied;
+}
+
+void Plane::checkHeavyBanks(const char* who) {
+  constexpr int kBankEntries = kHtEntries / 4;
+  for (int i = 0; i < config_.sockets && !standIn_; ++i) {
+    std::printf("%s: socket %d, at most %d HT entries busy, banks clocked", who, i, htBusyMost_[i]);
+    for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) {
+      if (enSeen_[i][u]) std::printf(" %s", unitName(u));
+    }
+    std::printf("\n");
+    for (int b = 0; b < 4; ++b) {
+      int rt = kUnitBank0 + 4 + b;
+      if (b * kBankEntries < config_.socket.reqTags && !enSeen_[i][rt]) {
+        errors_.report(cycle_, "%s: socket %d %s never clocked, though the socket uses its tags", who, i, unitName(rt));
+      }
+      uint64_t above = 0;
+      for (int u = kUnitBank0 + b; u < kUnitBank0 + 4; ++u) above += enSeen_[i][u];
+      if (htBusyMost_[i] > b * kBankEntries && !above) {
+        errors_.report(cycle_, "%s: socket %d had %d HT entries busy, but no HT bank from %d up was clocked", who, i,
+                       htBusyMost_[i], b);
+      }
+    }
+  }
 }
 
 unsigned Plane::unitEnables(int i) const {
@@ -1129,6 +1178,18 @@ void Plane::reportPower(bool power) {
     std::printf("  %6d", i);
     for (int u = 0; u < kGatedUnits; ++u) {
       std::printf(" %5.1f%%", cycles.data ? 100.0 * values[u] / cycles.data : 0.0);
+    }
+    std::printf("\n");
+  }
+  std::printf("\nTracker entry bank duty, whole run (UNIT9_EN to UNIT16_EN over CYCLES)\n  socket");
+  for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) std::printf(" %6s", unitName(u));
+  std::printf("\n");
+  for (int i = 0; i < config_.sockets; ++i) {
+    ApbResult cycles = apb(i, false, kRegCycles, 0);
+    std::printf("  %6d", i);
+    for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) {
+      ApbResult r = apb(i, false, kRegUnitEn + 4 * u, 0);
+      std::printf(" %5.1f%%", cycles.data ? 100.0 * r.data / cycles.data : 0.0);
     }
     std::printf("\n");
   }

@@ -53,6 +53,10 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   enSeen_.assign(config_.sockets, {});
   enRing_.assign(config_.sockets, {});
   enWindow_.assign(config_.sockets, {});
+  enTotal_.assign(config_.sockets, {});
+  lastEnables_.assign(config_.sockets, 0);
+  totalRing_.assign(config_.sockets, {});
+  windowReads_.assign(config_.sockets, {});
   txPayload_.assign(config_.sockets, {});
   laneErrors_.assign(config_.sockets, std::vector<LaneErrors>(kLinks));
   buffers_.assign(config_.sockets, std::vector<LaneBuffer>(kLinks));
@@ -77,6 +81,13 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   if (!standIn_) {
     std::string error;
     if (!presence_.attach(*context_, config_.sockets, &error)) errors_.report(0, "presence check: %s", error.c_str());
+    probes_.assign(config_.sockets, EnableProbe());
+    for (int i = 0; i < config_.sockets; ++i) {
+      if (!probes_[i].attach(*context_, "socket" + std::to_string(i), &error)) {
+        errors_.report(0, "clock enables: %s", error.c_str());
+        break;
+      }
+    }
   }
 }
 
@@ -98,6 +109,7 @@ void Plane::reset(int cycles) {
   resetLeft_ = cycles;
   resetEdges_ = 0;
   resetReported_.assign(config_.sockets, false);
+  ++resets_;
   for (auto& socket : sockets_) socket->planeReset(cycle_);
   ref_.planeReset([this](uint64_t line) { return sockets_[homeOf(line)]->memoryStamp(line); });
   for (int i = 0; i < config_.sockets; ++i) {
@@ -257,12 +269,14 @@ void Plane::tick() {
     if (inReset && resetEdges_ >= 1) checkResetOutputs(i);
     // Enabled cycles, counted like the UNITn_EN counters from the first
     // cycle after reset
-    unsigned enables = unitEnables(i);
+    uint64_t enables = unitEnables(i);
+    lastEnables_[i] = enables;
     bool inWindow = cycle_ >= windowStart_ && cycle_ < windowEnd_;
     for (int u = 0; u < kUnitCounters; ++u) {
       bool on = (enables >> u) & 1;
       if (inReset) enSeen_[i][u] = 0;
       else enSeen_[i][u] += on;
+      if (!inReset) enTotal_[i][u] += on;
       if (inWindow) enWindow_[i][u] += on;
     }
     // CTRL.CNT_CLEAR restarts the counters from the cycle after its setup cycle
@@ -270,8 +284,10 @@ void Plane::tick() {
     if (!inReset && request.active && !request.access && request.write && request.addr == kRegCtrl &&
         (request.data & kCtrlCntClear) && (request.strobe & 0x2)) {
       enSeen_[i].fill(0);
+      ++clears_;
     }
     enRing_[i][cycle_ & 3] = enSeen_[i];
+    totalRing_[i][cycle_ & 3] = enTotal_[i];
     if (first) {
       first_[i].mValid = t.m_req_valid || t.m_snp_valid || t.m_rsp_valid || t.m_dat0_valid || t.m_dat1_valid;
     }
@@ -637,19 +653,18 @@ bool Plane::declareFailedLink() {
 }
 
 const char* unitName(int unit) {
-  static const char* const names[] = {"HT", "RT", "DIR", "MSG", "RTR", "LINK0", "LINK1", "LINK2", "PUSH"};
-  return unit < int(sizeof(names) / sizeof(names[0])) ? names[unit] : "none";
+  return unit >= 0 && unit < kEnableCount ? kEnableRows[unit].unit : "none";
 }
 
-unsigned Plane::unitEnables(int i) const {
-  if (standIn_) return 0;
-  return tops_[i]->rootp->glc_top__DOT__pm_unit_en;
+uint64_t Plane::unitEnables(int i) const {
+  if (standIn_ || probes_.empty()) return 0;
+  return probes_[i].sample();
 }
 
 // The duty figure counts the five unit enables and the links of the plane
 bool Plane::unitCounted(int unit) const {
-  if (unit < kUnitLink0) return true;
-  return unit < kGatedUnits && unit - kUnitLink0 < dim_;
+  const EnableRow& row = kEnableRows[unit];
+  return row.duty && (row.link < 0 || row.link < dim_);
 }
 
 // A link end is in standby when its design asks the PHY to sleep and the
@@ -709,15 +724,86 @@ double Plane::instanceDuty(int i) const {
 bool Plane::checkUnitCounters(int i, uint32_t* values) {
   bool good = true;
   for (int u = 0; u < kUnitCounters; ++u) {
-    uint64_t setup = cycle_;
-    uint64_t expected = enRing_[i][(setup - 2) & 3][u];
-    ApbResult r = apb(i, false, kRegUnitEn + 4 * u, 0);
-    if (!r.done || r.error || r.data != static_cast<uint32_t>(expected)) {
-      errors_.report(cycle_, "socket %d: UNIT%d_EN reads %u, the enable of %s was seen high %llu cycles", i, u,
-                     r.data, unitName(u), (unsigned long long)expected);
-      good = false;
+    CounterRead read = readUnitCounter(i, u);
+    good = good && read.done;
+    if (values) values[u] = read.value;
+  }
+  return good;
+}
+
+// One counter read, checked against the enable seen up to two cycles
+// before the setup cycle. A counter without an enable must read 0.
+Plane::CounterRead Plane::readUnitCounter(int i, int row) {
+  CounterRead read;
+  uint64_t setup = cycle_;
+  uint64_t expected = enRing_[i][(setup - 2) & 3][row];
+  read.total = totalRing_[i][(setup - 2) & 3][row];
+  read.cycle = setup;
+  const EnableRow& entry = kEnableRows[row];
+  ApbResult r = apb(i, false, entry.offset, 0);
+  read.value = r.data;
+  read.done = r.done && !r.error;
+  if (!r.done || r.error) {
+    errors_.report(cycle_, "socket %d: UNIT%d_EN read at 0x%03x %s", i, entry.counter, entry.offset,
+                   r.done ? "gave PSLVERR" : "did not complete");
+  } else if (!enableAssigned(row) && r.data != 0) {
+    errors_.report(cycle_, "socket %d: UNIT%d_EN has no enable assigned and must read 0, reads %u", i, entry.counter,
+                   r.data);
+    read.done = false;
+  } else if (r.data != static_cast<uint32_t>(expected)) {
+    errors_.report(cycle_, "socket %d: UNIT%d_EN reads %u, %s (%s bit %d) was seen high %llu cycles", i,
+                   entry.counter, r.data, entry.unit, entry.signal, entry.bit, (unsigned long long)expected);
+    read.done = false;
+  }
+  return read;
+}
+
+void Plane::enableWindowBegin() {
+  if (standIn_) return;
+  windowOpen_ = true;
+  windowResets_ = resets_;
+  windowClears_ = clears_;
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int u = 0; u < kUnitCounters; ++u) windowReads_[i][u] = readUnitCounter(i, u);
+  }
+}
+
+// The difference of the two reads of each counter must equal the cycles in
+// which the harness saw the enable high between them, modulo 2**32
+bool Plane::enableWindowEnd(std::vector<EnableCounts>* counts, std::vector<EnableCounts>* cycles) {
+  if (standIn_) return true;
+  if (!windowOpen_) {
+    errors_.report(cycle_, "enable window: ended without a start");
+    return false;
+  }
+  windowOpen_ = false;
+  if (resets_ != windowResets_ || clears_ != windowClears_) {
+    errors_.report(cycle_, "enable window: a %s fell inside the window, so its counters cannot be compared",
+                   resets_ != windowResets_ ? "plane reset" : "counter clear");
+    return false;
+  }
+  bool good = true;
+  if (counts) counts->assign(config_.sockets, {});
+  if (cycles) cycles->assign(config_.sockets, {});
+  for (int i = 0; i < config_.sockets; ++i) {
+    for (int u = 0; u < kUnitCounters; ++u) {
+      const CounterRead& start = windowReads_[i][u];
+      CounterRead end = readUnitCounter(i, u);
+      uint64_t seen = end.total - start.total;
+      uint32_t counted = end.value - start.value;
+      if (counts) (*counts)[i][u] = seen;
+      if (cycles) (*cycles)[i][u] = end.cycle - start.cycle;
+      if (!start.done || !end.done) {
+        good = false;
+        continue;
+      }
+      if (counted != static_cast<uint32_t>(seen)) {
+        errors_.report(cycle_, "socket %d: UNIT%d_EN rose by %u between cycles %llu and %llu, %s was seen high %llu "
+                       "cycles", i, kEnableRows[u].counter, counted, (unsigned long long)start.cycle,
+                       (unsigned long long)end.cycle, kEnableRows[u].unit, (unsigned long long)seen);
+        good = false;
+      }
     }
-    if (values) values[u] = r.data;
   }
   return good;
 }

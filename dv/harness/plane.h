@@ -11,6 +11,7 @@
 #include "../ref/ref_model.h"
 #include "Vglc_top.h"
 #include "common.h"
+#include "enables.h"
 #include "monitors.h"
 #include "phy.h"
 #include "presence.h"
@@ -125,7 +126,7 @@ struct PushFigures {
 };
 
 // Clock enables of the power manager, in the order of the UNITn_EN counters
-constexpr int kUnitCounters = 16;
+constexpr int kUnitCounters = kEnableCount;
 constexpr int kGatedUnits = 8;
 constexpr int kUnitLink0 = 5;
 const char* unitName(int unit);
@@ -200,7 +201,8 @@ class Plane {
   void report(bool power);
 
   // Power: clock enables as the harness sees them, standby at the PHYs
-  unsigned unitEnables(int i) const;
+  uint64_t unitEnables(int i) const;
+  uint64_t enablesSeen(int i) const { return lastEnables_.empty() ? 0 : lastEnables_[i]; }
   bool unitCounted(int unit) const;
   bool linkAsleep(int i, int k) const;
   bool allLinksAsleep() const;
@@ -209,6 +211,15 @@ class Plane {
   double windowDuty(int i, int unit) const;
   double instanceDuty(int i) const;
   bool checkUnitCounters(int i, uint32_t* values = nullptr);
+
+  // Enable window: every UNITn_EN counter of every instance read at the
+  // start and at the end, each read and each difference against the
+  // enables seen in between. The end returns the cycles each enable was
+  // seen high between the two reads of its counter.
+  using EnableCounts = std::array<uint64_t, kUnitCounters>;
+  void enableWindowBegin();
+  bool enableWindowEnd(std::vector<EnableCounts>* counts = nullptr, std::vector<EnableCounts>* cycles = nullptr);
+  uint64_t resets() const { return resets_; }
 
   // Firmware and error service between cycles: interrupts and links that
   // went down, read over APB. Returns true when a fatal link error was seen.
@@ -281,6 +292,21 @@ class Plane {
   std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> enRing_;
   std::vector<std::array<uint64_t, kUnitCounters>> enWindow_;
   uint64_t windowStart_ = 0, windowEnd_ = 0;
+
+  // Enabled cycles per unit over the whole run, for the enable windows
+  struct CounterRead {
+    bool done = false;
+    uint32_t value = 0;
+    uint64_t total = 0, cycle = 0;
+  };
+  CounterRead readUnitCounter(int i, int row);
+  std::vector<EnableProbe> probes_;
+  std::vector<uint64_t> lastEnables_;  // enables of the last cycle run
+  std::vector<std::array<uint64_t, kUnitCounters>> enTotal_;
+  std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> totalRing_;
+  std::vector<std::array<CounterRead, kUnitCounters>> windowReads_;
+  uint64_t resets_ = 0, clears_ = 0, windowResets_ = 0, windowClears_ = 0;
+  bool windowOpen_ = false;
 
   Rng forceRng_;
   std::vector<std::vector<LaneErrors>> laneErrors_;

@@ -119,6 +119,10 @@ class IdleAfterBurst : public RandomShare {
         break;
       case Phase::Idle:
         watchIdle(plane, now);
+        if (!windowRead_ && now >= last_ + kStandbyLimit) {
+          plane.enableWindowBegin();
+          windowRead_ = true;
+        }
         if (now >= last_ + kStandbyLimit + kWindow) {
           std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
           judgeIdle(plane);
@@ -244,7 +248,7 @@ class IdleAfterBurst : public RandomShare {
       }
     }
     std::printf("clock-enable duty in the idle window: highest instance %.2f%% (limit 5%%)\n", 100.0 * highest);
-    for (int i = 0; i < plane.sockets(); ++i) plane.checkUnitCounters(i);
+    plane.enableWindowEnd();
   }
 
   // One read from socket 0 of a line at the farthest home
@@ -294,6 +298,7 @@ class IdleAfterBurst : public RandomShare {
   uint64_t asleepSince_ = 0;
   bool moved_ = false;
   bool standbyMissed_ = false;
+  bool windowRead_ = false;
   int hops_ = 0;
   size_t before_ = 0;
   uint64_t latency_ = 0;

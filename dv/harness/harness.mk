@@ -200,3 +200,17 @@ test-ber-short: $(HARNESS)
 
 run-ber-long: $(HARNESS)
 	$(HARNESS) $(call harness_args,ber-long) --seed $(SEED)
+
+# Clock gates at the top: light load, requests in the first cycle after the
+# gates close, resets while gated and while waking, and heavy traffic with
+# every gate toggling on three seeds
+POWER_TESTS := test-power-light test-wake-burst test-gated-reset
+TESTS += $(POWER_TESTS) test-power-toggle
+.PHONY: $(POWER_TESTS) test-power-toggle
+$(POWER_TESTS): test-%: $(HARNESS)
+	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
+
+test-power-toggle: $(HARNESS)
+	@rc=0; for seed in $(SEED) $$(( $(SEED) + 1 )) $$(( $(SEED) + 2 )); do \
+	  $(HARNESS) $(call harness_args,power-toggle) --seed $$seed || rc=1; \
+	done; exit $$rc

@@ -23,7 +23,8 @@ void usage() {
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
-      "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n");
+      "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n"
+      "           power-light wake-burst gated-reset power-toggle\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {

@@ -1,5 +1,6 @@
 // Plane-level scenarios: failed and cut links, long error runs, resets
 #include "scenarios_plane.h"
+#include "scenarios_power.h"
 
 #include <algorithm>
 
@@ -274,6 +275,7 @@ std::unique_ptr<Scenario> makePlaneScenario(const RunOptions& options, const Pla
     if (!workload) return nullptr;
     return std::unique_ptr<Scenario>(new ResetPorts(std::move(workload), options.seed));
   }
+  if (std::unique_ptr<Scenario> power = makePowerScenario(options)) return power;
   std::unique_ptr<Scenario> scenario = makeScenario(options, error);
   if (!scenario) return nullptr;
   if (plane.cutLink >= 0 || plane.expectFill || plane.minReplays || plane.minDataSecond) {

@@ -191,11 +191,56 @@ Target                        What it covers
                               second flit of data packets, every link
                               replaying, the bridge's CRC and payload
                               counters against the PHY model.
+``test-power-light``          One core of socket 0 reads lines of socket 1
+                              one at a time on four sockets. Over a window
+                              of the run, every enable of the sockets off the
+                              path, the home tracker and directory of the
+                              requester, the requester tracker of the home
+                              and the disabled link stay low, and the
+                              counters agree.
+``test-wake-burst``           A request and a consult on every socket in the
+                              first cycle after the unit enables of every
+                              instance have fallen, and again after every
+                              enable, links included, has fallen, each
+                              followed by a random burst with every check
+                              on.
+``test-gated-reset``          Plane resets with every gate closed, in the
+                              cycle after a gate opens for a request, while a
+                              link wakes, and with ``PM_CFG.GATE_EN`` at 0.
+                              Every enable is high from the first reset edge
+                              to the end of reset, the unit enables for the
+                              hold time after it, and every enable all the
+                              time while gating is off. A request and a
+                              consult wait on every socket in the first cycle
+                              after each reset, and ``PM_CFG`` returns to its
+                              reset value.
+``test-power-toggle``         Heavy all-to-all reads with writes on shared
+                              lines, in rounds separated by short gaps, in
+                              which the unit gates close, and long ones, in
+                              which the links sleep as well, at three seeds
+                              (``SEED`` and the next two). Every enable of a
+                              used unit must rise and fall at least twice,
+                              and each round is an enable window.
 ============================  ==================================================
 
 Every plane test also runs the port checker of the top (ready low and
 nothing offered while in reset) and reports a link that stops sending, with
 the error log of its instance.
+
+Clock-enable checks
+-------------------
+
+The harness reads every clock enable of every instance in every cycle,
+through the symbol table under the signal names that the specification
+gives, and counts the cycles in which each is high. A table in the harness
+lists one row per ``UNITn_EN`` counter with its register, its signal and
+bit. A counter without an enable must read 0. Every counter read is
+checked against the count up to two cycles before the read's setup cycle,
+as the register description gives it. An enable window reads every counter
+of every instance at its start and at its end, and the rise of each counter
+must equal the cycles in which its enable was seen high between the two
+reads. ``test-idle-power-short`` and the four power tests above use enable
+windows, and every run checks each counter once more at the end.
 
 Runs outside ``make test``
 --------------------------

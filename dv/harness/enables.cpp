@@ -7,61 +7,92 @@ namespace glc {
 
 // The shallowest scope of the instance that holds the signal wins, so a
 // signal that is also a port further down is read where it is driven
-bool EnableProbe::attach(VerilatedContext& context, const std::string& instance, std::string* error) {
+bool EnableProbe::find(VerilatedContext& context, const std::string& instance, const char* signal, Source* source,
+                       std::string* error) {
   const VerilatedScopeNameMap* scopes = context.scopeNameMap();
   std::string prefix = instance + ".";
+  std::string found;
+  const VerilatedVar* best = nullptr;
+  for (const auto& scope : *scopes) {
+    const std::string& name = scope.first;
+    if (name.compare(0, prefix.size(), prefix) != 0) continue;
+    const VerilatedVar* var = scope.second->varFind(signal);
+    if (!var) continue;
+    if (best && name.size() >= found.size()) continue;
+    best = var;
+    found = name;
+  }
+  if (!best || best->udims() != 0) {
+    *error = std::string(signal) + " is not in the symbol table of " + instance + " as a packed signal";
+    return false;
+  }
+  source->data = best->datap();
+  source->bits = static_cast<int>(best->entBits());
+  return true;
+}
+
+bool EnableProbe::attach(VerilatedContext& context, const std::string& instance, std::string* error) {
   sources_.assign(kEnableCount, Source());
+  busy_.assign(kEnableCount, Source());
   for (int row = 0; row < kEnableCount; ++row) {
     if (!enableAssigned(row)) continue;
     const EnableRow& entry = kEnableRows[row];
-    std::string found;
-    const VerilatedVar* best = nullptr;
-    for (const auto& scope : *scopes) {
-      const std::string& name = scope.first;
-      if (name.compare(0, prefix.size(), prefix) != 0) continue;
-      const VerilatedVar* var = scope.second->varFind(entry.signal);
-      if (!var) continue;
-      if (best && name.size() >= found.size()) continue;
-      best = var;
-      found = name;
-    }
-    if (!best) {
-      *error = std::string("enable ") + entry.signal + " of UNIT" + std::to_string(entry.counter) + "_EN is not in the " +
-               "symbol table of " + instance;
+    if (!find(context, instance, entry.signal, &sources_[row], error)) return false;
+    if (entry.bit >= sources_[row].bits) {
+      *error = std::string(entry.signal) + " of " + instance + " has no bit " + std::to_string(entry.bit);
       return false;
     }
-    int bits = static_cast<int>(best->entBits());
-    if (best->udims() != 0 || entry.bit >= bits) {
-      *error = std::string("enable ") + found + "." + entry.signal + " has no bit " + std::to_string(entry.bit);
-      return false;
-    }
-    sources_[row].data = best->datap();
-    sources_[row].bits = bits;
     sources_[row].bit = entry.bit;
+    if (entry.busy[0] == 0) continue;
+    if (!find(context, instance, entry.busy, &busy_[row], error)) return false;
+    if (busy_[row].bits % kBanksPerTracker) {
+      *error = std::string(entry.busy) + " of " + instance + " does not split into " +
+               std::to_string(kBanksPerTracker) + " banks";
+      return false;
+    }
+    busy_[row].bit = entry.bit;
   }
   return true;
 }
 
-uint64_t EnableProbe::sample() const {
-  uint64_t enables = 0;
+bool EnableProbe::bitOf(const Source& source, int bit) {
+  if (source.bits <= 8) return (*static_cast<const uint8_t*>(source.data) >> bit) & 1;
+  if (source.bits <= 16) return (*static_cast<const uint16_t*>(source.data) >> bit) & 1;
+  if (source.bits <= 32) return (*static_cast<const uint32_t*>(source.data) >> bit) & 1;
+  if (source.bits <= 64) return (*static_cast<const uint64_t*>(source.data) >> bit) & 1;
+  return (static_cast<const uint32_t*>(source.data)[bit / 32] >> (bit % 32)) & 1;
+}
+
+uint64_t EnableProbe::sample(uint64_t* raw) const {
+  uint64_t bits = 0;
   for (int row = 0; row < static_cast<int>(sources_.size()); ++row) {
-    const Source& source = sources_[row];
-    if (!source.data) continue;
-    bool on;
-    if (source.bits <= 8) {
-      on = (*static_cast<const uint8_t*>(source.data) >> source.bit) & 1;
-    } else if (source.bits <= 16) {
-      on = (*static_cast<const uint16_t*>(source.data) >> source.bit) & 1;
-    } else if (source.bits <= 32) {
-      on = (*static_cast<const uint32_t*>(source.data) >> source.bit) & 1;
-    } else if (source.bits <= 64) {
-      on = (*static_cast<const uint64_t*>(source.data) >> source.bit) & 1;
-    } else {
-      on = (static_cast<const uint32_t*>(source.data)[source.bit / 32] >> (source.bit % 32)) & 1;
-    }
-    if (on) enables |= uint64_t(1) << row;
+    if (sources_[row].data && bitOf(sources_[row], sources_[row].bit)) bits |= uint64_t(1) << row;
   }
-  return enables;
+  if (raw) *raw = bits;
+  uint64_t counted = 0;
+  for (int row = 0; row < static_cast<int>(sources_.size()); ++row) {
+    int under = kEnableRows[row].under;
+    bool on = (bits >> row) & 1;
+    if (under >= 0) on = on && ((bits >> under) & 1);
+    if (on) counted |= uint64_t(1) << row;
+  }
+  return counted;
+}
+
+uint64_t EnableProbe::busyBanks() const {
+  uint64_t banks = 0;
+  for (int row = 0; row < static_cast<int>(busy_.size()); ++row) {
+    const Source& source = busy_[row];
+    if (!source.data) continue;
+    int entries = source.bits / kBanksPerTracker;
+    for (int entry = source.bit * entries; entry < (source.bit + 1) * entries; ++entry) {
+      if (bitOf(source, entry)) {
+        banks |= uint64_t(1) << row;
+        break;
+      }
+    }
+  }
+  return banks;
 }
 
 }  // namespace glc

@@ -55,6 +55,8 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   enWindow_.assign(config_.sockets, {});
   enTotal_.assign(config_.sockets, {});
   lastEnables_.assign(config_.sockets, 0);
+  busyBefore_.assign(config_.sockets, 0);
+  bankReported_.assign(config_.sockets, false);
   totalRing_.assign(config_.sockets, {});
   windowReads_.assign(config_.sockets, {});
   txPayload_.assign(config_.sockets, {});
@@ -269,8 +271,22 @@ void Plane::tick() {
     if (inReset && resetEdges_ >= 1) checkResetOutputs(i);
     // Enabled cycles, counted like the UNITn_EN counters from the first
     // cycle after reset
-    uint64_t enables = unitEnables(i);
+    uint64_t raw = 0;
+    uint64_t enables = unitEnables(i, &raw);
     lastEnables_[i] = enables;
+
+    // A tracker bank that held a busy entry in the cycle before must be clocked
+    uint64_t unclocked = busyBefore_[i] & ~raw;
+    if (unclocked && !inReset && !bankReported_[i]) {
+      bankReported_[i] = true;
+      for (int u = 0; u < kUnitCounters; ++u) {
+        if ((unclocked >> u) & 1) {
+          errors_.report(cycle_, "socket %d: %s enable (%s bit %d) low with a busy entry in the bank in the cycle "
+                         "before", i, kEnableRows[u].unit, kEnableRows[u].signal, kEnableRows[u].bit);
+        }
+      }
+    }
+    busyBefore_[i] = probes_.empty() ? 0 : probes_[i].busyBanks();
     bool inWindow = cycle_ >= windowStart_ && cycle_ < windowEnd_;
     for (int u = 0; u < kUnitCounters; ++u) {
       bool on = (enables >> u) & 1;
@@ -656,9 +672,10 @@ const char* unitName(int unit) {
   return unit >= 0 && unit < kEnableCount ? kEnableRows[unit].unit : "none";
 }
 
-uint64_t Plane::unitEnables(int i) const {
+uint64_t Plane::unitEnables(int i, uint64_t* raw) const {
+  if (raw) *raw = 0;
   if (standIn_ || probes_.empty()) return 0;
-  return probes_[i].sample();
+  return probes_[i].sample(raw);
 }
 
 // The duty figure counts the five unit enables and the links of the plane
@@ -1144,6 +1161,18 @@ void Plane::reportPower(bool power) {
     std::printf("  %6d", i);
     for (int u = 0; u < kGatedUnits; ++u) {
       std::printf(" %5.1f%%", cycles.data ? 100.0 * values[u] / cycles.data : 0.0);
+    }
+    std::printf("\n");
+  }
+  std::printf("\nTracker entry bank duty, whole run (UNIT9_EN to UNIT16_EN over CYCLES)\n  socket");
+  for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) std::printf(" %6s", unitName(u));
+  std::printf("\n");
+  for (int i = 0; i < config_.sockets; ++i) {
+    ApbResult cycles = apb(i, false, kRegCycles, 0);
+    std::printf("  %6d", i);
+    for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) {
+      ApbResult r = apb(i, false, kRegUnitEn + 4 * u, 0);
+      std::printf(" %5.1f%%", cycles.data ? 100.0 * r.data / cycles.data : 0.0);
     }
     std::printf("\n");
   }

@@ -129,6 +129,9 @@ struct PushFigures {
 constexpr int kUnitCounters = kEnableCount;
 constexpr int kGatedUnits = 8;
 constexpr int kUnitLink0 = 5;
+// Tracker entry banks: HT banks 0 to 3, then RT banks 0 to 3
+constexpr int kUnitBank0 = 9;
+constexpr int kTrackerBanks = 8;
 const char* unitName(int unit);
 
 // Error codes of the error log
@@ -201,7 +204,7 @@ class Plane {
   void report(bool power);
 
   // Power: clock enables as the harness sees them, standby at the PHYs
-  uint64_t unitEnables(int i) const;
+  uint64_t unitEnables(int i, uint64_t* raw = nullptr) const;
   uint64_t enablesSeen(int i) const { return lastEnables_.empty() ? 0 : lastEnables_[i]; }
   bool unitCounted(int unit) const;
   bool linkAsleep(int i, int k) const;
@@ -211,6 +214,8 @@ class Plane {
   double windowDuty(int i, int unit) const;
   double instanceDuty(int i) const;
   bool checkUnitCounters(int i, uint32_t* values = nullptr);
+  // Cycles since reset in which an enable was seen high
+  uint64_t enabledCycles(int i, int unit) const { return enSeen_[i][unit]; }
 
   // Enable window: every UNITn_EN counter of every instance read at the
   // start and at the end, each read and each difference against the
@@ -302,6 +307,8 @@ class Plane {
   CounterRead readUnitCounter(int i, int row);
   std::vector<EnableProbe> probes_;
   std::vector<uint64_t> lastEnables_;  // enables of the last cycle run
+  std::vector<uint64_t> busyBefore_;    // banks with a busy entry in the last cycle run
+  std::vector<bool> bankReported_;
   std::vector<std::array<uint64_t, kUnitCounters>> enTotal_;
   std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> totalRing_;
   std::vector<std::array<CounterRead, kUnitCounters>> windowReads_;

@@ -1,7 +1,10 @@
 `verilator_config
-// Clock enables under the names of the specification, read by the harness
-// every cycle through the symbol table
-public_flat_rd -module "glc_top" -var "ev_unit_en"
-public_flat_rd -module "glc_regs" -var "ev_unit_en"
+// Clock enables and tracker entry state under the names that the
+// specification gives the testbench, read every cycle through the symbol table
+public_flat_rd -module "glc_top" -var "pm_unit_en"
+public_flat_rd -module "glc_top" -var "ht_bank_en"
+public_flat_rd -module "glc_top" -var "rt_bank_en"
+public_flat_rd -module "glc_ht" -var "e_valid"
+public_flat_rd -module "glc_rt" -var "active"
 // Directory contents for the plane checks, read through the symbol table
 public_flat_rd -module "glc_ram_1rw" -var "mem_reg"

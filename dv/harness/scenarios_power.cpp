@@ -41,6 +41,16 @@ uint64_t unitMask() {
   return mask;
 }
 
+// The unit gates, which the hold time keeps open after reset; a tracker
+// bank has no hold time
+uint64_t gateMask() {
+  uint64_t mask = 0;
+  for (int row = 0; row < kEnableCount; ++row) {
+    if (enableAssigned(row) && kEnableRows[row].under < 0) mask |= uint64_t(1) << row;
+  }
+  return mask;
+}
+
 bool allLow(Plane& plane, uint64_t mask) {
   for (int i = 0; i < plane.sockets(); ++i) {
     if (plane.enablesSeen(i) & mask) return false;
@@ -111,21 +121,33 @@ void firstRequests(Plane& plane, Rng& rng, uint64_t index) {
   }
 }
 
-// Light load: one core of socket 0 reads lines of socket 1 one at a time.
-// Inside the window the units that the traffic never reaches must stay
-// gated: every enable of the sockets off the path, the home tracker and
-// directory of the requester, the requester tracker of the home, and the
-// disabled links everywhere.
+// Light load. One core of socket 0 reads lines of socket 1 one at a time,
+// or (fan-in) two cores of every other socket read lines of socket 0, each
+// one at a time. Inside the window the units that the traffic never reaches
+// must stay gated: every enable of the sockets off the path, the home
+// tracker and directory of a requester, the requester tracker of the home,
+// and the disabled links everywhere. The home tracker takes its lowest free
+// entry, and with at most 15 entries busy every allocation goes into bank 0.
+// Fan-in keeps at most 12 busy, two a core while the last CompAck is on its
+// way. The socket's 64 tags all fall in the requester tracker's bank 0, so
+// no tracker bank above 0 may be clocked.
 class LightLoad : public Scenario {
  public:
-  explicit LightLoad(const RunOptions& options) : options_(options), rng_(options.seed, 31) {}
+  LightLoad(const RunOptions& options, bool fanIn)
+      : options_(options), rng_(options.seed, 31), fanIn_(fanIn), home_(fanIn ? 0 : 1) {}
   void tune(PlaneConfig& config) override { config.socket.coreOutstanding = 1; }
   void begin(Plane& plane) override {
     int half = plane.config().socket.half;
-    for (uint64_t n = 0; n < options_.steps; ++n) {
-      uint64_t line = lineAddress(kHome, 0x7000 + 2 * n, half);
-      seedLine(plane, line, rng_);
-      plane.socket(kRequester).enqueue(0, CoreOp{OpKind::Read, line, 0});
+    for (int s = 0; s < plane.sockets(); ++s) {
+      if (s == home_ || (!fanIn_ && s != 0)) continue;
+      requesters_.push_back(s);
+      for (int core = 0; core < (fanIn_ ? 2 : 1); ++core) {
+        for (uint64_t n = 0; n < options_.steps; ++n) {
+          uint64_t line = lineAddress(home_, 0x7000 + (static_cast<uint64_t>(s * 4 + core) << 12) + 2 * n, half);
+          seedLine(plane, line, rng_);
+          plane.socket(s).enqueue(core, CoreOp{OpKind::Read, line, 0});
+        }
+      }
     }
     startAt_ = plane.cycle() + kWarm;
   }
@@ -147,13 +169,17 @@ class LightLoad : public Scenario {
   bool done(Plane&) override { return ended_; }
 
  private:
-  static constexpr int kRequester = 0, kHome = 1;
   static constexpr uint64_t kWarm = 3000;
+
+  bool requester(int socket) const {
+    return std::find(requesters_.begin(), requesters_.end(), socket) != requesters_.end();
+  }
 
   void judge(Plane& plane) {
     std::vector<Plane::EnableCounts> counts, cycles;
     bool read = plane.enableWindowEnd(&counts, &cycles);
-    std::printf("power-light: window of socket 0 reads from socket 1, one at a time\n");
+    std::printf("power-light: window of reads from %s to socket %d, one at a time a core\n",
+                fanIn_ ? "every other socket" : "socket 0", home_);
     if (counts.empty()) return;
     printWindow(plane, counts, cycles);
     if (!read) return;
@@ -161,25 +187,34 @@ class LightLoad : public Scenario {
       for (int row = 0; row < kEnableCount; ++row) {
         const EnableRow& entry = kEnableRows[row];
         if (!enableAssigned(row) || !counts[i][row]) continue;
-        bool offPath = i != kRequester && i != kHome;
+        bool offPath = !requester(i) && i != home_;
         bool disabled = entry.link >= plane.dimension();
-        bool homeOnly = i == kRequester && entry.side == 'H';
-        bool requesterOnly = i == kHome && entry.side == 'R';
-        if (offPath || disabled || homeOnly || requesterOnly) {
+        bool homeOnly = requester(i) && entry.side == 'H';
+        bool requesterOnly = i == home_ && entry.side == 'R';
+        bool upperBank = entry.under >= 0 && entry.bit > 0;
+        if (offPath || disabled || homeOnly || requesterOnly || upperBank) {
           plane.errors().report(plane.cycle(), "power-light: socket %d %s enable high %llu cycles in the window, "
                                 "the unit had nothing to do and must stay gated",
                                 i, entry.unit, (unsigned long long)counts[i][row]);
         }
       }
     }
-    if (!counts[kRequester][1] || !counts[kHome][0]) {
-      plane.errors().report(plane.cycle(), "power-light: the requester or home tracker never ran in the window, "
-                            "case not reached");
+    for (int row = 0; row < kEnableCount; ++row) {
+      const EnableRow& entry = kEnableRows[row];
+      if (!enableAssigned(row) || entry.side == 'A' || (entry.under >= 0 && entry.bit > 0)) continue;
+      bool used = entry.side == 'R' ? counts[requesters_.front()][row] : counts[home_][row];
+      if (!used) {
+        plane.errors().report(plane.cycle(), "power-light: %s was never clocked at the %s in the window, case not "
+                              "reached", entry.unit, entry.side == 'R' ? "requester" : "home");
+      }
     }
   }
 
   RunOptions options_;
   Rng rng_;
+  bool fanIn_;
+  int home_;
+  std::vector<int> requesters_;
   uint64_t startAt_ = 0;
   bool begun_ = false, ended_ = false;
 };
@@ -409,7 +444,7 @@ class GatedReset : public Scenario {
         }
       }
     }
-    expectOpen(plane, mask, "in the hold time after reset");
+    expectOpen(plane, gateMask(), "in the hold time after reset");
     if (!--postLeft_) {
       quietAt_ = plane.cycle();
       phase_ = resetsDone_ < 4 ? Phase::Burst : Phase::Final;
@@ -445,7 +480,7 @@ class Toggle : public Scenario {
   explicit Toggle(const RunOptions& options) : options_(options), rng_(options.seed, 34) {}
   void tune(PlaneConfig& config) override {
     config.socket.cores = 8;
-    config.socket.coreOutstanding = 8;
+    config.socket.coreOutstanding = 24;
     config.socket.reqTags = 224;
     config.socket.remoteCapacity = 64;
   }
@@ -467,7 +502,7 @@ class Toggle : public Scenario {
       last_[i] = seen;
     }
     if (gapEnd_ == 0 && coresIdle(plane) && plane.quiet()) {
-      bool longGap = round_ % 2 == 1;
+      bool longGap = round_ % 2 == 0;
       gapEnd_ = now + (longGap ? 1500 + rng_.below(1000) : 40 + rng_.below(160));
     }
     if (gapEnd_ && now >= gapEnd_) {
@@ -490,17 +525,19 @@ class Toggle : public Scenario {
   void finish(Plane& plane) override {
     std::printf("toggle: %llu rounds; rises of each enable, fewest over the instances:",
                 (unsigned long long)round_);
+    std::vector<int> missed;
     for (int row = 0; row < kEnableCount; ++row) {
       if (!enableAssigned(row) || kEnableRows[row].link >= plane.dimension()) continue;
       uint64_t fewest = ~uint64_t(0);
       for (int i = 0; i < plane.sockets(); ++i) fewest = std::min(fewest, std::min(rises_[i][row], falls_[i][row]));
       std::printf(" %s %llu", kEnableRows[row].unit, (unsigned long long)fewest);
-      if (fewest < 2) {
-        plane.errors().report(plane.cycle(), "toggle: the %s enable of some instance rose and fell fewer than twice, "
-                              "case not reached", kEnableRows[row].unit);
-      }
+      if (fewest < 2) missed.push_back(row);
     }
     std::printf("\n");
+    for (int row : missed) {
+      plane.errors().report(plane.cycle(), "toggle: the %s enable of some instance rose and fell fewer than twice, "
+                            "case not reached", kEnableRows[row].unit);
+    }
   }
 
  private:
@@ -509,8 +546,8 @@ class Toggle : public Scenario {
     int half = plane.config().socket.half;
     for (int s = 0; s < plane.sockets(); ++s) {
       for (int n = 0; n < kReads; ++n) {
-        int neighbor = s ^ (1 << (n % plane.dimension()));
-        uint64_t line = lineAddress(neighbor, 0x100000 + (static_cast<uint64_t>(s) << 16) + (round_ << 8) + n, half);
+        int other = (s + 1 + n % (plane.sockets() - 1)) % plane.sockets();
+        uint64_t line = lineAddress(other, 0x100000 + (static_cast<uint64_t>(s) << 16) + (round_ << 9) + n, half);
         seedLine(plane, line, rng_);
         plane.socket(s).enqueue(n % plane.socket(s).cores(), CoreOp{OpKind::Read, line, 0});
       }
@@ -518,7 +555,7 @@ class Toggle : public Scenario {
     randomShare(plane, rng_, 2, 3, 20);
   }
 
-  static constexpr int kReads = 96;
+  static constexpr int kReads = 384;
   RunOptions options_;
   Rng rng_;
   uint64_t round_ = 0, gapEnd_ = 0;
@@ -530,7 +567,8 @@ class Toggle : public Scenario {
 
 std::unique_ptr<Scenario> makePowerScenario(const RunOptions& options) {
   const std::string& name = options.scenario;
-  if (name == "power-light") return std::unique_ptr<Scenario>(new LightLoad(options));
+  if (name == "power-light") return std::unique_ptr<Scenario>(new LightLoad(options, false));
+  if (name == "power-light-fanin") return std::unique_ptr<Scenario>(new LightLoad(options, true));
   if (name == "wake-burst") return std::unique_ptr<Scenario>(new WakeBurst(options));
   if (name == "gated-reset") return std::unique_ptr<Scenario>(new GatedReset(options));
   if (name == "power-toggle") return std::unique_ptr<Scenario>(new Toggle(options));

@@ -191,13 +191,16 @@ Target                        What it covers
                               second flit of data packets, every link
                               replaying, the bridge's CRC and payload
                               counters against the PHY model.
-``test-power-light``          One core of socket 0 reads lines of socket 1
-                              one at a time on four sockets. Over a window
-                              of the run, every enable of the sockets off the
-                              path, the home tracker and directory of the
-                              requester, the requester tracker of the home
-                              and the disabled link stay low, and the
-                              counters agree.
+``test-power-light``,         One core of socket 0 reads lines of socket 1
+``test-power-light-fanin``    one at a time on four sockets, or two cores of
+                              each other socket read lines of socket 0, each
+                              one at a time, which keeps at most 12 home
+                              tracker entries busy. Over a window of the
+                              run, every enable of the sockets off the path,
+                              the home tracker and directory of a requester,
+                              the requester tracker of the home, the
+                              disabled link and every tracker entry bank
+                              above bank 0 stay low, and the counters agree.
 ``test-wake-burst``           A request and a consult on every socket in the
                               first cycle after the unit enables of every
                               instance have fallen, and again after every
@@ -214,13 +217,16 @@ Target                        What it covers
                               consult wait on every socket in the first cycle
                               after each reset, and ``PM_CFG`` returns to its
                               reset value.
-``test-power-toggle``         Heavy all-to-all reads with writes on shared
-                              lines, in rounds separated by short gaps, in
-                              which the unit gates close, and long ones, in
-                              which the links sleep as well, at three seeds
-                              (``SEED`` and the next two). Every enable of a
-                              used unit must rise and fall at least twice,
-                              and each round is an enable window.
+``test-power-toggle``         Heavy all-to-all reads on four sockets (384 a
+                              socket to every other socket, 192 in flight)
+                              with writes on shared lines, in three rounds
+                              separated by long gaps, in which the links
+                              sleep, and a short one, in which only the unit
+                              gates close, at three seeds (``SEED`` and the
+                              next two). Every enable of a used unit, each
+                              tracker entry bank included, must rise and
+                              fall at least twice, and each round is an
+                              enable window.
 ============================  ==================================================
 
 Every plane test also runs the port checker of the top (ready low and
@@ -234,7 +240,9 @@ The harness reads every clock enable of every instance in every cycle,
 through the symbol table under the signal names that the specification
 gives, and counts the cycles in which each is high. A table in the harness
 lists one row per ``UNITn_EN`` counter with its register, its signal and
-bit. A counter without an enable must read 0. Every counter read is
+bit, and, for a tracker entry bank, the tracker enable under which the bank
+is counted and the entry busy bits of the bank. In every cycle a bank that
+held a busy entry in the cycle before must have its enable high. A counter without an enable must read 0. Every counter read is
 checked against the count up to two cycles before the read's setup cycle,
 as the register description gives it. An enable window reads every counter
 of every instance at its start and at its end, and the rise of each counter

@@ -72,7 +72,10 @@ Target              What it covers
                     hold counters, instance idle timer, standby allow, drop
                     strobe and quiesce, under random idle, arrival and standby
                     inputs and random settings, with reset in work and
-                    arrivals in the first cycle after it.
+                    arrivals in the first cycle after it. The tracker bank
+                    enables are counted only under their tracker's gate, in
+                    light spells (bank 0), heavy spells (every bank) and idle
+                    spells (none).
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
                     request held, delay adaptation at both bounds, the
@@ -96,7 +99,10 @@ Plane tests
 Target                        What it covers
 ============================  ==================================================
 ``test-plane2``               Two sockets end to end: reads, ownership,
-                              upgrades, write-backs and consults.
+                              upgrades, write-backs and consults. On an
+                              instance that never had 15 HT entries busy and
+                              sent no Retry, no HT entry bank above bank 0
+                              was clocked.
 ``test-plane4``,              Random sharing on four and eight sockets with
 ``test-plane8``               multi-hop routing and backpressure on every
                               socket channel, four sockets at a bit error rate
@@ -104,7 +110,8 @@ Target                        What it covers
 ``test-plane-reset``          Whole-plane reset in mid-traffic, then requests
                               in the first cycle after reset.
 ``test-latency``              Pass-through hop (4 cycles or fewer) and socket
-                              request to first link flit (6 cycles or fewer).
+                              request to first link flit (6 cycles or fewer),
+                              with only bank 0 of each tracker clocked.
 ``test-top-regs``             Register reset values and PSLVERR at the top.
 ``test-dr1`` to               Directed cases of the design review (see the
 ``test-dr5``                  design review document).
@@ -113,7 +120,10 @@ Target                        What it covers
                               100: every link direction at least 85% busy.
                               Completed reads per cycle and the share of Retry
                               and CreditGrant flits are printed per direction
-                              beside the figure.
+                              beside the figure. Every RT bank that holds
+                              socket tags is clocked, and an HT that had more
+                              than 64b entries busy at once clocked a bank of
+                              b or above.
 ``test-r1``, ``test-r3``,     Directed cases of the second review.
 ``test-r2-upgrade``
 ``test-model-fix-a``,         Counterexamples of the protocol models, driven
@@ -124,13 +134,14 @@ Target                        What it covers
 ``test-idle-power-short``     The idle target on eight sockets after a random
                               burst: every link in standby within 1,000 cycles
                               of the last transaction, clock-enable duty below
-                              5% per instance over the next 1,000 cycles, each
-                              ``UNITn_EN`` counter against the enables seen by
-                              the harness, the wake latency of the first read,
-                              a second burst, and plane resets with the links
-                              in standby and while they wake, each followed by
-                              requests in the first cycle after reset, with a
-                              burst of 10 steps. The customer's full run is
+                              5% per instance over the next 1,000 cycles, every
+                              tracker entry bank enable low in that window,
+                              each ``UNITn_EN`` counter against the enables
+                              seen by the harness, the wake latency of the
+                              first read, a second burst, and plane resets with
+                              the links in standby and while they wake, each
+                              followed by requests in the first cycle after
+                              reset, with a burst of 10 steps. The customer's full run is
                               ``run-idle-power``.
 ``test-dr2``                  A push-buffer hit held on ``m_dat`` and ``m_rsp``
                               while the home's write snoops the line.

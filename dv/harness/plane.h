@@ -102,6 +102,7 @@ enum Register : uint32_t {
   kRegLinkCounters = 0x100,  // link k at +0x20k: tx payload, tx idle, rx payload, CRC, replay, standby
   kRegLinkTxPayload = 0x100,  // link k at +0x20k
   kRegLinkStandby = 0x114,  // link k at +0x20k
+  kRegHtRetry = 0x160,
   kRegHtRemoteRead = 0x164,
   kRegPushIssued = 0x168,
   kRegPushUsed = 0x16c,
@@ -132,6 +133,7 @@ constexpr int kUnitLink0 = 5;
 // Tracker entry banks: HT banks 0 to 3, then RT banks 0 to 3
 constexpr int kUnitBank0 = 9;
 constexpr int kTrackerBanks = 8;
+constexpr int kHtEntries = 256;
 const char* unitName(int unit);
 
 // Error codes of the error log
@@ -206,6 +208,7 @@ class Plane {
   // Power: clock enables as the harness sees them, standby at the PHYs
   uint64_t unitEnables(int i, uint64_t* raw = nullptr) const;
   uint64_t enablesSeen(int i) const { return lastEnables_.empty() ? 0 : lastEnables_[i]; }
+  int htBusy(int i) const;
   bool unitCounted(int unit) const;
   bool linkAsleep(int i, int k) const;
   bool allLinksAsleep() const;
@@ -216,6 +219,14 @@ class Plane {
   bool checkUnitCounters(int i, uint32_t* values = nullptr);
   // Cycles since reset in which an enable was seen high
   uint64_t enabledCycles(int i, int unit) const { return enSeen_[i][unit]; }
+  // The HT allocation rule under light load: with fewer than 15 entries busy
+  // and no Retry, nothing is allocated above bank 0. Returns the instances
+  // the rule applied to.
+  int checkLightHtBanks(const char* who);
+  // Under heavy load: every RT bank that holds socket tags was clocked, and
+  // an HT that had more than 64b entries busy at once clocked a bank of b or
+  // above
+  void checkHeavyBanks(const char* who);
 
   // Enable window: every UNITn_EN counter of every instance read at the
   // start and at the end, each read and each difference against the
@@ -296,6 +307,7 @@ class Plane {
   std::vector<std::array<uint64_t, kUnitCounters>> enSeen_;
   std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> enRing_;
   std::vector<std::array<uint64_t, kUnitCounters>> enWindow_;
+  std::vector<int> htBusyMost_;  // most HT entries valid at once since reset
   uint64_t windowStart_ = 0, windowEnd_ = 0;
 
   // Enabled cycles per unit over the whole run, for the enable windows

@@ -136,7 +136,8 @@ Target                        What it covers
                               of the last transaction, clock-enable duty below
                               5% per instance over the next 1,000 cycles, every
                               tracker entry bank enable low in that window,
-                              each ``UNITn_EN`` counter against the enables
+                              each ``UNITn_EN`` counter read at the start and
+                              at the end of the window against the enables
                               seen by the harness, the wake latency of the
                               first read, a second burst, and plane resets with
                               the links in standby and while they wake, each

@@ -204,15 +204,22 @@ Target                        What it covers
                               replaying, the bridge's CRC and payload
                               counters against the PHY model.
 ``test-power-light``,         One core of socket 0 reads lines of socket 1
-``test-power-light-fanin``    one at a time on four sockets, or two cores of
-                              each other socket read lines of socket 0, each
+``test-power-light-fanin``,   one at a time on four sockets, or two cores of
+``test-power-light-2hop``     each other socket read lines of socket 0, each
                               one at a time, which keeps at most 12 home
-                              tracker entries busy. Over a window of the
-                              run, every enable of the sockets off the path,
-                              the home tracker and directory of a requester,
-                              the requester tracker of the home, the
-                              disabled link and every tracker entry bank
-                              above bank 0 stay low, and the counters agree.
+                              tracker entries busy, or on eight sockets one
+                              core of socket 0 reads lines of socket 7, three
+                              hops away. Over a window of the run, every
+                              enable of the sockets off the path, every
+                              enable but the router's and the links' of a
+                              socket that only forwards, the home tracker
+                              and directory of a requester, the requester
+                              tracker of the home, the disabled link and
+                              every tracker entry bank above bank 0 stay
+                              low, and the counters agree. The push engine of
+                              a forwarding socket may be clocked only for the
+                              hold time after each drop strobe of its
+                              instance, at most twice a read.
 ``test-wake-burst``           A request and a consult on every socket in the
                               first cycle after the unit enables of every
                               instance have fallen, and again after every

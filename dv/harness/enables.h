@@ -23,7 +23,8 @@ struct EnableRow {
   int bit;
   int link;   // link of a link enable, else -1
   bool duty;  // one of the enables of the idle duty
-  char side;  // H for a unit that only a home uses, R only a requester, A either
+  char side;  // H for a unit that only a home uses, R only a requester, F one that forwards,
+              // P the push engine, which each drop strobe clocks for the hold time, A any
   int under;  // row of the tracker enable of a bank, else -1
   const char* busy;
 };
@@ -33,11 +34,11 @@ constexpr EnableRow kEnableRows[] = {
     {1, 0x184, "RT", "pm_unit_en", 1, -1, true, 'R', -1, ""},
     {2, 0x188, "DIR", "pm_unit_en", 2, -1, true, 'H', -1, ""},
     {3, 0x18c, "MSG", "pm_unit_en", 3, -1, true, 'A', -1, ""},
-    {4, 0x190, "RTR", "pm_unit_en", 4, -1, true, 'A', -1, ""},
-    {5, 0x194, "LINK0", "pm_unit_en", 5, 0, true, 'A', -1, ""},
-    {6, 0x198, "LINK1", "pm_unit_en", 6, 1, true, 'A', -1, ""},
-    {7, 0x19c, "LINK2", "pm_unit_en", 7, 2, true, 'A', -1, ""},
-    {8, 0x1a0, "PUSH", "pm_unit_en", 8, -1, false, 'A', -1, ""},
+    {4, 0x190, "RTR", "pm_unit_en", 4, -1, true, 'F', -1, ""},
+    {5, 0x194, "LINK0", "pm_unit_en", 5, 0, true, 'F', -1, ""},
+    {6, 0x198, "LINK1", "pm_unit_en", 6, 1, true, 'F', -1, ""},
+    {7, 0x19c, "LINK2", "pm_unit_en", 7, 2, true, 'F', -1, ""},
+    {8, 0x1a0, "PUSH", "pm_unit_en", 8, -1, false, 'P', -1, ""},
     {9, 0x1a4, "HTB0", "ht_bank_en", 0, -1, false, 'H', 0, "e_valid"},
     {10, 0x1a8, "HTB1", "ht_bank_en", 1, -1, false, 'H', 0, "e_valid"},
     {11, 0x1ac, "HTB2", "ht_bank_en", 2, -1, false, 'H', 0, "e_valid"},

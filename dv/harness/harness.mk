@@ -204,7 +204,7 @@ run-ber-long: $(HARNESS)
 # Clock gates at the top: light load, requests in the first cycle after the
 # gates close, resets while gated and while waking, and heavy traffic with
 # every gate toggling on three seeds
-POWER_TESTS := test-power-light test-power-light-fanin test-wake-burst test-gated-reset
+POWER_TESTS := test-power-light test-power-light-fanin test-power-light-2hop test-wake-burst test-gated-reset
 TESTS += $(POWER_TESTS) test-power-toggle
 .PHONY: $(POWER_TESTS) test-power-toggle
 $(POWER_TESTS): test-%: $(HARNESS)

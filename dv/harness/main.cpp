@@ -24,7 +24,7 @@ void usage() {
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n"
-      "           power-light power-light-fanin wake-burst gated-reset power-toggle\n");
+      "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {

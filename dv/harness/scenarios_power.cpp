@@ -123,21 +123,26 @@ void firstRequests(Plane& plane, Rng& rng, uint64_t index) {
 
 // Light load. One core of socket 0 reads lines of socket 1 one at a time,
 // or (fan-in) two cores of every other socket read lines of socket 0, each
-// one at a time. Inside the window the units that the traffic never reaches
-// must stay gated: every enable of the sockets off the path, the home
+// one at a time, or (two hops) one core of socket 0 reads lines of the
+// farthest socket. Inside the window the units that the traffic never
+// reaches must stay gated: every enable of the sockets off the path, every
+// unit but the router and links of a socket that only forwards, the home
 // tracker and directory of a requester, the requester tracker of the home,
-// and the disabled links everywhere. The home tracker takes its lowest free
+// and the disabled links everywhere. Both directions follow the reset route
+// tables, ascending e-cube. The home tracker takes its lowest free
 // entry, and with at most 15 entries busy every allocation goes into bank 0.
 // Fan-in keeps at most 12 busy, two a core while the last CompAck is on its
 // way. The socket's 64 tags all fall in the requester tracker's bank 0, so
 // no tracker bank above 0 may be clocked.
 class LightLoad : public Scenario {
  public:
-  LightLoad(const RunOptions& options, bool fanIn)
-      : options_(options), rng_(options.seed, 31), fanIn_(fanIn), home_(fanIn ? 0 : 1) {}
+  enum class Kind { OneHop, FanIn, TwoHop };
+  LightLoad(const RunOptions& options, Kind kind)
+      : options_(options), rng_(options.seed, 31), fanIn_(kind == Kind::FanIn), twoHop_(kind == Kind::TwoHop) {}
   void tune(PlaneConfig& config) override { config.socket.coreOutstanding = 1; }
   void begin(Plane& plane) override {
     int half = plane.config().socket.half;
+    home_ = fanIn_ ? 0 : twoHop_ ? plane.sockets() - 1 : 1;
     for (int s = 0; s < plane.sockets(); ++s) {
       if (s == home_ || (!fanIn_ && s != 0)) continue;
       requesters_.push_back(s);
@@ -146,6 +151,7 @@ class LightLoad : public Scenario {
           uint64_t line = lineAddress(home_, 0x7000 + (static_cast<uint64_t>(s * 4 + core) << 12) + 2 * n, half);
           seedLine(plane, line, rng_);
           plane.socket(s).enqueue(core, CoreOp{OpKind::Read, line, 0});
+          ++reads_;
         }
       }
     }
@@ -175,11 +181,25 @@ class LightLoad : public Scenario {
     return std::find(requesters_.begin(), requesters_.end(), socket) != requesters_.end();
   }
 
+  // Sockets between the ends of a request or its answer, lowest dimension first
+  bool forwards(int socket) const {
+    for (int from : requesters_) {
+      for (int to : {home_, from}) {
+        int at = to == home_ ? from : home_;
+        for (int k = 0; k < 3; ++k) {
+          if (((at ^ to) >> k) & 1) at ^= 1 << k;
+          if (at == socket && at != to) return true;
+        }
+      }
+    }
+    return false;
+  }
+
   void judge(Plane& plane) {
     std::vector<Plane::EnableCounts> counts, cycles;
     bool read = plane.enableWindowEnd(&counts, &cycles);
-    std::printf("power-light: window of reads from %s to socket %d, one at a time a core\n",
-                fanIn_ ? "every other socket" : "socket 0", home_);
+    std::printf("power-light: window of reads from %s to socket %d, one at a time a core%s\n",
+                fanIn_ ? "every other socket" : "socket 0", home_, twoHop_ ? ", forwarded" : "");
     if (counts.empty()) return;
     printWindow(plane, counts, cycles);
     if (!read) return;
@@ -187,21 +207,34 @@ class LightLoad : public Scenario {
       for (int row = 0; row < kEnableCount; ++row) {
         const EnableRow& entry = kEnableRows[row];
         if (!enableAssigned(row) || !counts[i][row]) continue;
-        bool offPath = !requester(i) && i != home_;
+        bool transit = forwards(i) && !requester(i) && i != home_;
+        bool offPath = !requester(i) && i != home_ && !transit;
+        bool forwardOnly = transit && entry.side != 'F' && entry.side != 'P';
         bool disabled = entry.link >= plane.dimension();
         bool homeOnly = requester(i) && entry.side == 'H';
         bool requesterOnly = i == home_ && entry.side == 'R';
         bool upperBank = entry.under >= 0 && entry.bit > 0;
-        if (offPath || disabled || homeOnly || requesterOnly || upperBank) {
+        if (offPath || forwardOnly || disabled || homeOnly || requesterOnly || upperBank) {
           plane.errors().report(plane.cycle(), "power-light: socket %d %s enable high %llu cycles in the window, "
                                 "the unit had nothing to do and must stay gated",
                                 i, entry.unit, (unsigned long long)counts[i][row]);
+        }
+        // The only arrival at a forwarding socket's push engine is the drop
+        // strobe each time its instance goes idle, at most twice a read
+        uint64_t dropBound = 2 * (kHold + 1) * reads_;
+        if (transit && entry.side == 'P' && counts[i][row] > dropBound) {
+          plane.errors().report(plane.cycle(), "power-light: socket %d %s enable high %llu cycles in the window, more "
+                                "than the %llu that the drop strobes of %llu reads can explain", i, entry.unit,
+                                (unsigned long long)counts[i][row], (unsigned long long)dropBound,
+                                (unsigned long long)reads_);
         }
       }
     }
     for (int row = 0; row < kEnableCount; ++row) {
       const EnableRow& entry = kEnableRows[row];
-      if (!enableAssigned(row) || entry.side == 'A' || (entry.under >= 0 && entry.bit > 0)) continue;
+      if (!enableAssigned(row) || (entry.side != 'H' && entry.side != 'R') || (entry.under >= 0 && entry.bit > 0)) {
+        continue;
+      }
       bool used = entry.side == 'R' ? counts[requesters_.front()][row] : counts[home_][row];
       if (!used) {
         plane.errors().report(plane.cycle(), "power-light: %s was never clocked at the %s in the window, case not "
@@ -212,8 +245,9 @@ class LightLoad : public Scenario {
 
   RunOptions options_;
   Rng rng_;
-  bool fanIn_;
-  int home_;
+  bool fanIn_, twoHop_;
+  uint64_t reads_ = 0;
+  int home_ = 1;
   std::vector<int> requesters_;
   uint64_t startAt_ = 0;
   bool begun_ = false, ended_ = false;
@@ -567,8 +601,9 @@ class Toggle : public Scenario {
 
 std::unique_ptr<Scenario> makePowerScenario(const RunOptions& options) {
   const std::string& name = options.scenario;
-  if (name == "power-light") return std::unique_ptr<Scenario>(new LightLoad(options, false));
-  if (name == "power-light-fanin") return std::unique_ptr<Scenario>(new LightLoad(options, true));
+  if (name == "power-light") return std::unique_ptr<Scenario>(new LightLoad(options, LightLoad::Kind::OneHop));
+  if (name == "power-light-fanin") return std::unique_ptr<Scenario>(new LightLoad(options, LightLoad::Kind::FanIn));
+  if (name == "power-light-2hop") return std::unique_ptr<Scenario>(new LightLoad(options, LightLoad::Kind::TwoHop));
   if (name == "wake-burst") return std::unique_ptr<Scenario>(new WakeBurst(options));
   if (name == "gated-reset") return std::unique_ptr<Scenario>(new GatedReset(options));
   if (name == "power-toggle") return std::unique_ptr<Scenario>(new Toggle(options));

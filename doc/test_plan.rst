@@ -261,7 +261,13 @@ gives, and counts the cycles in which each is high. A table in the harness
 lists one row per ``UNITn_EN`` counter with its register, its signal and
 bit, and, for a tracker entry bank, the tracker enable under which the bank
 is counted and the entry busy bits of the bank. In every cycle a bank that
-held a busy entry in the cycle before must have its enable high. A counter without an enable must read 0. Every counter read is
+held a busy entry in the cycle before must have its enable high. In the
+light-load, wake-burst and toggle tests, which neither quiesce nor turn
+gating off, a bank enable that is high must also find a busy entry in its
+bank from the cycle before to 8 cycles after. The specification lets the
+enable stay high one cycle after the last entry is freed and while an
+allocation is on its way, and the 8 cycles are the harness's bound for the
+requester tracker's wait at its input. A counter without an enable must read 0. Every counter read is
 checked against the count up to two cycles before the read's setup cycle,
 as the register description gives it. An enable window reads every counter
 of every instance at its start and at its end, and the rise of each counter

@@ -57,6 +57,9 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   lastEnables_.assign(config_.sockets, 0);
   busyBefore_.assign(config_.sockets, 0);
   bankReported_.assign(config_.sockets, false);
+  rawRing_.assign(config_.sockets, {});
+  busyRing_.assign(config_.sockets, {});
+  slackReported_.assign(config_.sockets, false);
   totalRing_.assign(config_.sockets, {});
   windowReads_.assign(config_.sockets, {});
   htBusyMost_.assign(config_.sockets, 0);
@@ -113,6 +116,7 @@ void Plane::reset(int cycles) {
   resetEdges_ = 0;
   resetReported_.assign(config_.sockets, false);
   ++resets_;
+  for (auto& ring : rawRing_) ring.fill(0);
   for (auto& socket : sockets_) socket->planeReset(cycle_);
   ref_.planeReset([this](uint64_t line) { return sockets_[homeOf(line)]->memoryStamp(line); });
   for (int i = 0; i < config_.sockets; ++i) {
@@ -288,6 +292,30 @@ void Plane::tick() {
       }
     }
     busyBefore_[i] = probes_.empty() ? 0 : probes_[i].busyBanks();
+
+    // The bank enables of cycle t-kBankSlack against the busy entries from
+    // the cycle before it to this one
+    rawRing_[i][cycle_ & 15] = inReset ? 0 : raw;
+    busyRing_[i][cycle_ & 15] = busyBefore_[i];
+    if (bankSlack_ && !inReset && cycle_ > static_cast<uint64_t>(kBankSlack + 1) && !slackReported_[i]) {
+      uint64_t judged = cycle_ - kBankSlack;
+      uint64_t busy = 0;
+      for (uint64_t c = judged - 1; c <= cycle_; ++c) busy |= busyRing_[i][c & 15];
+      uint64_t banks = 0;
+      for (int u = 0; u < kUnitCounters; ++u) {
+        if (kEnableRows[u].busy[0]) banks |= uint64_t(1) << u;
+      }
+      uint64_t idleOpen = rawRing_[i][judged & 15] & banks & ~busy;
+      if (idleOpen) {
+        slackReported_[i] = true;
+        for (int u = 0; u < kUnitCounters; ++u) {
+          if ((idleOpen >> u) & 1) {
+            errors_.report(judged, "socket %d: %s enable high with no busy entry in the bank from the cycle before "
+                           "to %d cycles after", i, kEnableRows[u].unit, kBankSlack);
+          }
+        }
+      }
+    }
     bool inWindow = cycle_ >= windowStart_ && cycle_ < windowEnd_;
     for (int u = 0; u < kUnitCounters; ++u) {
       bool on = (enables >> u) & 1;

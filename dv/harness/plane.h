@@ -236,6 +236,11 @@ class Plane {
   void enableWindowBegin();
   bool enableWindowEnd(std::vector<EnableCounts>* counts = nullptr, std::vector<EnableCounts>* cycles = nullptr);
   uint64_t resets() const { return resets_; }
+  // Bank slack: a tracker bank enable that is high must see a busy entry in
+  // its bank from the cycle before to kBankSlack cycles after. Off while
+  // quiesce or PM_CFG.GATE_EN 0 can hold a bank open with nothing busy.
+  static constexpr int kBankSlack = 8;
+  void checkBankSlack(bool on) { bankSlack_ = on; }
 
   // Firmware and error service between cycles: interrupts and links that
   // went down, read over APB. Returns true when a fatal link error was seen.
@@ -321,6 +326,9 @@ class Plane {
   std::vector<uint64_t> lastEnables_;  // enables of the last cycle run
   std::vector<uint64_t> busyBefore_;    // banks with a busy entry in the last cycle run
   std::vector<bool> bankReported_;
+  bool bankSlack_ = false;
+  std::vector<std::array<uint64_t, 16>> rawRing_, busyRing_;  // by cycle modulo 16
+  std::vector<bool> slackReported_;
   std::vector<std::array<uint64_t, kUnitCounters>> enTotal_;
   std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> totalRing_;
   std::vector<std::array<CounterRead, kUnitCounters>> windowReads_;

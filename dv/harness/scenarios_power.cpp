@@ -142,6 +142,7 @@ class LightLoad : public Scenario {
   void tune(PlaneConfig& config) override { config.socket.coreOutstanding = 1; }
   void begin(Plane& plane) override {
     int half = plane.config().socket.half;
+    plane.checkBankSlack(true);
     home_ = fanIn_ ? 0 : twoHop_ ? plane.sockets() - 1 : 1;
     for (int s = 0; s < plane.sockets(); ++s) {
       if (s == home_ || (!fanIn_ && s != 0)) continue;
@@ -261,6 +262,7 @@ class WakeBurst : public Scenario {
  public:
   explicit WakeBurst(const RunOptions& options) : options_(options), rng_(options.seed, 32) {}
   void begin(Plane& plane) override {
+    plane.checkBankSlack(true);
     randomShare(plane, rng_, 4, 2, 30);
     plane.enableWindowBegin();
   }
@@ -522,6 +524,7 @@ class Toggle : public Scenario {
     rises_.assign(plane.sockets(), {});
     falls_.assign(plane.sockets(), {});
     last_.assign(plane.sockets(), 0);
+    plane.checkBankSlack(true);
     startRound(plane);
   }
   void tick(Plane& plane) override {

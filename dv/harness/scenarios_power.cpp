@@ -270,22 +270,33 @@ class WakeBurst : public Scenario {
     uint64_t now = plane.cycle();
     switch (phase_) {
       case Phase::Burst:
-        if (coresIdle(plane) && plane.quiet()) {
+        if (rounds_ < 2 && coresIdle(plane)) {
           quietAt_ = now;
-          phase_ = rounds_ < 2 ? Phase::WaitFall : Phase::Done;
+          sawHigh_ = false;
+          phase_ = Phase::WaitFall;
+        } else if (rounds_ == 2 && coresIdle(plane) && plane.quiet()) {
+          phase_ = Phase::Done;
         }
         break;
       case Phase::WaitFall: {
+        // The enables must be seen high and then all low, so that the
+        // requests go out in the very first cycle after the last one fell
         uint64_t mask = rounds_ == 0 ? unitMask() : assignedMask();
-        if (allLow(plane, mask)) {
+        bool low = allLow(plane, mask);
+        if (!low) sawHigh_ = true;
+        if (low && (sawHigh_ || now > quietAt_ + kGateLimit)) {
           fallAt_ = now - 1;
-          std::printf("wake-burst: %s enables of every instance low at cycle %llu, %llu cycles after the plane went "
-                      "quiet; first requests in the next cycle\n",
-                      rounds_ == 0 ? "the unit" : "every", (unsigned long long)fallAt_,
-                      (unsigned long long)(fallAt_ - quietAt_));
+          std::printf("wake-burst: %s enables of every instance %s at cycle %llu, %llu cycles after the cores ran out "
+                      "of work; first requests in the next cycle\n",
+                      rounds_ == 0 ? "the unit" : "all the", sawHigh_ ? "fell" : "were already low",
+                      (unsigned long long)fallAt_, (unsigned long long)(fallAt_ - quietAt_));
+          if (!sawHigh_) {
+            plane.errors().report(now, "wake-burst: the enables were low from the end of the burst on, so the first "
+                                  "cycle after their fall was not reached");
+          }
           firstRequests(plane, rng_, 0x8000 + 0x400 * rounds_);
           phase_ = Phase::Presented;
-        } else if (now > quietAt_ + kGateLimit) {
+        } else if (!low && now > quietAt_ + kGateLimit) {
           plane.errors().report(now, "wake-burst: enables still high %llu cycles after the plane went quiet: %s",
                                 (unsigned long long)kGateLimit, stillHigh(plane, mask).c_str());
           phase_ = Phase::Done;
@@ -330,6 +341,7 @@ class WakeBurst : public Scenario {
   Phase phase_ = Phase::Burst;
   int rounds_ = 0;
   uint64_t quietAt_ = 0, fallAt_ = 0;
+  bool sawHigh_ = false;
   bool ended_ = false;
 };
 

@@ -85,6 +85,16 @@ uint64_t EnableProbe::busyBanks() const {
     const Source& source = busy_[row];
     if (!source.data) continue;
     int entries = source.bits / kBanksPerTracker;
+    if (source.bits > 64 && entries % 32 == 0) {
+      const uint32_t* words = static_cast<const uint32_t*>(source.data) + source.bit * entries / 32;
+      for (int w = 0; w < entries / 32; ++w) {
+        if (words[w]) {
+          banks |= uint64_t(1) << row;
+          break;
+        }
+      }
+      continue;
+    }
     for (int entry = source.bit * entries; entry < (source.bit + 1) * entries; ++entry) {
       if (bitOf(source, entry)) {
         banks |= uint64_t(1) << row;

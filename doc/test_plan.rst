@@ -136,7 +136,8 @@ Target                        What it covers
                               of the last transaction, clock-enable duty below
                               5% per instance over the next 1,000 cycles, every
                               tracker entry bank enable low in that window,
-                              each ``UNITn_EN`` counter against the enables
+                              each ``UNITn_EN`` counter read at the start and
+                              at the end of the window against the enables
                               seen by the harness, the wake latency of the
                               first read, a second burst, and plane resets with
                               the links in standby and while they wake, each
@@ -202,11 +203,77 @@ Target                        What it covers
                               second flit of data packets, every link
                               replaying, the bridge's CRC and payload
                               counters against the PHY model.
+``test-power-light``,         One core of socket 0 reads lines of socket 1
+``test-power-light-fanin``,   one at a time on four sockets, or two cores of
+``test-power-light-2hop``     each other socket read lines of socket 0, each
+                              one at a time, which keeps at most 12 home
+                              tracker entries busy, or on eight sockets one
+                              core of socket 0 reads lines of socket 7, three
+                              hops away. Over a window of the run, every
+                              enable of the sockets off the path, every
+                              enable but the router's and the links' of a
+                              socket that only forwards, the home tracker
+                              and directory of a requester, the requester
+                              tracker of the home, the disabled link and
+                              every tracker entry bank above bank 0 stay
+                              low, and the counters agree. The push engine of
+                              a forwarding socket may be clocked only for the
+                              hold time after each drop strobe of its
+                              instance, at most twice a read.
+``test-wake-burst``           A request and a consult on every socket in the
+                              first cycle after the unit enables of every
+                              instance have fallen, and again after every
+                              enable, links included, has fallen, each
+                              followed by a random burst with every check
+                              on.
+``test-gated-reset``          Plane resets with every gate closed, in the
+                              cycle after a gate opens for a request, while a
+                              link wakes, and with ``PM_CFG.GATE_EN`` at 0.
+                              Every enable is high from the first reset edge
+                              to the end of reset, the unit enables for the
+                              hold time after it, and every enable all the
+                              time while gating is off. A request and a
+                              consult wait on every socket in the first cycle
+                              after each reset, and ``PM_CFG`` returns to its
+                              reset value.
+``test-power-toggle``         Heavy all-to-all reads on four sockets (384 a
+                              socket to every other socket, 192 in flight)
+                              with writes on shared lines, in three rounds
+                              separated by long gaps, in which the links
+                              sleep, and a short one, in which only the unit
+                              gates close, at three seeds (``SEED`` and the
+                              next two). Every enable of a used unit, each
+                              tracker entry bank included, must rise and
+                              fall at least twice, and each round is an
+                              enable window.
 ============================  ==================================================
 
 Every plane test also runs the port checker of the top (ready low and
 nothing offered while in reset) and reports a link that stops sending, with
 the error log of its instance.
+
+Clock-enable checks
+-------------------
+
+The harness reads every clock enable of every instance in every cycle,
+through the symbol table under the signal names that the specification
+gives, and counts the cycles in which each is high. A table in the harness
+lists one row per ``UNITn_EN`` counter with its register, its signal and
+bit, and, for a tracker entry bank, the tracker enable under which the bank
+is counted and the entry busy bits of the bank. In every cycle a bank that
+held a busy entry in the cycle before must have its enable high. In the
+light-load, wake-burst and toggle tests, which neither quiesce nor turn
+gating off, a bank enable that is high must also find a busy entry in its
+bank from the cycle before to 8 cycles after. The specification lets the
+enable stay high one cycle after the last entry is freed and while an
+allocation is on its way, and the 8 cycles are the harness's bound for the
+requester tracker's wait at its input. A counter without an enable must read 0. Every counter read is
+checked against the count up to two cycles before the read's setup cycle,
+as the register description gives it. An enable window reads every counter
+of every instance at its start and at its end, and the rise of each counter
+must equal the cycles in which its enable was seen high between the two
+reads. ``test-idle-power-short`` and the four power tests above use enable
+windows, and every run checks each counter once more at the end.
 
 Runs outside ``make test``
 --------------------------

@@ -11,6 +11,7 @@
 #include "../ref/ref_model.h"
 #include "Vglc_top.h"
 #include "common.h"
+#include "enables.h"
 #include "monitors.h"
 #include "phy.h"
 #include "presence.h"
@@ -144,7 +145,7 @@ struct PushFigures {
 };
 
 // Clock enables of the power manager, in the order of the UNITn_EN counters
-constexpr int kUnitCounters = 17;
+constexpr int kUnitCounters = kEnableCount;
 constexpr int kGatedUnits = 8;
 constexpr int kUnitLink0 = 5;
 // Tracker entry banks: HT banks 0 to 3, then RT banks 0 to 3
@@ -229,7 +230,8 @@ class Plane {
   void report(bool power);
 
   // Power: clock enables as the harness sees them, standby at the PHYs
-  unsigned unitEnables(int i) const;
+  uint64_t unitEnables(int i, uint64_t* raw = nullptr) const;
+  uint64_t enablesSeen(int i) const { return lastEnables_.empty() ? 0 : lastEnables_[i]; }
   int htBusy(int i) const;
   bool unitCounted(int unit) const;
   bool linkAsleep(int i, int k) const;
@@ -249,6 +251,20 @@ class Plane {
   // an HT that had more than 64b entries busy at once clocked a bank of b or
   // above
   void checkHeavyBanks(const char* who);
+
+  // Enable window: every UNITn_EN counter of every instance read at the
+  // start and at the end, each read and each difference against the
+  // enables seen in between. The end returns the cycles each enable was
+  // seen high between the two reads of its counter.
+  using EnableCounts = std::array<uint64_t, kUnitCounters>;
+  void enableWindowBegin();
+  bool enableWindowEnd(std::vector<EnableCounts>* counts = nullptr, std::vector<EnableCounts>* cycles = nullptr);
+  uint64_t resets() const { return resets_; }
+  // Bank slack: a tracker bank enable that is high must see a busy entry in
+  // its bank from the cycle before to kBankSlack cycles after. Off while
+  // quiesce or PM_CFG.GATE_EN 0 can hold a bank open with nothing busy.
+  static constexpr int kBankSlack = 8;
+  void checkBankSlack(bool on) { bankSlack_ = on; }
 
   // Firmware and error service between cycles: interrupts and links that
   // went down, read over APB. Returns true when a fatal link error was seen.
@@ -326,6 +342,26 @@ class Plane {
   std::vector<std::array<uint64_t, kUnitCounters>> enWindow_;
   std::vector<int> htBusyMost_;  // most HT entries valid at once since reset
   uint64_t windowStart_ = 0, windowEnd_ = 0;
+
+  // Enabled cycles per unit over the whole run, for the enable windows
+  struct CounterRead {
+    bool done = false;
+    uint32_t value = 0;
+    uint64_t total = 0, cycle = 0;
+  };
+  CounterRead readUnitCounter(int i, int row);
+  std::vector<EnableProbe> probes_;
+  std::vector<uint64_t> lastEnables_;  // enables of the last cycle run
+  std::vector<uint64_t> busyBefore_;    // banks with a busy entry in the last cycle run
+  std::vector<bool> bankReported_;
+  bool bankSlack_ = false;
+  std::vector<std::array<uint64_t, 16>> rawRing_, busyRing_;  // by cycle modulo 16
+  std::vector<bool> slackReported_;
+  std::vector<std::array<uint64_t, kUnitCounters>> enTotal_;
+  std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> totalRing_;
+  std::vector<std::array<CounterRead, kUnitCounters>> windowReads_;
+  uint64_t resets_ = 0, clears_ = 0, windowResets_ = 0, windowClears_ = 0;
+  bool windowOpen_ = false;
 
   Rng forceRng_;
   std::vector<std::vector<LaneErrors>> laneErrors_;

@@ -1,7 +1,7 @@
 `verilator_config
-// The power manager's clock enables, read by the harness every cycle
+// Clock enables and tracker entry state under the names that the
+// specification gives the testbench, read every cycle through the symbol table
 public_flat_rd -module "glc_top" -var "pm_unit_en"
-// Tracker entry bank enables and entry busy bits, for bank checks
 public_flat_rd -module "glc_top" -var "ht_bank_en"
 public_flat_rd -module "glc_top" -var "rt_bank_en"
 public_flat_rd -module "glc_ht" -var "e_valid"

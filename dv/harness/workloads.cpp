@@ -119,6 +119,10 @@ class IdleAfterBurst : public RandomShare {
         break;
       case Phase::Idle:
         watchIdle(plane, now);
+        if (!windowRead_ && now >= last_ + kStandbyLimit) {
+          plane.enableWindowBegin();
+          windowRead_ = true;
+        }
         if (now >= last_ + kStandbyLimit + kWindow) {
           std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
           judgeIdle(plane);
@@ -253,7 +257,7 @@ class IdleAfterBurst : public RandomShare {
         }
       }
     }
-    for (int i = 0; i < plane.sockets(); ++i) plane.checkUnitCounters(i);
+    plane.enableWindowEnd();
   }
 
   // One read from socket 0 of a line at the farthest home
@@ -303,6 +307,7 @@ class IdleAfterBurst : public RandomShare {
   uint64_t asleepSince_ = 0;
   bool moved_ = false;
   bool standbyMissed_ = false;
+  bool windowRead_ = false;
   int hops_ = 0;
   size_t before_ = 0;
   uint64_t latency_ = 0;

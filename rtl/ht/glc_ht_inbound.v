@@ -191,7 +191,6 @@ module glc_ht_inbound (
 
   reg err_valid_reg;
   reg [3:0] err_code_reg;
-  reg [LADDR_W-1:0] err_addr_reg;
   reg retry_event_reg;
   reg read_event_reg;
 
@@ -216,15 +215,34 @@ module glc_ht_inbound (
     err_code_reg <= err_inbound ? ERR_UNEXPECTED : ERR_TIMEOUT;
     err_rsp_reg <= rsp_bad && !error_fire;
     err_rsp_addr_reg <= msg_ht_rsp_addr;
-    if (error_fire) err_addr_reg <= sel_addr;
-    else if (dat_bad) err_addr_reg <= msg_ht_dat_addr;
-    else if (sp_rsp_bad || |lane_bad || done_bad) err_addr_reg <= {LADDR_W{1'b0}};
-    else err_addr_reg <= e_addr[err_pick*LADDR_W+:LADDR_W];
   end
+
+  // The other error strobes also settle late, behind the allocation pick, so
+  // every candidate address and its select are registered and the priority
+  // is applied after the registers. The log sees the same address in the
+  // same cycle as before.
+  reg err_fire_reg;
+  reg err_dat_reg;
+  reg err_zero_reg;
+  reg [LADDR_W-1:0] err_sel_addr_reg;
+  reg [LADDR_W-1:0] err_dat_addr_reg;
+  reg [LADDR_W-1:0] err_pick_addr_reg;
+
+  always @(posedge clk) begin
+    err_fire_reg <= error_fire;
+    err_dat_reg <= dat_bad;
+    err_zero_reg <= sp_rsp_bad || |lane_bad || done_bad;
+    err_sel_addr_reg <= sel_addr;
+    err_dat_addr_reg <= msg_ht_dat_addr;
+    err_pick_addr_reg <= e_addr[err_pick*LADDR_W+:LADDR_W];
+  end
+
+  wire [LADDR_W-1:0] err_addr = err_fire_reg ? err_sel_addr_reg :
+      err_dat_reg ? err_dat_addr_reg : err_zero_reg ? {LADDR_W{1'b0}} : err_pick_addr_reg;
 
   assign ht_err_valid = err_valid_reg;
   assign ht_err_code = err_code_reg;
-  assign ht_err_addr = err_rsp_reg ? err_rsp_addr_reg : err_addr_reg;
+  assign ht_err_addr = err_rsp_reg ? err_rsp_addr_reg : err_addr;
   assign ev_ht_retry = retry_event_reg;
   assign ev_ht_remote_read = read_event_reg;
 

@@ -1,38 +1,60 @@
 #!/bin/sh
 # Runs each make test target, prints its result and the summary line.
-# Shared builds (the plane harness) are made once first; the tests then run
-# side by side. A target listed in dv/known_failures.txt is reported but
-# does not fail the run.
+# Shared builds (the plane harness, the unit testbenches) are made once first
+# with every core; the tests then run side by side, longest first after
+# dv/test_times.txt, so the run ends on short tests. A target missing from
+# that file is started first. A target listed in dv/known_failures.txt is
+# reported but does not fail the run.
 : "${JOBS:=2}"
 : "${BUILD:=build}"
+: "${BUILD_JOBS:=$JOBS}"
 mkdir -p "$BUILD/logs"
 export SEED BUILD
+
+# Shared builds
 if [ -n "$PREBUILD" ]; then
-  if ! $MAKE --no-print-directory $PREBUILD BUILD="$BUILD" >$BUILD/logs/prebuild.log 2>&1; then
+  start=$(date +%s)
+  if ! $MAKE --no-print-directory -j "$BUILD_JOBS" $PREBUILD BUILD="$BUILD" >$BUILD/logs/prebuild.log 2>&1; then
     tail -n 30 $BUILD/logs/prebuild.log
     echo "0 passed, $# failed"
     exit 1
   fi
+  echo "shared builds: $(( $(date +%s) - start )) s"
 fi
 
-for t in "$@"; do echo "$t"; done | xargs -P "$JOBS" -I{} sh -c \
-  '$MAKE --no-print-directory {} SEED="$SEED" BUILD="$BUILD" >$BUILD/logs/{}.log 2>&1; echo $? >$BUILD/logs/{}.rc'
+# Longest first
+for t in "$@"; do rm -f "$BUILD/logs/$t.rc" "$BUILD/logs/$t.seconds"; done
+for t in "$@"; do
+  weight=$(awk -v t="$t" '$1 == t { print $2; exit }' dv/test_times.txt 2>/dev/null)
+  echo "${weight:-999999} $t"
+done | sort -k1,1nr -k2 | cut -d' ' -f2 | xargs -P "$JOBS" -I{} sh -c '
+  start=$(date +%s)
+  $MAKE --no-print-directory {} SEED="$SEED" BUILD="$BUILD" >$BUILD/logs/{}.log 2>&1
+  rc=$?
+  seconds=$(( $(date +%s) - start ))
+  echo "wall time: $seconds s" >>$BUILD/logs/{}.log
+  echo $seconds >$BUILD/logs/{}.seconds
+  echo $rc >$BUILD/logs/{}.rc'
 
+# Summary in the order given
 pass=0
 fail=0
 known=0
+: >$BUILD/logs/test_times.txt
 for t in "$@"; do
   log="$BUILD/logs/$t.log"
   rc=$(cat "$BUILD/logs/$t.rc" 2>/dev/null || echo 1)
+  seconds=$(cat "$BUILD/logs/$t.seconds" 2>/dev/null || echo "?")
+  echo "$t $seconds" >>$BUILD/logs/test_times.txt
   if [ "$rc" -eq 0 ]; then
-    echo "PASS $t"
+    echo "PASS $t ($seconds s)"
     pass=$((pass + 1))
   elif grep -q "^$t " dv/known_failures.txt 2>/dev/null; then
-    echo "KNOWN-FAIL $t: $(grep "^$t " dv/known_failures.txt | cut -d' ' -f2-)"
+    echo "KNOWN-FAIL $t ($seconds s): $(grep "^$t " dv/known_failures.txt | cut -d' ' -f2-)"
     tail -n 3 "$log" | sed 's/^/    /'
     known=$((known + 1))
   else
-    echo "FAIL $t"
+    echo "FAIL $t ($seconds s)"
     tail -n 30 "$log" | sed 's/^/    /'
     fail=$((fail + 1))
   fi

@@ -3,7 +3,11 @@
 SEED ?= 1
 BUILD ?= build
 JOBS ?= $(shell nproc)
-TEST_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+
+# A test is one process of under 100 MB, so the tests take one core each;
+# the cap of one job per free GB is for the model builds that share the run
+MEM_GB := $(shell awk '/^MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo 2>/dev/null)
+TEST_JOBS ?= $(shell j=$(JOBS); m=$(or $(MEM_GB),1); [ $$m -lt $$j ] && j=$$m; echo $$(( j > 0 ? j : 1 )))
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -16,11 +20,58 @@ size_def = $(if $(filter pnr,$(1)),-DGLC_PNR_SIZE,)
 # Every unit and top-level test adds itself to TESTS
 TESTS :=
 
+# Compile a verilated model under this make's job server: $(1) is the
+# folder, $(2) the top module
+vl_make = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk
+
+# Compiler cache for the verilated models, kept in the build folder. The
+# mutant runner points every copy of the tree at the same cache, so a mutant
+# recompiles only the files that its change touches.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 .PHONY: all ci lint test elab model mutants clean
 all: lint test
 
-# What CI runs
-ci: lint test elab mutants
+# What CI runs. The shared builds take every core first, with the lint and
+# the design lint beside them. The tests then take a core each and the
+# mutants run beside them at low priority, so they only use cores the tests
+# leave idle. Every phase runs to its end and keeps its own log and result.
+CI_EARLY := lint elab
+CI_LATE := mutants
+
+ci:
+	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/ci-*.result; start=$$(date +%s); \
+	phase() { \
+	  begin=$$(date +%s); $$2 $(MAKE) --no-print-directory $$1 >$(BUILD)/logs/ci-$$1.log 2>&1; \
+	  echo "$$? $$(( $$(date +%s) - begin ))" >$(BUILD)/logs/ci-$$1.result; \
+	}; \
+	for p in $(CI_EARLY); do phase $$p "nice -n 10" & done; \
+	phase prebuild ""; \
+	for p in $(CI_LATE); do phase $$p "nice -n 10" & done; \
+	phase test ""; \
+	wait; \
+	status=0; \
+	for p in $(CI_EARLY) prebuild test $(CI_LATE); do \
+	  echo "==== $$p"; cat $(BUILD)/logs/ci-$$p.log; \
+	done; \
+	echo "==== phases"; \
+	for p in $(CI_EARLY) prebuild test $(CI_LATE); do \
+	  read -r rc seconds <$(BUILD)/logs/ci-$$p.result || { rc=1; seconds="?"; }; \
+	  if [ "$$rc" -eq 0 ]; then result=pass; else result=FAIL; status=1; fi; \
+	  printf '%-10s %-5s %5s s\n' $$p $$result "$$seconds"; \
+	done; \
+	echo "ci: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# Shared builds of the tests, on every core
+.PHONY: prebuild
+prebuild:
+	@$(if $(strip $(PREBUILD)),$(MAKE) --no-print-directory -k -j $(JOBS) $(PREBUILD),true)
 
 -include $(sort $(wildcard dv/tb/*/tb.mk))
 -include dv/harness/harness.mk
@@ -45,8 +96,8 @@ lint:
 PREBUILD ?=
 
 test:
-	@SEED=$(SEED) JOBS=$(TEST_JOBS) PREBUILD="$(PREBUILD)" MAKE="$(MAKE)" BUILD="$(BUILD)" \
-	  sh dv/run_tests.sh $(TESTS)
+	@SEED=$(SEED) JOBS=$(TEST_JOBS) BUILD_JOBS=$(JOBS) PREBUILD="$(PREBUILD)" MAKE="$(MAKE)" \
+	  BUILD="$(BUILD)" sh dv/run_tests.sh $(TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -10,17 +10,17 @@ HARNESS_SVA := $(foreach f,$(sort $(wildcard rtl/sva/*.f)),-f $(f))
 HARNESS_CFLAGS := -O1 -std=c++17
 
 .PHONY: harness
-PREBUILD += harness
+PREBUILD := harness $(PREBUILD)
 harness: $(HARNESS)
 
 $(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harness.mk dv/harness/public.vlt
 	@mkdir -p $(HARNESS_OBJ)
-	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module glc_top -Irtl +incdir+rtl dv/harness/public.vlt \
+	$(VERILATOR) --cc --exe --top-module glc_top -Irtl +incdir+rtl dv/harness/public.vlt \
 	  -f $(RTL_F) $(HARNESS_SVA) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(HARNESS_OBJ) -o glc_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -lz \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
 	  $(abspath $(HARNESS_SOURCES))
+	$(call vl_make,$(HARNESS_OBJ),glc_top) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 	cp $(HARNESS_OBJ)/glc_harness $@.new
 	mv -f $@.new $@
 

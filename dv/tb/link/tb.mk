@@ -6,20 +6,21 @@ TESTS += test-link
 TB_LINK_DIR := $(BUILD)/tb_link
 TB_LINK_LISTS := rtl/common/common.f rtl/link/link.f rtl/sva/link.f
 TB_LINK_RTL := $(shell cat $(TB_LINK_LISTS) 2>/dev/null)
-TB_LINK_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+TB_LINK_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
   -O1 --threads 1 -Wno-fatal -Irtl --top-module glc_link -LDFLAGS -lz
+PREBUILD += $(TB_LINK_DIR)/full/tb_link $(TB_LINK_DIR)/pnr/tb_link
 
 $(TB_LINK_DIR)/full/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TB_LINK_FLAGS) -CFLAGS "-O1 -DTB_BUF_FLITS=128" --Mdir $(@D) -o tb_link \
-	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp >$(@D)/build.log 2>&1 \
-	  || { tail -n 30 $(@D)/build.log; exit 1; }
+	{ $(VERILATOR) $(TB_LINK_FLAGS) -CFLAGS "-O1 -DTB_BUF_FLITS=128" --Mdir $(@D) -o tb_link \
+	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp && $(call vl_make,$(@D),glc_link); } \
+	  >$(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(TB_LINK_DIR)/pnr/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TB_LINK_FLAGS) -DGLC_PNR_SIZE -CFLAGS "-O1 -DTB_BUF_FLITS=32" --Mdir $(@D) -o tb_link \
-	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp >$(@D)/build.log 2>&1 \
-	  || { tail -n 30 $(@D)/build.log; exit 1; }
+	{ $(VERILATOR) $(TB_LINK_FLAGS) -DGLC_PNR_SIZE -CFLAGS "-O1 -DTB_BUF_FLITS=32" --Mdir $(@D) -o tb_link \
+	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp && $(call vl_make,$(@D),glc_link); } \
+	  >$(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 .PHONY: test-link
 test-link: $(TB_LINK_DIR)/full/tb_link $(TB_LINK_DIR)/pnr/tb_link

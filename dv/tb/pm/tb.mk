@@ -4,13 +4,15 @@ TESTS += test-pm
 PM_TB_DIR := $(BUILD)/tb_pm
 PM_TB_SRC := dv/tb/pm/tb_pm.cpp
 PM_TB_LISTS := rtl/pm/pm.f
-PM_TB_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+PM_TB_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
   -O1 -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module glc_pm \
   -f rtl/pm/pm.f rtl/sva/pm_sva.sv
+PREBUILD += $(PM_TB_DIR)/Vglc_pm
 
 $(PM_TB_DIR)/Vglc_pm: $(PM_TB_SRC) rtl/pm/glc_pm.v rtl/sva/pm_sva.sv rtl/glc_defines.vh dv/tb/pm/tb.mk
 	@mkdir -p $(PM_TB_DIR)
 	verilator $(PM_TB_FLAGS) -Mdir $(PM_TB_DIR) -CFLAGS -O1 $(abspath $(PM_TB_SRC))
+	$(call vl_make,$(PM_TB_DIR),glc_pm)
 
 .PHONY: test-pm
 test-pm: $(PM_TB_DIR)/Vglc_pm

@@ -5,17 +5,20 @@ RTR_TB_DIR := $(BUILD)/tb_rtr
 RTR_TB_SRC := dv/tb/rtr/tb_rtr.cpp
 RTR_TB_LISTS := rtl/common/common.f rtl/rtr/rtr.f rtl/sva/rtr.f
 RTR_TB_DEPS := $(RTR_TB_SRC) $(RTR_TB_LISTS) rtl/glc_defines.vh $(shell cat $(RTR_TB_LISTS) 2>/dev/null)
-RTR_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+RTR_TB_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
   -O1 --threads 1 -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module glc_rtr \
   $(addprefix -f ,$(RTR_TB_LISTS))
+PREBUILD += $(RTR_TB_DIR)/full/Vglc_rtr $(RTR_TB_DIR)/pnr/Vglc_rtr
 
 $(RTR_TB_DIR)/full/Vglc_rtr: $(RTR_TB_DEPS)
 	@mkdir -p $(RTR_TB_DIR)/full
 	verilator $(RTR_TB_FLAGS) -Mdir $(RTR_TB_DIR)/full -CFLAGS "-O1 -DRTR_BUF_FLITS=128" $(RTR_TB_SRC)
+	$(call vl_make,$(RTR_TB_DIR)/full,glc_rtr)
 
 $(RTR_TB_DIR)/pnr/Vglc_rtr: $(RTR_TB_DEPS)
 	@mkdir -p $(RTR_TB_DIR)/pnr
 	verilator $(RTR_TB_FLAGS) -DGLC_PNR_SIZE -Mdir $(RTR_TB_DIR)/pnr -CFLAGS "-O1 -DRTR_BUF_FLITS=32" $(RTR_TB_SRC)
+	$(call vl_make,$(RTR_TB_DIR)/pnr,glc_rtr)
 
 .PHONY: test-rtr
 test-rtr: $(RTR_TB_DIR)/full/Vglc_rtr $(RTR_TB_DIR)/pnr/Vglc_rtr

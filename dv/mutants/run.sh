@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
 # Runs every mutant of an enabled unit against its test, each in a copy of the tree.
-# MUTANT_IDS="M31 M32" runs only the listed rows.
+# MUTANT_IDS="M31 M32" runs only the listed rows. Rows start longest test
+# first after dv/test_times.txt.
 # A mutant is killed when its test fails. A mutant that the design lint
-# refuses does not build and leaves the table; a wall-clock time-out is
-# reported and is not a kill.
+# refuses does not build and leaves the table; a mutant that the design lint
+# takes but the testbench build refuses, and a wall-clock time-out, are
+# reported, are not kills and fail the run.
 set -uo pipefail
 build_root=${BUILD:-build}
 build=$build_root/mutants
 jobs=${JOBS:-2}
 limit=${MUTANT_TIMEOUT:-900}
+build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 table=dv/mutants/mutants.tsv
 mkdir -p "$build"
 rm -f "$build"/*.result
@@ -30,8 +33,23 @@ run_one() {
     echo "$id NOBUILD $file:$line" >"$build/$id.result"
     return
   fi
+
+  # The test's builds come first, outside the test's time limit, so that a
+  # slow build on a busy machine is not taken for a hang. They compile through
+  # the shared compiler cache. A mutant that does not build is not a kill.
+  local builds rc
+  builds=$(cd "$dir/tree" && make -pq "$test" BUILD=build 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
+  if [ -n "$builds" ]; then
+    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD=build >"../build.log" 2>&1)
+    rc=$?
+    if [ $rc -ne 0 ]; then
+      echo "$id $([ $rc -eq 124 ] && echo TIMEOUT || echo BUILDFAIL) $test (build)" >"$build/$id.result"
+      return
+    fi
+  fi
+
   (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build >"../test.log" 2>&1)
-  local rc=$?
+  rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT $test" >"$build/$id.result"
   elif [ $rc -ne 0 ]; then
@@ -42,16 +60,19 @@ run_one() {
   fi
 }
 export -f run_one
-export build build_root limit
+export build build_root limit build_limit
 
-# Rows of the units whose own tests pass
+# Rows of the units whose own tests pass, longest test first
 grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do
   if [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; then
     continue
   fi
   if grep -qx "$unit" dv/mutants/enabled_units.txt; then
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+    weight=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/test_times.txt 2>/dev/null)
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "${weight:-999999}" "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
   fi
+done | sort -t $'\t' -k1,1nr -k2,2 | while IFS=$'\t' read -r _ id unit file line old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0

@@ -39,20 +39,24 @@ all: lint test
 
 # What CI runs. The shared builds take every core first, with the lint and
 # the design lint beside them. The tests then take a core each and the
-# mutants run beside them at low priority, so they only use cores the tests
-# leave idle. Every phase runs to its end and keeps its own log and result.
+# mutants run beside them at low priority, so they mostly use cores the
+# tests leave idle. Every phase runs to its end and keeps its own log, result,
+# wall time and CPU time. The priority is only lowered by 5 because a mutant
+# row's test has a wall-clock limit.
 CI_EARLY := lint elab
 CI_LATE := mutants
 
 ci:
-	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/ci-*.result; start=$$(date +%s); \
+	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/ci-*.result $(BUILD)/logs/ci-*.rc; start=$$(date +%s); \
 	phase() { \
-	  begin=$$(date +%s); $$2 $(MAKE) --no-print-directory $$1 >$(BUILD)/logs/ci-$$1.log 2>&1; \
-	  echo "$$? $$(( $$(date +%s) - begin ))" >$(BUILD)/logs/ci-$$1.result; \
+	  begin=$$(date +%s); \
+	  cpu=$$( { $$2 $(MAKE) --no-print-directory $$1 >$(BUILD)/logs/ci-$$1.log 2>&1; \
+	    echo $$? >$(BUILD)/logs/ci-$$1.rc; times; } | sed -n '2s/m/ /gp' | awk '{ print int($$1 * 60 + $$2 + $$3 * 60 + $$4) }'); \
+	  echo "$$(cat $(BUILD)/logs/ci-$$1.rc) $$(( $$(date +%s) - begin )) $$cpu" >$(BUILD)/logs/ci-$$1.result; \
 	}; \
-	for p in $(CI_EARLY); do phase $$p "nice -n 10" & done; \
+	for p in $(CI_EARLY); do phase $$p "nice -n 5" & done; \
 	phase prebuild ""; \
-	for p in $(CI_LATE); do phase $$p "nice -n 10" & done; \
+	for p in $(CI_LATE); do phase $$p "nice -n 5" & done; \
 	phase test ""; \
 	wait; \
 	status=0; \
@@ -61,9 +65,9 @@ ci:
 	done; \
 	echo "==== phases"; \
 	for p in $(CI_EARLY) prebuild test $(CI_LATE); do \
-	  read -r rc seconds <$(BUILD)/logs/ci-$$p.result || { rc=1; seconds="?"; }; \
+	  read -r rc seconds cpu <$(BUILD)/logs/ci-$$p.result || { rc=1; seconds="?"; cpu="?"; }; \
 	  if [ "$$rc" -eq 0 ]; then result=pass; else result=FAIL; status=1; fi; \
-	  printf '%-10s %-5s %5s s\n' $$p $$result "$$seconds"; \
+	  printf '%-10s %-5s %6s s wall %7s s cpu\n' $$p $$result "$$seconds" "$$cpu"; \
 	done; \
 	echo "ci: $$(( $$(date +%s) - start )) s"; \
 	exit $$status

@@ -95,6 +95,35 @@ timeout.
 The tools used for each step, with their versions, are listed in
 `tools/README.rst`.
 
+### Continuous integration
+
+CI runs `bash .ci/run` on a clean clone. It installs the packages and runs
+`make ci SEED=7 JOBS=$(nproc)`. The plane harness and the 17 unit testbench
+builds are made first by one make over every core, and each model's C++ goes
+through a compiler cache in `build/ccache`. The lint and the design lint run
+beside these builds at lower priority. The tests then run one per core,
+longest first after `dv/test_times.txt`, so the run ends on short tests. The
+equivalence proofs and the mutant rows run beside the tests, also at lower
+priority, with the rows ordered by the length of their test.
+
+Each mutant row copies the tree, runs the design lint, builds its test's
+testbench and then runs the test within the row's 900 s limit. The build
+stays outside that limit because a busy machine can take longer than that to
+build the full-size home tracker testbench. The rows share the compiler
+cache, so the Verilator runtime, the testbench C++ and every model file that
+the mutant does not change come from the cache. Verilator rewrites all of its
+output files on every run, so a copied build folder with its timestamps kept
+would not save any compile. A mutant whose testbench does not build is
+reported as not killed and fails the run.
+
+`make ci` keeps a log per phase in `build/logs/ci-PHASE.log` and ends with the
+result, wall time and CPU time of every phase. A failing phase fails the run,
+and a failing test that is not in `dv/known_failures.txt` fails the test
+phase. `make test` prints the wall time of every test and writes them to
+`build/logs/test_times.txt`.
+
+CI_FIGURES
+
 ## Measured results
 
 Figures measured on the committed design. A figure whose feature is not built

@@ -73,7 +73,7 @@ grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; 
   fi
 done | sort -t $'\t' -k1,1nr -k2,2 | while IFS=$'\t' read -r _ id unit file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+done | xargs -0 -r -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0
 bad=0

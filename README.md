@@ -102,7 +102,8 @@ CI runs `bash .ci/run` on a clean clone. It installs the packages and runs
 builds are made first by one make over every core, and each model's C++ goes
 through a compiler cache in `build/ccache`. The lint and the design lint run
 beside these builds at lower priority. The tests then run one per core,
-longest first after `dv/test_times.txt`, so the run ends on short tests. The
+longest first after `dv/test_times.txt`, so the short tests fill the cores
+beside the long ones. The
 equivalence proofs and the mutant rows run beside the tests, also at lower
 priority, with the rows ordered by the length of their test.
 
@@ -122,7 +123,30 @@ and a failing test that is not in `dv/known_failures.txt` fails the test
 phase. `make test` prints the wall time of every test and writes them to
 `build/logs/test_times.txt`.
 
-CI_FIGURES
+The figures below were measured on a machine that other jobs kept at a load
+average of 20 to 30 on its 8 cores, so a wall time there is two to three
+times what an idle machine would take. CPU times depend much less on the
+load. The full run was `make ci JOBS=4 SEED=7`.
+
+| Step | Make target | Before | After |
+|---|---|---|---|
+| Plane harness build | `make harness JOBS=2` | 538 s CPU, 9 min 9 s with 2 jobs, most of it in two large compile units | 108 s CPU of verilation on one core, then about 80 files that share the make's jobs |
+| Shared builds (harness and 17 unit testbench builds) | `make ci JOBS=4 SEED=7`, prebuild phase | harness only, the unit testbenches were built inside their tests | 19 min 21 s with 4 jobs, 36 of 362 compiles from the cache |
+| Lint | `make lint` | 161 s CPU | unchanged, runs beside the builds |
+| Design lint | `make elab` | 10 s CPU for both sizes | unchanged, runs beside the builds |
+| Longest test | `make test-dr11-8` | 919 s CPU | 825 s CPU, started first |
+| Test phase (53 tests) | `make ci JOBS=4 SEED=7`, test phase | started in list order, with each unit testbench built inside its test | 30 min 8 s with 4 jobs and about 3,100 s CPU in all. `test-dr11-8` started first and took 30 min 6 s of it |
+| Mutant row on `test-ht` (M01) | `MUTANT_IDS=M01 bash dv/mutants/run.sh` | timed out after 900 s with the full-size testbench still building, 145 s CPU spent | killed in 84 s, 117 s CPU, 81 of 89 compiles from the cache |
+| Mutant rows on `test-pm` (M38, M40) | `MUTANT_IDS="M38 M40" bash dv/mutants/run.sh` | 20 s CPU for each build | about 19 s CPU a row, 3 of 4 compiles from the cache after the first row |
+
+From these per-job figures, a run on an idle machine needs about 120 CPU
+minutes in all. The tests (about 52 CPU minutes) are measured. The shared
+builds (about 25), the mutant rows (about 30) and the equivalence proofs
+(about 10) are estimated from the single builds and rows above. On 8 cores the run is
+bounded by the shared builds followed by `test-dr11-8`, about 19 minutes,
+and the other phases fit on the cores beside that test, so we expect 20 to
+25 minutes. On 2 cores it is about 120 CPU minutes over 2 cores, or about
+one hour. Neither figure comes from a complete run on an idle machine.
 
 ## Measured results
 
@@ -216,6 +240,8 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
 - A clean `bash .ci/run` took about 40 minutes on 8 cores on a machine that
-  also ran other jobs, over the half hour aimed at. The longest tests are
-  `test-dr11-8` and the eight-socket failed-link and halo runs, and the
-  mutants rebuild the harness for each harness-tested row.
+  also ran other jobs, before the builds and the tests were scheduled as
+  described under "Continuous integration". The run after that change is
+  estimated at 20 to 25 minutes on 8 cores and about one hour on 2 cores, and
+  has not been timed end to end on an idle machine. `test-dr11-8` alone takes
+  about 14 CPU minutes and sets the 8-core figure.

@@ -103,9 +103,9 @@ builds are made first by one make over every core, and each model's C++ goes
 through a compiler cache in `build/ccache`. The lint and the design lint run
 beside these builds at lower priority. The tests then run one per core,
 longest first after `dv/test_times.txt`, so the short tests fill the cores
-beside the long ones. The
-equivalence proofs and the mutant rows run beside the tests, also at lower
-priority, with the rows ordered by the length of their test.
+beside the long ones. The equivalence proofs and the mutant rows run beside
+the tests, also at lower priority, with the rows ordered by the length of
+their test.
 
 Each mutant row copies the tree, runs the design lint, builds its test's
 testbench and then runs the test within the row's 900 s limit. The build

@@ -132,21 +132,22 @@ load. The full run was `make ci JOBS=4 SEED=7`.
 |---|---|---|---|
 | Plane harness build | `make harness JOBS=2` | 538 s CPU, 9 min 9 s with 2 jobs, most of it in two large compile units | 108 s CPU of verilation on one core, then about 80 files that share the make's jobs |
 | Shared builds (harness and 17 unit testbench builds) | `make ci JOBS=4 SEED=7`, prebuild phase | harness only, the unit testbenches were built inside their tests | 19 min 21 s with 4 jobs, 36 of 362 compiles from the cache |
-| Lint | `make lint` | 161 s CPU | unchanged, runs beside the builds |
+| Lint | `make lint` | 161 s CPU | unchanged, runs beside the builds (42 min 24 s at lower priority on the loaded machine) |
 | Design lint | `make elab` | 10 s CPU for both sizes | unchanged, runs beside the builds |
 | Longest test | `make test-dr11-8` | 919 s CPU | 825 s CPU, started first |
 | Test phase (53 tests) | `make ci JOBS=4 SEED=7`, test phase | started in list order, with each unit testbench built inside its test | 30 min 8 s with 4 jobs and about 3,100 s CPU in all. `test-dr11-8` started first and took 30 min 6 s of it |
+| Mutant phase (3 proofs, 46 rows) | `make ci JOBS=4 SEED=7`, mutants phase | proofs, then rows with the build inside the 900 s limit | 42 min 35 s, of which the directory proof took about 30 minutes at lower priority on the loaded machine and the 46 rows about 12 minutes, 4 at a time |
 | Mutant row on `test-ht` (M01) | `MUTANT_IDS=M01 bash dv/mutants/run.sh` | timed out after 900 s with the full-size testbench still building, 145 s CPU spent | killed in 84 s, 117 s CPU, 81 of 89 compiles from the cache |
 | Mutant rows on `test-pm` (M38, M40) | `MUTANT_IDS="M38 M40" bash dv/mutants/run.sh` | 20 s CPU for each build | about 19 s CPU a row, 3 of 4 compiles from the cache after the first row |
 
-From these per-job figures, a run on an idle machine needs about 120 CPU
-minutes in all. The tests (about 52 CPU minutes) are measured. The shared
-builds (about 25), the mutant rows (about 30) and the equivalence proofs
-(about 10) are estimated from the single builds and rows above. On 8 cores the run is
-bounded by the shared builds followed by `test-dr11-8`, about 19 minutes,
-and the other phases fit on the cores beside that test, so we expect 20 to
-25 minutes. On 2 cores it is about 120 CPU minutes over 2 cores, or about
-one hour. Neither figure comes from a complete run on an idle machine.
+The whole of `make ci JOBS=4 SEED=7` passed in 61 min 56 s on that machine
+and used 7,551 s of CPU (126 minutes) across all phases. The mutants ended
+with 37 killed, 3 proved equivalent, 2 waived and 4 out of the table. On 8
+idle cores the run is bounded by the shared builds followed by
+`test-dr11-8`, about 18 minutes, and the 126 CPU minutes fit on 8 cores in
+16, so we expect 20 to 25 minutes. On 2 cores it is about 126 CPU minutes
+over 2 cores, a little over an hour. Neither figure comes from a run on an
+idle machine.
 
 ## Measured results
 
@@ -242,6 +243,7 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 - A clean `bash .ci/run` took about 40 minutes on 8 cores on a machine that
   also ran other jobs, before the builds and the tests were scheduled as
   described under "Continuous integration". The run after that change is
-  estimated at 20 to 25 minutes on 8 cores and about one hour on 2 cores, and
-  has not been timed end to end on an idle machine. `test-dr11-8` alone takes
-  about 14 CPU minutes and sets the 8-core figure.
+  estimated at 20 to 25 minutes on 8 cores and a little over an hour on 2
+  cores from the 126 CPU minutes of `make ci JOBS=4 SEED=7`, and has not been
+  timed on an idle machine. `test-dr11-8` alone takes about 14 CPU minutes
+  and sets the 8-core figure.

@@ -95,6 +95,60 @@ timeout.
 The tools used for each step, with their versions, are listed in
 `tools/README.rst`.
 
+### Continuous integration
+
+CI runs `bash .ci/run` on a clean clone. It installs the packages and runs
+`make ci SEED=7 JOBS=$(nproc)`. The plane harness and the 17 unit testbench
+builds are made first by one make over every core, and each model's C++ goes
+through a compiler cache in `build/ccache`. The lint and the design lint run
+beside these builds at lower priority. The tests then run one per core,
+longest first after `dv/test_times.txt`, so the short tests fill the cores
+beside the long ones. The equivalence proofs and the mutant rows run beside
+the tests, also at lower priority, with the rows ordered by the length of
+their test.
+
+Each mutant row copies the tree, runs the design lint, builds its test's
+testbench and then runs the test within the row's 900 s limit. The build
+stays outside that limit because a busy machine can take longer than that to
+build the full-size home tracker testbench. The rows share the compiler
+cache, so the Verilator runtime, the testbench C++ and every model file that
+the mutant does not change come from the cache. Verilator rewrites all of its
+output files on every run, so a copied build folder with its timestamps kept
+would not save any compile. A mutant whose testbench does not build is
+reported as not killed and fails the run.
+
+`make ci` keeps a log per phase in `build/logs/ci-PHASE.log` and ends with the
+result, wall time and CPU time of every phase. A failing phase fails the run,
+and a failing test that is not in `dv/known_failures.txt` fails the test
+phase. `make test` prints the wall time of every test and writes them to
+`build/logs/test_times.txt`.
+
+The figures below were measured on a machine that other jobs kept at a load
+average of 20 to 30 on its 8 cores, so a wall time there is two to three
+times what an idle machine would take. CPU times depend much less on the
+load. The full run was `make ci JOBS=4 SEED=7`.
+
+| Step | Make target | Before | After |
+|---|---|---|---|
+| Plane harness build | `make harness JOBS=2` | 538 s CPU, 9 min 9 s with 2 jobs, most of it in two large compile units | 108 s CPU of verilation on one core, then about 80 files that share the make's jobs |
+| Shared builds (harness and 17 unit testbench builds) | `make ci JOBS=4 SEED=7`, prebuild phase | harness only, the unit testbenches were built inside their tests | 19 min 21 s with 4 jobs, 36 of 362 compiles from the cache |
+| Lint | `make lint` | 161 s CPU | unchanged, runs beside the builds (42 min 24 s at lower priority on the loaded machine) |
+| Design lint | `make elab` | 10 s CPU for both sizes | unchanged, runs beside the builds |
+| Longest test | `make test-dr11-8` | 919 s CPU | 825 s CPU, started first |
+| Test phase (53 tests) | `make ci JOBS=4 SEED=7`, test phase | started in list order, with each unit testbench built inside its test | 30 min 8 s with 4 jobs and about 3,100 s CPU in all. `test-dr11-8` started first and took 30 min 6 s of it |
+| Mutant phase (3 proofs, 46 rows) | `make ci JOBS=4 SEED=7`, mutants phase | proofs, then rows with the build inside the 900 s limit | 42 min 35 s, of which the directory proof took about 30 minutes at lower priority on the loaded machine and the 46 rows about 12 minutes, 4 at a time |
+| Mutant row on `test-ht` (M01) | `MUTANT_IDS=M01 bash dv/mutants/run.sh` | timed out after 900 s with the full-size testbench still building, 145 s CPU spent | killed in 84 s, 117 s CPU, 81 of 89 compiles from the cache |
+| Mutant rows on `test-pm` (M38, M40) | `MUTANT_IDS="M38 M40" bash dv/mutants/run.sh` | 20 s CPU for each build | about 19 s CPU a row, 3 of 4 compiles from the cache after the first row |
+
+The whole of `make ci JOBS=4 SEED=7` passed in 61 min 56 s on that machine
+and used 7,551 s of CPU (126 minutes) across all phases. The mutants ended
+with 37 killed, 3 proved equivalent, 2 waived and 4 out of the table. On 8
+idle cores the run is bounded by the shared builds followed by
+`test-dr11-8`, about 18 minutes, and the 126 CPU minutes fit on 8 cores in
+16, so we expect 20 to 25 minutes. On 2 cores it is about 126 CPU minutes
+over 2 cores, a little over an hour. Neither figure comes from a run on an
+idle machine.
+
 ## Measured results
 
 Figures measured on the committed design. A figure whose feature is not built
@@ -187,6 +241,9 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
 - A clean `bash .ci/run` took about 40 minutes on 8 cores on a machine that
-  also ran other jobs, over the half hour aimed at. The longest tests are
-  `test-dr11-8` and the eight-socket failed-link and halo runs, and the
-  mutants rebuild the harness for each harness-tested row.
+  also ran other jobs, before the builds and the tests were scheduled as
+  described under "Continuous integration". The run after that change is
+  estimated at 20 to 25 minutes on 8 cores and a little over an hour on 2
+  cores from the 126 CPU minutes of `make ci JOBS=4 SEED=7`, and has not been
+  timed on an idle machine. `test-dr11-8` alone takes about 14 CPU minutes
+  and sets the 8-core figure.

@@ -24,6 +24,32 @@ $(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harn
 	cp $(HARNESS_OBJ)/glc_harness $@.new
 	mv -f $@.new $@
 
+# Probe build: the same harness with the signals of dv/harness/probe.vlt
+# public, for --probe on DR11. It stays outside make test.
+PROBE_HARNESS := $(BUILD)/glc_harness_probe
+PROBE_OBJ := $(BUILD)/harness_probe
+
+.PHONY: probe-harness probe-dr11 probe-dr11-8
+probe-harness: $(PROBE_HARNESS)
+
+$(PROBE_HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harness.mk dv/harness/public.vlt \
+  dv/harness/probe.vlt
+	@mkdir -p $(PROBE_OBJ)
+	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module glc_top -Irtl +incdir+rtl dv/harness/public.vlt \
+	  dv/harness/probe.vlt -f $(RTL_F) $(HARNESS_SVA) --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(PROBE_OBJ) -o glc_harness_probe \
+	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -lz \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	  $(abspath $(HARNESS_SOURCES))
+	cp $(PROBE_OBJ)/glc_harness_probe $@.new
+	mv -f $@.new $@
+
+probe-dr11: $(PROBE_HARNESS)
+	$(PROBE_HARNESS) $(call harness_args,dr11) --seed $(SEED) --probe
+
+probe-dr11-8: $(PROBE_HARNESS)
+	$(PROBE_HARNESS) $(call harness_args,dr11-8) --seed $(SEED) --probe
+
 # Each test runs the harness once with the arguments kept in dv/tests/cases
 harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 

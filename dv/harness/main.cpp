@@ -21,6 +21,7 @@ void usage() {
       "                   [--halo-lines N] [--barrier CYCLES] [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
+      "                   [--probe]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n");
@@ -111,6 +112,8 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       options.barrier = number(value(), "--barrier");
     } else if (arg == "--against-no-push") {
       options.againstNoPush = true;
+    } else if (arg == "--probe") {
+      options.probe = true;
     } else if (arg == "--reg-table") {
       options.regTable = value();
     } else if (arg == "--help" || arg == "-h") {
@@ -121,6 +124,7 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       fail("unknown option " + arg);
     }
   }
+  if (options.probe && options.scenario != "dr11") fail("--probe goes with --scenario dr11");
   int dim = options.sockets == 8 ? 3 : options.sockets == 4 ? 2 : 1;
   if (options.failLink >= 0) {
     if (dim < 2) fail("--fail-link needs 4 or 8 sockets, a 2-socket plane has no detour");

@@ -252,6 +252,9 @@ void Plane::tick() {
     t->clk = 0;
     t->eval();
   }
+  if (!inReset) {
+    for (auto& hook : sampleHooks_) hook();
+  }
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
     if (inReset && resetEdges_ >= 1) checkResetOutputs(i);

@@ -183,6 +183,8 @@ class Plane {
 
   using FlitHook = std::function<void(int socket, int link, bool transmit, const Flit& flit)>;
   void onFlit(FlitHook hook) { hooks_.push_back(std::move(hook)); }
+  // Called every cycle outside reset, after the inputs are driven and before the clock edge
+  void onSample(std::function<void()> hook) { sampleHooks_.push_back(std::move(hook)); }
   void measure(bool on) { measuring_ = on; }
   uint64_t retries() const { return retries_; }
   uint64_t creditGrants() const { return creditGrants_; }
@@ -263,6 +265,7 @@ class Plane {
   std::unique_ptr<IdealBridge> standIn_;
   std::vector<BridgePins> pins_;
   std::vector<FlitHook> hooks_;
+  std::vector<std::function<void()>> sampleHooks_;
   uint64_t cycle_ = 0;
   int resetLeft_ = 0;
   int resetEdges_ = 0;

@@ -6,6 +6,8 @@
 #include <set>
 #include <sstream>
 
+#include "probe.h"
+
 namespace glc {
 
 namespace {
@@ -1678,6 +1680,22 @@ class Throughput : public AllToAll {
     plane.onFlit([this, &plane](int socket, int link, bool transmit, const Flit& flit) {
       if (transmit && plane.cycle() >= start_ && plane.cycle() < stop_) mix_->count(socket, link, flit);
     });
+    if (options_.probe) {
+      probe_.reset(new ThroughputProbe(plane, start_, stop_));
+      std::string error;
+      if (!probe_->attach(&error)) {
+        plane.errors().report(plane.cycle(), "probe: %s", error.c_str());
+        probe_.reset();
+        return;
+      }
+      plane.onSample([this]() { probe_->sample(); });
+      plane.onFlit([this](int socket, int link, bool transmit, const Flit& flit) {
+        probe_->flit(socket, link, transmit, flit);
+      });
+      for (int i = 0; i < plane.sockets(); ++i) {
+        plane.socket(i).onReadDone([this, i](const Socket::ReadDone& done) { probe_->readDone(i, done.line); });
+      }
+    }
   }
   void tick(Plane& plane) override { plane.measure(plane.cycle() >= start_ && plane.cycle() < stop_); }
   void finish(Plane& plane) override {
@@ -1700,11 +1718,13 @@ class Throughput : public AllToAll {
         }
       }
     }
+    if (probe_) probe_->report();
   }
 
  private:
   uint64_t start_ = 0, stop_ = 0;
   std::unique_ptr<TrafficMix> mix_;
+  std::unique_ptr<ThroughputProbe> probe_;
 };
 
 // Registers through APB at the top

@@ -28,6 +28,7 @@ struct RunOptions {
   int haloLines = 16;       // halo lines per neighbor per step, both halves
   uint64_t barrier = 1200;  // cycles from the last halo write to the first read
   bool againstNoPush = false;
+  bool probe = false;  // idle-slot causes of DR11, probe build only
 };
 
 // What a workload measured, for the comparison against a run without push

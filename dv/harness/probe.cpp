@@ -1,0 +1,490 @@
+// Throughput probe: idle-slot causes per link direction and read phases
+#include "probe.h"
+
+#include <algorithm>
+#include <cstring>
+
+#include "verilated_syms.h"
+
+namespace glc {
+
+namespace {
+
+const char* const kCauseNames[] = {
+    "busy",
+    "link holds the router off",
+    "flit at the router, no grant",
+    "queued, local-port credits",
+    "lane loaded, not at router",
+    "nothing queued: read data in home tracker",
+    "nothing queued: partner reads before memory",
+    "nothing queued: partner reads in memory",
+    "nothing queued: no partner read at home",
+};
+
+const char* const kPhaseNames[] = {
+    "socket port and RT to link",
+    "request on the link",
+    "home: arrival to memory request",
+    "memory",
+    "home: memory data to link",
+    "data on the link",
+    "RT delivery to the socket",
+};
+
+constexpr int kNchan = 6;
+
+}  // namespace
+
+bool ThroughputProbe::Signal::bit(int index) const {
+  if (bits <= 8) return (*static_cast<const uint8_t*>(data) >> index) & 1;
+  if (bits <= 16) return (*static_cast<const uint16_t*>(data) >> index) & 1;
+  if (bits <= 32) return (*static_cast<const uint32_t*>(data) >> index) & 1;
+  if (bits <= 64) return (*static_cast<const uint64_t*>(data) >> index) & 1;
+  return (static_cast<const uint32_t*>(data)[index / 32] >> (index % 32)) & 1;
+}
+
+int ThroughputProbe::Signal::count() const {
+  int total = 0;
+  for (int b = 0; b < bits; ++b) total += bit(b);
+  return total;
+}
+
+// Finds a probe signal under one instance. Link signals come three to an
+// instance, in link order; every other signal must be found exactly once.
+bool ThroughputProbe::find(int instance, const std::string& scopeEnd, const char* name, Signal* signal,
+                           std::string* error) {
+  const VerilatedScopeNameMap* scopes = plane_.top(0).contextp()->scopeNameMap();
+  std::string prefix = "socket" + std::to_string(instance) + ".";
+  std::vector<std::pair<std::string, VerilatedVar*>> found;
+  for (const auto& entry : *scopes) {
+    std::string scope = entry.first;
+    if (scope.compare(0, prefix.size(), prefix) != 0) continue;
+    if (scope.size() < scopeEnd.size() || scope.compare(scope.size() - scopeEnd.size(), scopeEnd.size(), scopeEnd))
+      continue;
+    VerilatedVar* var = entry.second->varFind(name);
+    if (var) found.push_back({scope, var});
+  }
+  bool link = scopeEnd == ".u_link";
+  size_t wanted = link ? kLinks : 1;
+  if (found.size() != wanted) {
+    *error = "probe signal " + prefix + "*" + scopeEnd + "." + name + " found " + std::to_string(found.size()) +
+             " times, expected " + std::to_string(wanted) + " (is this the probe build?)";
+    return false;
+  }
+  std::sort(found.begin(), found.end(),
+            [](const std::pair<std::string, VerilatedVar*>& a, const std::pair<std::string, VerilatedVar*>& b) {
+              return a.first < b.first;
+            });
+  for (size_t n = 0; n < found.size(); ++n) {
+    signal[n].data = found[n].second->datap();
+    signal[n].bits = static_cast<int>(found[n].second->entBits());
+  }
+  return true;
+}
+
+bool ThroughputProbe::attach(std::string* error) {
+  int sockets = plane_.sockets();
+  instances_.assign(sockets, Instance());
+  for (int i = 0; i < sockets; ++i) {
+    Instance& s = instances_[i];
+    bool ok = find(i, ".u_rtr", "win_valid", &s.winValid, error) && find(i, ".u_rtr", "in_empty", &s.inEmpty, error) &&
+              find(i, ".u_rtr", "req_valid", &s.reqValid, error) &&
+              find(i, ".u_rtr", "out_stall", &s.outStall, error) &&
+              find(i, ".u_rtr", "out_fits_one", &s.fitsOne, error) &&
+              find(i, ".u_rtr", "out_fits_two", &s.fitsTwo, error) &&
+              find(i, ".u_rtr", "out_held", &s.outHeld, error) &&
+              find(i, ".u_rtr", "msg_rtr_inj_valid", &s.injValid, error) &&
+              find(i, ".u_inj", "cand_valid", &s.candValid, error) &&
+              find(i, ".u_inj", "lane_req", &s.laneReq, error) && find(i, ".u_inj", "lock_reg", &s.lockReg, error) &&
+              find(i, ".u_inj", "ch_valid", &s.chValid, error) && find(i, ".u_inj", "ch_ready", &s.chReady, error) &&
+              find(i, ".u_inj", "route", &s.route, error) && find(i, ".u_link", "new_avail", s.newAvail, error) &&
+              find(i, ".u_link", "send_new", s.sendNew, error) &&
+              find(i, ".u_link", "send_replay", s.sendReplay, error) &&
+              find(i, ".u_dir", "same_set_stall", &s.sameSet, error) &&
+              find(i, ".u_dir", "bank_write_stall", &s.bankWrite, error) &&
+              find(i, ".u_dir", "sweep_reg", &s.sweep, error) &&
+              find(i, ".u_sched", "dir_valid_reg", &s.dirValid, error) &&
+              find(i, ".u_sched", "dir_fire", &s.dirFire, error) &&
+              find(i, ".u_sched", "dir_lookup_held", &s.lookupHeld, error) &&
+              find(i, ".u_sched", "dir_bank_valid", &s.bankValid, error) &&
+              find(i, ".u_sched", "dir_bank_busy", &s.bankBusy, error) &&
+              find(i, ".u_sched", "demote_dir", &s.demote, error) &&
+              find(i, ".u_sched", "dir_req", &s.dirReq, error) &&
+              find(i, ".u_sched", "e_valid", &s.entryValid, error) &&
+              find(i, ".u_sched", "mreq_valid_reg", &s.mreqValid, error) &&
+              find(i, ".u_sched", "ht_sp_req_ready", &s.mreqReady, error) &&
+              find(i, ".u_ht", "msg_ht_req_valid", &s.htReqValid, error) &&
+              find(i, ".u_ht", "msg_ht_req_ready", &s.htReqReady, error) &&
+              find(i, ".u_ht", "ht_msg_dat_valid", &s.htDatValid, error) &&
+              find(i, ".u_ht", "ht_msg_dat_ready", &s.htDatReady, error) &&
+              find(i, ".u_rt", "msg_rt_dat_valid", &s.rtDatValid, error) &&
+              find(i, ".u_rt", "msg_rt_dat_ready", &s.rtDatReady, error);
+    if (!ok) return false;
+  }
+  int pairs = kMaxSockets * kMaxSockets;
+  int directions = sockets * kLinks;
+  live_.assign(pairs, {});
+  phaseSum_.assign(pairs, {});
+  phaseReads_.assign(pairs, 0);
+  causes_.assign(directions, {});
+  idlePartner_.assign(directions, {});
+  idleOwn_.assign(directions, {});
+  idleSamples_.assign(directions, 0);
+  routerCredit_.assign(directions, 0);
+  routerVcHeld_.assign(directions, 0);
+  linkHeld_.assign(directions, 0);
+  linkIdle_.assign(directions, 0);
+  laneBefore_.assign(sockets, {});
+  dir_.assign(sockets, DirCounts());
+  memTag_.assign(sockets, {});
+  requestTag_.assign(sockets, {});
+  return true;
+}
+
+void ThroughputProbe::enter(const Read& r, Phase phase, int delta) {
+  if (r.requester < 0 || r.home < 0) return;
+  live_[pairIndex(r.requester, r.home)][phase] += delta;
+}
+
+void ThroughputProbe::flit(int socket, int link, bool transmit, const Flit& flit) {
+  if (flit.kind() != kKindPayload) return;
+  bool request = flit.msgClass() == kClassReq && flit.op() == kOpRdShared;
+  bool data = flit.msgClass() == kClassDat && flit.op() == kOpDataS && flit.pos() == 0;
+  if (!request && !data) return;
+  if (data && transmit) ++dir_[socket].dataSent;
+  if (data && !transmit) ++dir_[socket].dataArrived;
+  // DataS carries the home tracker entry in the low address bits, so it is
+  // matched through the requester's tag of the request
+  uint64_t line = request ? flit.addr() : requestTag_[flit.dest()][flit.tag() & (kTagCount - 1)];
+  auto it = reads_.find(line);
+  if (it == reads_.end()) return;
+  Read& r = it->second;
+  uint64_t now = plane_.cycle();
+  if (request && transmit && r.issued && !r.reqSent) {
+    r.reqSent = now;
+    requestTag_[socket][flit.tag() & (kTagCount - 1)] = line;
+    enter(r, kPhaseRequester, -1);
+    enter(r, kPhaseRequestLink, 1);
+  } else if (request && !transmit && r.reqSent && !r.reqArrived) {
+    r.reqArrived = now;
+    enter(r, kPhaseRequestLink, -1);
+    enter(r, kPhaseHomeEarly, 1);
+  } else if (data && transmit && r.memDone && !r.dataSent) {
+    r.dataSent = now;
+    enter(r, kPhaseHomeData, -1);
+    enter(r, kPhaseDataLink, 1);
+  } else if (data && !transmit && r.dataSent && !r.dataArrived) {
+    r.dataArrived = now;
+    enter(r, kPhaseDataLink, -1);
+    enter(r, kPhaseDelivery, 1);
+  }
+  (void)link;
+}
+
+void ThroughputProbe::readDone(int socket, uint64_t line) {
+  auto it = reads_.find(line);
+  if (it == reads_.end() || !it->second.dataArrived || it->second.done) return;
+  Read& r = it->second;
+  uint64_t now = plane_.cycle();
+  r.done = now;
+  enter(r, kPhaseDelivery, -1);
+  if (now < start_ || now >= stop_ || socket != r.requester) return;
+  int pair = pairIndex(r.requester, r.home);
+  const uint64_t edges[] = {r.issued, r.reqSent, r.reqArrived, r.memRequest, r.memDone, r.dataSent, r.dataArrived,
+                            r.done};
+  for (int p = 0; p < kPhases; ++p) phaseSum_[pair][p] += static_cast<double>(edges[p + 1] - edges[p]);
+  ++phaseReads_[pair];
+}
+
+void ThroughputProbe::sample() {
+  uint64_t now = plane_.cycle();
+  bool window = now >= start_ && now < stop_;
+  int sockets = plane_.sockets();
+
+  // Read events at the socket pins
+  for (int i = 0; i < sockets; ++i) {
+    Vglc_top& t = plane_.top(i);
+    if (t.s_req_valid && t.s_req_op == kSreqRdShared) {
+      Read& r = read(t.s_req_addr);
+      if (!r.issued) {
+        r.issued = now;
+        r.requester = i;
+        r.home = homeOf(t.s_req_addr);
+        enter(r, kPhaseRequester, 1);
+      }
+      if (t.s_req_ready && !r.accepted) r.accepted = now;
+    }
+    if (t.m_req_valid && t.m_req_ready && t.m_req_op == kMreqRdShared) {
+      auto it = reads_.find(t.m_req_addr);
+      if (it != reads_.end() && it->second.reqArrived && !it->second.memRequest) {
+        Read& r = it->second;
+        r.memRequest = now;
+        memTag_[i][t.m_req_tag & (kTagCount - 1)] = t.m_req_addr;
+        enter(r, kPhaseHomeEarly, -1);
+        enter(r, kPhaseMemory, 1);
+      }
+    }
+    const Instance& probe = instances_[i];
+    dir_[i].htDatOut += probe.htDatValid.bit(0) && probe.htDatReady.bit(0);
+    dir_[i].rtTaken += probe.rtDatValid.bit(0) && probe.rtDatReady.bit(0);
+    dir_[i].granted += t.m_rsp_valid && t.m_rsp_ready && t.m_rsp_op == kGrantS;
+    if (t.s_rsp_valid && t.s_rsp_ready && t.s_rsp_op == kSrspMemRdDone) {
+      ++dir_[i].memDone;
+      auto it = reads_.find(memTag_[i][t.s_rsp_tag & (kTagCount - 1)]);
+      if (it != reads_.end() && it->second.memRequest && !it->second.memDone && it->second.home == i) {
+        Read& r = it->second;
+        r.memDone = now;
+        enter(r, kPhaseMemory, -1);
+        enter(r, kPhaseHomeData, 1);
+      }
+    }
+  }
+  if (!window) {
+    for (int i = 0; i < sockets; ++i) {
+      const Instance& s = instances_[i];
+      for (int k = 0; k < kLinks; ++k) {
+        bool any = false, requested = false;
+        for (int r = 0; r < kNchan; ++r) {
+          any = any || s.candValid.bit(k * kNchan + r);
+          requested = requested || s.laneReq.bit(k * kNchan + r);
+        }
+        laneBefore_[i][k] = s.lockReg.bit(k) || requested ? 2 : any ? 1 : 0;
+      }
+    }
+    return;
+  }
+
+  for (int i = 0; i < sockets; ++i) {
+    const Instance& s = instances_[i];
+    Vglc_top& t = plane_.top(i);
+    for (int k = 0; k < plane_.dimension(); ++k) {
+      int d = i * kLinks + k;
+      int partner = i ^ (1 << k);
+
+      // Link slot of this cycle
+      bool sent = s.sendNew[k].bit(0) || s.sendReplay[k].bit(0);
+      if (!sent) {
+        ++linkIdle_[d];
+        if (s.newAvail[k].bit(0)) ++linkHeld_[d];
+      }
+
+      // Allocation slot of output k
+      Cause cause;
+      if (s.winValid.bit(k)) {
+        cause = kBusy;
+      } else if (s.outStall.bit(k)) {
+        cause = kLinkStall;
+      } else if (s.reqValid.bit(kLinks + k)) {
+        cause = kRouterHeld;
+        bool creditShort = !s.fitsOne.bit(k * 8 + kClassReq) || !s.fitsOne.bit(k * 8 + kClassRsp) ||
+                           !s.fitsTwo.bit(k * 8 + kClassDat);
+        bool vcHeld = false;
+        for (int v = 0; v < 8; ++v) vcHeld = vcHeld || s.outHeld.bit(k * 8 + v);
+        routerCredit_[d] += creditShort;
+        routerVcHeld_[d] += vcHeld;
+      } else if (laneBefore_[i][k] == 1) {
+        cause = kLaneCredit;
+      } else if (laneBefore_[i][k] == 2) {
+        cause = kLaneOther;
+      } else {
+        const auto& home = live_[pairIndex(partner, i)];
+        const auto& own = live_[pairIndex(i, partner)];
+        if (home[kPhaseHomeData] > 0) cause = kHomeData;
+        else if (home[kPhaseHomeEarly] > 0) cause = kHomeBeforeMemory;
+        else if (home[kPhaseMemory] > 0) cause = kHomeMemory;
+        else cause = kNoPartnerReads;
+        for (int p = 0; p < kPhases; ++p) {
+          idlePartner_[d][p] += home[p];
+          idleOwn_[d][p] += own[p];
+        }
+        ++idleSamples_[d];
+      }
+      ++causes_[d][cause];
+    }
+
+    // Lane state for the next cycle's classification
+    for (int k = 0; k < kLinks; ++k) {
+      bool any = false, requested = false;
+      for (int r = 0; r < kNchan; ++r) {
+        any = any || s.candValid.bit(k * kNchan + r);
+        requested = requested || s.laneReq.bit(k * kNchan + r);
+      }
+      laneBefore_[i][k] = s.lockReg.bit(k) || requested ? 2 : any ? 1 : 0;
+    }
+
+    // Directory issue and tracker channels
+    DirCounts& c = dir_[i];
+    ++c.cycles;
+    if (s.dirValid.bit(0)) {
+      if (s.dirFire.bit(0)) ++c.fired;
+      else if (s.lookupHeld.bit(0)) ++c.held;
+      else if (s.sweep.bit(0)) ++c.sweep;
+      else if (s.sameSet.bit(0)) ++c.sameSet;
+      else if (s.bankWrite.bit(0)) ++c.bankWrite;
+      else ++c.refusedOther;
+    } else if (s.dirReq.count()) {
+      ++c.emptyWanted;
+      bool open = false;
+      for (int b = 0; b < 4; ++b) open = open || (s.bankValid.bit(b) && !s.bankBusy.bit(b));
+      if (!open) ++c.emptyBankBusy;
+    }
+    c.wanting += s.dirReq.count();
+    uint64_t entries = static_cast<uint64_t>(s.entryValid.count());
+    c.entries += entries;
+    c.entriesPeak = std::max(c.entriesPeak, entries);
+    c.mreqStalled += s.mreqValid.bit(0) && !s.mreqReady.bit(0);
+    c.htReqOffered += s.htReqValid.bit(0);
+    c.htReqStalled += s.htReqValid.bit(0) && !s.htReqReady.bit(0);
+    c.htDatStalled += s.htDatValid.bit(0) && !s.htDatReady.bit(0);
+    c.rtDatStalled += s.rtDatValid.bit(0) && !s.rtDatReady.bit(0);
+    c.sreqStalled += t.s_req_valid && !t.s_req_ready;
+    c.homeData += static_cast<double>(c.memDone - c.htDatOut);
+    c.homeOut += static_cast<double>(c.htDatOut - c.dataSent);
+    c.ejection += static_cast<double>(c.dataArrived - c.rtTaken);
+    c.rtLine += static_cast<double>(c.rtTaken - c.granted);
+    for (int k = 0; k < plane_.dimension(); ++k) {
+      c.ejectStall[k] += !s.inEmpty.bit(k) && !s.fitsTwo.bit((kLinks + k) * 8 + kClassDat);
+    }
+  }
+}
+
+void ThroughputProbe::report() const {
+  int sockets = plane_.sockets();
+  int dim = plane_.dimension();
+  double window = static_cast<double>(stop_ - start_);
+  std::printf("\nProbe: allocation slots of each link direction over %.0f cycles, in percent\n", window);
+  std::printf("  cause                                          ");
+  for (int i = 0; i < sockets; ++i) {
+    for (int k = 0; k < dim; ++k) std::printf(" %d->%d", i, i ^ (1 << k));
+  }
+  std::printf("\n");
+  for (int c = 0; c < kCauses; ++c) {
+    std::printf("  %-46s ", kCauseNames[c]);
+    for (int d = 0; d < sockets * kLinks; ++d) {
+      if (d % kLinks >= dim) continue;
+      std::printf(" %4.1f", 100.0 * causes_[d][c] / window);
+    }
+    std::printf("\n");
+  }
+  std::printf("  %-46s ", "link: idle slots");
+  for (int d = 0; d < sockets * kLinks; ++d) {
+    if (d % kLinks < dim) std::printf(" %4.1f", 100.0 * linkIdle_[d] / window);
+  }
+  std::printf("\n  %-46s ", "link: idle with a flit held");
+  for (int d = 0; d < sockets * kLinks; ++d) {
+    if (d % kLinks < dim) std::printf(" %4.1f", 100.0 * linkHeld_[d] / window);
+  }
+  std::printf("\n  %-46s ", "router held: downstream credit short");
+  for (int d = 0; d < sockets * kLinks; ++d) {
+    if (d % kLinks < dim) std::printf(" %4.1f", 100.0 * routerCredit_[d] / window);
+  }
+  std::printf("\n  %-46s ", "router held: an output VC held");
+  for (int d = 0; d < sockets * kLinks; ++d) {
+    if (d % kLinks < dim) std::printf(" %4.1f", 100.0 * routerVcHeld_[d] / window);
+  }
+  std::printf("\n");
+
+  // Directions under and over the target, side by side
+  std::array<double, kCauses> under{}, over{};
+  std::array<double, kPhases> underPartner{}, overPartner{}, underOwn{}, overOwn{};
+  int nUnder = 0, nOver = 0;
+  double underSamples = 0, overSamples = 0;
+  for (int d = 0; d < sockets * kLinks; ++d) {
+    if (d % kLinks >= dim) continue;
+    bool low = static_cast<double>(causes_[d][kBusy]) / window < 0.85;
+    auto& sum = low ? under : over;
+    for (int c = 0; c < kCauses; ++c) sum[c] += 100.0 * causes_[d][c] / window;
+    for (int p = 0; p < kPhases; ++p) {
+      (low ? underPartner : overPartner)[p] += idlePartner_[d][p];
+      (low ? underOwn : overOwn)[p] += idleOwn_[d][p];
+    }
+    (low ? underSamples : overSamples) += static_cast<double>(idleSamples_[d]);
+    (low ? nUnder : nOver)++;
+  }
+  std::printf("\nProbe: mean over the %d directions under 85%% and the %d at or over, in percent of slots\n", nUnder,
+              nOver);
+  for (int c = 0; c < kCauses; ++c) {
+    std::printf("  %-46s  %5.2f  %5.2f\n", kCauseNames[c], nUnder ? under[c] / nUnder : 0.0,
+                nOver ? over[c] / nOver : 0.0);
+  }
+  std::printf("\nProbe: reads by phase in the slots with nothing queued (mean count, under / at or over)\n");
+  std::printf("  phase                               partner reads at this home   own reads from the partner\n");
+  for (int p = 0; p < kPhases; ++p) {
+    std::printf("  %-34s  %7.2f %7.2f                 %7.2f %7.2f\n", kPhaseNames[p],
+                underSamples ? underPartner[p] / underSamples : 0.0, overSamples ? overPartner[p] / overSamples : 0.0,
+                underSamples ? underOwn[p] / underSamples : 0.0, overSamples ? overOwn[p] / overSamples : 0.0);
+  }
+
+  // Read phases of the reads completed in the window, per ordered pair
+  std::printf("\nProbe: mean cycles per phase of the reads completed in the window, by requester and home\n");
+  std::printf("  pair   reads  reads/cycle");
+  for (int p = 0; p < kPhases; ++p) std::printf("  ph%d", p + 1);
+  std::printf("  total  in flight\n");
+  std::array<double, kPhases> all{};
+  uint64_t allReads = 0;
+  for (int r = 0; r < sockets; ++r) {
+    for (int k = 0; k < dim; ++k) {
+      int h = r ^ (1 << k);
+      int pair = pairIndex(r, h);
+      uint64_t n = phaseReads_[pair];
+      if (!n) continue;
+      double total = 0;
+      std::printf("  %d<-%d %6llu  %11.3f", r, h, (unsigned long long)n, n / window);
+      for (int p = 0; p < kPhases; ++p) {
+        double mean = phaseSum_[pair][p] / n;
+        total += mean;
+        all[p] += phaseSum_[pair][p];
+        std::printf(" %4.0f", mean);
+      }
+      allReads += n;
+      std::printf("  %5.0f  %9.1f\n", total, total * n / window);
+    }
+  }
+  std::printf("  phases: ");
+  for (int p = 0; p < kPhases; ++p) std::printf("ph%d %s%s", p + 1, kPhaseNames[p], p + 1 < kPhases ? ", " : "\n");
+  if (allReads) {
+    double total = 0;
+    std::printf("  all pairs:");
+    for (int p = 0; p < kPhases; ++p) {
+      total += all[p] / allReads;
+      std::printf(" %.1f", all[p] / allReads);
+    }
+    std::printf(", total %.1f cycles\n", total);
+  }
+
+  // Data path occupancy per instance, and the time it stands for
+  std::printf("\nProbe: lines in each part of the data path (mean over the window) and cycles by Little's law\n");
+  std::printf("  inst  lines/cycle   HT memory data to msg   msg and router to link   link input to RT"
+              "   RT to m_rsp    DAT waits for ejection credit, link 0 1 2\n");
+  for (int i = 0; i < sockets; ++i) {
+    const DirCounts& c = dir_[i];
+    double n = c.cycles ? static_cast<double>(c.cycles) : 1.0;
+    double rate = 0;
+    for (int k = 0; k < dim; ++k) rate += static_cast<double>(phaseReads_[pairIndex(i ^ (1 << k), i)]) / window;
+    double r = rate > 0 ? rate : 1.0;
+    std::printf("  %4d  %11.3f   %5.1f (%5.1f cyc)     %5.1f (%5.1f cyc)      %5.1f (%5.1f cyc)  %5.1f (%5.1f cyc)  ", i,
+                rate, c.homeData / n, c.homeData / n / r, c.homeOut / n, c.homeOut / n / r, c.ejection / n,
+                c.ejection / n / r, c.rtLine / n, c.rtLine / n / r);
+    for (int k = 0; k < dim; ++k) std::printf(" %5.1f%%", 100.0 * c.ejectStall[k] / n);
+    std::printf("\n");
+  }
+
+  // Directory issue and tracker channels per instance
+  std::printf("\nProbe: directory issue and tracker channels per instance, in percent of cycles\n");
+  std::printf("  inst  issued  victim  sweep  same-set  bank-wr  other  empty-wanted  (bank-skip)  want-mean  entries"
+              "  peak  mreq-st  htreq-st  htdat-st  rtdat-st  sreq-st\n");
+  for (int i = 0; i < sockets; ++i) {
+    const DirCounts& c = dir_[i];
+    double n = c.cycles ? static_cast<double>(c.cycles) : 1.0;
+    std::printf("  %4d  %6.1f  %6.2f  %5.2f  %8.2f  %7.2f  %5.2f  %12.2f  %11.2f  %9.2f  %7.1f  %4llu  %7.2f  %8.2f"
+                "  %8.2f  %8.2f  %7.2f\n",
+                i, 100.0 * c.fired / n, 100.0 * c.held / n, 100.0 * c.sweep / n, 100.0 * c.sameSet / n,
+                100.0 * c.bankWrite / n, 100.0 * c.refusedOther / n, 100.0 * c.emptyWanted / n,
+                100.0 * c.emptyBankBusy / n, c.wanting / n, c.entries / n, (unsigned long long)c.entriesPeak,
+                100.0 * c.mreqStalled / n, 100.0 * c.htReqStalled / n, 100.0 * c.htDatStalled / n,
+                100.0 * c.rtDatStalled / n, 100.0 * c.sreqStalled / n);
+  }
+}
+
+}  // namespace glc

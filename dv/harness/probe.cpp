@@ -13,9 +13,9 @@ namespace {
 const char* const kCauseNames[] = {
     "busy",
     "link holds the router off",
-    "flit at the router, no grant",
+    "flit at the router's local input, no grant",
     "queued, local-port credits",
-    "lane loaded, not at router",
+    "lane loaded, flit not at the router",
     "nothing queued: read data in home tracker",
     "nothing queued: partner reads before memory",
     "nothing queued: partner reads in memory",
@@ -136,6 +136,7 @@ bool ThroughputProbe::attach(std::string* error) {
   linkHeld_.assign(directions, 0);
   linkIdle_.assign(directions, 0);
   laneBefore_.assign(sockets, {});
+  localFlits_.assign(sockets, {});
   dir_.assign(sockets, DirCounts());
   memTag_.assign(sockets, {});
   requestTag_.assign(sockets, {});
@@ -243,6 +244,9 @@ void ThroughputProbe::sample() {
   if (!window) {
     for (int i = 0; i < sockets; ++i) {
       const Instance& s = instances_[i];
+      for (int k = 0; k < plane_.dimension(); ++k) {
+        localFlits_[i][k] += static_cast<int>(s.injValid.bit(k)) - static_cast<int>(s.winValid.bit(k));
+      }
       for (int k = 0; k < kLinks; ++k) {
         bool any = false, requested = false;
         for (int r = 0; r < kNchan; ++r) {
@@ -275,10 +279,9 @@ void ThroughputProbe::sample() {
         cause = kBusy;
       } else if (s.outStall.bit(k)) {
         cause = kLinkStall;
-      } else if (s.reqValid.bit(kLinks + k)) {
+      } else if (localFlits_[i][k] > 0 || s.injValid.bit(k)) {
         cause = kRouterHeld;
-        bool creditShort = !s.fitsOne.bit(k * 8 + kClassReq) || !s.fitsOne.bit(k * 8 + kClassRsp) ||
-                           !s.fitsTwo.bit(k * 8 + kClassDat);
+        bool creditShort = !s.fitsTwo.bit(k * 8 + kClassDat);
         bool vcHeld = false;
         for (int v = 0; v < 8; ++v) vcHeld = vcHeld || s.outHeld.bit(k * 8 + v);
         routerCredit_[d] += creditShort;
@@ -301,6 +304,9 @@ void ThroughputProbe::sample() {
         ++idleSamples_[d];
       }
       ++causes_[d][cause];
+    }
+    for (int k = 0; k < plane_.dimension(); ++k) {
+      localFlits_[i][k] += static_cast<int>(s.injValid.bit(k)) - static_cast<int>(s.winValid.bit(k));
     }
 
     // Lane state for the next cycle's classification
@@ -375,11 +381,11 @@ void ThroughputProbe::report() const {
   for (int d = 0; d < sockets * kLinks; ++d) {
     if (d % kLinks < dim) std::printf(" %4.1f", 100.0 * linkHeld_[d] / window);
   }
-  std::printf("\n  %-46s ", "router held: downstream credit short");
+  std::printf("\n  %-46s ", "  of which the link's DAT credits short");
   for (int d = 0; d < sockets * kLinks; ++d) {
     if (d % kLinks < dim) std::printf(" %4.1f", 100.0 * routerCredit_[d] / window);
   }
-  std::printf("\n  %-46s ", "router held: an output VC held");
+  std::printf("\n  %-46s ", "  of which an output VC held");
   for (int d = 0; d < sockets * kLinks; ++d) {
     if (d % kLinks < dim) std::printf(" %4.1f", 100.0 * routerVcHeld_[d] / window);
   }

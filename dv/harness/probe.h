@@ -19,7 +19,7 @@ class ThroughputProbe {
   enum Cause {
     kBusy,
     kLinkStall,       // the link holds the router off (replay, command, full)
-    kRouterHeld,      // a flit waits at the local input without a grant
+    kRouterHeld,      // a flit waits at the local input, not offered or not granted
     kLaneCredit,      // queued at the message layer, held by local-port credits
     kLaneOther,       // the lane loaded something that did not reach the router
     kHomeData,        // nothing queued, partner's read data inside the home tracker
@@ -86,6 +86,10 @@ class ThroughputProbe {
   std::vector<std::array<double, kPhases>> idlePartner_, idleOwn_;
   std::vector<uint64_t> idleSamples_, routerCredit_, routerVcHeld_, linkHeld_;
   std::vector<std::array<int, kLinks>> laneBefore_;  // lane state of the cycle before: 0 empty, 1 credit, 2 sent
+  // Flits at the local input of each link output, other than one granted in
+  // the cycle before: arrivals less grants. With one-hop traffic every grant
+  // of a link output goes to its own injection lane.
+  std::vector<std::array<int, kLinks>> localFlits_;
   std::vector<uint64_t> linkIdle_;
   std::vector<DirCounts> dir_;
   std::vector<std::array<uint64_t, kTagCount>> memTag_;  // home tracker tag to line, per home

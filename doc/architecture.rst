@@ -594,19 +594,9 @@ its own VC on every lane, so the class order is kept. Each lane has its own
 credit counters for its input buffer in the router.
 
 Inbound, each ejection lane fills per-VC queues
-of eight flits in flops, and the DAT queues release a message only when both
+of four flits in flops, and the DAT queues release a message only when both
 its flits are in. The queues merge round-robin onto the tracker channels,
 with RSP and DAT steered to the RT or the HT by opcode.
-
-The depth is set by the DAT VC's credit loop, not by bursts. A data packet
-holds its two ejection credits from its grant in the router until the
-message layer has merged it and returned both frees, one a cycle and shared
-by the lane's eight VCs, which is about 8 cycles unloaded and more when the
-merge register or the free return is busy. With four flits a VC, two packets
-fit in that loop, and all-to-all reads stalled at about 0.21 DataS a cycle
-per lane, which held every link direction near 85% busy with the backlog in
-the input buffers behind the ejection lanes. Eight flits keep four packets
-in the loop.
 
 The local port is three lanes wide each way because one-hop traffic at 85%
 needs 2.55 flits a cycle in and out of the socket. Lane ``k`` serves link
@@ -798,8 +788,6 @@ Line buffer accesses,      1.28             4 (four banks)
 each tracker
 Directory bank accesses    1.28             4 (four banks)
 HT inbound messages        1.28             3 (one channel per class)
-DataS per ejection lane    0.21             4 packets per credit loop of
-                                            about 8 cycles (0.5)
 =========================  ===============  ==================================
 
 From request to CompAck a read takes about 190 cycles at PHY latency 24 and

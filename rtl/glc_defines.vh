@@ -176,7 +176,7 @@
 
 // Router buffering
 `define GLC_VC_RESERVE 2
-`define GLC_EJ_DEPTH 8
+`define GLC_EJ_DEPTH 4
 
 // Socket port: s_req opcodes
 `define GLC_SREQ_OP_W 2

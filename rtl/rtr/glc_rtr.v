@@ -45,7 +45,7 @@ module glc_rtr (
   localparam PORT_W = `GLC_PORT_W;
   localparam NPORT = `GLC_NPORT;
   localparam RFLIT_W = `GLC_RFLIT_W;
-  localparam EJ_CNT_W = $clog2(`GLC_EJ_DEPTH + 1);
+  localparam EJ_CNT_W = 3;
 
   genvar i;
   genvar j;

@@ -31,7 +31,7 @@ const int kBufFlits = 128;
 const int kNvc = 8;
 const int kReserve = 2;
 const int kPool = kBufFlits - kNvc * kReserve;
-const int kEjDepth = 8;
+const int kEjDepth = 4;
 const int kLanes = 3;
 const int kStageDepth = 2;
 }  // namespace fmt

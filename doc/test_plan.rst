@@ -210,6 +210,11 @@ Target                 What it runs
 ``run-ber-long``       A long run at a bit error rate of 1e-6 in which every
                        link replays many times, with errors forced on the
                        second flit of data packets and counted in the report.
+``probe-dr11``,        DR11 on four and eight sockets in the probe build of
+``probe-dr11-8``       the harness, which makes a few internal signals public
+                       and prints why each link slot was idle, the time the
+                       reads spend in each part of their path, and the
+                       directory's issue stalls (see "Throughput workload").
 =====================  =========================================================
 
 
@@ -338,12 +343,93 @@ Throughput workload
 
 DR11 keeps 192 reads in flight at every socket, eight cores with 24
 outstanding reads each, spread evenly over the neighbors (96 a neighbor on
-four sockets, 64 on eight). At 85% a link pair completes 0.2125 reads a
-cycle in each direction, and an uncontended read takes about 195 cycles, so
-the bandwidth-delay product of a pair is about 40 reads. The workload holds
-well over that, so the links and not the workload set the figure. Every
-line is read once, so there is no sharing. The figure is taken over 5,000
-cycles, starting 3,000 cycles after the first request.
+four sockets, 64 on eight). Every line is read once, so there is no
+sharing. The figure is taken over 5,000 cycles, starting 3,000 cycles after
+the first request. The workload makes no random choice, so every seed gives
+the same figures.
+
+A read costs four flits on the two directions of its link, so at 85% a pair
+of sockets completes 0.2125 reads a cycle each way, and a full link carries
+0.25. An uncontended read takes 195 cycles from ``s_req`` to completion, so
+a pair needs about 41 reads in flight for 85% and 49 for a full link. This
+holds on eight sockets with three links as on four: each pair has 64 reads,
+1.3 times what a full link needs. The margin is spent by any queue on the
+read's path, though. With 64 reads a pair keeps 85% only while a read takes
+at most 301 cycles.
+
+Where the slots go
+~~~~~~~~~~~~~~~~~~
+
+``make probe-dr11-8 SEED=7`` runs DR11 on eight sockets in the probe build
+and classifies every slot of every link direction at the router's output
+allocation, which fills the link slot two cycles later. A slot without a
+grant is charged to the first of these that holds: the link holds the router
+off, a flit waits at the router's local input, the message layer has a
+message queued for the lane but no local-port credit, or nothing is queued
+for the lane, in which case the partner's reads at this home are looked up
+by phase. The lowest direction is ``0->4`` (dimension 2), and every
+direction of a dimension gives the same figures.
+
+==============================================  ========  =================
+Slot                                            ``0->4``  Mean of the 16
+                                                          directions at or
+                                                          over 85%
+==============================================  ========  =================
+Busy                                            84.9%     85.2%
+Nothing queued, the read data in the home       15.0%     14.7%
+tracker
+Nothing queued, the reads before their memory   0.0%      0.0%
+request (allocation, directory)
+Queued in the message layer, no local-port      0.0%      0.0%
+credit
+Flit at the router's local input, no grant      0.0%      0.0%
+Link holds the router off                       0.0%      0.0%
+==============================================  ========  =================
+
+Every idle slot is the same case: the lane had nothing queued while the
+partner's read data was inside the home tracker, between memory and the
+message layer. The directions under 85% differ from the others only in how
+often that happens. No slot was lost to the directory. It issued in 63.4%
+of cycles with no same-set, bank-write or victim stall, and 2.25 entries
+waited for it on average, so the same-set stalls once suspected are not
+there. The reads spent their time as follows (mean cycles of the reads
+completed in the window, all pairs):
+
+========================================  ======
+Phase of a read                           Cycles
+========================================  ======
+Socket port and RT to the link            7.2
+Request on the link                       24.0
+Home, arrival to memory request           17.8
+Memory                                    101.0
+Home, memory data to the link             34.8
+Data on the link                          24.0
+Requester, link input to completion       85.2
+Total                                     294.0
+========================================  ======
+
+Two queues make up the 99 cycles over an uncontended read. By Little's law
+on the probe's counts, each home holds 17.7 lines for 28 cycles between its
+memory data and the message layer, and each requester holds 50 lines for 79
+cycles between its link inputs and the RT. The second queue is the DAT VC's
+ejection credit loop. A data packet holds two of the VC's four ejection
+credits until the message layer has merged it and returned both frees, and
+at every link input a data packet waited for these credits in 78.5% of
+cycles. On four sockets the same loop held the links at 86.5% to 87.0%
+(``make probe-dr11 SEED=7``: 65 lines a requester, 149 cycles).
+
+Eight-flit ejection queues were tried against this. They took ``make
+test-dr11`` to 99.3% to 99.4% busy (0.249 reads a cycle a direction, seeds 7
+and 3), but ``make test-dr11-8`` fell to 83.9% to 84.0% (0.210 reads a cycle,
+seeds 7 and 3), so the change was not kept. On eight sockets every home
+serves 0.63 reads a cycle, against 0.43 on four, and the first queue above,
+the home tracker's path from memory data to the message layer, is then the
+limit. That path is where the last point is, and it has not been measured
+inside yet.
+
+The workload's concurrency is not what sets the figure. A pair holds 64
+reads, 1.5 times the 41 that 85% needs at the uncontended latency, and the
+reads beyond that sit in the two queues above, inside the design.
 
 Planned
 -------

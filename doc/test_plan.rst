@@ -414,8 +414,8 @@ memory data and the message layer, and each requester holds 50 lines for 79
 cycles between its link inputs and the RT. The second queue is the DAT VC's
 ejection credit loop. A data packet holds two of the VC's four ejection
 credits until the message layer has merged it and returned both frees, and
-at every link input a data packet waited for these credits in 78.5% of
-cycles. On four sockets the same loop held the links at 86.5% to 87.0%
+at every link input the buffer held flits while the DAT VC had no room for a
+packet in 78.5% of cycles. On four sockets the same loop held the links at 86.5% to 87.0%
 (``make probe-dr11 SEED=7``: 65 lines a requester, 149 cycles).
 
 Eight-flit ejection queues were tried against this. They took ``make

@@ -446,7 +446,10 @@ off, a flit waits at the router's local input, the message layer has a
 message queued for the lane but no local-port credit, or nothing is queued
 for the lane, in which case the partner's reads at this home are looked up
 by phase. The lowest direction is ``0->4`` (dimension 2), and every
-direction of a dimension gives the same figures.
+direction of a dimension gives the same figures. The figures below were
+taken before the timing changes of the router, link and home tracker and
+the tracker bank gates, when the test gave 84.9% to 85.3%. It now gives
+84.7% to 84.9%, and the probe was not run again.
 
 ==============================================  ========  =================
 Slot                                            ``0->4``  Mean of the 16

@@ -57,8 +57,8 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
 - Three 384-bit links with CRC-32, sequence numbers, go-back-N replay from a
   128-flit buffer, piggybacked credits, retrain and link-down reporting, and
   standby with wake on demand
-- A power manager with idle detection, clock gates per unit and per SRAM
-  bank, the standby policy and quiesce
+- A power manager with idle detection, clock gates per unit, per SRAM bank
+  and per tracker entry bank, the standby policy and quiesce
 - APB4 registers for route tables, timers, predictor settings, error logs and
   counters, with an interrupt
 
@@ -158,8 +158,8 @@ is marked so.
 |---|---|---|---|
 | Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured |
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
-| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.5% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits |
-| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 84.9% to 85.3% at seed 7, 0.211 completed reads a cycle per direction, no Retry or CreditGrant flits, missed by 0.1 point |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.7% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits |
+| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 84.7% to 84.9% at seed 7, 0.210 to 0.211 completed reads a cycle per direction, no Retry or CreditGrant flits, missed by 0.3 point; idle slots are read data still in the home tracker (`make probe-dr11-8`) |
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 95.2% lower (11.1 against 232.8 cycles), met |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step, met |
@@ -183,17 +183,22 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 
 ## Known issues
 
-- Clock gating per tracker bank is not built. The home and requester
-  trackers' entries are gated only with their unit, while the directory
-  banks, line-buffer and push-buffer RAMs, router input buffers, replay
-  buffers and the push engine have their own gates. `UNIT9_EN` to
-  `UNIT15_EN` have no enable assigned and read 0.
 - Throughput on eight sockets: all-to-all one-hop reads keep the link
-  directions 84.9% to 85.3% busy at seed 7, so the lowest directions miss
-  the 85% target by 0.1 point (`make test-dr11-8`, listed in
-  `dv/known_failures.txt`). Picking the directory issue per bank took the
-  figure from 70.6%. The rest is thought to be same-set stalls at the
-  directory, which was not measured.
+  directions 84.7% to 84.9% busy at seed 7, so the lowest directions miss
+  the 85% target by 0.3 point (`make test-dr11-8`, listed in
+  `dv/known_failures.txt`). The figure was 84.9% to 85.3% before the timing
+  changes of the router, link and home tracker and the tracker bank gates,
+  and which of them cost the 0.2 point was not traced.
+  `make probe-dr11-8` finds every idle slot to be a lane with nothing queued
+  while the partner's read data is still in the home tracker, between memory
+  and the message layer (15.0% of the slots of `0->4`). The directory never
+  stalls on a same set, a bank write or a victim. Each home holds 17.7 lines
+  for 28 cycles on that path, and each requester holds 50 lines for 79
+  cycles in front of its ejection lanes, waiting for the data VC's four
+  ejection credits. Eight-flit ejection queues lifted four sockets to 99.3%
+  but left eight sockets at 83.9% to 84.0%, so they were not kept. The home
+  tracker's path from memory data to the message layer has not been measured
+  inside yet.
 - Timing at full size (`make synth`): -347 ps worst and -63.2 ns total
   before layout. The 20 worst end points are the push engine's delay
   registers, on a path from the delay-bound registers through the clamp of
@@ -208,21 +213,27 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 - The random-share push runs issue few pushes (2 in the measured run), so
   the unread-push figure says little about the throttle. `test-dr12` arms a
   push on every ownership grant and checks the throttle bound.
-- `test-fail-link8-d2` fails at seed 7: with link 3:2 failed under random
-  sharing on eight sockets, `HT_REMOTE_READ` sums to 600 while the homes sent
-  623 DataS. The cause is not found.
-- The design lint (`make elab`) prints 21 warnings (SV-258) per size about
-  registers whose clock passes through the clock-gate wrapper, which the lint
-  reads as a black box. The gated clocks come only from the wrapper.
+- The design lint (`make elab`) prints about 300 warnings (SV-258) per size
+  about registers whose clock passes through the clock-gate wrapper, which
+  the lint reads as a black box. Most are the tracker entry registers behind
+  their bank gates. The gated clocks come only from the wrapper.
 - Mutant M21 (a reset value in the home tracker entry) is waived with its
   reason in `dv/mutants/waivers.tsv`; its unit-level proof fails on an input
-  that the tracker never drives. M02 and M23 left the table because their
-  lines were rewritten.
+  that the tracker never drives. M02, M23 and M44 left the table because
+  their lines were rewritten.
 - The first read after the plane has gone idle waits for every link on its
   path to wake in turn, 860 cycles for three hops in `make run-idle-power`.
-- The transaction bounds of the specification's "Failed link" section
-  (20,000 cycles, 60,000 with a failed link) are the harness's bounds, not
-  derived figures.
+- The transaction bound of the specification's "Failed link" section is a
+  budget, not a proof, and leaves out waits for a full directory set, so
+  `test-r3` runs with its own bound of 60,000 cycles. In the failed-link
+  tests the largest transaction ages are 975 to 2,608 cycles against derived
+  bounds of 18,931 to 43,323.
+- The power manager's drop strobe clocks the push engine for the hold time
+  each time an instance goes idle, even with nothing armed, about 16 cycles
+  a read on a socket that only forwards. The specification allows it and the
+  push engine's enable is outside the idle duty.
+- A test listed in `dv/known_failures.txt` is reported as a known failure
+  whatever makes it fail, a crash or a build failure included.
 - Layout (`make pnr`), line and branch coverage, formal proofs, the
   gate-level run and the equivalence check of the routed netlist are not set
   up yet. Only the floorplan step of the layout flow was tried.

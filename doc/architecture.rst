@@ -1667,12 +1667,8 @@ that waits at the RT's input (its tag's entry still busy, a push decision,
 quiesce) keeps its bank open while it waits. Both enables come from a
 register, or for the RT from a two-bit decode of the socket port's request
 register, so they reach the gate in a few gates at 360 MHz and add no cycle
-to any path. In ``make synth-units`` at full size no bank enable is among the
-worst end points of either tracker, but both units lost slack on other paths
-once their entries sat behind the bank gates: ``glc_ht`` has -368 ps (the
-same RTL with the entries on the unit clock has +36 ps) and ``glc_rt`` has
--260 ps (+164 ps before), with the synthesis estimate of the routed result at
--97 ps and +9 ps. The cause is not found yet.
+to any path. Their effect on the trackers' own synthesis is given in the
+synthesis notes (Synthesis and layout settings, "Measured figures").
 
 The HT's free entries come from four pickers, one for each group of entries
 that share the index's low two bits, and allocation takes the picks of the

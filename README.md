@@ -169,7 +169,7 @@ is marked so.
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults (46 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 37 killed, 3 proved equivalent, 2 waived, 4 out of the table (2 lines rewritten, 2 refused by the design lint) |
 | Line and branch coverage | 90% | none | not run yet |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -347 ps worst, -63.2 ns total, missed; the synthesis estimate of the routed result is +9 ps |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -30.5 ps worst, -102.9 ps total over six end points, missed; the synthesis estimate of the routed result is +1 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
 
 Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
@@ -199,14 +199,16 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   but left eight sockets at 83.9% to 84.0%, so they were not kept. The home
   tracker's path from memory data to the message layer has not been measured
   inside yet.
-- Timing at full size (`make synth`): -347 ps worst and -63.2 ns total
-  before layout. The 20 worst end points are the push engine's delay
-  registers, on a path from the delay-bound registers through the clamp of
-  the stored delay, the step add and a second clamp. Registering the clamped
-  delays would split it. `glc_rtr` alone missed by -114 ps and `glc_ht` met
-  with +54 ps in runs before the merge (`syn/README.rst`), and the directory
-  issue pick of the home tracker was changed after them without a new unit
-  run.
+- Timing at full size (`make synth`): -30.5 ps worst and -102.9 ps total
+  before layout, after five runs that each mended the worst paths of the
+  one before (from -347.3 ps). Six end points fail, in the requester
+  tracker's snoop pick and push buffer and in the home tracker's directory
+  issue pick (`syn/README.rst`). Runs of unchanged RTL moved these paths by
+  30 to 60 ps, and the estimate of the routed result is +1 ps. Timed alone,
+  `glc_rt` misses by 260.1 ps from its `rt_msg_rsp_ready` input into the
+  entry registers behind its bank gates, and `glc_ht` meets with +0.3 ps,
+  while both met by 68 ps or more with their entries on the unit clock. The
+  cause of that loss was not found.
 - The halo figures come from the two runs of `make test-push-halo`, started
   side by side by hand (552,141 cycles with push and 817,939 without). Each
   takes tens of minutes, so `make test` carries `test-push-halo-short`.

@@ -315,7 +315,11 @@ module glc_link (
 
   // Replay read pointer
   // Reads pause for one cycle while a command is owed, so that the command
-  // finds a free transmit slot in the middle of a long replay.
+  // finds a free transmit slot in the middle of a long replay. A read is only
+  // made while the pointer is short of the next sequence number, so the
+  // replay stays active exactly while the registered pointer is short. We
+  // take that compare from registers to keep the late phy_awake and the send
+  // decision out of the replay and stall flops.
   wire hold_read = initack_pending_next || replay_req_pending_next;
 
   always @* begin
@@ -337,7 +341,7 @@ module glc_link (
       read_valid_next = read_en;
       read_seq_next = read_ptr_reg;
       if (read_en) read_ptr_next = read_ptr_reg + 1'b1;
-      replay_active_next = (read_ptr_next != next_seq_reg) || read_valid_next;
+      replay_active_next = (read_ptr_reg != next_seq_reg);
     end
     if (state_next != STATE_UP) begin
       replay_active_next = 1'b0;

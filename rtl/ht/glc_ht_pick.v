@@ -93,19 +93,19 @@ module glc_ht_pick #(
       wire [BANK_N-1:0] reach = LOWEST == 0 && above[BANK_N-1] ? above : any;
       assign bank_pick = reach & ~(reach << 1);
 
-      // Next pointer
-      // Both candidates come from registers and the take picks between them
+      // Pointer update
+      // Both enables come from registers and the take picks between them
       // last, because the take follows the memory request ready port late
       // in the cycle.
-      wire [BANK_N-1:0] pointer_moved = any[BANK_N-1] ? reach << 1 : pointer_reg;
-      wire [BANK_N-1:0] pointer_kept = live[bank] ? pointer_reg : pointer_moved;
-      wire [BANK_N-1:0] pointer_next = LATE_TAKE == 0 && taken[bank] ? pointer_moved : pointer_kept;
+      wire move_kept = !live[bank] && any[BANK_N-1];
+      wire move_taken = any[BANK_N-1];
+      wire move = LATE_TAKE == 0 && taken[bank] ? move_taken : move_kept;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           pointer_reg <= {BANK_N{1'b1}};
-        end else begin
-          pointer_reg <= pointer_next;
+        end else if (move) begin
+          pointer_reg <= reach << 1;
         end
       end
 

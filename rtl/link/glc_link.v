@@ -192,7 +192,8 @@ module glc_link (
 
   wire state_up = (state_reg == STATE_UP);
   wire state_train = (state_reg == STATE_TRAIN);
-  wire tx_on = (state_up || state_train) && phy_awake;
+  wire tx_ready = state_up || state_train;
+  wire tx_on = tx_ready && phy_awake;
 
 
   // Ack from the partner
@@ -218,20 +219,27 @@ module glc_link (
   wire quiet = rtr_link_valid ? (may_arrive <= 3'd1) : (may_arrive <= 3'd2);
 
   // Transmit choice
+  // Every choice is formed for an awake PHY from registers and the router's
+  // valid, and phy_awake only gates the result. The input arrives late, so
+  // we keep it off the deep send logic and its high fan-out nets.
   wire cmd_wanted = initack_pending_reg || (state_up && (replay_req_pending_reg || stby_cmd_wanted));
-  wire start_event = state_up && tx_on && replay_pending_reg && quiet;
+  wire event_ready = state_up && replay_pending_reg && quiet;
+  wire start_event = event_ready && phy_awake;
   wire limit_hit = (cfg_replay_limit != 8'd0) && (replay_count_reg >= cfg_replay_limit);
   wire start_replay = start_event && !limit_hit;
   wire start_retrain = start_event && limit_hit && !retrained_reg;
   wire give_up = start_event && limit_hit && retrained_reg;
   wire replay_started = start_replay && replay_from_reg;
 
-  wire send_replay = state_up && tx_on && read_valid_reg;
+  wire replay_ready = state_up && read_valid_reg;
   wire new_avail = (hold_count_reg != 2'd0) || rtr_link_valid;
   wire slot_free = ({1'b0, unacked} < BUF_FLITS);
-  wire send_new = state_up && stby_run && tx_on && !replay_active_reg && !send_replay &&
-      !(cmd_wanted && quiet) && !start_event && new_avail && slot_free;
-  wire send_idle = tx_on && !send_replay && !send_new;
+  wire new_ready = state_up && stby_run && !replay_active_reg && !replay_ready &&
+      !(cmd_wanted && quiet) && !event_ready && new_avail && slot_free;
+  wire idle_ready = tx_ready && !replay_ready && !new_ready;
+  wire send_replay = replay_ready && phy_awake;
+  wire send_new = new_ready && phy_awake;
+  wire send_idle = idle_ready && phy_awake;
   wire [RFLIT_W-1:0] new_flit = (hold_count_reg != 2'd0) ? hold0_reg : rtr_link_flit;
 
   wire initack_sent = send_idle && initack_pending_reg;

@@ -93,10 +93,18 @@ module glc_ht_pick #(
       wire [BANK_N-1:0] reach = LOWEST == 0 && above[BANK_N-1] ? above : any;
       assign bank_pick = reach & ~(reach << 1);
 
+      // Pointer update
+      // Both enables come from registers and the take picks between them
+      // last, because the take follows the memory request ready port late
+      // in the cycle.
+      wire move_kept = !live[bank] && any[BANK_N-1];
+      wire move_taken = any[BANK_N-1];
+      wire move = LATE_TAKE == 0 && taken[bank] ? move_taken : move_kept;
+
       always @(posedge clk) begin
         if (!rst_n) begin
           pointer_reg <= {BANK_N{1'b1}};
-        end else if (reload && any[BANK_N-1]) begin
+        end else if (move) begin
           pointer_reg <= reach << 1;
         end
       end

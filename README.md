@@ -123,31 +123,19 @@ and a failing test that is not in `dv/known_failures.txt` fails the test
 phase. `make test` prints the wall time of every test and writes them to
 `build/logs/test_times.txt`.
 
-The figures below were measured on a machine that other jobs kept at a load
-average of 20 to 30 on its 8 cores, so a wall time there is two to three
-times what an idle machine would take. CPU times depend much less on the
-load. The full run was `make ci JOBS=4 SEED=7`.
+A clean clone ran `bash .ci/run` with an empty HOME in 22 min 28 s on 8
+cores, with nothing else running, and used 149 CPU minutes. On 2 cores that
+is about 75 minutes of CPU per core, not timed. The phases of that run:
 
-| Step | Make target | Before | After |
+| Phase | Result | Wall time | CPU time |
 |---|---|---|---|
-| Plane harness build | `make harness JOBS=2` | 538 s CPU, 9 min 9 s with 2 jobs, most of it in two large compile units | 108 s CPU of verilation on one core, then about 80 files that share the make's jobs |
-| Shared builds (harness and 17 unit testbench builds) | `make ci JOBS=4 SEED=7`, prebuild phase | harness only, the unit testbenches were built inside their tests | 19 min 21 s with 4 jobs, 36 of 362 compiles from the cache |
-| Lint | `make lint` | 161 s CPU | unchanged, runs beside the builds (42 min 24 s at lower priority on the loaded machine) |
-| Design lint | `make elab` | 10 s CPU for both sizes | unchanged, runs beside the builds |
-| Longest test | `make test-dr11-8` | 919 s CPU | 825 s CPU, started first |
-| Test phase (53 tests) | `make ci JOBS=4 SEED=7`, test phase | started in list order, with each unit testbench built inside its test | 30 min 8 s with 4 jobs and about 3,100 s CPU in all. `test-dr11-8` started first and took 30 min 6 s of it |
-| Mutant phase (3 proofs, 46 rows) | `make ci JOBS=4 SEED=7`, mutants phase | proofs, then rows with the build inside the 900 s limit | 42 min 35 s, of which the directory proof took about 30 minutes at lower priority on the loaded machine and the 46 rows about 12 minutes, 4 at a time |
-| Mutant row on `test-ht` (M01) | `MUTANT_IDS=M01 bash dv/mutants/run.sh` | timed out after 900 s with the full-size testbench still building, 145 s CPU spent | killed in 84 s, 117 s CPU, 81 of 89 compiles from the cache |
-| Mutant rows on `test-pm` (M38, M40) | `MUTANT_IDS="M38 M40" bash dv/mutants/run.sh` | 20 s CPU for each build | about 19 s CPU a row, 3 of 4 compiles from the cache after the first row |
+| Lint, both sizes | pass | 593 s | 192 s |
+| Design lint, both sizes | pass | 37 s | 12 s |
+| Shared builds (harness and 17 unit testbench builds) | pass | 268 s | 1,948 s |
+| Tests (59, `test-dr11-8` first) | 58 passed, 1 known failure | 1,074 s | 3,237 s |
+| Mutants (3 proofs, 52 rows) | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table | 933 s | 3,885 s |
 
-The whole of `make ci JOBS=4 SEED=7` passed in 61 min 56 s on that machine
-and used 7,551 s of CPU (126 minutes) across all phases. The mutants ended
-with 37 killed, 3 proved equivalent, 2 waived and 4 out of the table. On 8
-idle cores the run is bounded by the shared builds followed by
-`test-dr11-8`, about 18 minutes, and the 126 CPU minutes fit on 8 cores in
-16, so we expect 20 to 25 minutes. On 2 cores it is about 126 CPU minutes
-over 2 cores, a little over an hour. Neither figure comes from a run on an
-idle machine.
+`test-dr11-8` takes about 15 CPU minutes and ends the test phase.
 
 ## Measured results
 
@@ -167,7 +155,7 @@ is marked so.
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | -1.59%, and -0.08% with the failed link, met (same run) |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 431 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults (46 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 37 killed, 3 proved equivalent, 2 waived, 4 out of the table (2 lines rewritten, 2 refused by the design lint) |
+| One-line RTL faults (52 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint) |
 | Line and branch coverage | 90% | none | not run yet |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -30.5 ps worst, -102.9 ps total over six end points, missed; the synthesis estimate of the routed result is +1 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
@@ -253,10 +241,6 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   design holds lookups while a victim is placed and masks the demoted head,
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
-- A clean `bash .ci/run` took about 40 minutes on 8 cores on a machine that
-  also ran other jobs, before the builds and the tests were scheduled as
-  described under "Continuous integration". The run after that change is
-  estimated at 20 to 25 minutes on 8 cores and a little over an hour on 2
-  cores from the 126 CPU minutes of `make ci JOBS=4 SEED=7`, and has not been
-  timed on an idle machine. `test-dr11-8` alone takes about 14 CPU minutes
-  and sets the 8-core figure.
+- CI was timed on 8 cores only (22 min 28 s). On a 2-core machine the run is
+  expected to take about 75 minutes from its CPU time, inside the two-hour
+  limit but not measured.

@@ -11,19 +11,6 @@ constexpr int kHold = 16;            // PM_CFG.HOLD after reset
 constexpr uint32_t kPmCfgReset = 0x1003;
 constexpr uint64_t kGateLimit = 4000;  // quiet plane to every enable low
 
-void seedLine(Plane& plane, uint64_t line, Rng& rng) {
-  uint64_t stamp = 0xea00000000000000ULL | rng.below(1ULL << 40);
-  plane.socket(homeOf(line)).setMemory(line, stamp);
-  plane.ref().setMemory(line, stamp);
-}
-
-bool coresIdle(Plane& plane) {
-  for (int i = 0; i < plane.sockets(); ++i) {
-    if (!plane.socket(i).coresIdle()) return false;
-  }
-  return true;
-}
-
 // Every enable that the table assigns, disabled links included
 uint64_t assignedMask() {
   uint64_t mask = 0;

@@ -10,12 +10,6 @@
 
 namespace glc {
 
-namespace {
-
-void access(Plane& plane, int socket, int core, OpKind kind, uint64_t line, int delay = 0) {
-  plane.socket(socket).enqueue(core, CoreOp{kind, line, delay});
-}
-
 // Random initial memory contents, known to the reference model
 void seedLine(Plane& plane, uint64_t line, Rng& rng) {
   uint64_t stamp = 0xee00000000000000ULL | rng.below(1ULL << 40);
@@ -28,6 +22,12 @@ bool coresIdle(Plane& plane) {
     if (!plane.socket(i).coresIdle()) return false;
   }
   return true;
+}
+
+namespace {
+
+void access(Plane& plane, int socket, int core, OpKind kind, uint64_t line, int delay = 0) {
+  plane.socket(socket).enqueue(core, CoreOp{kind, line, delay});
 }
 
 // Random reads, writes and flushes on a small set of lines with many homes

@@ -31,6 +31,12 @@ struct RunOptions {
   bool probe = false;  // idle-slot causes of DR11, probe build only
 };
 
+// Seeds a line's memory at its home and in the reference model
+void seedLine(Plane& plane, uint64_t line, Rng& rng);
+
+// No core of any socket has work left
+bool coresIdle(Plane& plane);
+
 // What a workload measured, for the comparison against a run without push
 struct RunFigures {
   uint64_t steps = 0;

@@ -198,6 +198,23 @@ void ThroughputProbe::readDone(int socket, uint64_t line) {
   ++phaseReads_[pair];
 }
 
+// Flits at the router's local input and the lane state, for the next
+// cycle's classification
+void ThroughputProbe::noteLanes(int socket) {
+  const Instance& s = instances_[socket];
+  for (int k = 0; k < plane_.dimension(); ++k) {
+    localFlits_[socket][k] += static_cast<int>(s.injValid.bit(k)) - static_cast<int>(s.winValid.bit(k));
+  }
+  for (int k = 0; k < kLinks; ++k) {
+    bool any = false, requested = false;
+    for (int r = 0; r < kNchan; ++r) {
+      any = any || s.candValid.bit(k * kNchan + r);
+      requested = requested || s.laneReq.bit(k * kNchan + r);
+    }
+    laneBefore_[socket][k] = s.lockReg.bit(k) || requested ? 2 : any ? 1 : 0;
+  }
+}
+
 void ThroughputProbe::sample() {
   uint64_t now = plane_.cycle();
   bool window = now >= start_ && now < stop_;
@@ -242,20 +259,7 @@ void ThroughputProbe::sample() {
     }
   }
   if (!window) {
-    for (int i = 0; i < sockets; ++i) {
-      const Instance& s = instances_[i];
-      for (int k = 0; k < plane_.dimension(); ++k) {
-        localFlits_[i][k] += static_cast<int>(s.injValid.bit(k)) - static_cast<int>(s.winValid.bit(k));
-      }
-      for (int k = 0; k < kLinks; ++k) {
-        bool any = false, requested = false;
-        for (int r = 0; r < kNchan; ++r) {
-          any = any || s.candValid.bit(k * kNchan + r);
-          requested = requested || s.laneReq.bit(k * kNchan + r);
-        }
-        laneBefore_[i][k] = s.lockReg.bit(k) || requested ? 2 : any ? 1 : 0;
-      }
-    }
+    for (int i = 0; i < sockets; ++i) noteLanes(i);
     return;
   }
 
@@ -305,19 +309,7 @@ void ThroughputProbe::sample() {
       }
       ++causes_[d][cause];
     }
-    for (int k = 0; k < plane_.dimension(); ++k) {
-      localFlits_[i][k] += static_cast<int>(s.injValid.bit(k)) - static_cast<int>(s.winValid.bit(k));
-    }
-
-    // Lane state for the next cycle's classification
-    for (int k = 0; k < kLinks; ++k) {
-      bool any = false, requested = false;
-      for (int r = 0; r < kNchan; ++r) {
-        any = any || s.candValid.bit(k * kNchan + r);
-        requested = requested || s.laneReq.bit(k * kNchan + r);
-      }
-      laneBefore_[i][k] = s.lockReg.bit(k) || requested ? 2 : any ? 1 : 0;
-    }
+    noteLanes(i);
 
     // Directory issue and tracker channels
     DirCounts& c = dir_[i];

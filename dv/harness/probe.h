@@ -73,6 +73,7 @@ class ThroughputProbe {
   bool find(int instance, const std::string& scopeEnd, const char* name, Signal* signal, std::string* error);
   Read& read(uint64_t line) { return reads_[line]; }
   void enter(const Read& read, Phase phase, int delta);
+  void noteLanes(int socket);
   int pairIndex(int requester, int home) const { return requester * kMaxSockets + home; }
 
   Plane& plane_;

@@ -51,9 +51,19 @@ Port                   Dir   Width  Meaning
 ``strap_socket_id``    in    3      Socket id, below ``2**strap_dim``
 ``strap_dim``          in    2      Cube dimension, 1 to 3 (0 is not allowed)
 ``strap_half``         in    1      Address half owned by this instance
+``test_mode``          in    1      Holds every clock gate open, for scan test
 =====================  ====  =====  ==========================================
 
 The straps must be stable from the start of reset onward.
+
+``test_mode`` is tied low in operation. While it is high, every clock gate
+of the instance is open: the unit gates, the tracker entry bank gates, the
+directory bank gates and the buffer gates, whatever the power manager and
+the trackers ask for. Nothing else changes. The ports behave exactly as
+with the input low, cycle for cycle, and the enable counters (``UNIT0_EN``
+to ``UNIT16_EN``) still count the enables that the power manager and the
+trackers drive, so the duty figures are the same. The input may change in
+any cycle, because each gate latches its enable while the clock is low.
 
 Socket port, socket to bridge
 -----------------------------

@@ -460,7 +460,8 @@ below ``cfg_throttle_cap``. A taken request for a line that a slot already
 holds re-arms that slot with the new producer, consumer and deadline, and a
 slot that had already fallen due starts timing again. Otherwise the request
 takes the lowest-numbered free slot. When every slot is busy the request is
-lost, and this is not counted as a drop. Matching is a parallel compare of
+lost. It is not counted as a drop but in ``PUSH_ARM_LOST``, so software can
+see how often the table overflows. Matching is a parallel compare of
 the 32 registered line tags, and the free slot is a priority pick over the
 registered valid vector, so a slot freed in a cycle can be armed from the
 next one.

@@ -127,8 +127,10 @@ enum Register : uint32_t {
   kRegPushUnread = 0x170,
   kRegPushDropped = 0x174,
   kRegCycles = 0x178,
+  kRegPushArmLost = 0x17c,
   kRegUnitEn = 0x180,
 };
+constexpr uint32_t kIdValue = 0x474c4302;
 constexpr uint32_t kCtrlQuiesce = 0x1, kCtrlPushEn = 0x2, kCtrlCntClear = 0x100;
 
 // Event counters of one instance, read over APB

@@ -211,7 +211,7 @@ class ResetPorts : public Scenario {
     }
     plane.run(12);
     ApbResult id = plane.apb(3, false, kRegId, 0);
-    if (!id.done || id.error || id.data != 0x474c4301) {
+    if (!id.done || id.error || id.data != kIdValue) {
       plane.errors().report(plane.cycle(), "reset-ports: ID read started in the first cycle after reset gave "
                             "0x%08x%s", id.data, id.error ? " with PSLVERR" : "");
     }

@@ -1798,7 +1798,7 @@ class Registers : public Script {
       p.reset(8);
       p.run(8);
       ApbResult id = p.apb(0, false, kRegId, 0);
-      if (!id.done || id.data != 0x474c4301) {
+      if (!id.done || id.data != kIdValue) {
         p.errors().report(p.cycle(), "regs: ID read in the first cycle after reset gave 0x%08x", id.data);
       }
     });

@@ -46,6 +46,7 @@ module glc_push (
     input [                  7:0] cfg_throttle_leak,
 
     output ev_push_dropped,
+    output ev_push_arm_lost,
     output push_idle
 );
 
@@ -130,6 +131,7 @@ module glc_push (
   wire [S-1:0] arm_new = {S{arm_take && !arm_match}} & free_first;
   wire [S-1:0] kill = {S{ht_push_kill_valid && !drop_all}} & kill_hit & ~issuing & ~rearm;
   wire [TW-1:0] deadline_new = now_reg + arm_delay;
+  wire arm_lost = arm_take && !arm_match && !(|free_slots);
 
   // Oldest due slot, from registered state only
   wire [S-1:0] oldest;
@@ -289,6 +291,7 @@ module glc_push (
   end
 
   assign ev_push_dropped = report_drop;
+  assign ev_push_arm_lost = arm_lost;
   assign push_idle = !(|valid_reg) && !report_drop;
 
 endmodule

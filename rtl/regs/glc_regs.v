@@ -41,6 +41,7 @@ module glc_regs (
     input wire ev_push_used,
     input wire ev_push_unread,
     input wire ev_push_dropped,
+    input wire ev_push_arm_lost,
     input wire [`GLC_PM_UNITS-1:0] ev_unit_en,
 
     // Error reports
@@ -102,6 +103,7 @@ module glc_regs (
   localparam CNT_LINK_STRIDE = 8;
   localparam CNT_HT_RETRY = 24;
   localparam CNT_CYCLES = 30;
+  localparam CNT_ARM_LOST = 31;
   localparam CNT_UNIT = 32;
 
 `ifdef GLC_PNR_SIZE
@@ -145,7 +147,7 @@ module glc_regs (
   localparam [11:0] A_ROUTE = 12'h080;
   localparam [11:0] A_COUNTER = 12'h100;
 
-  localparam [DW-1:0] ID_VALUE = 32'h474C_4301;
+  localparam [DW-1:0] ID_VALUE = 32'h474C_4302;
 
   // Ascending e-cube entry: the lowest differing bit names the port. Set 1
   // entries keep next set 1, because nothing may return from set 1 to set 0.
@@ -234,7 +236,7 @@ module glc_regs (
   reg counter_mapped;
   always @(*) begin
     if (counter_index < CNT_HT_RETRY) counter_mapped = counter_index[2:0] < 3'd6;
-    else if (counter_index < CNT_UNIT) counter_mapped = counter_index <= CNT_CYCLES;
+    else if (counter_index < CNT_UNIT) counter_mapped = counter_index <= CNT_ARM_LOST;
     else counter_mapped = 1'b1;
   end
 
@@ -521,6 +523,7 @@ module glc_regs (
     event_next[CNT_HT_RETRY+4] = ev_push_unread;
     event_next[CNT_HT_RETRY+5] = ev_push_dropped;
     event_next[CNT_CYCLES] = 1'b1;
+    event_next[CNT_ARM_LOST] = ev_push_arm_lost;
     event_next[CNT_UNIT+:UNITS] = ev_unit_en;
   end
 
@@ -528,7 +531,7 @@ module glc_regs (
   generate
     for (n = 0; n < NCNT; n = n + 1) begin : g_count
       if ((n < CNT_HT_RETRY && n % CNT_LINK_STRIDE < 6) ||
-          (n >= CNT_HT_RETRY && n <= CNT_CYCLES) || n >= CNT_UNIT) begin : g_mapped
+          (n >= CNT_HT_RETRY && n <= CNT_ARM_LOST) || n >= CNT_UNIT) begin : g_mapped
         reg event_reg;
         reg [DW-1:0] count_reg;
 

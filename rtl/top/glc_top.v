@@ -423,6 +423,7 @@ module glc_top (
   wire                          push_idle;
   wire                          ev_push_issued;
   wire                          ev_push_dropped;
+  wire                          ev_push_arm_lost;
   wire                          ev_push_used;
   wire                          ev_push_unread;
 
@@ -1053,6 +1054,7 @@ module glc_top (
       .cfg_throttle_cap   (cfg_throttle_cap),
       .cfg_throttle_leak  (cfg_throttle_leak),
       .ev_push_dropped    (ev_push_dropped),
+      .ev_push_arm_lost   (ev_push_arm_lost),
       .push_idle          (push_idle)
   );
 
@@ -1089,6 +1091,7 @@ module glc_top (
       .ev_push_used       (ev_push_used),
       .ev_push_unread     (ev_push_unread),
       .ev_push_dropped    (ev_push_dropped),
+      .ev_push_arm_lost   (ev_push_arm_lost),
       .ev_unit_en         (pm_unit_en),
       .sp_err_valid       (sp_err_valid),
       .sp_err_code        (sp_err_code),

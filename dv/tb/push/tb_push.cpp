@@ -104,6 +104,16 @@ struct Model {
     return -1;
   }
 
+  // An arm that finds no slot of its line and no free slot is lost
+  bool arm_lost(const Inputs& in, const Config& cfg) const {
+    bool drop_all = in.quiesce || in.push_drop;
+    bool arm_take = in.arm && cfg.en && !drop_all && bucket <= cfg.cap;
+    if (!arm_take || holder(in.arm_addr) >= 0) return false;
+    for (const Slot& s : slot)
+      if (!s.valid) return false;
+    return true;
+  }
+
   void step(const Inputs& in, const Config& cfg) {
     bool drop_all = in.quiesce || in.push_drop;
     bool taken = issue_valid && !in.quiesce && in.ready;
@@ -229,7 +239,7 @@ struct Bench {
   std::mt19937_64 rng;
   uint64_t cycle = 0;
   int errors = 0;
-  uint64_t offers_seen = 0, drops_seen = 0;
+  uint64_t offers_seen = 0, drops_seen = 0, lost_seen = 0;
   std::string phase;
 
   Bench(int argc, char** argv, uint64_t seed) : ctx(new VerilatedContext), rng(seed) {
@@ -291,6 +301,9 @@ struct Bench {
     }
     if (got.dropped != want.dropped) error("ev_push_dropped", want.dropped, got.dropped);
     if (got.idle != want.idle) error("push_idle", want.idle, got.idle);
+    bool lost = model.arm_lost(in, cfg);
+    if (dut->ev_push_arm_lost != lost) error("ev_push_arm_lost", lost, dut->ev_push_arm_lost);
+    if (lost) lost_seen++;
     if (got.valid && in.ready) offers_seen++;
     if (got.dropped) drops_seen++;
     model.step(in, cfg);
@@ -429,8 +442,10 @@ void directed(Bench& b) {
   b.phase = "order";
   b.reset();
   for (int i = 0; i < kSlots; i++) b.tick(b.arm(0x1000 + 7 * i, i % 8, (i + 3) % 8));
+  uint64_t lost_before = b.lost_seen;
   b.tick(b.arm(0x9999, 1, 2));
   b.expect(b.model.full == 1, "arm lost on a full table");
+  b.expect(b.lost_seen == lost_before + 1, "lost arm reported on ev_push_arm_lost");
   b.idle(120, false);
   std::vector<uint64_t> order;
   for (int n = 0; n < 80; n++) {

@@ -176,7 +176,7 @@ static void cycle(bool reset, const Pending *effect) {
   top->pm_inst_idle = pm_inst_idle;
 
   int tx_payload = 0, tx_idle = 0, rx_payload = 0, crc = 0, replay = 0, standby = 0;
-  int retry = 0, remote = 0, issued = 0, used = 0, unread = 0, dropped = 0, unit_en = 0;
+  int retry = 0, remote = 0, issued = 0, used = 0, unread = 0, dropped = 0, arm_lost = 0, unit_en = 0;
   if (events_on && !reset) {
     tx_payload = rng() & 7;
     tx_idle = rng() & 7;
@@ -190,6 +190,7 @@ static void cycle(bool reset, const Pending *effect) {
     used = rng() & 1;
     unread = rng() & 1;
     dropped = rng() & 1;
+    arm_lost = rng() & 1;
     unit_en = rng() & 0x1ffff;
   }
   top->ev_link_tx_payload = tx_payload;
@@ -204,6 +205,7 @@ static void cycle(bool reset, const Pending *effect) {
   top->ev_push_used = used;
   top->ev_push_unread = unread;
   top->ev_push_dropped = dropped;
+  top->ev_push_arm_lost = arm_lost;
   top->ev_unit_en = unit_en;
   pm_status_at[now] = uint32_t(pm_unit_idle) | uint32_t(pm_inst_idle) << 10 |
                       uint32_t(standby) << 12 | ((uint32_t(~unit_en) << GLC_REG_PM_STATUS_GATED_SHIFT) & GLC_REG_PM_STATUS_GATED_MASK);
@@ -296,8 +298,8 @@ static void cycle(bool reset, const Pending *effect) {
       for (int m = 0; m < 6; m++)
         if ((ev[m] >> k) & 1) event_cycles[base + 4 * m].push_back(now);
     }
-    int single[7] = {retry, remote, issued, used, unread, dropped, 1};
-    for (int i = 0; i < 7; i++)
+    int single[8] = {retry, remote, issued, used, unread, dropped, 1, arm_lost};
+    for (int i = 0; i < 8; i++)
       if (single[i]) event_cycles[GLC_REG_HT_RETRY + 4 * i].push_back(now);
     for (int u = 0; u < 17; u++)
       if ((unit_en >> u) & 1) event_cycles[GLC_REG_UNIT0_EN + 4 * u].push_back(now);

@@ -4,7 +4,9 @@
 # with every core; the tests then run side by side, longest first after
 # dv/test_times.txt, so the run ends on short tests. A target missing from
 # that file is started first. A target listed in dv/known_failures.txt is
-# reported but does not fail the run.
+# reported as a known failure only when it fails the way its entry says: the
+# run finished with its FAIL line, and every ERROR line it printed matches the
+# entry's pattern. Any other failure of a listed target fails the run.
 : "${JOBS:=2}"
 : "${BUILD:=build}"
 : "${BUILD_JOBS:=$JOBS}"
@@ -36,12 +38,24 @@ done | sort -k1,1nr -k2 | cut -d' ' -f2 | xargs -P "$JOBS" -I{} sh -c '
   echo $seconds >$BUILD/logs/{}.seconds
   echo $rc >$BUILD/logs/{}.rc'
 
+# A listed failure counts only with the run's FAIL line and at least one
+# ERROR line, every one of which matches the entry's pattern
+expected_failure() {
+  pattern=$(echo "$1" | cut -d'|' -f2 | sed 's/^ //; s/ $//')
+  [ -n "$pattern" ] || return 1
+  grep -q '^glc_harness: FAIL' "$2" || return 1
+  errors=$(grep '^ERROR ' "$2" | grep -v '^ERROR further errors are counted')
+  [ -n "$errors" ] || return 1
+  ! echo "$errors" | grep -v -E -q -- "$pattern"
+}
+
 # Summary in the order given
 pass=0
 fail=0
 known=0
 : >$BUILD/logs/test_times.txt
 for t in "$@"; do
+  entry=
   log="$BUILD/logs/$t.log"
   rc=$(cat "$BUILD/logs/$t.rc" 2>/dev/null || echo 1)
   seconds=$(cat "$BUILD/logs/$t.seconds" 2>/dev/null || echo "?")
@@ -49,11 +63,12 @@ for t in "$@"; do
   if [ "$rc" -eq 0 ]; then
     echo "PASS $t ($seconds s)"
     pass=$((pass + 1))
-  elif grep -q "^$t " dv/known_failures.txt 2>/dev/null; then
-    echo "KNOWN-FAIL $t ($seconds s): $(grep "^$t " dv/known_failures.txt | cut -d' ' -f2-)"
+  elif entry=$(grep "^$t |" dv/known_failures.txt 2>/dev/null) && expected_failure "$entry" "$log"; then
+    echo "KNOWN-FAIL $t ($seconds s): $(echo "$entry" | cut -d'|' -f3- | sed 's/^ //')"
     tail -n 3 "$log" | sed 's/^/    /'
     known=$((known + 1))
   else
+    [ -n "$entry" ] && echo "    $t is a known failure, but did not fail the way its entry says"
     echo "FAIL $t ($seconds s)"
     tail -n 30 "$log" | sed 's/^/    /'
     fail=$((fail + 1))

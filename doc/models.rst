@@ -4,20 +4,23 @@ Protocol models
 
 Two Murphi models check the coherence protocol before and beside the RTL. The
 message model (``dv/model/glc_msg.m``) runs the whole cross-socket protocol
-at the message level with three sockets and two lines. The pipeline model
+at the message level with three sockets, once with one line and once with
+two lines of one home that share its tracker. The pipeline model
 (``dv/model/glc_pipe.m``) runs the home tracker's allocation stage and the
-directory pipeline cycle by cycle. ``make model`` generates both verifiers
+directory pipeline cycle by cycle. ``make model`` generates the verifiers
 with rumur, compiles them with ``cc -O2 -mcx16 -pthread`` and runs each on
-two threads with a five-minute limit. A run that finds an error, crashes or
-runs out of time fails the target.
+two threads, with a five-minute limit for the one-line and pipeline runs and
+30 minutes for the two-line run. A run that finds an error, crashes or runs
+out of time fails the target. ``make model`` stays outside CI, because the
+runs need more than half of CI's time on a two-core machine.
 
 Message model
 =============
 
-Line 0 is homed on socket 0 and line 1 on socket 1, so socket 2 is only ever
-a requester. Each socket has one cache per line, kept as MESI. For its own
-line this is the local cache behind the on-die home, and for the other line it
-is the socket's cache behind its requester tracker (RT). Remote sockets only
+Every line is homed on socket 0, so sockets 1 and 2 are only ever
+requesters. Each socket has one cache per line, kept as MESI. At socket 0
+this is the local cache behind the on-die home, and at sockets 1 and 2 it is
+the socket's cache behind its requester tracker (RT). Remote sockets only
 hold S or M, since the home grants only DataS and DataM. Data is a write
 counter kept modulo 2. A write needs M or E and flips the value, and every
 valid copy must hold the last written value. Because writes can always be
@@ -34,12 +37,14 @@ Home tracker (HT)      One queue per line in arrival order, only the head is
                        served. The head holds the line until CompAck or
                        PushAck, until its last snoop answer for a write-back or
                        back-invalidation, or until the consult result is applied.
-Pool                   Shared pool of 1, no socket reserves, one reserve each
-                       for the push engine and eviction. A request or WriteBack
-                       that finds no entry gets Retry and raises its source's
-                       owed count. A freed shared entry goes round-robin to an
-                       owed source with CreditGrant, and the resent request
-                       takes it. Consults wait for a free shared entry.
+Pool                   One pool for the home, shared by its lines. Shared pool
+                       of 1, no socket reserves, one reserve each for the push
+                       engine and eviction. A request or WriteBack that finds
+                       no entry gets Retry and raises its source's owed count.
+                       An entry held for a socket goes to the next request of
+                       that socket, whatever its line. A freed shared entry
+                       goes round-robin to an owed source with CreditGrant.
+                       Consults wait for a free shared entry.
 Directory              One way per line. Present, owned flag and a 3-bit vector.
                        A victim choice by another line of the set can take the
                        way whenever the line has no HT entry (fix d). With
@@ -50,14 +55,28 @@ Push                   One slot per line. It can be armed with any remote reader
                        dropped at any time. The HT cancels a push whose writer
                        no longer owns the line, whose reader holds it or whose
                        reader is queued on it.
-RT                     At most one transaction per line, retried requests
-                       resent on CreditGrant, write-back copy held until WbAck,
+RT                     At most one transaction per line, retried requests kept
+                       in the order of their Retry and the oldest resent on
+                       each CreditGrant, write-back copy held until WbAck,
                        one push-buffer entry per line (hit, drop at any time,
                        Upgrade takes it), and snoops forwarded to the socket.
 On-die home            ConsultShared on a local read miss, ConsultOwn on a local
                        ownership request (also from S), silent local eviction
                        with write to memory from M.
+Other line             Only in the two-line run. A second line of home 0 whose
+                       requests from sockets 1 and 2 take reserved or shared
+                       entries, get Retry and CreditGrant through the same
+                       path, and give their entries back at any time.
 =====================  ==========================================================
+
+The other line of the two-line run is kept only as a user of what the lines
+share. Its transactions need no further entry to finish, so every entry it
+holds comes back, as in the tracker, and freeing it at any time covers every
+order in which the real line could finish. Its consults, pushes and
+back-invalidations are left out. They only take entries for a while, which
+its requests already do, and line 0's push expiry and victim choice fire at
+free times anyway, so a busy push or eviction reserve adds no order that the
+run does not already have.
 
 The settled fixes are all in. Fixes a, b and c can be switched off with the
 constants ``FixSnoopFromWriteBack``, ``FixUpgradeToRdOwn`` and
@@ -86,11 +105,15 @@ These are the choices that the model makes where the plan leaves room. Each
 one holds for the RTL unless noted.
 
 1. The network delivers messages in any order, across classes and within a
-   class. The single exception is that a CreditGrant is never delivered before
-   a Retry for the same socket and line that is still in flight. This is the
-   only place where the protocol relies on per-class order (both are RSP from
-   the home to the requester). Without it, a grant can arrive before its Retry
-   and the RT would see a grant with nothing to resend.
+   class, with one exception. Retry and CreditGrant from the home to each
+   socket travel in one queue in the order sent, because both are RSP from
+   the home to that socket. This is the only place where the protocol relies
+   on per-class order. Without it, a grant can arrive before its Retry and
+   the RT would see a grant with nothing to resend, and with two lines a
+   grant could resend a request that is not yet the oldest. Any-order
+   delivery of the other messages covers the class order that the router
+   keeps, for safety. For progress it adds nothing that the order could
+   block, because every receiver consumes RSP and DAT without waiting.
 2. Transfers across the socket port are atomic. A grant, a push-buffer hit
    and a consult result are applied to the socket in one step, and ``m_req``
    is served in one step (socket rules 2, 4 and 6). The only split transfer is
@@ -118,14 +141,27 @@ one holds for the RTL unless noted.
 What was cut
 ------------
 
-With both lines in one run the state space is the product of two
-independent systems, because in this model the lines share no tracker entry,
-pool, queue or socket resource (each home has exactly one line). ``make
-model`` therefore checks line 0 alone. Line 1 is the same system with sockets
-0 and 1 swapped. Also left out are the owed count above one (it needs two
-lines with one home), more than one push-buffer entry per line, the
-predictor's confidence and delay, and livelock other than a draining state
-with nothing enabled.
+Two lines of one home share the tracker's pool, its reserves, the Retry and
+CreditGrant path and the order of the RT's retried requests. Two full lines
+in one run did not fit: with the second line's whole protocol the run passed
+400,000 states with its queue still growing, and with the second line kept
+as a user of the pool, as above, it passed 4 million states in 17 minutes
+with 790,000 states queued, on a machine busy with other work. ``make
+model-msg-two-lines`` therefore checks every state within 18 rules of the
+start. That depth covers a Retry, the grant that frees an entry for the
+socket, the other line's request taking the held entry, and the resent
+request's second Retry. The other shared parts are argued, not run. The push
+engine has 32 slots and the push buffer 64 lines, so two lines never
+compete for one, and a full table or buffer only loses a push, which the
+free arm and drop rules already cover. The throttle only withholds arming,
+which is a free choice here.
+
+Also left out are more than one push-buffer entry per line, the predictor's
+confidence and delay, and livelock other than a draining state with nothing
+enabled. In particular, a consult that keeps losing its entry to owed remote
+sources is not detected, because the model's consults wait for a free shared
+entry and the tracker's rule that a waiting consult takes the home socket's
+turn in the round-robin is not modelled.
 
 Pipeline model
 ==============
@@ -173,7 +209,10 @@ Results
 ==========================  =============  ===========================================
 Run                         States         Result
 ==========================  =============  ===========================================
-Message model, line 0       10,749,808     No error, 234 s on two threads
+Message model, one line     10,749,808     No error, 1,800 s on two threads on a
+                                           machine busy with other work
+Message model, two lines    4,834,417      No error within 18 rules of the start,
+                                           984 s on a busy machine
 Fix a off                   under 200,000  Data value invariant fails
 Fix b off                   10,096,192     No error
 Fix c off                   under 200,000  One writer or many readers fails
@@ -183,8 +222,11 @@ Pipeline, no issue hold     under 500,000  Victim line has a head that has looke
 Pipeline, no demoted mask   under 500,000  Lookup decides before the back-invalidation
 ==========================  =============  ===========================================
 
-The failing runs stop at the first error, and their state counts vary from
-run to run with thread timing. ``make model-extra`` runs the fix-off runs and
+The two message model rows come from the model with the shared pool. The
+other rows were run on the version before it, in which each line had its own
+pool and the one-line run took 234 s on an idle machine, and were not run
+again. The failing runs stop at the first error, and their state counts vary
+from run to run with thread timing. ``make model-extra`` runs the fix-off runs and
 the pipeline with each of the tracker's two victim rules switched off
 (``HoldLookupIssue`` and ``MaskDemotedHead``).
 

@@ -2,9 +2,14 @@
 
 const
   NumSockets: 3;
-  NumLines: 2;
+  NumLines: 1;
   QueueMax: 5;
   SharedPool: 1;
+  CtlMax: 4;
+
+  -- a second line of the same home, kept only as a user of the shared
+  -- tracker entries, reserves and Retry path
+  OtherLine: false;
 
   -- settled fixes, switched off one at a time by the failure runs
   FixSnoopFromWriteBack: true;
@@ -86,13 +91,41 @@ type
     pending: array [Socket] of boolean;
     hasData: boolean;
     snoopData: Value;
+  end;
+
+  -- entries of the one home, shared by its lines
+  Pool: record
     sharedFree: 0..SharedPool;
     owed: array [Socket] of OwedCount;
-    reserved: array [Socket] of boolean;
+    reserved: array [Socket] of OwedCount;
     roundRobin: Socket;
     pushBusy: boolean;
     evictBusy: boolean;
   end;
+
+  -- Retry and CreditGrant from the home to one socket, in order
+  CtlIndex: 0..CtlMax-1;
+  CtlCount: 0..CtlMax;
+  -- value NumLines stands for the other line
+  PoolLine: 0..NumLines;
+  CtlMsg: record
+    grant: boolean;
+    line: PoolLine;
+  end;
+  CtlQueue: record
+    count: CtlCount;
+    entry: array [CtlIndex] of CtlMsg;
+  end;
+
+  -- retried requests of one RT, oldest first
+  RetryIndex: 0..NumLines;
+  RetryCount: 0..NumLines+1;
+  RetryQueue: record
+    count: RetryCount;
+    line: array [RetryIndex] of PoolLine;
+  end;
+
+  OtherState: enum { OtherIdle, OtherSent, OtherRetrySent, OtherRetried, OtherHeld };
 
   DirEntry: record
     present: boolean;
@@ -111,6 +144,10 @@ var
   cache: array [Socket] of array [Line] of CacheLine;
   rt: array [Socket] of array [Line] of RtEntry;
   ht: array [Line] of HomeTracker;
+  pool: Pool;
+  ctl: array [Socket] of CtlQueue;
+  retryOrder: array [Socket] of RetryQueue;
+  otherRt: array [Socket] of OtherState;
   dir: array [Line] of DirEntry;
   push: array [Line] of PushSlot;
   memory: array [Line] of Value;
@@ -120,9 +157,10 @@ var
 
 -- helpers
 
+-- every line has socket 0 as its home, so the lines share its tracker
 function HomeOf(line: Line): Socket;
 begin
-  return line;
+  return 0;
 end;
 
 function IsRemote(s: Socket; line: Line): boolean;
@@ -229,26 +267,39 @@ end;
 
 -- home tracker pool
 
-procedure FreeShared(line: Line);
+procedure SendPoolCtl(s: Socket; grant: boolean; line: PoolLine);
+var n: CtlCount;
+begin
+  n := ctl[s].count;
+  assert n < CtlMax "Retry and CreditGrant queue overflow";
+  undefine ctl[s].entry[n];
+  ctl[s].entry[n].grant := grant;
+  if !grant then
+    ctl[s].entry[n].line := line;
+  endif;
+  ctl[s].count := n + 1;
+end;
+
+procedure FreeShared();
 var pick: Socket;
 var found: boolean;
 begin
   found := false;
-  pick := ht[line].roundRobin;
+  pick := pool.roundRobin;
   for step: 0..NumSockets-1 do
-    if !found & ht[line].owed[pick] > 0 then
+    if !found & pool.owed[pick] > 0 then
       found := true;
     elsif !found then
       pick := (pick + 1) % NumSockets;
     endif;
   endfor;
   if found then
-    ht[line].owed[pick] := ht[line].owed[pick] - 1;
-    ht[line].reserved[pick] := true;
-    ht[line].roundRobin := (pick + 1) % NumSockets;
-    SendCtl(CreditGrant, HomeOf(line), pick, line, false);
+    pool.owed[pick] := pool.owed[pick] - 1;
+    pool.reserved[pick] := pool.reserved[pick] + 1;
+    pool.roundRobin := (pick + 1) % NumSockets;
+    SendPoolCtl(pick, true, 0);
   else
-    ht[line].sharedFree := ht[line].sharedFree + 1;
+    pool.sharedFree := pool.sharedFree + 1;
   endif;
 end;
 
@@ -290,11 +341,11 @@ begin
 
   switch kind
   case TxPush:
-    ht[line].pushBusy := false;
+    pool.pushBusy := false;
   case TxBackInv:
-    ht[line].evictBusy := false;
+    pool.evictBusy := false;
   else
-    FreeShared(line);
+    FreeShared();
   endswitch;
 end;
 
@@ -509,14 +560,15 @@ begin
     case Upgrade: kind := TxUpgrade;
     case WriteBack: kind := TxWriteBack;
     endswitch;
-    if ht[line].reserved[r] then
-      ht[line].reserved[r] := false;
-    elsif ht[line].sharedFree > 0 then
-      ht[line].sharedFree := ht[line].sharedFree - 1;
+    -- a held entry goes to any request of its socket, not only the resend
+    if pool.reserved[r] > 0 then
+      pool.reserved[r] := pool.reserved[r] - 1;
+    elsif pool.sharedFree > 0 then
+      pool.sharedFree := pool.sharedFree - 1;
     else
-      assert ht[line].owed[r] < 2 "owed count overflow";
-      ht[line].owed[r] := ht[line].owed[r] + 1;
-      SendCtl(Retry, HomeOf(line), r, line, false);
+      assert pool.owed[r] < 2 "owed count overflow";
+      pool.owed[r] := pool.owed[r] + 1;
+      SendPoolCtl(r, false, line);
       return;
     endif;
     if msg.mtype = WriteBack then
@@ -640,24 +692,6 @@ begin
     endif;
     ClearRt(s, line);
 
-  case Retry:
-    if rt[s][line].kind = RtNone | rt[s][line].retried then
-      error "unexpected Retry";
-    endif;
-    rt[s][line].retried := true;
-
-  case CreditGrant:
-    if rt[s][line].kind = RtNone | !rt[s][line].retried then
-      error "unexpected CreditGrant";
-    endif;
-    rt[s][line].retried := false;
-    if rt[s][line].kind = RtUpgrade & rt[s][line].convert then
-      rt[s][line].kind := RtRdOwn;
-      rt[s][line].upgradeHasData := false;
-      undefine rt[s][line].upgradeData;
-    endif;
-    SendRequest(s, line);
-
   case SnpShared, SnpInv:
     if rt[s][line].snoop != SnoopNone then
       error "second snoop for one line at one socket";
@@ -708,6 +742,55 @@ begin
   endswitch;
 end;
 
+-- Retry marks the request, CreditGrant resends the oldest retried one
+procedure RequesterControl(s: Socket; msg: CtlMsg);
+var line: PoolLine;
+var n: RetryCount;
+begin
+  n := retryOrder[s].count;
+  if !msg.grant then
+    line := msg.line;
+    if line = NumLines then
+      if otherRt[s] != OtherRetrySent then
+        error "unexpected Retry for the other line";
+      endif;
+      otherRt[s] := OtherRetried;
+    else
+      if rt[s][line].kind = RtNone | rt[s][line].retried then
+        error "unexpected Retry";
+      endif;
+      rt[s][line].retried := true;
+    endif;
+    undefine retryOrder[s].line[n];
+    retryOrder[s].line[n] := line;
+    retryOrder[s].count := n + 1;
+    return;
+  endif;
+  if n = 0 then
+    error "CreditGrant with no retried request";
+  endif;
+  line := retryOrder[s].line[0];
+  for i: RetryIndex do
+    if i < n - 1 then
+      retryOrder[s].line[i] := retryOrder[s].line[i + 1];
+    endif;
+  endfor;
+  undefine retryOrder[s].line[n - 1];
+  retryOrder[s].count := n - 1;
+  if line = NumLines then
+    assert otherRt[s] = OtherRetried "grant for the other line without its Retry";
+    otherRt[s] := OtherSent;
+    return;
+  endif;
+  rt[s][line].retried := false;
+  if rt[s][line].kind = RtUpgrade & rt[s][line].convert then
+    rt[s][line].kind := RtRdOwn;
+    rt[s][line].upgradeHasData := false;
+    undefine rt[s][line].upgradeData;
+  endif;
+  SendRequest(s, line);
+end;
+
 -- bridge sends nothing toward the socket while a snoop there is unanswered
 function Blocked(line: Line; remote: Socket; mtype: MsgType): boolean;
 begin
@@ -716,10 +799,6 @@ begin
     case DataS, DataM, CompUpgrade, PushData:
       return true;
     endswitch;
-  endif;
-  if mtype = CreditGrant then
-    -- a grant never passes the Retry it answers (same class, same pair)
-    return net[line][remote][Retry].valid;
   endif;
   return false;
 end;
@@ -757,6 +836,66 @@ ruleset keep: boolean; line: Line; remote: Socket; mtype: MsgType do
   end;
 end;
 
+ruleset s: Socket do
+  rule "receive Retry or CreditGrant"
+    ctl[s].count > 0
+  ==>
+  var msg: CtlMsg;
+  begin
+    msg := ctl[s].entry[0];
+    for i: CtlIndex do
+      if i < CtlMax - 1 then
+        ctl[s].entry[i] := ctl[s].entry[i + 1];
+      endif;
+    endfor;
+    undefine ctl[s].entry[CtlMax - 1];
+    ctl[s].count := ctl[s].count - 1;
+    RequesterControl(s, msg);
+  end;
+end;
+
+-- The other line's requests hold entries for as long as they like and give
+-- them back at any time. Its transactions need no further entry to finish,
+-- so every entry it holds comes back, as in the tracker. Its consults,
+-- pushes and back-invalidations are left out, because they only take
+-- entries for a while, which its requests already do, and line 0's push and
+-- victim rules fire at free times anyway.
+
+ruleset s: Socket do
+  rule "other line request"
+    OtherLine & !draining & IsRemote(s, 0) & otherRt[s] = OtherIdle
+  ==>
+  begin
+    otherRt[s] := OtherSent;
+  end;
+
+  rule "other line request reaches the home"
+    otherRt[s] = OtherSent
+  ==>
+  begin
+    if pool.reserved[s] > 0 then
+      pool.reserved[s] := pool.reserved[s] - 1;
+      otherRt[s] := OtherHeld;
+    elsif pool.sharedFree > 0 then
+      pool.sharedFree := pool.sharedFree - 1;
+      otherRt[s] := OtherHeld;
+    else
+      assert pool.owed[s] < 2 "owed count overflow";
+      pool.owed[s] := pool.owed[s] + 1;
+      otherRt[s] := OtherRetrySent;
+      SendPoolCtl(s, false, NumLines);
+    endif;
+  end;
+
+  rule "other line transaction done"
+    otherRt[s] = OtherHeld
+  ==>
+  begin
+    otherRt[s] := OtherIdle;
+    FreeShared();
+  end;
+end;
+
 -- home tracker
 
 ruleset line: Line do
@@ -780,11 +919,11 @@ end;
 ruleset line: Line do
   rule "victim from another line of the set"
     !draining &
-    dir[line].present & ht[line].count = 0 & !ht[line].evictBusy
+    dir[line].present & ht[line].count = 0 & !pool.evictBusy
   ==>
   begin
     if !VectorEmpty(line) then
-      ht[line].evictBusy := true;
+      pool.evictBusy := true;
       Enqueue(line, TxBackInv, HomeOf(line), HomeOf(line), 0, false);
       ht[line].phase := PhaseSnoop;
       SnoopHolders(line, SnpInv, HomeOf(line), false);
@@ -816,10 +955,10 @@ end;
 ruleset line: Line do
   rule "push expiry"
     !draining &
-    push[line].armed & !ht[line].pushBusy
+    push[line].armed & !pool.pushBusy
   ==>
   begin
-    ht[line].pushBusy := true;
+    pool.pushBusy := true;
     Enqueue(line, TxPush, push[line].reader, push[line].writer, 0, false);
     undefine push[line];
     push[line].armed := false;
@@ -966,10 +1105,10 @@ ruleset line: Line do
   rule "local read miss"
     !draining &
     cache[HomeOf(line)][line].state = CacheI & !localWait[line]
-    & ht[line].sharedFree > 0
+    & pool.sharedFree > 0
   ==>
   begin
-    ht[line].sharedFree := ht[line].sharedFree - 1;
+    pool.sharedFree := pool.sharedFree - 1;
     localWait[line] := true;
     Enqueue(line, TxConsultShared, HomeOf(line), HomeOf(line), 0, false);
   end;
@@ -977,10 +1116,10 @@ ruleset line: Line do
   rule "local ownership request"
     !draining &
     (cache[HomeOf(line)][line].state = CacheI | cache[HomeOf(line)][line].state = CacheS)
-    & !localWait[line] & ht[line].sharedFree > 0
+    & !localWait[line] & pool.sharedFree > 0
   ==>
   begin
-    ht[line].sharedFree := ht[line].sharedFree - 1;
+    pool.sharedFree := pool.sharedFree - 1;
     localWait[line] := true;
     Enqueue(line, TxConsultOwn, HomeOf(line), HomeOf(line), 0, false);
   end;
@@ -1024,14 +1163,8 @@ begin
     ht[line].phase := PhaseNew;
     for s: Socket do
       ht[line].pending[s] := false;
-      ht[line].owed[s] := 0;
-      ht[line].reserved[s] := false;
     endfor;
     ht[line].hasData := false;
-    ht[line].sharedFree := SharedPool;
-    ht[line].roundRobin := 0;
-    ht[line].pushBusy := false;
-    ht[line].evictBusy := false;
     undefine dir[line];
     dir[line].present := false;
     undefine push[line];
@@ -1040,6 +1173,20 @@ begin
     lastWrite[line] := 0;
     localWait[line] := false;
   endfor;
+  undefine pool;
+  pool.sharedFree := SharedPool;
+  for s: Socket do
+    pool.owed[s] := 0;
+    pool.reserved[s] := 0;
+    undefine ctl[s];
+    ctl[s].count := 0;
+    undefine retryOrder[s];
+    retryOrder[s].count := 0;
+    otherRt[s] := OtherIdle;
+  endfor;
+  pool.roundRobin := 0;
+  pool.pushBusy := false;
+  pool.evictBusy := false;
   draining := false;
 end;
 
@@ -1087,6 +1234,11 @@ invariant "a remote writer is the recorded owner"
 
 function Quiet(): boolean;
 begin
+  for s: Socket do
+    if ctl[s].count != 0 | otherRt[s] != OtherIdle then
+      return false;
+    endif;
+  endfor;
   for line: Line do
     if ht[line].count != 0 then
       return false;

@@ -7,33 +7,42 @@ MODEL_THREADS ?= 2
 MODEL_CFLAGS := -O2 -mcx16 -pthread
 MODEL_RUMUR := rumur --threads $(MODEL_THREADS) --set-capacity 2000000000 --pack-state off
 
-# $(1) name, $(2) source, $(3) sed edits, $(4) deadlock mode
+# $(1) name, $(2) source, $(3) sed edits, $(4) deadlock mode, $(5) more
+# verifier options, $(6) time limit in seconds
 define model_run
 	@mkdir -p $(MODEL_BUILD)
 	sed -e '' $(3) $(2) > $(MODEL_BUILD)/$(1).m
 	@if cmp -s $(2) $(MODEL_BUILD)/$(1).m && [ -n "$(strip $(3))" ]; then \
 	  echo "$(1): configuration edit did not apply"; exit 1; fi
-	$(MODEL_RUMUR) --deadlock-detection $(4) --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	$(MODEL_RUMUR) --deadlock-detection $(4) $(5) --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
 	cc $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c
-	@status=0; timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$?; \
+	@status=0; timeout $(or $(6),$(MODEL_TIMEOUT)) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$?; \
 	grep -E "states, .* rules fired" $(MODEL_BUILD)/$(1).log || true; \
-	if [ $$status -eq 124 ]; then echo "$(1): FAIL, out of time after $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	if [ $$status -eq 124 ]; then echo "$(1): FAIL, out of time after $(or $(6),$(MODEL_TIMEOUT)) s"; exit 1; fi; \
 	if [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_BUILD)/$(1).log; then \
 	  grep -E "failed|Assertion|deadlock" $(MODEL_BUILD)/$(1).log | head -3; \
 	  echo "$(1): FAIL, see $(MODEL_BUILD)/$(1).log"; exit 1; fi; \
 	echo "$(1): pass"
 endef
 
-# The two lines share no tracker, pool or queue in the message model, so the
-# run checks line 0 alone. Line 1 is the same system with sockets 0 and 1 swapped.
-MODEL_MSG_EDIT := -e 's/^  NumLines: 2;/  NumLines: 1;/'
+# One line of home 0, checked to the end. The two-line run adds a second
+# line of the same home that shares the tracker's entries and Retry path.
+# Its state space does not fit the budget below, so it is checked to a fixed
+# depth from the start state.
+MODEL_MSG_EDIT :=
+MODEL_TWO_LINES_EDIT := -e 's/^  OtherLine: false;/  OtherLine: true;/'
+MODEL_TWO_LINES_DEPTH ?= 18
+MODEL_TWO_LINES_TIMEOUT ?= 1800
 
-.PHONY: model model-msg model-pipe model-pipe-one-bank model-extra $(MODEL_EXTRA)
+.PHONY: model model-msg model-msg-two-lines model-pipe model-pipe-one-bank model-extra $(MODEL_EXTRA)
 
-model: model-msg model-pipe model-pipe-one-bank
+model: model-msg model-msg-two-lines model-pipe model-pipe-one-bank
 
 model-msg:
 	$(call model_run,glc_msg,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT),stuck)
+
+model-msg-two-lines:
+	$(call model_run,glc_msg_two_lines,$(MODEL_DIR)/glc_msg.m,$(MODEL_TWO_LINES_EDIT),stuck,--bound $(MODEL_TWO_LINES_DEPTH),$(MODEL_TWO_LINES_TIMEOUT))
 
 model-pipe:
 	$(call model_run,glc_pipe,$(MODEL_DIR)/glc_pipe.m,,off)

@@ -121,40 +121,27 @@ module glc_rt_table (
   localparam [2:0] ST_DONE = 3'd5;
   localparam [2:0] ST_ACK = 3'd6;
 
-  wire [3*N-1:0] state_reg;
   reg [3*N-1:0] state_next;
-  wire [OW*N-1:0] op_reg;
-  wire [A*N-1:0] addr_reg;
-  wire [W*N-1:0] next_reg;
-  wire [T*N-1:0] aux_reg;
-  wire [RW*N-1:0] rsp_op_reg;
-  wire [N-1:0] convert_reg;
+  wire [W*N-1:0] entry_next;
   reg [N-1:0] convert_next;
-  wire [N-1:0] has_next_reg;
   reg [N-1:0] has_next_next;
-  wire [N-1:0] need_data_reg;
   reg [N-1:0] need_data_next;
-  wire [N-1:0] need_ack_reg;
+  wire [N-1:0] need_ack;
   reg [N-1:0] need_ack_next;
-  wire [N-1:0] rsp_pend_reg;
   reg [N-1:0] rsp_pend_next;
-  wire [N-1:0] dlv_pend_reg;
   reg [N-1:0] dlv_pend_next;
-  wire [N-1:0] rsp_seen_reg;
+  wire [N-1:0] rsp_seen;
   reg [N-1:0] rsp_seen_next;
-  wire [N-1:0] dat_seen_reg;
+  wire [N-1:0] dat_seen;
   reg [N-1:0] dat_seen_next;
-  wire [N-1:0] local_reg;
   reg [N-1:0] local_next;
-  wire [N-1:0] pb_reg;
   reg [N-1:0] pb_next;
-  wire [N-1:0] pin_reg;
+  wire [N-1:0] pin;
   reg [N-1:0] pin_next;
-  wire [N-1:0] served_reg;
+  wire [N-1:0] served;
   reg [N-1:0] served_next;
-  wire [N-1:0] pack_pend_reg;
+  wire [N-1:0] pack_pend;
   reg [N-1:0] pack_pend_next;
-  wire [PW*N-1:0] slot_reg;
 
   // Entry views
   reg [N-1:0] is_active;
@@ -169,42 +156,29 @@ module glc_rt_table (
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      is_active[i] = state_reg[3*i+:3] != ST_IDLE;
-      is_wb[i] = op_reg[OW*i+:OW] == `GLC_SREQ_WRITE_BACK;
-      is_send[i] = state_reg[3*i+:3] == ST_SEND;
-      is_ack[i] = state_reg[3*i+:3] == ST_ACK;
-      accepted[i] = rsp_seen_reg[i] && (dat_seen_reg[i] || !need_data_reg[i]);
-      delivering[i] = ((state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && !accepted[i]) ||
-          (served_reg[i] && pack_pend_reg[i] && !accepted[i]);
-      read_open[i] = (op_reg[OW*i+:OW] == `GLC_SREQ_RD_SHARED) && !served_reg[i] &&
-          ((state_reg[3*i+:3] == ST_SEND) || (state_reg[3*i+:3] == ST_SENT) ||
-           (state_reg[3*i+:3] == ST_RETRY));
-      read_wait[i] = (op_reg[OW*i+:OW] == `GLC_SREQ_RD_SHARED) && (state_reg[3*i+:3] == ST_WAIT);
-      upgrade_unsent[i] = (op_reg[OW*i+:OW] == `GLC_SREQ_UPGRADE) &&
-          ((state_reg[3*i+:3] == ST_WAIT) || (state_reg[3*i+:3] == ST_SEND) ||
-           (state_reg[3*i+:3] == ST_RETRY));
+      is_active[i] = entry_state[3*i+:3] != ST_IDLE;
+      is_wb[i] = entry_op[OW*i+:OW] == `GLC_SREQ_WRITE_BACK;
+      is_send[i] = entry_state[3*i+:3] == ST_SEND;
+      is_ack[i] = entry_state[3*i+:3] == ST_ACK;
+      accepted[i] = rsp_seen[i] && (dat_seen[i] || !need_data[i]);
+      delivering[i] = ((entry_state[3*i+:3] == ST_DONE) && need_ack[i] && !accepted[i]) ||
+          (served[i] && pack_pend[i] && !accepted[i]);
+      read_open[i] = (entry_op[OW*i+:OW] == `GLC_SREQ_RD_SHARED) && !served[i] &&
+          ((entry_state[3*i+:3] == ST_SEND) || (entry_state[3*i+:3] == ST_SENT) ||
+           (entry_state[3*i+:3] == ST_RETRY));
+      read_wait[i] = (entry_op[OW*i+:OW] == `GLC_SREQ_RD_SHARED) && (entry_state[3*i+:3] == ST_WAIT);
+      upgrade_unsent[i] = (entry_op[OW*i+:OW] == `GLC_SREQ_UPGRADE) &&
+          ((entry_state[3*i+:3] == ST_WAIT) || (entry_state[3*i+:3] == ST_SEND) ||
+           (entry_state[3*i+:3] == ST_RETRY));
     end
   end
 
   assign active = is_active;
-  assign has_next = has_next_reg;
   assign send_req = is_send & ~is_wb;
   assign send_wb = is_send & is_wb;
   assign ack_due = is_ack | pack_owed;
-  assign pack_owed = served_reg & pack_pend_reg & accepted;
-  assign entry_local = local_reg;
-  assign entry_pb = pb_reg;
-  assign entry_slot = slot_reg;
-  assign hit_open = (local_reg & is_active & ~accepted) | (served_reg & pack_pend_reg & ~accepted);
-  assign rsp_pend = rsp_pend_reg;
-  assign dlv_pend = dlv_pend_reg;
-  assign need_data = need_data_reg;
-  assign convert = convert_reg;
-  assign entry_state = state_reg;
-  assign entry_op = op_reg;
-  assign entry_addr = addr_reg;
-  assign entry_aux = aux_reg;
-  assign entry_rsp_op = rsp_op_reg;
+  assign pack_owed = served & pack_pend & accepted;
+  assign hit_open = (entry_local & is_active & ~accepted) | (served & pack_pend & ~accepted);
 
   // Entry timeout
   glc_rt_timeout u_timeout (
@@ -226,7 +200,7 @@ module glc_rt_table (
   always @(*) begin
     snp_wb_index = {W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      snp_hit[i] = snp_match_valid && is_active[i] && (addr_reg[A*i+:A] == snp_match_addr);
+      snp_hit[i] = snp_match_valid && is_active[i] && (entry_addr[A*i+:A] == snp_match_addr);
       if (snp_hit[i] && is_wb[i]) begin
         snp_wb_index = snp_wb_index | i[W-1:0];
       end
@@ -243,7 +217,7 @@ module glc_rt_table (
   always @(*) begin
     push_index = {W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      push_hit[i] = push_valid && is_active[i] && (addr_reg[A*i+:A] == push_addr);
+      push_hit[i] = push_valid && is_active[i] && (entry_addr[A*i+:A] == push_addr);
       if (push_hit[i] && read_open[i]) begin
         push_index = push_index | i[W-1:0];
       end
@@ -255,7 +229,7 @@ module glc_rt_table (
   assign push_serve_index = push_index;
 
   // ErrRsp to a read the socket already has from a push
-  assign served_error = rsp_final && served_reg[rsp_index];
+  assign served_error = rsp_final && served[rsp_index];
 
   // Acceptance strobes, registered on the way in
   reg rsp_done_reg;
@@ -281,12 +255,12 @@ module glc_rt_table (
   end
 
   // Frees, by CompAck sent or by a final completion accepted
-  wire free_rsp = rsp_done_reg && (state_reg[3*rsp_done_index_reg+:3] == ST_DONE) &&
-      !need_ack_reg[rsp_done_index_reg];
-  wire ack_wake = ack_send && has_next_reg[ack_index];
-  wire [W-1:0] ack_wake_index = next_reg[W*ack_index+:W];
-  wire rsp_wake = free_rsp && has_next_reg[rsp_done_index_reg];
-  wire [W-1:0] rsp_wake_index = next_reg[W*rsp_done_index_reg+:W];
+  wire free_rsp = rsp_done_reg && (entry_state[3*rsp_done_index_reg+:3] == ST_DONE) &&
+      !need_ack[rsp_done_index_reg];
+  wire ack_wake = ack_send && has_next[ack_index];
+  wire [W-1:0] ack_wake_index = entry_next[W*ack_index+:W];
+  wire rsp_wake = free_rsp && has_next[rsp_done_index_reg];
+  wire [W-1:0] rsp_wake_index = entry_next[W*rsp_done_index_reg+:W];
 
   reg [N-1:0] free_hit;
   always @(*) begin
@@ -299,31 +273,30 @@ module glc_rt_table (
   assign freeing = free_hit;
 
   // Push buffer slots held by entries that leave
-  assign release0_valid = ack_send && pin_reg[ack_index];
-  assign release0_slot = slot_reg[PW*ack_index+:PW];
-  assign release1_valid = free_rsp && pin_reg[rsp_done_index_reg];
-  assign release1_slot = slot_reg[PW*rsp_done_index_reg+:PW];
+  assign release0_valid = ack_send && pin[ack_index];
+  assign release0_slot = entry_slot[PW*ack_index+:PW];
+  assign release1_valid = free_rsp && pin[rsp_done_index_reg];
+  assign release1_slot = entry_slot[PW*rsp_done_index_reg+:PW];
 
   // Entry updates
   always @(*) begin
-    state_next = state_reg;
-    convert_next = convert_reg;
-    has_next_next = has_next_reg;
-    need_data_next = need_data_reg;
-    need_ack_next = need_ack_reg;
-    rsp_pend_next = rsp_pend_reg;
-    dlv_pend_next = dlv_pend_reg;
-    rsp_seen_next = rsp_seen_reg;
-    dat_seen_next = dat_seen_reg;
-    local_next = local_reg;
-    pb_next = pb_reg;
-    pin_next = pin_reg;
-    served_next = served_reg;
-    pack_pend_next = pack_pend_reg;
+    state_next = entry_state;
+    convert_next = convert;
+    has_next_next = has_next;
+    need_data_next = need_data;
+    need_ack_next = need_ack;
+    rsp_pend_next = rsp_pend;
+    dlv_pend_next = dlv_pend;
+    rsp_seen_next = rsp_seen;
+    dat_seen_next = dat_seen;
+    local_next = entry_local;
+    pb_next = entry_pb;
+    pin_next = pin;
+    served_next = served;
+    pack_pend_next = pack_pend;
     for (i = 0; i < N; i = i + 1) begin
       // Delivered and accepted, and any PushAck gone
-      if ((state_reg[3*i+:3] == ST_DONE) && need_ack_reg[i] && accepted[i] &&
-          !pack_pend_reg[i]) begin
+      if ((entry_state[3*i+:3] == ST_DONE) && need_ack[i] && accepted[i] && !pack_pend[i]) begin
         state_next[3*i+:3] = ST_ACK;
       end
       if (rsp_done_reg && (rsp_done_index_reg == i[W-1:0])) begin
@@ -348,7 +321,7 @@ module glc_rt_table (
       // Answers from the home
       if (rsp_final && (rsp_index == i[W-1:0])) begin
         state_next[3*i+:3] = ST_DONE;
-        if (served_reg[i]) begin
+        if (served[i]) begin
           // An ErrRsp to a read already served by a push cannot reach the
           // socket. Its completion from the push goes on, and the entry then
           // ends without a CompAck.
@@ -361,7 +334,7 @@ module glc_rt_table (
           rsp_seen_next[i]  = 1'b0;
           dat_seen_next[i]  = 1'b0;
           // An Upgrade that took a pushed line completes with it
-          if (rsp_upgrade && pb_reg[i]) begin
+          if (rsp_upgrade && entry_pb[i]) begin
             need_data_next[i] = 1'b1;
             dlv_pend_next[i]  = 1'b1;
           end
@@ -379,7 +352,7 @@ module glc_rt_table (
         need_ack_next[i]   = 1'b1;
         pb_next[i]         = 1'b0;
         // The socket already has the line from the push
-        if (!served_reg[i]) begin
+        if (!served[i]) begin
           rsp_pend_next[i] = 1'b1;
           dlv_pend_next[i] = 1'b1;
           rsp_seen_next[i] = 1'b0;
@@ -508,8 +481,8 @@ module glc_rt_table (
           if (link_valid && tail_hit[e]) begin
             next_bank_reg[W*(e-LO)+:W] <= alloc_index;
           end
-          if (rsp_final && (rsp_index == e[W-1:0]) && !served_reg[e]) begin
-            rsp_op_bank_reg[RW*(e-LO)+:RW] <= (rsp_upgrade && pb_reg[e]) ? `GLC_MRSP_GRANT_M :
+          if (rsp_final && (rsp_index == e[W-1:0]) && !served[e]) begin
+            rsp_op_bank_reg[RW*(e-LO)+:RW] <= (rsp_upgrade && entry_pb[e]) ? `GLC_MRSP_GRANT_M :
                 rsp_result;
             if (rsp_upgrade) begin
               aux_bank_reg[T*(e-LO)+:T] <= rsp_aux;
@@ -526,26 +499,26 @@ module glc_rt_table (
         end
       end
 
-      assign state_reg[3*LO+:3*BANK_N] = state_bank_reg;
-      assign rsp_pend_reg[LO+:BANK_N] = rsp_pend_bank_reg;
-      assign dlv_pend_reg[LO+:BANK_N] = dlv_pend_bank_reg;
-      assign has_next_reg[LO+:BANK_N] = has_next_bank_reg;
-      assign pin_reg[LO+:BANK_N] = pin_bank_reg;
-      assign pack_pend_reg[LO+:BANK_N] = pack_pend_bank_reg;
-      assign convert_reg[LO+:BANK_N] = convert_bank_reg;
-      assign need_data_reg[LO+:BANK_N] = need_data_bank_reg;
-      assign need_ack_reg[LO+:BANK_N] = need_ack_bank_reg;
-      assign rsp_seen_reg[LO+:BANK_N] = rsp_seen_bank_reg;
-      assign dat_seen_reg[LO+:BANK_N] = dat_seen_bank_reg;
-      assign local_reg[LO+:BANK_N] = local_bank_reg;
-      assign pb_reg[LO+:BANK_N] = pb_bank_reg;
-      assign served_reg[LO+:BANK_N] = served_bank_reg;
-      assign op_reg[OW*LO+:OW*BANK_N] = op_bank_reg;
-      assign addr_reg[A*LO+:A*BANK_N] = addr_bank_reg;
-      assign slot_reg[PW*LO+:PW*BANK_N] = slot_bank_reg;
-      assign rsp_op_reg[RW*LO+:RW*BANK_N] = rsp_op_bank_reg;
-      assign next_reg[W*LO+:W*BANK_N] = next_bank_reg;
-      assign aux_reg[T*LO+:T*BANK_N] = aux_bank_reg;
+      assign entry_state[3*LO+:3*BANK_N] = state_bank_reg;
+      assign rsp_pend[LO+:BANK_N] = rsp_pend_bank_reg;
+      assign dlv_pend[LO+:BANK_N] = dlv_pend_bank_reg;
+      assign has_next[LO+:BANK_N] = has_next_bank_reg;
+      assign pin[LO+:BANK_N] = pin_bank_reg;
+      assign pack_pend[LO+:BANK_N] = pack_pend_bank_reg;
+      assign convert[LO+:BANK_N] = convert_bank_reg;
+      assign need_data[LO+:BANK_N] = need_data_bank_reg;
+      assign need_ack[LO+:BANK_N] = need_ack_bank_reg;
+      assign rsp_seen[LO+:BANK_N] = rsp_seen_bank_reg;
+      assign dat_seen[LO+:BANK_N] = dat_seen_bank_reg;
+      assign entry_local[LO+:BANK_N] = local_bank_reg;
+      assign entry_pb[LO+:BANK_N] = pb_bank_reg;
+      assign served[LO+:BANK_N] = served_bank_reg;
+      assign entry_op[OW*LO+:OW*BANK_N] = op_bank_reg;
+      assign entry_addr[A*LO+:A*BANK_N] = addr_bank_reg;
+      assign entry_slot[PW*LO+:PW*BANK_N] = slot_bank_reg;
+      assign entry_rsp_op[RW*LO+:RW*BANK_N] = rsp_op_bank_reg;
+      assign entry_next[W*LO+:W*BANK_N] = next_bank_reg;
+      assign entry_aux[T*LO+:T*BANK_N] = aux_bank_reg;
     end
   endgenerate
 

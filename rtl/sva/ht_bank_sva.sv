@@ -59,24 +59,7 @@ module glc_ht_bank_sva (
   localparam BANKS = `GLC_TRK_BANKS;
   localparam BANK_N = N / BANKS;
 
-  function [BANKS-1:0] bank_of;
-    input valid;
-    input [IDX_W-1:0] index;
-    begin
-      bank_of = {BANKS{1'b0}};
-      bank_of[index[IDX_W-1-:`GLC_TRK_BANK_W]] = valid;
-    end
-  endfunction
-
-  function [BANKS-1:0] banks_in;
-    input [N-1:0] vector;
-    integer bank;
-    begin
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        banks_in[bank] = |vector[bank*BANK_N+:BANK_N];
-      end
-    end
-  endfunction
+  `include "sva/trk_bank_functions.svh"
 
   wire [BANKS-1:0] queue_touch = bank_of(
       apply_valid, apply_entry

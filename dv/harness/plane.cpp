@@ -82,6 +82,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     t.strap_socket_id = i;
     t.strap_dim = dim_;
     t.strap_half = config_.socket.half;
+    t.test_mode = config_.testMode;
     t.clk = 0;
     t.rst_n = 0;
     t.phy_awake = 0x7;

@@ -35,6 +35,7 @@ struct PlaneConfig {
   uint64_t trackerTimeout = 0;  // written to TRK_TIMEOUT at set-up when nonzero
   int homeShared = 208;         // HT_SHARED as the scenario leaves it
   int homeReserve = 4;          // HT_RSV.SOCK as the scenario leaves it
+  bool testMode = false;        // the test_mode input of every instance
 };
 
 // The transaction bound of the specification's "Failed link" section,

@@ -12,6 +12,8 @@
 module glc_dir (
     input clk,
     input rst_n,
+    input test_mode,
+    input pm_dir_en,
     input [`GLC_SOCK_W-1:0] strap_socket_id,
 
     input ht_dir_req_valid,
@@ -162,7 +164,7 @@ module glc_dir (
       glc_clock_gate u_gate (
           .clk    (clk),
           .en     (bank_clk_en[bank_index]),
-          .test_en(1'b0),
+          .test_en(test_mode),
           .gclk   (bank_clk)
       );
 
@@ -489,7 +491,13 @@ module glc_dir (
       d3_valid_reg <= d2_valid_reg;
       d3_arm_reg <= d2_valid_reg && arm;
       d3_disarm_reg <= d2_valid_reg && disarm;
-      lfsr_reg <= {lfsr_reg[LFSR_W-2:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]};
+      // Stepped only under the power manager's enable, so that an idle
+      // directory clocked by test_mode keeps the same victim choice
+      if (pm_dir_en) begin
+        lfsr_reg <= {
+          lfsr_reg[LFSR_W-2:0], lfsr_reg[15] ^ lfsr_reg[13] ^ lfsr_reg[12] ^ lfsr_reg[10]
+        };
+      end
       if (sweep_reg) begin
         sweep_row_reg <= sweep_row_reg + 1'b1;
         if (&sweep_row_reg) sweep_reg <= 1'b0;

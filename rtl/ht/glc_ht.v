@@ -154,6 +154,7 @@ module glc_ht (
     input [8:0] cfg_ht_shared,
     input [23:0] cfg_trk_timeout,
     input cfg_pm_gate_en,
+    input test_mode,
 
     output ev_ht_retry,
     output ev_ht_remote_read,
@@ -554,6 +555,7 @@ module glc_ht (
   glc_ht_data u_data (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(test_mode),
       .e_valid(e_valid),
       .e_sock(e_sock),
       .e_tag(e_tag),
@@ -681,7 +683,7 @@ module glc_ht (
   localparam BANKS = `GLC_TRK_BANKS;
   localparam BANK_N = N / BANKS;
 
-  reg  [BANKS-1:0] bank_busy_reg;
+  wire [BANKS-1:0] bank_busy_next;
   wire [BANKS-1:0] bank_clk;
 
   genvar bank;
@@ -691,21 +693,22 @@ module glc_ht (
       wire applied = |apply_onehot[bank*BANK_N+:BANK_N];
       wire chosen = alloc_fire && alloc_entry[IDX_W-1-:`GLC_TRK_BANK_W] == bank;
 
-      always @(posedge clk) begin
-        if (!rst_n) bank_busy_reg[bank] <= 1'b0;
-        else bank_busy_reg[bank] <= holds || applied || chosen;
-      end
-
-      assign ht_bank_en[bank] = !rst_n || !cfg_pm_gate_en || bank_busy_reg[bank];
-
-      glc_clock_gate u_bank_gate (
-          .clk    (clk),
-          .en     (ht_bank_en[bank]),
-          .test_en(1'b0),
-          .gclk   (bank_clk[bank])
-      );
+      assign bank_busy_next[bank] = holds || applied || chosen;
     end
   endgenerate
+
+  glc_bank_gate #(
+      .BANKS(BANKS)
+  ) u_bank_gate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .gate_en  (cfg_pm_gate_en),
+      .test_mode(test_mode),
+      .busy_next(bank_busy_next),
+      .arrive   ({BANKS{1'b0}}),
+      .bank_en  (ht_bank_en),
+      .bank_clk (bank_clk)
+  );
 
   // Entries
   wire [NSOCK-1:0] rsp_src_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << msg_ht_rsp_src;

@@ -7,6 +7,7 @@
 module glc_ht_data (
     input clk,
     input rst_n,
+    input test_mode,
 
     input [`GLC_HT_ENTRIES-1:0] e_valid,
     input [`GLC_HT_ENTRIES*`GLC_SOCK_W-1:0] e_sock,
@@ -218,6 +219,7 @@ module glc_ht_data (
   glc_ht_lbuf u_lbuf (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(test_mode),
       .msg_wr_valid(msg_wr_valid),
       .msg_wr_ready(msg_wr_ready),
       .msg_wr_entry(wb_alloc ? wb_entry : dat_in_entry),

@@ -9,6 +9,7 @@
 module glc_ht_lbuf (
     input clk,
     input rst_n,
+    input test_mode,
 
     input msg_wr_valid,
     output msg_wr_ready,
@@ -180,7 +181,7 @@ module glc_ht_lbuf (
       glc_clock_gate u_gate (
           .clk    (clk),
           .en     (ram_clk_en),
-          .test_en(1'b0),
+          .test_en(test_mode),
           .gclk   (ram_clk)
       );
 

@@ -9,6 +9,8 @@
 module glc_link (
     input  wire                    clk,
     input  wire                    rst_n,
+    input  wire                    test_mode,
+    input  wire                    pm_link_en,
     // PHY
     output wire                    phy_tx_valid,
     output wire [ `GLC_FLIT_W-1:0] phy_tx_flit,
@@ -528,9 +530,11 @@ module glc_link (
 
   // While a standby exchange runs or the link sleeps, the router may pass one
   // flit at a time into the empty holding queue, so that a waiting flit can
-  // wake the link.
+  // wake the link. The probe also waits for the power manager's enable,
+  // because with test_mode high the link is clocked where its gate would be
+  // shut, and its stall must then stay high as a stopped link's does.
   assign probe_ok = stby_probe_next && (state_next == STATE_UP) && (hold_count_next == 2'd0) &&
-      !rtr_link_valid && stall_reg && stall_d1_reg;
+      !rtr_link_valid && stall_reg && stall_d1_reg && pm_link_en;
 
   // Replay buffer
   // Its clock runs only in a cycle that writes a new flit or reads one back
@@ -540,7 +544,7 @@ module glc_link (
   glc_clock_gate u_replay_gate (
       .clk    (clk),
       .en     (replay_clk_en),
-      .test_en(1'b0),
+      .test_en(test_mode),
       .gclk   (replay_clk)
   );
 

@@ -14,6 +14,7 @@ module glc_rt (
     input wire [`GLC_SOCK_W-1:0] strap_socket_id,
     input wire [           23:0] cfg_trk_timeout,
     input wire                   cfg_pm_gate_en,
+    input wire                   test_mode,
 
     input  wire                      sp_rt_req_valid,
     output wire                      sp_rt_req_ready,
@@ -248,7 +249,8 @@ module glc_rt (
   localparam BANKS = `GLC_TRK_BANKS;
   localparam BANK_N = N / BANKS;
 
-  reg  [BANKS-1:0] bank_busy_reg;
+  wire [BANKS-1:0] bank_busy_next;
+  wire [BANKS-1:0] bank_arrive;
   wire [BANKS-1:0] bank_clk;
 
   genvar bank;
@@ -256,23 +258,24 @@ module glc_rt (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire holds = |active[bank*BANK_N+:BANK_N];
       wire written = alloc_valid && alloc_index[W-1-:`GLC_TRK_BANK_W] == bank;
-      wire arrives = sp_rt_req_valid && sp_rt_req_tag[W-1-:`GLC_TRK_BANK_W] == bank;
 
-      always @(posedge clk) begin
-        if (!rst_n) bank_busy_reg[bank] <= 1'b0;
-        else bank_busy_reg[bank] <= holds || written;
-      end
-
-      assign rt_bank_en[bank] = !rst_n || !cfg_pm_gate_en || bank_busy_reg[bank] || arrives;
-
-      glc_clock_gate u_bank_gate (
-          .clk    (clk),
-          .en     (rt_bank_en[bank]),
-          .test_en(1'b0),
-          .gclk   (bank_clk[bank])
-      );
+      assign bank_busy_next[bank] = holds || written;
+      assign bank_arrive[bank] = sp_rt_req_valid && sp_rt_req_tag[W-1-:`GLC_TRK_BANK_W] == bank;
     end
   endgenerate
+
+  glc_bank_gate #(
+      .BANKS(BANKS)
+  ) u_bank_gate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .gate_en  (cfg_pm_gate_en),
+      .test_mode(test_mode),
+      .busy_next(bank_busy_next),
+      .arrive   (bank_arrive),
+      .bank_en  (rt_bank_en),
+      .bank_clk (bank_clk)
+  );
 
   glc_rt_table u_table (
       .clk(clk),
@@ -562,6 +565,7 @@ module glc_rt (
   glc_rt_linebuf u_linebuf (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(test_mode),
       .line_wr_valid(grant_in || push_serve),
       .line_wr_index(push_serve ? push_serve_index : dat_index),
       .line_wr_data(grant_data),

@@ -8,6 +8,7 @@
 module glc_rt_linebuf (
     input wire clk,
     input wire rst_n,
+    input wire test_mode,
 
     input wire                     line_wr_valid,
     input wire [`GLC_RT_IDX_W-1:0] line_wr_index,
@@ -120,7 +121,7 @@ module glc_rt_linebuf (
         glc_clock_gate u_gate (
             .clk    (clk),
             .en     (ram_clk_en),
-            .test_en(1'b0),
+            .test_en(test_mode),
             .gclk   (ram_clk)
         );
 

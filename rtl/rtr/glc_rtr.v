@@ -10,6 +10,7 @@
 module glc_rtr (
     input  wire                                               clk,
     input  wire                                               rst_n,
+    input  wire                                               test_mode,
     input  wire [`GLC_NLINK*2*`GLC_NSOCK*(1+`GLC_PORT_W)-1:0] cfg_route_nbr,
     // link side
     input  wire [                             `GLC_NLINK-1:0] link_rtr_valid,
@@ -96,6 +97,7 @@ module glc_rtr (
       ) u_in (
           .clk          (clk),
           .rst_n        (rst_n),
+          .test_mode    (test_mode),
           .in_valid     (flit_valid),
           .in_flit      (flit),
           .port_stall   ({out_stall[NLINK+LANE], out_stall[NLINK-1:0]}),

@@ -16,6 +16,7 @@ module glc_rtr_in #(
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
+    input  wire                           test_mode,
     // arriving flit
     input  wire                           in_valid,
     input  wire [       `GLC_RFLIT_W-1:0] in_flit,
@@ -396,7 +397,7 @@ module glc_rtr_in #(
   glc_clock_gate u_buf_gate (
       .clk    (clk),
       .en     (buf_clk_en),
-      .test_en(1'b0),
+      .test_en(test_mode),
       .gclk   (buf_clk)
   );
 

@@ -10,6 +10,7 @@ module glc_top (
     input  wire [           `GLC_SOCK_W-1:0] strap_socket_id,
     input  wire [            `GLC_DIM_W-1:0] strap_dim,
     input  wire                              strap_half,
+    input  wire                              test_mode,
     // s_req
     input  wire                              s_req_valid,
     output wire                              s_req_ready,
@@ -572,6 +573,7 @@ module glc_top (
   glc_rt u_rt (
       .clk               (rt_clk),
       .rst_n             (rst_n),
+      .test_mode         (test_mode),
       .strap_socket_id   (strap_socket_id),
       .cfg_trk_timeout   (cfg_trk_timeout),
       .cfg_pm_gate_en    (cfg_pm_gate_en),
@@ -670,6 +672,7 @@ module glc_top (
   glc_ht u_ht (
       .clk                    (ht_clk),
       .rst_n                  (rst_n),
+      .test_mode              (test_mode),
       .strap_socket_id        (strap_socket_id),
       .sp_ht_con_valid        (sp_ht_con_valid),
       .sp_ht_con_ready        (sp_ht_con_ready),
@@ -916,6 +919,7 @@ module glc_top (
   glc_rtr u_rtr (
       .clk                   (rtr_clk),
       .rst_n                 (rst_n),
+      .test_mode             (test_mode),
       .cfg_route_nbr         (cfg_route_nbr),
       .link_rtr_valid        (link_rtr_valid),
       .link_rtr_flit         (link_rtr_flit),
@@ -945,6 +949,8 @@ module glc_top (
       glc_link u_link (
           .clk                (link_clk[link]),
           .rst_n              (rst_n),
+          .test_mode          (test_mode),
+          .pm_link_en         (pm_unit_en[`GLC_PM_LINK0+link]),
           .phy_tx_valid       (phy_tx_valid[link]),
           .phy_tx_flit        (phy_tx_flit[link*`GLC_FLIT_W+:`GLC_FLIT_W]),
           .phy_rx_valid       (phy_rx_valid[link]),
@@ -988,6 +994,8 @@ module glc_top (
   glc_dir u_dir (
       .clk                    (dir_clk),
       .rst_n                  (rst_n),
+      .test_mode              (test_mode),
+      .pm_dir_en              (pm_unit_en[`GLC_PM_DIR]),
       .strap_socket_id        (strap_socket_id),
       .ht_dir_req_valid       (ht_dir_req_valid),
       .dir_ht_req_ready       (dir_ht_req_ready),
@@ -1223,61 +1231,37 @@ module glc_top (
   );
 
   // Clock gates
-  glc_clock_gate u_ht_gate (
-      .clk    (clk),
-      .en     (pm_unit_en[`GLC_PM_HT]),
-      .test_en(1'b0),
-      .gclk   (ht_clk)
-  );
-
-  glc_clock_gate u_rt_gate (
-      .clk    (clk),
-      .en     (pm_unit_en[`GLC_PM_RT]),
-      .test_en(1'b0),
-      .gclk   (rt_clk)
-  );
-
-  glc_clock_gate u_dir_gate (
-      .clk    (clk),
-      .en     (pm_unit_en[`GLC_PM_DIR]),
-      .test_en(1'b0),
-      .gclk   (dir_clk)
-  );
-
-  glc_clock_gate u_msg_gate (
-      .clk    (clk),
-      .en     (pm_unit_en[`GLC_PM_MSG]),
-      .test_en(1'b0),
-      .gclk   (msg_clk)
-  );
-
-  glc_clock_gate u_rtr_gate (
-      .clk    (clk),
-      .en     (pm_unit_en[`GLC_PM_RTR]),
-      .test_en(1'b0),
-      .gclk   (rtr_clk)
-  );
-
-  glc_clock_gate u_push_gate (
-      .clk    (clk),
-      .en     (pm_unit_en[`GLC_PM_PUSH]),
-      .test_en(1'b0),
-      .gclk   (push_clk)
-  );
+  wire [`GLC_PM_GATES-1:0] unit_clk;
 
   genvar gate;
   generate
-    for (gate = 0; gate < NL; gate = gate + 1) begin : g_link_gate
-      assign link_arrive[gate*`GLC_PM_LINK_IN_W+:`GLC_PM_LINK_IN_W] = {
-        rtr_link_valid[gate], rtr_link_free_valid[gate], phy_rx_valid[gate], phy_wake_in[gate]
-      };
-
-      glc_clock_gate u_link_gate (
+    for (gate = 0; gate < `GLC_PM_GATES; gate = gate + 1) begin : g_gate
+      glc_clock_gate u_gate (
           .clk    (clk),
-          .en     (pm_unit_en[`GLC_PM_LINK0+gate]),
-          .test_en(1'b0),
-          .gclk   (link_clk[gate])
+          .en     (pm_unit_en[gate]),
+          .test_en(test_mode),
+          .gclk   (unit_clk[gate])
       );
+    end
+  endgenerate
+
+  assign ht_clk   = unit_clk[`GLC_PM_HT];
+  assign rt_clk   = unit_clk[`GLC_PM_RT];
+  assign dir_clk  = unit_clk[`GLC_PM_DIR];
+  assign msg_clk  = unit_clk[`GLC_PM_MSG];
+  assign rtr_clk  = unit_clk[`GLC_PM_RTR];
+  assign push_clk = unit_clk[`GLC_PM_PUSH];
+  assign link_clk = unit_clk[`GLC_PM_LINK0+:NL];
+
+  genvar link_gate;
+  generate
+    for (link_gate = 0; link_gate < NL; link_gate = link_gate + 1) begin : g_link_arrive
+      assign link_arrive[link_gate*`GLC_PM_LINK_IN_W+:`GLC_PM_LINK_IN_W] = {
+        rtr_link_valid[link_gate],
+        rtr_link_free_valid[link_gate],
+        phy_rx_valid[link_gate],
+        phy_wake_in[link_gate]
+      };
     end
   endgenerate
 

@@ -6,6 +6,8 @@
 module dir_miter (
     input wire clk,
     input wire rst_n,
+    input wire test_mode,
+    input wire pm_dir_en,
     input wire [`GLC_SOCK_W-1:0] strap_socket_id,
     input wire ht_dir_req_valid,
     input wire ht_dir_req_op,
@@ -71,6 +73,8 @@ module dir_miter (
   glc_dir u_gold (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(test_mode),
+      .pm_dir_en(pm_dir_en),
       .strap_socket_id(strap_socket_id),
       .ht_dir_req_valid(ht_dir_req_valid),
       .ht_dir_req_op(ht_dir_req_op),
@@ -111,6 +115,8 @@ module dir_miter (
   glc_dir_mut u_mut (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(test_mode),
+      .pm_dir_en(pm_dir_en),
       .strap_socket_id(strap_socket_id),
       .ht_dir_req_valid(ht_dir_req_valid),
       .ht_dir_req_op(ht_dir_req_op),

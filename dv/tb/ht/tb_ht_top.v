@@ -198,6 +198,7 @@ module tb_ht_top (
   glc_ht u_ht (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(1'b0),
       .strap_socket_id(strap_socket_id),
       .cfg_ht_rsv_sock(cfg_ht_rsv_sock),
       .cfg_ht_rsv_push(cfg_ht_rsv_push),
@@ -338,6 +339,8 @@ module tb_ht_top (
   glc_dir u_dir (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(1'b0),
+      .pm_dir_en(1'b1),
       .strap_socket_id(strap_socket_id),
       .ht_dir_req_valid(dir_req_valid),
       .dir_ht_req_ready(dir_req_ready),

@@ -164,6 +164,7 @@ module glc_ht_smoke_top (
   glc_ht u_ht (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(1'b0),
       .strap_socket_id(strap_socket_id),
       .sp_ht_con_valid(sp_ht_con_valid),
       .sp_ht_con_ready(sp_ht_con_ready),
@@ -304,6 +305,8 @@ module glc_ht_smoke_top (
   glc_dir u_dir (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(1'b0),
+      .pm_dir_en(1'b1),
       .strap_socket_id(strap_socket_id),
       .ht_dir_req_valid(ht_dir_req_valid),
       .dir_ht_req_ready(dir_ht_req_ready),

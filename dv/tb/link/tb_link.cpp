@@ -470,6 +470,8 @@ struct Bench {
   void drive(int s) {
     Vglc_link& d = *dut[s];
     d.rst_n = !rst[s];
+    d.test_mode = 0;
+    d.pm_link_en = 1;
     d.cfg_link_en = en[s];
     d.cfg_link_failed = 0;
     d.cfg_replay_timeout = timeout;

@@ -170,6 +170,7 @@ struct Bench {
     top->strap_socket_id = kSocket;
     top->cfg_trk_timeout = 0;
     top->cfg_pm_gate_en = 1;
+    top->test_mode = 0;
     top->rst_n = 0;
     for (int i = 0; i < 8; i++) {
       top->clk = 0;

@@ -673,6 +673,7 @@ class Bench {
 
     // Inputs of this cycle
     t.rst_n = in_reset_ ? 0 : 1;
+    t.test_mode = 0;
     t.link_rtr_valid = 0;
     t.msg_rtr_inj_valid = 0;
     t.link_rtr_crd_valid = 0;

@@ -712,6 +712,7 @@ module glc_rt (
   glc_rt_push u_push (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(test_mode),
       .req_addr(sp_rt_req_addr),
       .req_hit(pb_hit),
       .req_slot(pb_slot),

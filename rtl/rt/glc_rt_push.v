@@ -9,6 +9,7 @@
 module glc_rt_push (
     input wire clk,
     input wire rst_n,
+    input wire test_mode,
 
     input  wire [ `GLC_LADDR_W-1:0] req_addr,
     output wire                     req_hit,
@@ -205,7 +206,7 @@ module glc_rt_push (
   glc_clock_gate u_data_gate (
       .clk    (clk),
       .en     (data_clk_en),
-      .test_en(1'b0),
+      .test_en(test_mode),
       .gclk   (data_clk)
   );
 

@@ -257,7 +257,7 @@
 `define GLC_PM_MSG_IN_W 12
 `define GLC_PM_RTR_IN_W 12
 `define GLC_PM_LINK_IN_W 4
-`define GLC_PM_PUSH_IN_W 5
+`define GLC_PM_PUSH_IN_W 4
 
 // Power manager: unit idle bits of the status register
 `define GLC_PM_IDLE_W 10

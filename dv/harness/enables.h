@@ -23,8 +23,7 @@ struct EnableRow {
   int bit;
   int link;   // link of a link enable, else -1
   bool duty;  // one of the enables of the idle duty
-  char side;  // H for a unit that only a home uses, R only a requester, F one that forwards,
-              // P the push engine, which each drop strobe clocks for the hold time, A any
+  char side;  // H for a unit that only a home uses, R only a requester, F one that forwards, A any
   int under;  // row of the tracker enable of a bank, else -1
   const char* busy;
 };
@@ -38,7 +37,7 @@ constexpr EnableRow kEnableRows[] = {
     {5, 0x194, "LINK0", "pm_unit_en", 5, 0, true, 'F', -1, ""},
     {6, 0x198, "LINK1", "pm_unit_en", 6, 1, true, 'F', -1, ""},
     {7, 0x19c, "LINK2", "pm_unit_en", 7, 2, true, 'F', -1, ""},
-    {8, 0x1a0, "PUSH", "pm_unit_en", 8, -1, false, 'P', -1, ""},
+    {8, 0x1a0, "PUSH", "pm_unit_en", 8, -1, false, 'H', -1, ""},
     {9, 0x1a4, "HTB0", "ht_bank_en", 0, -1, false, 'H', 0, "e_valid"},
     {10, 0x1a8, "HTB1", "ht_bank_en", 1, -1, false, 'H', 0, "e_valid"},
     {11, 0x1ac, "HTB2", "ht_bank_en", 2, -1, false, 'H', 0, "e_valid"},

@@ -139,7 +139,6 @@ class LightLoad : public Scenario {
           uint64_t line = lineAddress(home_, 0x7000 + (static_cast<uint64_t>(s * 4 + core) << 12) + 2 * n, half);
           seedLine(plane, line, rng_);
           plane.socket(s).enqueue(core, CoreOp{OpKind::Read, line, 0});
-          ++reads_;
         }
       }
     }
@@ -197,7 +196,7 @@ class LightLoad : public Scenario {
         if (!enableAssigned(row) || !counts[i][row]) continue;
         bool transit = forwards(i) && !requester(i) && i != home_;
         bool offPath = !requester(i) && i != home_ && !transit;
-        bool forwardOnly = transit && entry.side != 'F' && entry.side != 'P';
+        bool forwardOnly = transit && entry.side != 'F';
         bool disabled = entry.link >= plane.dimension();
         bool homeOnly = requester(i) && entry.side == 'H';
         bool requesterOnly = i == home_ && entry.side == 'R';
@@ -206,15 +205,6 @@ class LightLoad : public Scenario {
           plane.errors().report(plane.cycle(), "power-light: socket %d %s enable high %llu cycles in the window, "
                                 "the unit had nothing to do and must stay gated",
                                 i, entry.unit, (unsigned long long)counts[i][row]);
-        }
-        // The only arrival at a forwarding socket's push engine is the drop
-        // strobe each time its instance goes idle, at most twice a read
-        uint64_t dropBound = 2 * (kHold + 1) * reads_;
-        if (transit && entry.side == 'P' && counts[i][row] > dropBound) {
-          plane.errors().report(plane.cycle(), "power-light: socket %d %s enable high %llu cycles in the window, more "
-                                "than the %llu that the drop strobes of %llu reads can explain", i, entry.unit,
-                                (unsigned long long)counts[i][row], (unsigned long long)dropBound,
-                                (unsigned long long)reads_);
         }
       }
     }
@@ -234,7 +224,6 @@ class LightLoad : public Scenario {
   RunOptions options_;
   Rng rng_;
   bool fanIn_, twoHop_;
-  uint64_t reads_ = 0;
   int home_ = 1;
   std::vector<int> requesters_;
   uint64_t startAt_ = 0;

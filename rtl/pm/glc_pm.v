@@ -170,6 +170,8 @@ module glc_pm (
   assign arrive[`GLC_PM_DIR] = |dir_arrive;
   assign arrive[`GLC_PM_MSG] = |msg_arrive;
   assign arrive[`GLC_PM_RTR] = |rtr_arrive;
+  // The drop strobe is no arrival at the push engine. A slot that it could
+  // drop keeps the engine busy, so its gate is already open then.
   assign busy[`GLC_PM_PUSH] = !push_idle;
   assign arrive[`GLC_PM_PUSH] = |push_arrive;
 

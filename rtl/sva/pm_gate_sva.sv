@@ -1,4 +1,5 @@
-// Clock gate checks: nothing reaches a unit whose clock is off
+// Clock gate checks: nothing reaches a unit whose clock is off. They read the
+// enables, which test_mode leaves alone, so they hold with it high as well.
 
 `include "glc_defines.vh"
 
@@ -56,7 +57,6 @@ module glc_pm_gate_sva (
     input                     ht_push_kill_valid,
     input                     ht_push_rpt_valid,
     input                     ev_ht_remote_read,
-    input                     pm_push_drop,
     // Unit state
     input                     push_idle,
     input                     rt_idle,
@@ -118,8 +118,8 @@ module glc_pm_gate_sva (
 
   a_push_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dir_push_arm_valid || ht_push_kill_valid || ht_push_rpt_valid || ev_ht_remote_read ||
-       pm_push_drop) |-> push_en);
+      (dir_push_arm_valid || ht_push_kill_valid || ht_push_rpt_valid || ev_ht_remote_read)
+      |-> push_en);
 
   // Busy units
   a_ht_busy :

@@ -1183,10 +1183,10 @@ module glc_top (
   wire [NL*`GLC_PM_LINK_IN_W-1:0] link_arrive;
 
   // The push engine's slots are empty while it is idle, so besides an arm
-  // only a report or a remote read (its delay and throttle state) and a drop
-  // change it
+  // only a kill, a report or a remote read (its delay and throttle state)
+  // change it. A drop strobe then finds nothing to free.
   wire [`GLC_PM_PUSH_IN_W-1:0] push_arrive = {
-    dir_push_arm_valid, ht_push_kill_valid, ht_push_rpt_valid, ev_ht_remote_read, pm_push_drop
+    dir_push_arm_valid, ht_push_kill_valid, ht_push_rpt_valid, ev_ht_remote_read
   };
 
   // Power manager

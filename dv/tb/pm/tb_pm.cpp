@@ -214,7 +214,7 @@ void check(const Vglc_pm& top, const Inputs& in) {
 
 Vglc_pm* top;
 Inputs in;
-uint64_t gatedCycles = 0, dropped = 0, allowed = 0, idleCycles = 0;
+uint64_t gatedCycles = 0, dropped = 0, droppedGated = 0, allowed = 0, idleCycles = 0;
 
 // Tracker load of a spell: the banks that hold entries follow it, as the
 // trackers fill bank 0 first
@@ -260,6 +260,7 @@ void cycle() {
   if (!in.reset) {
     gatedCycles += ((top->pm_unit_en & 0x1ff) != 0x1ff);
     dropped += top->pm_push_drop;
+    droppedGated += top->pm_push_drop && !((top->pm_unit_en >> kPush) & 1);
     allowed += top->pm_link_stby_allow != 0;
     idleCycles += top->pm_inst_idle;
   }
@@ -291,7 +292,7 @@ void randomInputs(int busyPercent, int arrivePercent) {
   in.msgArrive = arrivals(12);
   in.rtrArrive = arrivals(12);
   in.linkArrive = arrivals(12);
-  in.pushArrive = arrivals(5);
+  in.pushArrive = arrivals(4);
   in.write = chance(arrivePercent / 4);
   in.quiesce = chance(2) ? !in.quiesce : in.quiesce;
 }
@@ -364,6 +365,9 @@ int main(int argc, char** argv) {
               (unsigned long long)seed, (unsigned long long)now, (unsigned long long)gatedCycles,
               (unsigned long long)idleCycles, (unsigned long long)allowed, (unsigned long long)dropped);
   CHECK(idleCycles > 0 && allowed > 0 && dropped > 0, "the instance never went idle, allowed standby or dropped");
+  // An idle push engine has nothing to drop, so the strobe leaves its gate shut
+  std::printf("%llu drop strobes with the push engine's gate closed\n", (unsigned long long)droppedGated);
+  CHECK(droppedGated > 0, "no drop strobe came while the push engine was gated");
   std::printf("tracker banks: %llu cycles with every bank counted under heavy load, %llu with an upper bank under "
               "light load, %llu with a bank open while idle\n",
               (unsigned long long)openInHeavy, (unsigned long long)upperInLight, (unsigned long long)openInIdle);

@@ -227,6 +227,14 @@ test-ber-short: $(HARNESS)
 run-ber-long: $(HARNESS)
 	$(HARNESS) $(call harness_args,ber-long) --seed $(SEED)
 
+# The test_mode input: the idle run once with it low and once with it high.
+# Every clock gate must be open in the second run, and the ports must show
+# the same values in every cycle.
+TESTS += test-test-mode
+.PHONY: test-test-mode
+test-test-mode: $(HARNESS)
+	$(HARNESS) $(call harness_args,test-mode) --seed $(SEED)
+
 # Clock gates at the top: light load, requests in the first cycle after the
 # gates close, resets while gated and while waking, and heavy traffic with
 # every gate toggling on three seeds

@@ -4,6 +4,7 @@
 #include <string>
 #include <tuple>
 
+#include "gates.h"
 #include "plane.h"
 #include "scenarios_plane.h"
 #include "workloads.h"
@@ -21,7 +22,7 @@ void usage() {
       "                   [--halo-lines N] [--barrier CYCLES] [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
-      "                   [--probe]\n"
+      "                   [--probe] [--test-mode]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n"
@@ -115,6 +116,8 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       options.againstNoPush = true;
     } else if (arg == "--probe") {
       options.probe = true;
+    } else if (arg == "--test-mode") {
+      plane.testMode = true;
     } else if (arg == "--reg-table") {
       options.regTable = value();
     } else if (arg == "--help" || arg == "-h") {
@@ -152,7 +155,7 @@ struct RunResult {
   uint64_t steps = 0;
 };
 
-RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) {
+RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, OutputTrace* trace = nullptr) {
   RunResult result;
   std::string error;
   std::unique_ptr<Scenario> scenario = makePlaneScenario(options, planeOptions, &error);
@@ -169,6 +172,7 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) 
   config.standIn = options.standIn;
   config.push = options.push;
   config.forceDataSecond = planeOptions.forceDataSecond;
+  config.testMode = trace && trace->filled;
   scenario->tune(config);
 
   // The bound follows from the run's own figures, after the scenario has set
@@ -183,10 +187,13 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) 
 
   Errors errors;
   Plane plane(config, errors);
-  std::printf("glc_harness: %d sockets, %s, %llu steps, PHY latency %d, seed %llu%s%s\n", options.sockets,
+  std::unique_ptr<TestModeCheck> testMode;
+  if (trace) testMode.reset(new TestModeCheck(plane, *trace));
+  std::printf("glc_harness: %d sockets, %s, %llu steps, PHY latency %d, seed %llu%s%s%s\n", options.sockets,
               options.scenario.empty() ? options.workload.c_str() : ("scenario " + options.scenario).c_str(),
               (unsigned long long)options.steps, options.phyLatency, (unsigned long long)options.seed,
-              options.push ? "" : ", no push", options.failLink >= 0 ? ", failed link" : "");
+              options.push ? "" : ", no push", options.failLink >= 0 ? ", failed link" : "",
+              !trace ? "" : config.testMode ? ", test_mode high" : ", test_mode low");
 
   std::printf("transaction bound %llu cycles: %d hops, message %llu, line hold %llu, line queue %llu, retry %llu, "
               "entry wait %llu, link load %llu, %llu replays %llu%s\n",
@@ -236,6 +243,7 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) 
   }
   plane.service();
   if (!watchdog) plane.finalChecks();
+  if (testMode) testMode->finish();
   scenario->finish(plane);
   plane.report(options.reportPower);
 
@@ -312,6 +320,19 @@ int main(int argc, char** argv) {
   if (options.againstNoPush && (!options.scenario.empty() || !options.push ||
                                 (options.workload != "halo" && options.workload != "random-share"))) {
     fail("--against-no-push takes the halo or random-share workload with push on");
+  }
+  if (planeOptions.testMode) {
+    if (options.againstNoPush || options.standIn || options.probe) {
+      fail("--test-mode goes without --against-no-push, --stand-in and --probe");
+    }
+    OutputTrace trace;
+    RunResult low = runPlane(options, planeOptions, &trace);
+    std::printf("\n==== the same run with test_mode high ====\n\n");
+    RunResult high = trace.filled ? runPlane(options, planeOptions, &trace) : RunResult();
+    bool ran = trace.filled;
+    std::printf("\nglc_harness: test mode %s, errors %d with test_mode low and %d with it high\n",
+                ran && !low.errors && !high.errors ? "passed" : "FAILED", low.errors, high.errors);
+    return (!ran || low.errors || high.errors) ? 1 : 0;
   }
   RunResult with = runPlane(options, planeOptions);
   if (!options.againstNoPush) return with.errors ? 1 : 0;

@@ -6,5 +6,8 @@ public_flat_rd -module "glc_top" -var "ht_bank_en"
 public_flat_rd -module "glc_top" -var "rt_bank_en"
 public_flat_rd -module "glc_ht" -var "e_valid"
 public_flat_rd -module "glc_rt" -var "active"
+// Enable and latch of every clock gate, for the test_mode check
+public_flat_rd -module "glc_clock_gate" -var "en"
+public_flat_rd -module "glc_clock_gate" -var "en_latch"
 // Directory contents for the plane checks, read through the symbol table
 public_flat_rd -module "glc_ram_1rw" -var "mem_reg"

@@ -582,8 +582,7 @@ USED comes from a SnpRsp or SnpRspData with ``PUSHED`` and ``PUSH_USED``, and
 UNUSED from one with ``PUSHED`` but without ``PUSH_USED``. DROPPED comes from a
 PushAck without ``KEPT``. LATE means that at the directory re-read the
 consumer already held the line or was queued on it, and CANCELLED that the
-producer no longer owns the line. The power manager does not drive
-``pm_push_drop`` yet, so it is tied low in ``glc_top``.
+producer no longer owns the line.
 
 Message layer
 -------------
@@ -921,6 +920,12 @@ Module                     Ports and behaviour
                            and a write to one address in one cycle return the
                            old data.
 ``glc_clock_gate``         Ports ``clk``, ``en``, ``test_en``, ``gclk``.
+``glc_bank_gate``          Parameter ``BANKS``. Ports ``clk``, ``rst_n``,
+                           ``gate_en``, ``test_mode``, ``busy_next``,
+                           ``arrive``, ``bank_en``, ``bank_clk``. Bank ``b``
+                           is enabled in reset, with ``gate_en`` low, with
+                           ``busy_next[b]`` in the cycle before or with
+                           ``arrive[b]``.
 ``glc_fifo``               Parameters ``DEPTH``, ``WIDTH``. Ports ``clk``,
                            ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
                            ``out_valid``, ``out_ready``, ``out_data``,
@@ -956,6 +961,7 @@ Port                                   Dir     Width  Meaning
 ``strap_socket_id``                    in      3      This socket's cube coordinate
 ``strap_dim``                          in      2      Cube dimension, 1 to 3
 ``strap_half``                         in      1      Address half owned (line parity)
+``test_mode``                          in      1      Every clock gate open, for scan test
 ``s_req_valid/ready``                  in/out  1
 ``s_req_op``                           in      2      ``GLC_SREQ_*``
 ``s_req_addr``                         in      A      Line address
@@ -1503,14 +1509,17 @@ Unit   Enable of               Gated while
                                ``phy_wake_in``) for the hold time, and its
                                stall toward the router was high in this
                                cycle and the last
-8      Push engine             ``push_idle`` and no arm, kill, push report,
-                               remote read or drop strobe for the hold time
+8      Push engine             ``push_idle`` and no arm, kill, push report
+                               or remote read for the hold time
 9-12   HT entry bank 0 to 3    See "Tracker entry banks" below
 13-16  RT entry bank 0 to 3    See "Tracker entry banks" below
 =====  ======================  ==============================================
 
 The push engine's slots are all empty while ``push_idle`` is high, so only
-the arrivals in the table can change it. Its free-running cycle count stops
+the arrivals in the table can change it. The drop strobe ``pm_push_drop`` is
+not an arrival. A slot that it could drop keeps ``push_idle`` low, and with
+it the gate open, so an engine with nothing armed stays gated when its
+instance goes idle. Its free-running cycle count stops
 with its clock, which is harmless because every deadline is taken from that
 count when the line is armed, with the engine clocked.
 
@@ -1523,6 +1532,8 @@ RAM                         Unit                  Enable
 ==========================  ====================  ==========================
 Directory bank 0 to 3       ``glc_dir``           Reset sweep, D1 read or D3
                                                   write of that bank
+HT line buffer (8 RAMs)     ``glc_ht_lbuf``       Write or read of that RAM
+RT line buffer (8 RAMs)     ``glc_rt_linebuf``    Write or read of that RAM
 Push buffer data            ``glc_rt_push``       Push kept or line read
 Router input buffer         ``glc_rtr_in``        Flit arrives or the buffer
 (one per input port)                              offers one
@@ -1557,6 +1568,36 @@ state.
 During reset, and while ``PM_CFG.GATE_EN`` is 0, every gate is open. Every
 unit is clocked for the hold time after reset and after any APB write, so a
 unit that registers part of its configuration sees the new value.
+
+The input ``test_mode`` opens every gate of the instance for scan test. It
+drives the ``test_en`` input of every ``glc_clock_gate``: the nine unit
+gates in ``glc_top``, the four entry bank gates of each tracker, the four
+directory bank gates and the gates of the line buffers, the push buffer, the
+router input buffers and the replay buffers. It reaches nothing else. The
+enables, and so the ``UNITn_EN`` counters and ``PM_STATUS``, are the same as
+with the input low.
+
+The ports are meant to be the same cycle for cycle as well, so a register
+must not rely on its gate to hold. A gated unit is idle and has no arrival
+while its gate is closed, and most registers then keep their value on an
+extra edge. A gated RAM sees its own enables low, so its read register
+holds, and a tracker entry that is not busy is rewritten in full when it is
+allocated. The push engine's free-running cycle count does move, but every
+deadline is taken from it while the engine is clocked anyway. Two registers
+would move and be read later, so they take their unit's enable from the
+power manager. The link's standby probe, which lowers the stall toward the
+router one cycle in three, also waits for ``pm_link_en``, so that a link
+clocked by ``test_mode`` keeps its stall high like a stopped one. The
+directory's victim LFSR steps only with ``pm_dir_en``. The tracker timeouts'
+tick counters, and the requester tracker's timeout scan, still run on an
+extra edge, so with ``TRK_TIMEOUT`` set an entry timeout can be reported at
+a different cycle with the input high.
+
+``make test-test-mode`` runs the idle workload on eight sockets once with the
+input low and once with it high. In the second run every gate must be open
+in every cycle, each gate must have had its enable low for at least 200
+cycles, and every port must show the same value as in the first run in
+every cycle after reset.
 
 The instance is idle once the SP, RT, HT, directory, message layer, router,
 every enabled link and the push engine have all reported idle for
@@ -1639,7 +1680,9 @@ entry, but only a busy entry's age is ever read, and allocation clears it.
 So a bank enable only has to cover the bank's busy cycles and its
 allocations.
 
-Each tracker drives its own bank gates. The HT registers, in every cycle,
+Both trackers drive their bank gates through ``glc_bank_gate``, which holds
+the busy register, forms the enables and instances the gates. The HT
+registers, in every cycle,
 whether the bank will need the next edge: an entry of the bank is valid, or
 an allocation into the bank is written in this cycle or was chosen in this
 cycle. The allocation stage chooses an entry in one cycle and writes it in

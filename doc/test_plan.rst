@@ -75,7 +75,9 @@ Target              What it covers
                     arrivals in the first cycle after it. The tracker bank
                     enables are counted only under their tracker's gate, in
                     light spells (bank 0), heavy spells (every bank) and idle
-                    spells (none).
+                    spells (none). A drop strobe must come at least once
+                    while the push engine's gate is closed, and the model
+                    does not open the gate for it.
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
                     request held, delay adaptation at both bounds, the
@@ -216,10 +218,10 @@ Target                        What it covers
                               and directory of a requester, the requester
                               tracker of the home, the disabled link and
                               every tracker entry bank above bank 0 stay
-                              low, and the counters agree. The push engine of
-                              a forwarding socket may be clocked only for the
-                              hold time after each drop strobe of its
-                              instance, at most twice a read.
+                              low, and the counters agree. The push engine
+                              is clocked at the home only, since nothing is
+                              armed and the drop strobe alone does not open
+                              its gate.
 ``test-wake-burst``           A request and a consult on every socket in the
                               first cycle after the unit enables of every
                               instance have fallen, and again after every
@@ -236,6 +238,20 @@ Target                        What it covers
                               consult wait on every socket in the first cycle
                               after each reset, and ``PM_CFG`` returns to its
                               reset value.
+``test-test-mode``            The idle workload on eight sockets (a burst,
+                              the idle window, a wake and resets in
+                              standby), run once with ``test_mode`` low and
+                              once with it high. The harness finds every
+                              clock gate of every instance in the symbol
+                              table (47 each) and reads its enable and
+                              latch before every clock edge. With the input
+                              low every latch follows its enable. With it
+                              high every latch must be open, every gate must
+                              have had its enable low for at least 200
+                              cycles, and every output port must show the
+                              same value as in the first run in every cycle
+                              after reset. Every other check of the workload
+                              runs in both.
 ``test-power-toggle``         Heavy all-to-all reads on four sockets (384 a
                               socket to every other socket, 192 in flight)
                               with writes on shared lines, in three rounds

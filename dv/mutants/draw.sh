@@ -33,7 +33,10 @@ if [ -n "${DRAW_LINES:-}" ]; then
   mv "$work/kept" "$work/all"
 fi
 
-# Control logic: conditions, handshakes, states and counters of credits
+# Control logic: conditions, handshakes, states and counters of credits.
+# Either pool may be empty in a draw limited by DRAW_LINES.
+: >"$work/control"
+: >"$work/data"
 while IFS=$'\t' read -r unit file line; do
   text=$(sed -n "${line}p" "$file")
   if grep -Eq 'if \(|valid|ready|state|grant|stall|credit|full|empty|busy|lock|done' <<<"$text"; then

@@ -58,7 +58,8 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
   128-flit buffer, piggybacked credits, retrain and link-down reporting, and
   standby with wake on demand
 - A power manager with idle detection, clock gates per unit, per SRAM bank
-  and per tracker entry bank, the standby policy and quiesce
+  and per tracker entry bank, the standby policy and quiesce, and a
+  `test_mode` input that holds every clock gate open for scan test
 - APB4 registers for route tables, timers, predictor settings, error logs and
   counters, with an interrupt
 
@@ -155,7 +156,7 @@ is marked so.
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | -1.59%, and -0.08% with the failed link, met (same run) |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 431 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults (52 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint) |
+| One-line RTL faults (55 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | rows 1 to 52 before the shared bank gate: 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint); M47 to M49 have since lost their lines, and of the rows run again after the move (`MUTANT_IDS="M51 M53 M54 M55" make mutants`) M51 and M53 were killed and M54 and M55 survived |
 | Line and branch coverage | 90% | none | not run yet |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -30.5 ps worst, -102.9 ps total over six end points, missed; the synthesis estimate of the routed result is +1 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
@@ -207,6 +208,12 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   about registers whose clock passes through the clock-gate wrapper, which
   the lint reads as a black box. Most are the tracker entry registers behind
   their bank gates. The gated clocks come only from the wrapper.
+- Mutants M54 and M55, drawn on the shared bank gate lines, survive
+  `test-rt-smoke`. M54 resets the bank busy register high, which keeps every
+  bank open for one more cycle after reset, and M55 opens a requester bank
+  whenever any request is offered. Both only open a gate that could stay
+  shut, and the requester tracker's testbench checks only that a needed
+  gate is open. Neither has a test that kills it or a proof yet.
 - Mutant M21 (a reset value in the home tracker entry) is waived with its
   reason in `dv/mutants/waivers.tsv`; its unit-level proof fails on an input
   that the tracker never drives. M02, M23 and M44 left the table because
@@ -218,10 +225,6 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   `test-r3` runs with its own bound of 60,000 cycles. In the failed-link
   tests the largest transaction ages are 975 to 2,608 cycles against derived
   bounds of 18,931 to 43,323.
-- The power manager's drop strobe clocks the push engine for the hold time
-  each time an instance goes idle, even with nothing armed, about 16 cycles
-  a read on a socket that only forwards. The specification allows it and the
-  push engine's enable is outside the idle duty.
 - A test listed in `dv/known_failures.txt` is reported as a known failure
   whatever makes it fail, a crash or a build failure included.
 - Layout (`make pnr`), line and branch coverage, formal proofs, the

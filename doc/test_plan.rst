@@ -227,7 +227,10 @@ Target                        What it covers
                               instance have fallen, and again after every
                               enable, links included, has fallen, each
                               followed by a random burst with every check
-                              on.
+                              on. Unit enables that have already fallen when
+                              the cores run out of work are raised for the
+                              hold time by a write of ``PM_CFG`` with its own
+                              value.
 ``test-gated-reset``          Plane resets with every gate closed, in the
                               cycle after a gate opens for a request, while a
                               link wakes, and with ``PM_CFG.GATE_EN`` at 0.

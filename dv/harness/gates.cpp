@@ -118,6 +118,7 @@ TestModeCheck::TestModeCheck(Plane& plane, OutputTrace& trace)
 }
 
 void TestModeCheck::sample() {
+  if (finished_) return;
   for (int i = 0; i < static_cast<int>(probes_.size()); ++i) {
     const GateProbe& probe = probes_[i];
     for (int gate = 0; gate < probe.count(); ++gate) {
@@ -164,6 +165,7 @@ void TestModeCheck::sample() {
 }
 
 void TestModeCheck::finish() {
+  finished_ = true;
   if (!high_) {
     trace_.filled = true;
     std::printf("test mode: ports of %llu cycles recorded with test_mode low\n", (unsigned long long)samples_);

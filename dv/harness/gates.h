@@ -73,6 +73,7 @@ class TestModeCheck {
   uint64_t samples_ = 0;
   int gateFaults_ = 0;
   bool misaligned_ = false;
+  bool finished_ = false;  // the run's own reads after its checks are not compared
   std::vector<std::array<uint64_t, kOutputGroups>> firstDiffer_;  // first cycle by instance and group, 0 if none
   std::vector<uint64_t> differCycles_;                            // cycles with any difference, by instance
 };

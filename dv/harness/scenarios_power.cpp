@@ -259,6 +259,16 @@ class WakeBurst : public Scenario {
         // requests go out in the very first cycle after the last one fell
         uint64_t mask = rounds_ == 0 ? unitMask() : assignedMask();
         bool low = allLow(plane, mask);
+        // Units that went gated before the cores ran out of work are woken
+        // for the hold time by a write of PM_CFG with its own value, so
+        // that their fall can be seen
+        if (low && !sawHigh_ && now == quietAt_ + 1) {
+          for (int i = 0; i < plane.sockets(); ++i) {
+            ApbResult cfg = plane.apb(i, false, kRegPmCfg, 0);
+            plane.apb(i, true, kRegPmCfg, cfg.data);
+          }
+          low = allLow(plane, mask);
+        }
         if (!low) sawHigh_ = true;
         if (low && (sawHigh_ || now > quietAt_ + kGateLimit)) {
           fallAt_ = now - 1;

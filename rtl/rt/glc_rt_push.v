@@ -78,17 +78,17 @@ module glc_rt_push (
     end
   endgenerate
 
-  // Lowest set bit of a slot vector
-  function [PW-1:0] first_slot;
+  // Lowest set bit of a slot vector, one-hot
+  function [P-1:0] lowest;
     input [P-1:0] vec;
-    integer s;
+    reg [P-1:0] above;
+    integer step;
     begin
-      first_slot = {PW{1'b0}};
-      for (s = P - 1; s >= 0; s = s - 1) begin
-        if (vec[s]) begin
-          first_slot = s[PW-1:0];
-        end
+      above = vec;
+      for (step = 1; step < P; step = step * 2) begin
+        above = above | (above << step);
       end
+      lowest = vec & ~(above << 1);
     end
   endfunction
 
@@ -128,19 +128,18 @@ module glc_rt_push (
   assign snp_hit  = |snp_match;
   assign snp_used = |(snp_match & used_reg);
 
-  // Slot for a kept push
+  // Slot for a kept push, one-hot
   wire [P-1:0] free_slots = ~valid_reg & ~pin_reg;
   wire [P-1:0] read_slots = valid_reg & used_reg & ~pin_reg;
   wire [P-1:0] any_slots = valid_reg & ~pin_reg;
-  wire [PW-1:0] victim = (|push_match) ? onehot_slot(
-      push_match
-  ) : (|free_slots) ? first_slot(
+  wire [P-1:0] victim_vec = (|push_match) ? push_match : (|free_slots) ? lowest(
       free_slots
-  ) : (|read_slots) ? first_slot(
+  ) : (|read_slots) ? lowest(
       read_slots
-  ) : first_slot(
+  ) : lowest(
       any_slots
   );
+  wire [PW-1:0] victim = onehot_slot(victim_vec);
   wire room = (|push_match) || (|any_slots) || (|free_slots);
 
   wire pack_room;
@@ -178,7 +177,7 @@ module glc_rt_push (
         if (snp_go && snp_match[i]) begin
           valid_reg[i] <= 1'b0;
         end
-        if (keep && (victim == i[PW-1:0])) begin
+        if (keep && victim_vec[i]) begin
           valid_reg[i] <= 1'b1;
         end
       end
@@ -190,7 +189,7 @@ module glc_rt_push (
       if (hit_read && req_match[i]) begin
         used_reg[i] <= 1'b1;
       end
-      if (keep && (victim == i[PW-1:0])) begin
+      if (keep && victim_vec[i]) begin
         addr_reg[i] <= push_addr;
         used_reg[i] <= 1'b0;
       end
@@ -248,13 +247,25 @@ module glc_rt_push (
   assign pack_kept = pack_out[0];
 
   // Events, queued so that two in one cycle are both counted
-  wire victim_unread = keep && valid_reg[victim] && !used_reg[victim] &&
-      !(snp_go && snp_match[victim]);
+  wire victim_unread = keep && |(victim_vec & valid_reg & ~used_reg & ~(snp_match & {P{snp_go}}));
   wire snp_unread = snp_go && !(|(snp_match & used_reg));
   wire hit_unread = hit_kill && req_hit && !req_used && !(snp_go && (snp_index == req_index));
   wire hit_first = (hit_read || hit_take) && req_hit && !req_used;
 
-  wire [1:0] unread_add = {1'b0, victim_unread || drop} + {1'b0, snp_unread} + {1'b0, hit_unread};
+  // The unread events wait a cycle in flags before the add, because the
+  // victim choice already takes most of the cycle
+  reg [2:0] unread_event_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unread_event_reg <= 3'b000;
+    end else begin
+      unread_event_reg <= {victim_unread || drop, snp_unread, hit_unread};
+    end
+  end
+
+  wire [1:0] unread_add = {1'b0, unread_event_reg[2]} + {1'b0, unread_event_reg[1]} +
+      {1'b0, unread_event_reg[0]};
   wire [1:0] used_add = {1'b0, hit_first} + {1'b0, serve};
 
   reg [3:0] unread_owed_reg;
@@ -273,6 +284,7 @@ module glc_rt_push (
   assign ev_push_used = |used_owed_reg;
   assign ev_push_unread = |unread_owed_reg;
 
-  assign idle = !pack_valid && !push_valid && !(|unread_owed_reg) && !(|used_owed_reg);
+  assign idle = !pack_valid && !push_valid && !(|unread_event_reg) && !(|unread_owed_reg) &&
+      !(|used_owed_reg);
 
 endmodule

@@ -244,6 +244,7 @@ module glc_ht (
   wire apply_owned;
   wire apply_victim_first;
   wire [IDX_W-1:0] apply_front;
+  wire [N-1:0] apply_front_onehot;
   wire apply_tail_link;
   wire [IDX_W-1:0] apply_tail;
   wire apply_grant;
@@ -398,6 +399,7 @@ module glc_ht (
       .apply_owned(apply_owned),
       .apply_victim_first(apply_victim_first),
       .apply_front(apply_front),
+      .apply_front_onehot(apply_front_onehot),
       .apply_tail_link(apply_tail_link),
       .apply_tail(apply_tail),
       .apply_grant(apply_grant),
@@ -492,6 +494,7 @@ module glc_ht (
       .apply_victim(apply_victim),
       .apply_victim_first(apply_victim_first),
       .apply_front(apply_front),
+      .apply_front_onehot(apply_front_onehot),
       .grant_use(grant_use),
       .grant_sock(grant_sock),
       .retry_fire(retry_fire),

@@ -88,6 +88,7 @@ module glc_ht_alloc (
     output apply_owned,
     output apply_victim_first,
     output [`GLC_HT_IDX_W-1:0] apply_front,
+    output [`GLC_HT_ENTRIES-1:0] apply_front_onehot,
     output apply_tail_link,
     output [`GLC_HT_IDX_W-1:0] apply_tail,
     output apply_grant,
@@ -141,6 +142,7 @@ module glc_ht_alloc (
   reg apply_owned_reg;
   reg apply_victim_first_reg;
   reg [IDX_W-1:0] apply_front_reg;
+  reg [N-1:0] apply_front_onehot_reg;
   reg apply_tail_link_reg;
   reg [IDX_W-1:0] apply_tail_reg;
   reg apply_grant_reg;
@@ -430,7 +432,9 @@ module glc_ht_alloc (
   wire [IDX_W-1:0] tail_entry = pending_match && !apply_victim_first_reg ? apply_entry_reg : encode(
       tail_match
   );
-  assign head_entry = pending_match && apply_head_reg ? apply_entry_reg : encode(head_match);
+  wire head_pending = pending_match && apply_head_reg;
+  assign head_entry = head_pending ? apply_entry_reg : encode(head_match);
+  wire [N-1:0] head_onehot = head_pending ? pending_onehot_reg : head_match;
 
   // A victim line that already has entries has only a head that has not looked up yet
   // (a looked-up head locks its way). The back-invalidation goes in front of it.
@@ -475,6 +479,7 @@ module glc_ht_alloc (
       apply_owned_reg <= victim_data[NSOCK];
       apply_victim_first_reg <= victim_first;
       apply_front_reg <= head_entry;
+      apply_front_onehot_reg <= head_onehot;
       apply_tail_link_reg <= any_match && !victim_first;
       apply_tail_reg <= tail_entry;
       apply_grant_reg <= use_grant;
@@ -497,6 +502,7 @@ module glc_ht_alloc (
   assign apply_owned = apply_owned_reg;
   assign apply_victim_first = apply_victim_first_reg;
   assign apply_front = apply_front_reg;
+  assign apply_front_onehot = apply_front_onehot_reg;
   assign apply_tail_link = apply_tail_link_reg;
   assign apply_tail = apply_tail_reg;
   assign apply_grant = apply_grant_reg;

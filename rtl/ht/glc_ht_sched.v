@@ -37,6 +37,7 @@ module glc_ht_sched (
     input apply_victim,
     input apply_victim_first,
     input [`GLC_HT_IDX_W-1:0] apply_front,
+    input [`GLC_HT_ENTRIES-1:0] apply_front_onehot,
 
     input grant_use,
     input [`GLC_SOCK_W-1:0] grant_sock,
@@ -158,12 +159,11 @@ module glc_ht_sched (
   wire demoting = apply_valid && apply_victim_first;
   wire demote_dir = demoting && dir_valid_reg && dir_entry_reg == apply_front;
 
-  reg [N-1:0] dir_mask;
-  always @(*) begin
-    dir_mask = {N{1'b0}};
-    dir_mask[dir_entry_reg] = dir_valid_reg;
-    if (demoting) dir_mask[apply_front] = 1'b1;
-  end
+  // The entry in the output register, one-hot, and the head being demoted.
+  // Both come from registers, so that no index decode sits in front of the
+  // pickers.
+  reg [N-1:0] dir_hold_reg;
+  wire [N-1:0] dir_mask = dir_hold_reg | (apply_front_onehot & {N{demoting}});
 
   // One picker per directory bank (line address bits 2:1). The output register
   // is loaded from a bank that the directory will not be writing in the next
@@ -174,6 +174,7 @@ module glc_ht_sched (
   wire [N-1:0] dir_req = e_want_look | e_want_upd;
   wire [DIR_BANKS-1:0] dir_bank_valid;
   wire [DIR_BANKS*IDX_W-1:0] dir_bank_index;
+  wire [DIR_BANKS*N-1:0] dir_bank_onehot;
   wire [DIR_BANKS-1:0] dir_bank_take;
 
   // Bank barred from the next issue
@@ -200,7 +201,6 @@ module glc_ht_sched (
   generate
     for (dir_bank = 0; dir_bank < DIR_BANKS; dir_bank = dir_bank + 1) begin : g_dir_bank
       wire [N-1:0] bank_req;
-      wire [N-1:0] bank_grant_unused;
       genvar entry;
       for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
         assign bank_req[entry] = dir_req[entry] && e_addr[entry*LADDR_W+1+:2] == dir_bank;
@@ -216,38 +216,54 @@ module glc_ht_sched (
           .mask (dir_mask),
           .take (dir_bank_take[dir_bank]),
           .valid(dir_bank_valid[dir_bank]),
-          .grant(bank_grant_unused),
+          .grant(dir_bank_onehot[dir_bank*N+:N]),
           .index(dir_bank_index[dir_bank*IDX_W+:IDX_W])
       );
     end
   endgenerate
 
   reg [IDX_W-1:0] dir_pick;
+  reg [N-1:0] dir_pick_onehot;
   integer pick_bank;
   always @(*) begin
     dir_pick = {IDX_W{1'b0}};
+    dir_pick_onehot = {N{1'b0}};
     for (pick_bank = 0; pick_bank < DIR_BANKS; pick_bank = pick_bank + 1) begin
       if (dir_bank_grant[pick_bank]) begin
         dir_pick = dir_bank_index[pick_bank*IDX_W+:IDX_W];
       end
+      dir_pick_onehot = dir_pick_onehot |
+          (dir_bank_onehot[pick_bank*N+:N] & {N{dir_bank_grant[pick_bank]}});
+    end
+  end
+
+  // Lookup or update kind of every entry, chosen ahead of the pick
+  reg [N*KIND_W-1:0] dir_kind_of;
+  integer kind_entry;
+  always @(*) begin
+    for (kind_entry = 0; kind_entry < N; kind_entry = kind_entry + 1) begin
+      dir_kind_of[kind_entry*KIND_W+:KIND_W] = e_want_look[kind_entry] ?
+          e_kind[kind_entry*KIND_W+:KIND_W] : e_upd_kind[kind_entry*KIND_W+:KIND_W];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dir_valid_reg <= 1'b0;
+      dir_hold_reg  <= {N{1'b0}};
     end else if (demote_dir) begin
       dir_valid_reg <= 1'b0;
+      dir_hold_reg  <= {N{1'b0}};
     end else if (dir_load_ok) begin
       dir_valid_reg <= dir_pick_valid;
+      dir_hold_reg  <= dir_pick_onehot;
     end
   end
 
   always @(posedge clk) begin
     if (dir_load) begin
       dir_op_reg <= e_want_look[dir_pick] ? `GLC_DIR_OP_LOOKUP : `GLC_DIR_OP_UPDATE;
-      dir_kind_reg <= e_want_look[dir_pick] ? e_kind[dir_pick*KIND_W+:KIND_W] :
-          e_upd_kind[dir_pick*KIND_W+:KIND_W];
+      dir_kind_reg <= dir_kind_of[dir_pick*KIND_W+:KIND_W];
       dir_addr_reg <= e_addr[dir_pick*LADDR_W+:LADDR_W];
       dir_sock_reg <= e_sock[dir_pick*SOCK_W+:SOCK_W];
       dir_entry_reg <= dir_pick;

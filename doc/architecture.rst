@@ -586,6 +586,104 @@ consumer already held the line or was queued on it, and CANCELLED that the
 producer no longer owns the line. The power manager does not drive
 ``pm_push_drop`` yet, so it is tied low in ``glc_top``.
 
+Wrong guesses
+~~~~~~~~~~~~~
+
+A push is a wrong guess when its consumer never reads it. Two rules limit
+how many a workload can cause, and the test plan's wrong-guess workloads
+are checked against the smaller of the two bounds below.
+
+The confidence rule gives a bound per workload, from these facts of the
+directory and the HT:
+
+* An arm names the last reader, and only a RdShared served by the home
+  changes it. A RdShared from a new reader also lowers confidence by one.
+* A grant to a new writer lowers confidence by one, an UNUSED or DROPPED
+  report lowers it by one, and a USED report or a RdShared from the last
+  reader raises it by one. It stays between 0 and 3.
+* A grant decides its arm on the confidence that its own lookup writes. The
+  reports of the snoops that the grant sends come later.
+
+The throttle gives a bound at every home. An arm is taken only while the
+bucket is at or below ``THROTTLE_CAP``. Once the bucket has passed the cap,
+the pushes still to be charged were armed before, so they sit in the 32
+slots or in the HT's push entries (``HT_RSV.PUSH``). Issued pushes less USED
+reports less drains therefore never exceed the cap plus 32 plus the push
+entries at a home. Every USED report is a push that was read, so the pushes
+never read in a plane (``PUSH_ISSUED`` less ``PUSH_USED``) are at most the
+sum over the homes of ``THROTTLE_CAP`` + 32 + ``HT_RSV.PUSH`` + one for every
+``THROTTLE_LEAK`` remote reads that the home served. With the reset values
+that is 72 a home and one more per 128 remote reads.
+
+A push also costs link flits, counted on every hop:
+
+* A push that its consumer reads from the buffer replaces RdShared, DataS
+  and CompAck (4 flits) with PushData and PushAck (3), so it saves a flit.
+* A push that is never read costs PushData and PushAck, and then the SnpInv
+  and SnpRsp that the next grant sends to the consumer, 5 flits between home
+  and consumer. A remote producer adds SnpShared and SnpRspData, 3 flits
+  between home and producer. The next writer's SnpInv then finds the
+  producer shared, and its answer is a flit shorter, which we leave out.
+* A push that meets its consumer's RdShared on the way costs its 3 flits on
+  top of the read. The bound below gives these no allowance beyond the flit
+  that each read push saves, because the delay rule is there to keep them
+  rare.
+
+So the link flits of a run with push exceed those of the same run without
+push by at most the bound on never-read pushes times their cost. The test
+plan gives each workload's parameters. With L lines of this half in the
+plane, S steps and a cube of dimension n:
+
+=======================  ======================================  ===========
+Workload                 Never-read pushes, confidence rule      Flits each
+=======================  ======================================  ===========
+Shifted halo, period P   L x (ceil(S / P) - 1)                   5
+Migratory, 8-step cycle  2 x L x migration phases                11
+Reads every other step   L x floor(S / 2)                        5
+=======================  ======================================  ===========
+
+In the shifted halo a line changes consumer ceil(S / P) - 1 times. At the
+first write of a period the last reader is still the old consumer, so that
+grant may arm a push to it. Nothing was pushed to the new consumer, so its
+first read reaches the home, lowers confidence and makes it the last reader,
+and no later grant of the period names the old consumer. Every other push
+goes to the socket that reads the line in that step. This needs the
+consumer's push buffer to keep every unread line, which holds while a
+socket reads at most 32 lines a step, since it never holds more than two
+steps' lines.
+
+In the migratory workload each line is trained for four steps (its home
+writes it and one neighbor reads it) and then written by four other sockets
+in turn, at most two hops from the home, without reads. The phase starts
+with confidence at most 3 and at most one USED report still to come, from
+the last push of the training. Each write of the phase is a grant to a new
+writer and lowers confidence by one, and no RdShared reaches the home, so
+after the k-th grant confidence is at most 4 - k. Only the first two grants
+can arm, and both name the trained reader, which reads nothing in the
+phase. A re-arm before the push leaves makes one push, not two. A wrong push
+costs 3 flits a hop on at most two hops to the producer and 5 on the one hop
+to the reader, 11 in all.
+
+When the consumer reads its lines only in every other step, the confidence
+rule does not stop the pushes of the steps without reads. Such a push is
+reported UNUSED at the next write, which takes one off, and the read push
+of the next step is reported USED at the write after, which gives it back,
+so once trained, confidence moves between 2 and 3 and every grant arms. A
+line has one grant a step, and a push armed in a step with reads is either
+read, or cancelled because the read got there first, so at most one push
+per line is wrong in each step without reads. Only the throttle limits
+them. In a long run its bound is the smaller, and the never-read pushes
+approach one per ``THROTTLE_LEAK`` remote reads.
+
+Lost arms follow from the slots alone. A re-arm reuses its line's slot, so
+a home whose workload arms at most 32 distinct lines never fills the table,
+and ``PUSH_ARM_LOST`` stays 0. A home that arms A > 32 distinct lines with a
+fixed delay D (``PUSH_DELAY_MIN`` = ``PUSH_DELAY_MAX`` = D), in a step whose
+writes all fall within D cycles, loses at least A - 32 arms in the first
+step in which it arms. Before that step no slot is valid and the bucket is
+empty, no slot can be freed within D cycles of its arm, and each line has
+one grant a step, so no kill frees a slot either.
+
 Message layer
 -------------
 

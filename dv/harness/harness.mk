@@ -134,16 +134,19 @@ test-model-pipeline: $(HARNESS)
 
 # Push: directed cases and short random runs on the test seed
 PUSH_TESTS := test-push-read-race test-push-reown test-push-backinv test-push-full test-dr8 test-dr12 \
-  test-dr13 test-r2-push test-r4 test-push-halo-short test-push-share-short
+  test-dr13 test-r2-push test-r4 test-push-halo-short test-push-share-short \
+  test-push-halo-shift-short test-push-halo-skip-short test-push-migratory-short test-push-overflow-short
 TESTS += $(PUSH_TESTS)
 .PHONY: $(PUSH_TESTS)
 $(PUSH_TESTS): test-%: $(HARNESS)
 	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
 
 # The customer's push figures, each a push run against the same run with
-# --no-push on the customer's seed. They take minutes, so they stay out of
-# make test. The overflow run is information and has no target.
-PUSH_FIGURES := test-push-halo test-push-share test-push-share-failed test-push-halo-overflow
+# --no-push on the customer's seed, and the long wrong-guess runs against
+# their derived bounds. They take minutes, so they stay out of make test.
+# The overflow run checks lost arm requests; its hit rate has no target.
+PUSH_FIGURES := test-push-halo test-push-share test-push-share-failed test-push-halo-overflow \
+  test-push-halo-shift test-push-halo-skip test-push-migratory
 .PHONY: $(PUSH_FIGURES)
 $(PUSH_FIGURES): test-%: $(HARNESS)
 	$(HARNESS) $(call harness_args,$*)

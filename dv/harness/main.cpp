@@ -14,11 +14,12 @@ namespace {
 
 void usage() {
   std::printf(
-      "usage: glc_harness [--sockets 2|4|8] [--workload random-share|halo|all-to-all|idle-after-burst]\n"
+      "usage: glc_harness [--sockets 2|4|8]\n"
+      "                   [--workload random-share|halo|halo-shift|halo-skip|migratory|all-to-all|idle-after-burst]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
-      "                   [--halo-lines N] [--barrier CYCLES] [--against-no-push]\n"
+      "                   [--halo-lines N] [--barrier CYCLES] [--push-delay CYCLES] [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
       "                   [--probe]\n"
@@ -111,6 +112,9 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       if (options.haloLines < 1 || options.haloLines > 64) fail("--halo-lines must be 1 to 64");
     } else if (arg == "--barrier") {
       options.barrier = number(value(), "--barrier");
+    } else if (arg == "--push-delay") {
+      options.pushDelay = static_cast<uint32_t>(number(value(), "--push-delay"));
+      if (options.pushDelay < 1 || options.pushDelay > 8191) fail("--push-delay must be 1 to 8191");
     } else if (arg == "--against-no-push") {
       options.againstNoPush = true;
     } else if (arg == "--probe") {
@@ -282,6 +286,27 @@ bool compareTargets(const RunOptions& options, const RunResult& with, const RunR
     double perStepWith = a.steps ? flitsWith / a.steps : 0, perStepWithout = b.steps ? flitsWithout / b.steps : 0;
     snprintf(text, sizeof text, "%.1f against %.1f", perStepWith, perStepWithout);
     rows.push_back({"Link flits per step against --no-push", "no rise", text, a.steps && perStepWith <= perStepWithout});
+  } else if (options.workload != "random-share") {
+    // The bound on pushes never read and the flits each may cost, from the run with push
+    const RunFigures& a = with.workload;
+    if (!a.wrongGuess) {
+      std::printf("\nTargets: not measured, the run with push gave no bound\n");
+      return false;
+    }
+    uint64_t neverRead = with.push.issued - std::min(with.push.issued, with.push.used);
+    snprintf(text, sizeof text, "%llu of %llu issued, %.4f per remote read (bound %.4f)", (unsigned long long)neverRead,
+             (unsigned long long)with.push.issued,
+             with.push.remoteReads ? static_cast<double>(neverRead) / with.push.remoteReads : 0.0,
+             with.push.remoteReads ? static_cast<double>(a.neverReadBound) / with.push.remoteReads : 0.0);
+    std::string bound = "at most " + std::to_string(a.neverReadBound);
+    rows.push_back({"Pushes never read", bound, text, neverRead <= a.neverReadBound});
+    double steps = a.steps ? static_cast<double>(a.steps) : 1;
+    double extra = (flitsWith - flitsWithout) / steps;
+    double allowed = static_cast<double>(a.flitsPerWrongPush * a.neverReadBound) / steps;
+    snprintf(text, sizeof text, "%+.1f (%.1f against %.1f a step)", extra, flitsWith / steps, flitsWithout / steps);
+    char limit[48];
+    snprintf(limit, sizeof limit, "at most %.1f", allowed);
+    rows.push_back({"Extra link flits per step against --no-push", limit, text, a.steps && extra <= allowed});
   } else {
     uint64_t neverRead = with.push.issued - std::min(with.push.issued, with.push.used);
     double unread = with.push.remoteReads ? static_cast<double>(neverRead) / with.push.remoteReads : 1;
@@ -309,9 +334,11 @@ int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   PlaneOptions planeOptions;
   RunOptions options = parse(argc, argv, planeOptions);
-  if (options.againstNoPush && (!options.scenario.empty() || !options.push ||
-                                (options.workload != "halo" && options.workload != "random-share"))) {
-    fail("--against-no-push takes the halo or random-share workload with push on");
+  static const char* const compared[] = {"halo", "random-share", "halo-shift", "halo-skip", "migratory"};
+  bool comparable = false;
+  for (const char* name : compared) comparable = comparable || options.workload == name;
+  if (options.againstNoPush && (!options.scenario.empty() || !options.push || !comparable)) {
+    fail("--against-no-push takes the halo, random-share, halo-shift, halo-skip or migratory workload with push on");
   }
   RunResult with = runPlane(options, planeOptions);
   if (!options.againstNoPush) return with.errors ? 1 : 0;

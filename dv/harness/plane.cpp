@@ -993,6 +993,7 @@ InstanceCounters Plane::readCounters(int instance) {
   c.pushUsed = read(kRegPushUsed);
   c.pushUnread = read(kRegPushUnread);
   c.pushDropped = read(kRegPushDropped);
+  c.pushArmLost = read(kRegPushArmLost);
   c.remoteReads = read(kRegHtRemoteRead);
   for (int k = 0; k < kLinks; ++k) c.txPayload[k] = read(kRegLinkTxPayload + 0x20 * k);
   return c;
@@ -1008,7 +1009,11 @@ void Plane::checkCounters() {
     figures_.used += c.pushUsed;
     figures_.unread += c.pushUnread;
     figures_.dropped += c.pushDropped;
+    figures_.armLost += c.pushArmLost;
     figures_.remoteReads += c.remoteReads;
+    figures_.homeIssued[i] = c.pushIssued;
+    figures_.homeArmLost[i] = c.pushArmLost;
+    figures_.homeRemoteReads[i] = c.remoteReads;
     for (int k = 0; k < kLinks; ++k) {
       uint64_t seen = linkUsed(i, k) ? txPayload_[i][k] : 0;
       figures_.linkFlits += c.txPayload[k];
@@ -1019,6 +1024,10 @@ void Plane::checkCounters() {
     }
   }
   figures_.read = true;
+  if (!config_.push && figures_.armLost) {
+    errors_.report(cycle_, "PUSH_ARM_LOST sums to %llu with push off, where no arm request counts",
+                   (unsigned long long)figures_.armLost);
+  }
   const RefModel::PushCounts& seen = ref_.pushCounts();
   if (figures_.issued != pushesIssued_) {
     errors_.report(cycle_, "PUSH_ISSUED sums to %llu, but %llu PushData left the homes",
@@ -1255,6 +1264,7 @@ void Plane::reportPower(bool power) {
     std::printf("  left unread  %10llu  (issued - used - unread; at most %llu pushed copies unread)\n",
                 u(figures_.left()), u(ref_.unreadCopies()));
     std::printf("  dropped      %10llu  armed pushes dropped before issue\n", u(figures_.dropped));
+    std::printf("  arm lost     %10llu  arm requests lost to a full push engine (PUSH_ARM_LOST)\n", u(figures_.armLost));
     std::printf("  remote reads %10llu  (%llu DataS sent by the homes, %llu flits passed back through their source)\n",
                 u(figures_.remoteReads), u(dataSent_), u(passedBack_));
     if (figures_.remoteReads) {

@@ -135,15 +135,20 @@ constexpr uint32_t kCtrlQuiesce = 0x1, kCtrlPushEn = 0x2, kCtrlCntClear = 0x100;
 
 // Event counters of one instance, read over APB
 struct InstanceCounters {
-  uint64_t pushIssued = 0, pushUsed = 0, pushUnread = 0, pushDropped = 0, remoteReads = 0;
+  uint64_t pushIssued = 0, pushUsed = 0, pushUnread = 0, pushDropped = 0, pushArmLost = 0, remoteReads = 0;
   uint64_t txPayload[kLinks] = {};
 };
 
 // Plane totals of the counters above, with the harness's own counts
 struct PushFigures {
   bool read = false;
-  uint64_t issued = 0, used = 0, unread = 0, dropped = 0, remoteReads = 0, linkFlits = 0;
+  uint64_t issued = 0, used = 0, unread = 0, dropped = 0, armLost = 0, remoteReads = 0, linkFlits = 0;
   uint64_t left() const { return issued >= used + unread ? issued - used - unread : 0; }
+
+  // Per instance, for the bounds that hold at each home
+  uint64_t homeIssued[kMaxSockets] = {};
+  uint64_t homeArmLost[kMaxSockets] = {};
+  uint64_t homeRemoteReads[kMaxSockets] = {};
 };
 
 // Clock enables of the power manager, in the order of the UNITn_EN counters

@@ -24,6 +24,27 @@ bool coresIdle(Plane& plane) {
   return true;
 }
 
+// Per home: the bucket cap, every slot and every push entry of the home
+// tracker charged after the bucket last allowed an arm, and one drain per
+// THROTTLE_LEAK remote reads
+uint64_t throttleBound(Plane& plane, bool print) {
+  uint64_t total = 0;
+  for (int h = 0; h < plane.sockets(); ++h) {
+    uint32_t config = plane.apb(h, false, kRegPushCfg, 0).data;
+    uint32_t reserve = plane.apb(h, false, kRegHtRsv, 0).data;
+    uint64_t cap = (config >> 8) & 0xff, leak = (config >> 16) & 0xff, pushEntries = (reserve >> 8) & 0xf;
+    uint64_t reads = plane.figures().homeRemoteReads[h];
+    uint64_t home = cap + 32 + pushEntries + (leak ? reads / leak : 0);
+    if (print) {
+      std::printf("  throttle at socket %d: cap %llu + 32 slots + %llu push entries + %llu remote reads / %llu = %llu\n", h,
+                  (unsigned long long)cap, (unsigned long long)pushEntries, (unsigned long long)reads,
+                  (unsigned long long)leak, (unsigned long long)home);
+    }
+    total += home;
+  }
+  return total;
+}
+
 namespace {
 
 void access(Plane& plane, int socket, int core, OpKind kind, uint64_t line, int delay = 0) {
@@ -317,13 +338,46 @@ class IdleAfterBurst : public RandomShare {
   uint64_t wakeStart_ = 0;
 };
 
+// Pushes never read (issued less PUSH_USED) against the smaller of the
+// confidence rule's bound and the throttle's
+void judgeWrongGuesses(Plane& plane, const PushFigures& counters, const char* name, uint64_t predicted,
+                       uint64_t flitsPerPush, RunFigures& figures) {
+  uint64_t throttle = throttleBound(plane, true);
+  uint64_t bound = std::min(predicted, throttle);
+  uint64_t neverRead = counters.issued - std::min(counters.issued, counters.used);
+  double reads = static_cast<double>(counters.remoteReads);
+  std::printf("%s: pushes never read %llu (issued %llu, used %llu, unread %llu, dropped %llu, arm lost %llu)\n", name,
+              (unsigned long long)neverRead, (unsigned long long)counters.issued, (unsigned long long)counters.used,
+              (unsigned long long)counters.unread, (unsigned long long)counters.dropped,
+              (unsigned long long)counters.armLost);
+  std::printf("%s: bound %llu, the smaller of %llu from the confidence rule and %llu from the throttle\n", name,
+              (unsigned long long)bound, (unsigned long long)predicted, (unsigned long long)throttle);
+  if (reads > 0) {
+    std::printf("%s: per remote read %.4f never read, bound %.4f (%llu remote reads)\n", name, neverRead / reads,
+                bound / reads, (unsigned long long)counters.remoteReads);
+  }
+  if (neverRead > bound) {
+    plane.errors().report(plane.cycle(), "%s: %llu pushes were never read, over the bound of %llu", name,
+                          (unsigned long long)neverRead, (unsigned long long)bound);
+  }
+  figures.wrongGuess = true;
+  figures.neverReadBound = bound;
+  figures.flitsPerWrongPush = flitsPerPush;
+}
+
 // Halo exchange. In every step each socket's cores write the halo lines
 // they own for each neighbor, a barrier passes, and each neighbor's cores
 // read them. A halo is a run of consecutive lines at the producer, and only
-// the lines of this plane's half take part (about half of them).
+// the lines of this plane's half take part (about half of them). Two
+// variants make the predictor guess wrong: the shifted halo hands every
+// block to another neighbor every four steps, and the skipping halo reads
+// its blocks only in even steps.
 class Halo : public Scenario {
  public:
-  explicit Halo(const RunOptions& options) : options_(options), rng_(options.seed, 8) {}
+  enum class Pattern { kFixed, kShift, kSkip };
+  static constexpr uint64_t kShiftPeriod = 4;
+
+  Halo(const RunOptions& options, Pattern pattern) : options_(options), pattern_(pattern), rng_(options.seed, 8) {}
   void tune(PlaneConfig& config) override {
     config.socket.coreCapacity = 32;
     config.socket.remoteCapacity = 192;
@@ -350,8 +404,24 @@ class Halo : public Scenario {
         latencySum_ += read.latency;
       });
     }
+    if (options_.pushDelay) {
+      for (int i = 0; i < plane.sockets(); ++i) {
+        plane.apb(i, true, kRegPushDelayMin, options_.pushDelay);
+        plane.apb(i, true, kRegPushDelayMax, options_.pushDelay);
+      }
+    }
     figures_.steps = options_.steps;
   }
+
+  // Block k of producer p goes to the neighbor across dimension k, turned
+  // by one dimension every period in the shifted halo
+  int blockOf(int dimension, int neighborBit) const {
+    if (pattern_ != Pattern::kShift) return neighborBit;
+    int turn = static_cast<int>((step_ / kShiftPeriod) % dimension);
+    return (neighborBit - turn + dimension) % dimension;
+  }
+  bool readStep() const { return pattern_ != Pattern::kSkip || step_ % 2 == 0; }
+
   void tick(Plane& plane) override {
     switch (phase_) {
       case kWrite:
@@ -364,20 +434,24 @@ class Halo : public Scenario {
             }
           }
         }
+        writeStart_ = plane.cycle();
         phase_ = kWaitWrites;
         break;
       case kWaitWrites:
         if (!coresIdle(plane)) return;
+        writeWindow_ = std::max(writeWindow_, plane.cycle() - writeStart_);
         readsAt_ = plane.cycle() + options_.barrier;
         phase_ = kBarrier;
         break;
       case kBarrier:
         if (plane.cycle() < readsAt_) return;
-        for (int s = 0; s < plane.sockets(); ++s) {
-          for (int k = 0; k < plane.dimension(); ++k) {
-            const auto& lines = halo_[s ^ (1 << k)][k];
-            for (size_t j = 0; j < lines.size(); ++j) {
-              access(plane, s, static_cast<int>(j % plane.socket(s).cores()), OpKind::Read, lines[j]);
+        if (readStep()) {
+          for (int s = 0; s < plane.sockets(); ++s) {
+            for (int k = 0; k < plane.dimension(); ++k) {
+              const auto& lines = halo_[s ^ (1 << k)][blockOf(plane.dimension(), k)];
+              for (size_t j = 0; j < lines.size(); ++j) {
+                access(plane, s, static_cast<int>(j % plane.socket(s).cores()), OpKind::Read, lines[j]);
+              }
             }
           }
         }
@@ -404,6 +478,8 @@ class Halo : public Scenario {
                 "cycles\n",
                 (unsigned long long)f.haloReads, (unsigned long long)f.haloHits,
                 f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, f.haloLatency);
+    if (counters.read) checkArmLost(plane, counters);
+    if (pattern_ != Pattern::kFixed && counters.read && plane.pushEnabled()) checkWrongGuesses(plane, counters);
   }
   void figures(RunFigures& out) const override {
     out = figures_;
@@ -412,11 +488,197 @@ class Halo : public Scenario {
 
  private:
   enum Phase { kWrite, kWaitWrites, kBarrier, kWaitReads };
+  static constexpr uint64_t kPushSlots = 32;
+  static constexpr uint64_t kPushBufferLines = 64;
+
+  uint64_t linesAt(int home, int dimension) const {
+    uint64_t lines = 0;
+    for (int k = 0; k < dimension; ++k) lines += halo_[home][k].size();
+    return lines;
+  }
+
+  // A re-arm reuses its line's slot, so a home with at most 32 distinct
+  // lines never fills the engine. With more, a fixed delay longer than every
+  // write phase and nothing armed before, the first step that arms takes 32
+  // lines and loses the rest.
+  void checkArmLost(Plane& plane, const PushFigures& counters) {
+    bool timed = options_.pushDelay && writeWindow_ < options_.pushDelay;
+    uint64_t expected = 0;
+    for (int h = 0; h < plane.sockets(); ++h) {
+      uint64_t lines = linesAt(h, plane.dimension());
+      uint64_t lost = counters.homeArmLost[h];
+      if (!plane.pushEnabled() || lines <= kPushSlots) {
+        if (lost) {
+          plane.errors().report(plane.cycle(), "halo: socket %d lost %llu arm requests with %llu distinct lines to arm%s",
+                                h, (unsigned long long)lost, (unsigned long long)lines,
+                                plane.pushEnabled() ? ", at most 32" : " and push off");
+        }
+        continue;
+      }
+      if (!timed) continue;
+      expected += lines - kPushSlots;
+      if (lost < lines - kPushSlots) {
+        plane.errors().report(plane.cycle(),
+                              "halo: socket %d lost %llu arm requests, but its first armed step must lose %llu of its %llu "
+                              "lines",
+                              h, (unsigned long long)lost, (unsigned long long)(lines - kPushSlots),
+                              (unsigned long long)lines);
+      }
+    }
+    if (options_.pushDelay) {
+      std::printf("halo: push delay fixed at %u cycles, longest write phase %llu cycles%s\n", options_.pushDelay,
+                  (unsigned long long)writeWindow_, timed ? "" : ", too long for the lost-arm bound");
+      if (!timed && plane.pushEnabled()) {
+        plane.errors().report(plane.cycle(), "halo: a write phase of %llu cycles is not shorter than the push delay %u, "
+                              "so the lost-arm bound cannot be checked",
+                              (unsigned long long)writeWindow_, options_.pushDelay);
+      }
+    }
+    std::printf("halo: PUSH_ARM_LOST %llu, at least %llu expected\n", (unsigned long long)counters.armLost,
+                (unsigned long long)expected);
+  }
+
+  // The confidence rule's bound on pushes never read, and the throttle's
+  void checkWrongGuesses(Plane& plane, const PushFigures& counters) {
+    int dimension = plane.dimension();
+    uint64_t lines = haloSet_.size();
+    uint64_t predicted = 0;
+    if (pattern_ == Pattern::kShift) {
+      uint64_t periods = (options_.steps + kShiftPeriod - 1) / kShiftPeriod;
+      predicted = lines * (periods ? periods - 1 : 0);
+
+      // No unread line may be replaced: a consumer holds at most the lines
+      // of two steps
+      for (int s = 0; s < plane.sockets(); ++s) {
+        for (uint64_t turn = 0; turn < static_cast<uint64_t>(dimension); ++turn) {
+          uint64_t held = 0;
+          for (int k = 0; k < dimension; ++k) held += halo_[s ^ (1 << k)][(k - turn + dimension) % dimension].size();
+          if (2 * held > kPushBufferLines) {
+            plane.errors().report(plane.cycle(), "halo-shift: socket %d reads %llu lines a step, more than half its push "
+                                  "buffer, so the bound does not apply",
+                                  s, (unsigned long long)held);
+          }
+        }
+      }
+    } else {
+      predicted = lines * (options_.steps / 2);
+    }
+    judgeWrongGuesses(plane, counters, pattern_ == Pattern::kShift ? "halo-shift" : "halo-skip", predicted, 5,
+                      figures_);
+  }
+
   RunOptions options_;
+  Pattern pattern_;
   Rng rng_;
   std::vector<uint64_t> halo_[kMaxSockets][kLinks];
   std::set<uint64_t> haloSet_;
   uint64_t step_ = 0, readsAt_ = 0, latencySum_ = 0;
+  uint64_t writeStart_ = 0, writeWindow_ = 0;
+  Phase phase_ = kWrite;
+  RunFigures figures_;
+};
+
+// Migratory sharing after training. Each home's lines go through cycles
+// of eight steps: in the first four the home writes them and its neighbor
+// across dimension 0 reads them, which trains the predictor, and in the
+// last four they are written, without reads, by four other sockets one
+// after another, each at most two hops from the home.
+class Migratory : public Scenario {
+ public:
+  static constexpr int kLines = 8;
+  static constexpr uint64_t kCycle = 8, kTrainSteps = 4;
+  static constexpr uint64_t kWrongFlits = 3 * 2 + 5;
+
+  explicit Migratory(const RunOptions& options) : options_(options), rng_(options.seed, 10) {}
+  void tune(PlaneConfig& config) override {
+    config.socket.coreCapacity = 32;
+    config.socket.remoteCapacity = 192;
+  }
+  void begin(Plane& plane) override {
+    int half = plane.config().socket.half;
+    for (int h = 0; h < plane.sockets(); ++h) {
+      for (int j = 0; j < kLines; ++j) {
+        uint64_t line = lineAddress(h, 0x50000 + j, half);
+        seedLine(plane, line, rng_);
+        lines_[h].push_back(line);
+      }
+    }
+    figures_.steps = options_.steps;
+  }
+
+  // The writer of a home's lines in a step, and whether the neighbor reads
+  int writer(int home, int sockets) const {
+    uint64_t place = step_ % kCycle;
+    if (place < kTrainSteps) return home;
+    return home ^ static_cast<int>(1 + (place - kTrainSteps + 1) % (sockets - 1));
+  }
+  bool training() const { return step_ % kCycle < kTrainSteps; }
+
+  void tick(Plane& plane) override {
+    switch (phase_) {
+      case kWrite:
+        if (step_ >= options_.steps) return;
+        for (int h = 0; h < plane.sockets(); ++h) {
+          int w = writer(h, plane.sockets());
+          for (size_t j = 0; j < lines_[h].size(); ++j) {
+            access(plane, w, static_cast<int>(j % plane.socket(w).cores()), OpKind::Write, lines_[h][j]);
+          }
+        }
+        phase_ = kWaitWrites;
+        break;
+      case kWaitWrites:
+        if (!coresIdle(plane)) return;
+        readsAt_ = plane.cycle() + options_.barrier;
+        phase_ = kBarrier;
+        break;
+      case kBarrier:
+        if (plane.cycle() < readsAt_) return;
+        if (training()) {
+          for (int h = 0; h < plane.sockets(); ++h) {
+            int reader = h ^ 1;
+            for (size_t j = 0; j < lines_[h].size(); ++j) {
+              access(plane, reader, static_cast<int>(j % plane.socket(reader).cores()), OpKind::Read, lines_[h][j]);
+            }
+          }
+        }
+        phase_ = kWaitReads;
+        break;
+      case kWaitReads:
+        if (!coresIdle(plane)) return;
+        ++step_;
+        phase_ = kWrite;
+        break;
+    }
+  }
+  bool done(Plane& plane) override { return step_ >= options_.steps && coresIdle(plane); }
+
+  // At most two pushes per line and migration, all to the trained reader
+  void finish(Plane& plane) override {
+    const PushFigures& counters = plane.figures();
+    uint64_t migrations = options_.steps / kCycle + (options_.steps % kCycle > kTrainSteps ? 1 : 0);
+    uint64_t lines = static_cast<uint64_t>(kLines) * plane.sockets();
+    std::printf("migratory: %llu lines, %llu steps, %llu migrations; barrier %llu cycles\n", (unsigned long long)lines,
+                (unsigned long long)options_.steps, (unsigned long long)migrations,
+                (unsigned long long)options_.barrier);
+    if (!counters.read) return;
+    for (int h = 0; h < plane.sockets(); ++h) {
+      if (counters.homeArmLost[h]) {
+        plane.errors().report(plane.cycle(), "migratory: socket %d lost %llu arm requests with only %d lines to arm", h,
+                              (unsigned long long)counters.homeArmLost[h], kLines);
+      }
+    }
+    if (!plane.pushEnabled()) return;
+    if (!counters.issued) plane.errors().report(plane.cycle(), "migratory: no push was issued, so nothing was trained");
+    judgeWrongGuesses(plane, counters, "migratory", 2 * lines * migrations, kWrongFlits, figures_);
+  }
+  void figures(RunFigures& out) const override { out = figures_; }
+
+ private:
+  enum Phase { kWrite, kWaitWrites, kBarrier, kWaitReads };
+  RunOptions options_;
+  Rng rng_;
+  std::vector<uint64_t> lines_[kMaxSockets];
+  uint64_t step_ = 0, readsAt_ = 0;
   Phase phase_ = kWrite;
   RunFigures figures_;
 };
@@ -1899,10 +2161,14 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   const std::string& name = options.scenario;
   if (name.empty()) {
     if (options.workload == "random-share") return std::unique_ptr<Scenario>(new RandomShare(options));
-    if (options.workload == "halo") return std::unique_ptr<Scenario>(new Halo(options));
+    if (options.workload == "halo") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kFixed));
+    if (options.workload == "halo-shift") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kShift));
+    if (options.workload == "halo-skip") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kSkip));
+    if (options.workload == "migratory") return std::unique_ptr<Scenario>(new Migratory(options));
     if (options.workload == "all-to-all") return std::unique_ptr<Scenario>(new AllToAll(options));
     if (options.workload == "idle-after-burst") return std::unique_ptr<Scenario>(new IdleAfterBurst(options));
-    *error = "unknown workload '" + options.workload + "' (random-share, halo, all-to-all, idle-after-burst)";
+    *error = "unknown workload '" + options.workload +
+             "' (random-share, halo, halo-shift, halo-skip, migratory, all-to-all, idle-after-burst)";
     return nullptr;
   }
   if (name == "plane2") return std::unique_ptr<Scenario>(new PlaneTwo(options));

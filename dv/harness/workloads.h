@@ -28,6 +28,7 @@ struct RunOptions {
   int haloLines = 16;       // halo lines per neighbor per step, both halves
   uint64_t barrier = 1200;  // cycles from the last halo write to the first read
   bool againstNoPush = false;
+  uint32_t pushDelay = 0;   // PUSH_DELAY_MIN and PUSH_DELAY_MAX at set-up when nonzero
   bool probe = false;  // idle-slot causes of DR11, probe build only
 };
 
@@ -42,7 +43,16 @@ struct RunFigures {
   uint64_t steps = 0;
   uint64_t haloReads = 0, haloHits = 0;
   double haloLatency = 0;  // mean, cycles
+
+  // Wrong-guess workloads: the bound on pushes never read and what each costs on the links
+  bool wrongGuess = false;
+  uint64_t neverReadBound = 0;
+  uint64_t flitsPerWrongPush = 0;
 };
+
+// The throttle's bound on pushes never read, summed over the homes of the
+// plane, from PUSH_CFG and HT_RSV as each instance holds them
+uint64_t throttleBound(Plane& plane, bool print);
 
 class Scenario {
  public:

@@ -681,8 +681,11 @@ and ``PUSH_ARM_LOST`` stays 0. A home that arms A > 32 distinct lines with a
 fixed delay D (``PUSH_DELAY_MIN`` = ``PUSH_DELAY_MAX`` = D), in a step whose
 writes all fall within D cycles, loses at least A - 32 arms in the first
 step in which it arms. Before that step no slot is valid and the bucket is
-empty, no slot can be freed within D cycles of its arm, and each line has
-one grant a step, so no kill frees a slot either.
+empty, the HT cannot take a push within D cycles of its arm, and each line
+has one grant a step, so no kill frees a slot either. The instance idle
+drop must also stay away for that long. With ``PM_IDLE`` at its reset value
+of 128 cycles, a quiet barrier drops every push armed with a delay longer
+than the barrier's first 128 cycles.
 
 Message layer
 -------------

@@ -380,9 +380,12 @@ Option            Default  Reason
 48 lines a step for its two neighbors. It runs as ``make
 test-push-halo-overflow`` (20 steps) with the push delay fixed at 4,096
 cycles (``--push-delay``, which sets ``PUSH_DELAY_MIN`` and
-``PUSH_DELAY_MAX``) and a barrier of 5,000 cycles, so that every write
-phase of a step is shorter than the delay and the pushes still leave
-before the reads. The hit rate is information without a target.
+``PUSH_DELAY_MAX``), a barrier of 5,000 cycles and ``PM_IDLE`` at 65,535
+cycles (``--pm-idle``), so that every write phase of a step is shorter than
+the delay and the pushes still leave before the reads. A first run with
+``PM_IDLE`` at its reset value of 128 cycles issued no push at all, because
+the instance went idle in every barrier and the idle drop took every armed
+push. The hit rate is information without a target.
 ``PUSH_ARM_LOST`` is checked as the push engine section of the
 microarchitecture derives it ("Wrong guesses"): every home with A > 32
 distinct lines must have lost at least A - 32 arm requests, and the harness

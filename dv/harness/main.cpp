@@ -19,7 +19,8 @@ void usage() {
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
-      "                   [--halo-lines N] [--barrier CYCLES] [--push-delay CYCLES] [--against-no-push]\n"
+      "                   [--halo-lines N] [--barrier CYCLES] [--push-delay CYCLES] [--pm-idle CYCLES]\n"
+      "                   [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
       "                   [--probe]\n"
@@ -115,6 +116,9 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
     } else if (arg == "--push-delay") {
       options.pushDelay = static_cast<uint32_t>(number(value(), "--push-delay"));
       if (options.pushDelay < 1 || options.pushDelay > 8191) fail("--push-delay must be 1 to 8191");
+    } else if (arg == "--pm-idle") {
+      options.pmIdle = static_cast<uint32_t>(number(value(), "--pm-idle"));
+      if (options.pmIdle < 1 || options.pmIdle > 0xffff) fail("--pm-idle must be 1 to 65535");
     } else if (arg == "--against-no-push") {
       options.againstNoPush = true;
     } else if (arg == "--probe") {

@@ -115,6 +115,7 @@ enum Register : uint32_t {
   kRegErrAddrHi = 0x048,
   kRegIrqStatus = 0x050,
   kRegPmCfg = 0x058,
+  kRegPmIdle = 0x05c,
   kRegPmStatus = 0x064,
   kRegRouteOwn = 0x080,  // set 0, set 1 at +4, neighbor k at 0x088 + 8k
   kRegLinkCounters = 0x100,  // link k at +0x20k: tx payload, tx idle, rx payload, CRC, replay, standby

@@ -404,11 +404,12 @@ class Halo : public Scenario {
         latencySum_ += read.latency;
       });
     }
-    if (options_.pushDelay) {
-      for (int i = 0; i < plane.sockets(); ++i) {
+    for (int i = 0; i < plane.sockets(); ++i) {
+      if (options_.pushDelay) {
         plane.apb(i, true, kRegPushDelayMin, options_.pushDelay);
         plane.apb(i, true, kRegPushDelayMax, options_.pushDelay);
       }
+      if (options_.pmIdle) plane.apb(i, true, kRegPmIdle, options_.pmIdle);
     }
     figures_.steps = options_.steps;
   }

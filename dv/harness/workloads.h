@@ -29,6 +29,7 @@ struct RunOptions {
   uint64_t barrier = 1200;  // cycles from the last halo write to the first read
   bool againstNoPush = false;
   uint32_t pushDelay = 0;   // PUSH_DELAY_MIN and PUSH_DELAY_MAX at set-up when nonzero
+  uint32_t pmIdle = 0;      // PM_IDLE at set-up when nonzero
   bool probe = false;  // idle-slot causes of DR11, probe build only
 };
 

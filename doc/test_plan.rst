@@ -172,9 +172,9 @@ Target                            What it covers
 ``test-push-halo-short``          8 halo steps on 4 sockets with every check on.
 ``test-push-share-short``         Random sharing with push on 4 sockets with a
                                   failed link at a bit error rate of 1e-6.
-``test-push-halo-shift-short``,  The wrong-guess workloads on 4 sockets,
-``test-push-halo-skip-short``,   each against the same run with
-``test-push-migratory-short``    ``--no-push`` (see "Wrong-guess
+``test-push-halo-shift-short``,   The wrong-guess workloads on 4 sockets,
+``test-push-halo-skip-short``,    each against the same run with
+``test-push-migratory-short``     ``--no-push`` (see "Wrong-guess
                                   workloads").
 ``test-push-overflow-short``      The overflowing halo for 5 steps: lost arm
                                   requests at every home with more than 32

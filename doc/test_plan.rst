@@ -472,9 +472,10 @@ Mean latency of those reads against            at least 40%  ``test-push-halo`` 
 ``--no-push``                                  lower                                      232.8 cycles), met
 Link flits per step against ``--no-push``      no rise       ``test-push-halo``           961.0 against 1,150.1,
                                                                                           met
-Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.33%, and 0.00% with the
-reads                                                        ``test-push-share-failed``   failed link, met
-Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,         -1.59%, and -0.08% with
+Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.00%, and 0.00% with the
+reads                                                        ``test-push-share-failed``   failed link, met, with no
+                                                                                          push issued
+Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,         +0.00%, and +0.00% with
                                                              ``test-push-share-failed``   the failed link, met
 =============================================  ============  ===========================  =========================
 
@@ -483,18 +484,21 @@ Random-share link flits against ``--no-push``  within 3%     ``test-push-share``
 random-share --seed 3``, and ``test-push-share-failed`` adds ``--fail-link
 2:0 --ber 1e-6``.
 
-The random-share results were measured with both make targets. On
-random-share the predictor rarely reaches the threshold, so only 2 pushes
-were issued with push on (599 remote reads), and the run says little about
-the throttle, which ``test-dr12`` covers. The two runs of
+The random-share results were measured again with both make targets on
+this version. On random-share the predictor rarely reaches the threshold,
+and no push was issued with push on (619 remote reads, and 591 with the
+failed link), so each run with push was the same as the run without it. An
+earlier version issued 2 pushes against 599 remote reads. The unread-push
+figure therefore says nothing about the throttle, which ``test-dr12`` and
+the wrong-guess workloads cover. The two runs of
 ``test-push-halo`` were started side by side by hand on the merged design
 (552,141 cycles with push, 817,939 without); 37,824 of the 38,400 neighbor
 reads were served by the push buffer.
 
-``test-push-halo-overflow`` (48 halo lines of this half per home over two
-neighbors, 20 steps) served 2,367 of 3,840 neighbor reads from the push
-buffer (61.6%) with a mean latency of 80.1 cycles. This is information
-without a target.
+With its earlier arguments (the push delay and ``PM_IDLE`` at their reset
+values, barrier 1,200 cycles), ``test-push-halo-overflow`` served 2,367 of
+3,840 neighbor reads from the push buffer (61.6%) with a mean latency of
+80.1 cycles. This is information without a target.
 
 Throughput workload
 -------------------

@@ -151,8 +151,15 @@ is marked so.
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met (measured before the timing changes and the tracker bank gates of this version, not run again) |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 95.2% lower (11.1 against 232.8 cycles), met (same runs) |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step, met (same runs) |
-| Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.33%, and 0.00% with the failed link, met (measured before the power and link branches were merged, not run again) |
-| Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | -1.59%, and -0.08% with the failed link, met (same run) |
+| Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads) |
+| Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without |
+| Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
+| Shifted halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | +37.3 against at most 53.3 (410.7 against 373.3), met |
+| Skipping halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | 128 against a bound of 288 at seed 7, met |
+| Skipping halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | +48.0 against at most 120.0 (240.0 against 192.0), met |
+| Migratory sharing, pushes never read, 4 sockets | at most the derived bound | `make test-push-migratory-short` | 64 against a bound of 128 at seed 7, met |
+| Migratory sharing, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-migratory-short` | +22.0 against at most 88.0 (252.0 against 230.0), met |
+| Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 (16 at each home in each of the two steps that armed), against at least 64, met |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 431 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults (52 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint) |

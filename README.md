@@ -207,9 +207,23 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 - The halo figures come from the two runs of `make test-push-halo`, started
   side by side by hand (552,141 cycles with push and 817,939 without). Each
   takes tens of minutes, so `make test` carries `test-push-halo-short`.
-- The random-share push runs issue few pushes (2 in the measured run), so
-  the unread-push figure says little about the throttle. `test-dr12` arms a
-  push on every ownership grant and checks the throttle bound.
+- The random-share push runs issue no push on this version (seed 3, with
+  and without the failed link), so each is the same run as without push and
+  the unread-push figure says nothing about the throttle. `test-dr12` arms
+  a push on every ownership grant and checks the throttle bound, and the
+  wrong-guess workloads check the bounds of the push engine section.
+- Push still spends link flits on wrong guesses, within the bounds that the
+  confidence rule and the throttle allow. On 4 sockets at seed 7 the runs
+  with push carry 10.0% more payload flits a step than without on the
+  shifted halo, 25.0% on the skipping halo and 9.6% on migratory sharing.
+  The confidence rule lets one wrong push per line through at every change
+  of consumer and up to two at every migration, and only the throttle
+  limits the pushes of the steps in which the consumer does not read.
+- The instance idle drop takes every armed push once the plane has been
+  quiet for `PM_IDLE` cycles (128 after reset), so a push whose delay
+  outlasts the quiet start of a barrier is dropped rather than sent. A
+  first run of the overflowing halo with a 4,096-cycle delay issued no push
+  for this reason, and the overflow runs now set `PM_IDLE` to 65,535.
 - The design lint (`make elab`) prints about 300 warnings (SV-258) per size
   about registers whose clock passes through the clock-gate wrapper, which
   the lint reads as a black box. Most are the tracker entry registers behind

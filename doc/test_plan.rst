@@ -491,9 +491,10 @@ failed link), so each run with push was the same as the run without it. An
 earlier version issued 2 pushes against 599 remote reads. The unread-push
 figure therefore says nothing about the throttle, which ``test-dr12`` and
 the wrong-guess workloads cover. The two runs of
-``test-push-halo`` were started side by side by hand on the merged design
+``test-push-halo`` were started side by side by hand on an earlier version
 (552,141 cycles with push, 817,939 without); 37,824 of the 38,400 neighbor
-reads were served by the push buffer.
+reads were served by the push buffer. The halo figures have not been
+measured on this version.
 
 With its earlier arguments (the push delay and ``PM_IDLE`` at their reset
 values, barrier 1,200 cycles), ``test-push-halo-overflow`` served 2,367 of

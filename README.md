@@ -148,7 +148,7 @@ is marked so.
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.7% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits |
 | Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 84.7% to 84.9% at seed 7, 0.210 to 0.211 completed reads a cycle per direction, no Retry or CreditGrant flits, missed by 0.3 point; idle slots are read data still in the home tracker (`make probe-dr11-8`) |
-| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met (measured before the timing changes and the tracker bank gates of this version, not run again) |
+| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met on an earlier version, not measured on this one (see known issues) |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 95.2% lower (11.1 against 232.8 cycles), met (same runs) |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step, met (same runs) |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads) |
@@ -204,9 +204,14 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   entry registers behind its bank gates, and `glc_ht` meets with +0.3 ps,
   while both met by 68 ps or more with their entries on the unit clock. The
   cause of that loss was not found.
-- The halo figures come from the two runs of `make test-push-halo`, started
-  side by side by hand (552,141 cycles with push and 817,939 without). Each
-  takes tens of minutes, so `make test` carries `test-push-halo-short`.
+- The halo figures come from the two runs of `make test-push-halo` on an
+  earlier version, started side by side by hand (552,141 cycles with push
+  and 817,939 without), before the timing changes and the tracker bank
+  gates. On this version the target was started and stopped after 61
+  minutes, still in its run with push, because it got about a fifth of a
+  core on a loaded machine and its two runs need more than an hour of CPU
+  each. So the halo targets are not measured on this version. `make test`
+  carries `test-push-halo-short` and `test-halo`.
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms

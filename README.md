@@ -208,10 +208,10 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   earlier version, started side by side by hand (552,141 cycles with push
   and 817,939 without), before the timing changes and the tracker bank
   gates. On this version the target was started and stopped after 61
-  minutes, still in its run with push, because it got about a fifth of a
-  core on a loaded machine and its two runs need more than an hour of CPU
-  each. So the halo targets are not measured on this version. `make test`
-  carries `test-push-halo-short` and `test-halo`.
+  minutes and 13 minutes of CPU, still in its run with push, because it got
+  about a fifth of a core on a loaded machine. So the halo targets are not
+  measured on this version. `make test` carries `test-push-halo-short` and
+  `test-halo`.
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms

@@ -159,6 +159,10 @@ is marked so.
 | Skipping halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | +48.0 against at most 120.0 (240.0 against 192.0), met |
 | Migratory sharing, pushes never read, 4 sockets | at most the derived bound | `make test-push-migratory-short` | 64 against a bound of 128 at seed 7, met |
 | Migratory sharing, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-migratory-short` | +22.0 against at most 88.0 (252.0 against 230.0), met |
+| Skipping halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-skip` | 352 of 480 issued against a bound of 592 at seed 7 (0.162 per remote read against 0.272), met |
+| Skipping halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-skip` | +68.0 against at most 123.3 (644.0 against 576.0), met |
+| Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met |
+| Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met |
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 (16 at each home in each of the two steps that armed), against at least 64, met |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 431 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |

@@ -159,6 +159,8 @@ is marked so.
 | Skipping halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | +48.0 against at most 120.0 (240.0 against 192.0), met |
 | Migratory sharing, pushes never read, 4 sockets | at most the derived bound | `make test-push-migratory-short` | 64 against a bound of 128 at seed 7, met |
 | Migratory sharing, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-migratory-short` | +22.0 against at most 88.0 (252.0 against 230.0), met |
+| Shifted halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-shift` | 352 of 1,120 issued against a bound of 600 at seed 7 (0.092 per remote read against 0.156), met |
+| Shifted halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-shift` | +41.3 against at most 125.0 (1,177.3 against 1,136.0), met |
 | Skipping halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-skip` | 352 of 480 issued against a bound of 592 at seed 7 (0.162 per remote read against 0.272), met |
 | Skipping halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-skip` | +68.0 against at most 123.3 (644.0 against 576.0), met |
 | Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met |
@@ -222,9 +224,10 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   a push on every ownership grant and checks the throttle bound, and the
   wrong-guess workloads check the bounds of the push engine section.
 - Push still spends link flits on wrong guesses, within the bounds that the
-  confidence rule and the throttle allow. On 4 sockets at seed 7 the runs
-  with push carry 10.0% more payload flits a step than without on the
-  shifted halo, 25.0% on the skipping halo and 9.6% on migratory sharing.
+  confidence rule and the throttle allow. At seed 7 the runs with push
+  carry more payload flits a step than without: 10.0% on 4 sockets and
+  3.6% on 8 on the shifted halo, 25.0% and 11.8% on the skipping halo, and
+  9.6% and 6.8% on migratory sharing.
   The confidence rule lets one wrong push per line through at every change
   of consumer and up to two at every migration, and only the throttle
   limits the pushes of the steps in which the consumer does not read.

@@ -330,8 +330,9 @@ missing from the vector while a transaction rewrites the line, and is
 reported once it has been missing for 2,000 cycles.
 
 At the end of every run the harness reads ``PUSH_ISSUED``, ``PUSH_USED``,
-``PUSH_UNREAD``, ``PUSH_DROPPED``, ``HT_REMOTE_READ`` and the link payload
-counters of every instance over APB and checks them against its own counts:
+``PUSH_UNREAD``, ``PUSH_DROPPED``, ``PUSH_ARM_LOST``, ``HT_REMOTE_READ`` and
+the link payload counters of every instance over APB and checks them against
+its own counts:
 
 =====================  =====================================================
 Counter (plane sum)    Checked against
@@ -346,6 +347,8 @@ Counter (plane sum)    Checked against
 Issued - used -        Not negative, and at most the pushed copies that the
 unread                 reference model still holds unread
 ``HT_REMOTE_READ``     DataS sent by the homes
+``PUSH_ARM_LOST``      0 with push off. The halo and migratory workloads
+                       check it at each home as "Halo workload" gives.
 ``LINKk_TX_PAYLOAD``   Payload flits that the PHY model took from link ``k``
 =====================  =====================================================
 

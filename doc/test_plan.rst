@@ -95,165 +95,163 @@ Target              What it covers
 Plane tests
 -----------
 
-================================  ==================================================
-Target                            What it covers
-================================  ==================================================
-``test-plane2``                   Two sockets end to end: reads, ownership,
-                                  upgrades, write-backs and consults. On an
-                                  instance that never had 15 HT entries busy and
-                                  sent no Retry, no HT entry bank above bank 0
-                                  was clocked.
-``test-plane4``,                  Random sharing on four and eight sockets with
-``test-plane8``                   multi-hop routing and backpressure on every
-                                  socket channel, four sockets at a bit error rate
-                                  of 1e-6.
-``test-plane-reset``              Whole-plane reset in mid-traffic, then requests
-                                  in the first cycle after reset.
-``test-latency``                  Pass-through hop (4 cycles or fewer) and socket
-                                  request to first link flit (6 cycles or fewer),
-                                  with only bank 0 of each tracker clocked.
-``test-top-regs``                 Register reset values and PSLVERR at the top.
-``test-dr1`` to                   Directed cases of the design review (see the
-``test-dr5``                      design review document).
-``test-dr11``,                    All-to-all one-hop reads on four and on eight
-``test-dr11-8``                   sockets (DR11), PHY latency 24, memory latency
-                                  100: every link direction at least 85% busy.
-                                  Completed reads per cycle and the share of Retry
-                                  and CreditGrant flits are printed per direction
-                                  beside the figure. Every RT bank that holds
-                                  socket tags is clocked, and an HT that had more
-                                  than 64b entries busy at once clocked a bank of
-                                  b or above.
-``test-r1``, ``test-r3``,         Directed cases of the second review.
+============================  ==================================================
+Target                        What it covers
+============================  ==================================================
+``test-plane2``               Two sockets end to end: reads, ownership,
+                              upgrades, write-backs and consults. On an
+                              instance that never had 15 HT entries busy and
+                              sent no Retry, no HT entry bank above bank 0
+                              was clocked.
+``test-plane4``,              Random sharing on four and eight sockets with
+``test-plane8``               multi-hop routing and backpressure on every
+                              socket channel, four sockets at a bit error rate
+                              of 1e-6.
+``test-plane-reset``          Whole-plane reset in mid-traffic, then requests
+                              in the first cycle after reset.
+``test-latency``              Pass-through hop (4 cycles or fewer) and socket
+                              request to first link flit (6 cycles or fewer),
+                              with only bank 0 of each tracker clocked.
+``test-top-regs``             Register reset values and PSLVERR at the top.
+``test-dr1`` to               Directed cases of the design review (see the
+``test-dr5``                  design review document).
+``test-dr11``,                All-to-all one-hop reads on four and on eight
+``test-dr11-8``               sockets (DR11), PHY latency 24, memory latency
+                              100: every link direction at least 85% busy.
+                              Completed reads per cycle and the share of Retry
+                              and CreditGrant flits are printed per direction
+                              beside the figure. Every RT bank that holds
+                              socket tags is clocked, and an HT that had more
+                              than 64b entries busy at once clocked a bank of
+                              b or above.
+``test-r1``, ``test-r3``,     Directed cases of the second review.
 ``test-r2-upgrade``
-``test-model-fix-a``,             Counterexamples of the protocol models, driven
-``test-model-fix-b``,             from the socket ports.
+``test-model-fix-a``,         Counterexamples of the protocol models, driven
+``test-model-fix-b``,         from the socket ports.
 ``test-model-pipeline``
-``test-harness-standin``          The harness against a transaction-level stand-in
-                                  bridge, to show that its checks work without RTL.
-``test-idle-power-short``         The idle target on eight sockets after a random
-                                  burst: every link in standby within 1,000 cycles
-                                  of the last transaction, clock-enable duty below
-                                  5% per instance over the next 1,000 cycles, every
-                                  tracker entry bank enable low in that window,
-                                  each ``UNITn_EN`` counter read at the start and
-                                  at the end of the window against the enables
-                                  seen by the harness, the wake latency of the
-                                  first read, a second burst, and plane resets with
-                                  the links in standby and while they wake, each
-                                  followed by requests in the first cycle after
-                                  reset, with a burst of 10 steps. The customer's full run is
-                                  ``run-idle-power``.
-``test-dr2``                      A push-buffer hit held on ``m_dat`` and ``m_rsp``
-                                  while the home's write snoops the line.
-``test-dr3``                      RdOwn after a push, an Upgrade that hits the push
-                                  buffer, and Upgrades that cross the writer's
-                                  SnpInv on trained lines.
-``test-push-read-race``           A push that meets the consumer's own read, sent
-                                  as the push takes its copy from the home socket.
-``test-push-reown``               A remote producer writes again while the answer
-                                  to the push's SnpShared is on the link.
-``test-push-backinv``             Back-invalidation of an armed line in a full
-                                  directory set. No PushData may follow it.
-``test-push-full``                72 pushes to one consumer, more than its push
-                                  buffer holds, then reads of every line.
-``test-dr8``                      Quiesce with an armed push, route-table rewrite
-                                  and release. No payload flit while quiesced, the
-                                  push counted dropped and never issued.
-``test-dr12``                     Random sharing with the push threshold at 0. The
-                                  throttle keeps issued less used less drained pushes
-                                  within its cap.
-``test-dr13``                     An armed push after a trained burst is dropped
-                                  when the instance goes idle.
-``test-r2-push``                  A push serves a read, then the reader's Upgrade
-                                  crosses a third socket's RdOwn.
-``test-r4``                       A push that meets the consumer's own RdOwn, or its
-                                  WriteBack held at ``WB_DONE``, must be dropped.
-``test-push-halo-short``          8 halo steps on 4 sockets with every check on.
-``test-push-share-short``         Random sharing with push on 4 sockets with a
-                                  failed link at a bit error rate of 1e-6.
-``test-push-halo-shift-short``,   The wrong-guess workloads on 4 sockets,
-``test-push-halo-skip-short``,    each against the same run with
-``test-push-migratory-short``     ``--no-push`` (see "Wrong-guess
-                                  workloads").
-``test-push-overflow-short``      The overflowing halo for 5 steps: lost arm
-                                  requests at every home with more than 32
-                                  lines (see "Halo workload").
-``test-halo``,                    The customer's runs, shortened, on the customer's
-``test-halo-no-push``,            seeds: halo with and without push on eight
-``test-fail-link4``               sockets, and random sharing on four sockets with
-                                  link 2:0 failed at a bit error rate of 1e-6.
-                                  Every report line reads the bridge's counters
-                                  over APB.
-``test-fail-link8-d0`` to         A failed link in each dimension of the 8-socket
-``test-fail-link8-d2``            cube, declared by the firmware procedure of the
-                                  interface specification, once under random
-                                  sharing and once under all-to-all reads that
-                                  fill the input buffer behind each detour hop
-                                  (seen through the returned credits). The
-                                  transaction bound of the specification is
-                                  checked at the sockets and by the trackers'
-                                  own timeout.
-``test-link-cut``                 A link cut in traffic: each end with flits to
-                                  deliver goes down with error 8 and raises the
-                                  interrupt, and the harness stops with the link
-                                  down and the stuck transactions listed. The
-                                  harness run fails by design and the target
-                                  checks that it failed for this reason.
-``test-reset-ports``              Whole-plane reset in mid-traffic, then in the
-                                  first cycle after it a request, a consult,
-                                  answers for idle snoop slots on ``s_rsp`` and
-                                  both ``s_dat`` lanes, every ``m_*`` ready high
-                                  and an APB read. The answers must be dropped
-                                  and logged as error 5.
-``test-ber-short``                Bit errors at 1e-6 with errors forced on the
-                                  second flit of data packets, every link
-                                  replaying, the bridge's CRC and payload
-                                  counters against the PHY model.
-``test-power-light``,             One core of socket 0 reads lines of socket 1
-``test-power-light-fanin``,       one at a time on four sockets, or two cores of
-``test-power-light-2hop``         each other socket read lines of socket 0, each
-                                  one at a time, which keeps at most 12 home
-                                  tracker entries busy, or on eight sockets one
-                                  core of socket 0 reads lines of socket 7, three
-                                  hops away. Over a window of the run, every
-                                  enable of the sockets off the path, every
-                                  enable but the router's and the links' of a
-                                  socket that only forwards, the home tracker
-                                  and directory of a requester, the requester
-                                  tracker of the home, the disabled link and
-                                  every tracker entry bank above bank 0 stay
-                                  low, and the counters agree. The push engine of
-                                  a forwarding socket may be clocked only for the
-                                  hold time after each drop strobe of its
-                                  instance, at most twice a read.
-``test-wake-burst``               A request and a consult on every socket in the
-                                  first cycle after the unit enables of every
-                                  instance have fallen, and again after every
-                                  enable, links included, has fallen, each
-                                  followed by a random burst with every check
-                                  on.
-``test-gated-reset``              Plane resets with every gate closed, in the
-                                  cycle after a gate opens for a request, while a
-                                  link wakes, and with ``PM_CFG.GATE_EN`` at 0.
-                                  Every enable is high from the first reset edge
-                                  to the end of reset, the unit enables for the
-                                  hold time after it, and every enable all the
-                                  time while gating is off. A request and a
-                                  consult wait on every socket in the first cycle
-                                  after each reset, and ``PM_CFG`` returns to its
-                                  reset value.
-``test-power-toggle``             Heavy all-to-all reads on four sockets (384 a
-                                  socket to every other socket, 192 in flight)
-                                  with writes on shared lines, in three rounds
-                                  separated by long gaps, in which the links
-                                  sleep, and a short one, in which only the unit
-                                  gates close, at three seeds (``SEED`` and the
-                                  next two). Every enable of a used unit, each
-                                  tracker entry bank included, must rise and
-                                  fall at least twice, and each round is an
-                                  enable window.
-================================  ==================================================
+``test-harness-standin``      The harness against a transaction-level stand-in
+                              bridge, to show that its checks work without RTL.
+``test-idle-power-short``     The idle target on eight sockets after a random
+                              burst: every link in standby within 1,000 cycles
+                              of the last transaction, clock-enable duty below
+                              5% per instance over the next 1,000 cycles, every
+                              tracker entry bank enable low in that window,
+                              each ``UNITn_EN`` counter read at the start and
+                              at the end of the window against the enables
+                              seen by the harness, the wake latency of the
+                              first read, a second burst, and plane resets with
+                              the links in standby and while they wake, each
+                              followed by requests in the first cycle after
+                              reset, with a burst of 10 steps. The customer's full run is
+                              ``run-idle-power``.
+``test-dr2``                  A push-buffer hit held on ``m_dat`` and ``m_rsp``
+                              while the home's write snoops the line.
+``test-dr3``                  RdOwn after a push, an Upgrade that hits the push
+                              buffer, and Upgrades that cross the writer's
+                              SnpInv on trained lines.
+``test-push-read-race``       A push that meets the consumer's own read, sent
+                              as the push takes its copy from the home socket.
+``test-push-reown``           A remote producer writes again while the answer
+                              to the push's SnpShared is on the link.
+``test-push-backinv``         Back-invalidation of an armed line in a full
+                              directory set. No PushData may follow it.
+``test-push-full``            72 pushes to one consumer, more than its push
+                              buffer holds, then reads of every line.
+``test-dr8``                  Quiesce with an armed push, route-table rewrite
+                              and release. No payload flit while quiesced, the
+                              push counted dropped and never issued.
+``test-dr12``                 Random sharing with the push threshold at 0. The
+                              throttle keeps issued less used less drained pushes
+                              within its cap.
+``test-dr13``                 An armed push after a trained burst is dropped
+                              when the instance goes idle.
+``test-r2-push``              A push serves a read, then the reader's Upgrade
+                              crosses a third socket's RdOwn.
+``test-r4``                   A push that meets the consumer's own RdOwn, or its
+                              WriteBack held at ``WB_DONE``, must be dropped.
+``test-push-halo-short``      8 halo steps on 4 sockets with every check on.
+``test-push-share-short``     Random sharing with push on 4 sockets with a
+                              failed link at a bit error rate of 1e-6.
+``test-push-overflow-short``  The overflowing halo for 5 steps: lost arm
+                              requests at every home with more than 32
+                              lines (see "Halo workload"). The short
+                              wrong-guess runs are listed under
+                              "Wrong-guess workloads".
+``test-halo``,                The customer's runs, shortened, on the customer's
+``test-halo-no-push``,        seeds: halo with and without push on eight
+``test-fail-link4``           sockets, and random sharing on four sockets with
+                              link 2:0 failed at a bit error rate of 1e-6.
+                              Every report line reads the bridge's counters
+                              over APB.
+``test-fail-link8-d0`` to     A failed link in each dimension of the 8-socket
+``test-fail-link8-d2``        cube, declared by the firmware procedure of the
+                              interface specification, once under random
+                              sharing and once under all-to-all reads that
+                              fill the input buffer behind each detour hop
+                              (seen through the returned credits). The
+                              transaction bound of the specification is
+                              checked at the sockets and by the trackers'
+                              own timeout.
+``test-link-cut``             A link cut in traffic: each end with flits to
+                              deliver goes down with error 8 and raises the
+                              interrupt, and the harness stops with the link
+                              down and the stuck transactions listed. The
+                              harness run fails by design and the target
+                              checks that it failed for this reason.
+``test-reset-ports``          Whole-plane reset in mid-traffic, then in the
+                              first cycle after it a request, a consult,
+                              answers for idle snoop slots on ``s_rsp`` and
+                              both ``s_dat`` lanes, every ``m_*`` ready high
+                              and an APB read. The answers must be dropped
+                              and logged as error 5.
+``test-ber-short``            Bit errors at 1e-6 with errors forced on the
+                              second flit of data packets, every link
+                              replaying, the bridge's CRC and payload
+                              counters against the PHY model.
+``test-power-light``,         One core of socket 0 reads lines of socket 1
+``test-power-light-fanin``,   one at a time on four sockets, or two cores of
+``test-power-light-2hop``     each other socket read lines of socket 0, each
+                              one at a time, which keeps at most 12 home
+                              tracker entries busy, or on eight sockets one
+                              core of socket 0 reads lines of socket 7, three
+                              hops away. Over a window of the run, every
+                              enable of the sockets off the path, every
+                              enable but the router's and the links' of a
+                              socket that only forwards, the home tracker
+                              and directory of a requester, the requester
+                              tracker of the home, the disabled link and
+                              every tracker entry bank above bank 0 stay
+                              low, and the counters agree. The push engine of
+                              a forwarding socket may be clocked only for the
+                              hold time after each drop strobe of its
+                              instance, at most twice a read.
+``test-wake-burst``           A request and a consult on every socket in the
+                              first cycle after the unit enables of every
+                              instance have fallen, and again after every
+                              enable, links included, has fallen, each
+                              followed by a random burst with every check
+                              on.
+``test-gated-reset``          Plane resets with every gate closed, in the
+                              cycle after a gate opens for a request, while a
+                              link wakes, and with ``PM_CFG.GATE_EN`` at 0.
+                              Every enable is high from the first reset edge
+                              to the end of reset, the unit enables for the
+                              hold time after it, and every enable all the
+                              time while gating is off. A request and a
+                              consult wait on every socket in the first cycle
+                              after each reset, and ``PM_CFG`` returns to its
+                              reset value.
+``test-power-toggle``         Heavy all-to-all reads on four sockets (384 a
+                              socket to every other socket, 192 in flight)
+                              with writes on shared lines, in three rounds
+                              separated by long gaps, in which the links
+                              sleep, and a short one, in which only the unit
+                              gates close, at three seeds (``SEED`` and the
+                              next two). Every enable of a used unit, each
+                              tracker entry bank included, must rise and
+                              fall at least twice, and each round is an
+                              enable window.
+============================  ==================================================
 
 Every plane test also runs the port checker of the top (ready low and
 nothing offered while in reset) and reports a link that stops sending, with

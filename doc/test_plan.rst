@@ -174,6 +174,11 @@ Target                        What it covers
 ``test-push-halo-short``      8 halo steps on 4 sockets with every check on.
 ``test-push-share-short``     Random sharing with push on 4 sockets with a
                               failed link at a bit error rate of 1e-6.
+``test-push-overflow-short``  The overflowing halo for 5 steps: lost arm
+                              requests at every home with more than 32
+                              lines (see "Halo workload"). The short
+                              wrong-guess runs are listed under
+                              "Wrong-guess workloads".
 ``test-halo``,                The customer's runs, shortened, on the customer's
 ``test-halo-no-push``,        seeds: halo with and without push on eight
 ``test-fail-link4``           sockets, and random sharing on four sockets with
@@ -342,8 +347,9 @@ missing from the vector while a transaction rewrites the line, and is
 reported once it has been missing for 2,000 cycles.
 
 At the end of every run the harness reads ``PUSH_ISSUED``, ``PUSH_USED``,
-``PUSH_UNREAD``, ``PUSH_DROPPED``, ``HT_REMOTE_READ`` and the link payload
-counters of every instance over APB and checks them against its own counts:
+``PUSH_UNREAD``, ``PUSH_DROPPED``, ``PUSH_ARM_LOST``, ``HT_REMOTE_READ`` and
+the link payload counters of every instance over APB and checks them against
+its own counts:
 
 =====================  =====================================================
 Counter (plane sum)    Checked against
@@ -358,6 +364,8 @@ Counter (plane sum)    Checked against
 Issued - used -        Not negative, and at most the pushed copies that the
 unread                 reference model still holds unread
 ``HT_REMOTE_READ``     DataS sent by the homes
+``PUSH_ARM_LOST``      0 with push off. The halo and migratory workloads
+                       check it at each home as "Halo workload" gives.
 ``LINKk_TX_PAYLOAD``   Payload flits that the PHY model took from link ``k``
 =====================  =====================================================
 
@@ -390,8 +398,81 @@ Option            Default  Reason
 
 ``--halo-lines 48`` overflows the slots. On 4 sockets a home then arms about
 48 lines a step for its two neighbors. It runs as ``make
-test-push-halo-overflow`` (20 steps) and is reported as information, without
-a target.
+test-push-halo-overflow`` (20 steps) with the push delay fixed at 4,096
+cycles (``--push-delay``, which sets ``PUSH_DELAY_MIN`` and
+``PUSH_DELAY_MAX``), a barrier of 5,000 cycles and ``PM_IDLE`` at 65,535
+cycles (``--pm-idle``), so that every write phase of a step is shorter than
+the delay and the pushes still leave before the reads. A first run with
+``PM_IDLE`` at its reset value of 128 cycles issued no push at all, because
+the instance went idle in every barrier and the idle drop took every armed
+push. The hit rate is information without a target.
+``PUSH_ARM_LOST`` is checked as the push engine section of the
+microarchitecture derives it ("Wrong guesses"): every home with A > 32
+distinct lines must have lost at least A - 32 arm requests, and the harness
+fails the run if a write phase was not shorter than the delay. In every
+halo run, and in the migratory workload, a home with at most 32 lines must
+lose none, and with push off no instance may count one.
+``test-push-overflow-short`` runs the same for 5 steps in ``make test``.
+
+Wrong-guess workloads
+---------------------
+
+These workloads train the predictor and then make it wrong. Their bounds
+are derived in the push engine section of the microarchitecture ("Wrong
+guesses") from the confidence rule and the throttle, and were fixed, with
+the parameters below, before any of them was run. Each target runs the
+workload with push and again with ``--no-push`` and checks two rows:
+
+* pushes never read (``PUSH_ISSUED`` less ``PUSH_USED``) are at most the
+  smaller of the confidence rule's bound and the throttle's, which is
+  printed beside the figure per remote read;
+* the link flits of the run with push exceed those without by at most that
+  bound times the flits of one wrong push, per step.
+
+The report of every run prints pushes issued, used, unread, dropped and
+``PUSH_ARM_LOST``, and the throttle's bound of every home.
+
+==============  ============================================================
+Workload        What it does
+==============  ============================================================
+``halo-shift``  The halo (16 lines per neighbor of both halves, barrier
+                1,200 cycles), but every 4 steps each block goes to the
+                neighbor across the next dimension, so the consumer of last
+                period's lines stops reading them. Every socket still reads
+                one block from each neighbor per step.
+``halo-skip``   The halo with reads only in even steps. The producer writes
+                every step.
+``migratory``   8 lines per home in cycles of 8 steps. In the first 4 the
+                home writes them and its neighbor across dimension 0 reads
+                them after the barrier. In the last 4 they are written,
+                without reads, by sockets home ^ 2, home ^ 3, home ^ 1 and
+                home ^ 2 on 4 sockets, and home ^ 2 to home ^ 5 on 8.
+==============  ============================================================
+
+=================================  ==============================================  =========
+Make target                        Arguments                                       In
+=================================  ==============================================  =========
+``test-push-halo-shift-short``     ``--sockets 4 --workload halo-shift --steps     make test
+                                   12``
+``test-push-halo-skip-short``      ``--sockets 4 --workload halo-skip --steps      make test
+                                   12``
+``test-push-migratory-short``      ``--sockets 4 --workload migratory --steps      make test
+                                   16``
+``test-push-halo-shift``           ``--sockets 8 --workload halo-shift --steps     figures
+                                   24 --seed 7``
+``test-push-halo-skip``            ``--sockets 8 --workload halo-skip --steps      figures
+                                   24 --seed 7``
+``test-push-migratory``            ``--sockets 8 --workload migratory --steps      figures
+                                   24 --seed 7``
+=================================  ==============================================  =========
+
+Every one runs at PHY latency 24 with ``--against-no-push``. The short
+targets take ``SEED``. With these parameters the confidence rule allows
+128 never-read pushes for the short shifted halo (64 lines, two changes),
+384 for the short skipping halo and 128 for the short migratory run (32
+lines, two migrations), and the throttle 288 and one more per 128 remote
+reads on 4 sockets. On 8 sockets the throttle allows 576 and one per 128
+remote reads.
 
 Push figures
 ------------
@@ -411,9 +492,10 @@ Mean latency of those reads against            at least 40%  ``test-push-halo`` 
 ``--no-push``                                  lower                                      232.8 cycles), met
 Link flits per step against ``--no-push``      no rise       ``test-push-halo``           961.0 against 1,150.1,
                                                                                           met
-Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.33%, and 0.00% with the
-reads                                                        ``test-push-share-failed``   failed link, met
-Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,         -1.59%, and -0.08% with
+Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.00%, and 0.00% with the
+reads                                                        ``test-push-share-failed``   failed link, met, with no
+                                                                                          push issued
+Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,         +0.00%, and +0.00% with
                                                              ``test-push-share-failed``   the failed link, met
 =============================================  ============  ===========================  =========================
 
@@ -422,18 +504,22 @@ Random-share link flits against ``--no-push``  within 3%     ``test-push-share``
 random-share --seed 3``, and ``test-push-share-failed`` adds ``--fail-link
 2:0 --ber 1e-6``.
 
-The random-share results were measured with both make targets. On
-random-share the predictor rarely reaches the threshold, so only 2 pushes
-were issued with push on (599 remote reads), and the run says little about
-the throttle, which ``test-dr12`` covers. The two runs of
-``test-push-halo`` were started side by side by hand on the merged design
+The random-share results were measured again with both make targets on
+this version. On random-share the predictor rarely reaches the threshold,
+and no push was issued with push on (619 remote reads, and 591 with the
+failed link), so each run with push was the same as the run without it. An
+earlier version issued 2 pushes against 599 remote reads. The unread-push
+figure therefore says nothing about the throttle, which ``test-dr12`` and
+the wrong-guess workloads cover. The two runs of
+``test-push-halo`` were started side by side by hand on an earlier version
 (552,141 cycles with push, 817,939 without); 37,824 of the 38,400 neighbor
-reads were served by the push buffer.
+reads were served by the push buffer. The halo figures have not been
+measured on this version.
 
-``test-push-halo-overflow`` (48 halo lines of this half per home over two
-neighbors, 20 steps) served 2,367 of 3,840 neighbor reads from the push
-buffer (61.6%) with a mean latency of 80.1 cycles. This is information
-without a target.
+With its earlier arguments (the push delay and ``PM_IDLE`` at their reset
+values, barrier 1,200 cycles), ``test-push-halo-overflow`` served 2,367 of
+3,840 neighbor reads from the push buffer (61.6%) with a mean latency of
+80.1 cycles. This is information without a target.
 
 Throughput workload
 -------------------

@@ -149,11 +149,24 @@ is marked so.
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.7% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits |
 | Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 84.7% to 84.9% at seed 7, 0.210 to 0.211 completed reads a cycle per direction, no Retry or CreditGrant flits, missed by 0.3 point; idle slots are read data still in the home tracker (`make probe-dr11-8`) |
-| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met (measured before the timing changes and the tracker bank gates of this version, not run again) |
+| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met on an earlier version, not measured on this one (see known issues) |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 95.2% lower (11.1 against 232.8 cycles), met (same runs) |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step, met (same runs) |
-| Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.33%, and 0.00% with the failed link, met (measured before the power and link branches were merged, not run again) |
-| Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | -1.59%, and -0.08% with the failed link, met (same run) |
+| Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads) |
+| Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without |
+| Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
+| Shifted halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | +37.3 against at most 53.3 (410.7 against 373.3), met |
+| Skipping halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | 128 against a bound of 288 at seed 7, met |
+| Skipping halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | +48.0 against at most 120.0 (240.0 against 192.0), met |
+| Migratory sharing, pushes never read, 4 sockets | at most the derived bound | `make test-push-migratory-short` | 64 against a bound of 128 at seed 7, met |
+| Migratory sharing, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-migratory-short` | +22.0 against at most 88.0 (252.0 against 230.0), met |
+| Shifted halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-shift` | 352 of 1,120 issued against a bound of 600 at seed 7 (0.092 per remote read against 0.156), met |
+| Shifted halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-shift` | +41.3 against at most 125.0 (1,177.3 against 1,136.0), met |
+| Skipping halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-skip` | 352 of 480 issued against a bound of 592 at seed 7 (0.162 per remote read against 0.272), met |
+| Skipping halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-skip` | +68.0 against at most 123.3 (644.0 against 576.0), met |
+| Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met |
+| Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met |
+| Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 431 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults (55 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | rows 1 to 52 before the shared bank gate: 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint); M47 to M49 have since lost their lines, and of the rows run again after the move (`MUTANT_IDS="M51 M53 M54 M55" make mutants`) M51 and M53 were killed and M54 and M55 survived |
@@ -198,12 +211,32 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   entry registers behind its bank gates, and `glc_ht` meets with +0.3 ps,
   while both met by 68 ps or more with their entries on the unit clock. The
   cause of that loss was not found.
-- The halo figures come from the two runs of `make test-push-halo`, started
-  side by side by hand (552,141 cycles with push and 817,939 without). Each
-  takes tens of minutes, so `make test` carries `test-push-halo-short`.
-- The random-share push runs issue few pushes (2 in the measured run), so
-  the unread-push figure says little about the throttle. `test-dr12` arms a
-  push on every ownership grant and checks the throttle bound.
+- The halo figures come from the two runs of `make test-push-halo` on an
+  earlier version, started side by side by hand (552,141 cycles with push
+  and 817,939 without), before the timing changes and the tracker bank
+  gates. On this version the target was started and stopped after 61
+  minutes and 13 minutes of CPU, still in its run with push, because it got
+  about a fifth of a core on a loaded machine. So the halo targets are not
+  measured on this version. `make test` carries `test-push-halo-short` and
+  `test-halo`.
+- The random-share push runs issue no push on this version (seed 3, with
+  and without the failed link), so each is the same run as without push and
+  the unread-push figure says nothing about the throttle. `test-dr12` arms
+  a push on every ownership grant and checks the throttle bound, and the
+  wrong-guess workloads check the bounds of the push engine section.
+- Push still spends link flits on wrong guesses, within the bounds that the
+  confidence rule and the throttle allow. At seed 7 the runs with push
+  carry more payload flits a step than without: 10.0% on 4 sockets and
+  3.6% on 8 on the shifted halo, 25.0% and 11.8% on the skipping halo, and
+  9.6% and 6.8% on migratory sharing.
+  The confidence rule lets one wrong push per line through at every change
+  of consumer and up to two at every migration, and only the throttle
+  limits the pushes of the steps in which the consumer does not read.
+- The instance idle drop takes every armed push once the plane has been
+  quiet for `PM_IDLE` cycles (128 after reset), so a push whose delay
+  outlasts the quiet start of a barrier is dropped rather than sent. A
+  first run of the overflowing halo with a 4,096-cycle delay issued no push
+  for this reason, and the overflow runs now set `PM_IDLE` to 65,535.
 - The design lint (`make elab`) prints about 300 warnings (SV-258) per size
   about registers whose clock passes through the clock-gate wrapper, which
   the lint reads as a black box. Most are the tracker entry registers behind

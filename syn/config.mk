@@ -42,3 +42,7 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 4
 export PLACE_DENSITY = 0.55
+
+# Hooks
+export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(GLC_ROOT)/syn/signoff_report.tcl

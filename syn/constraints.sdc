@@ -11,7 +11,17 @@ set io_max_delay [expr {0.3 * $clock_period}]
 set input_min_delay 56
 set output_min_delay -28
 
-set data_inputs [all_inputs -no_clocks]
+# The reset is left out here because it has no buffer tree before placement
+# and would be timed as one net with a fan-out of every register. The layout
+# adds the same budgets on rst_n once placement has buffered it, in the hook
+# reset_timing.tcl.
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+
 set_input_delay -clock clk -max $io_max_delay $data_inputs
 set_input_delay -clock clk -min $input_min_delay $data_inputs
 set_output_delay -clock clk -max $io_max_delay [all_outputs]

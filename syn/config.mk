@@ -45,4 +45,5 @@ export PLACE_DENSITY = 0.55
 
 # Hooks
 export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/global_route.tcl
 export POST_FINAL_REPORT_TCL = $(GLC_ROOT)/syn/signoff_report.tcl

@@ -158,7 +158,7 @@ is marked so.
 | One-line RTL faults (52 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint) |
 | Line and branch coverage | 90% | none | not run yet |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -30.5 ps worst, -102.9 ps total over six end points, missed; the synthesis estimate of the routed result is +1 ps |
-| Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
+| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached: global routing did not converge, so nothing was routed in detail (see `syn/README.rst`) |
 
 Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
 
@@ -224,9 +224,10 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   push engine's enable is outside the idle duty.
 - A test listed in `dv/known_failures.txt` is reported as a known failure
   whatever makes it fail, a crash or a build failure included.
-- Layout (`make pnr`), line and branch coverage, formal proofs, the
-  gate-level run and the equivalence check of the routed netlist are not set
-  up yet. Only the floorplan step of the layout flow was tried.
+- The layout (`make pnr`) has not reached detailed routing. The clock tree
+  and hold repair were met, but global routing stayed over capacity.
+- Line and branch coverage, formal proofs, the gate-level run and the
+  equivalence check of the routed netlist are not set up yet.
 - `glc_top.v` and `glc_ht.v` are longer than 600 lines, almost all of it
   port lists, declarations and connections.
 - The message-level protocol model needs about 250 s of its five-minute

@@ -16,7 +16,7 @@ void usage() {
   std::printf(
       "usage: glc_harness [--sockets 2|4|8] [--workload random-share|halo|all-to-all|idle-after-burst]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
-      "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
+      "                   [--ber X] [--report power|coverage] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
       "                   [--halo-lines N] [--barrier CYCLES] [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
@@ -96,8 +96,13 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       if (options.ber < 0 || options.ber > 1e-2) fail("--ber must be between 0 and 0.01");
     } else if (arg == "--report") {
       std::string what = value();
-      if (what != "power") fail("--report takes power");
-      options.reportPower = true;
+      if (what == "power") {
+        options.reportPower = true;
+      } else if (what == "coverage") {
+        plane.reportCoverage = true;
+      } else {
+        fail("--report takes power or coverage");
+      }
     } else if (arg == "--max-cycles") {
       options.maxCycles = number(value(), "--max-cycles");
     } else if (arg == "--txn-bound") {
@@ -238,6 +243,7 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions) 
   if (!watchdog) plane.finalChecks();
   scenario->finish(plane);
   plane.report(options.reportPower);
+  if (planeOptions.reportCoverage) plane.reportCoverage();
 
   uint64_t requests = 0;
   for (int i = 0; i < options.sockets; ++i) {

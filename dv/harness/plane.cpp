@@ -6,6 +6,7 @@
 #include <cstring>
 
 #include "Vglc_top___024root.h"
+#include "../coverage/write_coverage.h"
 
 namespace glc {
 
@@ -96,10 +97,15 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
         break;
       }
     }
+    if (!coverage_.attach(*context_, config_.sockets, &error)) {
+      errors_.report(0, "functional coverage: %s", error.c_str());
+    }
   }
 }
 
 Plane::~Plane() {
+  if (context_) writeCoverage(context_.get());
+  if (!standIn_) coverage_.write();
   for (auto& t : tops_) t->final();
 }
 
@@ -161,6 +167,7 @@ void Plane::reset(int cycles) {
   resetEdges_ = 0;
   resetReported_.assign(config_.sockets, false);
   ++resets_;
+  coverage_.reset();
   for (auto& ring : rawRing_) ring.fill(0);
   for (auto& socket : sockets_) socket->planeReset(cycle_);
   ref_.planeReset([this](uint64_t line) { return sockets_[homeOf(line)]->memoryStamp(line); });
@@ -319,6 +326,7 @@ void Plane::tick() {
   }
   if (!inReset) {
     for (auto& hook : sampleHooks_) hook();
+    for (int i = 0; i < config_.sockets; ++i) coverage_.sample(i, *tops_[i], cycle_);
   }
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
@@ -536,6 +544,7 @@ void Plane::drivePhy(int i) {
         if (taken) noteReceived(i, k, flit);
         if (taken && flit.src() == i && flit.dest() != i) bounced_[i][routeFree(flit)]++;
         for (auto& hook : hooks_) hook(i, k, false, flit);
+        coverage_.received(i, k, flit, sent, taken, flit.computeCrc() == flit.crcField());
       }
       if (wires_[partner][k].output(cycle_)) wake |= 1u << k;
     }
@@ -620,6 +629,7 @@ void Plane::samplePhy(int i, bool inReset) {
         buffer.peakShared = std::max(buffer.peakShared, shared);
       }
       for (auto& hook : hooks_) hook(i, k, true, flit);
+      coverage_.transmitted(i, k, flit, fresh);
     }
     if (measuring_) lane.counts.cycles++;
 

@@ -12,6 +12,7 @@
 #include "Vglc_top.h"
 #include "common.h"
 #include "enables.h"
+#include "fcover.h"
 #include "monitors.h"
 #include "phy.h"
 #include "presence.h"
@@ -230,6 +231,7 @@ class Plane {
 
   void finalChecks();
   void report(bool power);
+  void reportCoverage() const { coverage_.report(); }
 
   // Power: clock enables as the harness sees them, standby at the PHYs
   uint64_t unitEnables(int i, uint64_t* raw = nullptr) const;
@@ -331,6 +333,7 @@ class Plane {
   bool measuring_ = false;
   uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0, dataSent_ = 0;
   PresenceCheck presence_;
+  FunctionalCoverage coverage_;
   std::map<std::array<int, 4>, Flit> pushHalves_;  // first PushData flit by receiver, link, source, tag
   std::vector<std::map<uint64_t, int>> bounced_;  // own flits back from a detour, by socket and route-free header
   uint64_t passedBack_ = 0;

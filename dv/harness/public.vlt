@@ -8,3 +8,15 @@ public_flat_rd -module "glc_ht" -var "e_valid"
 public_flat_rd -module "glc_rt" -var "active"
 // Directory contents for the plane checks, read through the symbol table
 public_flat_rd -module "glc_ram_1rw" -var "mem_reg"
+// Push arming, issue, kills and drops for the functional cover points
+public_flat_rd -module "glc_top" -var "dir_push_arm_valid"
+public_flat_rd -module "glc_top" -var "dir_push_arm_addr"
+public_flat_rd -module "glc_top" -var "push_ht_req_valid"
+public_flat_rd -module "glc_top" -var "push_ht_req_ready"
+public_flat_rd -module "glc_top" -var "push_ht_req_addr"
+public_flat_rd -module "glc_top" -var "ht_push_kill_valid"
+public_flat_rd -module "glc_top" -var "ht_push_kill_addr"
+public_flat_rd -module "glc_top" -var "pm_quiesce"
+public_flat_rd -module "glc_top" -var "pm_push_drop"
+public_flat_rd -module "glc_ht_push" -var "victim_valid"
+public_flat_rd -module "glc_ht_push" -var "victim_addr"

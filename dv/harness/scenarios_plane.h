@@ -17,6 +17,7 @@ struct PlaneOptions {
   uint64_t minDataSecond = 0;   // corrupted second flits of data packets, plane total
   double forceDataSecond = 0;
   uint64_t trackerTimeout = 0;
+  bool reportCoverage = false;  // --report coverage
 };
 
 // Returns a scenario for the options, or the workload or scenario of

@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "Vtb_ht_top.h"
+#include "../../coverage/write_coverage.h"
 
 #ifdef GLC_PNR_SIZE
 const int kHtEntries = 64;
@@ -2654,6 +2655,7 @@ int main(int argc, char **argv) {
     phase_push_random(length, true);
   }
 
+  glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;
   if (errors) {

@@ -1,6 +1,7 @@
 // Directed bring-up of the home tracker with its directory
 #include "Vglc_ht_smoke_top.h"
 #include "verilated.h"
+#include "../../coverage/write_coverage.h"
 
 #include <cstdint>
 #include <cstdio>
@@ -82,6 +83,7 @@ class Bench {
 
   explicit Bench(uint64_t seed) : top(new Vglc_ht_smoke_top), rng(seed) {}
   ~Bench() {
+    glc::writeCoverage(Verilated::threadContextp());
     top->final();
     delete top;
   }

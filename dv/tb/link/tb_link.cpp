@@ -18,6 +18,7 @@
 
 #include "Vglc_link.h"
 #include "verilated.h"
+#include "../../coverage/write_coverage.h"
 
 #ifndef TB_BUF_FLITS
 #define TB_BUF_FLITS 128
@@ -1472,6 +1473,7 @@ int main(int argc, char** argv) {
               "\n",
               total_sent, b.st.payload_tx, b.st.idle_tx, b.st.replays);
   std::printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
+  glc::writeCoverage(ctx.get());
   for (int s = 0; s < 2; s++) b.dut[s]->final();
   return failures ? 1 : 0;
 }

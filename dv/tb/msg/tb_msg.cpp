@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vglc_msg.h"
+#include "../../coverage/write_coverage.h"
 
 // Message format and router numbers, from the interface description
 namespace fmt {
@@ -521,6 +522,7 @@ int main(int argc, char **argv) {
               (unsigned long long)burst_cycles);
   std::printf("%s after %llu cycles, %d errors\n", errors ? "FAIL" : "PASS",
               (unsigned long long)cycle, errors);
+  glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;
   return errors ? 1 : 0;

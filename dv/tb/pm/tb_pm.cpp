@@ -9,6 +9,7 @@
 #include <random>
 
 #include "Vglc_pm.h"
+#include "../../coverage/write_coverage.h"
 
 static int errors = 0;
 static uint64_t now = 0;
@@ -372,6 +373,7 @@ int main(int argc, char** argv) {
   CHECK(openInIdle == 0, "a bank counted while the trackers were idle");
   for (int b = 0; b < 8; ++b) CHECK(bankCycles[b] > 0, "bank enable %d never counted", b);
   std::printf("%s after %llu cycles, %d errors\n", errors ? "FAIL" : "PASS", (unsigned long long)now, errors);
+  glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;
   return errors ? 1 : 0;

@@ -13,6 +13,7 @@
 
 #include "Vglc_push.h"
 #include "verilated.h"
+#include "../../coverage/write_coverage.h"
 
 namespace {
 
@@ -715,6 +716,7 @@ int main(int argc, char** argv) {
   b.expect(m.arms > 0 && m.rearms > 0 && m.kills > 0 && m.mass > 0 && m.blocked > 0 && m.issued > 0,
            "random traffic covers arm, re-arm, kill, throttle, mass drop and issue");
 
+  glc::writeCoverage(b.ctx.get());
   if (b.errors) {
     std::printf("FAIL: %d errors (%" PRIu64 " in directed cases)\n", b.errors, directed_errors);
     return 1;

@@ -9,6 +9,7 @@
 
 #include "Vtb_ram_top.h"
 #include "verilated.h"
+#include "../../coverage/write_coverage.h"
 
 namespace {
 
@@ -196,6 +197,7 @@ int main(int argc, char** argv) {
               " reads of the address written in the same cycle\n",
               cycles, reads, writes, same_address);
   std::printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
+  glc::writeCoverage(ctx.get());
   top->final();
   return failures ? 1 : 0;
 }

@@ -12,6 +12,7 @@
 
 #include "Vglc_regs.h"
 #include "glc_regs.h"
+#include "../../coverage/write_coverage.h"
 
 static int errors = 0;
 static uint64_t now = 0;
@@ -554,6 +555,7 @@ int main(int argc, char **argv) {
               unmapped, transfers);
   std::printf("%s after %llu cycles, %d errors\n", errors ? "FAIL" : "PASS",
               (unsigned long long)now, errors);
+  glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;
   return errors ? 1 : 0;

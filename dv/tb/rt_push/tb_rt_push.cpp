@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vglc_rt.h"
+#include "../../coverage/write_coverage.h"
 
 #ifdef GLC_PNR_SIZE
 const int kEntries = 64;
@@ -140,6 +141,7 @@ struct Bench {
 
   Bench() { top = new Vglc_rt; }
   ~Bench() {
+    glc::writeCoverage(Verilated::threadContextp());
     top->final();
     delete top;
   }

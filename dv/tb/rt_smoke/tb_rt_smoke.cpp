@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vglc_rt.h"
+#include "../../coverage/write_coverage.h"
 
 #ifdef GLC_PNR_SIZE
 const int kEntries = 64;
@@ -591,6 +592,7 @@ int main(int argc, char **argv) {
               stat_copy, stat_late);
   std::printf("  shortest request path: %llu cycle from the socket port to the request register\n",
               (unsigned long long)min_latency);
+  glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;
   if (errors) {

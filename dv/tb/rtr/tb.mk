@@ -12,12 +12,12 @@ PREBUILD += $(RTR_TB_DIR)/full/Vglc_rtr $(RTR_TB_DIR)/pnr/Vglc_rtr
 
 $(RTR_TB_DIR)/full/Vglc_rtr: $(RTR_TB_DEPS)
 	@mkdir -p $(RTR_TB_DIR)/full
-	verilator $(RTR_TB_FLAGS) -Mdir $(RTR_TB_DIR)/full -CFLAGS "-O1 -DRTR_BUF_FLITS=128" $(RTR_TB_SRC)
+	$(VERILATOR) $(RTR_TB_FLAGS) -Mdir $(RTR_TB_DIR)/full -CFLAGS "-O1 -DRTR_BUF_FLITS=128" $(RTR_TB_SRC)
 	$(call vl_make,$(RTR_TB_DIR)/full,glc_rtr)
 
 $(RTR_TB_DIR)/pnr/Vglc_rtr: $(RTR_TB_DEPS)
 	@mkdir -p $(RTR_TB_DIR)/pnr
-	verilator $(RTR_TB_FLAGS) -DGLC_PNR_SIZE -Mdir $(RTR_TB_DIR)/pnr -CFLAGS "-O1 -DRTR_BUF_FLITS=32" $(RTR_TB_SRC)
+	$(VERILATOR) $(RTR_TB_FLAGS) -DGLC_PNR_SIZE -Mdir $(RTR_TB_DIR)/pnr -CFLAGS "-O1 -DRTR_BUF_FLITS=32" $(RTR_TB_SRC)
 	$(call vl_make,$(RTR_TB_DIR)/pnr,glc_rtr)
 
 .PHONY: test-rtr

@@ -14,6 +14,7 @@
 
 #include "Vglc_rtr.h"
 #include "verilated.h"
+#include "../../coverage/write_coverage.h"
 
 #ifndef RTR_BUF_FLITS
 #define RTR_BUF_FLITS 128
@@ -1090,6 +1091,7 @@ int main(int argc, char** argv) {
   bench.run_reserve();
   bench.run_reset_under_traffic();
 
+  glc::writeCoverage(Verilated::threadContextp());
   bench.summary();
   if (bench.errors()) {
     std::printf("FAIL: %d errors\n", bench.errors());

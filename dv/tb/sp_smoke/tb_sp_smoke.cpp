@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vglc_sp.h"
+#include "../../coverage/write_coverage.h"
 
 #ifdef GLC_PNR_SIZE
 const int kRtEntries = 64;
@@ -768,6 +769,7 @@ int main(int argc, char **argv) {
               counts[0], counts[1], counts[2], counts[3], counts[4], counts[5]);
   std::printf("  outbound: %ld m_rsp, %ld m_snp, %ld m_req, %ld m_dat beats, %ld error reports\n",
               counts[7], counts[8], counts[9], counts[10], counts[6]);
+  glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;
   if (errors) {

@@ -6,8 +6,11 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_BUILD)/data
 COVERAGE_MERGED := $(COVERAGE_BUILD)/merged.dat
 
+# The coverage points are registered by one generated function per model,
+# which takes the compiler most of an hour at -O1 on the harness, so the
+# coverage builds split generated functions into pieces of 500 statements
 ifeq ($(COVERAGE),1)
-override VERILATOR += --coverage-line
+override VERILATOR += --coverage-line --output-split-cfuncs 500
 endif
 
 .PHONY: coverage coverage-tests coverage-report

@@ -13,6 +13,10 @@ TARGET = 90.0
 # Bound checkers and the behavioral models of the macros are not design
 EXCLUDED = ("rtl/sva/", "rtl/common/macros/")
 
+# A unit whose RTL holds only instances and continuous assignments has no
+# line or branch points, so it is reported without figures
+WITHOUT_POINTS = {"top": "instances and continuous assignments only"}
+
 # Arms of if/else chains and case items are line points with these comments.
 # An if without an else, and every ?: operator, gives a pair of branch points.
 ARM_COMMENTS = {"if", "elsif", "else", "case"}
@@ -187,16 +191,22 @@ def main():
         line_hit = sum(1 for key, count in lines.items() if pick(key) and count)
         branch_total = sum(1 for key in branches if pick(key))
         branch_hit = sum(1 for key, count in branches.items() if pick(key) and count)
-        if unit != "design" and not line_total:
+        if unit != "design" and not line_total and not branch_total:
+            if unit in WITHOUT_POINTS:
+                rows.append((unit, None, WITHOUT_POINTS[unit]))
+                continue
             failed.append("unit %s has no coverage points" % unit)
         line_pct, branch_pct = percent(line_hit, line_total), percent(branch_hit, branch_total)
         mark = ""
         if unit != "design" and (line_pct < TARGET or branch_pct < TARGET):
             mark = "  under %.0f%%" % TARGET
             failed.append("unit %s under %.0f%%" % (unit, TARGET))
-        rows.append((unit, line_hit, line_total, line_pct, branch_hit, branch_total, branch_pct, mark))
-    for unit, lh, lt, lp, bh, bt, bp, mark in rows:
-        print("%-8s %8d / %-7d %6.1f%% %8d / %-7d %6.1f%%%s" % (unit, lh, lt, lp, bh, bt, bp, mark))
+        rows.append((unit, (line_hit, line_total, line_pct, branch_hit, branch_total, branch_pct), mark))
+    for unit, figures, mark in rows:
+        if figures is None:
+            print("%-8s no line or branch points: %s" % (unit, mark))
+        else:
+            print("%-8s %8d / %-7d %6.1f%% %8d / %-7d %6.1f%%%s" % ((unit,) + figures + (mark,)))
     print("waived locations: %d" % len(waivers))
     for name in stale:
         failed.append("waiver matches no coverage point: %s" % name)

@@ -360,6 +360,23 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Idle and link quiet counts at their top value: a quiet spell longer than
+  // 65,535 cycles with both idle times at their largest setting, so the
+  // instance goes idle only once the counts have stopped at 0xFFFF
+  in.hold = 16;
+  in.idleTime = 0xffff;
+  in.linkIdleTime = 0xffff;
+  in.gateEn = true;
+  in.stbyEn = true;
+  in.linkEn = 7;
+  in.linkFailed = 0;
+  in.quiesce = false;
+  load = Load::Idle;
+  quietInputs();
+  for (int i = 0; i < 70000; ++i) cycle();
+  CHECK(model.idleCount == 0xffff && model.quiet[0] == 0xffff && model.instIdle,
+        "the long quiet spell did not hold the idle counts at 0xFFFF with the instance idle");
+
   std::printf("seed %llu: %llu cycles, %llu with a gate closed, %llu with the instance idle, %llu with a link "
               "allowed into standby, %llu drop strobes\n",
               (unsigned long long)seed, (unsigned long long)now, (unsigned long long)gatedCycles,

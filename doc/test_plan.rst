@@ -75,7 +75,9 @@ Target              What it covers
                     arrivals in the first cycle after it. The tracker bank
                     enables are counted only under their tracker's gate, in
                     light spells (bank 0), heavy spells (every bank) and idle
-                    spells (none).
+                    spells (none). A quiet spell of 70,000 cycles with both
+                    idle times at 0xFFFF holds the idle and link quiet counts
+                    at their top value.
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
                     request held, delay adaptation at both bounds, the
@@ -512,6 +514,184 @@ The workload's concurrency is not what sets the figure. A pair holds 64
 reads, 1.5 times the 41 that 85% needs at the uncontended latency, and the
 reads beyond that sit in the two queues above, inside the design.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the
+functional cover points of the plane over the tests of ``make test``. It
+builds the plane harness and every unit testbench again with Verilator's
+``--coverage-line``, in the ``coverage`` folder of the build folder so that
+the normal builds are left alone, and runs the test targets of ``make test``
+with their own arguments through the same test runner, shared builds first
+and tests side by side. It takes ``SEED`` and ``JOBS`` as ``make test`` does.
+Every program of a coverage build writes its counts when it ends, and
+``verilator_coverage`` merges them. ``make coverage-report`` prints the
+figures again from the last run's data.
+
+The report fails when there is no data, when a line of the merged data
+can't be parsed, when an RTL file belongs to no unit, when a unit is under
+90% of its lines or of its branches after waivers, when a waiver matches no
+coverage point or its line was reached, and when a functional bin was never
+hit. A failing test fails the target as well, and its data is still counted
+when its program ended normally. ``test-dr11-8`` (a known failure) and
+``test-link-cut`` (which fails by design) end that way. A test that stops on
+a crash or a fatal checker error leaves no data.
+
+The target stays outside ``make ci``. CI takes 22 minutes today, and the
+coverage builds compile every model once more with its counters, after which
+every test runs again, more slowly than without counters, so CI would pass
+half an hour. The generated function that registers the coverage points of a
+model is split into pieces (``--output-split-cfuncs 500``), because in one
+piece it had not compiled after half an hour for the home tracker's
+testbench.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 puts a line point on every statement block and on every arm
+of an if/else chain or case statement, each with the source lines that it
+spans. An ``if`` without an ``else`` and every ``?:`` operator get a pair of
+branch points instead, one for each outcome. The report counts these, per
+unit and over the whole design:
+
+* Lines. Every source line spanned by a line point or a branch point. A line
+  is covered when a point that spans it was reached at least once.
+* Branches. Every arm of an if/else chain or case statement (the line points
+  marked ``if``, ``elsif``, ``else`` and ``case``) and every branch point, so
+  that a lone ``if`` counts as two branches, taken and not taken, as does a
+  ``?:``.
+
+A point is the same point in every instance of its module and at both sizes,
+so its counts are summed over the instances of the plane and over the unit
+testbenches at full and layout size. The bound checkers in ``rtl/sva`` and
+the behavioral models of the macros in ``rtl/common/macros`` are not
+counted. The units are the folders of ``rtl``: ``sp``, ``rt``, ``ht``,
+``dir``, ``push``, ``msg``, ``rtr``, ``link``, ``regs``, ``pm``, ``common``
+and ``top``.
+
+A point that no test can reach is waived in ``dv/coverage/waivers.tsv``, one
+source line a row with its file, line and reason. The waiver takes every
+point on that line out of both figures.
+
+The figures below were printed by ``make coverage-report`` with ``SEED=1``
+over the coverage runs of 41 of the 59 targets of ``make test``. The other
+18 did not run under coverage: ``test-dr11``, ``test-dr11-8``,
+``test-plane4``, ``test-plane8``, ``test-plane-reset``, ``test-reset-ports``,
+``test-halo``, ``test-halo-no-push``, ``test-dr12``, ``test-fail-link8-d0``,
+``test-fail-link8-d1``, ``test-r2-upgrade`` and the six power tests from
+``test-power-light`` to ``test-power-toggle``. A complete ``make coverage``
+has not been run yet. Every coverage build ran at least one target, so the
+missing targets could only raise these figures.
+
+========  ==============  =======  ==============  =======
+Unit      Lines                    Branches
+========  ==============  =======  ==============  =======
+sp        184 of 185      99.5%    86 of 87        98.9%
+rt        657 of 668      98.4%    319 of 327      97.6%
+ht        682 of 683      99.9%    318 of 319      99.7%
+dir       154 of 154      100.0%   72 of 72        100.0%
+push      111 of 111      100.0%   60 of 60        100.0%
+msg       199 of 199      100.0%   59 of 59        100.0%
+rtr       292 of 292      100.0%   118 of 118      100.0%
+link      304 of 311      97.7%    149 of 152      98.0%
+regs      227 of 227      100.0%   95 of 95        100.0%
+pm        60 of 60        100.0%   19 of 19        100.0%
+common    49 of 49        100.0%   32 of 32        100.0%
+top       no points                no points
+design    2919 of 2939    99.3%    1327 of 1340    99.0%
+========  ==============  =======  ==============  =======
+
+Functional cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness counts the bins below in every run and prints them with
+``--report coverage``. Under ``make coverage`` every run also writes them to
+the data folder, and the report sums them over the runs. Message bins count
+the first flit of every new payload message that an instance starts on a
+link (``sends``) and of every message that reaches its destination good and
+in order (``takes``). The unit is the one that starts or ends the message:
+the requester tracker (``rt``) or the home tracker (``ht``). Socket port bins
+count transfers on the channels of the socket port (``sp``).
+
+=================================================  =====================================================
+Bin                                                Counted when
+=================================================  =====================================================
+``rt.sends.X``, ``ht.takes.X``                     X is RdShared, RdOwn, Upgrade, SnpRsp, CompAck,
+                                                   PushAck, SnpRspData or WriteBack
+``ht.sends.X``, ``rt.takes.X``                     X is SnpShared, SnpInv, CompUpgrade, WbAck, Retry,
+                                                   CreditGrant, ErrRsp, DataS, DataM or PushData
+``sp.s_req.X``                                     RdShared, RdOwn, Upgrade, WriteBack
+``sp.s_snp.X``                                     ConsultShared, ConsultOwn
+``sp.s_rsp.X``                                     SnpI, SnpS, SnpIData, SnpSData, MemWrDone, MemRdDone
+``sp.m_req.X``                                     RdShared, RdOwn, Wr
+``sp.m_snp.X``                                     SnpShared, SnpInv
+``sp.m_rsp.X``                                     GrantS, GrantM, UpgradeDone, WbDone, ReqError,
+                                                   ConsultDone, ConsultData, ConsultError
+``race.push_meets_own_read``                       PushData reaches a consumer whose own RdShared of the
+                                                   line is open (sent, no DataS yet)
+``race.push_meets_own_ownership_request``          The same with its own RdOwn or Upgrade open (R4)
+``race.reown_while_downgrade_on_link``             A socket sends RdOwn or Upgrade for a line while a
+                                                   SnpShared to it, or its own answer to one, is on
+                                                   the link
+``race.back_invalidation_of_armed_line``           The directory's back-invalidation victim is a line
+                                                   armed in the push engine
+``race.credit_grant_with_several_owed``            CreditGrant reaches a requester that holds two or
+                                                   more Retries from that home (DR5)
+``race.quiesce_with_armed_push``                   Quiesce starts with a line armed (DR8)
+``race.drop_strobe_with_armed_push``               The power manager's drop strobe with a line armed
+                                                   (DR13, and DR8, since quiesce drops too)
+``link.replay_request``                            A ``REPLAY`` command is sent (DR7)
+``link.crc_error_second_data_flit``                The second flit of a data packet arrives with a bad
+                                                   CRC
+``link.crc_error_standby_or_wake_command``         A ``STBY_REQ``, ``STBY_ACK``, ``STBY_NAK`` or
+                                                   ``AWAKE`` arrives with a bad CRC (DR6)
+``link.retrain``                                   ``INIT`` is sent on a lane that had sent payload
+``link.standby_accepted``                          ``STBY_ACK`` is sent
+``link.standby_refused``                           ``STBY_NAK`` is sent, as for a request while acks or
+                                                   credits are owed
+``link.awake_answer``                              ``AWAKE`` is sent
+``link.wake_during_standby_handshake``             ``AWAKE`` is sent by a side whose last command was
+                                                   ``STBY_REQ`` or ``STBY_ACK`` and which has not slept
+                                                   since (R5)
+``route.set1_dimensionK``                          A message leaves on a link of dimension K in route
+                                                   set 1, the detour set, for K of 0 to 2
+``dr1.remote_rdown_meets_open_consult``            A remote RdOwn reaches a home whose socket has a
+                                                   consult of the line open
+``dr2.snoop_inv_of_pushed_line``                   SnpInv reaches a consumer that holds a pushed copy
+``dr3.ownership_request_with_pushed_copy``         A consumer holding a pushed copy sends RdOwn or
+                                                   Upgrade for the line
+``dr4.rdown_meets_dirty_owner``                    SnpRspData reaches the home while another socket's
+                                                   RdOwn of the line is open
+``dr9.own_messages_on_three_links_in_one_cycle``   An instance starts messages on three links between
+                                                   two samples of its pins
+``dr11.s_dat_both_lanes_in_one_cycle``,            Both data lanes of the socket port move a beat in
+``dr11.m_dat_both_lanes_in_one_cycle``             one cycle
+``r1.snoop_meets_own_writeback``                   A snoop is accepted by a socket whose WriteBack of
+                                                   the line has no ``WB_DONE`` yet
+``r2.upgrade_meets_snoop_inv``                     SnpInv reaches a socket whose own Upgrade of the
+                                                   line is open
+=================================================  =====================================================
+
+DR10 (line-buffer banks), DR12 (the throttle) and R3 (victims with an active
+entry) happen inside a unit, and the harness has no bin for them. Their
+directed tests in the design review stand for them.
+
+Over the same runs 82 of the 88 bins were hit. These were not:
+
+* ``ht.sends.ErrRsp`` and ``rt.takes.ErrRsp``. A home answers ErrRsp only
+  to a request for a line that it does not own, which takes wrong route
+  tables, and no test writes them.
+* ``sp.s_rsp.SnpS``. The socket model answers SnpS only to a SnpShared of a
+  line that it holds in S, and the homes send SnpShared only to an owner.
+* ``race.quiesce_with_armed_push``. In ``test-dr8`` the drop strobe found the
+  line armed once and quiesce never did, which suggests that the instance
+  idle timer (``PM_IDLE``, 128 cycles after reset) drops the push in the
+  200 cycles before quiesce is requested.
+* ``link.crc_error_standby_or_wake_command``. No plane test injects errors
+  on standby or wake commands, and ``test-link`` does, outside the harness.
+* ``link.retrain``. ``test-link-cut`` retrains a link on a cut cable, but the
+  harness passes the flits sent into a cut cable to no monitor.
+
 Planned
 -------
 
@@ -520,5 +700,3 @@ plane test when its feature lands.
 
 * Push: a push to a consumer with its own Upgrade outstanding (R4 covers
   RdOwn and WriteBack), and model fix c.
-* Coverage: line and branch coverage with Verilator and the cover points of
-  this plan, once every unit runs at the top level.

@@ -7,8 +7,8 @@ COVERAGE_DATA := $(COVERAGE_BUILD)/data
 COVERAGE_MERGED := $(COVERAGE_BUILD)/merged.dat
 
 # The coverage points are registered by one generated function per model,
-# which takes the compiler most of an hour at -O1 on the harness, so the
-# coverage builds split generated functions into pieces of 500 statements
+# which had not compiled after half an hour at -O1 for the home tracker's
+# testbench, so the coverage builds split it into pieces of 500 statements
 ifeq ($(COVERAGE),1)
 override VERILATOR += --coverage-line --output-split-cfuncs 500
 endif

@@ -18,7 +18,7 @@ void usage() {
       "usage: glc_harness [--sockets 2|4|8]\n"
       "                   [--workload random-share|halo|halo-shift|halo-skip|migratory|all-to-all|idle-after-burst]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
-      "                   [--ber X] [--report power] [--max-cycles N] [--txn-bound N]\n"
+      "                   [--ber X] [--report power|coverage] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
       "                   [--halo-lines N] [--barrier CYCLES] [--push-delay CYCLES] [--pm-idle CYCLES]\n"
       "                   [--against-no-push]\n"
@@ -99,8 +99,13 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       if (options.ber < 0 || options.ber > 1e-2) fail("--ber must be between 0 and 0.01");
     } else if (arg == "--report") {
       std::string what = value();
-      if (what != "power") fail("--report takes power");
-      options.reportPower = true;
+      if (what == "power") {
+        options.reportPower = true;
+      } else if (what == "coverage") {
+        plane.reportCoverage = true;
+      } else {
+        fail("--report takes power or coverage");
+      }
     } else if (arg == "--max-cycles") {
       options.maxCycles = number(value(), "--max-cycles");
     } else if (arg == "--txn-bound") {
@@ -254,6 +259,7 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, 
   if (testMode) testMode->finish();
   scenario->finish(plane);
   plane.report(options.reportPower);
+  if (planeOptions.reportCoverage) plane.reportCoverage();
 
   uint64_t requests = 0;
   for (int i = 0; i < options.sockets; ++i) {

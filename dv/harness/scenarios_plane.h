@@ -18,6 +18,7 @@ struct PlaneOptions {
   double forceDataSecond = 0;
   uint64_t trackerTimeout = 0;
   bool testMode = false;  // the run with test_mode high against the same run with it low
+  bool reportCoverage = false;  // --report coverage
 };
 
 // Returns a scenario for the options, or the workload or scenario of

@@ -9,6 +9,7 @@
 #include <random>
 
 #include "Vglc_pm.h"
+#include "../../coverage/write_coverage.h"
 
 static int errors = 0;
 static uint64_t now = 0;
@@ -360,6 +361,23 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Idle and link quiet counts at their top value: a quiet spell longer than
+  // 65,535 cycles with both idle times at their largest setting, so the
+  // instance goes idle only once the counts have stopped at 0xFFFF
+  in.hold = 16;
+  in.idleTime = 0xffff;
+  in.linkIdleTime = 0xffff;
+  in.gateEn = true;
+  in.stbyEn = true;
+  in.linkEn = 7;
+  in.linkFailed = 0;
+  in.quiesce = false;
+  load = Load::Idle;
+  quietInputs();
+  for (int i = 0; i < 70000; ++i) cycle();
+  CHECK(model.idleCount == 0xffff && model.quiet[0] == 0xffff && model.instIdle,
+        "the long quiet spell did not hold the idle counts at 0xFFFF with the instance idle");
+
   std::printf("seed %llu: %llu cycles, %llu with a gate closed, %llu with the instance idle, %llu with a link "
               "allowed into standby, %llu drop strobes\n",
               (unsigned long long)seed, (unsigned long long)now, (unsigned long long)gatedCycles,
@@ -376,6 +394,7 @@ int main(int argc, char** argv) {
   CHECK(openInIdle == 0, "a bank counted while the trackers were idle");
   for (int b = 0; b < 8; ++b) CHECK(bankCycles[b] > 0, "bank enable %d never counted", b);
   std::printf("%s after %llu cycles, %d errors\n", errors ? "FAIL" : "PASS", (unsigned long long)now, errors);
+  glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;
   return errors ? 1 : 0;

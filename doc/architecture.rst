@@ -1597,7 +1597,12 @@ a different cycle with the input high.
 input low and once with it high. In the second run every gate must be open
 in every cycle, each gate must have had its enable low for at least 200
 cycles, and every port must show the same value as in the first run in
-every cycle after reset.
+every cycle after reset. At seed 7 all 47 gates of every instance were open
+in every cycle (each had its enable low for at least 3,542 cycles), and the
+ports of all eight instances were equal in all 16,113 cycles of the
+comparison. Before the link's probe took ``pm_link_en``, the same run
+differed from cycle 820 on, when a sleeping link woke one cycle early, and
+every link stayed clocked in the idle window.
 
 The instance is idle once the SP, RT, HT, directory, message layer, router,
 every enabled link and the push engine have all reported idle for

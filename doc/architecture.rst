@@ -1602,7 +1602,7 @@ in every cycle (each had its enable low for at least 3,542 cycles), and the
 ports of all eight instances were equal in all 16,113 cycles of the
 comparison. Before the link's probe took ``pm_link_en``, the same run
 differed from cycle 820 on, when a sleeping link woke one cycle early, and
-every link stayed clocked in the idle window.
+the clock-enable duty of the idle window rose to 25% on every instance.
 
 The instance is idle once the SP, RT, HT, directory, message layer, router,
 every enabled link and the push engine have all reported idle for

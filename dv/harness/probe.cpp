@@ -50,8 +50,9 @@ int ThroughputProbe::Signal::count() const {
   return total;
 }
 
-// Finds a probe signal under one instance. Link signals come three to an
-// instance, in link order; every other signal must be found exactly once.
+// Finds a probe signal under one instance. Link and ejection lane signals
+// come three to an instance, in link order; every other signal must be found
+// exactly once.
 bool ThroughputProbe::find(int instance, const std::string& scopeEnd, const char* name, Signal* signal,
                            std::string* error) {
   const VerilatedScopeNameMap* scopes = plane_.top(0).contextp()->scopeNameMap();
@@ -65,8 +66,8 @@ bool ThroughputProbe::find(int instance, const std::string& scopeEnd, const char
     VerilatedVar* var = entry.second->varFind(name);
     if (var) found.push_back({scope, var});
   }
-  bool link = scopeEnd == ".u_link";
-  size_t wanted = link ? kLinks : 1;
+  bool perLink = scopeEnd == ".u_link" || scopeEnd == ".u_lane";
+  size_t wanted = perLink ? kLinks : 1;
   if (found.size() != wanted) {
     *error = "probe signal " + prefix + "*" + scopeEnd + "." + name + " found " + std::to_string(found.size()) +
              " times, expected " + std::to_string(wanted) + " (is this the probe build?)";
@@ -119,7 +120,24 @@ bool ThroughputProbe::attach(std::string* error) {
               find(i, ".u_ht", "ht_msg_dat_valid", &s.htDatValid, error) &&
               find(i, ".u_ht", "ht_msg_dat_ready", &s.htDatReady, error) &&
               find(i, ".u_rt", "msg_rt_dat_valid", &s.rtDatValid, error) &&
-              find(i, ".u_rt", "msg_rt_dat_ready", &s.rtDatReady, error);
+              find(i, ".u_rt", "msg_rt_dat_ready", &s.rtDatReady, error) &&
+              find(i, ".u_ht.u_data", "e_want_dat", &s.wantDat, error) &&
+              find(i, ".u_ht.u_data", "dat_pick_valid", &s.pickValid, error) &&
+              find(i, ".u_ht.u_data", "dat_room", &s.datRoom, error) &&
+              find(i, ".u_ht.u_data", "dat_fifo_count", &s.fifoCount, error) &&
+              find(i, ".u_ht.u_data", "lane_wr_valid", &s.laneWrValid, error) &&
+              find(i, ".u_lbuf", "lane_stage_valid_reg", &s.laneStaged, error) &&
+              find(i, ".u_lbuf", "lane0_go", &s.lane0Go, error) && find(i, ".u_lbuf", "lane1_go", &s.lane1Go, error) &&
+              find(i, ".u_lbuf", "line_rd_valid", &s.lineRdValid, error) &&
+              find(i, ".u_lbuf", "line_rd_grant", &s.lineRdGrant, error) &&
+              find(i, ".u_inj", "lane_grant", &s.laneGrant, error) &&
+              find(i, ".u_inj", "stage_valid", &s.stageValid, error) &&
+              find(i, ".u_inj", "stage_full", &s.stageFull, error) && find(i, ".u_lane", "count", s.ejCount, error) &&
+              find(i, ".u_lane", "pend", s.ejPend, error) && find(i, ".u_lane", "free_valid_reg", s.ejFree, error) &&
+              find(i, ".u_lane", "head_valid", s.ejHead, error) && find(i, ".u_lane", "pop", s.ejPop, error) &&
+              find(i, ".u_linebuf", "line_wr_valid", &s.rtLineWrite, error) &&
+              find(i, ".u_deliver", "cur_valid_reg", &s.deliverCur, error) &&
+              find(i, ".u_deliver", "next_valid_reg", &s.deliverNext, error);
     if (!ok) return false;
   }
   int pairs = kMaxSockets * kMaxSockets;
@@ -310,6 +328,7 @@ void ThroughputProbe::sample() {
       ++causes_[d][cause];
     }
     noteLanes(i);
+    samplePath(i);
 
     // Directory issue and tracker channels
     DirCounts& c = dir_[i];
@@ -345,6 +364,161 @@ void ThroughputProbe::sample() {
       c.ejectStall[k] += !s.inEmpty.bit(k) && !s.fitsTwo.bit((kLinks + k) * 8 + kClassDat);
     }
   }
+}
+
+// Every stage of the read data path of one instance, in one cycle of the
+// window. Items are beats at the socket pins, lines in the trackers and the
+// message layer's queues, and flits at the lanes and links.
+void ThroughputProbe::samplePath(int socket) {
+  const Instance& s = instances_[socket];
+  Vglc_top& t = plane_.top(socket);
+  DirCounts& c = dir_[socket];
+  auto& path = c.path;
+  constexpr int kHtDatQueue = 5;
+  constexpr int kDatVc = 3;
+  constexpr int kEjCountBits = 3;
+
+  // Socket data in
+  bool inValid[2] = {static_cast<bool>(t.s_dat0_valid), static_cast<bool>(t.s_dat1_valid)};
+  bool inReady[2] = {static_cast<bool>(t.s_dat0_ready), static_cast<bool>(t.s_dat1_ready)};
+  for (int lane = 0; lane < 2; ++lane) {
+    path[kSocketIn].moved += inValid[lane] && inReady[lane];
+    path[kSocketIn].held += inValid[lane];
+    path[kSocketIn].stalled += inValid[lane] && !inReady[lane];
+  }
+
+  // Home tracker line buffer writes
+  bool go[2] = {s.lane0Go.bit(0), s.lane1Go.bit(0)};
+  for (int lane = 0; lane < 2; ++lane) {
+    bool staged = s.laneStaged.bit(lane);
+    path[kHtWrite].moved += go[lane];
+    path[kHtWrite].held += staged;
+    path[kHtWrite].stalled += staged && !go[lane];
+  }
+
+  // Data pick and line read
+  int want = s.wantDat.count();
+  bool grant = s.lineRdGrant.bit(0);
+  path[kHtWaitPick].moved += grant;
+  path[kHtWaitPick].held += want;
+  path[kHtWaitPick].stalled += want > 0 && !grant;
+  c.pickIdle += want > 0 && !s.pickValid.bit(0);
+  c.pickNoRoom += s.pickValid.bit(0) && !s.datRoom.bit(0);
+  path[kHtRead].moved += grant;
+  path[kHtRead].held += s.lineRdValid.bit(0);
+  path[kHtRead].stalled += s.lineRdValid.bit(0) && !grant;
+
+  // Output queue toward the message layer
+  bool outValid = s.htDatValid.bit(0), outReady = s.htDatReady.bit(0);
+  int fifo = 0;
+  for (int b = 0; b < s.fifoCount.bits; ++b) fifo |= s.fifoCount.bit(b) << b;
+  path[kHtOutQueue].moved += outValid && outReady;
+  path[kHtOutQueue].held += fifo;
+  path[kHtOutQueue].stalled += outValid && !outReady;
+
+  // Message layer staging queues of the HT DAT channel, and the lanes
+  int ejectPopped = 0;
+  double ejectQueued = 0;
+  for (int k = 0; k < plane_.dimension(); ++k) {
+    int q = k * kNchan + kHtDatQueue;
+    path[kMsgStage].moved += s.laneGrant.bit(q);
+    path[kMsgStage].held += static_cast<int>(s.stageValid.bit(q)) + static_cast<int>(s.stageFull.bit(q));
+    path[kMsgStage].stalled += s.stageValid.bit(q) && !s.laneGrant.bit(q);
+    bool candidate = false, granted = false;
+    for (int r = 0; r < kNchan; ++r) {
+      candidate = candidate || s.candValid.bit(k * kNchan + r);
+      granted = granted || s.laneGrant.bit(k * kNchan + r);
+    }
+    path[kLaneInject].moved += s.injValid.bit(k);
+    path[kLaneInject].held += std::max(localFlits_[socket][k], 0);
+    path[kLaneInject].stalled += candidate && !granted && !s.lockReg.bit(k);
+    bool sent = s.sendNew[k].bit(0) || s.sendReplay[k].bit(0);
+    path[kLink].moved += sent;
+    path[kLink].stalled += !sent && s.newAvail[k].bit(0);
+
+    // Ejection: the DAT queue of set 0, and the frees owed to the router
+    int count = 0;
+    for (int b = 0; b < kEjCountBits; ++b) count |= s.ejCount[k].bit(kDatVc * kEjCountBits + b) << b;
+    bool popped = s.ejPop[k].bit(kDatVc) && s.ejHead[k].bit(kDatVc);
+    ejectPopped += popped;
+    ejectQueued += count / 2.0;
+    path[kEjectQueue].moved += popped;
+    path[kEjectQueue].held += count / 2.0;
+    path[kEjectQueue].stalled += s.ejHead[k].bit(kDatVc) && !popped;
+    c.freeBacklog += s.ejPend[k].count() > 0;
+    c.freeSent += s.ejFree[k].bit(0);
+  }
+  path[kEjectWait].moved += ejectPopped;
+  path[kEjectWait].held += static_cast<double>(c.dataArrived) - static_cast<double>(c.rtTaken) - ejectQueued -
+                           s.rtDatValid.bit(0);
+  for (int k = 0; k < plane_.dimension(); ++k) {
+    path[kEjectWait].stalled += !s.inEmpty.bit(k) && !s.fitsTwo.bit((kLinks + k) * 8 + kClassDat);
+  }
+
+  // RT channel, delivery and socket data out
+  bool rtValid = s.rtDatValid.bit(0), rtReady = s.rtDatReady.bit(0);
+  path[kRtChannel].moved += rtValid && rtReady;
+  path[kRtChannel].held += rtValid;
+  path[kRtChannel].stalled += rtValid && !rtReady;
+  path[kRtDeliver].held += s.deliverCur.count() + s.deliverNext.count();
+  bool outLaneValid[2] = {static_cast<bool>(t.m_dat0_valid), static_cast<bool>(t.m_dat1_valid)};
+  bool outLaneReady[2] = {static_cast<bool>(t.m_dat0_ready), static_cast<bool>(t.m_dat1_ready)};
+  for (int lane = 0; lane < 2; ++lane) {
+    path[kRtDeliver].moved += outLaneValid[lane] && outLaneReady[lane] && s.deliverCur.bit(lane);
+    path[kRtDeliver].stalled += s.deliverCur.bit(lane) && !(outLaneValid[lane] && outLaneReady[lane]);
+    path[kSocketOut].moved += outLaneValid[lane] && outLaneReady[lane];
+    path[kSocketOut].held += outLaneValid[lane];
+    path[kSocketOut].stalled += outLaneValid[lane] && !outLaneReady[lane];
+  }
+}
+
+void ThroughputProbe::reportPath() const {
+  static const char* const kStageNames[] = {
+      "socket data in, s_dat0/1 (beats)",
+      "HT line buffer lane writes (beats)",
+      "HT lines ready, waiting for the data pick",
+      "HT line buffer line reads",
+      "HT data output queue",
+      "message layer HT DAT staging, 3 lanes",
+      "injection lanes, 3 (flits)",
+      "links, 3 (flits)",
+      "link input to ejection queue (lines)",
+      "ejection DAT queues, 3 lanes (lines)",
+      "msg_rt_dat channel register",
+      "RT delivery registers, beats out",
+      "socket data out, m_dat0/1 (beats)",
+  };
+  int sockets = plane_.sockets();
+  std::printf("\nProbe: read data path per instance, mean over the instances\n");
+  std::printf("  stage                                        moved/cycle   held   cycles held   stalled %%\n");
+  for (int p = 0; p < kPathStages; ++p) {
+    double moved = 0, held = 0, stalled = 0;
+    for (int i = 0; i < sockets; ++i) {
+      const DirCounts& c = dir_[i];
+      double n = c.cycles ? static_cast<double>(c.cycles) : 1.0;
+      moved += c.path[p].moved / n;
+      held += c.path[p].held / n;
+      stalled += c.path[p].stalled / n;
+    }
+    moved /= sockets;
+    held /= sockets;
+    stalled /= sockets;
+    std::printf("  %-44s %11.3f %6.2f %13.1f %11.1f\n", kStageNames[p], moved, held, moved > 0 ? held / moved : 0.0,
+                100.0 * stalled);
+  }
+  double idle = 0, noRoom = 0, backlog = 0, frees = 0;
+  for (int i = 0; i < sockets; ++i) {
+    const DirCounts& c = dir_[i];
+    double n = c.cycles ? static_cast<double>(c.cycles) : 1.0;
+    idle += c.pickIdle / n;
+    noRoom += c.pickNoRoom / n;
+    backlog += c.freeBacklog / n;
+    frees += c.freeSent / n;
+  }
+  std::printf("  HT data pick: lines ready but no pick in %.1f%% of cycles, pick held by a full output queue in %.1f%%\n",
+              100.0 * idle / sockets, 100.0 * noRoom / sockets);
+  std::printf("  ejection frees: %.3f a cycle per instance, some owed on some lane in %.1f%% of cycles\n",
+              frees / sockets, 100.0 * backlog / sockets);
 }
 
 void ThroughputProbe::report() const {
@@ -467,6 +641,7 @@ void ThroughputProbe::report() const {
     for (int k = 0; k < dim; ++k) std::printf(" %5.1f%%", 100.0 * c.ejectStall[k] / n);
     std::printf("\n");
   }
+  reportPath();
 
   // Directory issue and tracker channels per instance
   std::printf("\nProbe: directory issue and tracker channels per instance, in percent of cycles\n");

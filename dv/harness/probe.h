@@ -49,6 +49,32 @@ class ThroughputProbe {
     Signal newAvail[kLinks], sendNew[kLinks], sendReplay[kLinks];
     Signal sameSet, bankWrite, sweep, dirValid, dirFire, lookupHeld, bankValid, bankBusy, demote, dirReq, entryValid;
     Signal mreqValid, mreqReady, htReqValid, htReqReady, htDatValid, htDatReady, rtDatValid, rtDatReady;
+    Signal wantDat, pickValid, datRoom, fifoCount, laneWrValid, laneStaged, lane0Go, lane1Go, lineRdValid, lineRdGrant;
+    Signal laneGrant, stageValid, stageFull;
+    Signal ejCount[kLinks], ejPend[kLinks], ejFree[kLinks], ejHead[kLinks], ejPop[kLinks];
+    Signal rtLineWrite, deliverCur, deliverNext;
+  };
+  // One stage of the read data path: items moved, items held summed over the
+  // cycles, and cycles in which an item was held and could not move
+  struct Stage {
+    uint64_t moved = 0, stalled = 0;
+    double held = 0;
+  };
+  enum PathStage {
+    kSocketIn,       // s_dat0/1 beats into the bridge
+    kHtWrite,        // HT line buffer lane writes (beats in the staging registers)
+    kHtWaitPick,     // HT lines ready to send, waiting for the data pick
+    kHtRead,         // HT line buffer line reads (stall: pick refused by a bank write)
+    kHtOutQueue,     // HT data output queue toward the message layer
+    kMsgStage,       // message layer HT DAT staging queues, all lanes
+    kLaneInject,     // injection lanes, flits
+    kLink,           // link transmit, flits
+    kEjectWait,      // DAT flits between the link input and the ejection queue
+    kEjectQueue,     // ejection DAT queues, flits
+    kRtChannel,      // msg_rt_dat channel register
+    kRtDeliver,      // RT delivery registers, lines
+    kSocketOut,      // m_dat0/1 beats to the socket
+    kPathStages
   };
   // Timestamps of one read; every line is read once in this workload
   struct Read {
@@ -68,9 +94,14 @@ class ThroughputProbe {
     uint64_t memDone = 0, htDatOut = 0, dataSent = 0, dataArrived = 0, rtTaken = 0, granted = 0;
     double homeData = 0, homeOut = 0, ejection = 0, rtLine = 0;
     uint64_t ejectStall[kLinks] = {};  // DAT waits at link input k for ejection credits
+    uint64_t freeBacklog = 0, freeSent = 0;  // cycles with ejection frees owed on some lane and VC
+    uint64_t pickIdle = 0, pickNoRoom = 0;  // lines ready, no pick; pick held by a full queue
+    std::array<Stage, kPathStages> path{};
   };
 
   bool find(int instance, const std::string& scopeEnd, const char* name, Signal* signal, std::string* error);
+  void samplePath(int socket);
+  void reportPath() const;
   Read& read(uint64_t line) { return reads_[line]; }
   void enter(const Read& read, Phase phase, int delta);
   void noteLanes(int socket);

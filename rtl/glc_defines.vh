@@ -177,6 +177,7 @@
 // Router buffering
 `define GLC_VC_RESERVE 2
 `define GLC_EJ_DEPTH 4
+`define GLC_EJ_DAT_DEPTH 8
 
 // Socket port: s_req opcodes
 `define GLC_SREQ_OP_W 2

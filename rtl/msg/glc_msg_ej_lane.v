@@ -1,8 +1,9 @@
 // Ejection buffer of one lane.
-// Every VC has its own queue of GLC_EJ_DEPTH flits in flops. The two DAT
-// queues also keep the payloads and offer a message only once both flits of
-// the head packet are in. Freed flits are counted per VC and returned to the
-// router one a cycle, round-robin, because a cycle can free several.
+// Every VC has its own queue in flops, GLC_EJ_DEPTH flits for the control
+// classes and GLC_EJ_DAT_DEPTH for DAT. The two DAT queues also keep the
+// payloads and offer a message only once both flits of the head packet are
+// in. Freed flits are counted per VC and returned to the router one a cycle,
+// round-robin, because a cycle can free several.
 `include "glc_defines.vh"
 
 module glc_msg_ej_lane #(
@@ -21,9 +22,7 @@ module glc_msg_ej_lane #(
     output wire empty
 );
 
-  localparam DEPTH = `GLC_EJ_DEPTH;
-  localparam PTR_W = $clog2(DEPTH);
-  localparam CNT_W = $clog2(DEPTH + 1);
+  localparam CNT_W = $clog2(`GLC_EJ_DAT_DEPTH + 1);
   localparam PEND_W = CNT_W + 1;
   localparam integer DAT = {30'd0, `GLC_CLASS_DAT};
 
@@ -48,6 +47,8 @@ module glc_msg_ej_lane #(
   generate
     for (vc = 0; vc < `GLC_NVC; vc = vc + 1) begin : g_vc
       localparam IS_DAT = (vc % `GLC_NCLASS) == DAT;
+      localparam DEPTH = IS_DAT ? `GLC_EJ_DAT_DEPTH : `GLC_EJ_DEPTH;
+      localparam PTR_W = $clog2(DEPTH);
       localparam [CNT_W-1:0] PACKET = IS_DAT ? 2 : 1;
 
       reg [MSG_W:0] meta_reg[0:DEPTH-1];

@@ -45,7 +45,7 @@ module glc_rtr (
   localparam PORT_W = `GLC_PORT_W;
   localparam NPORT = `GLC_NPORT;
   localparam RFLIT_W = `GLC_RFLIT_W;
-  localparam EJ_CNT_W = 3;
+  localparam EJ_CNT_W = $clog2(`GLC_EJ_DAT_DEPTH + 1);
 
   genvar i;
   genvar j;
@@ -240,6 +240,7 @@ module glc_rtr (
       end else begin : g_ej_crd
         glc_rtr_credit #(
             .RESERVE(`GLC_EJ_DEPTH),
+            .RESERVE_DAT(`GLC_EJ_DAT_DEPTH),
             .POOL   (0),
             .CNT_W  (EJ_CNT_W),
             .RET_REG(0)

@@ -3,6 +3,7 @@
 
 module glc_rtr_credit #(
     parameter RESERVE = `GLC_VC_RESERVE,
+    parameter RESERVE_DAT = RESERVE,
     parameter POOL    = `GLC_BUF_FLITS - `GLC_NVC * `GLC_VC_RESERVE,
     parameter CNT_W   = `GLC_CRD_W,
     parameter RET_REG = 0
@@ -27,6 +28,7 @@ module glc_rtr_credit #(
   localparam SUM_W = CNT_W + 4;
   localparam ROOM_N = 4;
   localparam [SUM_W-1:0] RESERVE_S = RESERVE[SUM_W-1:0];
+  localparam [SUM_W-1:0] RESERVE_DAT_S = RESERVE_DAT[SUM_W-1:0];
   localparam [SUM_W-1:0] POOL_S = POOL[SUM_W-1:0];
 
   integer v;
@@ -87,11 +89,21 @@ module glc_rtr_credit #(
   reg [ROOM_N-1:0] pool_room_next;
   reg [NVC-1:0] occ_zero;
 
+  // Reserve of a VC, which the DAT VCs may have larger
+  function [SUM_W-1:0] reserve_of;
+    input integer vc;
+    begin
+      if (vc % `GLC_NCLASS == {30'd0, `GLC_CLASS_DAT}) reserve_of = RESERVE_DAT_S;
+      else reserve_of = RESERVE_S;
+    end
+  endfunction
+
   // Excess over the reserve
   function [SUM_W-1:0] excess;
     input [SUM_W-1:0] occupancy;
+    input [SUM_W-1:0] reserve;
     begin
-      if (occupancy > RESERVE_S) excess = occupancy - RESERVE_S;
+      if (occupancy > reserve) excess = occupancy - reserve;
       else excess = {SUM_W{1'b0}};
     end
   endfunction
@@ -130,7 +142,7 @@ module glc_rtr_credit #(
 
   always @(*) begin
     for (v = 0; v < NVC; v = v + 1) begin
-      occ_excess[v] = excess({{(SUM_W - CNT_W) {1'b0}}, occ[v]});
+      occ_excess[v] = excess({{(SUM_W - CNT_W) {1'b0}}, occ[v]}, reserve_of(v));
     end
     ret_wide   = {{(SUM_W - CNT_W) {1'b0}}, ret_num};
     ret_excess = {SUM_W{1'b0}};
@@ -148,7 +160,7 @@ module glc_rtr_credit #(
       if (ret_valid && ret_vc == v[`GLC_VC_W-1:0]) occ_next[v] = occ_next[v] - ret_num;
       for (m = 0; m < ROOM_N; m = m + 1) begin
         reserve_room_next[v][m] =
-            {{(SUM_W - CNT_W) {1'b0}}, occ_next[v]} + m[SUM_W-1:0] + 1'b1 <= RESERVE_S;
+            {{(SUM_W - CNT_W) {1'b0}}, occ_next[v]} + m[SUM_W-1:0] + 1'b1 <= reserve_of(v);
       end
     end
   end
@@ -164,7 +176,7 @@ module glc_rtr_credit #(
       for (v = 0; v < NVC; v = v + 1) begin
         occ_reg[v] <= {CNT_W{1'b0}};
         for (m = 0; m < ROOM_N; m = m + 1) begin
-          reserve_room_reg[v][m] <= m + 1 <= RESERVE;
+          reserve_room_reg[v][m] <= m + 1 <= reserve_of(v);
         end
       end
     end else begin

@@ -7,21 +7,21 @@ module glc_msg_ej_lane_sva (
     input rst_n,
     input in_valid,
     input [`GLC_RFLIT_W-1:0] in_flit,
-    input [`GLC_NVC*$clog2(`GLC_EJ_DEPTH+1)-1:0] count
+    input [`GLC_NVC*$clog2(`GLC_EJ_DAT_DEPTH+1)-1:0] count
 );
 
-  localparam CNT_W = $clog2(`GLC_EJ_DEPTH + 1);
+  localparam CNT_W = $clog2(`GLC_EJ_DAT_DEPTH + 1);
   localparam integer DAT = {30'd0, `GLC_CLASS_DAT};
 
   wire [`GLC_HDR_W-1:0] header = in_flit[`GLC_FL_HDR];
   wire [`GLC_VC_W-1:0] vc = header[`GLC_H_VC];
   wire is_dat = header[`GLC_H_CLASS] == `GLC_CLASS_DAT;
   wire pos = header[`GLC_H_POS];
+  wire [CNT_W-1:0] depth = is_dat ? `GLC_EJ_DAT_DEPTH : `GLC_EJ_DEPTH;
 
   // The router starts a packet only when it fits
   a_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> count[vc*CNT_W+:CNT_W] < `GLC_EJ_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> count[vc*CNT_W+:CNT_W] < depth);
 
   a_control_single :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !is_dat |-> !pos);
@@ -49,7 +49,7 @@ module glc_msg_ej_lane_sva (
 
       a_count :
       assert property (@(posedge clk) disable iff (!rst_n)
-          count[(s*`GLC_NCLASS+DAT)*CNT_W+:CNT_W] <= `GLC_EJ_DEPTH);
+          count[(s*`GLC_NCLASS+DAT)*CNT_W+:CNT_W] <= `GLC_EJ_DAT_DEPTH);
     end
   endgenerate
 

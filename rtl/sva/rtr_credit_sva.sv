@@ -4,6 +4,7 @@
 
 module glc_rtr_credit_sva #(
     parameter RESERVE = 2,
+    parameter RESERVE_DAT = 2,
     parameter POOL    = 0,
     parameter CNT_W   = 8
 ) (
@@ -21,12 +22,14 @@ module glc_rtr_credit_sva #(
 
   logic [SUM_W-1:0] total;
   logic [SUM_W-1:0] shared;
+  logic [SUM_W-1:0] reserve;
   always_comb begin
     total  = '0;
     shared = '0;
     for (int v = 0; v < `GLC_NVC; v++) begin
+      reserve = v % `GLC_NCLASS == {30'd0, `GLC_CLASS_DAT} ? SUM_W'(RESERVE_DAT) : SUM_W'(RESERVE);
       total += SUM_W'(occs[v*CNT_W+:CNT_W]);
-      if (occs[v*CNT_W+:CNT_W] > RESERVE) shared += SUM_W'(occs[v*CNT_W+:CNT_W]) - SUM_W'(RESERVE);
+      if (SUM_W'(occs[v*CNT_W+:CNT_W]) > reserve) shared += SUM_W'(occs[v*CNT_W+:CNT_W]) - reserve;
     end
   end
 
@@ -39,12 +42,14 @@ module glc_rtr_credit_sva #(
   a_pool_bound :
   assert property (@(posedge clk) disable iff (!rst_n) shared <= SUM_W'(POOL));
   a_total_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) total <= SUM_W'(POOL + `GLC_NVC * RESERVE));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      total <= SUM_W'(POOL + (`GLC_NVC - 2) * RESERVE + 2 * RESERVE_DAT));
 
 endmodule
 
 bind glc_rtr_credit glc_rtr_credit_sva #(
     .RESERVE(RESERVE),
+    .RESERVE_DAT(RESERVE_DAT),
     .POOL   (POOL),
     .CNT_W  (CNT_W)
 ) u_rtr_credit_sva (

@@ -32,6 +32,8 @@ const int kNvc = 8;
 const int kReserve = 2;
 const int kPool = kBufFlits - kNvc * kReserve;
 const int kEjDepth = 4;
+const int kEjDatDepth = 8;
+inline int ejDepth(int vc) { return vc % 4 == kDat ? kEjDatDepth : kEjDepth; }
 const int kLanes = 3;
 const int kStageDepth = 2;
 }  // namespace fmt
@@ -186,7 +188,7 @@ int main(int argc, char **argv) {
   int ej_space[fmt::kLanes][8];
   bool ej_open[fmt::kLanes][8] = {{false}};
   for (int k = 0; k < fmt::kLanes; k++)
-    for (int v = 0; v < 8; v++) ej_space[k][v] = fmt::kEjDepth;
+    for (int v = 0; v < 8; v++) ej_space[k][v] = fmt::ejDepth(v);
 
   // Staging: messages accepted for each lane and channel and not yet on the lane
   int staged[fmt::kLanes][6] = {{0}};
@@ -382,7 +384,7 @@ int main(int argc, char **argv) {
       if (!((ej_free_valid >> k) & 1)) continue;
       int v = (ej_free_vc >> (3 * k)) & 7;
       ej_space[k][v]++;
-      CHECK(ej_space[k][v] <= fmt::kEjDepth, "lane %d VC %d freed more than it got", k, v);
+      CHECK(ej_space[k][v] <= fmt::ejDepth(v), "lane %d VC %d freed more than it got", k, v);
     }
 
     // Outbound ready: a channel waits only while its own lane's queue is full,
@@ -502,7 +504,7 @@ int main(int argc, char **argv) {
   CHECK(top->msg_idle, "msg_idle low after the drain");
   for (int k = 0; k < fmt::kLanes; k++)
     for (int v = 0; v < 8; v++)
-      CHECK(ej_space[k][v] == fmt::kEjDepth, "lane %d VC %d ejection credits not returned", k, v);
+      CHECK(ej_space[k][v] == fmt::ejDepth(v), "lane %d VC %d ejection credits not returned", k, v);
 
   int total = 0;
   for (int c = 0; c < 6; c++) total += received[c];

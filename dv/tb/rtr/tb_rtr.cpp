@@ -29,6 +29,8 @@ const int kReserve = 2;
 const int kBuf = RTR_BUF_FLITS;
 const int kPool = kBuf - kVcs * kReserve;
 const int kEjDepth = 4;
+const int kEjDatDepth = 8;
+inline int ejDepth(int vc) { return vc % 4 == 3 ? kEjDatDepth : kEjDepth; }
 const int kWords = 10;  // 320-bit router flit
 const int kClassDat = 3;
 const int kHistory = 8;
@@ -560,7 +562,7 @@ class Bench {
       uint64_t returned = cycle_ >= 3 ? d.history[back % kHistory][v] : 0;
       view[v] = (int)(d.charged[v] - returned);
     }
-    if (!d.link) return view[vc] + n <= kEjDepth;
+    if (!d.link) return view[vc] + n <= ejDepth(vc);
     if (view[vc] + n <= kReserve) return true;
     int shared = 0;
     for (int v = 0; v < kVcs; v++) shared += view[v] > kReserve ? view[v] - kReserve : 0;
@@ -631,7 +633,7 @@ class Bench {
     d.phys[vc]++;
     if (o >= kLinks) ej_order_[o - kLinks].push_back(vc);
     if (d.link && d.total() > kBuf) fail("downstream link buffer overflow", buf);
-    if (!d.link && d.phys[vc] > kEjDepth) fail("ejection buffer overflow", buf);
+    if (!d.link && d.phys[vc] > ejDepth(vc)) fail("ejection buffer overflow", buf);
     if (d.total() > d.peak_total) d.peak_total = d.total();
   }
 

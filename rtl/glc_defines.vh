@@ -179,6 +179,9 @@
 `define GLC_EJ_DEPTH 4
 `define GLC_EJ_DAT_DEPTH 8
 
+// Message layer staging queue, messages per channel and lane
+`define GLC_MSG_STAGE_DEPTH 2
+
 // Socket port: s_req opcodes
 `define GLC_SREQ_OP_W 2
 `define GLC_SREQ_RD_SHARED 2'd0

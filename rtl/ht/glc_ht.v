@@ -101,6 +101,8 @@ module glc_ht (
 
     output ht_msg_dat_valid,
     input ht_msg_dat_ready,
+    input [`GLC_NLINK-1:0] msg_ht_dat_sent,
+    input [2*`GLC_NSOCK*3-1:0] cfg_route_own,
     output [`GLC_SOCK_W-1:0] ht_msg_dat_dest,
     output [`GLC_OP_W-1:0] ht_msg_dat_op,
     output [`GLC_TAG_W-1:0] ht_msg_dat_tag,
@@ -554,6 +556,8 @@ module glc_ht (
   glc_ht_data u_data (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_route_own(cfg_route_own),
+      .msg_ht_dat_sent(msg_ht_dat_sent),
       .e_valid(e_valid),
       .e_sock(e_sock),
       .e_tag(e_tag),

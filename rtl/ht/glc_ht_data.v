@@ -1,12 +1,18 @@
 // Home tracker data paths: inbound snoop data, WriteBack data and memory read
 // beats into the line buffer, grant data out to the network, and memory
-// write and consult data out to the socket on lane 0.
+// write and consult data out to the socket on lane 0. Grant data is picked
+// only for a destination whose injection lane can take it, counting the
+// lines already on their way to that lane's staging queue, so the one output
+// queue never waits on a full lane while the other lanes starve.
 
 `include "glc_defines.vh"
 
 module glc_ht_data (
     input clk,
     input rst_n,
+
+    input [2*`GLC_NSOCK*3-1:0] cfg_route_own,
+    input [`GLC_NLINK-1:0] msg_ht_dat_sent,
 
     input [`GLC_HT_ENTRIES-1:0] e_valid,
     input [`GLC_HT_ENTRIES*`GLC_SOCK_W-1:0] e_sock,
@@ -87,6 +93,10 @@ module glc_ht_data (
   localparam LINE_W = `GLC_LINE_W;
   localparam DAT_HDR_W = SOCK_W + `GLC_OP_W + TAG_W + LADDR_W;
   localparam BEAT_HDR_W = `GLC_MDAT_KIND_W + TAG_W + 1 + LADDR_W;
+  localparam NLINK = `GLC_NLINK;
+  localparam PORT_W = `GLC_PORT_W;
+  localparam LANE_LIMIT = `GLC_MSG_STAGE_DEPTH;
+  localparam LANE_CNT_W = 2;
 
   // Entry index as a tag
   function [TAG_W-1:0] entry_tag;
@@ -177,6 +187,45 @@ module glc_ht_data (
   wire dat_room = {1'b0, dat_fifo_count} + {3'd0, line_rd_data_valid} < 4'd3;
   reg [DAT_HDR_W-1:0] dat_hdr_reg;
 
+  // Lines per injection lane between the pick and the lane's staging queue.
+  // The lane of a destination is the first hop of the own route table in
+  // set 0, exactly as the message layer looks it up.
+  reg [NLINK*LANE_CNT_W-1:0] lane_count_reg;
+  reg [NLINK*LANE_CNT_W-1:0] lane_count_next;
+  reg [NSOCK-1:0] sock_room_reg;
+  reg [NSOCK-1:0] sock_room_next;
+  reg [N-1:0] dat_mask;
+  wire [PORT_W-1:0] pick_lane = cfg_route_own[e_sock[dat_pick*SOCK_W+:SOCK_W]*3+:PORT_W];
+  integer lane_index;
+  integer sock_index;
+  integer entry_index;
+
+  always @(*) begin
+    for (lane_index = 0; lane_index < NLINK; lane_index = lane_index + 1) begin
+      lane_count_next[lane_index*LANE_CNT_W+:LANE_CNT_W] =
+          lane_count_reg[lane_index*LANE_CNT_W+:LANE_CNT_W] +
+          {{(LANE_CNT_W - 1) {1'b0}}, line_rd_grant && pick_lane == lane_index[PORT_W-1:0]} -
+          {{(LANE_CNT_W - 1) {1'b0}}, msg_ht_dat_sent[lane_index]};
+    end
+    for (sock_index = 0; sock_index < NSOCK; sock_index = sock_index + 1) begin
+      sock_room_next[sock_index] = lane_count_next[cfg_route_own[sock_index*3+:PORT_W]*LANE_CNT_W+:
+          LANE_CNT_W] < LANE_LIMIT[LANE_CNT_W-1:0];
+    end
+    for (entry_index = 0; entry_index < N; entry_index = entry_index + 1) begin
+      dat_mask[entry_index] = !sock_room_reg[e_sock[entry_index*SOCK_W+:SOCK_W]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_count_reg <= {(NLINK * LANE_CNT_W) {1'b0}};
+      sock_room_reg  <= {NSOCK{1'b1}};
+    end else begin
+      lane_count_reg <= lane_count_next;
+      sock_room_reg  <= sock_room_next;
+    end
+  end
+
   glc_ht_pick #(
       .N(N),
       .IDX_W(IDX_W)
@@ -184,7 +233,7 @@ module glc_ht_data (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (e_want_dat),
-      .mask ({N{1'b0}}),
+      .mask (dat_mask),
       .take (line_rd_grant),
       .valid(dat_pick_valid),
       .grant(dat_grant),
@@ -358,6 +407,6 @@ module glc_ht_data (
   assign spdat_sent = spdat_grant & {N{spdat_load}};
 
   assign idle = !dat_fifo_out_valid && !beat_fifo_out_valid && !beat_active_reg && lbuf_idle &&
-      !line_rd_data_valid;
+      !line_rd_data_valid && lane_count_reg == {(NLINK * LANE_CNT_W) {1'b0}};
 
 endmodule

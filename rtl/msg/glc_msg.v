@@ -107,6 +107,7 @@ module glc_msg (
     input wire [`GLC_NLINK*`GLC_RFLIT_W-1:0] rtr_msg_ej_flit,
     output wire [`GLC_NLINK-1:0] msg_rtr_ej_free_valid,
     output wire [`GLC_NLINK*`GLC_VC_W-1:0] msg_rtr_ej_free_vc,
+    output wire [`GLC_NLINK-1:0] msg_ht_dat_sent,
     output wire msg_idle
 );
 
@@ -186,6 +187,7 @@ module glc_msg (
       .msg_rtr_inj_flit(msg_rtr_inj_flit),
       .rtr_msg_inj_free_valid(rtr_msg_inj_free_valid),
       .rtr_msg_inj_free_vc(rtr_msg_inj_free_vc),
+      .ht_dat_sent(msg_ht_dat_sent),
       .idle(inj_idle)
   );
 

@@ -29,6 +29,7 @@ module glc_msg_inj #(
     output wire [`GLC_NLINK*`GLC_RFLIT_W-1:0] msg_rtr_inj_flit,
     input wire [`GLC_NLINK-1:0] rtr_msg_inj_free_valid,
     input wire [`GLC_NLINK*`GLC_VC_W-1:0] rtr_msg_inj_free_vc,
+    output wire [`GLC_NLINK-1:0] ht_dat_sent,
     output wire idle
 );
 
@@ -41,7 +42,7 @@ module glc_msg_inj #(
   localparam NLINK = `GLC_NLINK;
   localparam HDR_W = `GLC_HDR_W;
   localparam REC_W = HDR_W + `GLC_LINE_W;
-  localparam STAGE_DEPTH = 2;
+  localparam STAGE_DEPTH = `GLC_MSG_STAGE_DEPTH;
 
   function [HDR_W-1:0] header;
     input [`GLC_SOCK_W-1:0] dest;
@@ -257,13 +258,19 @@ module glc_msg_inj #(
     end
   end
 
+  // HT data messages that left their staging queue, one flag per lane
+  reg [NLINK-1:0] ht_dat_sent_reg;
+  integer h;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_reg <= {NLINK{1'b0}};
       inj_valid_reg <= {NLINK{1'b0}};
+      ht_dat_sent_reg <= {NLINK{1'b0}};
     end else begin
       lock_reg <= lock_next;
       inj_valid_reg <= inj_valid_next;
+      for (h = 0; h < NLINK; h = h + 1) ht_dat_sent_reg[h] <= lane_grant[h*NCHAN+CH_HT_DAT];
     end
   end
 
@@ -275,6 +282,7 @@ module glc_msg_inj #(
 
   assign msg_rtr_inj_valid = inj_valid_reg;
   assign msg_rtr_inj_flit = inj_flit_reg;
-  assign idle = ~|lock_reg && ~|inj_valid_reg && &credit_empty && ~|stage_valid;
+  assign ht_dat_sent = ht_dat_sent_reg;
+  assign idle = ~|lock_reg && ~|inj_valid_reg && &credit_empty && ~|stage_valid && ~|ht_dat_sent_reg;
 
 endmodule

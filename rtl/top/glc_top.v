@@ -130,6 +130,7 @@ module glc_top (
   wire                          ht_idle;
   wire                          dir_idle;
   wire                          msg_idle;
+  wire [        `GLC_NLINK-1:0] msg_ht_dat_sent;
   wire                          rtr_idle;
   wire [                NL-1:0] link_idle;
   // The push engine is not built, so it never holds work
@@ -747,6 +748,8 @@ module glc_top (
       .ht_msg_rsp_flags       (ht_msg_rsp_flags),
       .ht_msg_dat_valid       (ht_msg_dat_valid),
       .ht_msg_dat_ready       (ht_msg_dat_ready),
+      .msg_ht_dat_sent        (msg_ht_dat_sent),
+      .cfg_route_own          (cfg_route_own),
       .ht_msg_dat_dest        (ht_msg_dat_dest),
       .ht_msg_dat_op          (ht_msg_dat_op),
       .ht_msg_dat_tag         (ht_msg_dat_tag),
@@ -909,6 +912,7 @@ module glc_top (
       .rtr_msg_ej_flit       (rtr_msg_ej_flit),
       .msg_rtr_ej_free_valid (msg_rtr_ej_free_valid),
       .msg_rtr_ej_free_vc    (msg_rtr_ej_free_vc),
+      .msg_ht_dat_sent       (msg_ht_dat_sent),
       .msg_idle              (msg_idle)
   );
 

@@ -195,6 +195,32 @@ module tb_ht_top (
   wire dir_rsp_victim_owned;
   wire [`GLC_NSOCK-1:0] dir_rsp_victim_vec;
 
+  // Route table in e-cube order, and a message layer that passes every
+  // accepted data message on to its lane in the next cycle
+  reg [2*`GLC_NSOCK*3-1:0] route_own;
+  reg [`GLC_NLINK-1:0] dat_sent_reg;
+  integer route_sock;
+  integer route_bit;
+
+  always @(*) begin
+    route_own = {(2 * `GLC_NSOCK * 3) {1'b0}};
+    for (route_sock = 0; route_sock < `GLC_NSOCK; route_sock = route_sock + 1) begin
+      for (route_bit = `GLC_SOCK_W - 1; route_bit >= 0; route_bit = route_bit - 1) begin
+        if (((route_sock ^ strap_socket_id) >> route_bit) & 1) route_own[route_sock*3+:3] = route_bit;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) dat_sent_reg <= {`GLC_NLINK{1'b0}};
+    else begin
+      dat_sent_reg <= {`GLC_NLINK{1'b0}};
+      if (ht_msg_dat_valid && ht_msg_dat_ready) begin
+        dat_sent_reg[route_own[ht_msg_dat_dest*3+:2]] <= 1'b1;
+      end
+    end
+  end
+
   glc_ht u_ht (
       .clk(clk),
       .rst_n(rst_n),
@@ -281,6 +307,8 @@ module tb_ht_top (
       .ht_msg_rsp_flags(ht_msg_rsp_flags),
       .ht_msg_dat_valid(ht_msg_dat_valid),
       .ht_msg_dat_ready(ht_msg_dat_ready),
+      .msg_ht_dat_sent(dat_sent_reg),
+      .cfg_route_own(route_own),
       .ht_msg_dat_dest(ht_msg_dat_dest),
       .ht_msg_dat_op(ht_msg_dat_op),
       .ht_msg_dat_tag(ht_msg_dat_tag),

@@ -294,6 +294,18 @@ two 64 by 256 single-port macros (one per beat). A beat that finds its bank
 busy waits in a staging register. The RT line buffer is organised the same
 way.
 
+Grant data (DataS, DataM and PushData) leaves through one output queue
+toward the message layer, which stages every message on the injection lane
+of its first hop. The data pick only takes an entry whose destination's lane
+has room. The HT looks the lane up in the own route table (set 0), as the
+message layer does, and counts per lane the lines between its pick and the
+moment the message layer moves them out of that lane's staging queue
+(``msg_ht_dat_sent``). A lane takes no further line while its count equals
+the staging queue's depth, two. A line that reaches the head of the output
+queue therefore always finds room and never holds back lines for the other
+lanes, where a head waiting for a full lane would leave the other two lanes
+idle while their data sat behind it.
+
 An entry older than the tracker timeout is logged and raises the interrupt,
 but it is not freed, because freeing it could hand out a line that is still
 in use.
@@ -615,10 +627,15 @@ beat 0, and the second flit with beat 1 follows at once. Every class keeps
 its own VC on every lane, so the class order is kept. Each lane has its own
 credit counters for its input buffer in the router.
 
-Inbound, each ejection lane fills per-VC queues
-of four flits in flops, and the DAT queues release a message only when both
-its flits are in. The queues merge round-robin onto the tracker channels,
-with RSP and DAT steered to the RT or the HT by opcode.
+Inbound, each ejection lane fills per-VC queues in flops, four flits deep for
+REQ, SNP and RSP and eight for DAT, and the DAT queues release a message
+only when both its flits are in. The queues merge round-robin onto the
+tracker channels, with RSP and DAT steered to the RT or the HT by opcode.
+A data packet holds its two ejection credits for about eight cycles, from
+the router's grant until the message layer has merged it and returned both
+frees, so a DAT queue of four flits carried at most one packet every four
+cycles, barely above the 0.21 a cycle that a lane brings at 85%. The eight
+flits double that.
 
 The local port is three lanes wide each way because one-hop traffic at 85%
 needs 2.55 flits a cycle in and out of the socket. Lane ``k`` serves link
@@ -1118,11 +1135,15 @@ Channel            Dir   Messages
 Each channel moves at most one message a cycle. An outbound channel is ready
 exactly when the staging queue of that channel on the lane of the offered
 message's destination holds fewer than two messages, whatever the other lanes
-hold. Inbound RSP and DAT channels may deassert ready only for a bounded time
-that does not depend on any other message arriving, because RSP and DAT must
-drain for the class order to stay deadlock free. The message layer never
-delivers a message to a tracker for the tracker's own socket; a request whose
-home is the own socket never reaches the network.
+hold. Bit ``k`` of ``msg_ht_dat_sent`` is asserted for one cycle, a cycle after
+an ``ht_msg_dat`` message has left the staging queue of lane ``k`` (or passed it)
+for the injection register. The HT counts its lines in flight per lane with
+it, so ``ht_msg_dat`` is always ready when it is valid. Inbound RSP and DAT
+channels may deassert ready only for a bounded time that does not depend on
+any other message arriving, because RSP and DAT must drain for the class order
+to stay deadlock free. The message layer never delivers a message to a tracker
+for the tracker's own socket; a request whose home is the own socket never
+reaches the network.
 
 Message layer to router
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1148,9 +1169,10 @@ Signal                         Dir   Meaning
 
 Injection uses the same credit rule as a link (see below) against the
 router's input buffer of ``GLC_BUF_FLITS`` flits per lane. Ejection has no
-shared pool: the message layer holds ``GLC_EJ_DEPTH`` flits per VC per lane,
-and the router starts a packet toward ejection lane ``k`` only when that VC
-has room for the whole packet.
+shared pool: the message layer holds ``GLC_EJ_DEPTH`` (4) flits per control
+VC and ``GLC_EJ_DAT_DEPTH`` (8) flits per DAT VC on every lane, and the
+router starts a packet toward ejection lane ``k`` only when that VC has room
+for the whole packet.
 
 On injection the header's ``set`` is 0, and ``la_port`` and ``la_set`` come
 from the own route table entry for the destination in set 0. The flit goes on

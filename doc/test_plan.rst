@@ -445,21 +445,21 @@ grant is charged to the first of these that holds: the link holds the router
 off, a flit waits at the router's local input, the message layer has a
 message queued for the lane but no local-port credit, or nothing is queued
 for the lane, in which case the partner's reads at this home are looked up
-by phase. The lowest direction is ``0->4`` (dimension 2), and every
-direction of a dimension gives the same figures. The figures below were
-taken before the timing changes of the router, link and home tracker and
-the tracker bank gates, when the test gave 84.9% to 85.3%. It now gives
-84.7% to 84.9%, and the probe was not run again.
+by phase. The probe also follows a read's data through every stage of its
+path and gives each stage's rate, mean occupancy and share of stalled
+cycles. The figures below were taken on the design before the two changes
+described at the end of this section, when ``make test-dr11-8 SEED=7`` gave
+84.7% to 84.9% (0.210 to 0.211 reads a cycle a direction), the same as the
+probe build.
 
 ==============================================  ========  =================
-Slot                                            ``0->4``  Mean of the 16
-                                                          directions at or
-                                                          over 85%
+Slot                                            ``0->2``  Mean of the 24
+                                                          directions
 ==============================================  ========  =================
-Busy                                            84.9%     85.2%
-Nothing queued, the read data in the home       15.0%     14.7%
+Busy                                            84.7%     84.9%
+Nothing queued, the read data in the home       15.2%     15.1%
 tracker
-Nothing queued, the reads before their memory   0.0%      0.0%
+Nothing queued, the reads before their memory   0.1%      0.1%
 request (allocation, directory)
 Queued in the message layer, no local-port      0.0%      0.0%
 credit
@@ -469,48 +469,90 @@ Link holds the router off                       0.0%      0.0%
 
 Every idle slot is the same case: the lane had nothing queued while the
 partner's read data was inside the home tracker, between memory and the
-message layer. The directions under 85% differ from the others only in how
-often that happens. No slot was lost to the directory. It issued in 63.4%
-of cycles with no same-set, bank-write or victim stall, and 2.25 entries
-waited for it on average, so the same-set stalls once suspected are not
-there. The reads spent their time as follows (mean cycles of the reads
-completed in the window, all pairs):
+message layer. The directory issued in 63.3% of cycles with no same-set,
+bank-write or victim stall. The reads spent their time as follows (mean
+cycles of the reads completed in the window, all pairs):
 
 ========================================  ======
 Phase of a read                           Cycles
 ========================================  ======
-Socket port and RT to the link            7.2
+Socket port and RT to the link            7.4
 Request on the link                       24.0
-Home, arrival to memory request           17.8
+Home, arrival to memory request           17.7
 Memory                                    101.0
-Home, memory data to the link             34.8
+Home, memory data to the link             26.1
 Data on the link                          24.0
-Requester, link input to completion       85.2
-Total                                     294.0
+Requester, link input to completion       94.3
+Total                                     294.5
 ========================================  ======
 
-Two queues make up the 99 cycles over an uncontended read. By Little's law
-on the probe's counts, each home holds 17.7 lines for 28 cycles between its
-memory data and the message layer, and each requester holds 50 lines for 79
-cycles between its link inputs and the RT. The second queue is the DAT VC's
-ejection credit loop. A data packet holds two of the VC's four ejection
-credits until the message layer has merged it and returned both frees, and
-at every link input the buffer held flits while the DAT VC had no room for a
-packet in 78.5% of cycles. On four sockets the same loop held the links at 86.5% to 87.0%
-(``make probe-dr11 SEED=7``: 65 lines a requester, 149 cycles).
+The read data path, stage by stage, per instance. Rates are items a cycle,
+the time held follows from Little's law, and a stall is a cycle in which an
+item was held and could not move, given per lane for the stages with
+lanes.
 
-Eight-flit ejection queues were tried against this. They took ``make
-test-dr11`` to 99.3% to 99.4% busy (0.249 reads a cycle a direction, seeds 7
-and 3), but ``make test-dr11-8`` fell to 83.9% to 84.0% (0.210 reads a cycle,
-seeds 7 and 3), so the change was not kept. On eight sockets every home
-serves 0.63 reads a cycle, against 0.43 on four, and the first queue above,
-the home tracker's path from memory data to the message layer, is then the
-limit. That path is where the last point is, and it has not been measured
-inside yet.
+==========================================  ======  =====  ======  =======
+Stage                                       Rate    Held   Cycles  Stalled
+==========================================  ======  =====  ======  =======
+Socket data in, ``s_dat0/1`` (beats)        1.266   1.27   1.0     0.0%
+HT line buffer, lane writes (beats)         1.266   1.27   1.0     0.0%
+HT lines ready, waiting for the data pick   0.640   9.04   14.1    29.2%
+HT line buffer, line reads                  0.640   0.78   1.2     14.2%
+HT data output queue                        0.640   0.70   1.1     2.6%
+Message layer, HT DAT staging queues        0.641   0.88   1.4     13.5%
+Injection lanes and links (flits)           2.546                  0.0%
+Link input to the ejection queue (lines)    0.632   53.85  85.2    78.7%
+Ejection DAT queues (lines)                 0.632   1.07   1.7     4.0%
+``msg_rt_dat`` channel register             0.632   0.63   1.0     0.0%
+RT delivery registers (lines)                       1.26
+Socket data out, ``m_dat0/1`` (beats)       1.265   1.26   1.0     0.0%
+==========================================  ======  =====  ======  =======
+
+The stage that sets 0.63 lines a cycle is the DAT VC's ejection credit
+loop. Each requester held 54 lines for 85 cycles between its link inputs and
+its ejection queues, and at every link input a DAT packet waited for
+ejection credits in 78.7% of cycles. A packet holds two of the VC's four
+credits from the router's grant until the message layer has merged it and
+returned both frees, about eight cycles, so the loop carries at most one
+packet every four cycles a lane against the 0.21 that 85% needs. The
+ejection frees were owed on a lane in 84% of cycles, because the one free a
+cycle that a lane returns also carries the REQ and RSP frees.
+
+The second queue is in the home tracker. Its lines waited 14.1 cycles for
+the data pick, with lines ready and no line read in 29.2% of cycles: in
+14.2% the line read was refused because a memory beat was written into the
+same bank, in 13.5% no bank of the picker held a pick, and in 1.5% the
+output queue was full. The output queue itself waited on a full lane in
+only 2.6% of cycles. Eight-flit ejection queues had been tried before and
+took ``make test-dr11`` to 99.3% to 99.4% busy but left ``make
+test-dr11-8`` at 83.9% to 84.0%. With the ejection wait gone, more of the
+192 reads a socket keeps in flight sit at the homes, where every home must
+then read 0.64 lines a cycle from its line buffer through these refusals.
 
 The workload's concurrency is not what sets the figure. A pair holds 64
 reads, 1.5 times the 41 that 85% needs at the uncontended latency, and the
 reads beyond that sit in the two queues above, inside the design.
+
+Changes against the two queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DAT VCs now have eight flits of ejection queue on every lane, and the
+home tracker picks grant data only for a lane whose staging queue can take
+it (see the Bridge microarchitecture, "Message layer" and "Serving a
+transaction"). The refusals of the data pick by bank writes and the picker's
+empty cycles are not changed. With both changes:
+
+=====================  ====  ==============  ================  ==============
+Make target            Seed  Busy, every     Completed reads   Retry and
+                             direction       a cycle, each     CreditGrant
+                                             direction         flits
+=====================  ====  ==============  ================  ==============
+``test-dr11-8``        7     91.2% to 91.3%  0.228             none
+``test-dr11-8``        3     91.2% to 91.3%  0.228             none
+=====================  ====  ==============  ================  ==============
+
+``make test-dr11`` (four sockets) was not run on this version, and the probe
+was not run again after the changes.
 
 Planned
 -------

@@ -146,8 +146,8 @@ is marked so.
 |---|---|---|---|
 | Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured |
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
-| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.7% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits |
-| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 84.7% to 84.9% at seed 7, 0.210 to 0.211 completed reads a cycle per direction, no Retry or CreditGrant flits, missed by 0.3 point; idle slots are read data still in the home tracker (`make probe-dr11-8`) |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 86.7% to 87.0% at seed 7, 0.217 completed reads a cycle per direction, no Retry or CreditGrant flits (measured before the eight-flit DAT ejection queues and the data pick per lane, not run again) |
+| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 91.2% to 91.3% at seeds 7 and 3, 0.228 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met (measured before the timing changes and the tracker bank gates of this version, not run again) |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 95.2% lower (11.1 against 232.8 cycles), met (same runs) |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step, met (same runs) |
@@ -171,22 +171,6 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 
 ## Known issues
 
-- Throughput on eight sockets: all-to-all one-hop reads keep the link
-  directions 84.7% to 84.9% busy at seed 7, so the lowest directions miss
-  the 85% target by 0.3 point (`make test-dr11-8`, listed in
-  `dv/known_failures.txt`). The figure was 84.9% to 85.3% before the timing
-  changes of the router, link and home tracker and the tracker bank gates,
-  and which of them cost the 0.2 point was not traced.
-  `make probe-dr11-8` finds every idle slot to be a lane with nothing queued
-  while the partner's read data is still in the home tracker, between memory
-  and the message layer (15.0% of the slots of `0->4`). The directory never
-  stalls on a same set, a bank write or a victim. Each home holds 17.7 lines
-  for 28 cycles on that path, and each requester holds 50 lines for 79
-  cycles in front of its ejection lanes, waiting for the data VC's four
-  ejection credits. Eight-flit ejection queues lifted four sockets to 99.3%
-  but left eight sockets at 83.9% to 84.0%, so they were not kept. The home
-  tracker's path from memory data to the message layer has not been measured
-  inside yet.
 - Timing at full size (`make synth`): -30.5 ps worst and -102.9 ps total
   before layout, after five runs that each mended the worst paths of the
   one before (from -347.3 ps). Six end points fail, in the requester
@@ -196,7 +180,12 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   `glc_rt` misses by 260.1 ps from its `rt_msg_rsp_ready` input into the
   entry registers behind its bank gates, and `glc_ht` meets with +0.3 ps,
   while both met by 68 ps or more with their entries on the unit clock. The
-  cause of that loss was not found.
+  cause of that loss was not found. After the eight-flit DAT ejection
+  queues and the home tracker's data pick per lane, `make synth-units
+  SYN_UNITS="msg rtr ht"` gave `glc_msg` +208.2 ps (area 15,813.8 um2, up
+  from 12,102.8), `glc_rtr` +245.8 ps and `glc_ht` -84.4 ps (total -409.5
+  ps), with every failing end point of `glc_ht` in the directory issue
+  pick, which these changes do not touch.
 - The halo figures come from the two runs of `make test-push-halo`, started
   side by side by hand (552,141 cycles with push and 817,939 without). Each
   takes tens of minutes, so `make test` carries `test-push-halo-short`.

@@ -81,6 +81,7 @@ prebuild:
 -include dv/harness/harness.mk
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 -include tools/tools.mk
 
 # Lint: each shipped build (RAMs on macros) at both sizes, Verilator then

@@ -1,0 +1,27 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+timeout 600
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D GLC_PNR_SIZE --top glc_ht_pool glc_ht_pool.v glc_arb_rr.v ht_pool_fv.sv
+setundef -undriven -anyseq
+prep -top glc_ht_pool
+flatten
+techmap -map +/techmap.v t:$shiftx
+setundef -anyseq
+
+[files]
+rtl/glc_defines.vh
+rtl/ht/glc_ht_pool.v
+rtl/common/glc_arb_rr.v
+dv/formal/ht_pool_fv.sv

@@ -1,0 +1,159 @@
+// Home tracker pool proof: reserve and shared counts within their sizes,
+// and the counts of owed CreditGrants
+
+`include "glc_defines.vh"
+
+module glc_ht_pool_fv (
+    input clk,
+    input rst_n,
+    input [3:0] cfg_ht_rsv_sock,
+    input [3:0] cfg_ht_rsv_push,
+    input [3:0] cfg_ht_rsv_evict,
+    input [8:0] cfg_ht_shared,
+    input [`GLC_NSRC-1:0] reserve_room,
+    input can_share,
+    input take_valid,
+    input [`GLC_SRC_W-1:0] take_src,
+    input take_shared,
+    input release_valid,
+    input [`GLC_SRC_W-1:0] release_src,
+    input release_shared,
+    input retry_valid,
+    input [`GLC_SOCK_W-1:0] retry_sock,
+    input [`GLC_SOCK_W-1:0] home_sock,
+    input any_owed,
+    input [`GLC_SOCK_W-1:0] grant_sock,
+    input [`GLC_NSOCK-1:0] owed_any,
+    input [`GLC_NSOCK-1:0] grant_onehot,
+    input turn_fire,
+    input grant_fire,
+    input [`GLC_NSOCK*(`GLC_HT_IDX_W+1)-1:0] owed,
+    input [`GLC_NSRC*(`GLC_HT_IDX_W+1)-1:0] used,
+    input [`GLC_HT_IDX_W:0] shared_used
+);
+
+  localparam NSRC = `GLC_NSRC;
+  localparam NSOCK = `GLC_NSOCK;
+  localparam CNT_W = `GLC_HT_IDX_W + 1;
+  localparam [CNT_W:0] RT_ENTRIES = `GLC_RT_ENTRIES;
+
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) m_reset_first : assume (!rst_n);
+
+  // The split as first seen
+  reg [20:0] split_reg;
+  reg split_seen_reg;
+  wire [20:0] split = {cfg_ht_rsv_sock, cfg_ht_rsv_push, cfg_ht_rsv_evict, cfg_ht_shared};
+  always @(posedge clk) begin
+    if (!rst_n) split_seen_reg <= 1'b0;
+    else split_seen_reg <= 1'b1;
+    split_reg <= split;
+  end
+
+  // Entries taken and not released, per source and in the pool
+  wire [NSRC*CNT_W-1:0] taken;
+  reg [CNT_W-1:0] shared_taken_reg;
+  wire [NSOCK*CNT_W-1:0] owed_count;
+  genvar g;
+  generate
+    for (g = 0; g < NSRC; g = g + 1) begin : g_src
+      reg [CNT_W-1:0] taken_reg;
+      wire [3:0] reserve = (g == `GLC_SRC_PUSH) ? cfg_ht_rsv_push :
+          (g == `GLC_SRC_EVICT) ? cfg_ht_rsv_evict : cfg_ht_rsv_sock;
+      always @(posedge clk) begin
+        if (!rst_n) taken_reg <= '0;
+        else taken_reg <= taken_reg + (take_valid && !take_shared && take_src == g) -
+            (release_valid && !release_shared && release_src == g);
+      end
+      assign taken[g*CNT_W+:CNT_W] = taken_reg;
+
+      a_used_track :
+      assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] == taken_reg);
+      a_reserve_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] <= reserve);
+    end
+
+    for (g = 0; g < NSOCK; g = g + 1) begin : g_sock
+      reg [CNT_W:0] owed_reg;
+      always @(posedge clk) begin
+        if (!rst_n) owed_reg <= '0;
+        else owed_reg <= owed_reg + (retry_valid && retry_sock == g) - (grant_fire && grant_sock == g);
+      end
+      assign owed_count[g*CNT_W+:CNT_W] = owed_reg[CNT_W-1:0];
+
+      a_owed_track :
+      assert property (@(posedge clk) disable iff (!rst_n) {1'b0, owed[g*CNT_W+:CNT_W]} == owed_reg);
+      a_owed_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) owed_reg <= RT_ENTRIES);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) shared_taken_reg <= '0;
+    else shared_taken_reg <= shared_taken_reg + (take_valid && take_shared) - (release_valid && release_shared);
+  end
+
+  // Interface rules: the split holds still, the allocation takes only where
+  // there is room, an entry is released once after its take, a socket never
+  // has more Retries owed than its requester tracker has entries, and a
+  // grant goes to the picked socket, never to the home socket's turn
+  always @(posedge clk) begin
+    if (rst_n) begin
+      m_split_stable : assume (!split_seen_reg || split == split_reg);
+      m_take_room : assume (!take_valid || (take_shared ? can_share : take_src < NSRC && reserve_room[take_src]));
+      m_release_taken : assume (!release_valid ||
+          (release_shared ? shared_taken_reg != '0 : release_src < NSRC && taken[release_src*CNT_W+:CNT_W] != '0));
+      m_retry_bound : assume (!retry_valid || {1'b0, owed_count[retry_sock*CNT_W+:CNT_W]} < RT_ENTRIES);
+      m_grant_turn : assume (!grant_fire || (turn_fire && any_owed && grant_sock != home_sock));
+    end
+  end
+
+  a_shared_track :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_used == shared_taken_reg);
+  a_shared_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_used <= cfg_ht_shared);
+  a_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_onehot & (grant_onehot - 1'b1)) == '0 && (grant_onehot & ~owed_any) == '0);
+  a_grant_given :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_any == '0 || grant_onehot != '0);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_reserve_full : cover (used[CNT_W-1:0] == cfg_ht_rsv_sock && cfg_ht_rsv_sock != 0);
+      c_shared_full : cover (shared_used == cfg_ht_shared && cfg_ht_shared != 0);
+      c_grant : cover (grant_fire);
+    end
+  end
+
+endmodule
+
+bind glc_ht_pool glc_ht_pool_fv u_ht_pool_fv (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_ht_rsv_sock (cfg_ht_rsv_sock),
+    .cfg_ht_rsv_push (cfg_ht_rsv_push),
+    .cfg_ht_rsv_evict(cfg_ht_rsv_evict),
+    .cfg_ht_shared   (cfg_ht_shared),
+    .reserve_room    (reserve_room),
+    .can_share       (can_share),
+    .take_valid      (take_valid),
+    .take_src        (take_src),
+    .take_shared     (take_shared),
+    .release_valid   (release_valid),
+    .release_src     (release_src),
+    .release_shared  (release_shared),
+    .retry_valid     (retry_valid),
+    .retry_sock      (retry_sock),
+    .home_sock       (home_sock),
+    .any_owed        (any_owed),
+    .grant_sock      (grant_sock),
+    .owed_any        (owed_any),
+    .grant_onehot    (grant_onehot),
+    .turn_fire       (turn_fire),
+    .grant_fire      (grant_fire),
+    .owed            (owed),
+    .used            (used),
+    .shared_used     (shared_used)
+);

@@ -1,0 +1,28 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 16
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D GLC_PNR_SIZE --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+setundef -undriven -anyseq
+prep -top glc_push
+flatten
+techmap -map +/techmap.v t:$shiftx
+setundef -anyseq
+
+[files]
+rtl/glc_defines.vh
+rtl/push/glc_push.v
+rtl/push/glc_push_adapt.v
+rtl/push/glc_push_count.v
+dv/formal/push_fv.sv

@@ -1,0 +1,125 @@
+// Push engine proof: one slot per line, a valid slot under issue, the issue
+// order and the throttle bucket
+
+`include "glc_defines.vh"
+
+module glc_push_fv (
+    input clk,
+    input rst_n,
+    input [`GLC_PUSH_SLOTS-1:0] valid_reg,
+    input [`GLC_PUSH_SLOTS-1:0] due_reg,
+    input [`GLC_PUSH_SLOTS*`GLC_LADDR_W-1:0] addr_reg,
+    input [`GLC_PUSH_SLOTS*`GLC_PUSH_SLOTS-1:0] older_reg,
+    input [`GLC_PUSH_SLOTS-1:0] oldest,
+    input issue_valid_reg,
+    input [`GLC_PUSH_SLOT_W-1:0] issue_slot_reg,
+    input [`GLC_PUSH_SLOTS-1:0] arm_new,
+    input [`GLC_PUSH_SLOTS-1:0] rearm,
+    input [`GLC_PUSH_BUCKET_W-1:0] bucket,
+    input [7:0] cfg_throttle_cap,
+    input push_ht_req_valid,
+    input push_ht_req_ready
+);
+
+  localparam S = `GLC_PUSH_SLOTS;
+  localparam AW = `GLC_LADDR_W;
+  localparam BW = `GLC_PUSH_BUCKET_W;
+  localparam [BW-1:0] BUCKET_MAX = {BW{1'b1}};
+
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) m_reset_first : assume (!rst_n);
+
+  // Pairs of valid slots on one line, and due pairs without an order
+  wire [S*S-1:0] same_line;
+  wire [S*S-1:0] order_broken;
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_row
+      for (j = 0; j < S; j = j + 1) begin : g_col
+        if (j > i) begin : g_pair
+          assign same_line[i*S+j] = valid_reg[i] && valid_reg[j] && addr_reg[i*AW+:AW] == addr_reg[j*AW+:AW];
+          assign order_broken[i*S+j] = due_reg[i] && due_reg[j] && older_reg[i*S+j] == older_reg[j*S+i];
+        end else begin : g_none
+          assign same_line[i*S+j] = 1'b0;
+          assign order_broken[i*S+j] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // Expiry order is transitive among due slots, which keeps it free of cycles
+  wire [S*S*S-1:0] order_cycle;
+  genvar k;
+  generate
+    for (i = 0; i < S; i = i + 1) begin : g_first
+      for (j = 0; j < S; j = j + 1) begin : g_second
+        for (k = 0; k < S; k = k + 1) begin : g_third
+          if (i != j && j != k && i != k) begin : g_triple
+            assign order_cycle[(i*S+j)*S+k] = due_reg[i] && due_reg[j] && due_reg[k] &&
+                older_reg[i*S+j] && older_reg[j*S+k] && !older_reg[i*S+k];
+          end else begin : g_none
+            assign order_cycle[(i*S+j)*S+k] = 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Bucket one cycle back
+  reg [BW-1:0] bucket_last_reg;
+  reg checked_reg;
+  always @(posedge clk) begin
+    bucket_last_reg <= bucket;
+    checked_reg <= rst_n;
+  end
+
+  a_one_slot_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) same_line == '0);
+  a_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !issue_valid_reg || (valid_reg[issue_slot_reg] && !due_reg[issue_slot_reg]));
+  a_due_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (due_reg & ~valid_reg) == '0);
+  a_expiry_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0);
+  a_order_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) order_cycle == '0);
+  a_oldest_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (oldest & (oldest - 1'b1)) == '0 && (due_reg != '0) == (oldest != '0));
+  a_arm_under_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) (arm_new | rearm) == '0 || bucket <= cfg_throttle_cap);
+  a_bucket_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !checked_reg || (bucket_last_reg == BUCKET_MAX ? bucket >= BUCKET_MAX - 2 : bucket <= bucket_last_reg + 1'b1));
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_rearm : cover (rearm != '0 && issue_valid_reg);
+      c_two_due : cover ((due_reg & (due_reg - 1'b1)) != '0);
+      c_issue_taken : cover (push_ht_req_valid && push_ht_req_ready);
+      c_cap_block : cover (bucket > cfg_throttle_cap && valid_reg != '0);
+    end
+  end
+
+endmodule
+
+bind glc_push glc_push_fv u_push_fv (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .valid_reg        (valid_reg),
+    .due_reg          (due_reg),
+    .addr_reg         (addr_reg),
+    .older_reg        (older_reg),
+    .oldest           (oldest),
+    .issue_valid_reg  (issue_valid_reg),
+    .issue_slot_reg   (issue_slot_reg),
+    .arm_new          (arm_new),
+    .rearm            (rearm),
+    .bucket           (bucket),
+    .cfg_throttle_cap (cfg_throttle_cap),
+    .push_ht_req_valid(push_ht_req_valid),
+    .push_ht_req_ready(push_ht_req_ready)
+);

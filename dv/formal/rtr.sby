@@ -1,0 +1,67 @@
+[tasks]
+age
+credit_link
+credit_ej
+in_link
+in_inject
+cover_age
+cover_credit
+cover_in
+
+[options]
+age: mode prove
+credit_link: mode prove
+credit_link: depth 3
+credit_ej: mode prove
+credit_ej: depth 3
+in_link: mode prove
+in_inject: mode prove
+cover_age: mode cover
+cover_age: depth 4
+cover_credit: mode cover
+cover_credit: depth 12
+cover_in: mode cover
+cover_in: depth 40
+timeout 600
+
+[engines]
+age: abc pdr
+credit_link: smtbmc yices
+credit_ej: smtbmc yices
+in_link: abc pdr
+in_inject: abc pdr
+cover_age: smtbmc yices
+cover_credit: smtbmc yices
+cover_in: smtbmc yices
+
+[script]
+age: read_slang --top glc_rtr_age glc_rtr_age.v rtr_age_fv.sv
+cover_age: read_slang --top glc_rtr_age glc_rtr_age.v rtr_age_fv.sv
+credit_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 glc_rtr_credit.v rtr_credit_fv.sv
+cover_credit: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 glc_rtr_credit.v rtr_credit_fv.sv
+credit_ej: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RESERVE=4 -G POOL=0 -G CNT_W=3 glc_rtr_credit.v rtr_credit_fv.sv
+in_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_in glc_rtr_in.v glc_rtr_age.v stubs.sv rtr_in_fv.sv
+cover_in: read_slang -D GLC_PNR_SIZE --top glc_rtr_in glc_rtr_in.v glc_rtr_age.v stubs.sv rtr_in_fv.sv
+in_inject: read_slang -D GLC_PNR_SIZE --top glc_rtr_in -G INJECT=1 -G LANE=1 glc_rtr_in.v glc_rtr_age.v stubs.sv rtr_in_fv.sv
+setundef -undriven -anyseq
+age: prep -top glc_rtr_age
+cover_age: prep -top glc_rtr_age
+credit_link: prep -top glc_rtr_credit
+cover_credit: prep -top glc_rtr_credit
+credit_ej: prep -top glc_rtr_credit
+in_link: prep -top glc_rtr_in
+cover_in: prep -top glc_rtr_in
+in_inject: prep -top glc_rtr_in
+flatten
+techmap -map +/techmap.v t:$shiftx
+setundef -anyseq
+
+[files]
+rtl/glc_defines.vh
+rtl/rtr/glc_rtr_in.v
+rtl/rtr/glc_rtr_age.v
+rtl/rtr/glc_rtr_credit.v
+dv/formal/stubs.sv
+dv/formal/rtr_age_fv.sv
+dv/formal/rtr_credit_fv.sv
+dv/formal/rtr_in_fv.sv

@@ -24,7 +24,17 @@ module glc_link_sva (
     input rx_good,
     input [`GLC_CMD_W-1:0] rx_cmd,
     input stby_run,
-    input stby_settled
+    input stby_settled,
+    input send_replay,
+    input [`GLC_SEQ_W-1:0] read_ptr_reg,
+    input [`GLC_SEQ_W-1:0] read_seq_reg,
+    input read_valid_reg,
+    input replay_active_reg,
+    input link_rtr_valid,
+    input [`GLC_RFLIT_W-1:0] link_rtr_flit,
+    input rtr_link_free_valid,
+    input [`GLC_VC_W-1:0] rtr_link_free_vc,
+    input [`GLC_NVC*`GLC_CRD_W-1:0] crd_count_reg
 );
 
   localparam SEQ_W = `GLC_SEQ_W;
@@ -97,8 +107,61 @@ module glc_link_sva (
     if (!active) stall_hist_reg <= 2'b11;
     else stall_hist_reg <= {stall_hist_reg[0], stall_reg};
   end
-  a_router_stall :
-  assert property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[1]);
+  m_router_stall :
+  assume property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[1]);
+
+  // Replay reads stay within the flits still held in the buffer, and no new
+  // flit goes out while a replay runs
+  wire [SEQ_W-1:0] read_behind = next_seq_reg - read_seq_reg;
+  wire [SEQ_W-1:0] ptr_behind = next_seq_reg - read_ptr_reg;
+
+  a_replay_in_buffer :
+  assert property (@(posedge clk) disable iff (!active)
+      read_valid_reg |-> read_behind != '0 && {1'b0, read_behind} <= BUF_FLITS);
+  a_replay_pointer :
+  assert property (@(posedge clk) disable iff (!active) replay_active_reg |-> {1'b0, ptr_behind} <= BUF_FLITS);
+  a_replay_no_new :
+  assert property (@(posedge clk) disable iff (!active) send_new |-> !replay_active_reg && !read_valid_reg);
+
+  // Flits handed to the router and not yet freed, per VC. The router frees
+  // only flits it was given, and the partner sends only within its credits.
+  localparam CRD_W = `GLC_CRD_W;
+  wire [`GLC_VC_W-1:0] rx_vc = link_rtr_flit[`GLC_FL_HDR] >> 6;
+  logic [CRD_W-1:0] held_reg[`GLC_NVC];
+  logic [CRD_W-1:0] freed_reg[`GLC_NVC];
+  logic [CRD_W+3:0] held_total;
+  always_comb begin
+    held_total = '0;
+    for (int v = 0; v < `GLC_NVC; v++) held_total += (CRD_W + 4)'(held_reg[v]);
+  end
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < `GLC_NVC; v++) begin
+      if (!active) begin
+        held_reg[v]  <= '0;
+        freed_reg[v] <= '0;
+      end else begin
+        held_reg[v] <= held_reg[v] + CRD_W'(link_rtr_valid && rx_vc == v) -
+            CRD_W'(rtr_link_free_valid && rtr_link_free_vc == v);
+        if (rtr_link_free_valid && rtr_link_free_vc == v) freed_reg[v] <= freed_reg[v] + 1'b1;
+      end
+    end
+  end
+
+  m_free_held :
+  assume property (@(posedge clk) disable iff (!active) rtr_link_free_valid |-> held_reg[rtr_link_free_vc] != '0);
+  m_partner_credit :
+  assume property (@(posedge clk) disable iff (!active) link_rtr_valid |-> held_total < (CRD_W + 4)'(BUF_FLITS));
+
+  // Credits owed to the partner follow the frees exactly
+  genvar g;
+  generate
+    for (g = 0; g < `GLC_NVC; g = g + 1) begin : g_vc
+      a_credit_count :
+      assert property (@(posedge clk) disable iff (!active) crd_count_reg[g*CRD_W+:CRD_W] == freed_reg[g]);
+      a_credit_range :
+      assert property (@(posedge clk) disable iff (!active) {1'b0, held_reg[g]} <= BUF_FLITS);
+    end
+  endgenerate
 
   // Standby and wake
   wire [`GLC_CMD_W-1:0] tx_cmd = tx_ctrl[`GLC_C_CMD];
@@ -171,5 +234,15 @@ bind glc_link glc_link_sva u_link_sva (
     .rx_good        (rx_good),
     .rx_cmd         (rx_cmd),
     .stby_run       (stby_run),
-    .stby_settled   (stby_settled)
+    .stby_settled   (stby_settled),
+    .send_replay    (send_replay),
+    .read_ptr_reg   (read_ptr_reg),
+    .read_seq_reg   (read_seq_reg),
+    .read_valid_reg (read_valid_reg),
+    .replay_active_reg(replay_active_reg),
+    .link_rtr_valid (link_rtr_valid),
+    .link_rtr_flit  (link_rtr_flit),
+    .rtr_link_free_valid(rtr_link_free_valid),
+    .rtr_link_free_vc(rtr_link_free_vc),
+    .crd_count_reg  (crd_count_reg)
 );

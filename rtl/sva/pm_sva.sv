@@ -14,8 +14,15 @@ module glc_pm_sva (
     input [   `GLC_NLINK-1:0] pm_link_stby_allow,
     input                     pm_push_drop,
     input                     pm_quiesce,
-    input [`GLC_PM_GATES-1:0] gate_en
+    input [`GLC_PM_GATES-1:0] gate_en,
+    input [`GLC_PM_GATES-1:0] arrive,
+    input [`GLC_PM_GATES-1:0] busy_reg,
+    input [`GLC_PM_UNITS-1:0] pm_unit_en,
+    input [`GLC_NLINK-1:0] link_stall
 );
+
+  localparam GATES = `GLC_PM_GATES;
+  localparam BANKS = `GLC_TRK_BANKS;
 
   // Standby is allowed only while enabled, one cycle behind the register
   a_allow_enabled :
@@ -37,6 +44,35 @@ module glc_pm_sva (
   // With gating off every gate is open
   a_gating_off :
   assert property (@(posedge clk) !cfg_pm_gate_en |-> &gate_en);
+
+  // No valid reaches a gated unit: the gate is open in the cycle of an
+  // arrival and in the next one, and while the unit was busy
+  a_gate_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) (arrive & ~gate_en) == '0);
+  a_gate_after_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> ($past(arrive) & ~gate_en) == '0);
+  a_gate_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy_reg & ~gate_en) == '0);
+
+  // A link gate closes only after two cycles of high stall
+  genvar g;
+  generate
+    for (g = 0; g < `GLC_NLINK; g = g + 1) begin : g_link
+      a_link_settled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $past(rst_n) && !gate_en[`GLC_PM_LINK0+g] |-> link_stall[g] && $past(link_stall[g]));
+    end
+  endgenerate
+
+  // Bank clocks run only under their tracker's gate, and reset opens every gate
+  a_unit_gates :
+  assert property (@(posedge clk) pm_unit_en[GATES-1:0] == gate_en);
+  a_ht_banks :
+  assert property (@(posedge clk) !gate_en[`GLC_PM_HT] |-> pm_unit_en[GATES+:BANKS] == '0);
+  a_rt_banks :
+  assert property (@(posedge clk) !gate_en[`GLC_PM_RT] |-> pm_unit_en[GATES+BANKS+:BANKS] == '0);
+  a_reset_open :
+  assert property (@(posedge clk) !rst_n |-> &gate_en);
 
   // Covers
   c_idle :
@@ -60,5 +96,9 @@ bind glc_pm glc_pm_sva u_pm_sva (
     .pm_link_stby_allow(pm_link_stby_allow),
     .pm_push_drop      (pm_push_drop),
     .pm_quiesce        (pm_quiesce),
-    .gate_en           (gate_en)
+    .gate_en           (gate_en),
+    .arrive            (arrive),
+    .busy_reg          (busy_reg),
+    .pm_unit_en        (pm_unit_en),
+    .link_stall        (link_stall)
 );

@@ -23,7 +23,8 @@ module glc_push_sva (
     input [`GLC_PUSH_SLOTS-1:0] rearm,
     input [`GLC_PUSH_SLOT_W+1:0] drop_pending_reg,
     input [`GLC_PUSH_BUCKET_W-1:0] bucket,
-    input push_idle
+    input push_idle,
+    input [7:0] cfg_throttle_cap
 );
 
   localparam S = `GLC_PUSH_SLOTS;
@@ -59,6 +60,21 @@ module glc_push_sva (
 
   a_expiry_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_broken == {S * S{1'b0}});
+
+  // The expiry order is transitive among due slots, so it has no cycle
+  logic order_cycle;
+  always_comb begin
+    order_cycle = 1'b0;
+    for (int i = 0; i < S; i++)
+      for (int j = 0; j < S; j++)
+        for (int k = 0; k < S; k++)
+          if (i != j && j != k && i != k && due_reg[i] && due_reg[j] && due_reg[k] &&
+              older_reg[i*S+j] && older_reg[j*S+k] && !older_reg[i*S+k])
+            order_cycle = 1'b1;
+  end
+
+  a_order_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_cycle);
 
   a_oldest_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -97,6 +113,10 @@ module glc_push_sva (
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid_reg |-> $onehot(
       issuing
   ) && (issuing & ~valid_reg) == {S{1'b0}} && (issuing & due_reg) == {S{1'b0}});
+
+  // Nothing is armed while the bucket is above its cap
+  a_arm_under_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) (arm_new | rearm) != '0 |-> bucket <= cfg_throttle_cap);
 
   a_arm_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arm_new | rearm));
@@ -152,5 +172,6 @@ bind glc_push glc_push_sva u_push_sva (
     .rearm(rearm),
     .drop_pending_reg(drop_pending_reg),
     .bucket(bucket),
-    .push_idle(push_idle)
+    .push_idle(push_idle),
+    .cfg_throttle_cap(cfg_throttle_cap)
 );

@@ -5,12 +5,20 @@
 module glc_rtr_credit_sva #(
     parameter RESERVE = 2,
     parameter POOL    = 0,
-    parameter CNT_W   = 8
+    parameter CNT_W   = 8,
+    parameter RET_REG = 0
 ) (
     input clk,
     input rst_n,
     input charge_valid,
     input [`GLC_VC_W-1:0] charge_vc,
+    input charge_two,
+    input [`GLC_NVC-1:0] fits_one,
+    input [`GLC_NVC-1:0] fits_two,
+    input ret_in_valid,
+    input [`GLC_VC_W-1:0] ret_in_vc,
+    input [CNT_W-1:0] ret_in_num,
+    input [CNT_W+3:0] shared_use,
     input ret_valid,
     input [`GLC_VC_W-1:0] ret_vc,
     input [CNT_W-1:0] ret_num,
@@ -18,6 +26,7 @@ module glc_rtr_credit_sva #(
 );
 
   localparam SUM_W = CNT_W + 4;
+  localparam G_W = CNT_W + 1;
 
   logic [SUM_W-1:0] total;
   logic [SUM_W-1:0] shared;
@@ -41,17 +50,62 @@ module glc_rtr_credit_sva #(
   a_total_bound :
   assert property (@(posedge clk) disable iff (!rst_n) total <= SUM_W'(POOL + `GLC_NVC * RESERVE));
 
+  // Flits sent and not yet returned at the input, per VC. A registered
+  // return is still counted in occ.
+  logic [G_W-1:0] owed_reg[`GLC_NVC];
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < `GLC_NVC; v++) begin
+      if (!rst_n) owed_reg[v] <= '0;
+      else owed_reg[v] <= owed_reg[v] + G_W'((charge_valid && charge_vc == v) ? (charge_two ? 2 : 1) : 0) -
+          G_W'((ret_in_valid && ret_in_vc == v) ? ret_in_num : 0);
+    end
+  end
+
+  function automatic [G_W-1:0] pending(input [`GLC_VC_W-1:0] vc);
+    return (RET_REG != 0 && ret_valid && ret_vc == vc) ? G_W'(ret_num) : '0;
+  endfunction
+
+  // A packet starts only where it fits, and a return carries only flits
+  // that were sent
+  m_charge_fits :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      charge_valid |-> (charge_two ? fits_two[charge_vc] : fits_one[charge_vc]));
+  m_return_sent :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      ret_in_valid |-> G_W'(ret_in_num) + pending(ret_in_vc) <= owed_reg[ret_in_vc]);
+
+  genvar g;
+  generate
+    for (g = 0; g < `GLC_NVC; g = g + 1) begin : g_vc
+      a_occ_track :
+      assert property (@(posedge clk) disable iff (!rst_n) G_W'(occs[g*CNT_W+:CNT_W]) == owed_reg[g] + pending(g));
+      a_occ_range :
+      assert property (@(posedge clk) disable iff (!rst_n) occs[g*CNT_W+:CNT_W] <= RESERVE + POOL);
+    end
+  endgenerate
+
+  a_pool_track :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_use == shared);
+
 endmodule
 
 bind glc_rtr_credit glc_rtr_credit_sva #(
     .RESERVE(RESERVE),
     .POOL   (POOL),
-    .CNT_W  (CNT_W)
+    .CNT_W  (CNT_W),
+    .RET_REG(RET_REG)
 ) u_rtr_credit_sva (
     .clk(clk),
     .rst_n(rst_n),
     .charge_valid(charge_valid),
     .charge_vc(charge_vc),
+    .charge_two(charge_two),
+    .fits_one(fits_one),
+    .fits_two(fits_two),
+    .ret_in_valid(ret_in_valid),
+    .ret_in_vc(ret_in_vc),
+    .ret_in_num(ret_in_num),
+    .shared_use(shared_use),
     .ret_valid(ret_valid),
     .ret_vc(ret_vc),
     .ret_num(ret_num),

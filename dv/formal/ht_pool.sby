@@ -4,12 +4,13 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
 timeout 600
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -19,6 +20,8 @@ prep -top glc_ht_pool
 flatten
 techmap -map +/techmap.v t:$shiftx
 setundef -anyseq
+delete -output
+opt_clean
 
 [files]
 rtl/glc_defines.vh

@@ -41,13 +41,12 @@ module glc_ht_pool_fv (
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) m_reset_first : assume (!rst_n);
 
-  // The split as first seen
+  // The split and the reset one cycle back
   reg [20:0] split_reg;
-  reg split_seen_reg;
+  reg rst_n_last_reg;
   wire [20:0] split = {cfg_ht_rsv_sock, cfg_ht_rsv_push, cfg_ht_rsv_evict, cfg_ht_shared};
   always @(posedge clk) begin
-    if (!rst_n) split_seen_reg <= 1'b0;
-    else split_seen_reg <= 1'b1;
+    rst_n_last_reg <= rst_n;
     split_reg <= split;
   end
 
@@ -70,6 +69,9 @@ module glc_ht_pool_fv (
 
       a_used_track :
       assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] == taken_reg);
+      a_room_track :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !rst_n_last_reg || reserve_room[g] == (used[g*CNT_W+:CNT_W] < reserve));
       a_reserve_bound :
       assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] <= reserve);
     end
@@ -89,6 +91,15 @@ module glc_ht_pool_fv (
     end
   endgenerate
 
+  // Entries in use over all sources and the pool
+  localparam [CNT_W+3:0] ENTRIES = `GLC_HT_ENTRIES;
+  reg [CNT_W+3:0] in_use;
+  integer s;
+  always @(*) begin
+    in_use = shared_taken_reg;
+    for (s = 0; s < NSRC; s = s + 1) in_use = in_use + taken[s*CNT_W+:CNT_W];
+  end
+
   always @(posedge clk) begin
     if (!rst_n) shared_taken_reg <= '0;
     else shared_taken_reg <= shared_taken_reg + (take_valid && take_shared) - (release_valid && release_shared);
@@ -97,10 +108,12 @@ module glc_ht_pool_fv (
   // Interface rules: the split holds still, the allocation takes only where
   // there is room, an entry is released once after its take, a socket never
   // has more Retries owed than its requester tracker has entries, and a
-  // grant goes to the picked socket, never to the home socket's turn
+  // grant goes to the picked socket, never to the home socket's turn. An
+  // entry is taken only while one is free.
   always @(posedge clk) begin
     if (rst_n) begin
-      m_split_stable : assume (!split_seen_reg || split == split_reg);
+      m_split_stable : assume (!started || split == split_reg);
+      m_entry_free : assume (!take_valid || in_use < ENTRIES);
       m_take_room : assume (!take_valid || (take_shared ? can_share : take_src < NSRC && reserve_room[take_src]));
       m_release_taken : assume (!release_valid ||
           (release_shared ? shared_taken_reg != '0 : release_src < NSRC && taken[release_src*CNT_W+:CNT_W] != '0));
@@ -109,8 +122,14 @@ module glc_ht_pool_fv (
     end
   end
 
+  a_reset_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_last_reg || (reserve_room == '0 && !can_share));
+  a_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) in_use <= ENTRIES);
   a_shared_track :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used == shared_taken_reg);
+  a_share_track :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_last_reg || can_share == (shared_used < cfg_ht_shared));
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used <= cfg_ht_shared);
   a_grant_one :

@@ -19,6 +19,8 @@ prep -top glc_link
 flatten
 techmap -map +/techmap.v t:$shiftx
 setundef -anyseq
+delete -output
+opt_clean
 
 [files]
 rtl/glc_defines.vh

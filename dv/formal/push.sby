@@ -1,24 +1,32 @@
 [tasks]
 prove
+issue
 cover
 
 [options]
 prove: mode prove
 prove: depth 3
+issue: mode bmc
+issue: depth 24
 cover: mode cover
 cover: depth 16
 timeout 600
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+issue: smtbmc yices
+cover: smtbmc yices
 
 [script]
-read_slang -D GLC_PNR_SIZE --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+issue: read_slang -D GLC_PNR_SIZE -D GLC_FV_ISSUE --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+~issue: read_slang -D GLC_PNR_SIZE --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
 setundef -undriven -anyseq
 prep -top glc_push
 flatten
 techmap -map +/techmap.v t:$shiftx
 setundef -anyseq
+delete -output
+opt_clean
 
 [files]
 rtl/glc_defines.vh

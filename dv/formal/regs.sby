@@ -23,6 +23,8 @@ prep -top glc_regs
 flatten
 techmap -map +/techmap.v t:$shiftx
 setundef -anyseq
+delete -output
+opt_clean
 
 [files]
 rtl/glc_defines.vh

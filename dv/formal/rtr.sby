@@ -11,11 +11,11 @@ cover_in
 [options]
 age: mode prove
 credit_link: mode prove
-credit_link: depth 3
 credit_ej: mode prove
-credit_ej: depth 3
 in_link: mode prove
+in_link: depth 3
 in_inject: mode prove
+in_inject: depth 3
 cover_age: mode cover
 cover_age: depth 4
 cover_credit: mode cover
@@ -26,10 +26,10 @@ timeout 600
 
 [engines]
 age: abc pdr
-credit_link: smtbmc yices
-credit_ej: smtbmc yices
-in_link: abc pdr
-in_inject: abc pdr
+credit_link: abc pdr
+credit_ej: abc pdr
+in_link: smtbmc bitwuzla
+in_inject: smtbmc bitwuzla
 cover_age: smtbmc yices
 cover_credit: smtbmc yices
 cover_in: smtbmc yices
@@ -37,8 +37,8 @@ cover_in: smtbmc yices
 [script]
 age: read_slang --top glc_rtr_age glc_rtr_age.v rtr_age_fv.sv
 cover_age: read_slang --top glc_rtr_age glc_rtr_age.v rtr_age_fv.sv
-credit_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 glc_rtr_credit.v rtr_credit_fv.sv
-cover_credit: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 glc_rtr_credit.v rtr_credit_fv.sv
+credit_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 -G CNT_W=5 glc_rtr_credit.v rtr_credit_fv.sv
+cover_credit: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 -G CNT_W=5 glc_rtr_credit.v rtr_credit_fv.sv
 credit_ej: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RESERVE=4 -G POOL=0 -G CNT_W=3 glc_rtr_credit.v rtr_credit_fv.sv
 in_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_in glc_rtr_in.v glc_rtr_age.v stubs.sv rtr_in_fv.sv
 cover_in: read_slang -D GLC_PNR_SIZE --top glc_rtr_in glc_rtr_in.v glc_rtr_age.v stubs.sv rtr_in_fv.sv
@@ -55,6 +55,8 @@ in_inject: prep -top glc_rtr_in
 flatten
 techmap -map +/techmap.v t:$shiftx
 setundef -anyseq
+delete -output
+opt_clean
 
 [files]
 rtl/glc_defines.vh

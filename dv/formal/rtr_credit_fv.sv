@@ -26,7 +26,8 @@ module glc_rtr_credit_fv #(
     input [CNT_W+3:0] shared_reg,
     input [`GLC_NVC*CNT_W-1:0] occ_regs,
     input [`GLC_NVC*4-1:0] reserve_rooms,
-    input [3:0] pool_room_reg
+    input [3:0] pool_room_reg,
+    input [2*`GLC_NVC-1:0] charges
 );
 
   localparam NVC = `GLC_NVC;
@@ -95,6 +96,8 @@ module glc_rtr_credit_fv #(
   assert property (@(posedge clk) disable iff (!rst_n) shared <= POOL);
   a_pool_track :
   assert property (@(posedge clk) disable iff (!rst_n) shared_use == shared);
+  a_charge_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (charges & (charges - 1'b1)) == '0);
   a_pool_room_track :
   assert property (@(posedge clk) disable iff (!rst_n)
       pool_room_reg == {shared_reg + 4 <= POOL, shared_reg + 3 <= POOL, shared_reg + 2 <= POOL, shared_reg + 1 <= POOL});
@@ -135,6 +138,7 @@ bind glc_rtr_credit glc_rtr_credit_fv #(
     .occ_regs    ({occ_reg[7], occ_reg[6], occ_reg[5], occ_reg[4], occ_reg[3], occ_reg[2], occ_reg[1], occ_reg[0]}),
     .reserve_rooms({reserve_room_reg[7], reserve_room_reg[6], reserve_room_reg[5], reserve_room_reg[4],
                     reserve_room_reg[3], reserve_room_reg[2], reserve_room_reg[1], reserve_room_reg[0]}),
-    .pool_room_reg(pool_room_reg)
+    .pool_room_reg(pool_room_reg),
+    .charges     ({charge_two_reg, charge_one_reg})
 );
 

@@ -15,7 +15,11 @@ module glc_rtr_in_fv (
     input [`GLC_NVC-1:0] queued_pick,
     input [`GLC_NVC-1:0] pop_reg,
     input [`GLC_BUF_IDX_W:0] free_count_reg,
-    input [`GLC_NVC*(`GLC_BUF_IDX_W+1)-1:0] counts
+    input [`GLC_NVC*(`GLC_BUF_IDX_W+1)-1:0] counts,
+    input [`GLC_NVC*`GLC_NVC-1:0] older,
+    input [`GLC_NVC-1:0] arrived,
+    input [`GLC_NVC-1:0] arrive_reg,
+    input [`GLC_NVC-1:0] arrive_advance_reg
 );
 
   localparam CNT_W = `GLC_BUF_IDX_W + 1;
@@ -57,6 +61,62 @@ module glc_rtr_in_fv (
       m_grant_req : assume (!grant || req_valid);
     end
   end
+
+  // VCs that have had an age mark since reset
+  localparam NVC = `GLC_NVC;
+  reg [NVC-1:0] marked_reg;
+  wire [NVC-1:0] marked = marked_reg | arrived;
+  always @(posedge clk) begin
+    if (!rst_n) marked_reg <= '0;
+    else marked_reg <= marked;
+  end
+
+  // The age marks order every marked VC strictly, and every VC with a flit
+  // waiting is marked, so the oldest eligible VC is unique
+  wire [NVC*NVC-1:0] order_broken;
+  wire [NVC*NVC*NVC-1:0] order_cycle;
+  genvar i;
+  genvar j;
+  genvar k;
+  generate
+    for (i = 0; i < NVC; i = i + 1) begin : g_first
+      for (j = 0; j < NVC; j = j + 1) begin : g_second
+        if (i != j) begin : g_pair
+          assign order_broken[i*NVC+j] = (older[i*NVC+j] && older[j*NVC+i]) ||
+              (marked[i] && marked[j] && !older[i*NVC+j] && !older[j*NVC+i]);
+        end else begin : g_self
+          assign order_broken[i*NVC+j] = 1'b0;
+        end
+        for (k = 0; k < NVC; k = k + 1) begin : g_third
+          if (i != j && j != k && i != k) begin : g_triple
+            assign order_cycle[(i*NVC+j)*NVC+k] = marked[i] && marked[j] && marked[k] &&
+                older[i*NVC+j] && older[j*NVC+k] && !older[i*NVC+k];
+          end else begin : g_none
+            assign order_cycle[(i*NVC+j)*NVC+k] = 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  wire [NVC-1:0] waiting;
+  generate
+    for (i = 0; i < NVC; i = i + 1) begin : g_wait
+      assign waiting[i] = counts[i*CNT_W+:CNT_W] != 0;
+    end
+  endgenerate
+
+  a_order_strict :
+  assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0);
+  a_order_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) order_cycle == '0);
+  a_waiting_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) (waiting & ~marked) == '0);
+  a_body_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) (body_due_reg & ~marked) == '0);
+  a_arrive_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arrive_reg & (arrive_reg - 1'b1)) == '0 && (arrive_advance_reg & (arrive_advance_reg - 1'b1)) == '0);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid || free_count_reg != 0 || pop_reg != 0);
@@ -102,5 +162,9 @@ bind glc_rtr_in glc_rtr_in_fv u_rtr_in_fv (
     .pop_reg       (pop_reg),
     .free_count_reg(free_count_reg),
     .counts        ({count_reg[7], count_reg[6], count_reg[5], count_reg[4],
-                     count_reg[3], count_reg[2], count_reg[1], count_reg[0]})
+                     count_reg[3], count_reg[2], count_reg[1], count_reg[0]}),
+    .older             (u_vc_arb.older),
+    .arrived           (u_vc_arb.arrived),
+    .arrive_reg        (u_vc_arb.arrive_reg),
+    .arrive_advance_reg(u_vc_arb.arrive_advance_reg)
 );

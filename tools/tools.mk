@@ -15,3 +15,4 @@ elab:
 	done
 
 -include tools/synth.mk
+-include tools/sva_sim.mk

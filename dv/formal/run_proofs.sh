@@ -21,23 +21,35 @@ printf '%s\n' "$@" | xargs -P "$FORMAL_JOBS" -I{} sh -c '
   status=$(sed -n "s/.*DONE (\([A-Z]*\),.*/\1/p" "$dir.log" | tail -n 1)
   echo "${status:-ERROR} $(( $(date +%s) - start ))" >"$FORMAL_DIR/$proof.result"'
 
+# One option of a task from the .sby file: the task's own line, else the shared one
+option() {
+  sed -n "/^\[$3\]/,/^\[/p" "dv/formal/$1.sby" | awk -v task="$2" -v key="$4" '
+    $1 == task ":" && $2 == key { own = $3 " " $4; next }
+    $1 == key { shared = $2 " " $3 }
+    END { v = own != "" ? own : shared; sub(/ +$/, "", v); print v }'
+}
+
 pass=0
 fail=0
-printf '%-22s %-8s %-10s %7s\n' proof engine result seconds
+printf '%-20s %-6s %-5s %-16s %-8s %7s\n' proof mode depth engine result seconds
 for proof in "$@"; do
   unit=${proof%%:*}
   task=${proof#*:}
   read -r status seconds <"$FORMAL_DIR/$proof.result" 2>/dev/null || { status=ERROR; seconds="?"; }
-  engine=$(sed -n '/^\[engines\]/,/^\[/p' "dv/formal/$unit.sby" |
-    sed -n "s/^\($task: \)\{0,1\}\(smtbmc\|abc\)\( .*\)\{0,1\}$/\2\3/p" | head -n 1)
-  printf '%-22s %-8s %-10s %7s\n' "$proof" "$(echo "$engine" | cut -d' ' -f1-2 | tr ' ' '-')" "$status" "$seconds"
+  mode=$(option "$unit" "$task" options mode | cut -d' ' -f1)
+  depth=$(option "$unit" "$task" options depth | cut -d' ' -f1)
+  engine=$(sed -n '/^\[engines\]/,/^\[/p' "dv/formal/$unit.sby" | awk -v task="$task" '
+    $1 == task ":" { $1 = ""; own = $0 }
+    NF > 0 && $1 !~ /[:\[]/ && shared == "" { shared = $0 }
+    END { v = own != "" ? own : shared; sub(/^ +/, "", v); gsub(/ +/, "-", v); print v }')
+  printf '%-20s %-6s %-5s %-16s %-8s %7s\n' "$proof" "$mode" "${depth:--}" "$engine" "$status" "$seconds"
   if [ "$status" = PASS ]; then
     pass=$((pass + 1))
   else
     fail=$((fail + 1))
     grep -h -e 'Assert failed' -e 'failed assertion' -e 'Unreached cover' -e 'ERROR' "$FORMAL_DIR/${unit}_$task.log" 2>/dev/null |
-      sed 's/^/    /' | head -n 8
+      sed 's/^SBY *[0-9:]* *//; s/^/    /' | sort -u | head -n 8
   fi
 done
-echo "$pass proved, $fail not proved"
+echo "$pass passed, $fail failed (mode prove is unbounded, bmc is bounded to the depth shown)"
 [ "$fail" -eq 0 ]

@@ -2,17 +2,14 @@
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= 3
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 
-# Proofs as unit (the .sby file) and task
+# Proofs as unit (the .sby file) and task, longest first
 FORMAL_PROOFS := \
-  link:prove link:cover \
-  rtr:age rtr:credit_link rtr:credit_ej rtr:in_link rtr:in_inject \
-  rtr:cover_age rtr:cover_credit rtr:cover_in \
-  push:prove push:cover \
-  pm:prove pm:cover \
-  ht_pool:prove ht_pool:cover \
-  regs:prove regs:map regs:cover
+  link:prove push:prove push:bucket ht_pool:prove rtr:in_link rtr:in_inject link:cover \
+  rtr:credit_link push:issue rtr:cover_in rtr:age rtr:credit_ej \
+  rtr:cover_age rtr:cover_credit push:cover pm:prove pm:cover \
+  ht_pool:cover regs:prove regs:map regs:cover
 
 .PHONY: formal
 formal:

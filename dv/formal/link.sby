@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 48
 timeout 600
 
 [engines]

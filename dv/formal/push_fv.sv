@@ -72,11 +72,14 @@ module glc_push_fv (
   a_expiry_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0);
 `endif
+  // The throttle runs as a proof of its own
+`ifdef GLC_FV_BUCKET
   a_arm_under_cap :
   assert property (@(posedge clk) disable iff (!rst_n) (arm_new | rearm) == '0 || bucket <= cfg_throttle_cap);
   a_bucket_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       !checked_reg || (bucket_last_reg == BUCKET_MAX ? bucket >= BUCKET_MAX - 2 : bucket <= bucket_last_reg + 1'b1));
+`endif
 
   always @(posedge clk) begin
     if (rst_n) begin

@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 3
 map: mode prove
-map: depth 3
+map: depth 5
 cover: mode cover
 cover: depth 8
 timeout 600

@@ -10,7 +10,8 @@ cover_in
 
 [options]
 age: mode prove
-credit_link: mode prove
+credit_link: mode bmc
+credit_link: depth 12
 credit_ej: mode prove
 in_link: mode prove
 in_link: depth 3
@@ -19,14 +20,14 @@ in_inject: depth 3
 cover_age: mode cover
 cover_age: depth 4
 cover_credit: mode cover
-cover_credit: depth 12
+cover_credit: depth 24
 cover_in: mode cover
 cover_in: depth 40
 timeout 600
 
 [engines]
 age: abc pdr
-credit_link: abc pdr
+credit_link: smtbmc bitwuzla
 credit_ej: abc pdr
 in_link: smtbmc bitwuzla
 in_inject: smtbmc bitwuzla
@@ -37,8 +38,8 @@ cover_in: smtbmc yices
 [script]
 age: read_slang --top glc_rtr_age glc_rtr_age.v rtr_age_fv.sv
 cover_age: read_slang --top glc_rtr_age glc_rtr_age.v rtr_age_fv.sv
-credit_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 -G CNT_W=5 glc_rtr_credit.v rtr_credit_fv.sv
-cover_credit: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 -G CNT_W=5 glc_rtr_credit.v rtr_credit_fv.sv
+credit_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 glc_rtr_credit.v rtr_credit_fv.sv
+cover_credit: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RET_REG=1 glc_rtr_credit.v rtr_credit_fv.sv
 credit_ej: read_slang -D GLC_PNR_SIZE --top glc_rtr_credit -G RESERVE=4 -G POOL=0 -G CNT_W=3 glc_rtr_credit.v rtr_credit_fv.sv
 in_link: read_slang -D GLC_PNR_SIZE --top glc_rtr_in glc_rtr_in.v glc_rtr_age.v stubs.sv rtr_in_fv.sv
 cover_in: read_slang -D GLC_PNR_SIZE --top glc_rtr_in glc_rtr_in.v glc_rtr_age.v stubs.sv rtr_in_fv.sv

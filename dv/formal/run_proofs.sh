@@ -10,14 +10,16 @@ mkdir -p "$FORMAL_DIR"
 
 for proof in "$@"; do rm -f "$FORMAL_DIR/$proof.result"; done
 
-# The sby timeout ends a task at the limit; the outer one is a backstop
+# Each task runs from a copy of its .sby file with the limit set, and the
+# outer timeout is a backstop
 printf '%s\n' "$@" | xargs -P "$FORMAL_JOBS" -I{} sh -c '
   proof={}
   unit=${proof%%:*}
   task=${proof#*:}
   dir="$FORMAL_DIR/${unit}_$task"
   start=$(date +%s)
-  timeout $((FORMAL_TIMEOUT + 60)) sby -f -d "$dir" "dv/formal/$unit.sby" "$task" >"$dir.log" 2>&1
+  sed "s/^timeout .*/timeout $FORMAL_TIMEOUT/" "dv/formal/$unit.sby" >"$dir.sby"
+  timeout $((FORMAL_TIMEOUT + 60)) sby -f -d "$dir" "$dir.sby" "$task" >"$dir.log" 2>&1
   status=$(sed -n "s/.*DONE (\([A-Z]*\),.*/\1/p" "$dir.log" | tail -n 1)
   echo "${status:-ERROR} $(( $(date +%s) - start ))" >"$FORMAL_DIR/$proof.result"'
 

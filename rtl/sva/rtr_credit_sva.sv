@@ -72,7 +72,7 @@ module glc_rtr_credit_sva #(
       charge_valid |-> (charge_two ? fits_two[charge_vc] : fits_one[charge_vc]));
   m_return_sent :
   assume property (@(posedge clk) disable iff (!rst_n)
-      ret_in_valid |-> G_W'(ret_in_num) + pending(ret_in_vc) <= owed_reg[ret_in_vc]);
+      ret_in_valid |-> G_W'(ret_in_num) <= owed_reg[ret_in_vc]);
 
   genvar g;
   generate

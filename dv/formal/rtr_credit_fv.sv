@@ -84,11 +84,10 @@ module glc_rtr_credit_fv #(
   // Interface rules: a packet starts only where it fits, and a return
   // carries only flits that were sent
   wire [G_W-1:0] ret_owed = owed[ret_in_vc*G_W+:G_W];
-  wire [G_W-1:0] ret_pending = (RET_REG != 0 && ret_valid && ret_vc == ret_in_vc) ? ret_num : '0;
   always @(posedge clk) begin
     if (rst_n) begin
       m_charge_fits : assume (!charge_valid || (charge_two ? fits_two[charge_vc] : fits_one[charge_vc]));
-      m_return_sent : assume (!ret_in_valid || {1'b0, ret_in_num} + ret_pending <= ret_owed);
+      m_return_sent : assume (!ret_in_valid || {1'b0, ret_in_num} <= ret_owed);
     end
   end
 

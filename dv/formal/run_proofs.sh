@@ -25,7 +25,7 @@ printf '%s\n' "$@" | xargs -P "$FORMAL_JOBS" -I{} sh -c '
 
 # One option of a task from the .sby file: the task's own line, else the shared one
 option() {
-  sed -n "/^\[$3\]/,/^\[/p" "dv/formal/$1.sby" | awk -v task="$2" -v key="$4" '
+  sed -n "/^\[$3\]/,/^\[/p" "$sby_file" | awk -v task="$2" -v key="$4" '
     $1 == task ":" && $2 == key { own = $3 " " $4; next }
     $1 == key { shared = $2 " " $3 }
     END { v = own != "" ? own : shared; sub(/ +$/, "", v); print v }'
@@ -38,9 +38,10 @@ for proof in "$@"; do
   unit=${proof%%:*}
   task=${proof#*:}
   read -r status seconds <"$FORMAL_DIR/$proof.result" 2>/dev/null || { status=ERROR; seconds="?"; }
+  sby_file="$FORMAL_DIR/${unit}_$task.sby"
   mode=$(option "$unit" "$task" options mode | cut -d' ' -f1)
   depth=$(option "$unit" "$task" options depth | cut -d' ' -f1)
-  engine=$(sed -n '/^\[engines\]/,/^\[/p' "dv/formal/$unit.sby" | awk -v task="$task" '
+  engine=$(sed -n '/^\[engines\]/,/^\[/p' "$sby_file" | awk -v task="$task" '
     $1 == task ":" { $1 = ""; own = $0 }
     NF > 0 && $1 !~ /[:\[]/ && shared == "" { shared = $0 }
     END { v = own != "" ? own : shared; sub(/^ +/, "", v); gsub(/ +/, "-", v); print v }')

@@ -296,6 +296,168 @@ Target                 What it runs
 =====================  =========================================================
 
 
+Formal proofs
+-------------
+
+``make formal`` proves the key invariants of six units with SymbiYosys at the
+layout size (``GLC_PNR_SIZE``). Yosys reads each unit alone through
+``read_slang``, with a checker from ``dv/formal`` bound into it. That checker
+holds every property in the single-expression form that the proof reads, the
+interface rules it assumes under ``m_`` names, and covers for the triggers.
+The same properties and assumptions stand as concurrent SVA in the unit's
+checker in ``rtl/sva``, so every simulation checks them too, and there the
+assumptions check that the unit's neighbours keep the rules.
+``make sva-sim`` builds the unit tests of the six units in the simulator and
+runs them with those checkers. It has not been run in full yet. The power
+manager's test passed in it when built by hand.
+
+The proofs run three at a time, each with a limit of 900 seconds, and print
+one line each. A failure, an undecided result, an error or the limit fails
+the run. Unbounded proofs use PDR or k-induction. Where neither closed in the
+limit, the table gives the bounded depth and the reason.
+
+RAM read data and the CRC outputs are free values in the proofs, and the
+clock gate in front of a RAM passes the clock, so a proof holds for any RAM
+contents and any CRC.
+
+
+=========================  ==============================================  ===========  ==========  =======
+Proof                      Properties                                      Form         Result      Time
+=========================  ==============================================  ===========  ==========  =======
+``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  PDR          Limit       904 s
+                           flit only with a free replay slot, a replay
+                           read within the flits still held, the replay
+                           pointer within the buffer behind the next
+                           sequence number, no new flit during a replay,
+                           the holding queue never above two, the credit
+                           count per VC equal to the frees
+``rtr:age``                One grant, only to a requester, and a grant     PDR          Proved      6 s
+                           whenever one requests (output arbiter)
+``rtr:credit_ej``          Occupancy per VC equal to the flits sent less   PDR          Proved      51 s
+                           those returned and within reserve and pool,
+                           pool use equal to the excess over the
+                           reserves and within the pool, room flags equal
+                           to the counts (ejection lanes)
+``rtr:credit_link``        The same for a link output (reserve 2, pool     BMC 12       Limit       903 s
+                           16, registered returns)
+``rtr:in_link``            No flit written to a full buffer, slots and     k-induction  Proved      146 s
+                           list counts conserved, counts equal to the      3
+                           flits whose credit is out, one-hot VC pick,
+                           request and departure, the age order strict
+                           and transitive over marked VCs (link input)
+``rtr:in_inject``          The same for an injection lane                  k-induction  Proved      118 s
+                                                                           3
+``push:prove``             No two valid slots on one line, due slots       k-induction  Not run
+                           valid                                           2
+``push:bucket``            Nothing armed while the bucket is above the     PDR          Not run
+                           throttle cap, the bucket never wraps
+``push:issue``             The slot under issue valid and not due, one     BMC 24       Limit       904 s
+                           oldest due slot, a strict expiry order
+``pm:prove``               Gate open with an arrival, in the cycle after   k-induction  Proved      4 s
+                           it and while the unit was busy, a link gate     2
+                           closed only after two stall cycles, bank
+                           enables under their tracker's gate, every gate
+                           open in reset
+``ht_pool:prove``          Reserve, pool and owed counts equal to the      k-induction  Proved      368 s
+                           takes, releases, Retries and grants, within     2
+                           their sizes, room flags equal to the counts,
+                           one grant among the owed sockets
+``regs:prove``             PREADY low in reset and high in every access    k-induction  Proved      98 s
+                           out of reset, PSLVERR only in an access, for a  3
+                           misaligned offset and for a route-table write
+                           while not quiesced, never for a route-table
+                           read or a quiesced write
+``regs:map``               PSLVERR exactly for the offsets that the        k-induction  Failed      99 s
+                           register map does not list                      5
+=========================  ==============================================  ===========  ==========  =======
+
+The table gives the last run of ``make formal`` on the shared machine of the
+team, with a load average near 37 on its 8 cores, so the times are several
+times those of a quiet machine. ``link:prove`` closed by PDR in 281 seconds
+in a run of its own on a quieter machine, with the same properties, but ran
+out of its limit in the full run. In that run the push engine's four slot and
+throttle properties were one PDR proof, which ran out of its limit, as had
+k-induction of the same four in a run of its own. They were then split into
+``push:prove`` and ``push:bucket``, which were run after it on their own.
+
+Two proofs are bounded. ``rtr:credit_link`` is bounded to depth 12. PDR,
+also with the counts cut to 6 and 5 bits, and k-induction with two solvers
+ran out of the limit on the link output's eight counts, its shared pool and
+its registered return, which the ejection proof does not have. ``push:issue``
+is bounded to depth 24. Its induction needs the expiry order to be transitive
+over 32 slots, 32,768 terms that took Yosys longer to read than the limit.
+The simulation checkers hold both sets of properties, and the transitivity.
+In the full run neither bounded proof reached its depth within the limit
+(depth 9 and depth 8, with no failure). That run of ``rtr:credit_link`` also
+assumed a return rule stricter than the interface's, which the router unit
+test showed, and the rule was corrected after it.
+
+``regs:map`` fails. An access to 0x17C (``PUSH_ARM_LOST``, added in register
+map version 2) returns PSLVERR, because the register block does not decode
+that counter yet. The proof finds it in the fourth cycle after reset: a read
+set up at 0x17C in the first cycle out of reset ends with PSLVERR high.
+
+Every proof has covers for its triggers, run as ``UNIT:cover`` tasks. The
+covers of the arbiter, push engine, power manager, tracker pool and register
+port were all reached. Three cover tasks ran out of their limit with part of
+their covers reached: the link reached a replayed flit, a full holding queue
+and a credit return but not a full replay buffer (32 unacked flits), the
+router input reached two queued VCs but not a full buffer, and the credit
+counts reached a full reserve but not a full pool.
+
+The whole run took 2,722 seconds, three proofs at a time, so ``make formal``
+stays outside ``make ci``.
+
+Each proof assumes only the interface rules below. In simulation the same
+rules are checked as assumptions in the unit's checker, where the
+neighbouring unit or the testbench must keep them.
+
+================  ==========================  ===================================
+Unit              Assumption                  Rule
+================  ==========================  ===================================
+Link              ``m_router_stall``          The router sends a flit only when
+                                              the link's stall was low two cycles
+                                              earlier.
+Link              ``m_free_held``             The router frees only flits that
+                                              the link gave it.
+Link              ``m_partner_credit``        The partner sends a payload flit
+                                              only while the router holds fewer
+                                              than ``GLC_BUF_FLITS`` of its flits.
+Router            ``m_charge_fits``           A packet starts only on a VC where
+                                              it fits downstream.
+Router            ``m_return_sent``           A credit return carries only flits
+                                              that were sent and not returned.
+Router            ``m_packet_order``          A data packet arrives as head then
+                                              body on its VC, other classes as
+                                              single flits.
+Router            ``m_credit_rule``           A flit arrives only while fewer than
+                                              ``GLC_BUF_FLITS`` flits of the port
+                                              wait for their credit.
+Router            ``m_grant_req``             An output grants only a request.
+HT pool           ``m_split_stable``          The reservation split holds still
+                                              (in simulation: changes only while
+                                              no entry is in use).
+HT pool           ``m_entry_free``            An entry is taken only while one of
+                                              the ``GLC_HT_ENTRIES`` is free.
+HT pool           ``m_take_room``             A take uses its source's reserve
+                                              only with room there, and the pool
+                                              only with room there.
+HT pool           ``m_release_taken``         An entry is released once after its
+                                              take, to the same source or pool.
+HT pool           ``m_retry_bound``           A socket has at most
+                                              ``GLC_RT_ENTRIES`` Retries waiting
+                                              for a CreditGrant.
+HT pool           ``m_grant_turn``            A CreditGrant goes to the socket
+                                              picked in a turn, never in the home
+                                              socket's own turn.
+Registers         ``m_apb_setup_first``       An access phase follows its setup
+                                              phase.
+Registers         ``m_apb_hold``              Address, direction, data and
+                                              strobes hold from setup to the end
+                                              of the access.
+================  ==========================  ===================================
+
+
 Push checks
 -----------
 

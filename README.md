@@ -71,6 +71,8 @@ make test SEED=7   # unit and plane tests on a fixed seed
 make elab          # design lint of the whole design for latches, loops and drivers
 make mutants       # the drawn one-line faults of the units whose tests pass
 make model         # protocol models, outside CI
+make formal        # SymbiYosys proofs of six units, outside CI
+make sva-sim       # the proved checkers on the unit tests in the simulator
 make synth         # full-size synthesis at the slow corner, outside CI
 make run-customer  # the four harness lines below exactly as written, outside CI
 ```
@@ -222,11 +224,19 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   each time an instance goes idle, even with nothing armed, about 16 cycles
   a read on a socket that only forwards. The specification allows it and the
   push engine's enable is outside the idle duty.
+- `make formal` does not pass yet and stays outside CI (2,722 s for the
+  whole run, three proofs at a time). On this shared, heavily loaded machine
+  (load average near 37 on 8 cores) the link proof, the push engine's slot
+  and throttle proof and three cover tasks ran out of their 900-second limit,
+  where the link proof had closed by PDR in 281 s in a run of its own. The
+  two bounded proofs did not reach their depth within the limit. The
+  register map proof fails at 0x17C (`PUSH_ARM_LOST`), which the register
+  block does not decode yet. `doc/test_plan.rst`, "Formal proofs", has the
+  table.
 - A test listed in `dv/known_failures.txt` is reported as a known failure
   whatever makes it fail, a crash or a build failure included.
-- Layout (`make pnr`), line and branch coverage, formal proofs, the
-  gate-level run and the equivalence check of the routed netlist are not set
-  up yet. Only the floorplan step of the layout flow was tried.
+- Layout (`make pnr`), line and branch coverage, the gate-level run and the
+  equivalence check of the routed netlist are not set up yet. Only the floorplan step of the layout flow was tried.
 - `glc_top.v` and `glc_ht.v` are longer than 600 lines, almost all of it
   port lists, declarations and connections.
 - The message-level protocol model needs about 250 s of its five-minute

@@ -347,9 +347,9 @@ Proof                      Properties                                      Form 
                            and transitive over marked VCs (link input)
 ``rtr:in_inject``          The same for an injection lane                  k-induction  Proved      118 s
                                                                            3
-``push:prove``             No two valid slots on one line, due slots       k-induction  Not run
+``push:prove``             No two valid slots on one line, due slots       k-induction  Limit       602 s
                            valid                                           2
-``push:bucket``            Nothing armed while the bucket is above the     PDR          Not run
+``push:bucket``            Nothing armed while the bucket is above the     PDR          Limit       602 s
                            throttle cap, the bucket never wraps
 ``push:issue``             The slot under issue valid and not due, one     BMC 24       Limit       904 s
                            oldest due slot, a strict expiry order
@@ -378,7 +378,8 @@ in a run of its own on a quieter machine, with the same properties, but ran
 out of its limit in the full run. In that run the push engine's four slot and
 throttle properties were one PDR proof, which ran out of its limit, as had
 k-induction of the same four in a run of its own. They were then split into
-``push:prove`` and ``push:bucket``, which were run after it on their own.
+``push:prove`` and ``push:bucket``, which were run after it on their own
+with a limit of 600 seconds and ran out of it too.
 
 Two proofs are bounded. ``rtr:credit_link`` is bounded to depth 12. PDR,
 also with the counts cut to 6 and 5 bits, and k-induction with two solvers

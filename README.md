@@ -227,7 +227,7 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
 - `make formal` does not pass yet and stays outside CI (2,722 s for the
   whole run, three proofs at a time). On this shared, heavily loaded machine
   (load average near 37 on 8 cores) the link proof, the push engine's slot
-  and throttle proof and three cover tasks ran out of their 900-second limit,
+  and throttle proofs and three cover tasks ran out of their limit,
   where the link proof had closed by PDR in 281 s in a run of its own. The
   two bounded proofs did not reach their depth within the limit. The
   register map proof fails at 0x17C (`PUSH_ARM_LOST`), which the register

@@ -82,6 +82,7 @@ prebuild:
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
 -include tools/tools.mk
 
 # Lint: each shipped build (RAMs on macros) at both sizes, Verilator then

@@ -16,3 +16,4 @@ elab:
 
 -include tools/synth.mk
 -include tools/pnr.mk
+-include tools/sva_sim.mk

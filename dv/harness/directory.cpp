@@ -4,11 +4,18 @@
 #include <cctype>
 #include <cstring>
 
+#ifndef GLC_NETLIST
 #include "verilated_syms.h"
+#endif
 
 namespace glc {
 
 bool DirectoryView::attach(VerilatedContext& context, const std::string& instance, std::string* error) {
+#ifdef GLC_NETLIST
+  (void)context;
+  *error = "directory of " + instance + ": a netlist build has no symbol table";
+  return false;
+#else
   const VerilatedScopeNameMap* scopes = context.scopeNameMap();
   std::string prefix = instance + ".";
   int found = 0;
@@ -38,6 +45,7 @@ bool DirectoryView::attach(VerilatedContext& context, const std::string& instanc
     return false;
   }
   return true;
+#endif
 }
 
 int DirectoryView::lookup(uint64_t line, DirEntry* result) const {

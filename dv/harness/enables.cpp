@@ -1,7 +1,9 @@
 // Clock enables of one instance, read from the symbol table
 #include "enables.h"
 
+#ifndef GLC_NETLIST
 #include "verilated_syms.h"
+#endif
 
 namespace glc {
 
@@ -9,6 +11,13 @@ namespace glc {
 // signal that is also a port further down is read where it is driven
 bool EnableProbe::find(VerilatedContext& context, const std::string& instance, const char* signal, Source* source,
                        std::string* error) {
+#ifdef GLC_NETLIST
+  (void)context;
+  (void)instance;
+  (void)source;
+  *error = std::string(signal) + ": a netlist build has no symbol table";
+  return false;
+#else
   const VerilatedScopeNameMap* scopes = context.scopeNameMap();
   std::string prefix = instance + ".";
   std::string found;
@@ -29,6 +38,7 @@ bool EnableProbe::find(VerilatedContext& context, const std::string& instance, c
   source->data = best->datap();
   source->bits = static_cast<int>(best->entBits());
   return true;
+#endif
 }
 
 bool EnableProbe::attach(VerilatedContext& context, const std::string& instance, std::string* error) {

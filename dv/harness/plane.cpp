@@ -5,7 +5,9 @@
 #include <cmath>
 #include <cstring>
 
+#ifndef GLC_NETLIST
 #include "Vglc_top___024root.h"
+#endif
 
 namespace glc {
 
@@ -86,7 +88,10 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     t.rst_n = 0;
     t.phy_awake = 0x7;
   }
-  if (!standIn_) {
+  if (!standIn_ && !kSeesInside) {
+    std::printf("netlist build: clock enable, tracker bank, presence vector and bound assertion checks are off\n");
+  }
+  if (!standIn_ && kSeesInside) {
     std::string error;
     if (!presence_.attach(*context_, config_.sockets, &error)) errors_.report(0, "presence check: %s", error.c_str());
     probes_.assign(config_.sockets, EnableProbe());
@@ -772,15 +777,20 @@ const char* unitName(int unit) {
 }
 
 int Plane::htBusy(int i) const {
+#ifdef GLC_NETLIST
+  (void)i;
+  return 0;
+#else
   const auto& valid = tops_[i]->rootp->glc_top__DOT__u_ht__DOT__e_valid;
   int busy = 0;
   for (int w = 0; w < kHtEntries / 32; ++w) busy += __builtin_popcount(valid[w]);
   return busy;
+#endif
 }
 
 int Plane::checkLightHtBanks(const char* who) {
   int applied = 0;
-  for (int i = 0; i < config_.sockets && !standIn_; ++i) {
+  for (int i = 0; i < config_.sockets && !standIn_ && kSeesInside; ++i) {
     if (htBusyMost_[i] >= 15 || apb(i, false, kRegHtRetry, 0).data != 0) continue;
     ++applied;
     for (int u = kUnitBank0 + 1; u < kUnitBank0 + 4; ++u) {
@@ -795,7 +805,7 @@ int Plane::checkLightHtBanks(const char* who) {
 
 void Plane::checkHeavyBanks(const char* who) {
   constexpr int kBankEntries = kHtEntries / 4;
-  for (int i = 0; i < config_.sockets && !standIn_; ++i) {
+  for (int i = 0; i < config_.sockets && !standIn_ && kSeesInside; ++i) {
     std::printf("%s: socket %d, at most %d HT entries busy, banks clocked", who, i, htBusyMost_[i]);
     for (int u = kUnitBank0; u < kUnitBank0 + kTrackerBanks; ++u) {
       if (enSeen_[i][u]) std::printf(" %s", unitName(u));
@@ -911,7 +921,7 @@ Plane::CounterRead Plane::readUnitCounter(int i, int row) {
     errors_.report(cycle_, "socket %d: UNIT%d_EN has no enable assigned and must read 0, reads %u", i, entry.counter,
                    r.data);
     read.done = false;
-  } else if (r.data != static_cast<uint32_t>(expected)) {
+  } else if (kSeesInside && r.data != static_cast<uint32_t>(expected)) {
     errors_.report(cycle_, "socket %d: UNIT%d_EN reads %u, %s (%s bit %d) was seen high %llu cycles", i,
                    entry.counter, r.data, entry.unit, entry.signal, entry.bit, (unsigned long long)expected);
     read.done = false;
@@ -1296,7 +1306,8 @@ void Plane::reportPower(bool power) {
     }
   }
 
-  std::printf("\nClock-enable duty per unit, whole run (UNITn_EN over CYCLES, each counter checked)\n");
+  std::printf("\nClock-enable duty per unit, whole run (UNITn_EN over CYCLES, %s)\n",
+              kSeesInside ? "each counter checked" : "counters not checked on a netlist");
   if (standIn_) {
     std::printf("  not measured against the stand-in bridge\n");
     return;

@@ -20,6 +20,22 @@
 
 namespace glc {
 
+// Reset value of HT_SHARED at the build's size
+#ifdef GLC_PNR_SIZE
+constexpr int kHomeSharedReset = 24;
+#else
+constexpr int kHomeSharedReset = 208;
+#endif
+
+// A build on a netlist sees only the ports, so the checks that read signals
+// inside the design (clock enables, tracker entries, directory contents and
+// the bound assertions) are off there
+#ifdef GLC_NETLIST
+constexpr bool kSeesInside = false;
+#else
+constexpr bool kSeesInside = true;
+#endif
+
 struct PlaneConfig {
   int sockets = 2;
   int phyLatency = 24;
@@ -33,7 +49,7 @@ struct PlaneConfig {
   bool standIn = false;  // socket models against the stand-in bridge, no RTL
   double forceDataSecond = 0;   // chance of a forced bit error on a DAT flit with POS 1
   uint64_t trackerTimeout = 0;  // written to TRK_TIMEOUT at set-up when nonzero
-  int homeShared = 208;         // HT_SHARED as the scenario leaves it
+  int homeShared = kHomeSharedReset;  // HT_SHARED as the scenario leaves it
   int homeReserve = 4;          // HT_RSV.SOCK as the scenario leaves it
 };
 

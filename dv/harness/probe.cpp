@@ -4,7 +4,9 @@
 #include <algorithm>
 #include <cstring>
 
+#ifndef GLC_NETLIST
 #include "verilated_syms.h"
+#endif
 
 namespace glc {
 
@@ -54,6 +56,14 @@ int ThroughputProbe::Signal::count() const {
 // instance, in link order; every other signal must be found exactly once.
 bool ThroughputProbe::find(int instance, const std::string& scopeEnd, const char* name, Signal* signal,
                            std::string* error) {
+#ifdef GLC_NETLIST
+  (void)instance;
+  (void)scopeEnd;
+  (void)name;
+  (void)signal;
+  *error = "a netlist build has no symbol table to probe";
+  return false;
+#else
   const VerilatedScopeNameMap* scopes = plane_.top(0).contextp()->scopeNameMap();
   std::string prefix = "socket" + std::to_string(instance) + ".";
   std::vector<std::pair<std::string, VerilatedVar*>> found;
@@ -81,6 +91,7 @@ bool ThroughputProbe::find(int instance, const std::string& scopeEnd, const char
     signal[n].bits = static_cast<int>(found[n].second->entBits());
   }
   return true;
+#endif
 }
 
 bool ThroughputProbe::attach(std::string* error) {

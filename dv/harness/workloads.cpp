@@ -502,6 +502,10 @@ class PlaneTwo : public Script {
         plane.errors().report(plane.cycle(), "plane2: no %s completion was seen", mrspName(op));
       }
     }
+    if (!kSeesInside) {
+      std::printf("plane2: HT bank rule under light load not checked on a netlist\n");
+      return;
+    }
     int light = plane.checkLightHtBanks("plane2");
     std::printf("plane2: HT bank rule under light load checked on %d of %d instances\n", light, plane.sockets());
     if (!light) plane.errors().report(plane.cycle(), "plane2: the HT bank rule under light load was never checked");
@@ -607,7 +611,13 @@ class Latency : public Script {
     std::printf("latency: %zu pass-through hops, worst %llu cycles; %zu requests, worst %llu cycles to the first flit\n",
                 hops_.size(), (unsigned long long)worstHop, requestLatency_.size(),
                 (unsigned long long)worstRequest);
-    // One request at a time: only bank 0 of each tracker may be clocked
+    // One request at a time: only bank 0 of each tracker may be clocked.
+    // A netlist build still reads every counter at the port.
+    if (!kSeesInside) {
+      for (int i = 0; i < plane.sockets(); ++i) plane.checkUnitCounters(i);
+      std::printf("latency: tracker bank enables not checked on a netlist\n");
+      return;
+    }
     uint64_t lowest[2] = {};
     for (int i = 0; i < plane.sockets(); ++i) {
       for (int t = 0; t < 2; ++t) {

@@ -1,14 +1,20 @@
 # gatesyn script: one top at the slow corner, netlist and timing reports
 #
-# gatesyn tools/synth.tcl TOP OUT_DIR SDC [-DNAME | -IDIR | LIST.f] ...
+# gatesyn tools/synth.tcl TOP OUT_DIR SDC [-DNAME | -IDIR | -BMODULE | LIST.f] ...
+#
+# -BMODULE keeps MODULE as a black box, for the equivalence check of the
+# top's wiring with its units as boxes.
 
 lassign $argv top out_dir sdc_file
 set defines {}
 set lists {}
 set include_dirs {}
+set boxes {}
 foreach word [lrange $argv 3 end] {
   if {[string match -D* $word]} {
     lappend defines [string range $word 2 end]
+  } elseif {[string match -B* $word]} {
+    lappend boxes [string range $word 2 end]
   } elseif {[string match -I* $word]} {
     lappend include_dirs [string range $word 2 end]
   } else {
@@ -70,6 +76,7 @@ read_lef -library [glob $platform/lef/fakeram7_*.lef $platform/lef/fakeregfile_*
 set read_args [list -top $top]
 foreach dir $include_dirs { lappend read_args -include $dir }
 foreach define $defines { lappend read_args -define $define }
+foreach box $boxes { lappend read_args -blackbox $box }
 read_rtl {*}$read_args {*}$sources
 set_reset_inputs rst_n
 link_design $top

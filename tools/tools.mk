@@ -15,3 +15,5 @@ elab:
 	done
 
 -include tools/synth.mk
+
+-include tools/netlist.mk

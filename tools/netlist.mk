@@ -1,0 +1,125 @@
+# Checks of the layout-size netlists: eqcheck against the RTL, and runs of
+# the synthesized netlist in poppy; included by tools.mk
+
+EQCHECK ?= eqcheck
+POPPY ?= poppy
+EQ_BUILD := $(BUILD)/equiv
+EQ_DEFINES := -D GLC_USE_MACROS -D GLC_PNR_SIZE
+export EQ_WALL ?= 3600
+export EQ_THREADS ?= 3
+
+# The synthesized netlist and its stages come from make synth SYN_SIZE=pnr
+GATE_SYN_DIR := $(SYN_BUILD)/pnr/glc_top
+GATE_NETLIST ?= $(GATE_SYN_DIR)/glc_top.v
+GATE_STAGES ?= $(GATE_SYN_DIR)/stages
+GATE_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MACRO_MODELS := rtl/common/macros/glc_macro_sp_model.v rtl/common/macros/glc_macro_rf_model.v \
+  $(sort $(wildcard rtl/common/macros/fakeram7_*.v rtl/common/macros/fakeregfile_*.v))
+GATE_RTL := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null) tools/synth.tcl $(SYN_SDC)
+
+$(GATE_SYN_DIR)/glc_top.v: $(GATE_RTL)
+	@$(MAKE) --no-print-directory synth SYN_SIZE=pnr
+	@test "$$(cat $(GATE_SYN_DIR)/status)" = 0
+
+# The routed netlist of make pnr, with the stages of the synthesis run that
+# it was placed from
+ROUTED_NETLIST ?= $(BUILD)/pnr/results/asap7/glc/$(or $(PNR_VARIANT),base)/6_final.v
+ROUTED_STAGES ?= $(GATE_STAGES)
+ROUTED_IGNORED := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
+  DECAPx10_ASAP7_75t_R
+
+.PHONY: equiv-synth equiv-synth-units equiv-routed gate-reset
+
+equiv-synth: $(GATE_NETLIST)
+	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) sh tools/equiv.sh synth-glc_top glc_top $(GATE_NETLIST) \
+	  $(GATE_STAGES) $(EQ_BUILD)/synth $(EQ_DEFINES) -I rtl -f $(RTL_F)
+
+# Unit by unit, for when the whole top is too large for one proof: each unit
+# of make synth-units SYN_SIZE=pnr against its own RTL, then the top's wiring
+# and clock gates with every unit kept as a box on both sides. Every check
+# runs, and the target fails unless all are proved.
+EQ_UNITS := $(SYN_UNITS)
+EQ_UNIT_BOXES := $(foreach unit,$(EQ_UNITS),glc_$(unit))
+EQ_UNIT_NETLISTS := $(foreach unit,$(EQ_UNITS),$(SYN_BUILD)/pnr/glc_$(unit)/glc_$(unit).v)
+GATE_BOXED_DIR := $(SYN_BUILD)/pnr/glc_top_boxed
+
+define unit_netlist_rule
+$(SYN_BUILD)/pnr/glc_$(1)/glc_$(1).v: $(GATE_RTL)
+	@$$(MAKE) --no-print-directory synth-units SYN_SIZE=pnr SYN_UNITS=$(1)
+	@test "$$$$(cat $(SYN_BUILD)/pnr/glc_$(1)/status)" = 0
+endef
+$(foreach unit,$(EQ_UNITS),$(eval $(call unit_netlist_rule,$(unit))))
+
+$(GATE_BOXED_DIR)/glc_top.v: $(GATE_RTL)
+	@rm -rf $(GATE_BOXED_DIR) && mkdir -p $(GATE_BOXED_DIR)
+	@$(GATESYN) tools/synth.tcl glc_top $(GATE_BOXED_DIR) $(SYN_SDC) -DGLC_USE_MACROS -DGLC_PNR_SIZE -Irtl \
+	  $(addprefix -B,$(EQ_UNIT_BOXES)) $(RTL_F) >$(GATE_BOXED_DIR)/synth.log 2>&1; \
+	  status=$$?; echo "synth glc_top with unit boxes (pnr): exit $$status"; exit $$status
+
+equiv-synth-units: $(EQ_UNIT_NETLISTS) $(GATE_BOXED_DIR)/glc_top.v
+	@status=0; \
+	for unit in $(EQ_UNITS); do \
+	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) sh tools/equiv.sh synth-glc_$$unit glc_$$unit \
+	    $(SYN_BUILD)/pnr/glc_$$unit/glc_$$unit.v $(SYN_BUILD)/pnr/glc_$$unit/stages $(EQ_BUILD)/unit-$$unit \
+	    $(EQ_DEFINES) -I rtl -f rtl/common/common.f -f rtl/$$unit/$$unit.f || status=1; \
+	done; \
+	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_BLACKBOXES="$(EQ_UNIT_BOXES)" sh tools/equiv.sh synth-glc_top-wiring \
+	  glc_top $(GATE_BOXED_DIR)/glc_top.v $(GATE_BOXED_DIR)/stages $(EQ_BUILD)/top-wiring \
+	  $(EQ_DEFINES) -I rtl -f $(RTL_F) || status=1; \
+	exit $$status
+
+equiv-routed:
+	@if [ ! -f $(ROUTED_NETLIST) ]; then \
+	  echo "equiv routed-glc_top: error (no routed netlist at $(ROUTED_NETLIST), run make pnr)"; exit 1; fi
+	@stages=$(ROUTED_STAGES); [ -d "$$stages" ] || stages=-; \
+	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_IGNORED_CELLS="$(ROUTED_IGNORED)" \
+	  sh tools/equiv.sh routed-glc_top glc_top $(ROUTED_NETLIST) $$stages $(EQ_BUILD)/routed \
+	  $(EQ_DEFINES) -I rtl -f $(RTL_F)
+
+# Four-state run of the synthesized netlist with the platform's cell models,
+# whose sequential cells start at x, and the macro models of the repository
+GATE_CELLS_4STATE := $(addprefix $(GATE_CELL_MODELS)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+
+gate-reset: $(GATE_NETLIST)
+	@mkdir -p $(BUILD)/gate_reset
+	$(POPPY) sim -nospecify --threads 1 +incdir+rtl --top glc_gate_reset_tb --seed $(SEED) \
+	  dv/tb/gate/glc_gate_reset_tb.sv $(GATE_NETLIST) $(GATE_CELLS_4STATE) $(GATE_MACRO_MODELS)
+
+# Plane harness on the netlist, built by poppy verilate: Verilator itself
+# needs more memory than a shared machine has for a netlist of this size.
+# The platform's sequential cells take their data through the delayed nets
+# of their timing checks, which this build ignores, so the flip-flops come
+# from the platform's dff.v and the clock gate from the repository's model.
+# Every register and macro word starts random.
+GATE_VERILATE ?= $(POPPY) verilate
+GATE_HARNESS := $(BUILD)/glc_harness_gate
+GATE_HARNESS_OBJ := $(BUILD)/harness_gate
+GATE_CELLS_2STATE := $(addprefix $(GATE_CELL_MODELS)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v dff.v) rtl/common/macros/ICGx1_ASAP7_75t_R.v
+GATE_JOBS ?= 2
+
+.PHONY: gate-harness gate-plane gate-latency
+gate-harness: $(GATE_HARNESS)
+
+$(GATE_HARNESS): $(GATE_NETLIST) $(wildcard dv/harness/*.cpp dv/harness/*.h dv/ref/*.cpp dv/ref/*.h) \
+  $(GATE_MACRO_MODELS) rtl/sva/top_reset_sva.sv tools/netlist.mk
+	@rm -rf $(GATE_HARNESS_OBJ) && mkdir -p $(GATE_HARNESS_OBJ)
+	$(GATE_VERILATE) --cc --exe --top-module glc_top -Irtl +incdir+rtl $(GATE_NETLIST) $(GATE_CELLS_2STATE) \
+	  $(GATE_MACRO_MODELS) rtl/sva/top_reset_sva.sv --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(GATE_HARNESS_OBJ) -o glc_harness_gate \
+	  -CFLAGS "$(HARNESS_CFLAGS) -DGLC_NETLIST -DGLC_PNR_SIZE" -LDFLAGS -lz \
+	  $(abspath $(wildcard dv/harness/*.cpp dv/ref/*.cpp)) >$(GATE_HARNESS_OBJ)/verilate.log 2>&1 || \
+	  { tail -n 20 $(GATE_HARNESS_OBJ)/verilate.log; exit 1; }
+	$(call vl_make,$(GATE_HARNESS_OBJ),glc_top) -j $(GATE_JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+	cp $(GATE_HARNESS_OBJ)/glc_harness_gate $@.new
+	mv -f $@.new $@
+
+gate-plane: $(GATE_HARNESS)
+	$(GATE_HARNESS) $(call harness_args,plane2) --seed $(SEED)
+
+gate-latency: $(GATE_HARNESS)
+	$(GATE_HARNESS) $(call harness_args,latency) --seed $(SEED)

@@ -112,6 +112,6 @@ tail -n 5 "$work/run.log"
 case $rc in
   0) verdict "proved ($seconds s)" 0 ;;
   1) verdict "failed, not equivalent ($seconds s, see $work/run.log)" 1 ;;
-  2) verdict "undecided, no answer within the budget ($seconds s, see $work/run.log)" 1 ;;
+  2) verdict "undecided, no answer ($seconds s of $EQ_WALL, see $work/run.log)" 1 ;;
   *) verdict "error, eqcheck exit $rc ($seconds s, see $work/run.log)" 1 ;;
 esac

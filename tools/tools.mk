@@ -17,3 +17,4 @@ elab:
 -include tools/synth.mk
 -include tools/pnr.mk
 -include tools/sva_sim.mk
+-include tools/netlist.mk

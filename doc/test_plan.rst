@@ -549,10 +549,11 @@ Make target            Seed  Busy, every     Completed reads   Retry and
 =====================  ====  ==============  ================  ==============
 ``test-dr11-8``        7     91.2% to 91.3%  0.228             none
 ``test-dr11-8``        3     91.2% to 91.3%  0.228             none
+``test-dr11``          7     100.0%          0.250             none
+``test-dr11``          3     100.0%          0.250             none
 =====================  ====  ==============  ================  ==============
 
-``make test-dr11`` (four sockets) was not run on this version, and the probe
-was not run again after the changes.
+The probe was not run again after the changes.
 
 Planned
 -------

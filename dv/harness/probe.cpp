@@ -464,8 +464,6 @@ void ThroughputProbe::samplePath(int socket) {
   bool outLaneValid[2] = {static_cast<bool>(t.m_dat0_valid), static_cast<bool>(t.m_dat1_valid)};
   bool outLaneReady[2] = {static_cast<bool>(t.m_dat0_ready), static_cast<bool>(t.m_dat1_ready)};
   for (int lane = 0; lane < 2; ++lane) {
-    path[kRtDeliver].moved += outLaneValid[lane] && outLaneReady[lane] && s.deliverCur.bit(lane);
-    path[kRtDeliver].stalled += s.deliverCur.bit(lane) && !(outLaneValid[lane] && outLaneReady[lane]);
     path[kSocketOut].moved += outLaneValid[lane] && outLaneReady[lane];
     path[kSocketOut].held += outLaneValid[lane];
     path[kSocketOut].stalled += outLaneValid[lane] && !outLaneReady[lane];
@@ -485,9 +483,12 @@ void ThroughputProbe::reportPath() const {
       "link input to ejection queue (lines)",
       "ejection DAT queues, 3 lanes (lines)",
       "msg_rt_dat channel register",
-      "RT delivery registers, beats out",
+      "RT delivery registers (lines, occupancy only)",
       "socket data out, m_dat0/1 (beats)",
   };
+  // Stalls of the stages with lanes are given per lane
+  const int dim = plane_.dimension();
+  const int lanes[] = {2, 2, 1, 1, 1, dim, dim, dim, dim, dim, 1, 2, 2};
   int sockets = plane_.sockets();
   std::printf("\nProbe: read data path per instance, mean over the instances\n");
   std::printf("  stage                                        moved/cycle   held   cycles held   stalled %%\n");
@@ -502,7 +503,7 @@ void ThroughputProbe::reportPath() const {
     }
     moved /= sockets;
     held /= sockets;
-    stalled /= sockets;
+    stalled /= sockets * lanes[p];
     std::printf("  %-44s %11.3f %6.2f %13.1f %11.1f\n", kStageNames[p], moved, held, moved > 0 ? held / moved : 0.0,
                 100.0 * stalled);
   }
@@ -517,8 +518,8 @@ void ThroughputProbe::reportPath() const {
   }
   std::printf("  HT data pick: lines ready but no pick in %.1f%% of cycles, pick held by a full output queue in %.1f%%\n",
               100.0 * idle / sockets, 100.0 * noRoom / sockets);
-  std::printf("  ejection frees: %.3f a cycle per instance, some owed on some lane in %.1f%% of cycles\n",
-              frees / sockets, 100.0 * backlog / sockets);
+  std::printf("  ejection frees: %.3f a cycle per instance, frees owed on a lane in %.1f%% of cycles\n",
+              frees / sockets, 100.0 * backlog / sockets / dim);
 }
 
 void ThroughputProbe::report() const {

@@ -384,6 +384,12 @@ struct Bench {
   bool measure = true;
   bool trace = false;
   bool errors_expected = false;
+  // Counts idle flits that side 0 sends without a command while it holds a
+  // flit from the router and its replay buffer has a free place
+  bool check_held = false;
+  uint64_t held_idle = 0;
+  uint64_t last_replay[2] = {0, 0};
+  std::deque<uint64_t> acked_past[2];
   int err_code_seen[2] = {0, 0};
   uint64_t err_count[2] = {0, 0};
   uint64_t crc_ev[2] = {0, 0};
@@ -612,6 +618,7 @@ struct Bench {
         }
       } else {
         st.idle_tx++;
+        if (check_held && s == 0 && c.cmd == 0 && held_flit_waits(s)) held_idle++;
         if (c.cmd == kCmdInit && seen_up[s]) init_tx_after_up[s]++;
         if (c.cmd == kCmdReplay) replay_cmd_cycle[s] = cycle;
       }
@@ -619,6 +626,16 @@ struct Bench {
       if (new_seen[s] && new_seq[s] - acked[s] >= static_cast<uint64_t>(kBufFlits)) st.full_cycles++;
     }
     phy[s].push(valid, f);
+  }
+
+  // Acks are taken from the acks seen at the pins five cycles before the
+  // send decision, to cover the receive registers of the link
+  bool held_flit_waits(int s) const {
+    if (acked_past[s].size() < 6 || cycle < last_replay[s] + 400) return false;
+    if (new_seq[s] - acked_past[s].front() >= static_cast<uint64_t>(kBufFlits)) return false;
+    for (const auto& entry : offered[s])
+      if (entry.second + 2 <= cycle) return true;
+    return false;
   }
 
   // Standby entry and wake rules, from the specification
@@ -680,7 +697,10 @@ struct Bench {
     }
     if (d.link_rtr_crd_valid) snd[s].credit(d.link_rtr_crd_vc, d.link_rtr_crd_num);
     if (d.ev_link_crc_err) crc_ev[s]++;
-    if (d.ev_link_replay) st.replays++;
+    if (d.ev_link_replay) {
+      st.replays++;
+      last_replay[s] = cycle;
+    }
     if (trace && d.ev_link_replay) std::printf("trace %" PRIu64 " side %d replays\n", cycle, s);
     if (d.link_err_valid) {
       err_count[s]++;
@@ -713,6 +733,8 @@ struct Bench {
       dut[s]->eval();
     }
     for (int s = 0; s < 2; s++) {
+      acked_past[s].push_back(acked[s]);
+      if (acked_past[s].size() > 6) acked_past[s].pop_front();
       end[s].step(sleep_req[s]);
       phy[s].push_wake(wake_pin[s]);
       drove_awake_prev[s] = drove_awake[s];
@@ -1051,14 +1073,20 @@ int main(int argc, char** argv) {
   uint64_t full_before = b.st.full_cycles;
   b.snd[0].load = 1.0;
   b.rcv[1].max_delay = 2;
+  b.check_held = true;
+  b.held_idle = 0;
   b.run(2000);
   uint64_t lose_until = cycle + 600;
   b.phy[1].force = [&](const Ctrl&, const Flit&) { return cycle < lose_until; };
   b.run(3000);
   b.phy[1].force = nullptr;
   b.drain("full replay buffer", 30000);
+  b.check_held = false;
   CHECK(b.st.full_cycles > full_before, "the replay buffer never filled");
-  std::printf("  cycles with a full replay buffer: %" PRIu64 "\n", b.st.full_cycles - full_before);
+  std::printf("  cycles with a full replay buffer: %" PRIu64 ", idle flits sent past a held flit: %" PRIu64 "\n",
+              b.st.full_cycles - full_before, b.held_idle);
+  CHECK(b.held_idle == 0, "side a sent %" PRIu64 " idle flits while it held a flit and had a free place",
+        b.held_idle);
   b.snd[0].load = 0.8;
   b.rcv[1].max_delay = 8;
   phase_done("full replay buffer");

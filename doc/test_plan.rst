@@ -37,7 +37,9 @@ Target              What it covers
                     latency, seeded bit errors, sleep and wake: every CRC
                     against zlib, errors on the second flit of a data packet,
                     on idle flits that carry acks and credits and on replay
-                    requests, a full replay buffer, replay timeouts, a
+                    requests, a full replay buffer after which a flit held
+                    from the router leaves at the first free replay place,
+                    replay timeouts, a
                     400,000-cycle busy run at a bit error rate of 1e-6
                     without link-down, retrain with flits in the replay
                     buffer, reset in traffic. Standby: entry within its bound
@@ -616,6 +618,57 @@ inside yet.
 The workload's concurrency is not what sets the figure. A pair holds 64
 reads, 1.5 times the 41 that 85% needs at the uncontended latency, and the
 reads beyond that sit in the two queues above, inside the design.
+
+Mutants
+-------
+
+``make mutants`` applies each row of the mutant table to a copy of the tree,
+runs the design lint on it, builds the row's testbench and runs the row's
+test. A row is killed when that test fails on a check, an assertion or the
+cycle watchdog. A build failure or a wall-clock time-out is not a kill. The
+draw script picks the lines with ``shuf`` from a keyed stream, half from
+control logic and half from the datapath, and takes the operator from a
+fixed list. A later draw is limited to the lines of one area by a line list
+beside the table, whose first line says how its lines were chosen, and lines
+that already carry a row are left out.
+
+The last draw added two rows each on the link's standby lines, the power
+manager, the requester tracker's push buffer and the router's route set
+lines. The message layer's first-hop lookup was left out while its staging
+is rewritten. Each row ran alone with ``MUTANT_IDS``, at seed 1, two rows at
+a time, on a machine that other jobs kept at a load of about 20 on 8 cores,
+so the row times below are upper figures.
+
+===  ===============================  ================  ================================  ========
+Row  Line                             Test              Result                            Row time
+===  ===============================  ================  ================================  ========
+M56  Payload held for a command       ``test-link``     killed by the held-flit check     6 min
+M57  AWAKE tick while wake is in      ``test-link``     survives                          6 min
+M58  Reset of the push drop strobe    ``test-pm``       killed (drop strobe after reset)  1 min
+M59  Links present                    ``test-pm``       killed (clock enables)            1 min
+M60  Push buffer RAM clock enable     ``test-rt-push``  killed (read hit data)            2 min
+M61  Push used event count            ``test-rt-push``  killed (push used counts)         2 min
+M62  Output VC set of a queued flit   ``test-rtr``      killed (held output VC)           4 min
+M63  Arrival port from the lookahead  ``test-rtr``      killed (wrong output port)        4 min
+===  ===============================  ================  ================================  ========
+
+M56 first survived ``test-link``. It holds back a flit from the router
+whenever few flits can still arrive, with or without a command to send, so
+the link sends idle flits with a free replay place, which the Bridge
+interface specification forbids (section "Normal operation"). The full
+replay buffer phase of ``test-link`` now counts such idle flits, and M56
+sends 19 of them with the 32-flit buffer.
+
+M60 and M61 were drawn with ``test-rt-smoke``, which sends no push, and
+survived it. Both now run against ``test-rt-push``, the push buffer's own
+testbench, and the unit test table maps the push buffer's file to it.
+
+M57 survives. It keeps the AWAKE tick at zero, so a side that sees its
+partner's wake holds back payload for an ``AWAKE`` in every quiet cycle
+instead of once in 8. The Bridge interface specification asks for a
+held-back flit at least once in every 8 cycles (section "Wake"), and the
+mutant still meets that, so no check derived from the specification fails
+on it. It has no test, proof or waiver yet.
 
 Planned
 -------

@@ -83,8 +83,9 @@ module glc_rtr_credit_sva #(
     for (g = 0; g < `GLC_NVC; g = g + 1) begin : g_vc
       a_occ_track :
       assert property (@(posedge clk) disable iff (!rst_n) G_W'(occs[g*CNT_W+:CNT_W]) == owed_reg[g] + pending(g));
+      localparam LIMIT = (g % `GLC_NCLASS == `GLC_CLASS_DAT ? RESERVE_DAT : RESERVE) + POOL;
       a_occ_range :
-      assert property (@(posedge clk) disable iff (!rst_n) occs[g*CNT_W+:CNT_W] <= RESERVE + POOL);
+      assert property (@(posedge clk) disable iff (!rst_n) occs[g*CNT_W+:CNT_W] <= LIMIT);
     end
   endgenerate
 

@@ -87,7 +87,9 @@ each row, or the planned test where none runs yet.
        firmware rewrites the route tables.
      - medium
      - Quiesce drops armed pushes and holds push issue until released.
-     - ``test-dr8``, quiesce with an armed push, table rewrite, release.
+     - ``test-dr8``, quiesce with an armed push, table rewrite, release. The
+       coverage run saw the idle drop find the line armed in this test, but
+       not quiesce, so the case may not be reached.
    * - DR9
      - The router's local port moves one flit a cycle, but one-hop traffic at
        85% needs 2.55 flits a cycle in and out of the socket, so links stop
@@ -96,7 +98,8 @@ each row, or the planned test where none runs yet.
      - The local port is three lanes each way, lane ``k`` serving link ``k``
        only, and the message layer and trackers handle several messages a
        cycle.
-     - ``test-dr11``, which fails today (82.3% on link 0->1 at seed 1).
+     - ``test-dr11`` and ``test-dr11-8``, all-to-all one-hop reads on four
+       and eight sockets.
    * - DR10
      - Single-port line buffers see a write and a read per line, 1.28
        accesses a cycle at 85% against one.
@@ -110,7 +113,7 @@ each row, or the planned test where none runs yet.
      - high
      - A second 256-bit data lane each way, stated as a departure with its
        reason in the interface specification and the README.
-     - ``test-dr11``, which fails today (82.3% on link 0->1 at seed 1).
+     - ``test-dr11`` and ``test-dr11-8``.
    * - DR12
      - On random-share the RT drops most unread pushes silently, so a
        throttle fed only by unused reports never sees them, and unread pushes
@@ -127,8 +130,8 @@ each row, or the planned test where none runs yet.
        1,000-cycle idle window.
      - medium
      - The instance idle timer drops armed pushes.
-     - ``test-dr13``, an armed push after a trained burst. It fails until the
-       power manager drives the idle drop.
+     - ``test-dr13``, an armed push after a trained burst, and
+       ``test-idle-power-short``.
    * - R1
      - A WriteBack crosses a snoop at the socket port. The snoop reaches the
        socket, which has meanwhile written the line back and answers without

@@ -121,6 +121,16 @@ struct Snoop {
   Line data;
 };
 
+// An entry as the bank enable check sees it
+struct EntryView {
+  bool open = false;
+  long serial = 0;
+  bool answered = false;
+  uint64_t answered_at = 0;
+  bool closed = false;
+  uint64_t closed_at = 0;
+};
+
 struct Beat {
   int kind, tag, beat;
   uint32_t w[kBeatWords];
@@ -166,6 +176,10 @@ int main(int argc, char **argv) {
   long stat_req = 0, stat_grant = 0, stat_retry = 0, stat_snoop = 0, stat_copy = 0, stat_convert = 0;
   uint64_t min_latency = 1000;
   const int total_cycles = traffic_cycles + 5000;
+  const int kBankEntries = kEntries / 4;
+  std::vector<EntryView> view(kEntries);
+  std::vector<int> acks_owed(kEntries, 0);
+  long stat_bank_low = 0;
 
   top->strap_socket_id = kSocket;
   top->cfg_trk_timeout = 0;
@@ -175,6 +189,7 @@ int main(int argc, char **argv) {
   for (int i = 0; i < 8; i++) {
     top->clk = 0;
     top->eval();
+    CHECK(top->rt_bank_en == 0xf, "bank enables %x in reset", top->rt_bank_en);
     top->clk = 1;
     top->eval();
   }
@@ -340,6 +355,23 @@ int main(int argc, char **argv) {
     top->clk = 0;
     top->eval();
 
+    // Entry bank enables
+    // An entry may still be active for two cycles after the socket and the
+    // homes last see it, because the tracker frees it from a registered done.
+    for (int bank = 0; bank < 4; bank++) {
+      bool arrive = top->sp_rt_req_valid && int(top->sp_rt_req_tag) / kBankEntries == bank;
+      bool must = arrive, may = arrive;
+      for (int tag = bank * kBankEntries; tag < (bank + 1) * kBankEntries; tag++) {
+        const EntryView &v = view[tag];
+        if (v.open && (!v.answered || v.answered_at + 1 >= cycle)) must = true;
+        if (v.open || (v.closed && v.closed_at + 3 >= cycle)) may = true;
+      }
+      bool enabled = (top->rt_bank_en >> bank) & 1;
+      CHECK(enabled || !must, "bank %d enable low with a busy entry or an arrival", bank);
+      CHECK(!enabled || may, "bank %d enable high with no busy entry and no arrival", bank);
+      if (!enabled) stat_bank_low++;
+    }
+
     rsp_done_tag = -1;
     dat_done_tag[0] = dat_done_tag[1] = -1;
 
@@ -348,6 +380,10 @@ int main(int argc, char **argv) {
       int tag = req_queue.front();
       req_queue.pop_front();
       Request &r = req[tag];
+      EntryView &v = view[tag];
+      v.open = true;
+      v.serial = r.serial;
+      v.answered = false;
       if (r.op == SREQ_WRITE_BACK)
         for (auto &it : snoops)
           if (it.second.live && !it.second.from_copy && it.second.addr == r.addr)
@@ -372,6 +408,8 @@ int main(int argc, char **argv) {
       CHECK(top->rt_sp_rsp_addr == r.addr, "m_rsp addr for tag %d", tag);
       r.rsp_taken = true;
       rsp_done_tag = tag;
+      view[tag].answered = true;
+      view[tag].answered_at = cycle;
     }
     for (int k = 0; k < 2; k++) {
       if (!((top->rt_sp_dat_valid & top->rt_sp_dat_ready) >> k & 1)) continue;
@@ -439,12 +477,14 @@ int main(int argc, char **argv) {
         r.answer = MRSP_UPGRADE_DONE;
         r.aux = next_home_tag++ & 0xff;
         aux_to_tag[r.aux] = {tag, r.serial, addr};
+        acks_owed[tag]++;
         home_rsp_q.push_back({home, OP_COMP_UPGRADE, tag, uint64_t(r.aux), 0, Line(), due});
       } else {
         r.answer = op == OP_RD_SHARED ? MRSP_GRANT_S : MRSP_GRANT_M;
         r.grant_data = random_line();
         r.aux = next_home_tag++ & 0xff;
         aux_to_tag[r.aux] = {tag, r.serial, addr};
+        acks_owed[tag]++;
         home_dat_q.push_back({home, op == OP_RD_SHARED ? OP_DATA_S : OP_DATA_M, tag, uint64_t(r.aux), 0,
                               r.grant_data, due});
         stat_grant++;
@@ -524,6 +564,7 @@ int main(int argc, char **argv) {
           AuxInfo info = aux_to_tag[aux];
           Request &r = req[info.tag];
           aux_to_tag.erase(aux);
+          acks_owed[info.tag]--;
           // A request that the socket has already let go was taken in full
           if (r.live && r.serial == info.serial) {
             bool data = r.answer == MRSP_GRANT_S || r.answer == MRSP_GRANT_M;
@@ -570,6 +611,14 @@ int main(int argc, char **argv) {
       if (r.answer == MRSP_WB_DONE || r.answer == MRSP_REQ_ERROR) line_home_busy.erase(r.addr);
       r.live = false;
     }
+    for (int tag = 0; tag < kEntries; tag++) {
+      EntryView &v = view[tag];
+      const Request &r = req[tag];
+      if (!v.open || acks_owed[tag] > 0 || (r.live && r.serial == v.serial)) continue;
+      v.open = false;
+      v.closed = true;
+      v.closed_at = cycle;
+    }
 
     if (top->rt_err_valid) CHECK(false, "error report code %d", top->rt_err_code);
     if (errors >= 20) break;
@@ -591,6 +640,7 @@ int main(int argc, char **argv) {
               stat_retry, stat_convert);
   std::printf("  %ld snoops sent to the socket, %ld answered from a WriteBack copy, %ld from a later WriteBack\n", stat_snoop,
               stat_copy, stat_late);
+  std::printf("  bank enables low in %ld bank cycles\n", stat_bank_low);
   std::printf("  shortest request path: %llu cycle from the socket port to the request register\n",
               (unsigned long long)min_latency);
   glc::writeCoverage(Verilated::threadContextp());

@@ -1104,10 +1104,11 @@ Wake
    ``phy_awake`` has fallen, and returns to normal operation when
    ``phy_awake`` rises.
 5. A side that is not in standby and sees ``phy_wake_in`` sends ``AWAKE`` in
-   every idle flit while ``phy_wake_in`` is high, and holds back payload for
-   one idle flit at least every 8 cycles. A pending request or ``STBY_ACK``
-   of its own is cancelled, so it never goes to sleep on a handshake that its
-   partner has abandoned.
+   every idle flit while ``phy_wake_in`` is high. While it has payload to
+   send, it holds back payload for exactly one idle flit in every 8 cycles,
+   so the answer cannot be starved and the payload keeps 7 cycles in 8. A
+   pending request or ``STBY_ACK`` of its own is cancelled, so it never goes
+   to sleep on a handshake that its partner has abandoned.
 6. A side in standby whose PHY has not yet gone down does not answer a wake.
    It answers once it is awake again.
 

@@ -389,6 +389,11 @@ struct Bench {
   // flit from the router and its replay buffer has a free place
   bool check_held = false;
   uint64_t held_idle = 0;
+  // Counts the idle flits that side 0 sends while a payload flit waits, and
+  // can hold its wake pin high
+  bool count_waiting = false;
+  bool wake_in_forced = false;
+  uint64_t idle_waiting = 0;
   uint64_t last_replay[2] = {0, 0};
   std::deque<uint64_t> acked_past[2];
   int err_code_seen[2] = {0, 0};
@@ -487,7 +492,7 @@ struct Bench {
     d.pm_link_stby_allow = allow[s];
     d.phy_awake = end[s].out();
     drove_awake[s] = end[s].out();
-    d.phy_wake_in = phy[1 - s].wake_out();
+    d.phy_wake_in = phy[1 - s].wake_out() || (s == 0 && wake_in_forced);
     // A sleeping PHY drops what arrives
     auto in = phy[1 - s].out();
     if (in.first && !end[s].out()) {
@@ -620,6 +625,8 @@ struct Bench {
       } else {
         st.idle_tx++;
         if (check_held && s == 0 && c.cmd == 0 && held_flit_waits(s)) held_idle++;
+        if (count_waiting && s == 0 && payload_waits(s) && (c.cmd == kCmdAwake) == wake_in_forced)
+          idle_waiting++;
         if (c.cmd == kCmdInit && seen_up[s]) init_tx_after_up[s]++;
         if (c.cmd == kCmdReplay) replay_cmd_cycle[s] = cycle;
       }
@@ -636,6 +643,16 @@ struct Bench {
     if (new_seq[s] - acked_past[s].front() >= static_cast<uint64_t>(kBufFlits)) return false;
     for (const auto& entry : offered[s])
       if (entry.second + 2 <= cycle) return true;
+    return false;
+  }
+
+  // The router's offer is refreshed every cycle, so a flit offered in the
+  // cycle before and not yet sent is waiting
+  bool payload_waits(int s) const {
+    if (acked_past[s].size() < 6 || cycle < last_replay[s] + 400) return false;
+    if (new_seq[s] - acked_past[s].front() >= static_cast<uint64_t>(kBufFlits)) return false;
+    for (const auto& entry : offered[s])
+      if (entry.second + 1 >= cycle) return true;
     return false;
   }
 
@@ -1091,6 +1108,39 @@ int main(int argc, char** argv) {
   b.snd[0].load = 0.8;
   b.rcv[1].max_delay = 8;
   phase_done("full replay buffer");
+
+  // Partner's wake held high under full load
+  {
+    const uint64_t window = 1600;
+    b.snd[0].load = 1.0;
+    b.rcv[1].max_delay = 2;
+    b.run(400);
+    b.count_waiting = true;
+    b.idle_waiting = 0;
+    b.run(window);
+    uint64_t quiet = b.idle_waiting;
+    b.wake_in_forced = true;
+    b.idle_waiting = 0;
+    b.run(window);
+    uint64_t awake = b.idle_waiting;
+    b.wake_in_forced = false;
+    b.count_waiting = false;
+    b.snd[0].load = 0.8;
+    b.rcv[1].max_delay = 8;
+    b.drain("wake held high", 30000);
+    std::printf("  idle flits sent while a flit waits in %" PRIu64 " cycles: %" PRIu64 " with wake in low, %" PRIu64
+                " AWAKE with wake in high\n",
+                window, quiet, awake);
+
+    // Idle flits for want of credit also carry AWAKE while wake in is high,
+    // so we allow up to twice the count seen with it low on top of the
+    // held-back ones
+    CHECK(awake + 2 >= window / 8 && awake <= window / 8 + 2 * quiet + 2,
+          "side a sent %" PRIu64 " AWAKE flits while a flit waited in %" PRIu64
+          " cycles of wake in, expected one in 8 and %" PRIu64 " others at most",
+          awake, window, 2 * quiet + 2);
+    phase_done("wake held high");
+  }
 
   // Long run at a bit error rate of 1e-6
   b.set_latency(random_latency(), random_latency());

@@ -982,7 +982,7 @@ Over the same runs 82 of the 88 bins were hit. These were not:
   on standby or wake commands, and ``test-link`` does, outside the harness.
 * ``link.retrain``. ``test-link-cut`` retrains a link on a cut cable, but the
   harness passes the flits sent into a cut cable to no monitor.
-=======
+
 Changes against the two queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1004,7 +1004,7 @@ Make target            Seed  Busy, every     Completed reads   Retry and
 =====================  ====  ==============  ================  ==============
 
 The probe was not run again after the changes.
-=======
+
 Mutants
 -------
 
@@ -1029,7 +1029,7 @@ so the row times below are upper figures.
 Row  Line                             Test              Result                            Row time
 ===  ===============================  ================  ================================  ========
 M56  Payload held for a command       ``test-link``     killed by the held-flit check     6 min
-M57  AWAKE tick while wake is in      ``test-link``     survives                          6 min
+M57  AWAKE tick while wake is in      ``test-link``     killed (wake hold-back count)     6 min
 M58  Reset of the push drop strobe    ``test-pm``       killed (drop strobe after reset)  1 min
 M59  Links present                    ``test-pm``       killed (clock enables)            1 min
 M60  Push buffer RAM clock enable     ``test-rt-push``  killed (read hit data)            2 min
@@ -1049,12 +1049,36 @@ M60 and M61 were drawn with ``test-rt-smoke``, which sends no push, and
 survived it. Both now run against ``test-rt-push``, the push buffer's own
 testbench, and the unit test table maps the push buffer's file to it.
 
-M57 survives. It keeps the AWAKE tick at zero, so a side that sees its
-partner's wake holds back payload for an ``AWAKE`` in every quiet cycle
-instead of once in 8. The Bridge interface specification asks for a
-held-back flit at least once in every 8 cycles (section "Wake"), and the
-mutant still meets that, so no check derived from the specification fails
-on it. It has no test, proof or waiver yet.
+M57 first survived ``test-link``. It keeps the AWAKE tick at zero, so a
+side that sees its partner's wake holds back payload for an ``AWAKE`` in
+every quiet cycle instead of once in 8. The Bridge interface specification
+asked only for a held-back flit at least once in every 8 cycles, which the
+mutant still met. The design holds back exactly one flit in every 8 cycles,
+and the specification now says so (section "Wake", item 5). A new phase of
+``test-link`` holds side a's wake pin high for 1,600 cycles under full load
+and counts the ``AWAKE`` flits sent while a payload flit waits. It expects
+one in 8, plus at most twice the idle flits seen in the 1,600 cycles before
+with the wake pin low, because idle flits for want of credit carry
+``AWAKE`` as well. The unmutated link sends 221 to 224 against a bound of
+about 270 with the full-size buffer, and M57 sends 783.
+
+M54 and M55, drawn on the shared bank gate lines, first survived
+``test-rt-smoke``, which checked only that the tracker worked with its
+entries behind the gates. Both only open a gate that could stay shut. The
+architecture specification gives the RT bank enable exactly (section
+"Tracker entry banks"), so ``test-rt-smoke`` now checks ``rt_bank_en`` in
+every cycle against its own record of the entries. An entry counts as busy
+from the cycle after the socket port hands it over until the socket takes
+its response, and may stay busy until its CompAck has gone and two cycles
+more, because the tracker frees it from a registered done. The enable must
+be high for a busy entry or an arrival and low when no entry of the bank
+can be busy and nothing arrives. M54 fails in the first cycle after reset
+with every bank open, and M55 fails in the same cycle for the bank of the
+idle request port's tag.
+
+With these checks the three rows ran together at seed 7
+(``MUTANT_IDS="M54 M55 M57" make mutants``), beside the equivalence
+proofs, and all three were killed.
 
 Planned
 -------

@@ -171,7 +171,7 @@ is marked so.
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 431 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults (63 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | rows 1 to 52 before the shared bank gate: 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint); M47 to M49 have since lost their lines, and of the rows run again after the move (`MUTANT_IDS="M51 M53 M54 M55" make mutants`) M51 and M53 were killed and M54 and M55 survived; of M56 to M63, drawn last on the standby, power manager, push buffer and route set lines and run alone (`MUTANT_IDS="M56 M57 M58 M59 M60 M61 M62 M63" make mutants`), M58, M59, M62 and M63 were killed, M56 was killed after the link test gained its held-flit check, M60 and M61 were killed after both moved from `test-rt-smoke` to `test-rt-push`, and M57 survived; each of these rows took 1 to 6 minutes on a busy machine |
+| One-line RTL faults (63 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | rows 1 to 52 before the shared bank gate: 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint); M47 to M49 have since lost their lines, and of the rows run again after the move (`MUTANT_IDS="M51 M53 M54 M55" make mutants`) M51 and M53 were killed and M54 and M55 survived until `test-rt-smoke` gained its bank enable check, which kills both; of M56 to M63, drawn last on the standby, power manager, push buffer and route set lines and run alone (`MUTANT_IDS="M56 M57 M58 M59 M60 M61 M62 M63" make mutants`), M58, M59, M62 and M63 were killed, M56 was killed after the link test gained its held-flit check, M60 and M61 were killed after both moved from `test-rt-smoke` to `test-rt-push`, and M57 was killed after the link test gained its wake hold-back check; each of these rows took 1 to 6 minutes on a busy machine |
 | Line and branch coverage | 90% | none | not run yet |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -30.5 ps worst, -102.9 ps total over six end points, missed; the synthesis estimate of the routed result is +1 ps |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached: global routing did not converge, so nothing was routed in detail (see `syn/README.rst`) |
@@ -227,18 +227,6 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   about registers whose clock passes through the clock-gate wrapper, which
   the lint reads as a black box. Most are the tracker entry registers behind
   their bank gates. The gated clocks come only from the wrapper.
-- Mutants M54 and M55, drawn on the shared bank gate lines, survive
-  `test-rt-smoke`. M54 resets the bank busy register high, which keeps every
-  bank open for one more cycle after reset, and M55 opens a requester bank
-  whenever any request is offered. Both only open a gate that could stay
-  shut, and the requester tracker's testbench checks only that a needed
-  gate is open. Neither has a test that kills it or a proof yet.
-- Mutant M57 survives `test-link`. It keeps the link's AWAKE tick at zero,
-  so a side that sees its partner's wake holds back payload in every quiet
-  cycle instead of once in 8. The specification asks for a held-back flit
-  at least once in every 8 cycles, which the mutant still meets, so no check
-  taken from it can fail. It has no test, proof or waiver yet, and a waiver
-  would be the third.
 - Mutant M21 (a reset value in the home tracker entry) is waived with its
   reason in `dv/mutants/waivers.tsv`; its unit-level proof fails on an input
   that the tracker never drives. M02, M23 and M44 left the table because

@@ -88,8 +88,8 @@ each row, or the planned test where none runs yet.
      - medium
      - Quiesce drops armed pushes and holds push issue until released.
      - ``test-dr8``, quiesce with an armed push, table rewrite, release. The
-       coverage run saw the idle drop find the line armed in this test, but
-       not quiesce, so the case may not be reached.
+       test holds the instance idle drop off, so that the push is still armed
+       when quiesce comes.
    * - DR9
      - The router's local port moves one flit a cycle, but one-hop traffic at
        85% needs 2.55 flits a cycle in and out of the socket, so links stop

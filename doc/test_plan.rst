@@ -164,8 +164,10 @@ Target                        What it covers
 ``test-push-full``            72 pushes to one consumer, more than its push
                               buffer holds, then reads of every line.
 ``test-dr8``                  Quiesce with an armed push, route-table rewrite
-                              and release. No payload flit while quiesced, the
-                              push counted dropped and never issued.
+                              and release, with the idle drop held off. No
+                              payload flit while quiesced, the push still
+                              armed at quiesce, counted dropped by it and never
+                              issued.
 ``test-dr12``                 Random sharing with the push threshold at 0. The
                               throttle keeps issued less used less drained pushes
                               within its cap.
@@ -975,9 +977,12 @@ Over the same runs 82 of the 88 bins were hit. These were not:
 * ``sp.s_rsp.SnpS``. The socket model answers SnpS only to a SnpShared of a
   line that it holds in S, and the homes send SnpShared only to an owner.
 * ``race.quiesce_with_armed_push``. In ``test-dr8`` the drop strobe found the
-  line armed once and quiesce never did, which suggests that the instance
-  idle timer (``PM_IDLE``, 128 cycles after reset) drops the push in the
-  200 cycles before quiesce is requested.
+  line armed once and quiesce never did, because the instance idle timer
+  (``PM_IDLE``, 128 cycles after reset) dropped the push in the 200 cycles
+  before quiesce was requested. The test now sets ``PM_IDLE`` to 65,535 and
+  fails if the push is dropped before quiesce, and a run of it with
+  ``--report coverage`` at seed 7 hits the bin. The coverage run was not
+  repeated.
 * ``link.crc_error_standby_or_wake_command``. No plane test injects errors
   on standby or wake commands, and ``test-link`` does, outside the harness.
 * ``link.retrain``. ``test-link-cut`` retrains a link on a cut cable, but the

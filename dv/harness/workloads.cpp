@@ -1343,12 +1343,16 @@ class QuiesceArmed : public PushScript {
     uint64_t x = lineAddress(0, 0x6b00, 0);
     train(std::vector<uint64_t>{x}, 0, 1, false);
     add([=](Plane& p) {
+      // Hold the instance idle drop off, so that only quiesce can drop the push
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegPmIdle, 0xffff);
       droppedBefore_ = dropped(p, 0);
       pushed_.erase(x);
       access(p, 0, 0, OpKind::Write, x);
     });
     pause(200);
     add([=](Plane& p) {
+      droppedAtQuiesce_ = dropped(p, 0);
+      if (droppedAtQuiesce_ != droppedBefore_) p.errors().report(p.cycle(), "DR8: the push was dropped before quiesce");
       for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, kCtrlPushEn | kCtrlQuiesce);
       for (int i = 0; i < p.sockets(); ++i) {
         bool done = false;
@@ -1377,7 +1381,7 @@ class QuiesceArmed : public PushScript {
                   pushed_[x]);
       if (duringQuiesce_) p.errors().report(p.cycle(), "DR8: %llu payload flits on the links while quiesced",
                                             (unsigned long long)duringQuiesce_);
-      if (after <= droppedBefore_) p.errors().report(p.cycle(), "DR8: quiesce did not count the armed push dropped");
+      if (after <= droppedAtQuiesce_) p.errors().report(p.cycle(), "DR8: quiesce did not count the armed push dropped");
       if (pushed_[x]) p.errors().report(p.cycle(), "DR8: the push dropped by quiesce was issued after the release");
       access(p, 1, 0, OpKind::Read, x);
     });
@@ -1385,7 +1389,7 @@ class QuiesceArmed : public PushScript {
 
  private:
   bool quiesced_ = false;
-  uint64_t duringQuiesce_ = 0, droppedBefore_ = 0;
+  uint64_t duringQuiesce_ = 0, droppedBefore_ = 0, droppedAtQuiesce_ = 0;
 };
 
 // DR13: an armed push must be dropped once the instance goes idle, so no

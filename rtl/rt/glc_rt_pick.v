@@ -25,51 +25,51 @@ module glc_rt_pick #(
   reg [N-1:0] here_reg;
   reg [N-1:0] above_reg;
 
-  // Every bit at or above the lowest set bit
-  function [N-1:0] prefix_or;
-    input [N-1:0] vector;
-    integer step;
-    begin
-      prefix_or = vector;
-      for (step = 1; step < N; step = step * 2) begin
-        prefix_or = prefix_or | (prefix_or << step);
-      end
-    end
-  endfunction
-
-  // Requesters above the held winner rank ahead of those below it, and the
-  // held position itself comes last. It is always a candidate, so that with
-  // no other requester the pick falls back on the held index.
+  // Requesters above the held winner rank ahead of those below it
   wire [N-1:0] later = req & above_reg;
-  wire [N-1:0] low = (req & ~above_reg) | here_reg;
-  wire [N-1:0] later_above = prefix_or(later) << 1;
-  wire [N-1:0] low_above = prefix_or(low) << 1;
-  wire use_later = |later;
+  wire [N-1:0] earlier = req & ~above_reg & ~here_reg;
+  wire [2*N-1:0] order = {earlier, later};
 
-  // The pick stays one-hot up to the data select, so the priority and the
-  // select of the P data bits do not wait on an encoded index. The positions
-  // above it come from the same prefix ORs.
-  wire [N-1:0] pick = use_later ? later & ~later_above : low & ~low_above;
-  wire [N-1:0] pick_above = use_later ? later_above : low_above;
-
-  wire others = |(req & ~here_reg);
-  wire self = |(req & here_reg);
-
-  reg [W-1:0] pick_index;
-  reg [P-1:0] pick_data;
-  integer i;
+  // First candidate, by a binary tree of depth W + 1. Each pass folds node
+  // pairs into the lower half of the vectors in place.
+  localparam L = W + 1;
+  reg [2*N-1:0] node_any;
+  reg [2*N*L-1:0] node_index;
+  integer level;
+  integer node;
   always @(*) begin
-    pick_index = {W{1'b0}};
-    pick_data  = {P{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      pick_index = pick_index | ({W{pick[i]}} & i[W-1:0]);
-      pick_data  = pick_data | ({P{pick[i]}} & data[P*i+:P]);
+    node_any   = order;
+    node_index = {2 * N * L{1'b0}};
+    for (level = 0; level < L; level = level + 1) begin
+      for (node = 0; node < (N >> level); node = node + 1) begin
+        node_index[node*L+:L] = node_any[2*node] ? node_index[2*node*L+:L] :
+            node_index[(2*node+1)*L+:L];
+        node_index[node*L+level] = !node_any[2*node];
+        node_any[node] = node_any[2*node] | node_any[2*node+1];
+      end
     end
   end
 
+  wire others = node_any[0];
+  wire self = |(req & here_reg);
+  wire [W-1:0] winner_index = node_index[W-1:0];
+
+  reg [N-1:0] winner;
+  reg [N-1:0] winner_above;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      winner[i] = winner_index == i[W-1:0];
+      winner_above[i] = i[W-1:0] > winner_index;
+    end
+  end
+
+  // The data follows the index, so it is loaded whenever the index may change
+  wire [W-1:0] load_index = others ? winner_index : index_reg;
+
   always @(posedge clk) begin
     if (advance || !valid_reg) begin
-      picked_reg <= pick_data;
+      picked_reg <= data[P*load_index+:P];
     end
   end
 
@@ -82,9 +82,9 @@ module glc_rt_pick #(
     end else if (advance || !valid_reg) begin
       valid_reg <= others || (!advance && self);
       if (others) begin
-        index_reg <= pick_index;
-        here_reg  <= pick;
-        above_reg <= pick_above;
+        index_reg <= winner_index;
+        here_reg  <= winner;
+        above_reg <= winner_above;
       end
     end
   end

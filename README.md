@@ -157,7 +157,7 @@ is marked so.
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults (52 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint) |
 | Line and branch coverage | 90% | none | not run yet |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -30.5 ps worst, -102.9 ps total over six end points, missed; the synthesis estimate of the routed result is +1 ps |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | not measured on this version (the run had not finished); the version before missed by -30.5 ps worst, -102.9 ps total over six end points |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
 
 Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
@@ -187,16 +187,13 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   but left eight sockets at 83.9% to 84.0%, so they were not kept. The home
   tracker's path from memory data to the message layer has not been measured
   inside yet.
-- Timing at full size (`make synth`): -30.5 ps worst and -102.9 ps total
-  before layout, after five runs that each mended the worst paths of the
-  one before (from -347.3 ps). Six end points fail, in the requester
-  tracker's snoop pick and push buffer and in the home tracker's directory
-  issue pick (`syn/README.rst`). Runs of unchanged RTL moved these paths by
-  30 to 60 ps, and the estimate of the routed result is +1 ps. Timed alone,
-  `glc_rt` misses by 260.1 ps from its `rt_msg_rsp_ready` input into the
-  entry registers behind its bank gates, and `glc_ht` meets with +0.3 ps,
-  while both met by 68 ps or more with their entries on the unit clock. The
-  cause of that loss was not found.
+- Timing at full size (`make synth`): the version before this one missed
+  by -30.5 ps worst and -102.9 ps total, in the requester tracker's snoop
+  pick and push buffer and in the home tracker's directory issue pick.
+  Those paths were restructured (`syn/README.rst`), and the whole top has
+  not been timed again on this version. Timed alone, `glc_rt` now meets
+  with +61.1 ps with its bank gates (`make synth-units SYN_UNITS=rt`), and
+  `glc_ht` was not run again.
 - The halo figures come from the two runs of `make test-push-halo`, started
   side by side by hand (552,141 cycles with push and 817,939 without). Each
   takes tens of minutes, so `make test` carries `test-push-halo-short`.

@@ -157,7 +157,7 @@ is marked so.
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults (52 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint) |
 | Line and branch coverage | 90% | none | not run yet |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | not measured on this version (the run had not finished); the version before missed by -30.5 ps worst, -102.9 ps total over six end points |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -125.4 ps worst, -6,401.2 ps total, missed, in the router's grant path (unchanged RTL, +40.2 ps in the run before); the synthesis estimate of the routed result is +115 ps |
 | Setup and hold slack at 360 MHz, slow and fast corners, layout size | no negative slack | none | layout not run yet |
 
 Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
@@ -187,11 +187,15 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   but left eight sockets at 83.9% to 84.0%, so they were not kept. The home
   tracker's path from memory data to the message layer has not been measured
   inside yet.
-- Timing at full size (`make synth`): the version before this one missed
-  by -30.5 ps worst and -102.9 ps total, in the requester tracker's snoop
-  pick and push buffer and in the home tracker's directory issue pick.
-  Those paths were restructured (`syn/README.rst`), and the whole top has
-  not been timed again on this version. Timed alone, `glc_rt` now meets
+- Timing at full size (`make synth`): -125.4 ps worst and -6,401.2 ps
+  total before layout. The four paths that failed in the version before
+  (the requester tracker's snoop pick and push buffer, the home tracker's
+  directory issue pick) were restructured and are no longer among the 20
+  worst end points. Nineteen of those are now in the router, from an
+  input's pop flags into the outputs' credit charge and hold flags, whose
+  RTL did not change and which had +40.2 ps in the run before. Synthesis
+  builds for its estimate of the routed result (+115 ps here) and leaves
+  such paths as they fall (`syn/README.rst`). Timed alone, `glc_rt` meets
   with +61.1 ps with its bank gates (`make synth-units SYN_UNITS=rt`), and
   `glc_ht` was not run again.
 - The halo figures come from the two runs of `make test-push-halo`, started

@@ -191,7 +191,8 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   total before layout. The four paths that failed in the version before
   (the requester tracker's snoop pick and push buffer, the home tracker's
   directory issue pick) were restructured and are no longer among the 20
-  worst end points. Nineteen of those are now in the router, from an
+  worst end points, though timing the written netlist again still shows
+  the directory request's kind missing by 119.4 ps. Nineteen of those are now in the router, from an
   input's pop flags into the outputs' credit charge and hold flags, whose
   RTL did not change and which had +40.2 ps in the run before. Synthesis
   builds for its estimate of the routed result (+115 ps here) and leaves

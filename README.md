@@ -71,10 +71,15 @@ make lint          # Verilator -Wall and slang on both build sizes
 make test SEED=7   # unit and plane tests on a fixed seed
 make elab          # design lint of the whole design for latches, loops and drivers
 make mutants       # the drawn one-line faults of the units whose tests pass
-make model         # protocol models, outside CI
+make coverage      # line, branch and functional coverage over make test, outside CI
 make formal        # SymbiYosys proofs of six units, outside CI
 make sva-sim       # the proved checkers on the unit tests in the simulator
+make model         # protocol models, outside CI
 make synth         # full-size synthesis at the slow corner, outside CI
+make synth-units   # each unit synthesized alone at full size, outside CI
+make pnr           # layout at the layout size at both corners, outside CI
+make equiv-synth-units  # layout-size netlists against the RTL, outside CI
+make gate-plane    # a plane test on the layout-size netlist, outside CI
 make run-customer  # the four harness lines below exactly as written, outside CI
 ```
 
@@ -101,7 +106,7 @@ The tools used for each step, with their versions, are listed in
 ### Continuous integration
 
 CI runs `bash .ci/run` on a clean clone. It installs the packages and runs
-`make ci SEED=7 JOBS=$(nproc)`. The plane harness and the 17 unit testbench
+`make ci SEED=7 JOBS=$(nproc)`. The plane harness and the unit testbench
 builds are made first by one make over every core, and each model's C++ goes
 through a compiler cache in `build/ccache`. The lint and the design lint run
 beside these builds at lower priority. The tests then run one per core,
@@ -115,45 +120,61 @@ testbench and then runs the test within the row's 900 s limit. The build
 stays outside that limit because a busy machine can take longer than that to
 build the full-size home tracker testbench. The rows share the compiler
 cache, so the Verilator runtime, the testbench C++ and every model file that
-the mutant does not change come from the cache. Verilator rewrites all of its
-output files on every run, so a copied build folder with its timestamps kept
-would not save any compile. A mutant whose testbench does not build is
-reported as not killed and fails the run.
+the mutant does not change come from the cache. A mutant whose testbench
+does not build is reported as not killed and fails the run.
 
 `make ci` keeps a log per phase in `build/logs/ci-PHASE.log` and ends with the
-result, wall time and CPU time of every phase. A failing phase fails the run,
-and a failing test that is not in `dv/known_failures.txt` fails the test
-phase. `make test` prints the wall time of every test and writes them to
+result, wall time and CPU time of every phase. A failing phase fails the run.
+A failing test fails the test phase unless `dv/known_failures.txt` lists it
+and it failed the way its entry says: the run printed its FAIL line, and
+every error it printed matches the entry's pattern. A crash, a build
+failure, a time-out or another check firing fails the phase. `make test`
+prints the wall time of every test and writes them to
 `build/logs/test_times.txt`.
 
-A clean clone ran `bash .ci/run` with an empty HOME in 22 min 28 s on 8
-cores, with nothing else running, and used 149 CPU minutes. On 2 cores that
-is about 75 minutes of CPU per core, not timed. The phases of that run:
+@@CI8@@
 
-| Phase | Result | Wall time | CPU time |
-|---|---|---|---|
-| Lint, both sizes | pass | 593 s | 192 s |
-| Design lint, both sizes | pass | 37 s | 12 s |
-| Shared builds (harness and 17 unit testbench builds) | pass | 268 s | 1,948 s |
-| Tests (59, `test-dr11-8` first) | 58 passed, 1 known failure | 1,074 s | 3,237 s |
-| Mutants (3 proofs, 52 rows) | 42 killed, 3 proved equivalent, 2 waived, 5 out of the table | 933 s | 3,885 s |
+A clean clone of the version before this release (52 mutant rows, 59 tests)
+ran `bash .ci/run` with an empty HOME on two cores (under `taskset`) in 84
+min 12 s, while other jobs kept the machine's other six cores busy: lint 560
+s, design lint 48 s, shared builds 1,053 s, tests 3,232 s and mutants 3,992
+s, with the mutants beside the tests. This release adds tests and mutant
+rows, so a two-core run of it will take longer, and it was not timed.
 
-`test-dr11-8` takes about 15 CPU minutes and ends the test phase.
+`make coverage`, `make formal`, `make sva-sim`, `make model`, `make synth`,
+`make synth-units`, `make pnr`, the equivalence checks (`make
+equiv-synth`, `make equiv-synth-units`, `make equiv-routed`) and the
+gate-level runs (`make gate-reset`, `make gate-plane`, `make gate-latency`)
+stay outside CI, because each takes from several minutes to hours.
 
-## Measured results
+## Release 1.0
 
-Figures measured on the committed design. A figure whose feature is not built
-is marked so.
+Release 1.0 is the first release of the bridge with every unit and feature
+of the specification built and tested at the top level: the directory, the
+home and requester trackers with the push buffer, the push engine with its
+predictor and throttle, the socket port, the message layer, the router with
+its detour route set, the three links with replay, retrain and standby, the
+power manager with its clock gates and `test_mode`, and the APB4 registers.
+Software reads register map version 2 in `ID.VERSION` (`ID` reads
+0x474C4302), and `sw/glc_regs.h` is the header of that map.
+
+The release is not signed off. The full-size design misses 360 MHz in
+synthesis, the layout at the layout size did not route, and the
+equivalence of the two trackers' netlists is undecided, as the table and
+the known issues below say. No test shows data corruption or a hang.
+
+### Results
+
+Each figure was measured on the committed design with the make target named,
+unless the row says otherwise.
 
 | Figure | Target | Make target | Result |
 |---|---|---|---|
-| Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured |
-| Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles |
+| Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured, met |
+| Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 100.0% at seeds 7 and 3, 0.250 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 91.2% to 91.3% at seeds 7 and 3, 0.228 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
-| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400 reads, `PUSH_USED`), met on an earlier version, not measured on this one (see known issues) |
-| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 95.2% lower (11.1 against 232.8 cycles), met (same runs) |
-| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step, met (same runs) |
+@@HALO@@
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads) |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
@@ -169,42 +190,42 @@ is marked so.
 | Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met |
 | Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met |
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
-| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 431 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
-| Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults (63 drawn) | every one killed, proved equivalent, or one of at most two waived | `make mutants` | rows 1 to 52 before the shared bank gate: 42 killed, 3 proved equivalent, 2 waived, 5 out of the table (3 lines rewritten, 2 refused by the design lint); M47 to M49 have since lost their lines, and of the rows run again after the move (`MUTANT_IDS="M51 M53 M54 M55" make mutants`) M51 and M53 were killed and M54 and M55 survived until `test-rt-smoke` gained its bank enable check, which kills both; of M56 to M63, drawn last on the standby, power manager, push buffer and route set lines and run alone (`MUTANT_IDS="M56 M57 M58 M59 M60 M61 M62 M63" make mutants`), M58, M59, M62 and M63 were killed, M56 was killed after the link test gained its held-flit check, M60 and M61 were killed after both moved from `test-rt-smoke` to `test-rt-push`, and M57 was killed after the link test gained its wake hold-back check; each of these rows took 1 to 6 minutes on a busy machine |
-| Line and branch coverage | 90% | none | not run yet |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -30.5 ps worst, -102.9 ps total over six end points, missed; the synthesis estimate of the routed result is +1 ps |
-| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached: global routing did not converge, so nothing was routed in detail (see `syn/README.rst`) |
+@@IDLE@@
+| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | @@MUT@@ |
+| Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
+| Proofs of the key properties | every proof passes | `make formal` | 12 of 20 proofs and covers passed in the last full run, 7 ran out of their 900 s limit on a heavily loaded machine and the register map proof failed on a version without `PUSH_ARM_LOST`; on this version the register, power manager and age arbiter proofs were run again and pass (known issues) |
+| Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | @@SYNTH@@ |
+| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets but `glc_ht`, which missed by 84.4 ps in the directory issue pick on an earlier version of this release (`syn/README.rst`) |
+| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached after two attempts: global routing stayed over capacity (1,106 tracks over, almost all in one 100 by 50 um corner by the link inputs), so nothing was routed in detail; the clock tree met setup (+0.19 ps) and hold (+1.5 ps) before routing (`syn/README.rst`) |
+| Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure |
+| Routed netlist equal to the RTL | proved | `make equiv-routed` | not run, because there is no routed netlist |
+| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass on the layout-size netlist of an earlier version of this release (26,372 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known from the second cycle of reset) |
 
-Per-unit synthesis figures are in `syn/README.rst` (`make synth-units`).
+Per-unit synthesis figures, the layout runs and the netlist checks are in
+`syn/README.rst`, the proofs and coverage in `doc/test_plan.rst`, and the
+protocol models in `doc/models.rst`.
 
-## Departure from the socket interface
+### Known issues
 
-The socket interface asks for one 256-bit data channel each way. The bridge
-has two independent data lanes each way instead. One lane carries at most
-half a line a cycle, which caps the links near 67% busy, while the 85%
-throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
-
-## Known issues
-
-- Timing at full size (`make synth`): -30.5 ps worst and -102.9 ps total
-  before layout, after five runs that each mended the worst paths of the
-  one before (from -347.3 ps). Six end points fail, in the requester
-  tracker's snoop pick and push buffer and in the home tracker's directory
-  issue pick (`syn/README.rst`). Runs of unchanged RTL moved these paths by
-  30 to 60 ps, and the estimate of the routed result is +1 ps. Timed alone,
-  `glc_rt` misses by 260.1 ps from its `rt_msg_rsp_ready` input into the
-  entry registers behind its bank gates, and `glc_ht` meets with +0.3 ps,
-  while both met by 68 ps or more with their entries on the unit clock. The
-  cause of that loss was not found.
-- The halo figures come from the two runs of `make test-push-halo` on an
-  earlier version, started side by side by hand (552,141 cycles with push
-  and 817,939 without), before the timing changes and the tracker bank
-  gates. On this version the target was started and stopped after 61
-  minutes and 13 minutes of CPU, still in its run with push, because it got
-  about a fifth of a core on a loaded machine. So the halo targets are not
-  measured on this version. `make test` carries `test-push-halo-short` and
-  `test-halo`.
+- Timing at full size (`make synth`): @@SYNTH_ISSUE@@
+- The layout (`make pnr`) did not route after two attempts. Global routing
+  stayed over capacity, first at the platform's 25% layer margin and then at
+  10%, where 845 of the 849 congested places lay in one corner by the link
+  inputs, among buffers that hold repair had added. Before hold repair
+  15,491 end points failed hold, the worst by 663.5 ps on a link receive
+  register fed straight from `phy_rx_flit`, because the minimum input delay
+  counts from the clock at the port while the registers see it 430 to 780
+  ps later. A clock tree of lower latency, or port budgets that count it,
+  is the next step. The layout-size netlist has 645,000 cells, so the
+  layout was taken whole although the requirements allow units or reduced
+  sizes past 40,000 cells.
+- The equivalence check proves eight units and the top's wiring, but ends
+  undecided on `glc_rt`, `glc_ht` and the whole top after 1,500 s each, and
+  the routed netlist was never checked. The gate-level runs and the
+  equivalence results come from an earlier version of this release, before
+  the throughput and test-mode changes.
+- The halo targets (`make test-push-halo`): @@HALO_ISSUE@@
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms
@@ -214,23 +235,55 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   confidence rule and the throttle allow. At seed 7 the runs with push
   carry more payload flits a step than without: 10.0% on 4 sockets and
   3.6% on 8 on the shifted halo, 25.0% and 11.8% on the skipping halo, and
-  9.6% and 6.8% on migratory sharing.
-  The confidence rule lets one wrong push per line through at every change
-  of consumer and up to two at every migration, and only the throttle
-  limits the pushes of the steps in which the consumer does not read.
+  9.6% and 6.8% on migratory sharing. The confidence rule lets one wrong
+  push per line through at every change of consumer and up to two at every
+  migration, and only the throttle limits the pushes of the steps in which
+  the consumer does not read.
 - The instance idle drop takes every armed push once the plane has been
   quiet for `PM_IDLE` cycles (128 after reset), so a push whose delay
-  outlasts the quiet start of a barrier is dropped rather than sent. A
-  first run of the overflowing halo with a 4,096-cycle delay issued no push
-  for this reason, and the overflow runs now set `PM_IDLE` to 65,535.
+  outlasts the quiet start of a barrier is dropped rather than sent. The
+  overflow runs set `PM_IDLE` to 65,535 for this reason. `test-dr8` may
+  therefore not reach its case: in its run the idle drop found the line
+  armed, but quiesce never did, so a push armed during quiesce is not
+  shown by it.
+- Coverage (`make coverage`) has not run to its end. Over 41 of the 59
+  tests every unit was above 90%, but 6 of the 88 functional bins were not
+  hit: ErrRsp sent and taken (no test writes wrong route tables), a SnpS
+  answer at the socket port, quiesce with an armed push, a CRC error on a
+  standby or wake command in a plane test, and link retrain (the bin's hook
+  skips flits sent into a cut cable).
+- `make formal` does not pass. In its last full run, on a machine loaded
+  to about 37 on 8 cores, the link proof (which closed by PDR in 281 s on
+  its own), the push engine's slot and throttle proofs, the two bounded
+  proofs (router link-output credits to depth 12, push issue order to
+  depth 24) and three cover tasks ran out of their 900 s limit. The router
+  link-output credit proof was not run again after its return rule was
+  corrected. The proofs stay outside CI.
+- The two-line protocol model (`make model-msg-two-lines`) checks every
+  state within 18 rules of the start, not the whole space: with the second
+  line kept only as a user of the shared pool it passed 4 million states in
+  17 minutes with 790,000 still queued. The one-line run needs 30 minutes on
+  a loaded machine against its five-minute limit, and about 4 on an idle
+  one, so `make model` stays outside CI.
+- In test mode the tracker timeout tick counters and the requester
+  tracker's timeout scan also move on the extra clock edges, so with
+  `TRK_TIMEOUT` set a timeout can be reported in another cycle than with
+  `test_mode` low. No test covers this.
 - The design lint (`make elab`) prints about 300 warnings (SV-258) per size
   about registers whose clock passes through the clock-gate wrapper, which
   the lint reads as a black box. Most are the tracker entry registers behind
   their bank gates. The gated clocks come only from the wrapper.
-- Mutant M21 (a reset value in the home tracker entry) is waived with its
-  reason in `dv/mutants/waivers.tsv`; its unit-level proof fails on an input
-  that the tracker never drives. M02, M23 and M44 left the table because
-  their lines were rewritten.
+- The requester tracker's testbench checks every cycle that a bank's clock
+  enable is high while the bank has an arrival or a busy entry, and low
+  otherwise. The specification does not say how long an entry stays busy
+  after its CompAck, so the check allows two cycles there, a figure read
+  from the RTL. The link's wake check allows up to twice the idle flits
+  that credit stalls cause on top of the one held-back flit in every 8
+  cycles, which is loose at the layout size.
+- Mutant M21 (a reset value in the home tracker entry) and M27 (a line
+  buffer write order at a bank clash) are waived with their reasons in
+  `dv/mutants/waivers.tsv`. M02, M23, M44 and M47 to M49 stay in the table
+  but are out of the runs, because their lines were rewritten.
 - The first read after the plane has gone idle waits for every link on its
   path to wake in turn, 860 cycles for three hops in `make run-idle-power`.
 - The transaction bound of the specification's "Failed link" section is a
@@ -238,27 +291,13 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   `test-r3` runs with its own bound of 60,000 cycles. In the failed-link
   tests the largest transaction ages are 975 to 2,608 cycles against derived
   bounds of 18,931 to 43,323.
-- A test listed in `dv/known_failures.txt` is reported as a known failure
-  whatever makes it fail, a crash or a build failure included.
-- The layout (`make pnr`) has not reached detailed routing. The clock tree
-  and hold repair were met, but global routing stayed over capacity.
-- Line and branch coverage, formal proofs, the gate-level run and the
-  equivalence check of the routed netlist are not set up yet.
-- `make formal` does not pass yet and stays outside CI (2,722 s for the
-  whole run, three proofs at a time). On this shared, heavily loaded machine
-  (load average near 37 on 8 cores) the link proof, the push engine's slot
-  and throttle proofs and three cover tasks ran out of their limit,
-  where the link proof had closed by PDR in 281 s in a run of its own. The
-  two bounded proofs did not reach their depth within the limit. The
-  register map proof fails at 0x17C (`PUSH_ARM_LOST`), which the register
-  block does not decode yet. `doc/test_plan.rst`, "Formal proofs", has the
-  table.
+- The DAT ejection queues of eight flits add about 6,000 flops to the
+  message layer (area up about 30%). The home tracker's data pick still
+  refuses a line in about 28% of cycles for bank writes and empty picks,
+  which is the next limit if more throughput is wanted. These changes had no
+  design review of their own.
 - `glc_top.v` and `glc_ht.v` are longer than 600 lines, almost all of it
   port lists, declarations and connections.
-- The message-level protocol model needs about 250 s of its five-minute
-  budget on an idle machine and checks one line per run (`make model`). Its
-  last run, on a loaded machine, was cut off at the limit, which counts as a
-  failure.
 - An earlier version of the home tracker lost coherence under the
   set-thrash stress (`test-model-pipeline` at seeds 2, 3, 5 and 8). A
   back-invalidation placed in front of a head that had not looked up could
@@ -266,7 +305,13 @@ throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.
   cycle, and it then issued while the back-invalidation ran. The current
   design holds lookups while a victim is placed and masks the demoted head,
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
-- The plane harness builds cubes of 2, 4 or 8 sockets only.
-- CI was timed on 8 cores only (22 min 28 s). On a 2-core machine the run is
-  expected to take about 75 minutes from its CPU time, inside the two-hour
-  limit but not measured.
+- The plane harness builds cubes of 2, 4 or 8 sockets only, and keeps two
+  register names for the link counters' base (`kRegLinkCounters` and
+  `kRegLinkTxPayload`).
+
+## Departure from the socket interface
+
+The socket interface asks for one 256-bit data channel each way. The bridge
+has two independent data lanes each way instead. One lane carries at most
+half a line a cycle, which caps the links near 67% busy, while the 85%
+throughput target needs 0.64 lines, or 1.28 beats, a cycle each way.

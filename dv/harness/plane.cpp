@@ -1242,9 +1242,9 @@ void Plane::reportLinks() {
         std::printf("   no bridge (stand-in)  %4d  %llu\n", b.peakTotal, (unsigned long long)b.cyclesShared);
         continue;
       }
-      uint32_t replays = apb(i, false, kRegLinkCounters + 0x20 * k + 0x10, 0).data;
-      uint32_t crc = apb(j, false, kRegLinkCounters + 0x20 * k + 0x0c, 0).data;
-      uint32_t rx = apb(j, false, kRegLinkCounters + 0x20 * k + 0x08, 0).data;
+      uint32_t replays = apb(i, false, kRegLinkReplay + 0x20 * k, 0).data;
+      uint32_t crc = apb(j, false, kRegLinkCrcErr + 0x20 * k, 0).data;
+      uint32_t rx = apb(j, false, kRegLinkRxPayload + 0x20 * k, 0).data;
       std::printf("  %8u  %7u  %11u  %4d  %llu\n", replays, crc, rx, b.peakTotal,
                   (unsigned long long)b.cyclesShared);
       if (!compare || cut_[i][k] || txDown_[i][k] || txDown_[j][k]) continue;

@@ -136,9 +136,11 @@ enum Register : uint32_t {
   kRegPmIdle = 0x05c,
   kRegPmStatus = 0x064,
   kRegRouteOwn = 0x080,  // set 0, set 1 at +4, neighbor k at 0x088 + 8k
-  kRegLinkCounters = 0x100,  // link k at +0x20k: tx payload, tx idle, rx payload, CRC, replay, standby
-  kRegLinkTxPayload = 0x100,  // link k at +0x20k
-  kRegLinkStandby = 0x114,  // link k at +0x20k
+  kRegLinkTxPayload = 0x100,  // link k at +0x20k, as every link counter below
+  kRegLinkRxPayload = 0x108,
+  kRegLinkCrcErr = 0x10c,
+  kRegLinkReplay = 0x110,
+  kRegLinkStandby = 0x114,
   kRegHtRetry = 0x160,
   kRegHtRemoteRead = 0x164,
   kRegPushIssued = 0x168,

@@ -190,13 +190,14 @@ unless the row says otherwise.
 | Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met |
 | Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met |
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
-@@IDLE@@
+| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 485 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
+| Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | @@MUT@@ |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
 | Proofs of the key properties | every proof passes | `make formal` | 12 of 20 proofs and covers passed in the last full run, 7 ran out of their 900 s limit on a heavily loaded machine and the register map proof failed on a version without `PUSH_ARM_LOST`; on this version the register, power manager and age arbiter proofs were run again and pass (known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | @@SYNTH@@ |
-| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets but `glc_ht`, which missed by 84.4 ps in the directory issue pick on an earlier version of this release (`syn/README.rst`) |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
+| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached after two attempts: global routing stayed over capacity (1,106 tracks over, almost all in one 100 by 50 um corner by the link inputs), so nothing was routed in detail; the clock tree met setup (+0.19 ps) and hold (+1.5 ps) before routing (`syn/README.rst`) |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure |
 | Routed netlist equal to the RTL | proved | `make equiv-routed` | not run, because there is no routed netlist |
@@ -208,7 +209,20 @@ protocol models in `doc/models.rst`.
 
 ### Known issues
 
-- Timing at full size (`make synth`): @@SYNTH_ISSUE@@
+- Timing at full size (`make synth`): -181.3 ps worst and -27,700.6 ps total on
+  this release. The four failing paths of the previous version (-30.5 ps)
+  were taken apart in the requester tracker's snoop pick and push buffer and
+  in the home tracker's directory masks, but the three runs of the whole top
+  that followed gave -125.4, -216.9 and -181.3 ps. A one-hot form of the
+  requester tracker's picker made its 256-entry picks the worst paths and
+  was withdrawn. The last run's 20 worst end points are in the home
+  tracker's pool grant arbiter and in the memory request pick from
+  `m_req_ready`, whose RTL did not change, and `make synth-units` has
+  `glc_ht` at -84.4 ps in its directory issue pick. Runs of close RTL move
+  these paths by tens to hundreds of picoseconds, because synthesis relaxes
+  the whole clock once one path misses by far (`syn/README.rst`). Timed
+  alone, `glc_rt` met with +61.1 ps with the withdrawn picker and was not
+  timed alone again.
 - The layout (`make pnr`) did not route after two attempts. Global routing
   stayed over capacity, first at the platform's 25% layer margin and then at
   10%, where 845 of the 849 congested places lay in one corner by the link
@@ -305,9 +319,7 @@ protocol models in `doc/models.rst`.
   cycle, and it then issued while the back-invalidation ran. The current
   design holds lookups while a victim is placed and masks the demoted head,
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
-- The plane harness builds cubes of 2, 4 or 8 sockets only, and keeps two
-  register names for the link counters' base (`kRegLinkCounters` and
-  `kRegLinkTxPayload`).
+- The plane harness builds cubes of 2, 4 or 8 sockets only.
 
 ## Departure from the socket interface
 

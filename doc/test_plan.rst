@@ -1048,7 +1048,9 @@ whenever few flits can still arrive, with or without a command to send, so
 the link sends idle flits with a free replay place, which the Bridge
 interface specification forbids (section "Normal operation"). The full
 replay buffer phase of ``test-link`` now counts such idle flits, and M56
-sends 19 of them with the 32-flit buffer.
+sends 19 of them with the 32-flit buffer at seed 1. At seed 7, the seed of
+CI, it sends none, so ``test-link`` runs the layout-size bench once more at
+seed 1.
 
 M60 and M61 were drawn with ``test-rt-smoke``, which sends no push, and
 survived it. Both now run against ``test-rt-push``, the push buffer's own

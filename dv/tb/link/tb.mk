@@ -23,9 +23,12 @@ $(TB_LINK_DIR)/pnr/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RT
 	  >$(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 .PHONY: test-link
+# The layout-size bench runs once more on a fixed seed, because its small
+# replay buffer fills and drains in other patterns there
 test-link: $(TB_LINK_DIR)/full/tb_link $(TB_LINK_DIR)/pnr/tb_link
 	$(TB_LINK_DIR)/full/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
 	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+1 --seed 1
 
 # The long run (DR7): a busy link pair at a bit error rate of 1e-6 for more
 # than a million cycles and a longer standby run with bit errors, outside

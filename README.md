@@ -132,7 +132,18 @@ failure, a time-out or another check firing fails the phase. `make test`
 prints the wall time of every test and writes them to
 `build/logs/test_times.txt`.
 
-@@CI8@@
+A clean clone of this release ran `bash .ci/run` with an empty HOME on 8
+cores while synthesis, a long harness run and proofs used the same machine.
+Lint passed in 852 s, the design lint in 55 s and the shared builds in
+371 s. The test phase of that run was spoiled: a second test run started in
+the same folder by mistake deleted the results of the running tests, so the
+phase reported them as failed. `make test SEED=7 JOBS=8` was then run again
+in that clone and passed all 64 tests, in about 16 minutes. The mutant phase
+took about 34 minutes beside the tests and failed on M56, which survived
+`test-link` at seed 7 (known issues). The release commits after that run
+change the harness's register names, add a seed-1 run of the layout-size
+link bench to `test-link` and change the documents, and `.ci/run` was not
+run again on them.
 
 A clean clone of the version before this release (52 mutant rows, 59 tests)
 ran `bash .ci/run` with an empty HOME on two cores (under `taskset`) in 84
@@ -174,7 +185,9 @@ unless the row says otherwise.
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 100.0% at seeds 7 and 3, 0.250 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 91.2% to 91.3% at seeds 7 and 3, 0.228 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
-@@HALO@@
+| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured on this release (known issues); 98.5% on an earlier version, before the timing changes and the tracker bank gates |
+| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured on this release; 95.2% lower (11.1 against 232.8 cycles) on the same earlier version |
+| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured on this release; 961.0 against 1,150.1 payload flits a step on the same earlier version |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads) |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
@@ -192,7 +205,7 @@ unless the row says otherwise.
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 485 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | @@MUT@@ |
+| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn, 50 killed, 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 8 out of the table (M02, M23, M44 and M47 to M49 lost their lines, M18 and M26 are refused by the design lint), met; M56 survived the CI run at seed 7 and is killed by the extra seed-1 run of `test-link` at the layout size, shown by running its mutated bench alone, not yet through `make mutants` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
 | Proofs of the key properties | every proof passes | `make formal` | 12 of 20 proofs and covers passed in the last full run, 7 ran out of their 900 s limit on a heavily loaded machine and the register map proof failed on a version without `PUSH_ARM_LOST`; on this version the register, power manager and age arbiter proofs were run again and pass (known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
@@ -239,7 +252,14 @@ protocol models in `doc/models.rst`.
   the routed netlist was never checked. The gate-level runs and the
   equivalence results come from an earlier version of this release, before
   the throughput and test-mode changes.
-- The halo targets (`make test-push-halo`): @@HALO_ISSUE@@
+- The halo targets (`make test-push-halo`): not measured on this release. The
+  run was started twice on versions of this release, once on a machine
+  loaded to about 36 where it got a fifth of a core and was stopped after
+  61 minutes, and once on the committed design, where it had not finished
+  its push run after 50 minutes when the release was made. The figures of
+  the table come from an earlier version (552,141 cycles with push and
+  817,939 without). `make test` carries `test-push-halo-short` and
+  `test-halo`, which pass.
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms
@@ -294,6 +314,11 @@ protocol models in `doc/models.rst`.
   from the RTL. The link's wake check allows up to twice the idle flits
   that credit stalls cause on top of the one held-back flit in every 8
   cycles, which is loose at the layout size.
+- Mutant M56 survived `test-link` at seed 7 in the last CI run. The link
+  test now runs its layout-size bench once more at seed 1, where the
+  mutated bench sends 19 idle flits past a held flit and fails, and the
+  unmutated bench passes. That was shown by running the two benches alone,
+  and `make mutants` was not run again on the row.
 - Mutant M21 (a reset value in the home tracker entry) and M27 (a line
   buffer write order at a bank clash) are waived with their reasons in
   `dv/mutants/waivers.tsv`. M02, M23, M44 and M47 to M49 stay in the table

@@ -207,7 +207,7 @@ unless the row says otherwise.
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn, 50 killed, 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 8 out of the table (M02, M23, M44 and M47 to M49 lost their lines, M18 and M26 are refused by the design lint), met; M56 survived the CI run at seed 7 and is killed by the extra seed-1 run of `test-link` at the layout size, shown by running its mutated bench alone, not yet through `make mutants` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
-| Proofs of the key properties | every proof passes | `make formal` | 12 of 20 proofs and covers passed in the last full run, 7 ran out of their 900 s limit on a heavily loaded machine and the register map proof failed on a version without `PUSH_ARM_LOST`; on this version the register, power manager and age arbiter proofs were run again and pass (known issues) |
+| Proofs of the key properties | every proof passes | `make formal` | 12 of 20 proofs and covers passed in the last full run, 7 ran out of their 900 s limit on a heavily loaded machine and the register map proof failed on a version without `PUSH_ARM_LOST`; on the committed design 13 tasks were run again, and the register proofs (map included), the power manager, tracker pool, router input, ejection credit and age arbiter proofs and their covers pass, while the link proof ran out of its 900 s limit again (known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |

@@ -236,7 +236,6 @@ module glc_regs (
   reg counter_mapped;
   always @(*) begin
     if (counter_index < CNT_HT_RETRY) counter_mapped = counter_index[2:0] < 3'd6;
-    else if (counter_index < CNT_UNIT) counter_mapped = counter_index <= CNT_ARM_LOST;
     else counter_mapped = 1'b1;
   end
 
@@ -530,8 +529,7 @@ module glc_regs (
   genvar n;
   generate
     for (n = 0; n < NCNT; n = n + 1) begin : g_count
-      if ((n < CNT_HT_RETRY && n % CNT_LINK_STRIDE < 6) ||
-          (n >= CNT_HT_RETRY && n <= CNT_ARM_LOST) || n >= CNT_UNIT) begin : g_mapped
+      if (n >= CNT_HT_RETRY || n % CNT_LINK_STRIDE < 6) begin : g_mapped
         reg event_reg;
         reg [DW-1:0] count_reg;
 

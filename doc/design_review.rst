@@ -186,3 +186,152 @@ each row, or the planned test where none runs yet.
        of 8 and 48 cycles each way and two mixed pairs, with a check that no
        payload flit reaches a sleeping PHY and that wake drops only after an
        ``AWAKE`` that echoes the waking side's exchange number.
+
+Timing and quiet-plane changes
+------------------------------
+
+A later change registers the readies and valids at the socket port and the
+link's stall toward the router, splits the trackers' 256-entry picks into
+two levels, registers the directory lock mask and the push buffer compare,
+and keeps armed pushes armed while the instance is idle. The review also
+took in the eight-flit DAT ejection queues and the home tracker's per-lane
+data pick, which were built before it. It was done in the same way, and the
+rows below are the faults it found. No fault was found in the two-entry
+socket skids with socket rule 6, reset and quiesce, in the registered
+``phy_awake``, in the per-lane room counts across a route-table change or
+quiesce, in the push buffer compare against a slot written or invalidated
+in the same cycle, or in the credits and order of the DAT ejection queues.
+No test covers these rows yet, so the last column names the test that must
+be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The router registers ``link_rtr_stall``. The link learns of a
+       ``REPLAY`` from its partner in cycle ``r`` and stalls from ``r+1``,
+       but the router now stops granting only in ``r+2``. The flits granted
+       in ``r-1``, ``r`` and ``r+1`` reach the link in ``r+1`` to ``r+3``
+       while the replay holds them, and the third finds the two-flit holding
+       queue full. Raising the stall a cycle early works for the free-place
+       count only, not for a replay, a retrain or the first ``STBY_REQ``.
+       The standby probe flit now arrives three cycles after its probe, so
+       the next probe still sees an empty queue and lets a second flit by.
+     - high
+     - The holding queue takes three flits and the free-place count includes
+       the third. The probe drops the stall one cycle in four.
+     - A link bench case in which the router grants toward the link in every
+       cycle while a ``REPLAY`` arrives and at the first ``STBY_REQ``, with
+       every flit checked to leave once and in order, and a count of the
+       flits passed per probe in standby.
+   * - T2
+     - Two-level directory issue pick. A head's ``LOOKUP`` waits in its group
+       register when a back-invalidation of its line is placed in front of
+       it in cycle ``d``. Its request bit falls only at the end of ``d``, so
+       the staleness check passes and level 2 loads the ``LOOKUP`` into the
+       issue register in ``d``. The drop of a demoted entry's ``LOOKUP``
+       looks at the issue register in ``d`` and misses it. The lookup issues
+       once the victim FIFO is empty, while the back-invalidation still runs.
+     - high
+     - Level 2 refuses an entry demoted in the same cycle, and a demotion
+       clears the entry's group register as well as the issue register. The
+       pipeline model gets the group register stage.
+     - A home tracker bench case that demotes a head while its ``LOOKUP``
+       sits in its group register and in the cycle in which level 2 takes
+       it, and ``test-model-pipeline`` with the group register.
+   * - T3
+     - Lock mask registered from the D0 set. Lookup A allocates way 5 of a
+       set and is in D1 when B, on another line of the set, enters D0. If
+       B's compare is made as it enters D0, B then waits there two cycles
+       behind A, and A's entry learns way 5 in a cycle that is not the
+       compare cycle, so the added OR misses it. B misses in the full set,
+       the LFSR pick can take way 5, and A's line is back-invalidated during
+       A's own transaction.
+     - high
+     - The HT compares in every cycle that an operation spends in D0 and
+       registers the compare of the cycle in which it moves to D1. No
+       same-set D3 falls in that cycle, so the OR is not needed. The
+       pipeline model takes the moved compare.
+     - A directory pipeline case in which an operation waits in D0 behind an
+       allocating lookup on its set and then misses in the full set, also in
+       ``test-model-pipeline``.
+   * - T4
+     - Push buffer compare registered from the message layer's output. A
+       data message offered in cycle ``t`` is compared in ``t`` and taken in
+       ``t+1`` at the earliest, and the next one is offered only after that.
+       DataS then arrive one every two cycles, while every requester tracker
+       takes 0.64 data messages a cycle at 85% busy links.
+     - medium
+     - Compare the heads of the three DAT ejection lanes before the merge, or
+       hold only PushData for the cycle, because DataS and DataM land in
+       their entry's own slot.
+     - ``test-dr11`` and ``test-dr11-8`` for the throughput, and a requester
+       tracker bench case with a data message on every ejection lane in
+       every cycle, taken one a cycle.
+   * - T5
+     - The push engine's gate opens only in cycles in which a slot is armed,
+       freed or due. Its cycle count stops with its clock, so a slot never
+       falls due in a quiet instance. With the count kept running, a slot's
+       equality compare still passes unseen while the gate is closed. For
+       example, slot A falls due while all 8 push entries of the HT are busy
+       and waits in the issue register, and slot B's deadline passes 50
+       cycles later with the gate closed, so B goes out 8,192 cycles late.
+       Reports, kills and remote reads in other cycles are lost, and a lost
+       ``ISSUED`` report leaves the throttle bucket short of its charge. With
+       ``test_mode`` high the count moves and the ports differ.
+     - high
+     - Keep the push engine clocked while any slot is valid, as today. Its
+       enable is not part of the idle duty. A due push then wakes the HT by
+       the existing arrival term, and the power manager needs no compare.
+     - A push engine bench case under the power manager's gate with the push
+       reserve full at the first deadline, a second deadline while it waits,
+       and reports in quiet cycles, and ``test-test-mode`` with a push armed
+       across the idle window.
+   * - T6
+     - The running minimum of the deadlines. Deadlines are 13-bit and wrap.
+       Slot A armed at count 8,100 with delay 200 has deadline 108, and slot
+       B armed a cycle later with delay 64 has 8,165. A plain minimum keeps
+       108 and opens the gates 135 cycles after B fell due. When the earliest
+       slot is taken or killed, the next minimum needs the search over all
+       slots that the running minimum was meant to avoid.
+     - medium
+     - None needed once T5 is fixed, because the slots keep their own
+       compares.
+     - A push engine bench case that arms slots across the wrap of the count
+       and frees the earliest slot first.
+   * - T7
+     - A producer writes nine lines of one home 30 cycles apart, each arming
+       a push to socket C with a delay of 1,600, and C reads them soon after.
+       C's last CompAck is the last transaction. The pushes fall due 1,100 to
+       1,340 cycles later and each is cancelled LATE at its re-read, moving
+       nothing on a socket port or link. Each keeps the HT enabled about 26
+       cycles and the directory about 21, some 420 enable cycles in the duty
+       window against 400 (5% of eight enables). Opening the message layer,
+       router and links for a due push makes four enough. Counting a push as
+       a transaction would move the window and so change the target.
+     - high
+     - Kill an armed line in D3 when the home serves a RdShared of its last
+       reader or a WriteBack of its writer, so that a push that would be
+       cancelled is not kept. Open nothing for a due push but the push
+       engine, and keep the specification's definition of the last
+       transaction.
+     - An idle-power case on eight sockets in which the consumers read every
+       armed line before its deadline, with the duty checked in the window.
+   * - T8
+     - ``test-dr13`` checks that an armed push is dropped when the instance
+       goes idle, which the change removes, so it fails. The fix of DR13, the
+       idle budget, the ``PM_IDLE`` and ``PUSH_DROPPED`` descriptions, the
+       drop-strobe cover point and the note on lost arms all describe the
+       drop.
+     - low
+     - Rewrite ``test-dr13`` and these texts with the design change, and
+       mark DR13 as replaced by T5 to T7.
+     - ``test-dr13`` rewritten: an armed push after a trained burst issues
+       at its deadline once every link is in standby, and every link is back
+       in standby within 1,000 cycles of its PushAck.

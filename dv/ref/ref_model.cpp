@@ -50,7 +50,11 @@ bool RefModel::mapped(uint64_t addr) const {
   return parityOf(addr) == half_ && homeOf(addr) < sockets_;
 }
 
-void RefModel::coreWrite(uint64_t, int, uint64_t addr, uint64_t stamp) { latest_[addr] = stamp; }
+void RefModel::coreWrite(uint64_t, int, uint64_t addr, uint64_t stamp) {
+  latest_[addr] = stamp;
+  auto it = lines_.find(addr);
+  if (it != lines_.end()) it->second.cleanOwner = -1;
+}
 
 void RefModel::coreRead(uint64_t cycle, int socket, uint64_t addr, uint64_t stamp) {
   uint64_t expected = latest(addr);
@@ -64,7 +68,7 @@ void RefModel::coreRead(uint64_t cycle, int socket, uint64_t addr, uint64_t stam
 // Completion op that the specification gives for a request, or -1 when it
 // depends on the state at completion (Upgrade)
 int RefModel::predictRequest(int socket, int op, uint64_t addr) const {
-  if (!mapped(addr) || homeOf(addr) == socket) return kReqError;
+  if (!mapped(addr) || homeOf(addr) == socket || misrouted_.count({socket, addr})) return kReqError;
   switch (op) {
     case kSreqRdShared: return kGrantS;
     case kSreqRdOwn: return kGrantM;
@@ -185,6 +189,8 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
   // New state
   LineState& entry = line(request.line);
   if (op == kGrantS) entry.holder[socket] = SocketState::Shared;
+  if (op == kGrantM) entry.cleanOwner = -1;
+  if (op == kUpgradeDone) entry.cleanOwner = socket;
   if (op == kGrantM || op == kUpgradeDone) {
     for (int s = 0; s < sockets_; ++s) {
       if (s != socket && s != homeOf(request.line) && entry.holder[s] != SocketState::Invalid) {
@@ -448,10 +454,11 @@ void RefModel::snoopAnswered(uint64_t cycle, int socket, uint64_t addr, int rspO
     errors_.report(cycle, "socket %d answered a snoop with data from state %s", socket,
                    stateName(entry.holder[socket]));
   }
-  if (!withData && entry.holder[socket] == SocketState::Modified) {
+  if (!withData && entry.holder[socket] == SocketState::Modified && entry.cleanOwner != socket) {
     errors_.report(cycle, "socket %d dropped dirty data of line 0x%09llx in a snoop", socket,
                    (unsigned long long)addr);
   }
+  if (entry.cleanOwner == socket) entry.cleanOwner = -1;
   if (rspOp == kSrspSnpI || rspOp == kSrspSnpIData) {
     entry.holder[socket] = SocketState::Invalid;
   } else if (entry.holder[socket] == SocketState::Modified) {
@@ -480,6 +487,14 @@ void RefModel::memoryWritten(uint64_t cycle, int socket, uint64_t addr, uint64_t
                    (unsigned long long)latest(addr));
   }
   line(addr).bridgeDirty = false;
+}
+
+void RefModel::misroute(int socket, uint64_t addr, bool on) {
+  if (on) {
+    misrouted_.insert({socket, addr});
+  } else {
+    misrouted_.erase({socket, addr});
+  }
 }
 
 void RefModel::silentDrop(int socket, uint64_t addr) {

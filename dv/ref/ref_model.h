@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <set>
 #include <unordered_map>
 
 #include "../harness/common.h"
@@ -44,6 +45,10 @@ class RefModel {
 
   // A shared copy left the socket without a message
   void silentDrop(int socket, uint64_t line);
+
+  // The route tables deliver this socket's requests for the line to a
+  // socket that does not home it, so they complete with REQ_ERROR
+  void misroute(int socket, uint64_t line, bool on);
 
   // Push, as seen on the links: PushData arriving at a consumer, its PushAck,
   // the consumer's snoop answers and the requests that left for the home
@@ -106,6 +111,9 @@ class RefModel {
     // The newest data is held by the bridge (a snoop or write-back returned
     // it) and has reached neither memory nor a new owner.
     bool bridgeDirty = false;
+    // Owner whose copy is its S data, taken by an Upgrade without data and
+    // not written since, so it may answer a snoop without data
+    int cleanOwner = -1;
   };
 
   bool mapped(uint64_t line) const;
@@ -120,6 +128,7 @@ class RefModel {
   std::map<std::pair<int, int>, Pending> consults_;
   uint64_t completions_[8] = {};
   std::map<std::pair<int, uint64_t>, PushedCopy> pushed_;  // (consumer, line)
+  std::set<std::pair<int, uint64_t>> misrouted_;          // (requester, line)
   PushCounts pushCounts_;
   bool lastHit_ = false;
   bool followLinks_ = true;

@@ -198,6 +198,19 @@ void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
     if ((t.phy_sleep >> k) & 1) lastCommand_[socket][k] = kCmdNone;
   }
 
+  // Retrain, seen at the transmit pins, because a flit sent into a cut
+  // cable never reaches the PHY model's hooks
+  for (int k = 0; k < kLinks; ++k) {
+    if (!((t.phy_tx_valid >> k) & 1)) continue;
+    uint32_t control = t.phy_tx_flit[k * kFlitWords + kCtrlLsb / 32];
+    int kind = static_cast<int>(control & 3), cmd = static_cast<int>((control >> 2) & 7);
+    if (kind == kKindPayload) up_[socket][k] = true;
+    if (kind == kKindIdle && cmd == kCmdInit && up_[socket][k]) {
+      hit(retrain_);
+      up_[socket][k] = false;
+    }
+  }
+
   // Armed lines of the push engine
   if (strobes_.empty()) return;
   Strobes& s = strobes_[socket];
@@ -223,9 +236,6 @@ void FunctionalCoverage::transmitted(int socket, int link, const Flit& flit, boo
       case kCmdReplay:
         hit(replay_);
         break;
-      case kCmdInit:
-        if (up_[socket][link]) hit(retrain_);
-        break;
       case kCmdStbyAck:
         hit(standbyEntered_);
         break;
@@ -242,7 +252,6 @@ void FunctionalCoverage::transmitted(int socket, int link, const Flit& flit, boo
     if (cmd == kCmdStbyReq || cmd == kCmdStbyAck || cmd == kCmdAwake) last = cmd;
     return;
   }
-  up_[socket][link] = true;
   if (!fresh || flit.pos() != 0) return;
   if (routeSet(flit)) hit(detour_[link]);
   if (flit.src() != socket) return;

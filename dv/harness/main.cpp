@@ -16,7 +16,8 @@ namespace {
 void usage() {
   std::printf(
       "usage: glc_harness [--sockets 2|4|8]\n"
-      "                   [--workload random-share|halo|halo-shift|halo-skip|migratory|all-to-all|idle-after-burst]\n"
+      "                   [--workload random-share|halo|halo-shift|halo-skip|halo-quiet|migratory|all-to-all|\n"
+      "                              idle-after-burst]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power|coverage] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
@@ -28,7 +29,8 @@ void usage() {
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n"
-      "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n");
+      "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n"
+      "           err-rsp snoop-shared command-crc retrain\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {
@@ -290,7 +292,7 @@ bool compareTargets(const RunOptions& options, const RunResult& with, const RunR
     return false;
   }
   double flitsWith = static_cast<double>(with.push.linkFlits), flitsWithout = static_cast<double>(without.push.linkFlits);
-  if (options.workload == "halo") {
+  if (options.workload == "halo" || options.workload == "halo-quiet") {
     const RunFigures& a = with.workload;
     const RunFigures& b = without.workload;
     double hitRate = a.haloReads ? static_cast<double>(with.push.used) / a.haloReads : 0;
@@ -352,11 +354,12 @@ int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   PlaneOptions planeOptions;
   RunOptions options = parse(argc, argv, planeOptions);
-  static const char* const compared[] = {"halo", "random-share", "halo-shift", "halo-skip", "migratory"};
+  static const char* const compared[] = {"halo", "random-share", "halo-shift", "halo-skip", "halo-quiet", "migratory"};
   bool comparable = false;
   for (const char* name : compared) comparable = comparable || options.workload == name;
   if (options.againstNoPush && (!options.scenario.empty() || !options.push || !comparable)) {
-    fail("--against-no-push takes the halo, random-share, halo-shift, halo-skip or migratory workload with push on");
+    fail("--against-no-push takes the halo, random-share, halo-shift, halo-skip, halo-quiet or migratory workload "
+         "with push on");
   }
   if (planeOptions.testMode) {
     if (options.againstNoPush || options.standIn || options.probe) {

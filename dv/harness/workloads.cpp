@@ -371,11 +371,25 @@ void judgeWrongGuesses(Plane& plane, const PushFigures& counters, const char* na
 // the lines of this plane's half take part (about half of them). Two
 // variants make the predictor guess wrong: the shifted halo hands every
 // block to another neighbor every four steps, and the skipping halo reads
-// its blocks only in even steps.
+// its blocks only in even steps. In the quiet halo each producer computes
+// for four PM_IDLE periods after its halo writes before it reaches the
+// barrier, and rewrites every other line of its blocks half way through.
 class Halo : public Scenario {
  public:
-  enum class Pattern { kFixed, kShift, kSkip };
+  enum class Pattern { kFixed, kShift, kSkip, kQuiet };
   static constexpr uint64_t kShiftPeriod = 4;
+
+  // Quiet phase, counted in periods of PM_IDLE at its reset value
+  static constexpr uint64_t kIdlePeriod = 128;
+  static constexpr uint64_t kQuietCycles = 4 * kIdlePeriod;
+  static constexpr int kRewriteDelay = 2 * kIdlePeriod;
+
+  // The quiet halo's hit rate is judged from this step on. The predictor
+  // needs three steps to reach the threshold, and the consumer's delay then
+  // climbs from PUSH_DELAY_MIN by one PUSH_DELAY_STEP for every rewritten
+  // line whose push left before the rewrite.
+  static constexpr uint64_t kQuietWarmup = 6;
+  static constexpr double kHitTarget = 0.70;
 
   Halo(const RunOptions& options, Pattern pattern) : options_(options), pattern_(pattern), rng_(options.seed, 8) {}
   void tune(PlaneConfig& config) override {
@@ -402,6 +416,10 @@ class Halo : public Scenario {
         ++figures_.haloReads;
         figures_.haloHits += read.pushHit;
         latencySum_ += read.latency;
+        if (step_ >= kQuietWarmup) {
+          ++judgedReads_;
+          judgedHits_ += read.pushHit;
+        }
       });
     }
     for (int i = 0; i < plane.sockets(); ++i) {
@@ -441,6 +459,19 @@ class Halo : public Scenario {
       case kWaitWrites:
         if (!coresIdle(plane)) return;
         writeWindow_ = std::max(writeWindow_, plane.cycle() - writeStart_);
+        if (pattern_ == Pattern::kQuiet) {
+          rewrite(plane);
+          quietEnd_ = plane.cycle() + kQuietCycles;
+          consultsBefore_ = consults(plane);
+          phase_ = kCompute;
+          return;
+        }
+        readsAt_ = plane.cycle() + options_.barrier;
+        phase_ = kBarrier;
+        break;
+      case kCompute:
+        if (!coresIdle(plane) || plane.cycle() < quietEnd_) return;
+        computeConsults_ = consults(plane) - consultsBefore_;
         readsAt_ = plane.cycle() + options_.barrier;
         phase_ = kBarrier;
         break;
@@ -460,6 +491,14 @@ class Halo : public Scenario {
         break;
       case kWaitReads:
         if (!coresIdle(plane)) return;
+        if (pattern_ == Pattern::kQuiet) {
+          std::printf("halo-quiet: step %llu, %llu of %llu halo reads hit the push buffer, %llu consults in the "
+                      "compute phase\n",
+                      (unsigned long long)step_, (unsigned long long)(figures_.haloHits - stepHits_),
+                      (unsigned long long)(figures_.haloReads - stepReads_), (unsigned long long)computeConsults_);
+          stepHits_ = figures_.haloHits;
+          stepReads_ = figures_.haloReads;
+        }
         ++step_;
         phase_ = kWrite;
         break;
@@ -480,7 +519,9 @@ class Halo : public Scenario {
                 (unsigned long long)f.haloReads, (unsigned long long)f.haloHits,
                 f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, f.haloLatency);
     if (counters.read) checkArmLost(plane, counters);
-    if (pattern_ != Pattern::kFixed && counters.read && plane.pushEnabled()) checkWrongGuesses(plane, counters);
+    bool wrongGuesses = pattern_ == Pattern::kShift || pattern_ == Pattern::kSkip;
+    if (wrongGuesses && counters.read && plane.pushEnabled()) checkWrongGuesses(plane, counters);
+    if (pattern_ == Pattern::kQuiet && counters.read && plane.pushEnabled()) checkQuietHits(plane, counters);
   }
   void figures(RunFigures& out) const override {
     out = figures_;
@@ -488,7 +529,7 @@ class Halo : public Scenario {
   }
 
  private:
-  enum Phase { kWrite, kWaitWrites, kBarrier, kWaitReads };
+  enum Phase { kWrite, kWaitWrites, kCompute, kBarrier, kWaitReads };
   static constexpr uint64_t kPushSlots = 32;
   static constexpr uint64_t kPushBufferLines = 64;
 
@@ -539,6 +580,53 @@ class Halo : public Scenario {
                 (unsigned long long)expected);
   }
 
+  static uint64_t consults(Plane& plane) {
+    uint64_t total = 0;
+    for (int s = 0; s < plane.sockets(); ++s) total += plane.socket(s).stats().consultsIssued;
+    return total;
+  }
+
+  // Every other line of each block, written again by the core that wrote it.
+  // The producer still owns them unless their push has left, so in steady
+  // state the rewrite makes no bridge traffic.
+  void rewrite(Plane& plane) {
+    for (int s = 0; s < plane.sockets(); ++s) {
+      std::vector<bool> delayed(plane.socket(s).cores(), false);
+      for (int k = 0; k < plane.dimension(); ++k) {
+        const auto& lines = halo_[s][k];
+        for (size_t j = 1; j < lines.size(); j += 2) {
+          int core = static_cast<int>(j % plane.socket(s).cores());
+          access(plane, s, core, OpKind::Write, lines[j], delayed[core] ? 0 : kRewriteDelay);
+          delayed[core] = true;
+        }
+      }
+    }
+  }
+
+  // The hit target on the reads after the warm-up. The error gives
+  // PUSH_DROPPED and PUSH_ISSUED, so that a miss caused by armed pushes
+  // dropped at instance idle reads as such.
+  void checkQuietHits(Plane& plane, const PushFigures& counters) {
+    if (options_.steps <= kQuietWarmup) {
+      plane.errors().report(plane.cycle(), "halo-quiet: %llu steps leave nothing after the warm-up of %llu steps",
+                            (unsigned long long)options_.steps, (unsigned long long)kQuietWarmup);
+      return;
+    }
+    double rate = judgedReads_ ? static_cast<double>(judgedHits_) / judgedReads_ : 0;
+    std::printf("halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer (%.1f%%, target 70%%); "
+                "PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu\n",
+                (unsigned long long)judgedHits_, (unsigned long long)judgedReads_, (unsigned long long)kQuietWarmup,
+                100 * rate, (unsigned long long)counters.issued, (unsigned long long)counters.used,
+                (unsigned long long)counters.dropped);
+    if (!judgedReads_ || rate < kHitTarget) {
+      plane.errors().report(plane.cycle(), "halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer "
+                            "(%.1f%%), below the 70%% target, with %llu armed pushes dropped and %llu issued",
+                            (unsigned long long)judgedHits_, (unsigned long long)judgedReads_,
+                            (unsigned long long)kQuietWarmup, 100 * rate, (unsigned long long)counters.dropped,
+                            (unsigned long long)counters.issued);
+    }
+  }
+
   // The confidence rule's bound on pushes never read, and the throttle's
   void checkWrongGuesses(Plane& plane, const PushFigures& counters) {
     int dimension = plane.dimension();
@@ -574,7 +662,9 @@ class Halo : public Scenario {
   std::vector<uint64_t> halo_[kMaxSockets][kLinks];
   std::set<uint64_t> haloSet_;
   uint64_t step_ = 0, readsAt_ = 0, latencySum_ = 0;
-  uint64_t writeStart_ = 0, writeWindow_ = 0;
+  uint64_t writeStart_ = 0, writeWindow_ = 0, quietEnd_ = 0;
+  uint64_t judgedReads_ = 0, judgedHits_ = 0;
+  uint64_t stepReads_ = 0, stepHits_ = 0, consultsBefore_ = 0, computeConsults_ = 0;
   Phase phase_ = kWrite;
   RunFigures figures_;
 };
@@ -2179,11 +2269,12 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
     if (options.workload == "halo") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kFixed));
     if (options.workload == "halo-shift") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kShift));
     if (options.workload == "halo-skip") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kSkip));
+    if (options.workload == "halo-quiet") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kQuiet));
     if (options.workload == "migratory") return std::unique_ptr<Scenario>(new Migratory(options));
     if (options.workload == "all-to-all") return std::unique_ptr<Scenario>(new AllToAll(options));
     if (options.workload == "idle-after-burst") return std::unique_ptr<Scenario>(new IdleAfterBurst(options));
     *error = "unknown workload '" + options.workload +
-             "' (random-share, halo, halo-shift, halo-skip, migratory, all-to-all, idle-after-burst)";
+             "' (random-share, halo, halo-shift, halo-skip, halo-quiet, migratory, all-to-all, idle-after-burst)";
     return nullptr;
   }
   if (name == "plane2") return std::unique_ptr<Scenario>(new PlaneTwo(options));

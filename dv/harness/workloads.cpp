@@ -1513,6 +1513,380 @@ class IdleDrop : public PushScript {
   uint64_t droppedBefore_ = 0;
 };
 
+constexpr int kOpErrRsp = 7;
+
+// Firmware's table change: quiesce every instance, wait until each reports
+// quiesced, write the tables, release. Returns false when an instance never
+// quiesced or refused a write.
+bool underQuiesce(Plane& p, const char* who, const std::function<bool(Plane&)>& write) {
+  uint32_t ctrl = p.pushEnabled() ? kCtrlPushEn : 0;
+  bool good = true;
+  for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl | kCtrlQuiesce);
+  for (int i = 0; i < p.sockets(); ++i) {
+    bool quiesced = false;
+    for (int poll = 0; poll < 200 && !quiesced; ++poll) {
+      quiesced = p.apb(i, false, kRegStatus, 0).data & 1;
+      if (!quiesced) p.run(20);
+    }
+    if (!quiesced) {
+      p.errors().report(p.cycle(), "%s: socket %d never reports quiesced", who, i);
+      good = false;
+    }
+  }
+  if (good && !write(p)) {
+    p.errors().report(p.cycle(), "%s: a route table write was refused while the plane was quiesced", who);
+    good = false;
+  }
+  for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl);
+  return good;
+}
+
+// The table of one socket, set 0, in its own copy and in the copies that its
+// neighbors hold
+bool writeTable(Plane& p, int owner, uint32_t word) {
+  bool good = true;
+  auto write = [&](int instance, uint32_t addr) {
+    ApbResult result = p.apb(instance, true, addr, word);
+    if (result.error || !result.done) {
+      std::printf("route table write of 0x%06x to socket %d at 0x%03x refused, STATUS 0x%x\n", word, instance, addr,
+                  p.apb(instance, false, kRegStatus, 0).data);
+      good = false;
+    }
+  };
+  write(owner, kRegRouteOwn);
+  for (int k = 0; k < p.dimension(); ++k) write(owner ^ (1 << k), kRegRouteOwn + 8 + 8 * k);
+  return good;
+}
+
+struct ErrorLog {
+  uint32_t info = 0, irqStatus = 0;
+  uint64_t addr = 0;
+  bool irq = false;
+  bool valid() const { return info & 1; }
+  int code() const { return (info >> 8) & 0xf; }
+  int unit() const { return (info >> 4) & 7; }
+};
+
+ErrorLog readLog(Plane& p, int i) {
+  ErrorLog log;
+  log.info = p.apb(i, false, kRegErrInfo, 0).data;
+  log.irqStatus = p.apb(i, false, kRegIrqStatus, 0).data;
+  log.addr = p.apb(i, false, kRegErrAddrLo, 0).data | (static_cast<uint64_t>(p.apb(i, false, kRegErrAddrHi, 0).data & 3) << 32);
+  log.irq = p.top(i).irq;
+  return log;
+}
+
+// ErrRsp after a wrong route-table entry. Under quiesce, the table of
+// socket 0 (its own copy and its neighbors' copies) sends destination 2 to
+// the local port, so socket 1's RdShared of a line homed at socket 2 ends
+// at socket 0's home tracker. That home must log code 4 with the line,
+// answer ErrRsp, and forward nothing to socket 2, and socket 1 must complete
+// the request with REQ_ERROR and log nothing. The reset tables then go back
+// under quiesce, and the plane must serve the line and random sharing.
+class WrongRoute : public Script {
+ public:
+  explicit WrongRoute(const RunOptions& options) : options_(options), rng_(options.seed, 23) {}
+  void begin(Plane& plane) override {
+    if (plane.sockets() < 4) {
+      plane.errors().report(plane.cycle(), "err-rsp: needs 4 or 8 sockets, so that the request passes socket 0");
+      return;
+    }
+    line_ = lineAddress(2, 0x6d00, plane.config().socket.half);
+    seedLine(plane, line_, rng_);
+    plane.onFlit([this](int socket, int link, bool transmit, const Flit& flit) {
+      if (!transmit || flit.kind() != kKindPayload || flit.pos() != 0 || flit.addr() != line_) return;
+      if (flit.msgClass() == kClassReq && socket == 0 && link == 1) ++forwarded_;
+      if (flit.msgClass() == kClassRsp && flit.op() == kOpErrRsp) {
+        if (socket == 0 && flit.src() == 0 && flit.dest() == 1) {
+          ++errRsp_;
+        } else {
+          ++strayErrRsp_;
+        }
+      }
+    });
+    settled_ = [this](Plane& p) { return p.quiet() || (deadline_ && p.cycle() >= deadline_); };
+
+    // The plane has trained its links before the first table change, since
+    // a quiesce right after reset is the case of test-quiesce-init
+    uint32_t reset = Plane::routeWord(0, 0, plane.sockets(), -1, -1);
+    uint32_t wrong = (reset & ~(7u << 6)) | (3u << 6);
+    pause(1000);
+    add([=](Plane& p) {
+      underQuiesce(p, "err-rsp", [=](Plane& q) { return writeTable(q, 0, wrong); });
+    });
+    add([this](Plane& p) {
+      p.ref().misroute(1, line_, true);
+      refusedBefore_ = p.socket(1).stats().completions[kReqError];
+      deadline_ = p.cycle() + kAnswerLimit;
+      p.socket(1).issueRaw(kSreqRdShared, line_);
+    });
+    add([this](Plane& p) {
+      deadline_ = 0;
+      if (!checkRefused(p)) next_ = steps_.size();
+    });
+    add([=](Plane& p) {
+      underQuiesce(p, "err-rsp", [=](Plane& q) { return writeTable(q, 0, reset); });
+    });
+    add([this](Plane& p) {
+      grantsBefore_ = p.socket(1).stats().completions[kGrantS];
+      access(p, 1, 0, OpKind::Read, line_);
+    });
+    add([this](Plane& p) {
+      if (p.socket(1).stats().completions[kGrantS] != grantsBefore_ + 1) {
+        p.errors().report(p.cycle(), "err-rsp: the read after the tables were restored was not granted");
+      }
+      enqueueRandomShare(p, rng_, options_.steps, 3);
+    });
+    add([this](Plane& p) { checkAfter(p); });
+  }
+
+ private:
+  // A message over two hops and back takes a few hundred cycles
+  static constexpr uint64_t kAnswerLimit = 3000;
+
+  bool checkRefused(Plane& p) {
+    bool refused = p.socket(1).stats().completions[kReqError] == refusedBefore_ + 1;
+    ErrorLog home = readLog(p, 0), requester = readLog(p, 1);
+    std::printf("err-rsp: REQ_ERROR at socket 1 %s, %d ErrRsp from socket 0, %d requests passed on to socket 2; "
+                "socket 0 logs code %d unit %d line 0x%09llx, IRQ_STATUS 0x%02x, irq %d; socket 1 logs code %d unit %d%s\n",
+                refused ? "seen" : "missing", errRsp_, forwarded_, home.code(), home.unit(),
+                (unsigned long long)home.addr, home.irqStatus, home.irq, requester.code(), requester.unit(),
+                requester.valid() ? "" : " (log empty)");
+    if (errRsp_ != 1) p.errors().report(p.cycle(), "err-rsp: socket 0 sent %d ErrRsp to socket 1, not 1", errRsp_);
+    if (strayErrRsp_) p.errors().report(p.cycle(), "err-rsp: %d ErrRsp from another socket", strayErrRsp_);
+    if (forwarded_) p.errors().report(p.cycle(), "err-rsp: socket 0 passed the request on toward socket 2");
+    if (!home.valid() || home.code() != 4 || home.unit() != 2 || home.addr != line_) {
+      p.errors().report(p.cycle(), "err-rsp: socket 0 should log code 4 at the home tracker for line 0x%09llx; "
+                        "ERR_INFO 0x%03x, line 0x%09llx",
+                        (unsigned long long)line_, home.info, (unsigned long long)home.addr);
+    }
+    if (!(home.irqStatus & 4) || !home.irq) {
+      p.errors().report(p.cycle(), "err-rsp: socket 0 did not raise the interrupt (IRQ_STATUS 0x%02x, irq %d)",
+                        home.irqStatus, home.irq);
+    }
+    for (int i = 2; i < p.sockets(); ++i) {
+      if (readLog(p, i).valid()) p.errors().report(p.cycle(), "err-rsp: socket %d logged an error", i);
+    }
+    p.ref().misroute(1, line_, false);
+
+    // The request hangs when the ErrRsp is not taken. It is reported as one
+    // error, and a plane reset then clears it so that the run ends cleanly.
+    if (!refused) {
+      p.errors().report(p.cycle(), "err-rsp: socket 1 took the ErrRsp for its RdShared of line 0x%09llx, %s and gave "
+                        "no REQ_ERROR within %llu cycles",
+                        (unsigned long long)line_, requester.valid() ? logText(requester).c_str() : "logged nothing",
+                        (unsigned long long)kAnswerLimit);
+      p.reset(12);
+      return false;
+    }
+    if (requester.valid() || requester.irq) {
+      p.errors().report(p.cycle(), "err-rsp: socket 1 completed with REQ_ERROR but %s", logText(requester).c_str());
+    }
+
+    // Firmware clears the log and the interrupt
+    p.apb(0, true, kRegErrInfo, 3);
+    p.apb(0, true, kRegIrqStatus, 0x3f);
+    p.run(4);
+    ErrorLog cleared = readLog(p, 0);
+    if (cleared.valid() || cleared.irq) {
+      p.errors().report(p.cycle(), "err-rsp: socket 0 still shows ERR_INFO 0x%03x, irq %d after the clear", cleared.info,
+                        cleared.irq);
+    }
+    return true;
+  }
+
+  static std::string logText(const ErrorLog& log) {
+    char text[64];
+    snprintf(text, sizeof text, "logged code %d unit %d", log.code(), log.unit());
+    return text;
+  }
+
+  void checkAfter(Plane& p) {
+    std::printf("err-rsp: %d ErrRsp in the run\n", errRsp_);
+    if (errRsp_ != 1) p.errors().report(p.cycle(), "err-rsp: %d ErrRsp in the run, the restored tables must send none", errRsp_);
+    for (int i = 0; i < p.sockets(); ++i) {
+      ErrorLog log = readLog(p, i);
+      if (log.valid()) {
+        p.errors().report(p.cycle(), "err-rsp: socket %d %s after the tables were restored", i, logText(log).c_str());
+      }
+    }
+  }
+
+  RunOptions options_;
+  Rng rng_;
+  uint64_t line_ = 0, refusedBefore_ = 0, grantsBefore_ = 0, deadline_ = 0;
+  int errRsp_ = 0, strayErrRsp_ = 0, forwarded_ = 0;
+};
+
+// Quiesce at plane init, as the failed-link procedure of the specification
+// does it: firmware sets quiesce on every instance right after reset, polls
+// each until it reads quiesced, then writes every route table. Quiesced
+// must hold from the poll until the release, and no write may be refused.
+// Random sharing then runs on the reset tables.
+class QuiesceAtInit : public Script {
+ public:
+  explicit QuiesceAtInit(const RunOptions& options) : options_(options), rng_(options.seed, 26) {}
+  void begin(Plane& plane) override {
+    add([this](Plane& p) {
+      uint32_t ctrl = p.pushEnabled() ? kCtrlPushEn : 0;
+      uint64_t start = p.cycle();
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl | kCtrlQuiesce);
+      for (int i = 0; i < p.sockets(); ++i) {
+        bool quiesced = false;
+        for (int poll = 0; poll < 200 && !quiesced; ++poll) quiesced = p.apb(i, false, kRegStatus, 0).data & 1;
+        if (!quiesced) p.errors().report(p.cycle(), "quiesce-init: socket %d never reads quiesced", i);
+      }
+      uint64_t polled = p.cycle();
+      std::printf("quiesce-init: quiesce requested at cycle %llu, every instance read quiesced by cycle %llu\n",
+                  (unsigned long long)start, (unsigned long long)polled);
+
+      // Every instance, every table, while each status is read again in turn
+      int refused = 0, dropped = 0;
+      uint64_t firstDrop = 0;
+      int firstSocket = -1;
+      for (int round = 0; round < kRounds; ++round) {
+        for (int i = 0; i < p.sockets(); ++i) {
+          if (!(p.apb(i, false, kRegStatus, 0).data & 1)) {
+            if (!dropped++) {
+              firstDrop = p.cycle();
+              firstSocket = i;
+            }
+          }
+          if (round >= 2) continue;
+          int set = round;
+          refused += p.apb(i, true, kRegRouteOwn + 4 * set, Plane::routeWord(i, set, p.sockets(), -1, -1)).error;
+          for (int k = 0; k < p.dimension(); ++k) {
+            uint32_t word = Plane::routeWord(i ^ (1 << k), set, p.sockets(), -1, -1);
+            refused += p.apb(i, true, kRegRouteOwn + 8 + 8 * k + 4 * set, word).error;
+          }
+        }
+      }
+      std::printf("quiesce-init: %d status reads of 0 and %d refused table writes up to cycle %llu\n", dropped, refused,
+                  (unsigned long long)p.cycle());
+      if (dropped || refused) {
+        p.errors().report(p.cycle(), "quiesce-init: with quiesce held, %d status reads gave 0 (the first at socket %d, "
+                          "%llu cycles after every instance had read 1) and %d route table writes were refused",
+                          dropped, firstSocket, (unsigned long long)(dropped ? firstDrop - polled : 0), refused);
+      }
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl);
+
+      // Traffic on tables that may be only partly written would only add
+      // errors of its own
+      if (dropped || refused) next_ = steps_.size();
+    });
+    add([this](Plane& p) { enqueueRandomShare(p, rng_, options_.steps, 3); });
+  }
+
+ private:
+  static constexpr int kRounds = 12;
+
+  RunOptions options_;
+  Rng rng_;
+};
+
+// A SnpShared answered SNP_S at the socket port. Socket 1 reads the line and
+// then takes ownership with an Upgrade that no core follows with a write (a
+// raw request, so its caches keep the clean copy). The home's next
+// SnpShared, for socket 2's read or for a local read at the home, finds that
+// clean copy, and the socket answers SNP_S. The bridge must answer SnpRsp
+// with SHARED and no data, the home must then read memory for the reader
+// (m_req RD_SHARED) or answer the consult with CONSULT_DONE, and a later
+// write by socket 3 must still invalidate socket 1's copy.
+class CleanOwnerSnoop : public Script {
+ public:
+  explicit CleanOwnerSnoop(const RunOptions& options) : rng_(options.seed, 24) {}
+  void begin(Plane& plane) override {
+    if (plane.sockets() < 4) {
+      plane.errors().report(plane.cycle(), "snoop-shared: needs 4 or 8 sockets");
+      return;
+    }
+    plane.onSample([this, &plane]() {
+      const Vglc_top& t = plane.top(1);
+      if (t.s_rsp_valid && t.s_rsp_ready && t.s_rsp_op == kSrspSnpS) ++answers_;
+    });
+    plane.onFlit([this](int socket, int, bool transmit, const Flit& flit) {
+      if (!transmit || flit.kind() != kKindPayload || flit.pos() != 0 || flit.addr() != line_) return;
+      if (socket == 1 && flit.src() == 1 && flit.msgClass() == kClassRsp && flit.op() == kOpSnpRsp) {
+        ++snoopRsp_;
+        sharedFlag_ += flit.flags() & 1;
+      }
+      if (socket == 1 && flit.src() == 1 && flit.msgClass() == kClassDat && flit.op() == kOpSnpRspData) ++snoopData_;
+      if (flit.msgClass() == kClassSnp && flit.op() == kOpSnpInv && flit.dest() == 1 && flit.src() == 0) ++invalidates_;
+    });
+    int half = plane.config().socket.half;
+    for (int n = 0; n < 6; ++n) {
+      uint64_t x = lineAddress(0, 0x6e00 + n, half);
+      bool consult = n % 2;
+      seedLine(plane, x, rng_);
+      add([=](Plane& p) {
+        line_ = x;
+        access(p, 1, n % 4, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        upgrades_ = p.socket(1).stats().completions[kUpgradeDone];
+        p.socket(1).issueRaw(kSreqUpgrade, x);
+      });
+      add([=](Plane& p) {
+        if (p.socket(1).stats().completions[kUpgradeDone] != upgrades_ + 1) {
+          p.errors().report(p.cycle(), "snoop-shared: socket 1's Upgrade of line 0x%09llx with its S copy in place "
+                            "did not complete with UPGRADE_DONE", (unsigned long long)x);
+        }
+        answersBefore_ = answers_;
+        snoopRspBefore_ = snoopRsp_;
+        sharedBefore_ = sharedFlag_;
+        dataBefore_ = snoopData_;
+        memReadsBefore_ = p.socket(0).stats().memRequests[kMreqRdShared];
+        consultDoneBefore_ = p.socket(0).stats().completions[kConsultDone];
+        access(p, consult ? 0 : 2, n % 4, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        checkAnswer(p, x, consult);
+        invalidatesBefore_ = invalidates_;
+        access(p, 3, n % 4, OpKind::Write, x);
+      });
+      add([=](Plane& p) {
+        if (invalidates_ == invalidatesBefore_) {
+          p.errors().report(p.cycle(), "snoop-shared: socket 3's write of line 0x%09llx sent no SnpInv to socket 1, "
+                            "which kept an S copy", (unsigned long long)x);
+        }
+      });
+    }
+    add([this](Plane& p) {
+      std::printf("snoop-shared: %d SNP_S answers at socket 1's port, %d SnpRsp with SHARED, %d SnpRspData\n", answers_,
+                  sharedFlag_, snoopData_);
+    });
+  }
+
+ private:
+  void checkAnswer(Plane& p, uint64_t x, bool consult) {
+    const char* reader = consult ? "the home's consult" : "socket 2's read";
+    if (answers_ != answersBefore_ + 1) {
+      p.errors().report(p.cycle(), "snoop-shared: socket 1 answered %d SNP_S for %s of line 0x%09llx, not 1, case not "
+                        "reached", answers_ - answersBefore_, reader, (unsigned long long)x);
+    }
+    if (snoopRsp_ != snoopRspBefore_ + 1 || sharedFlag_ != sharedBefore_ + 1 || snoopData_ != dataBefore_) {
+      p.errors().report(p.cycle(), "snoop-shared: for %s of line 0x%09llx socket 1 sent %d SnpRsp, %d with SHARED, and "
+                        "%d SnpRspData, not one SnpRsp with SHARED", reader, (unsigned long long)x,
+                        snoopRsp_ - snoopRspBefore_, sharedFlag_ - sharedBefore_, snoopData_ - dataBefore_);
+    }
+    uint64_t memReads = p.socket(0).stats().memRequests[kMreqRdShared] - memReadsBefore_;
+    if (!consult && memReads != 1) {
+      p.errors().report(p.cycle(), "snoop-shared: the home read memory %llu times for socket 2's read of line 0x%09llx "
+                        "after an answer without data, not once", (unsigned long long)memReads, (unsigned long long)x);
+    }
+    if (consult && p.socket(0).stats().completions[kConsultDone] != consultDoneBefore_ + 1) {
+      p.errors().report(p.cycle(), "snoop-shared: the home's consult of line 0x%09llx did not end with CONSULT_DONE",
+                        (unsigned long long)x);
+    }
+  }
+
+  Rng rng_;
+  uint64_t line_ = 0;
+  uint64_t upgrades_ = 0, memReadsBefore_ = 0, consultDoneBefore_ = 0;
+  int answers_ = 0, answersBefore_ = 0, snoopRsp_ = 0, snoopRspBefore_ = 0, sharedFlag_ = 0, sharedBefore_ = 0;
+  int snoopData_ = 0, dataBefore_ = 0, invalidates_ = 0, invalidatesBefore_ = 0;
+};
+
 // R2 with push: a push serves socket 1's read, then socket 1's Upgrade
 // crosses a third socket's RdOwn at several offsets
 class PushUpgradeCross : public PushScript {
@@ -2302,6 +2676,9 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "dr13") return std::unique_ptr<Scenario>(new IdleDrop());
   if (name == "r2-push") return std::unique_ptr<Scenario>(new PushUpgradeCross());
   if (name == "r4") return std::unique_ptr<Scenario>(new PushMeetsOwnRequest());
+  if (name == "err-rsp") return std::unique_ptr<Scenario>(new WrongRoute(options));
+  if (name == "quiesce-init") return std::unique_ptr<Scenario>(new QuiesceAtInit(options));
+  if (name == "snoop-shared") return std::unique_ptr<Scenario>(new CleanOwnerSnoop(options));
   *error = "unknown scenario '" + name + "'";
   return nullptr;
 }

@@ -263,6 +263,280 @@ class ResetPorts : public Scenario {
   int phase_ = 0;
 };
 
+enum LinkCommand { kCmdStbyReq = 2, kCmdStbyAck = 3, kCmdAwake = 5, kCmdInit = 6, kCmdInitAck = 7 };
+
+int command(const Flit& flit) { return static_cast<int>(flit.bits(kCtrlLsb + 2, 3)); }
+int ackOf(const Flit& flit) { return static_cast<int>(flit.bits(kCtrlLsb + 13, 8)); }
+
+// The flit that socket i sent on link k in the last cycle, still in the
+// cable of the PHY model
+bool lastSent(Plane& plane, int socket, int link, Flit* flit) {
+  return plane.linkUsed(socket, link) && plane.lane(socket, link).pop(plane.cycle() - 1, flit);
+}
+
+// One bit error on that flit, so that it reaches the partner with a bad CRC
+void corruptLastSent(Plane& plane, int socket, int link, Flit flit) {
+  flit.flip(0);
+  plane.lane(socket, link).push(plane.cycle() - 1, true, flit);
+}
+
+// A bit error on a standby command and on a wake command. After a burst the
+// first STBY_REQ and the first STBY_ACK on the wire are hit, and once every
+// link sleeps, a read wakes the links on its path and the first AWAKE is
+// hit. Commands repeat until answered, so each error may only delay: every
+// link must still sleep within 1,000 cycles of the last transaction, the read
+// must complete, each hit must be counted once at its receiver, and no link
+// may replay, retrain, go down or log an error.
+class CommandErrors : public Scenario {
+ public:
+  CommandErrors(std::unique_ptr<Scenario> base, uint64_t seed) : base_(std::move(base)), rng_(seed, 25) {}
+  void tune(PlaneConfig& config) override { base_->tune(config); }
+  void begin(Plane& plane) override {
+    base_->begin(plane);
+    plane.onFlit([this](int, int, bool transmit, const Flit& flit) {
+      if (transmit && flit.kind() == kKindIdle && command(flit) == kCmdInit && seenPayload_) ++inits_;
+      if (transmit && flit.kind() == kKindPayload) seenPayload_ = true;
+    });
+  }
+  void tick(Plane& plane) override {
+    base_->tick(plane);
+    uint64_t now = plane.cycle();
+    switch (phase_) {
+      case Phase::Burst:
+        if (base_->done(plane) && plane.quiet()) {
+          last_ = plane.lastActivity();
+          before_ = counters(plane);
+          phase_ = Phase::Standby;
+        }
+        break;
+      case Phase::Standby:
+        hit(plane, kCmdStbyReq, &standbyRequests_);
+        hit(plane, kCmdStbyAck, &standbyAcks_);
+        last_ = std::max(last_, plane.lastActivity());
+        if (plane.allLinksAsleep()) {
+          std::printf("command-crc: every link in standby %llu cycles after the last transaction, %d STBY_REQ and %d "
+                      "STBY_ACK hit\n",
+                      (unsigned long long)(now - last_), standbyRequests_, standbyAcks_);
+          if (now > last_ + kStandbyLimit) {
+            plane.errors().report(now, "command-crc: links in standby %llu cycles after the last transaction, limit %llu",
+                                  (unsigned long long)(now - last_), (unsigned long long)kStandbyLimit);
+          }
+          int home = plane.sockets() - 1;
+          uint64_t line = lineAddress(home, 0x6f00, plane.config().socket.half);
+          seedLine(plane, line, rng_);
+          reads_ = plane.socket(0).stats().completions[kGrantS];
+          plane.socket(0).enqueue(0, CoreOp{OpKind::Read, line, 0});
+          wakeStart_ = now;
+          phase_ = Phase::Wake;
+        } else if (now > last_ + kSettleLimit) {
+          plane.errors().report(now, "command-crc: the links did not reach standby within %llu cycles",
+                                (unsigned long long)kSettleLimit);
+          phase_ = Phase::Done;
+        }
+        break;
+      case Phase::Wake:
+        hit(plane, kCmdAwake, &awakes_);
+        if (plane.socket(0).coresIdle() && plane.quiet()) {
+          std::printf("command-crc: the read that woke the links took %llu cycles, %d AWAKE hit\n",
+                      (unsigned long long)(now - wakeStart_), awakes_);
+          if (plane.socket(0).stats().completions[kGrantS] != reads_ + 1) {
+            plane.errors().report(now, "command-crc: the read after standby did not complete with GRANT_S");
+          }
+          judge(plane);
+          phase_ = Phase::Done;
+        } else if (now > wakeStart_ + kSettleLimit) {
+          plane.errors().report(now, "command-crc: the read after standby did not complete within %llu cycles",
+                                (unsigned long long)kSettleLimit);
+          phase_ = Phase::Done;
+        }
+        break;
+      case Phase::Done:
+        break;
+    }
+  }
+  bool done(Plane& plane) override { return phase_ == Phase::Done && base_->done(plane); }
+
+ private:
+  enum class Phase { Burst, Standby, Wake, Done };
+  static constexpr uint64_t kStandbyLimit = 1000;
+  static constexpr uint64_t kSettleLimit = 6000;
+  static constexpr int kHitsPerKind = 3;
+
+  struct Counts {
+    uint64_t crc[kMaxSockets][kLinks] = {};
+    uint64_t replays[kMaxSockets][kLinks] = {};
+  };
+
+  Counts counters(Plane& plane) {
+    Counts c;
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int k = 0; k < plane.dimension(); ++k) {
+        c.crc[i][k] = plane.apb(i, false, kRegLinkCrcErr + 0x20 * k, 0).data;
+        c.replays[i][k] = plane.apb(i, false, kRegLinkReplay + 0x20 * k, 0).data;
+      }
+    }
+    return c;
+  }
+
+  // The first flits of a command kind anywhere in the plane
+  void hit(Plane& plane, int kind, int* count) {
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int k = 0; k < plane.dimension(); ++k) {
+        Flit flit;
+        if (*count >= kHitsPerKind || !lastSent(plane, i, k, &flit)) continue;
+        if (flit.kind() != kKindIdle || command(flit) != kind) continue;
+        corruptLastSent(plane, i, k, flit);
+        ++*count;
+        ++hits_[i ^ (1 << k)][k];
+      }
+    }
+  }
+
+  void judge(Plane& plane) {
+    if (!standbyRequests_ || !standbyAcks_ || !awakes_) {
+      plane.errors().report(plane.cycle(), "command-crc: hit %d STBY_REQ, %d STBY_ACK and %d AWAKE, case not reached",
+                            standbyRequests_, standbyAcks_, awakes_);
+    }
+    Counts after = counters(plane);
+    for (int i = 0; i < plane.sockets(); ++i) {
+      for (int k = 0; k < plane.dimension(); ++k) {
+        if (!plane.linkUsed(i, k)) continue;
+        uint64_t crc = after.crc[i][k] - before_.crc[i][k], replays = after.replays[i][k] - before_.replays[i][k];
+        if (crc != hits_[i][k]) {
+          plane.errors().report(plane.cycle(), "command-crc: socket %d link %d counted %llu CRC errors, %d command "
+                                "flits reached it with one", i, k, (unsigned long long)crc, hits_[i][k]);
+        }
+        if (replays) {
+          plane.errors().report(plane.cycle(), "command-crc: socket %d link %d replayed %llu times, though no payload "
+                                "flit was lost", i, k, (unsigned long long)replays);
+        }
+      }
+      uint32_t info = plane.apb(i, false, kRegErrInfo, 0).data;
+      if (info & 1) {
+        plane.errors().report(plane.cycle(), "command-crc: socket %d logged error code %d unit %d", i, (info >> 8) & 0xf,
+                              (info >> 4) & 7);
+      }
+    }
+    if (inits_) plane.errors().report(plane.cycle(), "command-crc: %d INIT flits after traffic, a link retrained", inits_);
+  }
+
+  std::unique_ptr<Scenario> base_;
+  Rng rng_;
+  Phase phase_ = Phase::Burst;
+  uint64_t last_ = 0, wakeStart_ = 0, reads_ = 0;
+  Counts before_;
+  int standbyRequests_ = 0, standbyAcks_ = 0, awakes_ = 0, inits_ = 0;
+  int hits_[kMaxSockets][kLinks] = {};
+  bool seenPayload_ = false;
+};
+
+// A retrain in traffic. From 3,000 cycles into the run, every payload flit
+// that socket 0 sends on link 0 gets a bit error, until the link starts to
+// retrain. The sender must reach its replay limit, retrain with its partner
+// only answering INIT, and replay from its oldest unacknowledged flit, and
+// the run must then finish with nothing lost, no error logged and no link
+// down. Firmware sets the replay limit to 4, so that the link is stalled for
+// about 1,100 cycles, within the 2,000 cycles that the presence check gives
+// a snoop on its way.
+class Retrain : public Scenario {
+ public:
+  explicit Retrain(std::unique_ptr<Scenario> base) : base_(std::move(base)) {}
+  void tune(PlaneConfig& config) override { base_->tune(config); }
+  void begin(Plane& plane) override {
+    base_->begin(plane);
+    start_ = plane.cycle();
+    for (int i = 0; i < plane.sockets(); ++i) plane.apb(i, true, kRegReplayLimit, kReplayLimit);
+    timeout_ = plane.apb(kSender, false, kRegReplayTimeout, 0).data & 0xffff;
+    limit_ = plane.apb(kSender, false, kRegReplayLimit, 0).data & 0xff;
+    replaysBefore_ = plane.apb(kSender, false, kRegLinkReplay + 0x20 * kLink, 0).data;
+    plane.onFlit([this](int socket, int link, bool transmit, const Flit& flit) {
+      if (link != kLink) return;
+      if (!transmit && socket == kSender && flit.computeCrc() == flit.crcField()) ack_ = ackOf(flit);
+      if (!transmit) return;
+      bool idle = flit.kind() == kKindIdle;
+      if (socket != kSender) {
+        if (idle && command(flit) == kCmdInit && faultAt_) ++partnerInits_;
+        if (idle && command(flit) == kCmdInitAck && faultAt_) ++initAcks_;
+        return;
+      }
+      if (idle && command(flit) == kCmdInit && faultAt_ && !retrainAt_) retrainAt_ = now_;
+      if (!idle && retrainAt_ && !resumed_) {
+        resumed_ = true;
+        resumeSeq_ = flit.seq();
+        resumeAck_ = ack_;
+      }
+    });
+  }
+  void tick(Plane& plane) override {
+    base_->tick(plane);
+    now_ = plane.cycle();
+    if (!faultAt_ && now_ >= start_ + kFaultAfter) {
+      faultAt_ = now_;
+      std::printf("retrain: bit errors on every payload flit of socket %d link %d from cycle %llu\n", kSender, kLink,
+                  (unsigned long long)now_);
+    }
+    Flit flit;
+    if (faultAt_ && !retrainAt_ && lastSent(plane, kSender, kLink, &flit) && flit.kind() == kKindPayload) {
+      corruptLastSent(plane, kSender, kLink, flit);
+      ++corrupted_;
+    }
+  }
+  bool done(Plane& plane) override { return base_->done(plane); }
+  void finish(Plane& plane) override {
+    base_->finish(plane);
+    Errors& errors = plane.errors();
+    uint64_t replays = plane.apb(kSender, false, kRegLinkReplay + 0x20 * kLink, 0).data - replaysBefore_;
+    std::printf("retrain: %llu payload flits hit, retrain started %llu cycles after the fault with %llu replays, "
+                "partner sent %d INIT_ACK and %d INIT; first payload flit after it has sequence %d, last ACK %d\n",
+                (unsigned long long)corrupted_, (unsigned long long)(retrainAt_ ? retrainAt_ - faultAt_ : 0),
+                (unsigned long long)replays, initAcks_, partnerInits_, resumeSeq_, resumeAck_);
+    if (!faultAt_ || !corrupted_) {
+      errors.report(plane.cycle(), "retrain: the traffic ended before the fault, case not reached");
+      return;
+    }
+    if (!retrainAt_) {
+      errors.report(plane.cycle(), "retrain: socket %d never retrained link %d, case not reached", kSender, kLink);
+      return;
+    }
+    uint64_t bound = (limit_ + 2) * (timeout_ + 4ULL * plane.config().phyLatency + kReplayFlits);
+    if (retrainAt_ - faultAt_ > bound) {
+      errors.report(plane.cycle(), "retrain: the retrain started %llu cycles after the fault, bound %llu",
+                    (unsigned long long)(retrainAt_ - faultAt_), (unsigned long long)bound);
+    }
+    if (replays < limit_) {
+      errors.report(plane.cycle(), "retrain: socket %d link %d retrained after %llu replays, below the limit of %u",
+                    kSender, kLink, (unsigned long long)replays, limit_);
+    }
+    if (partnerInits_) errors.report(plane.cycle(), "retrain: the partner sent %d INIT flits, it must stay up", partnerInits_);
+    if (!initAcks_) errors.report(plane.cycle(), "retrain: the partner never answered INIT with INIT_ACK");
+    if (!resumed_) {
+      errors.report(plane.cycle(), "retrain: socket %d sent no payload flit after the retrain", kSender);
+    } else if (resumeSeq_ != ((resumeAck_ + 1) & 0xff)) {
+      errors.report(plane.cycle(), "retrain: the first payload flit after the retrain has sequence %d, the oldest "
+                    "unacknowledged flit is %d", resumeSeq_, (resumeAck_ + 1) & 0xff);
+    }
+    if (!plane.linkDowns().empty()) errors.report(plane.cycle(), "retrain: a link went down");
+    for (int i = 0; i < plane.sockets(); ++i) {
+      uint32_t info = plane.apb(i, false, kRegErrInfo, 0).data;
+      if (info & 1) {
+        errors.report(plane.cycle(), "retrain: socket %d logged error code %d unit %d", i, (info >> 8) & 0xf,
+                      (info >> 4) & 7);
+      }
+    }
+  }
+
+ private:
+  static constexpr int kSender = 0, kLink = 0;
+  static constexpr uint64_t kFaultAfter = 3000;
+  static constexpr uint32_t kReplayLimit = 4;
+
+  std::unique_ptr<Scenario> base_;
+  uint64_t start_ = 0, now_ = 0, faultAt_ = 0, retrainAt_ = 0, corrupted_ = 0, replaysBefore_ = 0;
+  uint32_t timeout_ = 0, limit_ = 0;
+  int ack_ = 0, resumeSeq_ = -1, resumeAck_ = -1, partnerInits_ = 0, initAcks_ = 0;
+  bool resumed_ = false;
+};
+
 }  // namespace
 
 std::unique_ptr<Scenario> makePlaneScenario(const RunOptions& options, const PlaneOptions& plane,
@@ -274,6 +548,15 @@ std::unique_ptr<Scenario> makePlaneScenario(const RunOptions& options, const Pla
     std::unique_ptr<Scenario> workload = makeScenario(base, error);
     if (!workload) return nullptr;
     return std::unique_ptr<Scenario>(new ResetPorts(std::move(workload), options.seed));
+  }
+  if (options.scenario == "command-crc" || options.scenario == "retrain") {
+    RunOptions base = options;
+    base.scenario.clear();
+    base.workload = "random-share";
+    std::unique_ptr<Scenario> workload = makeScenario(base, error);
+    if (!workload) return nullptr;
+    if (options.scenario == "retrain") return std::unique_ptr<Scenario>(new Retrain(std::move(workload)));
+    return std::unique_ptr<Scenario>(new CommandErrors(std::move(workload), options.seed));
   }
   if (std::unique_ptr<Scenario> power = makePowerScenario(options)) return power;
   std::unique_ptr<Scenario> scenario = makeScenario(options, error);

@@ -251,3 +251,19 @@ test-power-toggle: $(HARNESS)
 	@rc=0; for seed in $(SEED) $$(( $(SEED) + 1 )) $$(( $(SEED) + 2 )); do \
 	  $(HARNESS) $(call harness_args,power-toggle) --seed $$seed || rc=1; \
 	done; exit $$rc
+
+# The quiet halo, in which the producers compute for several PM_IDLE periods
+# between their halo writes and the barrier, and the cases of the functional
+# cover bins: ErrRsp after a wrong route-table entry, SNP_S at the socket
+# port, bit errors on standby and wake commands, and a retrain in traffic.
+# The quiesce of the failed-link procedure right after reset goes with them.
+CASE_TESTS := test-push-halo-quiet-short test-err-rsp test-quiesce-init test-snoop-shared test-command-crc \
+  test-retrain
+TESTS += $(CASE_TESTS)
+.PHONY: $(CASE_TESTS) test-push-halo-quiet
+$(CASE_TESTS): test-%: $(HARNESS)
+	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
+
+# The push targets on the quiet halo, against --no-push, outside make test
+test-push-halo-quiet: $(HARNESS)
+	$(HARNESS) $(call harness_args,push-halo-quiet)

@@ -280,13 +280,13 @@ void corruptLastSent(Plane& plane, int socket, int link, Flit flit) {
   plane.lane(socket, link).push(plane.cycle() - 1, true, flit);
 }
 
-// A bit error on a standby command and on a wake command. After a burst the
-// first STBY_REQ and the first STBY_ACK on the wire are hit, and once every
-// link sleeps, a read wakes the links on its path and the first AWAKE is
-// hit. Commands repeat until answered, so each error may only delay: every
-// link must still sleep within 1,000 cycles of the last transaction, the read
-// must complete, each hit must be counted once at its receiver, and no link
-// may replay, retrain, go down or log an error.
+// Bit errors on standby and wake commands. After a burst the first three
+// STBY_REQ and the first three STBY_ACK flits on the wire are hit, and once
+// every link sleeps, a read wakes the links on its path and the first three
+// AWAKE flits are hit. Commands repeat until answered, so each error may
+// only delay: every link must still sleep within 1,000 cycles of the last
+// transaction, the read must complete, each hit must be counted once at its
+// receiver, and no link may replay, retrain, go down or log an error.
 class CommandErrors : public Scenario {
  public:
   CommandErrors(std::unique_ptr<Scenario> base, uint64_t seed) : base_(std::move(base)), rng_(seed, 25) {}

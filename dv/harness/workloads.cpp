@@ -614,10 +614,10 @@ class Halo : public Scenario {
     }
     double rate = judgedReads_ ? static_cast<double>(judgedHits_) / judgedReads_ : 0;
     std::printf("halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer (%.1f%%, target 70%%); "
-                "PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu\n",
+                "PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu; longest write phase %llu cycles\n",
                 (unsigned long long)judgedHits_, (unsigned long long)judgedReads_, (unsigned long long)kQuietWarmup,
                 100 * rate, (unsigned long long)counters.issued, (unsigned long long)counters.used,
-                (unsigned long long)counters.dropped);
+                (unsigned long long)counters.dropped, (unsigned long long)writeWindow_);
     if (!judgedReads_ || rate < kHitTarget) {
       plane.errors().report(plane.cycle(), "halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer "
                             "(%.1f%%), below the 70%% target, with %llu armed pushes dropped and %llu issued",

@@ -276,7 +276,68 @@ Target                        What it covers
                               tracker entry bank included, must rise and
                               fall at least twice, and each round is an
                               enable window.
+``test-err-rsp``              A wrong route-table entry on four sockets. Under
+                              quiesce, the table of socket 0 (its own copy and
+                              the copies at its neighbors) sends destination
+                              2 to the local port, so socket 1's RdShared of
+                              a line homed at socket 2 ends at socket 0.
+                              Socket 0 must log code 4 with the line at the
+                              home tracker, raise the interrupt, send one
+                              ErrRsp and pass nothing on to socket 2. Socket 1
+                              must complete the request with ``REQ_ERROR``
+                              within 3,000 cycles and log nothing. The reset
+                              tables then go back under quiesce, and the line
+                              is read and random sharing runs with no ErrRsp
+                              and no error logged. A known failure.
+``test-quiesce-init``         The quiesce of the failed-link procedure at
+                              plane init on four sockets: quiesce on every
+                              instance right after reset, a poll of each
+                              until it reads quiesced, then every route table
+                              of every instance written with its reset value
+                              while each status is read again. Quiesced must
+                              hold until the release and no write may be
+                              refused. A known failure.
+``test-snoop-shared``         ``SNP_S`` at the socket port. Socket 1 reads a
+                              line homed at socket 0 and takes it in M with
+                              an Upgrade that no core follows with a write,
+                              so its copy stays clean. The home's next
+                              SnpShared, for socket 2's read or for a local
+                              read at the home, is answered ``SNP_S``. The
+                              bridge must send SnpRsp with ``SHARED`` and no
+                              data, and the home must read memory once for
+                              socket 2 or end the consult with
+                              ``CONSULT_DONE``. A later write by socket 3
+                              must send socket 1 a SnpInv. Six lines, the two
+                              readers in turn.
+``test-command-crc``          Bit errors on link commands in a plane of two
+                              sockets. After a random burst the first three
+                              ``STBY_REQ`` and the first three ``STBY_ACK``
+                              flits are hit, and after every link sleeps, a
+                              read wakes the link and the first three
+                              ``AWAKE`` flits are hit. Every link must sleep
+                              within 1,000 cycles of the last transaction,
+                              the read must complete, each receiver must
+                              count exactly the hits that reached it in
+                              ``LINKk_CRC_ERR``, and no link may replay,
+                              retrain, go down or log an error (DR6).
+``test-retrain``              A retrain in traffic on four sockets, with the
+                              replay limit at 4. From 3,000 cycles into a
+                              random run every payload flit of socket 0 on
+                              link 0 is hit until the link starts to
+                              retrain. The sender must retrain after at
+                              least 4 replays and within the bound of its
+                              replay timers, the partner must answer
+                              ``INIT_ACK`` and send no ``INIT``, and the
+                              first payload flit after the retrain must be
+                              the oldest unacknowledged one. The run must
+                              finish with nothing lost, no link down and no
+                              error logged.
 ============================  ==================================================
+
+The plane tests above inject bit errors into the PHY model's cable after
+the sending link has put the flit there, so the harness's copy of each flit
+as sent is unchanged and the receiver's CRC count is checked against the
+flits that arrived damaged.
 
 Every plane test also runs the port checker of the top (ready low and
 nothing offered while in reset) and reports a link that stops sending, with
@@ -583,6 +644,72 @@ halo run, and in the migratory workload, a home with at most 32 lines must
 lose none, and with push off no instance may count one.
 ``test-push-overflow-short`` runs the same for 5 steps in ``make test``.
 
+Quiet halo
+~~~~~~~~~~
+
+``--workload halo-quiet`` puts a compute phase between the halo writes and
+the barrier. Once its writes are done, each producer computes for four
+periods of ``PM_IDLE`` at its reset value (512 cycles), and 256 cycles into
+that time each of its cores writes every other line of its blocks again.
+The barrier and the reads follow as in the halo. A producer still owns the
+lines that it rewrites unless their push has already left, so once the
+delays have adapted the compute phase has no bridge traffic and the
+instance goes idle with its pushes armed.
+
+The delays adapt as follows. A push that leaves before the rewrite of its
+line is invalidated by it and reported UNUSED, which adds
+``PUSH_DELAY_STEP`` to its consumer's delay, so the delays climb until the
+pushes leave after the rewrites, which takes the longest write phase plus
+256 cycles of delay. Rewrites of lines that no other socket reads would
+leave the delays at ``PUSH_DELAY_MIN``, every push would leave during the
+write phase, and the compute phase would act as a longer barrier.
+
+The push targets apply to the quiet halo as to the halo:
+
+===============================  ==========================================  =========
+Make target                      Arguments                                   In
+===============================  ==========================================  =========
+``test-push-halo-quiet-short``   ``--sockets 4 --workload halo-quiet         make test
+                                 --steps 12 --phy-lat 24``
+``test-push-halo-quiet``         ``--sockets 8 --workload halo-quiet         figures
+                                 --steps 200 --phy-lat 24 --seed 7
+                                 --against-no-push``
+===============================  ==========================================  =========
+
+The short run takes ``SEED`` and has every check of ``test-push-halo-short``.
+With no run without push beside it, it checks the hit rate alone: at least
+70% of the halo reads from step 6 on must hit the push buffer. The first
+three steps train the predictor, and the delays climb from then on. The
+error gives ``PUSH_DROPPED`` and ``PUSH_ISSUED`` beside the figure. The long
+run checks the three targets against ``--no-push`` as ``test-push-halo``
+does, and the hit rate from step 6 on as well. It has not been run to its
+end.
+
+The short run fails on this version, because the power manager drops every
+armed push when the instance goes idle. At seed 7 it served 96 of the 384
+halo reads from step 6 on from the push buffer (25.0%), with 176 pushes
+dropped and 384 issued.
+
+The same run with ``PM_IDLE`` at 65,535, so that the instance never goes
+idle and no armed push is dropped, stands in for a design that keeps armed
+pushes over the instance idle. It served 208 of the 384 halo reads from
+step 6 on (54.2%), with none dropped, and with 14 steps 272 of 512 (53.1%).
+From step 9 on its steps served all or none of their reads in turn. The
+wrong pushes of the delays' training stay in the throttle bucket, which
+then sits near ``THROTTLE_CAP``, and the pushes of one step fill it before
+their USED reports come back in the next. A probe run of 14 steps with
+``PM_IDLE`` at 65,535 and ``THROTTLE_CAP`` at 255, written by a change to
+the workload that was not kept, served all 512 reads from step 6 on, with
+160 of its 832 pushes never read.
+
+On 8 sockets (16 steps, seed 7) the run served 112 of the 1,920 halo reads
+from step 6 on (5.8%), and no read hit the push buffer from step 9 on. No
+push was dropped, and the run with ``PM_IDLE`` at 65,535 gave the same
+figures, so the idle drop played no part there. With three consumers a
+home spends more wrong pushes on the training, and its bucket drains by one
+for every 128 remote reads, which fits the throttle holding the pushes
+back. No probe with a raised cap was run on 8 sockets.
+
 Wrong-guess workloads
 ---------------------
 
@@ -661,6 +788,12 @@ Mean latency of those reads against            at least 40%  ``test-push-halo`` 
 ``--no-push``                                  lower                                      232.8 cycles), met
 Link flits per step against ``--no-push``      no rise       ``test-push-halo``           961.0 against 1,150.1,
                                                                                           met
+Quiet halo reads that hit the push buffer      at least 70%  ``test-push-halo-quiet``     not measured, see "Quiet
+                                                                                          halo"
+Mean latency of those reads against            at least 40%  ``test-push-halo-quiet``     not measured
+``--no-push``                                  lower
+Quiet halo link flits per step against         no rise       ``test-push-halo-quiet``     not measured
+``--no-push``
 Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.00%, and 0.00% with the
 reads                                                        ``test-push-share-failed``   failed link, met, with no
                                                                                           push issued
@@ -938,7 +1071,8 @@ Bin                                                Counted when
                                                    CRC
 ``link.crc_error_standby_or_wake_command``         A ``STBY_REQ``, ``STBY_ACK``, ``STBY_NAK`` or
                                                    ``AWAKE`` arrives with a bad CRC (DR6)
-``link.retrain``                                   ``INIT`` is sent on a lane that had sent payload
+``link.retrain``                                   ``INIT`` is sent on a lane that had sent payload,
+                                                   once a retrain, seen at the transmit pins
 ``link.standby_accepted``                          ``STBY_ACK`` is sent
 ``link.standby_refused``                           ``STBY_NAK`` is sent, as for a request while acks or
                                                    credits are owed
@@ -987,6 +1121,14 @@ Over the same runs 82 of the 88 bins were hit. These were not:
   on standby or wake commands, and ``test-link`` does, outside the harness.
 * ``link.retrain``. ``test-link-cut`` retrains a link on a cut cable, but the
   harness passes the flits sent into a cut cable to no monitor.
+
+Five of these six now have tests of their own, and the retrain bin is taken
+from the transmit pins of every instance, where a flit sent into a cut
+cable is seen too. A run of each new test with ``--report coverage`` at seed
+7 hit its bins: ``test-err-rsp`` both ErrRsp bins once, ``test-snoop-shared``
+``sp.s_rsp.SnpS`` six times, ``test-command-crc``
+``link.crc_error_standby_or_wake_command`` nine times and ``test-retrain``
+``link.retrain`` once. ``make coverage`` was not run again.
 
 Changes against the two queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -276,16 +276,46 @@ protocol models in `doc/models.rst`.
 - The instance idle drop takes every armed push once the plane has been
   quiet for `PM_IDLE` cycles (128 after reset), so a push whose delay
   outlasts the quiet start of a barrier is dropped rather than sent. The
-  overflow runs set `PM_IDLE` to 65,535 for this reason. `test-dr8` may
-  therefore not reach its case: in its run the idle drop found the line
-  armed, but quiesce never did, so a push armed during quiesce is not
-  shown by it.
+  overflow runs and `test-dr8` set `PM_IDLE` to 65,535 for this reason.
+  On the quiet halo, in which every producer computes for four `PM_IDLE`
+  periods after its halo writes, `test-push-halo-quiet-short` fails: at
+  seed 7 only 96 of the 384 halo reads from step 6 on hit the push buffer
+  (25.0% against 70%), with 176 armed pushes dropped. The same run with
+  `PM_IDLE` at 65,535 reached only 54.2% with none dropped, because the
+  wrong pushes that train the delays stay in the throttle bucket, and a
+  probe with `THROTTLE_CAP` raised to 255 as well served every read
+  (`doc/test_plan.rst`, "Quiet halo"). Keeping armed pushes over the
+  instance idle alone will therefore not meet the target on this workload.
+  On 8 sockets (16 steps) no push was dropped and only 5.8% of the reads
+  from step 6 on hit, with or without `PM_IDLE` at 65,535.
+  The long run with the arguments of `make test-push-halo-quiet` (8
+  sockets, 200 steps) was started once and stopped after two of its steps,
+  which took about 30 minutes on a loaded machine, so its figures are not
+  measured.
+- A request that wrong route tables deliver to a socket that does not home
+  its line hangs (`test-err-rsp`). That home logs code 4 and answers ErrRsp
+  as specified, but the requester tracker logs the ErrRsp as an unexpected
+  message (code 5) and never completes the `s_req`, which the
+  specification completes with `REQ_ERROR`. The test resets the plane
+  3,000 cycles after the request to end the run.
+- `STATUS.QUIESCED` does not hold right after reset (`test-quiesce-init`).
+  With quiesce set in the first cycles after reset on four sockets, every
+  instance reads quiesced by cycle 41, and reads from cycle 51 on give 0
+  again while the links finish training (a probe that read every instance
+  each cycle saw 0 from cycle 49 to 80). 11 of the 24 route table writes
+  that firmware then makes, as the failed-link procedure of the
+  specification does after its poll, get PSLVERR. The harness's own
+  failed-link set-up polls more slowly, and a probe of the `test-fail-link4`
+  and `test-fail-link8-d0` set-ups found none of its table writes refused.
 - Coverage (`make coverage`) has not run to its end. Over 41 of the 59
   tests every unit was above 90%, but 6 of the 88 functional bins were not
   hit: ErrRsp sent and taken (no test writes wrong route tables), a SnpS
   answer at the socket port, quiesce with an armed push, a CRC error on a
   standby or wake command in a plane test, and link retrain (the bin's hook
-  skips flits sent into a cut cable).
+  skips flits sent into a cut cable). `test-err-rsp`, `test-snoop-shared`,
+  `test-command-crc` and `test-retrain` now hit five of them in runs with
+  `--report coverage` at seed 7, and the retrain bin reads the transmit
+  pins. `make coverage` was not run again.
 - `make formal` does not pass. In its last full run, on a machine loaded
   to about 37 on 8 cores, the link proof (which closed by PDR in 281 s on
   its own), the push engine's slot and throttle proofs, the two bounded

@@ -660,9 +660,12 @@ The delays adapt as follows. A push that leaves before the rewrite of its
 line is invalidated by it and reported UNUSED, which adds
 ``PUSH_DELAY_STEP`` to its consumer's delay, so the delays climb until the
 pushes leave after the rewrites, which takes the longest write phase plus
-256 cycles of delay. Rewrites of lines that no other socket reads would
-leave the delays at ``PUSH_DELAY_MIN``, every push would leave during the
-write phase, and the compute phase would act as a longer barrier.
+256 cycles of delay. Rewrites of lines that no other socket reads leave
+the delays at ``PUSH_DELAY_MIN``, every push leaves during the write phase,
+and the compute phase acts as a longer barrier. A probe run of the short
+form that rewrote such lines instead, by a change to the workload that was
+not kept, served all 384 reads from step 6 on at seed 7 with no push
+dropped, on this version. Its longest write phase was 965 cycles.
 
 The push targets apply to the quiet halo as to the halo:
 
@@ -707,8 +710,9 @@ from step 6 on (5.8%), and no read hit the push buffer from step 9 on. No
 push was dropped, and the run with ``PM_IDLE`` at 65,535 gave the same
 figures, so the idle drop played no part there. With three consumers a
 home spends more wrong pushes on the training, and its bucket drains by one
-for every 128 remote reads, which fits the throttle holding the pushes
-back. No probe with a raised cap was run on 8 sockets.
+for every 128 remote reads. The probe with ``THROTTLE_CAP`` at 255 and
+``PM_IDLE`` at 65,535 served 1,872 of the 1,920 reads from step 6 on
+(97.5%).
 
 Wrong-guess workloads
 ---------------------

@@ -287,7 +287,8 @@ protocol models in `doc/models.rst`.
   (`doc/test_plan.rst`, "Quiet halo"). Keeping armed pushes over the
   instance idle alone will therefore not meet the target on this workload.
   On 8 sockets (16 steps) no push was dropped and only 5.8% of the reads
-  from step 6 on hit, with or without `PM_IDLE` at 65,535.
+  from step 6 on hit, with or without `PM_IDLE` at 65,535, against 97.5%
+  with the cap raised as well.
   The long run with the arguments of `make test-push-halo-quiet` (8
   sockets, 200 steps) was started once and stopped after two of its steps,
   which took about 30 minutes on a loaded machine, so its figures are not

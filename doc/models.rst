@@ -9,18 +9,19 @@ two lines of one home that share its tracker. The pipeline model
 (``dv/model/glc_pipe.m``) runs the home tracker's allocation stage and the
 directory pipeline cycle by cycle. ``make model`` generates the verifiers
 with rumur, compiles them with ``cc -O2 -mcx16 -pthread`` and runs each on
-two threads, with a five-minute limit for the one-line and pipeline runs and
-30 minutes for the two-line run. A run that finds an error, crashes or runs
-out of time fails the target. ``make model`` stays outside CI, because the
-runs need more than half of CI's time on a two-core machine.
+two threads, each with a five-minute limit. A run that finds an error,
+crashes or runs out of time fails the target, and so does a configuration
+edit of the model source that does not apply. ``make model`` stays outside
+CI, because its four runs together take about a third of CI's time on a
+two-core machine.
 
 Message model
 =============
 
-Every line is homed on socket 0, so sockets 1 and 2 are only ever
-requesters. Each socket has one cache per line, kept as MESI. At socket 0
-this is the local cache behind the on-die home, and at sockets 1 and 2 it is
-the socket's cache behind its requester tracker (RT). Remote sockets only
+Every line is homed on the same socket, and the other two are only ever
+requesters. Each socket has one cache per line, kept as MESI. At the home
+socket this is the local cache behind the on-die home, and at the other two
+it is the socket's cache behind its requester tracker (RT). Remote sockets only
 hold S or M, since the home grants only DataS and DataM. Data is a write
 counter kept modulo 2. A write needs M or E and flips the value, and every
 valid copy must hold the last written value. Because writes can always be
@@ -43,7 +44,9 @@ Pool                   One pool for the home, shared by its lines. Shared pool
                        no entry gets Retry and raises its source's owed count.
                        An entry held for a socket goes to the next request of
                        that socket, whatever its line. A freed shared entry
-                       goes round-robin to an owed source with CreditGrant.
+                       goes to an owed source with CreditGrant. Which owed
+                       source gets it is a free choice, which covers the
+                       tracker's round-robin.
                        Consults wait for a free shared entry.
 Directory              One way per line. Present, owned flag and a 3-bit vector.
                        A victim choice by another line of the set can take the
@@ -51,8 +54,8 @@ Directory              One way per line. Present, owned flag and a 3-bit vector.
                        holders, it starts a back-invalidation from the eviction
                        reserve that keeps the line locked until done.
 Push                   One slot per line. It can be armed with any remote reader
-                       while the writer owns the line, and it expires or is
-                       dropped at any time. The HT cancels a push whose writer
+                       when the home starts an ownership grant, and it expires
+                       or is dropped at any time. The HT cancels a push whose writer
                        no longer owns the line, whose reader holds it or whose
                        reader is queued on it.
 RT                     At most one transaction per line, retried requests kept
@@ -63,8 +66,8 @@ RT                     At most one transaction per line, retried requests kept
 On-die home            ConsultShared on a local read miss, ConsultOwn on a local
                        ownership request (also from S), silent local eviction
                        with write to memory from M.
-Other line             Only in the two-line run. A second line of home 0 whose
-                       requests from sockets 1 and 2 take reserved or shared
+Other line             Only in the two-line run. A second line of the home whose
+                       requests from the two requesters take reserved or shared
                        entries, get Retry and CreditGrant through the same
                        path, and give their entries back at any time.
 =====================  ==========================================================
@@ -125,9 +128,13 @@ one holds for the RTL unless noted.
    SnpRspData.
 5. The home's local cache may take E after ConsultShared when no remote copy
    is left, and E to M is silent.
-6. The predictor is replaced by a free choice. A line may be armed whenever its
-   writer owns it, with any remote reader other than the writer. This covers
-   every arm that the real predictor can make and more.
+6. The predictor is replaced by a free choice. When the home starts an
+   ownership grant (RdOwn, Upgrade or ConsultOwn), the line may be armed with
+   any remote reader other than the new writer, and otherwise its armed push
+   is killed, as the directory does. This covers every arm that the real
+   predictor can make. An earlier version let a line be armed at any time
+   while its writer owned it, which found nothing more and took 3.9 million
+   states against 2.7 million.
 7. A back-invalidation is started by a victim choice made for some other line
    of the set. That other line is not modelled, so when the real line comes
    back, the other line leaves the way with no holders of its own.
@@ -141,20 +148,33 @@ one holds for the RTL unless noted.
 What was cut
 ------------
 
+The two requesters are alike, so the model declares the sockets as a
+symmetric type and keeps the home in a variable set by the start state.
+The verifier then stores one state for each pair of states that differ only
+by swapping the requesters, which took the one-line run from 10.7 million
+states to 3.9 million. The tracker's round-robin among owed sources would
+break that symmetry, so the model hands a freed entry to any owed source.
+That covers every order the round-robin can produce, and fairness between
+owed sources is not a property the model checks.
+
 Two lines of one home share the tracker's pool, its reserves, the Retry and
-CreditGrant path and the order of the RT's retried requests. Two full lines
-in one run did not fit: with the second line's whole protocol the run passed
-400,000 states with its queue still growing, and with the second line kept
-as a user of the pool, as above, it passed 4 million states in 17 minutes
-with 790,000 states queued, on a machine busy with other work. ``make
-model-msg-two-lines`` therefore checks every state within 18 rules of the
-start. That depth covers a Retry, the grant that frees an entry for the
-socket, the other line's request taking the held entry, and the resent
-request's second Retry. The other shared parts are argued, not run. The push
-engine has 32 slots and the push buffer 64 lines, so two lines never
-compete for one, and a full table or buffer only loses a push, which the
-free arm and drop rules already cover. The throttle only withholds arming,
-which is a free choice here.
+CreditGrant path and the order of the RT's retried requests. With the first
+line's whole protocol beside the second line, the run did not fit: with the
+second line kept as a user of the pool it passed 4 million states in 17
+minutes with 790,000 states still queued. ``make model-msg-two-lines``
+therefore keeps only what the lines share. The first line keeps its remote
+requests, write-backs, snoops, Retry and CreditGrant, and leaves out its
+pushes, its back-invalidations and the on-die home's consults. Pushes and
+back-invalidations take the push and eviction reserves, which are not shared
+with remote requests, and a consult waits for a shared entry and only holds
+it for a while, which the second line's requests already do. All three are
+checked in the one-line run. With these cuts the two-line run covers its
+whole state space.
+
+The other shared parts are argued, not run. The push engine has 32 slots
+and the push buffer 64 lines, so two lines never compete for one, and a full
+table or buffer only loses a push, which the free arm and drop rules already
+cover. The throttle only withholds arming, which is a free choice here.
 
 Also left out are more than one push-buffer entry per line, the predictor's
 confidence and delay, and livelock other than a draining state with nothing

@@ -11,13 +11,21 @@ const
   -- tracker entries, reserves and Retry path
   OtherLine: false;
 
+  -- pushes, back-invalidations and consults of the modelled lines; the
+  -- two-line run leaves them out
+  PushOn: true;
+  VictimOn: true;
+  LocalOn: true;
+
   -- settled fixes, switched off one at a time by the failure runs
   FixSnoopFromWriteBack: true;
   FixUpgradeToRdOwn: true;
   FixPushDropOnOwnRequest: true;
 
 type
-  Socket: 0..NumSockets-1;
+  -- the home is a state variable, so the sockets are symmetric and the
+  -- verifier keeps one state of each permutation of the two requesters
+  Socket: scalarset(NumSockets);
   Line: 0..NumLines-1;
   Value: 0..1;
   QueueIndex: 0..QueueMax-1;
@@ -98,7 +106,7 @@ type
     sharedFree: 0..SharedPool;
     owed: array [Socket] of OwedCount;
     reserved: array [Socket] of OwedCount;
-    roundRobin: Socket;
+    grantDue: 0..SharedPool;
     pushBusy: boolean;
     evictBusy: boolean;
   end;
@@ -154,13 +162,14 @@ var
   localWait: array [Line] of boolean;
   lastWrite: array [Line] of Value;
   draining: boolean;
+  home: Socket;
 
 -- helpers
 
--- every line has socket 0 as its home, so the lines share its tracker
+-- every line has the same home, so the lines share its tracker
 function HomeOf(line: Line): Socket;
 begin
-  return 0;
+  return home;
 end;
 
 function IsRemote(s: Socket; line: Line): boolean;
@@ -280,24 +289,13 @@ begin
   ctl[s].count := n + 1;
 end;
 
+-- A freed entry goes to an owed source if there is one. Which owed source
+-- gets it is left to the rule below, a free choice that covers the
+-- tracker's round-robin.
 procedure FreeShared();
-var pick: Socket;
-var found: boolean;
 begin
-  found := false;
-  pick := pool.roundRobin;
-  for step: 0..NumSockets-1 do
-    if !found & pool.owed[pick] > 0 then
-      found := true;
-    elsif !found then
-      pick := (pick + 1) % NumSockets;
-    endif;
-  endfor;
-  if found then
-    pool.owed[pick] := pool.owed[pick] - 1;
-    pool.reserved[pick] := pool.reserved[pick] + 1;
-    pool.roundRobin := (pick + 1) % NumSockets;
-    SendPoolCtl(pick, true, 0);
+  if exists s: Socket do pool.owed[s] > 0 endexists then
+    pool.grantDue := pool.grantDue + 1;
   else
     pool.sharedFree := pool.sharedFree + 1;
   endif;
@@ -394,13 +392,44 @@ begin
 end;
 
 -- start the head transaction
-procedure Start(line: Line);
+-- writer of an ownership grant
+function GrantWriter(line: Line): Socket;
+begin
+  if ht[line].queue[0].kind = TxConsultOwn then
+    return HomeOf(line);
+  endif;
+  return ht[line].queue[0].source;
+end;
+
+function IsGrant(kind: TxKind): boolean;
+begin
+  return kind = TxRdOwn | kind = TxUpgrade | kind = TxConsultOwn;
+end;
+
+function ArmAllowed(line: Line; reader: Socket): boolean;
+begin
+  return PushOn & !draining & IsGrant(ht[line].queue[0].kind)
+    & IsRemote(reader, line) & reader != GrantWriter(line);
+end;
+
+procedure Start(line: Line; arm: boolean; reader: Socket);
 var t: Transaction;
 var h: Socket;
 var cancel: boolean;
 begin
   t := ht[line].queue[0];
   h := HomeOf(line);
+
+  -- an ownership grant arms the line or kills its armed push
+  if IsGrant(t.kind) then
+    undefine push[line];
+    push[line].armed := arm;
+    if arm then
+      push[line].writer := GrantWriter(line);
+      push[line].reader := reader;
+    endif;
+  endif;
+
   switch t.kind
   case TxRdShared, TxConsultShared:
     if RemoteOwner(line) then
@@ -861,6 +890,19 @@ end;
 -- entries for a while, which its requests already do, and line 0's push and
 -- victim rules fire at free times anyway.
 
+-- a freed shared entry held for one owed source, sent CreditGrant
+ruleset s: Socket do
+  rule "grant a freed entry"
+    pool.grantDue > 0 & pool.owed[s] > 0
+  ==>
+  begin
+    pool.grantDue := pool.grantDue - 1;
+    pool.owed[s] := pool.owed[s] - 1;
+    pool.reserved[s] := pool.reserved[s] + 1;
+    SendPoolCtl(s, true, 0);
+  end;
+end;
+
 ruleset s: Socket do
   rule "other line request"
     OtherLine & !draining & IsRemote(s, 0) & otherRt[s] = OtherIdle
@@ -898,14 +940,20 @@ end;
 
 -- home tracker
 
-ruleset line: Line do
+-- The directory arms a push when it grants ownership, with any remote reader
+-- but the writer, or leaves the line unarmed. The unarmed choice takes the
+-- home as its reader only, so that it is one rule.
+ruleset line: Line; arm: boolean; reader: Socket do
   rule "home start"
     ht[line].count > 0 & ht[line].phase = PhaseNew
+    & (arm -> ArmAllowed(line, reader)) & (!arm -> reader = HomeOf(line))
   ==>
   begin
-    Start(line);
+    Start(line, arm, reader);
   end;
+end;
 
+ruleset line: Line do
   rule "home complete"
     ht[line].count > 0 & ht[line].phase = PhaseSnoop & PendingEmpty(line)
   ==>
@@ -918,7 +966,7 @@ end;
 
 ruleset line: Line do
   rule "victim from another line of the set"
-    !draining &
+    VictimOn & !draining &
     dir[line].present & ht[line].count = 0 & !pool.evictBusy
   ==>
   begin
@@ -937,21 +985,6 @@ end;
 
 -- push engine
 
-ruleset line: Line; writer: Socket; reader: Socket do
-  rule "push arm"
-    !draining &
-    !push[line].armed & reader != writer & IsRemote(reader, line)
-    & ((IsRemote(writer, line) & RemoteOwner(line) & dir[line].vector[writer])
-       | (writer = HomeOf(line)
-          & (cache[writer][line].state = CacheM | cache[writer][line].state = CacheE)))
-  ==>
-  begin
-    push[line].armed := true;
-    push[line].writer := writer;
-    push[line].reader := reader;
-  end;
-end;
-
 ruleset line: Line do
   rule "push expiry"
     !draining &
@@ -964,7 +997,7 @@ ruleset line: Line do
     push[line].armed := false;
   end;
 
-  rule "push dropped while idle"
+  rule "push dropped"
     push[line].armed
   ==>
   begin
@@ -1103,7 +1136,7 @@ end;
 
 ruleset line: Line do
   rule "local read miss"
-    !draining &
+    LocalOn & !draining &
     cache[HomeOf(line)][line].state = CacheI & !localWait[line]
     & pool.sharedFree > 0
   ==>
@@ -1114,7 +1147,7 @@ ruleset line: Line do
   end;
 
   rule "local ownership request"
-    !draining &
+    LocalOn & !draining &
     (cache[HomeOf(line)][line].state = CacheI | cache[HomeOf(line)][line].state = CacheS)
     & !localWait[line] & pool.sharedFree > 0
   ==>
@@ -1125,7 +1158,7 @@ ruleset line: Line do
   end;
 
   rule "local eviction"
-    !draining &
+    LocalOn & !draining &
     cache[HomeOf(line)][line].state != CacheI & !localWait[line]
   ==>
   begin
@@ -1137,8 +1170,10 @@ ruleset line: Line do
   end;
 end;
 
+ruleset h: Socket do
 startstate
 begin
+  home := h;
   for line: Line do
     for s: Socket do
       for m: MsgType do
@@ -1184,10 +1219,11 @@ begin
     retryOrder[s].count := 0;
     otherRt[s] := OtherIdle;
   endfor;
-  pool.roundRobin := 0;
+  pool.grantDue := 0;
   pool.pushBusy := false;
   pool.evictBusy := false;
   draining := false;
+end;
 end;
 
 -- properties
@@ -1234,6 +1270,9 @@ invariant "a remote writer is the recorded owner"
 
 function Quiet(): boolean;
 begin
+  if pool.grantDue != 0 then
+    return false;
+  endif;
   for s: Socket do
     if ctl[s].count != 0 | otherRt[s] != OtherIdle then
       return false;

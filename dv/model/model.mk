@@ -12,8 +12,9 @@ MODEL_RUMUR := rumur --threads $(MODEL_THREADS) --set-capacity 2000000000 --pack
 define model_run
 	@mkdir -p $(MODEL_BUILD)
 	sed -e '' $(3) $(2) > $(MODEL_BUILD)/$(1).m
-	@if cmp -s $(2) $(MODEL_BUILD)/$(1).m && [ -n "$(strip $(3))" ]; then \
-	  echo "$(1): configuration edit did not apply"; exit 1; fi
+	@changed=$$(diff $(2) $(MODEL_BUILD)/$(1).m | grep -c '^>'); \
+	if [ $$changed -ne $(words $(filter -e,$(3))) ]; then \
+	  echo "$(1): $$changed of $(words $(filter -e,$(3))) configuration edits applied"; exit 1; fi
 	$(MODEL_RUMUR) --deadlock-detection $(4) $(5) --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
 	cc $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c
 	@status=0; timeout $(or $(6),$(MODEL_TIMEOUT)) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$?; \
@@ -25,14 +26,14 @@ define model_run
 	echo "$(1): pass"
 endef
 
-# One line of home 0, checked to the end. The two-line run adds a second
-# line of the same home that shares the tracker's entries and Retry path.
-# Its state space does not fit the budget below, so it is checked to a fixed
-# depth from the start state.
+# One line, checked to the end. The two-line run adds a second line of the
+# same home that shares the tracker's entries and Retry path, and leaves out
+# the pushes, back-invalidations and consults of the first line, so that its
+# whole state space fits the time limit too.
 MODEL_MSG_EDIT :=
-MODEL_TWO_LINES_EDIT := -e 's/^  OtherLine: false;/  OtherLine: true;/'
-MODEL_TWO_LINES_DEPTH ?= 18
-MODEL_TWO_LINES_TIMEOUT ?= 1800
+MODEL_TWO_LINES_EDIT := -e 's/^  OtherLine: false;/  OtherLine: true;/' \
+  -e 's/^  PushOn: true;/  PushOn: false;/' -e 's/^  VictimOn: true;/  VictimOn: false;/' \
+  -e 's/^  LocalOn: true;/  LocalOn: false;/'
 
 .PHONY: model model-msg model-msg-two-lines model-pipe model-pipe-one-bank model-extra $(MODEL_EXTRA)
 
@@ -42,7 +43,7 @@ model-msg:
 	$(call model_run,glc_msg,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT),stuck)
 
 model-msg-two-lines:
-	$(call model_run,glc_msg_two_lines,$(MODEL_DIR)/glc_msg.m,$(MODEL_TWO_LINES_EDIT),stuck,--bound $(MODEL_TWO_LINES_DEPTH),$(MODEL_TWO_LINES_TIMEOUT))
+	$(call model_run,glc_msg_two_lines,$(MODEL_DIR)/glc_msg.m,$(MODEL_TWO_LINES_EDIT),stuck)
 
 model-pipe:
 	$(call model_run,glc_pipe,$(MODEL_DIR)/glc_pipe.m,,off)

@@ -4,27 +4,30 @@ bucket
 issue
 cover
 
+# Every task runs with four slots (the formal size set). The slot, issue
+# and expiry-order properties are over pairs and triples of slots, which
+# four slots hold, and the throttle bucket does not depend on the slot count.
+# k-induction closes at depth 2, and at depth 3 for the issue order.
+
 [options]
 prove: mode prove
 prove: depth 2
 bucket: mode prove
-issue: mode bmc
-issue: depth 24
+bucket: depth 2
+issue: mode prove
+issue: depth 3
 cover: mode cover
 cover: depth 16
 timeout 600
 
 [engines]
-prove: smtbmc bitwuzla
-bucket: abc pdr
-issue: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-issue: read_slang -D GLC_PNR_SIZE -D GLC_FV_ISSUE --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
-bucket: read_slang -D GLC_PNR_SIZE -D GLC_FV_BUCKET --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
-prove: read_slang -D GLC_PNR_SIZE --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
-cover: read_slang -D GLC_PNR_SIZE --top glc_push glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+issue: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_ISSUE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+bucket: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_BUCKET --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+prove: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+cover: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
 setundef -undriven -anyseq
 prep -top glc_push
 flatten
@@ -38,4 +41,5 @@ rtl/glc_defines.vh
 rtl/push/glc_push.v
 rtl/push/glc_push_adapt.v
 rtl/push/glc_push_count.v
+dv/formal/fv_size.vh
 dv/formal/push_fv.sv

@@ -103,7 +103,11 @@ module glc_link_fv (
   a_replay_no_new :
   assert property (@(posedge clk) disable iff (!active) !(send_new && (replay_active_reg || read_valid_reg)));
 
-  // Holding queue
+  // Holding queue. The flits held and those that the last three stall values
+  // still let the router send never exceed three, which the induction needs.
+  a_hold_pending :
+  assert property (@(posedge clk) disable iff (!active)
+      {1'b0, hold_count_reg} + !stall_hist_reg[1] + !stall_hist_reg[0] + !stall_reg <= 3'd3);
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!active) hold_count_reg <= 2'd2);
   a_hold_no_overflow :

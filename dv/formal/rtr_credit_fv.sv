@@ -4,6 +4,7 @@
 
 module glc_rtr_credit_fv #(
     parameter RESERVE = 2,
+    parameter RESERVE_DAT = 2,
     parameter POOL    = 0,
     parameter CNT_W   = 8,
     parameter RET_REG = 0
@@ -42,13 +43,18 @@ module glc_rtr_credit_fv #(
   wire [NVC*G_W-1:0] owed;
   reg [SUM_W-1:0] total;
   reg [SUM_W-1:0] shared;
+  // Reserve of a VC, larger on the DAT VCs of an ejection lane
+  function integer reserve_of(input integer vc);
+    reserve_of = vc % `GLC_NCLASS == `GLC_CLASS_DAT ? RESERVE_DAT : RESERVE;
+  endfunction
+
   integer v;
   always @(*) begin
     total  = '0;
     shared = '0;
     for (v = 0; v < NVC; v = v + 1) begin
       total = total + occs[v*CNT_W+:CNT_W];
-      if (occs[v*CNT_W+:CNT_W] > RESERVE) shared = shared + occs[v*CNT_W+:CNT_W] - RESERVE;
+      if (occs[v*CNT_W+:CNT_W] > reserve_of(v)) shared = shared + occs[v*CNT_W+:CNT_W] - reserve_of(v);
     end
   end
 
@@ -63,6 +69,7 @@ module glc_rtr_credit_fv #(
         else owed_reg <= owed_reg + (charged ? (charge_two ? 2 : 1) : 0) - (returned ? ret_in_num : 0);
       end
       assign owed[g*G_W+:G_W] = owed_reg;
+      localparam LIMIT = reserve_of(g) + POOL;
 
       // A registered return is still counted in occ
       wire [G_W-1:0] pending = (RET_REG != 0 && ret_valid && ret_vc == g) ? ret_num : '0;
@@ -75,9 +82,12 @@ module glc_rtr_credit_fv #(
       wire [3:0] room = reserve_rooms[g*4+:4];
       a_room_track :
       assert property (@(posedge clk) disable iff (!rst_n)
-          room == {occ_last + 4 <= RESERVE, occ_last + 3 <= RESERVE, occ_last + 2 <= RESERVE, occ_last + 1 <= RESERVE});
+          room == {occ_last + 4 <= reserve_of(g), occ_last + 3 <= reserve_of(g), occ_last + 2 <= reserve_of(g), occ_last + 1 <= reserve_of(g)});
       a_occ_range :
-      assert property (@(posedge clk) disable iff (!rst_n) occ <= RESERVE + POOL);
+      assert property (@(posedge clk) disable iff (!rst_n) occ <= LIMIT);
+      // Also bounds the flits owed, which the induction needs
+      a_owed_range :
+      assert property (@(posedge clk) disable iff (!rst_n) owed_reg <= LIMIT);
     end
   endgenerate
 
@@ -101,12 +111,13 @@ module glc_rtr_credit_fv #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pool_room_reg == {shared_reg + 4 <= POOL, shared_reg + 3 <= POOL, shared_reg + 2 <= POOL, shared_reg + 1 <= POOL});
   a_total_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) total <= POOL + NVC * RESERVE);
+  assert property (@(posedge clk) disable iff (!rst_n) total <= POOL + (NVC - 2) * RESERVE + 2 * RESERVE_DAT);
 
   always @(posedge clk) begin
     if (rst_n) begin
       c_pool_full : cover (POOL != 0 && shared == POOL);
       c_reserve_full : cover (occs[CNT_W-1:0] == RESERVE);
+      c_reserve_dat_full : cover (occs[`GLC_CLASS_DAT*CNT_W+:CNT_W] == RESERVE_DAT);
     end
   end
 
@@ -114,6 +125,7 @@ endmodule
 
 bind glc_rtr_credit glc_rtr_credit_fv #(
     .RESERVE(RESERVE),
+    .RESERVE_DAT(RESERVE_DAT),
     .POOL   (POOL),
     .CNT_W  (CNT_W),
     .RET_REG(RET_REG)

@@ -1,15 +1,15 @@
-# Proofs of each unit's key properties at the layout size, side by side
+# Proofs of each unit's key properties, side by side
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS ?= 3
-FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 300
 
 # Proofs as unit (the .sby file) and task, longest first
 FORMAL_PROOFS := \
-  link:prove push:prove push:bucket ht_pool:prove rtr:in_link rtr:in_inject link:cover \
-  rtr:credit_link push:issue rtr:cover_in rtr:age rtr:credit_ej \
-  rtr:cover_age rtr:cover_credit push:cover pm:prove pm:cover \
-  ht_pool:cover regs:prove regs:map regs:cover
+  regs:prove regs:map regs:cover rtr:cover_in ht_pool:prove push:cover \
+  push:issue push:prove rtr:in_link push:bucket rtr:in_inject ht_pool:cover \
+  rtr:cover_credit link:prove rtr:credit_link link:cover rtr:credit_ej \
+  pm:prove pm:cover rtr:age rtr:cover_age
 
 .PHONY: formal
 formal:

@@ -11,8 +11,8 @@ module glc_push_fv (
     input [`GLC_PUSH_SLOTS*`GLC_LADDR_W-1:0] addr_reg,
     input [`GLC_PUSH_SLOTS*`GLC_PUSH_SLOTS-1:0] older_reg,
     input [`GLC_PUSH_SLOTS-1:0] oldest,
+    input [`GLC_PUSH_SLOTS-1:0] issuing,
     input issue_valid_reg,
-    input [`GLC_PUSH_SLOT_W-1:0] issue_slot_reg,
     input [`GLC_PUSH_SLOTS-1:0] arm_new,
     input [`GLC_PUSH_SLOTS-1:0] rearm,
     input [`GLC_PUSH_BUCKET_W-1:0] bucket,
@@ -25,6 +25,7 @@ module glc_push_fv (
   localparam AW = `GLC_LADDR_W;
   localparam BW = `GLC_PUSH_BUCKET_W;
   localparam [BW-1:0] BUCKET_MAX = {BW{1'b1}};
+  localparam [BW-1:0] BUCKET_NEAR_MAX = BUCKET_MAX - 2;
 
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
@@ -63,9 +64,10 @@ module glc_push_fv (
   assert property (@(posedge clk) disable iff (!rst_n) (due_reg & ~valid_reg) == '0);
   // The issue order runs as a proof of its own
 `ifdef GLC_FV_ISSUE
-  a_issue_valid :
+  a_issuing_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !issue_valid_reg || (valid_reg[issue_slot_reg] && !due_reg[issue_slot_reg]));
+      !issue_valid_reg || (issuing != '0 && (issuing & (issuing - 1'b1)) == '0 &&
+      (issuing & ~valid_reg) == '0 && (issuing & due_reg) == '0));
   a_oldest_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       (oldest & (oldest - 1'b1)) == '0 && (due_reg != '0) == (oldest != '0));
@@ -76,9 +78,12 @@ module glc_push_fv (
 `ifdef GLC_FV_BUCKET
   a_arm_under_cap :
   assert property (@(posedge clk) disable iff (!rst_n) (arm_new | rearm) == '0 || bucket <= cfg_throttle_cap);
-  a_bucket_no_wrap :
+  a_bucket_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !checked_reg || (bucket_last_reg == BUCKET_MAX ? bucket >= BUCKET_MAX - 2 : bucket <= bucket_last_reg + 1'b1));
+      !checked_reg || (bucket >= bucket_last_reg ? bucket - bucket_last_reg <= 1 : bucket_last_reg - bucket <= 2));
+  a_bucket_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !checked_reg || bucket_last_reg != BUCKET_MAX || bucket >= BUCKET_NEAR_MAX);
 `endif
 
   always @(posedge clk) begin
@@ -100,8 +105,8 @@ bind glc_push glc_push_fv u_push_fv (
     .addr_reg         (addr_reg),
     .older_reg        (older_reg),
     .oldest           (oldest),
+    .issuing          (issuing),
     .issue_valid_reg  (issue_valid_reg),
-    .issue_slot_reg   (issue_slot_reg),
     .arm_new          (arm_new),
     .rearm            (rearm),
     .bucket           (bucket),

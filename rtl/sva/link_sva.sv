@@ -110,6 +110,12 @@ module glc_link_sva (
   m_router_stall :
   assume property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[1]);
 
+  // The flits held and those that the last three stall values still let the
+  // router send never exceed three
+  a_hold_pending :
+  assert property (@(posedge clk) disable iff (!active)
+      3'(hold_count_reg) + 3'(!stall_hist_reg[1]) + 3'(!stall_hist_reg[0]) + 3'(!stall_reg) <= 3'd3);
+
   // Replay reads stay within the flits still held in the buffer, and no new
   // flit goes out while a replay runs
   wire [SEQ_W-1:0] read_behind = next_seq_reg - read_seq_reg;

@@ -23,7 +23,12 @@ module glc_rtr_credit_sva #(
     input ret_valid,
     input [`GLC_VC_W-1:0] ret_vc,
     input [CNT_W-1:0] ret_num,
-    input [`GLC_NVC*CNT_W-1:0] occs
+    input [`GLC_NVC*CNT_W-1:0] occs,
+    input [CNT_W+3:0] shared_reg,
+    input [`GLC_NVC*CNT_W-1:0] occ_regs,
+    input [`GLC_NVC*4-1:0] reserve_rooms,
+    input [3:0] pool_room_reg,
+    input [2*`GLC_NVC-1:0] charges
 );
 
   localparam SUM_W = CNT_W + 4;
@@ -83,14 +88,29 @@ module glc_rtr_credit_sva #(
     for (g = 0; g < `GLC_NVC; g = g + 1) begin : g_vc
       a_occ_track :
       assert property (@(posedge clk) disable iff (!rst_n) G_W'(occs[g*CNT_W+:CNT_W]) == owed_reg[g] + pending(g));
-      localparam LIMIT = (g % `GLC_NCLASS == `GLC_CLASS_DAT ? RESERVE_DAT : RESERVE) + POOL;
+      localparam VC_RESERVE = g % `GLC_NCLASS == `GLC_CLASS_DAT ? RESERVE_DAT : RESERVE;
+      localparam LIMIT = VC_RESERVE + POOL;
       a_occ_range :
       assert property (@(posedge clk) disable iff (!rst_n) occs[g*CNT_W+:CNT_W] <= LIMIT);
+      a_owed_range :
+      assert property (@(posedge clk) disable iff (!rst_n) owed_reg[g] <= G_W'(LIMIT));
+
+      // The room flags agree with the counts they were formed from
+      wire [CNT_W-1:0] occ_last = occ_regs[g*CNT_W+:CNT_W];
+      a_room_track :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reserve_rooms[g*4+:4] == {SUM_W'(occ_last) + 4 <= VC_RESERVE, SUM_W'(occ_last) + 3 <= VC_RESERVE,
+                                    SUM_W'(occ_last) + 2 <= VC_RESERVE, SUM_W'(occ_last) + 1 <= VC_RESERVE});
     end
   endgenerate
 
   a_pool_track :
   assert property (@(posedge clk) disable iff (!rst_n) shared_use == shared);
+  a_pool_room_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_room_reg == {shared_reg + 4 <= POOL, shared_reg + 3 <= POOL, shared_reg + 2 <= POOL, shared_reg + 1 <= POOL});
+  a_charge_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(charges));
 
 endmodule
 
@@ -115,5 +135,11 @@ bind glc_rtr_credit glc_rtr_credit_sva #(
     .ret_valid(ret_valid),
     .ret_vc(ret_vc),
     .ret_num(ret_num),
-    .occs({occ[7], occ[6], occ[5], occ[4], occ[3], occ[2], occ[1], occ[0]})
+    .occs({occ[7], occ[6], occ[5], occ[4], occ[3], occ[2], occ[1], occ[0]}),
+    .shared_reg(shared_reg),
+    .occ_regs({occ_reg[7], occ_reg[6], occ_reg[5], occ_reg[4], occ_reg[3], occ_reg[2], occ_reg[1], occ_reg[0]}),
+    .reserve_rooms({reserve_room_reg[7], reserve_room_reg[6], reserve_room_reg[5], reserve_room_reg[4],
+                    reserve_room_reg[3], reserve_room_reg[2], reserve_room_reg[1], reserve_room_reg[0]}),
+    .pool_room_reg(pool_room_reg),
+    .charges({charge_two_reg, charge_one_reg})
 );

@@ -28,7 +28,9 @@ module glc_rtr_in_sva #(
     input free_valid,
     input [`GLC_NPORT-1:0] req_to,
     input [`GLC_NVC*`GLC_NVC-1:0] older,
-    input [`GLC_NVC-1:0] arrived
+    input [`GLC_NVC-1:0] arrived,
+    input [`GLC_NVC-1:0] arrive_reg,
+    input [`GLC_NVC-1:0] arrive_advance_reg
 );
 
   localparam CNT_W = `GLC_BUF_IDX_W + 1;
@@ -113,6 +115,8 @@ module glc_rtr_in_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (waiting & ~marked) == '0);
   a_body_marked :
   assert property (@(posedge clk) disable iff (!rst_n) (body_due_reg & ~marked) == '0);
+  a_arrive_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arrive_reg) && $onehot0(arrive_advance_reg));
   // An arrival takes the free head, or the slot released in the same cycle
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> free_count_reg != 0 || pop_reg != 0);
@@ -198,6 +202,8 @@ bind glc_rtr_in glc_rtr_in_sva #(
     .req_to(req_to),
     .older(u_vc_arb.older),
     .arrived(u_vc_arb.arrived),
+    .arrive_reg(u_vc_arb.arrive_reg),
+    .arrive_advance_reg(u_vc_arb.arrive_advance_reg),
     .tails({
       tail_reg[7],
       tail_reg[6],

@@ -43,6 +43,7 @@ module glc_rtr_credit_fv #(
   wire [NVC*G_W-1:0] owed;
   reg [SUM_W-1:0] total;
   reg [SUM_W-1:0] shared;
+
   // Reserve of a VC, larger on the DAT VCs of an ejection lane
   function integer reserve_of(input integer vc);
     reserve_of = vc % `GLC_NCLASS == `GLC_CLASS_DAT ? RESERVE_DAT : RESERVE;

@@ -329,115 +329,160 @@ Target                 What it runs
 Formal proofs
 -------------
 
-``make formal`` proves the key invariants of six units with SymbiYosys at the
-layout size (``GLC_PNR_SIZE``). Yosys reads each unit alone through
-``read_slang``, with a checker from ``dv/formal`` bound into it. That checker
-holds every property in the single-expression form that the proof reads, the
-interface rules it assumes under ``m_`` names, and covers for the triggers.
-The same properties and assumptions stand as concurrent SVA in the unit's
+``make formal`` proves the key invariants of six units with SymbiYosys. Yosys
+reads each unit alone through ``read_slang``, with a checker from
+``dv/formal`` bound into it. That checker holds every property in the
+single-expression form that the proof reads, the interface rules it assumes
+under ``m_`` names, and covers for the triggers. The same properties and
+assumptions stand under the same names as concurrent SVA in the unit's
 checker in ``rtl/sva``, so every simulation checks them too, and there the
-assumptions check that the unit's neighbours keep the rules.
-``make sva-sim`` builds the unit tests of the six units in the simulator and
-runs them with those checkers. It has not been run in full yet. The power
-manager's test passed in it when built by hand.
-
-The proofs run three at a time, each with a limit of 900 seconds, and print
-one line each. A failure, an undecided result, an error or the limit fails
-the run. Unbounded proofs use PDR or k-induction. Where neither closed in the
-limit, the table gives the bounded depth and the reason.
+assumptions check that the unit's neighbours keep the rules. ``make sva-sim``
+builds the unit tests of the six units in the simulator and runs them with
+those checkers at the layout size, and all six pass at seed 1.
 
 RAM read data and the CRC outputs are free values in the proofs, and the
 clock gate in front of a RAM passes the clock, so a proof holds for any RAM
 contents and any CRC.
 
+Each unit is proved at the smallest size at which its properties still say
+what they say at full size. The link and the register block run at the
+layout size (``GLC_PNR_SIZE``). The power manager has one size, and the
+output arbiter runs with its four requesters. The other units run with the
+formal size set, which ``dv/formal/fv_size.vh`` lays over the layout size
+ahead of the unit, or with the parameters of the proved module.
+
+=====================  ===========================  =====================================
+Proof                  Size                         Why it is enough
+=====================  ===========================  =====================================
+``link``               Layout size, 32-flit replay  At the layout size the proof takes
+                       buffer (covers: 8 flits)     seconds. The covers use the 8-flit
+                                                    buffer of the formal size set, where a
+                                                    full buffer is reached in 14 cycles.
+``rtr:in_*``           8-flit input buffer          The buffer fills, is shared by
+                                                    several VCs and wraps its free list.
+``rtr:credit_link``    Reserve 2, pool 4, 4-bit     A charge is at most two flits and
+                       counts                       the space test looks four flits
+                                                    ahead, so every reserve and pool flag
+                                                    takes both values.
+``rtr:credit_ej``      Reserve 4, 8 on the DAT      The ejection lane's own sizes.
+                       VCs, no pool, 4-bit counts
+``push``               4 slots                      The slot and order properties are
+                                                    over pairs and triples of slots, and
+                                                    the bucket does not depend on the
+                                                    slot count.
+``ht_pool``            16 home and 16 requester     Ten sources with reserves of up to
+                       tracker entries              15 entries and a pool of up to 511
+                                                    still exceed the entries, so the
+                                                    free-entry rule binds.
+=====================  ===========================  =====================================
+
+Every proof is unbounded. k-induction closes each one at the depth in the
+table below, and PDR closes the output arbiter. Two properties were added
+for the inductions, and both hold of the design in their own right. In the
+link, ``a_hold_pending`` states that the holding queue and the flits that
+the last three stall values still let the router send never exceed three.
+Without it the link needed minutes of PDR at the layout size. In the router
+credits, ``a_owed_range`` bounds the flits owed per VC by the VC's reserve
+and the pool, which rules out counts that wrap.
+
+The proofs run two at a time, each with a limit of 300 seconds, and print
+one line each. A failure, an undecided result, an error or the limit fails
+the run.
 
 =========================  ==============================================  ===========  ==========  =======
 Proof                      Properties                                      Form         Result      Time
 =========================  ==============================================  ===========  ==========  =======
-``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  PDR          Limit       904 s
-                           flit only with a free replay slot, a replay
+``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  k-induction  Proved      12 s
+                           flit only with a free replay slot, a replay     4
                            read within the flits still held, the replay
                            pointer within the buffer behind the next
                            sequence number, no new flit during a replay,
-                           the holding queue never above two, the credit
-                           count per VC equal to the frees
-``rtr:age``                One grant, only to a requester, and a grant     PDR          Proved      6 s
+                           the holding queue never above two and within
+                           three with the flits still allowed in, the
+                           credit count per VC equal to the frees
+``rtr:age``                One grant, only to a requester, and a grant     PDR          Proved      2 s
                            whenever one requests (output arbiter)
-``rtr:credit_ej``          Occupancy per VC equal to the flits sent less   PDR          Proved      51 s
-                           those returned and within reserve and pool,
-                           pool use equal to the excess over the
-                           reserves and within the pool, room flags equal
-                           to the counts (ejection lanes)
-``rtr:credit_link``        The same for a link output (reserve 2, pool     BMC 12       Limit       903 s
-                           16, registered returns)
-``rtr:in_link``            No flit written to a full buffer, slots and     k-induction  Proved      146 s
+``rtr:credit_ej``          Occupancy per VC equal to the flits sent less   k-induction  Proved      10 s
+                           those returned and within reserve and pool,     2
+                           flits owed within the same bound, pool use
+                           equal to the excess over the reserves and
+                           within the pool, room flags equal to the
+                           counts, one charge at a time (ejection lanes)
+``rtr:credit_link``        The same for a link output (registered          k-induction  Proved      15 s
+                           returns)                                        2
+``rtr:in_link``            No flit written to a full buffer, slots and     k-induction  Proved      21 s
                            list counts conserved, counts equal to the      3
                            flits whose credit is out, one-hot VC pick,
                            request and departure, the age order strict
                            and transitive over marked VCs (link input)
-``rtr:in_inject``          The same for an injection lane                  k-induction  Proved      118 s
+``rtr:in_inject``          The same for an injection lane                  k-induction  Proved      17 s
                                                                            3
-``push:prove``             No two valid slots on one line, due slots       k-induction  Limit       602 s
+``push:prove``             No two valid slots on one line, due slots       k-induction  Proved      12 s
                            valid                                           2
-``push:bucket``            Nothing armed while the bucket is above the     PDR          Limit       602 s
-                           throttle cap, the bucket never wraps
-``push:issue``             The slot under issue valid and not due, one     BMC 24       Limit       904 s
-                           oldest due slot, a strict expiry order
-``pm:prove``               Gate open with an arrival, in the cycle after   k-induction  Proved      4 s
+``push:bucket``            Nothing armed while the bucket is above the     k-induction  Proved      9 s
+                           throttle cap, the bucket moves by at most one   2
+                           up and two down and saturates at its top
+``push:issue``             The slot under issue valid and not due, one     k-induction  Proved      10 s
+                           oldest due slot, a strict expiry order          3
+``pm:prove``               Gate open with an arrival, in the cycle after   k-induction  Proved      3 s
                            it and while the unit was busy, a link gate     2
                            closed only after two stall cycles, bank
                            enables under their tracker's gate, every gate
                            open in reset
-``ht_pool:prove``          Reserve, pool and owed counts equal to the      k-induction  Proved      368 s
+``ht_pool:prove``          Reserve, pool and owed counts equal to the      k-induction  Proved      39 s
                            takes, releases, Retries and grants, within     2
                            their sizes, room flags equal to the counts,
                            one grant among the owed sockets
-``regs:prove``             PREADY low in reset and high in every access    k-induction  Proved      98 s
+``regs:prove``             PREADY low in reset and high in every access    k-induction  Proved      55 s
                            out of reset, PSLVERR only in an access, for a  3
                            misaligned offset and for a route-table write
                            while not quiesced, never for a route-table
                            read or a quiesced write
-``regs:map``               PSLVERR exactly for the offsets that the        k-induction  Failed      99 s
+``regs:map``               PSLVERR exactly for the offsets that the        k-induction  Proved      56 s
                            register map does not list                      5
 =========================  ==============================================  ===========  ==========  =======
 
-The table gives the last run of ``make formal`` on the shared machine of the
-team, with a load average near 37 on its 8 cores, so the times are several
-times those of a quiet machine. ``link:prove`` closed by PDR in 281 seconds
-in a run of its own on a quieter machine, with the same properties, but ran
-out of its limit in the full run. In that run the push engine's four slot and
-throttle properties were one PDR proof, which ran out of its limit, as had
-k-induction of the same four in a run of its own. They were then split into
-``push:prove`` and ``push:bucket``, which were run after it on their own
-with a limit of 600 seconds and ran out of it too.
+Every proof has covers for its triggers, run as cover tasks, and every cover
+was reached:
 
-Two proofs are bounded. ``rtr:credit_link`` is bounded to depth 12. PDR,
-also with the counts cut to 6 and 5 bits, and k-induction with two solvers
-ran out of the limit on the link output's eight counts, its shared pool and
-its registered return, which the ejection proof does not have. ``push:issue``
-is bounded to depth 24. Its induction needs the expiry order to be transitive
-over 32 slots, 32,768 terms that took Yosys longer to read than the limit.
-The simulation checkers hold both sets of properties, and the transitivity.
-In the full run neither bounded proof reached its depth within the limit
-(depth 9 and depth 8, with no failure). That run of ``rtr:credit_link`` also
-assumed a return rule stricter than the interface's, which the router unit
-test showed, and the rule was corrected after it.
+=====================  ===================================================  =====  =======
+Cover task             Covers                                               Depth  Time
+=====================  ===================================================  =====  =======
+``link:cover``         A full replay buffer, a replayed flit, a full        16     15 s
+                       holding queue, a credit return
+``rtr:cover_age``      Two requests at once                                 4      1 s
+``rtr:cover_credit``   A full reserve, a full DAT reserve, a full pool      8      34 s
+``rtr:cover_in``       A flit into a full buffer as another leaves, two     12     34 s
+                       VCs queued at a grant
+``push:cover``         A re-arm while a push waits at issue, two due        16     17 s
+                       slots, a push taken, the bucket above the cap with
+                       slots armed
+``pm:cover``           A gate shut with gating on, an arrival at an idle    12     3 s
+                       tracker
+``ht_pool:cover``      A full reserve, a full pool, a CreditGrant           12     18 s
+``regs:cover``         A route-table write refused, a write taken, an       8      57 s
+                       access right out of reset
+=====================  ===================================================  =====  =======
 
-``regs:map`` fails. An access to 0x17C (``PUSH_ARM_LOST``, added in register
-map version 2) returns PSLVERR, because the register block does not decode
-that counter yet. The proof finds it in the fourth cycle after reset: a read
-set up at 0x17C in the first cycle out of reset ends with PSLVERR high.
+The times are from ``make formal FORMAL_JOBS=2`` under ``taskset`` on two
+cores of the shared machine, while other jobs kept its load average on its 8
+cores between 28 and 65, so they are longer than on idle cores. The whole
+run took 222 seconds. Most of each register task's time is Yosys reading
+the register block.
 
-Every proof has covers for its triggers, run as ``UNIT:cover`` tasks. The
-covers of the arbiter, push engine, power manager, tracker pool and register
-port were all reached. Three cover tasks ran out of their limit with part of
-their covers reached: the link reached a replayed flit, a full holding queue
-and a credit return but not a full replay buffer (32 unacked flits), the
-router input reached two queued VCs but not a full buffer, and the credit
-counts reached a full reserve but not a full pool.
+A proof at a reduced size says nothing of a fault that shows only past the
+fourth push slot, the eighth buffer slot, the 16th tracker entry or a pool
+of four flits. The simulation checkers hold the same properties at every
+size. The push proofs leave the idle drop (``pm_push_drop``) free, so they
+hold with it tied low and stay as they are when it is removed. The push
+engine's simulation checks ``a_req_stable`` and ``a_drop_all`` and the power
+manager's ``a_drop_cause`` and ``c_drop`` name it and must change with it.
 
-The whole run took 2,722 seconds, three proofs at a time, so ``make formal``
-stays outside ``make ci``.
+The link proof also holds with the link's ``quiet`` test forced true, which
+was tried on a copy of the RTL: k-induction proved every link property, and
+a 30-cycle bounded run at 8 flits found no failure. So none of the link's
+properties depends on that test. Either the stall toward the router already
+covers what it guards, or it guards something that no property states.
 
 Each proof assumes only the interface rules below. In simulation the same
 rules are checked as assumptions in the unit's checker, where the

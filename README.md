@@ -207,7 +207,7 @@ unless the row says otherwise.
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn, 50 killed, 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 8 out of the table (M02, M23, M44 and M47 to M49 lost their lines, M18 and M26 are refused by the design lint), met; M56 survived the CI run at seed 7 and is killed by the extra seed-1 run of `test-link` at the layout size, shown by running its mutated bench alone, not yet through `make mutants` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
-| Proofs of the key properties | every proof passes | `make formal` | 12 of 20 proofs and covers passed in the last full run, 7 ran out of their 900 s limit on a heavily loaded machine and the register map proof failed on a version without `PUSH_ARM_LOST`; on the committed design 13 tasks were run again, and the register proofs (map included), the power manager, tracker pool, router input, ejection credit and age arbiter proofs and their covers pass, while the link proof ran out of its 900 s limit again (known issues) |
+| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 222 s with `FORMAL_JOBS=2` on two cores of a loaded machine; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
@@ -286,13 +286,12 @@ protocol models in `doc/models.rst`.
   answer at the socket port, quiesce with an armed push, a CRC error on a
   standby or wake command in a plane test, and link retrain (the bin's hook
   skips flits sent into a cut cable).
-- `make formal` does not pass. In its last full run, on a machine loaded
-  to about 37 on 8 cores, the link proof (which closed by PDR in 281 s on
-  its own), the push engine's slot and throttle proofs, the two bounded
-  proofs (router link-output credits to depth 12, push issue order to
-  depth 24) and three cover tasks ran out of their 900 s limit. The router
-  link-output credit proof was not run again after its return rule was
-  corrected. The proofs stay outside CI.
+- The push, router input, router credit and tracker pool proofs
+  (`make formal`) run at reduced sizes (4 push slots, an 8-flit input
+  buffer, a 4-flit pool, 16 tracker entries), so a fault that shows only
+  at larger sizes is left to the simulation checkers. The link proof also
+  holds with the link's `quiet` test forced true on a copy of the RTL, so
+  none of its properties depends on that test.
 - The two-line protocol model (`make model-msg-two-lines`) checks every
   state within 18 rules of the start, not the whole space: with the second
   line kept only as a user of the shared pool it passed 4 million states in

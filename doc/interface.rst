@@ -1181,9 +1181,13 @@ failing check in the order half (1), plane (2), own home (11), and an
 ``s_snp`` in the order half (3), plane (2), remote home (12). A request for a
 line that its home does not own can only follow from wrong route tables. The
 home logs code 4 and answers ErrRsp, and the requester completes the
-``s_req`` with ``REQ_ERROR``. A ``RD_SHARED`` that a push has already served
-(see `Push at the consumer`_) has had its ``GRANT_S``, so the requester logs
-an ErrRsp to it with code 5 instead, sends no CompAck and frees the tag.
+``s_req`` with ``REQ_ERROR``. The ErrRsp comes from the instance that took
+the request rather than from the line's home, so the requester takes it from
+any source for the sent request that its ``TAG`` names, as long as its
+``ADDR`` names the same home as that request's line. A ``RD_SHARED`` that a
+push has already served (see `Push at the consumer`_) has had its
+``GRANT_S``, so the requester logs an ErrRsp to it with code 5 instead, sends
+no CompAck and frees the tag.
 
 Reset
 =====

@@ -115,7 +115,11 @@ module glc_rt_home_in (
   wire wback_ok = rsp_fire && is_wback && rsp_sent && (rsp_entry_op == `GLC_SREQ_WRITE_BACK);
   wire retry_ok = rsp_fire && is_retry && rsp_sent;
   wire credit_ok_take = rsp_fire && is_credit && credit_ok;
-  wire error_ok = rsp_fire && is_error && rsp_sent;
+  // An ErrRsp comes from the instance that took a misrouted request, not
+  // from the line's home, so it is matched on the home its line names
+  wire error_home = rsp_in_addr_reg[`GLC_HOME_MSB:`GLC_HOME_LSB] == rsp_entry_home;
+  wire error_open = (entry_state[3*index+:3] == ST_SENT) && !(grant_ok && (dat_index == index));
+  wire error_ok = rsp_fire && is_error && error_open && error_home;
 
   wire retry_empty;
 

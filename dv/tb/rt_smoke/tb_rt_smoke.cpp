@@ -174,6 +174,7 @@ int main(int argc, char **argv) {
   int lane_expect_beat[2] = {0, 0};
   long stat_late = 0;
   long stat_req = 0, stat_grant = 0, stat_retry = 0, stat_snoop = 0, stat_copy = 0, stat_convert = 0;
+  long stat_error = 0;
   uint64_t min_latency = 1000;
   const int total_cycles = traffic_cycles + 5000;
   const int kBankEntries = kEntries / 4;
@@ -471,8 +472,12 @@ int main(int argc, char **argv) {
         line_home_busy.erase(addr);
         stat_retry++;
       } else if (chance(3)) {
+        // A wrong route table took the request to another instance, which
+        // answers ErrRsp from its own id
+        int wrong = (home + 1 + int(rng() % 7)) & 7;
         r.answer = MRSP_REQ_ERROR;
-        home_rsp_q.push_back({home, OP_ERR_RSP, tag, addr, 0, Line(), due});
+        home_rsp_q.push_back({wrong, OP_ERR_RSP, tag, addr, 0, Line(), due});
+        stat_error++;
       } else if (op == OP_UPGRADE && chance(50)) {
         r.answer = MRSP_UPGRADE_DONE;
         r.aux = next_home_tag++ & 0xff;
@@ -632,12 +637,13 @@ int main(int argc, char **argv) {
   CHECK(live == 0, "%d requests never completed", live);
   CHECK(snoops_live == 0, "%d snoops never answered", snoops_live);
   CHECK(top->rt_idle, "rt_idle low after drain");
+  CHECK(stat_error > 0, "no request was answered with ErrRsp");
   CHECK(min_latency == 1, "shortest request latency %llu cycles, expected 1",
         (unsigned long long)min_latency);
 
   std::printf("rt_smoke seed %llu: %llu cycles\n", (unsigned long long)seed, (unsigned long long)cycle);
-  std::printf("  %ld requests, %ld grants, %ld retries, %ld Upgrades sent as RdOwn\n", stat_req, stat_grant,
-              stat_retry, stat_convert);
+  std::printf("  %ld requests, %ld grants, %ld retries, %ld ErrRsp from another instance, %ld Upgrades sent as RdOwn\n",
+              stat_req, stat_grant, stat_retry, stat_error, stat_convert);
   std::printf("  %ld snoops sent to the socket, %ld answered from a WriteBack copy, %ld from a later WriteBack\n", stat_snoop,
               stat_copy, stat_late);
   std::printf("  bank enables low in %ld bank cycles\n", stat_bank_low);

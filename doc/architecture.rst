@@ -886,8 +886,11 @@ gated in four banks under their unit's gate.
 Quiesce stops ``s_req`` and ``s_snp`` at the SP, keeps serving remote
 requests and snoops, and reports quiesced when the SP, the trackers, the
 message layer, the router and the links are idle. Firmware sets quiesce on
-every instance of the plane before it polls any of them, and the state holds
-until firmware releases it. Route tables can be written only while quiesced.
+every instance of the plane before it polls any of them, so no new message
+starts, and the state holds until firmware releases it. Link init, acks,
+credits and standby commands carry no messages and do not clear it, so a
+link that finishes its init after the poll leaves the instance quiesced.
+Route tables can be written only while quiesced.
 
 Registers
 ---------
@@ -1763,6 +1766,15 @@ the push engine clocked nor start traffic during a table change.
 Quiesce reaches the SP (stop ``s_req`` and ``s_snp``) and the push engine as
 ``pm_quiesce``. ``pm_quiesced`` is set once the SP, both trackers, the
 message layer, the router, every enabled link and the push engine are idle.
+From then on the links are not watched, and the flag stays set until quiesce
+is released or one of the other units goes busy, which only a message still
+in flight toward the instance can cause. We let it rise while the links are
+still training after reset, because a training link carries no messages and
+reads no route table, and a broken link would otherwise hold it low until
+its init failed. With quiesce set in the first cycles after reset on four
+sockets, every instance read quiesced by cycle 41 and still read it in
+every poll while all 24 route tables were written
+(``make test-quiesce-init`` at seed 7).
 
 The registers ``UNITn_EN`` count the cycles in which enable ``n`` is high,
 ``LINKn_STANDBY`` the cycles in which link ``n`` reports standby, and

@@ -898,6 +898,9 @@ the sockets start traffic, in four steps:
    copies, both route sets, with the detour tables below.
 4. Clear ``CTRL.QUIESCE`` on every instance.
 
+At plane init ``STATUS.QUIESCED`` can read 1 before the links have finished
+their init, and it stays 1 through steps 2 and 3 while the links train.
+
 The detour tables differ from the reset tables in two ways. At the two ends
 of the failed link, in dimension ``d`` of an ``n``-dimensional plane, every
 set-0 entry whose hop would cross the failed link names port

@@ -86,7 +86,10 @@ module glc_pm (
       (&link_idle_or_off);
 
   // Idle is sampled one cycle after the request reaches the socket port, so
-  // a request accepted in the same cycle is already counted as busy
+  // a request accepted in the same cycle is already counted as busy. Once
+  // set, quiesced no longer waits for the links, because init, acks,
+  // credits and standby commands carry no messages. Table writes after the
+  // poll are then not refused while a link finishes its init.
   always @(posedge clk) begin
     if (!rst_n) begin
       quiesce_reg  <= 1'b0;
@@ -94,7 +97,7 @@ module glc_pm (
     end else begin
       quiesce_reg <= cfg_quiesce;
       quiesced_reg <= quiesce_reg && cfg_quiesce && sp_idle && rt_idle && ht_idle && msg_idle &&
-          rtr_idle && (&link_idle_or_off) && push_idle;
+          rtr_idle && (quiesced_reg || (&link_idle_or_off)) && push_idle;
     end
   end
 

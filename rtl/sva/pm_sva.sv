@@ -14,6 +14,14 @@ module glc_pm_sva (
     input [   `GLC_NLINK-1:0] pm_link_stby_allow,
     input                     pm_push_drop,
     input                     pm_quiesce,
+    input                     pm_quiesced,
+    input                     sp_idle,
+    input                     rt_idle,
+    input                     ht_idle,
+    input                     msg_idle,
+    input                     rtr_idle,
+    input                     push_idle,
+    input [   `GLC_NLINK-1:0] link_idle_or_off,
     input [`GLC_PM_GATES-1:0] gate_en,
     input [`GLC_PM_GATES-1:0] arrive,
     input [`GLC_PM_GATES-1:0] busy_reg,
@@ -40,6 +48,24 @@ module glc_pm_sva (
       pm_push_drop |-> quiet_reg || (pm_quiesce && !$past(
       pm_quiesce
   )));
+
+  // Quiesced needs the request and idle units. Only its set waits for the
+  // links, and it then holds until the release or a busy unit.
+  wire units_idle = sp_idle && rt_idle && ht_idle && msg_idle && rtr_idle && push_idle;
+  a_quiesced_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesced |-> $past(
+      cfg_quiesce && units_idle
+  ));
+  a_quiesced_links :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesced && !$past(
+      pm_quiesced
+  ) |-> $past(
+      &link_idle_or_off
+  ));
+  a_quiesced_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pm_quiesced && cfg_quiesce && units_idle
+  ) |-> pm_quiesced);
 
   // With gating off every gate is open
   a_gating_off :
@@ -96,6 +122,14 @@ bind glc_pm glc_pm_sva u_pm_sva (
     .pm_link_stby_allow(pm_link_stby_allow),
     .pm_push_drop      (pm_push_drop),
     .pm_quiesce        (pm_quiesce),
+    .pm_quiesced       (pm_quiesced),
+    .sp_idle           (sp_idle),
+    .rt_idle           (rt_idle),
+    .ht_idle           (ht_idle),
+    .msg_idle          (msg_idle),
+    .rtr_idle          (rtr_idle),
+    .push_idle         (push_idle),
+    .link_idle_or_off  (link_idle_or_off),
     .gate_en           (gate_en),
     .arrive            (arrive),
     .busy_reg          (busy_reg),

@@ -139,8 +139,9 @@ void modelEdge(const Inputs& in) {
   Model next = model;
   next.quiesce = in.quiesce;
   unsigned links = (in.linkIdle | ~present(in)) & 7;
-  next.quiesced = model.quiesce && in.quiesce && in.sp && in.rt && in.ht && in.msg && in.rtr && links == 7 &&
-                  in.push;
+  // Once set, quiesced no longer waits for the links
+  next.quiesced = model.quiesce && in.quiesce && in.sp && in.rt && in.ht && in.msg && in.rtr &&
+                  (model.quiesced || links == 7) && in.push;
   next.unitIdle = unsigned(in.sp) | unsigned(in.rt) << 1 | unsigned(in.ht) << 2 | unsigned(in.dir) << 3 |
                   unsigned(in.msg) << 4 | unsigned(in.rtr) << 5 | (in.linkIdle & 7) << 6 | unsigned(in.push) << 9;
   next.allIdle = allIdle(in);
@@ -305,6 +306,51 @@ void quietInputs() {
   in.write = false;
 }
 
+// Quiesce right after reset while the links train. Each link answers an
+// INIT now and then, which makes it busy for a few cycles. Quiesced must be
+// set once every unit is idle, hold through the link activity, fall when a
+// tracker takes a message, wait for the links again, and fall at the release.
+void quiesceAtInit() {
+  in = Inputs();
+  in.reset = true;
+  for (int i = 0; i < 4; ++i) cycle();
+  in.reset = false;
+  quietInputs();
+  in.quiesce = true;
+  int waited = 0;
+  while (!top->pm_quiesced && waited < 10) {
+    cycle();
+    ++waited;
+  }
+  CHECK(top->pm_quiesced, "quiesced not set %d cycles after quiesce with every unit idle", waited);
+
+  int fell = 0;
+  for (int i = 0; i < 200; ++i) {
+    in.linkIdle = chance(30) ? unsigned(rng() & 3) : 7u;
+    cycle();
+    fell += !top->pm_quiesced;
+  }
+  CHECK(fell == 0, "quiesced fell in %d cycles of link init", fell);
+
+  in.linkIdle = 7;
+  in.rt = false;
+  cycle();
+  in.rt = true;
+  in.linkIdle = 6;
+  for (int i = 0; i < 3; ++i) cycle();
+  CHECK(!top->pm_quiesced, "quiesced held after the requester tracker went busy");
+  in.linkIdle = 7;
+  for (int i = 0; i < 3; ++i) cycle();
+  CHECK(top->pm_quiesced, "quiesced not set again once the links were idle");
+
+  in.quiesce = false;
+  for (int i = 0; i < 3; ++i) cycle();
+  CHECK(!top->pm_quiesced, "quiesced held after the release");
+  std::printf("quiesce at init: set %d cycles after the request, held through link init, cleared by a busy "
+              "tracker and by the release\n",
+              waited);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -377,6 +423,8 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 70000; ++i) cycle();
   CHECK(model.idleCount == 0xffff && model.quiet[0] == 0xffff && model.instIdle,
         "the long quiet spell did not hold the idle counts at 0xFFFF with the instance idle");
+
+  quiesceAtInit();
 
   std::printf("seed %llu: %llu cycles, %llu with a gate closed, %llu with the instance idle, %llu with a link "
               "allowed into standby, %llu drop strobes\n",

@@ -288,7 +288,9 @@ Target                        What it covers
                               within 3,000 cycles and log nothing. The reset
                               tables then go back under quiesce, and the line
                               is read and random sharing runs with no ErrRsp
-                              and no error logged. A known failure.
+                              and no error logged. At seed 7 socket 1 got
+                              ``REQ_ERROR`` from the one ErrRsp, with its
+                              error log empty.
 ``test-quiesce-init``         The quiesce of the failed-link procedure at
                               plane init on four sockets: quiesce on every
                               instance right after reset, a poll of each
@@ -296,7 +298,10 @@ Target                        What it covers
                               of every instance written with its reset value
                               while each status is read again. Quiesced must
                               hold until the release and no write may be
-                              refused. A known failure.
+                              refused. At seed 7 every instance read
+                              quiesced by cycle 41, while its links were
+                              still training, and none of the later reads
+                              gave 0.
 ``test-snoop-shared``         ``SNP_S`` at the socket port. Socket 1 reads a
                               line homed at socket 0 and takes it in M with
                               an Upgrade that no core follows with a write,

@@ -293,21 +293,15 @@ protocol models in `doc/models.rst`.
   sockets, 200 steps) was started once and stopped after two of its steps,
   which took about 30 minutes on a loaded machine, so its figures are not
   measured.
-- A request that wrong route tables deliver to a socket that does not home
-  its line hangs (`test-err-rsp`). That home logs code 4 and answers ErrRsp
-  as specified, but the requester tracker logs the ErrRsp as an unexpected
-  message (code 5) and never completes the `s_req`, which the
-  specification completes with `REQ_ERROR`. The test resets the plane
-  3,000 cycles after the request to end the run.
-- `STATUS.QUIESCED` does not hold right after reset (`test-quiesce-init`).
-  With quiesce set in the first cycles after reset on four sockets, every
-  instance reads quiesced by cycle 41, and reads from cycle 51 on give 0
-  again while the links finish training (a probe that read every instance
-  each cycle saw 0 from cycle 49 to 80). 11 of the 24 route table writes
-  that firmware then makes, as the failed-link procedure of the
-  specification does after its poll, get PSLVERR. The harness's own
-  failed-link set-up polls more slowly, and a probe of the `test-fail-link4`
-  and `test-fail-link8-d0` set-ups found none of its table writes refused.
+- One poll of each instance does not prove that a plane quiesced under
+  traffic has drained. This follows from reasoning and no test shows it.
+  A home can read quiesced while a request to it is still on a link, and
+  the requester's CompAck for that transaction can then still be in the
+  routers after every instance has read 1. An instance that the CompAck
+  reaches goes busy, its quiesced flag falls, and a route table write there
+  gets PSLVERR. At plane init, before traffic, this cannot happen, and
+  `test-err-rsp` and `test-dr8`, which quiesce after traffic, saw no
+  refused write.
 - Coverage (`make coverage`) has not run to its end. Over 41 of the 59
   tests every unit was above 90%, but 6 of the 88 functional bins were not
   hit: ErrRsp sent and taken (no test writes wrong route tables), a SnpS

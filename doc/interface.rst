@@ -898,6 +898,9 @@ the sockets start traffic, in four steps:
    copies, both route sets, with the detour tables below.
 4. Clear ``CTRL.QUIESCE`` on every instance.
 
+At plane init ``STATUS.QUIESCED`` can read 1 before the links have finished
+their init, and it stays 1 through steps 2 and 3 while the links train.
+
 The detour tables differ from the reset tables in two ways. At the two ends
 of the failed link, in dimension ``d`` of an ``n``-dimensional plane, every
 set-0 entry whose hop would cross the failed link names port
@@ -1181,9 +1184,13 @@ failing check in the order half (1), plane (2), own home (11), and an
 ``s_snp`` in the order half (3), plane (2), remote home (12). A request for a
 line that its home does not own can only follow from wrong route tables. The
 home logs code 4 and answers ErrRsp, and the requester completes the
-``s_req`` with ``REQ_ERROR``. A ``RD_SHARED`` that a push has already served
-(see `Push at the consumer`_) has had its ``GRANT_S``, so the requester logs
-an ErrRsp to it with code 5 instead, sends no CompAck and frees the tag.
+``s_req`` with ``REQ_ERROR``. The ErrRsp comes from the instance that took
+the request rather than from the line's home, so the requester takes it from
+any source for the sent request that its ``TAG`` names, as long as its
+``ADDR`` names the same home as that request's line. A ``RD_SHARED`` that a
+push has already served (see `Push at the consumer`_) has had its
+``GRANT_S``, so the requester logs an ErrRsp to it with code 5 instead, sends
+no CompAck and frees the tag.
 
 Reset
 =====

@@ -19,12 +19,13 @@ const char* mrspName(int op) {
 }
 
 uint64_t Flit::bits(int lsb, int width) const {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    value |= static_cast<uint64_t>((w[bit / 32] >> (bit % 32)) & 1u) << i;
+  int word = lsb / 32;
+  unsigned __int128 window = 0;
+  for (int k = 0; k < 3 && word + k < kFlitWords; ++k) {
+    window |= static_cast<unsigned __int128>(w[word + k]) << (32 * k);
   }
-  return value;
+  uint64_t value = static_cast<uint64_t>(window >> (lsb % 32));
+  return width >= 64 ? value : value & ((uint64_t{1} << width) - 1);
 }
 
 bool Flit::samePayloadHeader(const Flit& other) const {

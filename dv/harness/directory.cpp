@@ -55,11 +55,12 @@ int DirectoryView::lookup(uint64_t line, DirEntry* result) const {
   int matches = 0;
   for (int way = 0; way < kWays; ++way) {
     int lsb = way * kEntryBits;
-    uint64_t bits = 0;
-    for (int b = 0; b < kEntryBits; ++b) {
-      int bit = lsb + b;
-      bits |= static_cast<uint64_t>((row[bit / 32] >> (bit % 32)) & 1) << b;
+    int word = lsb / 32;
+    unsigned __int128 window = 0;
+    for (int k = 0; k < 3 && word + k < rowWords_; ++k) {
+      window |= static_cast<unsigned __int128>(row[word + k]) << (32 * k);
     }
+    uint64_t bits = static_cast<uint64_t>(window >> (lsb % 32)) & ((uint64_t{1} << kEntryBits) - 1);
     DirEntry entry;
     entry.conf = static_cast<int>(bits & 3);
     entry.reader = static_cast<int>((bits >> 2) & 7);

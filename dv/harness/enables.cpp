@@ -1,6 +1,8 @@
 // Clock enables of one instance, read from the symbol table
 #include "enables.h"
 
+#include <cstring>
+
 #ifndef GLC_NETLIST
 #include "verilated_syms.h"
 #endif
@@ -9,27 +11,23 @@ namespace glc {
 
 // The shallowest scope of the instance that holds the signal wins, so a
 // signal that is also a port further down is read where it is driven
-bool EnableProbe::find(VerilatedContext& context, const std::string& instance, const char* signal, Source* source,
+bool EnableProbe::find(const Scopes& scopes, const std::string& instance, const char* signal, Source* source,
                        std::string* error) {
 #ifdef GLC_NETLIST
-  (void)context;
+  (void)scopes;
   (void)instance;
   (void)source;
   *error = std::string(signal) + ": a netlist build has no symbol table";
   return false;
 #else
-  const VerilatedScopeNameMap* scopes = context.scopeNameMap();
-  std::string prefix = instance + ".";
-  std::string found;
+  size_t depth = 0;
   const VerilatedVar* best = nullptr;
-  for (const auto& scope : *scopes) {
-    const std::string& name = scope.first;
-    if (name.compare(0, prefix.size(), prefix) != 0) continue;
+  for (const auto& scope : scopes) {
     const VerilatedVar* var = scope.second->varFind(signal);
     if (!var) continue;
-    if (best && name.size() >= found.size()) continue;
+    if (best && scope.first >= depth) continue;
     best = var;
-    found = name;
+    depth = scope.first;
   }
   if (!best || best->udims() != 0) {
     *error = std::string(signal) + " is not in the symbol table of " + instance + " as a packed signal";
@@ -42,19 +40,31 @@ bool EnableProbe::find(VerilatedContext& context, const std::string& instance, c
 }
 
 bool EnableProbe::attach(VerilatedContext& context, const std::string& instance, std::string* error) {
+  // The scopes of the instance, gathered once for every signal
+  Scopes scopes;
+#ifndef GLC_NETLIST
+  std::string prefix = instance + ".";
+  for (const auto& scope : *context.scopeNameMap()) {
+    if (std::strncmp(scope.first, prefix.c_str(), prefix.size()) == 0) {
+      scopes.push_back({std::strlen(scope.first), scope.second});
+    }
+  }
+#else
+  (void)context;
+#endif
   sources_.assign(kEnableCount, Source());
   busy_.assign(kEnableCount, Source());
   for (int row = 0; row < kEnableCount; ++row) {
     if (!enableAssigned(row)) continue;
     const EnableRow& entry = kEnableRows[row];
-    if (!find(context, instance, entry.signal, &sources_[row], error)) return false;
+    if (!find(scopes, instance, entry.signal, &sources_[row], error)) return false;
     if (entry.bit >= sources_[row].bits) {
       *error = std::string(entry.signal) + " of " + instance + " has no bit " + std::to_string(entry.bit);
       return false;
     }
     sources_[row].bit = entry.bit;
     if (entry.busy[0] == 0) continue;
-    if (!find(context, instance, entry.busy, &busy_[row], error)) return false;
+    if (!find(scopes, instance, entry.busy, &busy_[row], error)) return false;
     if (busy_[row].bits % kBanksPerTracker) {
       *error = std::string(entry.busy) + " of " + instance + " does not split into " +
                std::to_string(kBanksPerTracker) + " banks";

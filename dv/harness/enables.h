@@ -68,7 +68,9 @@ class EnableProbe {
     int bits = 0;
     int bit = 0;
   };
-  bool find(VerilatedContext& context, const std::string& instance, const char* signal, Source* source,
+  // Scopes of one instance with the length of each name
+  using Scopes = std::vector<std::pair<size_t, const VerilatedScope*>>;
+  bool find(const Scopes& scopes, const std::string& instance, const char* signal, Source* source,
             std::string* error);
   static bool bitOf(const Source& source, int bit);
   std::vector<Source> sources_, busy_;

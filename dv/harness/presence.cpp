@@ -1,6 +1,8 @@
 // Presence vectors against the real holders of each line
 #include "presence.h"
 
+#include <algorithm>
+
 namespace glc {
 
 bool PresenceCheck::attach(VerilatedContext& context, int sockets, std::string* error) {
@@ -16,16 +18,30 @@ bool PresenceCheck::attach(VerilatedContext& context, int sockets, std::string* 
 void PresenceCheck::endOfCycle(uint64_t cycle, const std::vector<std::unique_ptr<Socket>>& sockets) {
   if (views_.empty()) return;
   int count = static_cast<int>(sockets.size());
+
+  // Holders of every held line. A socket holds exactly the remote lines of
+  // its remoteHeld set, so no other line needs a look.
+  held_.clear();
+  for (int s = 0; s < count; ++s) {
+    for (uint64_t line : sockets[s]->remoteHeld()) held_.push_back({line, 1u << s});
+  }
+  ref_.forEachPushedCopy([this, count](int s, uint64_t line) {
+    if (s < count) held_.push_back({line, 1u << s});
+  });
+  std::sort(held_.begin(), held_.end());
   lines_.clear();
-  ref_.forEachLine([this](uint64_t line) { lines_.push_back(line); });
-  for (uint64_t line : lines_) {
+  for (const auto& entry : held_) {
+    if (!lines_.empty() && lines_.back().first == entry.first) {
+      lines_.back().second |= entry.second;
+    } else {
+      lines_.push_back(entry);
+    }
+  }
+
+  for (const auto& [line, mask] : lines_) {
     int home = homeOf(line);
     if (home >= count) continue;
-    unsigned holders = 0;
-    for (int s = 0; s < count; ++s) {
-      if (s == home) continue;
-      if (sockets[s]->socketState(line) != Mesi::I || ref_.pushedCopy(s, line)) holders |= 1u << s;
-    }
+    unsigned holders = mask & ~(1u << home);
     if (!holders) continue;
     DirEntry entry;
     int ways = views_[home].lookup(line, &entry);
@@ -61,7 +77,8 @@ void PresenceCheck::endOfCycle(uint64_t cycle, const std::vector<std::unique_ptr
   for (auto it = missingSince_.begin(); it != missingSince_.end();) {
     uint64_t line = it->first.first;
     int s = it->first.second;
-    bool held = sockets[s]->socketState(line) != Mesi::I || ref_.pushedCopy(s, line);
+    auto found = std::lower_bound(lines_.begin(), lines_.end(), std::make_pair(line, 0u));
+    bool held = found != lines_.end() && found->first == line && ((found->second >> s) & 1);
     it = held ? std::next(it) : missingSince_.erase(it);
   }
 }

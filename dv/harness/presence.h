@@ -31,7 +31,7 @@ class PresenceCheck {
   RefModel& ref_;
   std::vector<DirectoryView> views_;
   std::map<std::pair<uint64_t, int>, uint64_t> missingSince_;
-  std::vector<uint64_t> lines_;
+  std::vector<std::pair<uint64_t, unsigned>> held_, lines_;  // line and its holders
   uint64_t lookups_ = 0, holdersSeen_ = 0, lateHolders_ = 0;
 };
 

@@ -89,6 +89,7 @@ class Socket {
   Mesi coreState(int core, uint64_t line) const;
   Mesi socketState(uint64_t line) const;  // remote-homed lines only
   bool holds(uint64_t line, bool onlyWriter) const;
+  const std::set<uint64_t>& remoteHeld() const { return resident_; }
   void touchedLines(std::vector<uint64_t>& out) { out.insert(out.end(), touched_.begin(), touched_.end()); touched_.clear(); }
 
   // Every completed s_req that read remote data, for workload figures
@@ -233,7 +234,7 @@ class Socket {
   std::unordered_map<uint64_t, Agent> agents_;
   std::unordered_map<uint64_t, uint64_t> memory_;
   std::set<uint64_t> touched_;
-  std::set<uint64_t> resident_;  // remote lines held at socket level
+  std::set<uint64_t> resident_;  // remote lines held at socket level, exactly those not in I
   std::set<uint64_t> blocked_;   // lines waiting for a free tag
 
   std::deque<int> reqPool_, consultPool_;

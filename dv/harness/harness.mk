@@ -7,7 +7,16 @@ HARNESS_HEADERS := $(wildcard dv/harness/*.h dv/ref/*.h)
 HARNESS_RTL := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 HARNESS_SVA := $(foreach f,$(sort $(wildcard rtl/sva/*.f)),-f $(f))
 
-HARNESS_CFLAGS := -O1 -std=c++17
+HARNESS_CFLAGS := -std=c++17
+
+# The model and the harness build at -O2, which runs a plane faster for
+# about a fifth more compile time than -O1. Code that runs once at
+# construction stays at -O1, and so do the coverage builds, whose generated
+# functions are slow to compile.
+HARNESS_OPT := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+ifeq ($(COVERAGE),1)
+HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+endif
 
 .PHONY: harness
 PREBUILD := harness $(PREBUILD)
@@ -20,7 +29,7 @@ $(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harn
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(HARNESS_OBJ) -o glc_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -lz \
 	  $(abspath $(HARNESS_SOURCES))
-	$(call vl_make,$(HARNESS_OBJ),glc_top) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+	$(call vl_make,$(HARNESS_OBJ),glc_top) $(HARNESS_OPT)
 	cp $(HARNESS_OBJ)/glc_harness $@.new
 	mv -f $@.new $@
 

@@ -18,6 +18,13 @@ ifeq ($(COVERAGE),1)
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 endif
 
+# The harness steps its instances on several host threads. make test runs a
+# test per core, so every run that make starts takes HARNESS_THREADS threads,
+# one unless given. The customer's lines take the harness's own default, a
+# thread per instance up to the usable cores, as they do when typed.
+HARNESS_THREADS ?= 1
+export GLC_HARNESS_THREADS := $(HARNESS_THREADS)
+
 .PHONY: harness
 PREBUILD := harness $(PREBUILD)
 harness: $(HARNESS)
@@ -176,6 +183,7 @@ test-fail-link4: $(HARNESS)
 # The customer's runs exactly as written, outside make test
 .PHONY: run-customer run-halo run-halo-no-push run-fail-link run-idle-power
 run-customer: run-halo run-halo-no-push run-fail-link run-idle-power
+run-halo run-halo-no-push run-fail-link run-idle-power: GLC_HARNESS_THREADS := 0
 
 run-halo: $(HARNESS)
 	$(HARNESS) --sockets 8 --workload halo --steps 200 --phy-lat 24 --seed 7

@@ -24,7 +24,7 @@ void usage() {
       "                   [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
-      "                   [--probe] [--test-mode]\n"
+      "                   [--probe] [--test-mode] [--threads N]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n"
@@ -131,6 +131,9 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       options.probe = true;
     } else if (arg == "--test-mode") {
       plane.testMode = true;
+    } else if (arg == "--threads") {
+      plane.threads = static_cast<int>(number(value(), "--threads"));
+      if (plane.threads < 1) fail("--threads must be 1 or more");
     } else if (arg == "--reg-table") {
       options.regTable = value();
     } else if (arg == "--help" || arg == "-h") {
@@ -185,6 +188,7 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, 
   config.standIn = options.standIn;
   config.push = options.push;
   config.forceDataSecond = planeOptions.forceDataSecond;
+  config.threads = planeOptions.threads;
   config.testMode = trace && trace->filled;
   scenario->tune(config);
 

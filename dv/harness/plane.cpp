@@ -43,6 +43,13 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     raw.push_back(sockets_.back().get());
   }
   checks_.attach(raw);
+  if (!standIn_) {
+    pool_.reset(new EvalPool(EvalPool::choose(config_.threads, config_.sockets)));
+    // A failed assertion on a worker thread must not exit the process under
+    // the other threads, so it is only noted there and ends the run from
+    // this thread after the pass
+    if (pool_->threads() > 1) context_->fatalOnError(false);
+  }
 
   lanes_.assign(config_.sockets, std::vector<PhyLane>(kLinks));
   ends_.assign(config_.sockets, std::vector<PhyEnd>(kLinks));
@@ -292,6 +299,22 @@ void Plane::tickStandIn() {
   ++cycle_;
 }
 
+// Every instance at one clock level, on the pool's threads
+void Plane::evalAll(bool clock) {
+  clockLevel_ = clock;
+  pool_->run(static_cast<int>(tops_.size()), [](void* context, int item) {
+    Plane& plane = *static_cast<Plane*>(context);
+    Vglc_top& top = *plane.tops_[item];
+    top.clk = plane.clockLevel_;
+    top.eval();
+  }, this);
+  if (pool_->threads() > 1 && context_->gotError()) {
+    std::printf("Aborting...\n");
+    std::fflush(stdout);
+    std::exit(1);
+  }
+}
+
 void Plane::tick() {
   if (standIn_) return tickStandIn();
   bool inReset = resetLeft_ > 0;
@@ -326,10 +349,7 @@ void Plane::tick() {
       f.mReadyHigh = t.m_req_ready && t.m_snp_ready && t.m_rsp_ready && t.m_dat0_ready && t.m_dat1_ready;
     }
   }
-  for (auto& t : tops_) {
-    t->clk = 0;
-    t->eval();
-  }
+  evalAll(false);
   if (!inReset) {
     for (auto& hook : sampleHooks_) hook();
     for (int i = 0; i < config_.sockets; ++i) coverage_.sample(i, *tops_[i], cycle_);
@@ -417,10 +437,7 @@ void Plane::tick() {
       port.access = true;
     }
   }
-  for (auto& t : tops_) {
-    t->clk = 1;
-    t->eval();
-  }
+  evalAll(true);
   if (inReset) {
     --resetLeft_;
     ++resetEdges_;

@@ -15,6 +15,7 @@
 #include "fcover.h"
 #include "monitors.h"
 #include "phy.h"
+#include "pool.h"
 #include "presence.h"
 #include "socket.h"
 #include "verilated.h"
@@ -53,6 +54,7 @@ struct PlaneConfig {
   int homeShared = kHomeSharedReset;  // HT_SHARED as the scenario leaves it
   int homeReserve = 4;          // HT_RSV.SOCK as the scenario leaves it
   bool testMode = false;        // the test_mode input of every instance
+  int threads = 0;              // host threads for the instances, 0 for the default
 };
 
 // The transaction bound of the specification's "Failed link" section,
@@ -322,6 +324,7 @@ class Plane {
   };
 
   void tickStandIn();
+  void evalAll(bool clock);
   void drivePhy(int i);
   void samplePhy(int i, bool inReset);
   void checkResetOutputs(int i);
@@ -342,6 +345,8 @@ class Plane {
   Errors& errors_;
   std::unique_ptr<VerilatedContext> context_;
   std::vector<std::unique_ptr<Vglc_top>> tops_;
+  std::unique_ptr<EvalPool> pool_;
+  uint8_t clockLevel_ = 0;
   RefModel ref_;
   PlaneChecks checks_;
   std::vector<std::unique_ptr<Socket>> sockets_;

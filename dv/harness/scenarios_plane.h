@@ -19,6 +19,7 @@ struct PlaneOptions {
   uint64_t trackerTimeout = 0;
   bool testMode = false;  // the run with test_mode high against the same run with it low
   bool reportCoverage = false;  // --report coverage
+  int threads = 0;              // --threads, 0 for the default
 };
 
 // Returns a scenario for the options, or the workload or scenario of

@@ -25,6 +25,8 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   context_->randReset(2);
   context_->randSeed(static_cast<int>(config.seed & 0x7fffffff));
   context_->assertOn(true);
+  // The models are single-threaded, so the context needs no thread pool of its own
+  context_->threads(1);
 
   ref_.followLinks(!config_.standIn);
   if (config_.standIn) {

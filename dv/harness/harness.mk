@@ -7,7 +7,23 @@ HARNESS_HEADERS := $(wildcard dv/harness/*.h dv/ref/*.h)
 HARNESS_RTL := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 HARNESS_SVA := $(foreach f,$(sort $(wildcard rtl/sva/*.f)),-f $(f))
 
-HARNESS_CFLAGS := -O1 -std=c++17
+HARNESS_CFLAGS := -std=c++17
+
+# The model and the harness build at -O2, which runs a plane faster for
+# about a fifth more compile time than -O1. Code that runs once at
+# construction stays at -O1, and so do the coverage builds, whose generated
+# functions are slow to compile.
+HARNESS_OPT := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+ifeq ($(COVERAGE),1)
+HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+endif
+
+# The harness steps its instances on several host threads. make test runs a
+# test per core, so every run that make starts takes HARNESS_THREADS threads,
+# one unless given. The customer's lines take the harness's own default, a
+# thread per instance up to the usable cores, as they do when typed.
+HARNESS_THREADS ?= 1
+export GLC_HARNESS_THREADS := $(HARNESS_THREADS)
 
 .PHONY: harness
 PREBUILD := harness $(PREBUILD)
@@ -20,7 +36,7 @@ $(HARNESS): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_RTL) dv/harness/harn
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(HARNESS_OBJ) -o glc_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS)" -LDFLAGS -lz \
 	  $(abspath $(HARNESS_SOURCES))
-	$(call vl_make,$(HARNESS_OBJ),glc_top) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+	$(call vl_make,$(HARNESS_OBJ),glc_top) $(HARNESS_OPT)
 	cp $(HARNESS_OBJ)/glc_harness $@.new
 	mv -f $@.new $@
 
@@ -167,6 +183,7 @@ test-fail-link4: $(HARNESS)
 # The customer's runs exactly as written, outside make test
 .PHONY: run-customer run-halo run-halo-no-push run-fail-link run-idle-power
 run-customer: run-halo run-halo-no-push run-fail-link run-idle-power
+run-halo run-halo-no-push run-fail-link run-idle-power: GLC_HARNESS_THREADS := 0
 
 run-halo: $(HARNESS)
 	$(HARNESS) --sockets 8 --workload halo --steps 200 --phy-lat 24 --seed 7

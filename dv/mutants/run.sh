@@ -3,9 +3,9 @@
 # MUTANT_IDS="M31 M32" runs only the listed rows. Rows start longest test
 # first after dv/test_times.txt.
 # A mutant is killed when its test fails. A mutant that the design lint
-# refuses does not build and leaves the table; a mutant that the design lint
-# takes but the testbench build refuses, and a wall-clock time-out, are
-# reported, are not kills and fail the run.
+# refuses does not build and leaves the table, whatever its test gave; a
+# mutant that the design lint takes but the testbench build refuses, and a
+# wall-clock time-out, are reported, are not kills and fail the run.
 set -uo pipefail
 build_root=${BUILD:-build}
 build=$build_root/mutants
@@ -28,22 +28,36 @@ run_one() {
   fi
   NEW="$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$dir/tree/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/tree/$file"
-  # Built means the design lint of the whole design accepts the mutated tree
-  if ! (cd "$dir/tree" && make --no-print-directory elab SIZES=full >"../lint.log" 2>&1); then
+
+  # Built means the design lint of the whole design accepts the mutated tree.
+  # The design lint spends most of its time waiting rather than computing,
+  # so it runs beside the row's build and test, and its verdict comes first.
+  (cd "$dir/tree" && make --no-print-directory elab SIZES=full >"../lint.log" 2>&1) &
+  local lint=$!
+  local verdict
+  verdict=$(row_verdict "$id" "$dir" "$test")
+  if ! wait $lint; then
     echo "$id NOBUILD $file:$line" >"$build/$id.result"
     return
   fi
+  echo "$verdict" >"$build/$id.result"
+  case $verdict in
+    *" KILLED "*) rm -rf "$dir/tree" ;;
+  esac
+}
 
-  # The test's builds come first, outside the test's time limit, so that a
-  # slow build on a busy machine is not taken for a hang. They compile through
-  # the shared compiler cache. A mutant that does not build is not a kill.
+# The test's builds come first, outside the test's time limit, so that a slow
+# build on a busy machine is not taken for a hang. They compile through the
+# shared compiler cache. A mutant that does not build is not a kill.
+row_verdict() {
+  local id=$1 dir=$2 test=$3
   local builds rc
   builds=$(cd "$dir/tree" && make -pq "$test" BUILD=build 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
   if [ -n "$builds" ]; then
     (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD=build >"../build.log" 2>&1)
     rc=$?
     if [ $rc -ne 0 ]; then
-      echo "$id $([ $rc -eq 124 ] && echo TIMEOUT || echo BUILDFAIL) $test (build)" >"$build/$id.result"
+      echo "$id $([ $rc -eq 124 ] && echo TIMEOUT || echo BUILDFAIL) $test (build)"
       return
     fi
   fi
@@ -51,15 +65,14 @@ run_one() {
   (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build >"../test.log" 2>&1)
   rc=$?
   if [ $rc -eq 124 ]; then
-    echo "$id TIMEOUT $test" >"$build/$id.result"
+    echo "$id TIMEOUT $test"
   elif [ $rc -ne 0 ]; then
-    echo "$id KILLED $test" >"$build/$id.result"
-    rm -rf "$dir/tree"
+    echo "$id KILLED $test"
   else
-    echo "$id SURVIVED $test" >"$build/$id.result"
+    echo "$id SURVIVED $test"
   fi
 }
-export -f run_one
+export -f run_one row_verdict
 export build build_root limit build_limit
 
 # Rows of the units whose own tests pass, longest test first

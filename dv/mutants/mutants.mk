@@ -10,3 +10,24 @@ mutants:
 	[ $$equiv -eq 0 ] && [ $$status -eq 0 ]
 
 -include dv/mutants/equiv.mk
+
+# The layout-size half of each two-size unit test, for the mutant rows that
+# it kills. Each repeats the layout-size lines of its unit test, which must
+# be kept the same, and stays outside make test.
+.PHONY: mutant-ht-pnr mutant-link-pnr mutant-msg-pnr mutant-regs-pnr mutant-rtr-pnr
+mutant-ht-pnr: $(HT_TB_DIR)/pnr/Vtb_ht
+	$(HT_TB_DIR)/pnr/Vtb_ht +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) \
+	  +seed=$(SEED) +cycles=$(HT_TB_CYCLES)
+
+mutant-link-pnr: $(TB_LINK_DIR)/pnr/tb_link
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+1 --seed 1
+
+mutant-msg-pnr: $(BUILD)/tb_msg/pnr/Vglc_msg
+	$(BUILD)/tb_msg/pnr/Vglc_msg +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+
+mutant-regs-pnr: $(BUILD)/tb_regs/pnr/Vglc_regs
+	$(BUILD)/tb_regs/pnr/Vglc_regs +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+
+mutant-rtr-pnr: $(RTR_TB_DIR)/pnr/Vglc_rtr
+	$(RTR_TB_DIR)/pnr/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $$(( $(SEED) + 1000 ))

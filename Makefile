@@ -37,40 +37,67 @@ endif
 .PHONY: all ci lint test elab model mutants clean
 all: lint test
 
-# What CI runs. The shared builds take every core first, with the lint and
-# the design lint beside them. The tests then take a core each and the
-# mutants run beside them at low priority, so they mostly use cores the
-# tests leave idle. Every phase runs to its end and keeps its own log, result,
-# wall time and CPU time. The priority is only lowered by 5 because a mutant
-# row's test has a wall-clock limit.
-CI_EARLY := lint elab
-CI_LATE := mutants
+# What CI runs. The shared builds take every core first, with coverage
+# counters in every model, and the lint and the design lint run beside them.
+# The tests then take a core each on those builds, so the test run is also
+# the coverage run, and the report merges its data once the tests are done.
+# The proofs run beside the tests at the same priority and the mutant rows at
+# lower priority, so the rows mostly use cores that the tests leave idle.
+# Every phase runs to its end and keeps its own log, result, wall time and
+# CPU time. The mutant priority is only lowered by 5 because a row's test
+# has a wall-clock limit, and the proofs keep full priority for the same
+# reason.
+CI_FORMAL_JOBS ?= $(shell j=$$(( $(JOBS) / 4 )); echo $$(( j > 0 ? j : 1 )))
+CI_FORMAL_LIMIT ?= 2400
+CI_PHASES := lint elab prebuild test coverage formal mutants
 
 ci:
 	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/ci-*.result $(BUILD)/logs/ci-*.rc; start=$$(date +%s); \
 	phase() { \
 	  begin=$$(date +%s); \
-	  cpu=$$( { $$2 $(MAKE) --no-print-directory $$1 >$(BUILD)/logs/ci-$$1.log 2>&1; \
+	  cpu=$$( { $$2 $(MAKE) --no-print-directory ci-$$1 >$(BUILD)/logs/ci-$$1.log 2>&1; \
 	    echo $$? >$(BUILD)/logs/ci-$$1.rc; times; } | sed -n '2s/m/ /gp' | awk '{ print int($$1 * 60 + $$2 + $$3 * 60 + $$4) }'); \
 	  echo "$$(cat $(BUILD)/logs/ci-$$1.rc) $$(( $$(date +%s) - begin )) $$cpu" >$(BUILD)/logs/ci-$$1.result; \
 	}; \
-	for p in $(CI_EARLY); do phase $$p "nice -n 5" & done; \
+	phase lint "nice -n 5" & phase elab "nice -n 5" & \
 	phase prebuild ""; \
-	for p in $(CI_LATE); do phase $$p "nice -n 5" & done; \
+	phase formal "" & phase mutants "nice -n 5" & \
 	phase test ""; \
+	phase coverage ""; \
 	wait; \
 	status=0; \
-	for p in $(CI_EARLY) prebuild test $(CI_LATE); do \
+	for p in $(CI_PHASES); do \
 	  echo "==== $$p"; cat $(BUILD)/logs/ci-$$p.log; \
 	done; \
 	echo "==== phases"; \
-	for p in $(CI_EARLY) prebuild test $(CI_LATE); do \
+	for p in $(CI_PHASES); do \
 	  read -r rc seconds cpu <$(BUILD)/logs/ci-$$p.result || { rc=1; seconds="?"; cpu="?"; }; \
 	  if [ "$$rc" -eq 0 ]; then result=pass; else result=FAIL; status=1; fi; \
 	  printf '%-10s %-5s %6s s wall %7s s cpu\n' $$p $$result "$$seconds" "$$cpu"; \
 	done; \
 	echo "ci: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
+
+# The phases of CI. The test phase runs make test on the coverage builds.
+.PHONY: ci-lint ci-elab ci-prebuild ci-test ci-coverage ci-formal ci-mutants
+ci-lint: lint
+ci-elab: elab
+ci-mutants: mutants
+
+ci-prebuild:
+	@$(MAKE) --no-print-directory prebuild BUILD=$(COVERAGE_BUILD) COVERAGE=1
+
+ci-test:
+	@$(MAKE) --no-print-directory coverage-tests
+
+ci-coverage:
+	@$(MAKE) --no-print-directory coverage-report
+
+# A proof run that reaches the phase's limit is stopped and fails
+ci-formal:
+	@timeout $(CI_FORMAL_LIMIT) $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS); rc=$$?; \
+	  [ $$rc -ne 124 ] || echo "formal: stopped at the phase limit of $(CI_FORMAL_LIMIT) s"; \
+	  exit $$rc
 
 # Shared builds of the tests, on every core
 .PHONY: prebuild

@@ -1,6 +1,7 @@
 # Line and branch coverage of the RTL over the tests of make test, with the
 # harness's functional cover points. The tests run as make test runs them,
-# from their own builds in the coverage folder.
+# from their own builds in the coverage folder. CI runs its tests this way
+# and the report after them, so there is no second test run.
 
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_BUILD)/data

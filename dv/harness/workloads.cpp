@@ -1992,8 +1992,8 @@ class Throughput : public AllToAll {
   using AllToAll::AllToAll;
   void begin(Plane& plane) override {
     AllToAll::begin(plane);
-    start_ = plane.cycle() + 3000;
-    stop_ = start_ + 5000;
+    start_ = plane.cycle() + options_.warmup;
+    stop_ = start_ + options_.window;
     mix_.reset(new TrafficMix(plane.sockets()));
     plane.onFlit([this, &plane](int socket, int link, bool transmit, const Flit& flit) {
       if (transmit && plane.cycle() >= start_ && plane.cycle() < stop_) mix_->count(socket, link, flit);

@@ -31,6 +31,8 @@ struct RunOptions {
   uint32_t pushDelay = 0;   // PUSH_DELAY_MIN and PUSH_DELAY_MAX at set-up when nonzero
   uint32_t pmIdle = 0;      // PM_IDLE at set-up when nonzero
   bool probe = false;  // idle-slot causes of DR11, probe build only
+  uint64_t warmup = 3000;  // DR11: cycles before the measured window
+  uint64_t window = 5000;  // DR11: cycles measured
 };
 
 // Seeds a line's memory at its home and in the reference model

@@ -696,9 +696,34 @@ Throughput workload
 DR11 keeps 192 reads in flight at every socket, eight cores with 24
 outstanding reads each, spread evenly over the neighbors (96 a neighbor on
 four sockets, 64 on eight). Every line is read once, so there is no
-sharing. The figure is taken over 5,000 cycles, starting 3,000 cycles after
-the first request. The workload makes no random choice, so every seed gives
-the same figures.
+sharing. The figure is taken over 2,500 cycles, starting 2,000 cycles after
+the first request (``--window 2000:2500``). Each socket issues 3,000 reads
+on four sockets and 3,700 on eight, which keeps every link busy past the end
+of the window. The workload makes no random choice, so every seed gives the
+same figures.
+
+The window was 5,000 cycles from cycle 3,000 before, with 6,000 reads a
+socket. To find how long the figure takes to settle, a run of the old
+arguments at seed 7 counted the payload flits of every link direction in
+each 250 cycles. On eight sockets every link passes 85% within 1,250 cycles
+of the first request, and every window of 2,000 to 5,000 cycles that starts
+at cycle 2,000, 2,500 or 3,000 gives 91.2% to 92.3%. On four sockets every
+link is 100% busy from cycle 750 until the reads run out. The shorter runs
+give figures within a point of the old ones, at about half the CPU time on
+eight sockets and a third on four (the old and new arguments of
+``test-dr11-8`` and ``test-dr11`` run by hand on the harness without
+coverage counters):
+
+==========================  ===================  ===================  ===========
+Run at seed 7               Busy, every          Completed reads a    CPU time
+                            direction            cycle, each          
+                                                 direction
+==========================  ===================  ===================  ===========
+8 sockets, old window       91.2% to 91.3%       0.228                747 s
+8 sockets, new window       91.7% to 92.0%       0.228 to 0.230       351 s
+4 sockets, old window       100.0%               0.250                261 s
+4 sockets, new window       100.0%               0.250                87 s
+==========================  ===================  ===================  ===========
 
 A read costs four flits on the two directions of its link, so at 85% a pair
 of sockets completes 0.2125 reads a cycle each way, and a full link carries

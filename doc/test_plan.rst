@@ -851,17 +851,24 @@ can't be parsed, when an RTL file belongs to no unit, when a unit is under
 90% of its lines or of its branches after waivers, when a waiver matches no
 coverage point or its line was reached, and when a functional bin was never
 hit. A failing test fails the target as well, and its data is still counted
-when its program ended normally. ``test-dr11-8`` (a known failure) and
-``test-link-cut`` (which fails by design) end that way. A test that stops on
-a crash or a fatal checker error leaves no data.
+when its program ended normally. ``test-link-cut``, whose harness run fails
+by design, ends that way. A test that stops on a crash or a fatal checker
+error leaves no data.
 
-The target stays outside ``make ci``. CI takes 22 minutes today, and the
-coverage builds compile every model once more with its counters, after which
-every test runs again, more slowly than without counters, so CI would pass
-half an hour. The generated function that registers the coverage points of a
-model is split into pieces (``--output-split-cfuncs 500``), because in one
-piece it had not compiled after half an hour for the home tracker's
-testbench.
+CI runs its tests this way, so there is no second test run. The shared
+builds of ``make ci`` are the coverage builds, its test phase is ``make
+coverage-tests`` and its coverage phase is ``make coverage-report``, which
+runs once the tests have ended. A unit under 90%, a waiver without a reason
+and a functional bin that no test of the run hit each fail CI.
+
+The counters cost about 40% more in both build and run time. Built cold
+(without the compiler cache), the layout-size home tracker and link
+testbenches took 281 s of CPU time with counters against 202 s without. Their
+runs at seed 7 took 10.6 s and 10.7 s against 7.5 s and 7.9 s. The plane
+harness was not built cold both ways. The generated function that registers
+the coverage points of a model is split into pieces
+(``--output-split-cfuncs 500``), because in one piece it had not compiled
+after half an hour for the home tracker's testbench.
 
 Lines and branches
 ~~~~~~~~~~~~~~~~~~

@@ -436,8 +436,10 @@ and a credit return but not a full replay buffer (32 unacked flits), the
 router input reached two queued VCs but not a full buffer, and the credit
 counts reached a full reserve but not a full pool.
 
-The whole run took 2,722 seconds, three proofs at a time, so ``make formal``
-stays outside ``make ci``.
+The whole run took 2,722 seconds, three proofs at a time. ``make ci`` runs
+``make formal`` as a phase beside the tests, one proof at a time for every
+four cores, and stops it after 40 minutes, which fails CI as any failed
+proof does.
 
 Each proof assumes only the interface rules below. In simulation the same
 rules are checked as assumptions in the unit's checker, where the
@@ -716,7 +718,7 @@ coverage counters):
 
 ==========================  ===================  ===================  ===========
 Run at seed 7               Busy, every          Completed reads a    CPU time
-                            direction            cycle, each          
+                            direction            cycle, each
                                                  direction
 ==========================  ===================  ===================  ===========
 8 sockets, old window       91.2% to 91.3%       0.228                747 s

@@ -66,13 +66,13 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
 ## Build and test
 
 ```
-make ci SEED=7     # what CI runs: lint, test, elab and mutants
+make ci SEED=7     # what CI runs: lint, elab, test, coverage, formal and mutants
 make lint          # Verilator -Wall and slang on both build sizes
 make test SEED=7   # unit and plane tests on a fixed seed
 make elab          # design lint of the whole design for latches, loops and drivers
 make mutants       # the drawn one-line faults of the units whose tests pass
-make coverage      # line, branch and functional coverage over make test, outside CI
-make formal        # SymbiYosys proofs of six units, outside CI
+make coverage      # line, branch and functional coverage over make test, as CI runs it
+make formal        # SymbiYosys proofs of six units
 make sva-sim       # the proved checkers on the unit tests in the simulator
 make model         # protocol models, outside CI
 make synth         # full-size synthesis at the slow corner, outside CI
@@ -105,58 +105,63 @@ The tools used for each step, with their versions, are listed in
 
 ### Continuous integration
 
-CI runs `bash .ci/run` on a clean clone. It installs the packages and runs
-`make ci SEED=7 JOBS=$(nproc)`. The plane harness and the unit testbench
-builds are made first by one make over every core, and each model's C++ goes
-through a compiler cache in `build/ccache`. The lint and the design lint run
-beside these builds at lower priority. The tests then run one per core,
+CI runs `bash .ci/run` on a clean clone. It installs the packages, checks
+that the tools which come with the machine are there, and runs `make ci
+SEED=7 JOBS=$(nproc)`. `make ci` runs the phases below. Each keeps its log in
+`build/logs/ci-PHASE.log`, and the run ends with the result, wall time and
+CPU time of every phase. A failing phase fails the run.
+
+| Phase | What it runs | When | Priority |
+|---|---|---|---|
+| `lint` | `make lint` | beside the shared builds | lowered by 5 |
+| `elab` | `make elab` | beside the shared builds | lowered by 5 |
+| `prebuild` | the plane harness and every unit testbench, built with coverage counters by one make over every core | first | normal |
+| `test` | `make test` on those builds (`make coverage-tests`) | after the shared builds | normal |
+| `coverage` | `make coverage-report` over the test phase's data | after the tests | normal |
+| `formal` | `make formal`, one proof at a time for every four cores, within 40 minutes | beside the tests | normal |
+| `mutants` | `make mutants` with the equivalence proofs | beside the tests | lowered by 5 |
+
+The test run is the coverage run. Every model is built once, with
+Verilator's line counters, and the tests run on these builds one per core,
 longest first after `dv/test_times.txt`, so the short tests fill the cores
-beside the long ones. The equivalence proofs and the mutant rows run beside
-the tests, also at lower priority, with the rows ordered by the length of
-their test.
+beside the long ones. Each test program writes its counts when it ends, and
+the coverage phase merges them and checks every unit against 90% of its
+lines and of its branches and every functional bin of the test plan. The
+counters cost about 40% in build and in run time (`doc/test_plan.rst`,
+"Coverage"). Each model's C++ goes through a compiler cache in
+`build/ccache`, which the mutant rows share.
 
-Each mutant row copies the tree, runs the design lint, builds its test's
-testbench and then runs the test within the row's 900 s limit. The build
-stays outside that limit because a busy machine can take longer than that to
-build the full-size home tracker testbench. The rows share the compiler
-cache, so the Verilator runtime, the testbench C++ and every model file that
-the mutant does not change come from the cache. A mutant whose testbench
-does not build is reported as not killed and fails the run.
+The proofs keep normal priority and the mutant rows run at lower priority,
+so the rows mostly use cores that the tests leave idle. Neither is lowered
+further, because both have wall-clock limits: 900 s for each proof and for
+each mutant row's test, and 40 minutes for the whole proof phase.
 
-`make ci` keeps a log per phase in `build/logs/ci-PHASE.log` and ends with the
-result, wall time and CPU time of every phase. A failing phase fails the run.
+Each mutant row copies the tree, builds its test's testbench and runs the
+test within the row's 900 s limit, while the design lint of the mutated
+design runs beside it. The build stays outside that limit, because a busy
+machine can take longer than that to build the full-size home tracker
+testbench. A row that the layout-size half of a two-size unit test kills
+names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
+`mutant-regs-pnr` and `mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`),
+so it builds only the small bench. The rows share the compiler cache, so
+the Verilator runtime, the testbench C++ and every model file that the
+mutant does not change come from the cache. A mutant whose testbench does
+not build is reported as not killed and fails the run.
+
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and it failed the way its entry says: the run printed its FAIL line, and
 every error it printed matches the entry's pattern. A crash, a build
-failure, a time-out or another check firing fails the phase. `make test`
+failure, a time-out or another check firing fails the phase. The test phase
 prints the wall time of every test and writes them to
-`build/logs/test_times.txt`.
+`build/coverage/logs/test_times.txt`.
 
-A clean clone of this release ran `bash .ci/run` with an empty HOME on 8
-cores while synthesis, a long harness run and proofs used the same machine.
-Lint passed in 852 s, the design lint in 55 s and the shared builds in
-371 s. The test phase of that run was spoiled: a second test run started in
-the same folder by mistake deleted the results of the running tests, so the
-phase reported them as failed. `make test SEED=7 JOBS=8` was then run again
-in that clone and passed all 64 tests, in about 16 minutes. The mutant phase
-took about 34 minutes beside the tests and failed on M56, which survived
-`test-link` at seed 7 (known issues). The release commits after that run
-change the harness's register names, add a seed-1 run of the layout-size
-link bench to `test-link` and change the documents, and `.ci/run` was not
-run again on them.
+CI_MEASUREMENTS
 
-A clean clone of the version before this release (52 mutant rows, 59 tests)
-ran `bash .ci/run` with an empty HOME on two cores (under `taskset`) in 84
-min 12 s, while other jobs kept the machine's other six cores busy: lint 560
-s, design lint 48 s, shared builds 1,053 s, tests 3,232 s and mutants 3,992
-s, with the mutants beside the tests. This release adds tests and mutant
-rows, so a two-core run of it will take longer, and it was not timed.
-
-`make coverage`, `make formal`, `make sva-sim`, `make model`, `make synth`,
-`make synth-units`, `make pnr`, the equivalence checks (`make
-equiv-synth`, `make equiv-synth-units`, `make equiv-routed`) and the
-gate-level runs (`make gate-reset`, `make gate-plane`, `make gate-latency`)
-stay outside CI, because each takes from several minutes to hours.
+`make sva-sim`, `make model`, `make synth`, `make synth-units`, `make pnr`,
+the equivalence checks (`make equiv-synth`, `make equiv-synth-units`, `make
+equiv-routed`) and the gate-level runs (`make gate-reset`, `make
+gate-plane`, `make gate-latency`) stay outside CI, because each takes from
+several minutes to hours.
 
 ## Release 1.0
 
@@ -280,19 +285,19 @@ protocol models in `doc/models.rst`.
   therefore not reach its case: in its run the idle drop found the line
   armed, but quiesce never did, so a push armed during quiesce is not
   shown by it.
-- Coverage (`make coverage`) has not run to its end. Over 41 of the 59
-  tests every unit was above 90%, but 6 of the 88 functional bins were not
-  hit: ErrRsp sent and taken (no test writes wrong route tables), a SnpS
-  answer at the socket port, quiesce with an armed push, a CRC error on a
-  standby or wake command in a plane test, and link retrain (the bin's hook
-  skips flits sent into a cut cable).
+- The coverage phase of CI fails on functional bins that no test hits yet:
+  ErrRsp sent and taken (no test writes wrong route tables), a SnpS answer
+  at the socket port, a CRC error on a standby or wake command in a plane
+  test, and link retrain (the bin's hook skips flits sent into a cut
+  cable). So CI fails until tests for them are added. COVERAGE_RESULT
 - `make formal` does not pass. In its last full run, on a machine loaded
   to about 37 on 8 cores, the link proof (which closed by PDR in 281 s on
   its own), the push engine's slot and throttle proofs, the two bounded
   proofs (router link-output credits to depth 12, push issue order to
   depth 24) and three cover tasks ran out of their 900 s limit. The router
   link-output credit proof was not run again after its return rule was
-  corrected. The proofs stay outside CI.
+  corrected. CI runs the proofs as a phase and fails while any of them
+  fails or the phase reaches its 40-minute limit.
 - The two-line protocol model (`make model-msg-two-lines`) checks every
   state within 18 rules of the start, not the whole space: with the second
   line kept only as a user of the shared pool it passed 4 million states in

@@ -1057,6 +1057,17 @@ fixed list. A later draw is limited to the lines of one area by a line list
 beside the table, whose first line says how its lines were chosen, and lines
 that already carry a row are left out.
 
+A row runs against the shortest test that kills it. For a two-size unit
+test that is often its layout-size half alone, which the mutant make file
+gives as ``mutant-ht-pnr``, ``mutant-link-pnr``, ``mutant-msg-pnr``,
+``mutant-regs-pnr`` and ``mutant-rtr-pnr``, outside ``make test``. A row was
+moved to one of these only after ``make mutants`` had run it there at seed 7
+and the test had killed it. That holds for M01 and M15 (home tracker), M05,
+M19, M31 to M36 and M56 (link), M06 and M09 (message layer), M17 and M50
+(registers), and M25, M28, M62 and M63 (router). M52 survived the
+layout-size home tracker bench and M57 the layout-size link bench, whose
+wake check is loose with the small replay buffer, so both keep their tests.
+
 The last draw added two rows each on the link's standby lines, the power
 manager, the requester tracker's push buffer and the router's route set
 lines. The message layer's first-hop lookup was left out while its staging
@@ -1084,7 +1095,8 @@ interface specification forbids (section "Normal operation"). The full
 replay buffer phase of ``test-link`` now counts such idle flits, and M56
 sends 19 of them with the 32-flit buffer at seed 1. At seed 7, the seed of
 CI, it sends none, so ``test-link`` runs the layout-size bench once more at
-seed 1.
+seed 1. ``make mutants`` at seed 7 then killed M56 through that run, in
+``mutant-link-pnr``.
 
 M60 and M61 were drawn with ``test-rt-smoke``, which sends no push, and
 survived it. Both now run against ``test-rt-push``, the push buffer's own

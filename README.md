@@ -319,11 +319,10 @@ protocol models in `doc/models.rst`.
   from the RTL. The link's wake check allows up to twice the idle flits
   that credit stalls cause on top of the one held-back flit in every 8
   cycles, which is loose at the layout size.
-- Mutant M56 survived `test-link` at seed 7 in the last CI run. The link
-  test now runs its layout-size bench once more at seed 1, where the
-  mutated bench sends 19 idle flits past a held flit and fails, and the
-  unmutated bench passes. That was shown by running the two benches alone,
-  and `make mutants` was not run again on the row.
+- Mutant M56 survived `test-link` at seed 7 in an earlier CI run. The link
+  test now runs its layout-size bench once more at seed 1, and `make
+  mutants` at seed 7 killed M56 there (its row runs `mutant-link-pnr`): the
+  mutated bench sent 19 idle flits past a held flit and failed.
 - Mutant M21 (a reset value in the home tracker entry) and M27 (a line
   buffer write order at a bank clash) are waived with their reasons in
   `dv/mutants/waivers.tsv`. M02, M23, M44 and M47 to M49 stay in the table

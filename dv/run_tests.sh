@@ -1,5 +1,6 @@
 #!/bin/sh
-# Runs each make test target, prints its result and the summary line.
+# Runs each make test target, prints its result, wall and CPU time, and the
+# summary line.
 # Shared builds (the plane harness, the unit testbenches) are made once first
 # with every core; the tests then run side by side, longest first after
 # dv/test_times.txt, so the run ends on short tests. A target missing from
@@ -25,7 +26,7 @@ if [ -n "$PREBUILD" ]; then
 fi
 
 # Longest first
-for t in "$@"; do rm -f "$BUILD/logs/$t.rc" "$BUILD/logs/$t.seconds"; done
+for t in "$@"; do rm -f "$BUILD/logs/$t.rc" "$BUILD/logs/$t.seconds" "$BUILD/logs/$t.cpu"; done
 for t in "$@"; do
   weight=$(awk -v t="$t" '$1 == t { print $2; exit }' dv/test_times.txt 2>/dev/null)
   echo "${weight:-999999} $t"
@@ -34,8 +35,11 @@ done | sort -k1,1nr -k2 | cut -d' ' -f2 | xargs -P "$JOBS" -I{} sh -c '
   $MAKE --no-print-directory {} SEED="$SEED" BUILD="$BUILD" >$BUILD/logs/{}.log 2>&1
   rc=$?
   seconds=$(( $(date +%s) - start ))
-  echo "wall time: $seconds s" >>$BUILD/logs/{}.log
+  times >$BUILD/logs/{}.times
+  cpu=$(sed -n "2s/m/ /gp" $BUILD/logs/{}.times | awk "{ print int(\$1 * 60 + \$2 + \$3 * 60 + \$4 + 0.5) }")
+  echo "wall time: $seconds s, CPU time: $cpu s" >>$BUILD/logs/{}.log
   echo $seconds >$BUILD/logs/{}.seconds
+  echo $cpu >$BUILD/logs/{}.cpu
   echo $rc >$BUILD/logs/{}.rc'
 
 # A listed failure counts only with the run's FAIL line and at least one
@@ -59,17 +63,18 @@ for t in "$@"; do
   log="$BUILD/logs/$t.log"
   rc=$(cat "$BUILD/logs/$t.rc" 2>/dev/null || echo 1)
   seconds=$(cat "$BUILD/logs/$t.seconds" 2>/dev/null || echo "?")
-  echo "$t $seconds" >>$BUILD/logs/test_times.txt
+  cpu=$(cat "$BUILD/logs/$t.cpu" 2>/dev/null || echo "?")
+  echo "$t $cpu $seconds" >>$BUILD/logs/test_times.txt
   if [ "$rc" -eq 0 ]; then
-    echo "PASS $t ($seconds s)"
+    echo "PASS $t ($seconds s, CPU $cpu s)"
     pass=$((pass + 1))
   elif entry=$(grep "^$t |" dv/known_failures.txt 2>/dev/null) && expected_failure "$entry" "$log"; then
-    echo "KNOWN-FAIL $t ($seconds s): $(echo "$entry" | cut -d'|' -f3- | sed 's/^ //')"
+    echo "KNOWN-FAIL $t ($seconds s, CPU $cpu s): $(echo "$entry" | cut -d'|' -f3- | sed 's/^ //')"
     tail -n 3 "$log" | sed 's/^/    /'
     known=$((known + 1))
   else
     [ -n "$entry" ] && echo "    $t is a known failure, but did not fail the way its entry says"
-    echo "FAIL $t ($seconds s)"
+    echo "FAIL $t ($seconds s, CPU $cpu s)"
     tail -n 30 "$log" | sed 's/^/    /'
     fail=$((fail + 1))
   fi

@@ -152,7 +152,7 @@ A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and it failed the way its entry says: the run printed its FAIL line, and
 every error it printed matches the entry's pattern. A crash, a build
 failure, a time-out or another check firing fails the phase. The test phase
-prints the wall time of every test and writes them to
+prints the wall and CPU time of every test and writes them to
 `build/coverage/logs/test_times.txt`.
 
 CI_MEASUREMENTS

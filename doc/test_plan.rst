@@ -550,6 +550,11 @@ a 30-cycle bounded run at 8 flits found no failure. So none of the link's
 properties depends on that test. Either the stall toward the router already
 covers what it guards, or it guards something that no property states.
 
+``make ci`` runs
+``make formal`` as a phase beside the tests, one proof at a time for every
+four cores, and stops it after 40 minutes, which fails CI as any failed
+proof does.
+
 Each proof assumes only the interface rules below. In simulation the same
 rules are checked as assumptions in the unit's checker, where the
 neighbouring unit or the testbench must keep them.
@@ -883,9 +888,34 @@ Throughput workload
 DR11 keeps 192 reads in flight at every socket, eight cores with 24
 outstanding reads each, spread evenly over the neighbors (96 a neighbor on
 four sockets, 64 on eight). Every line is read once, so there is no
-sharing. The figure is taken over 5,000 cycles, starting 3,000 cycles after
-the first request. The workload makes no random choice, so every seed gives
-the same figures.
+sharing. The figure is taken over 2,500 cycles, starting 2,000 cycles after
+the first request (``--window 2000:2500``). Each socket issues 3,000 reads
+on four sockets and 3,700 on eight, which keeps every link busy past the end
+of the window. The workload makes no random choice, so every seed gives the
+same figures.
+
+The window was 5,000 cycles from cycle 3,000 before, with 6,000 reads a
+socket. To find how long the figure takes to settle, a run of the old
+arguments at seed 7 counted the payload flits of every link direction in
+each 250 cycles. On eight sockets every link passes 85% within 1,250 cycles
+of the first request, and every window of 2,000 to 5,000 cycles that starts
+at cycle 2,000, 2,500 or 3,000 gives 91.2% to 92.3%. On four sockets every
+link is 100% busy from cycle 750 until the reads run out. The shorter runs
+give figures within a point of the old ones, at about half the CPU time on
+eight sockets and a third on four (the old and new arguments of
+``test-dr11-8`` and ``test-dr11`` run by hand on the harness without
+coverage counters):
+
+==========================  ===================  ===================  ===========
+Run at seed 7               Busy, every          Completed reads a    CPU time
+                            direction            cycle, each
+                                                 direction
+==========================  ===================  ===================  ===========
+8 sockets, old window       91.2% to 91.3%       0.228                747 s
+8 sockets, new window       91.7% to 92.0%       0.228 to 0.230       351 s
+4 sockets, old window       100.0%               0.250                261 s
+4 sockets, new window       100.0%               0.250                87 s
+==========================  ===================  ===================  ===========
 
 A read costs four flits on the two directions of its link, so at 85% a pair
 of sockets completes 0.2125 reads a cycle each way, and a full link carries
@@ -1013,17 +1043,24 @@ can't be parsed, when an RTL file belongs to no unit, when a unit is under
 90% of its lines or of its branches after waivers, when a waiver matches no
 coverage point or its line was reached, and when a functional bin was never
 hit. A failing test fails the target as well, and its data is still counted
-when its program ended normally. ``test-dr11-8`` (a known failure) and
-``test-link-cut`` (which fails by design) end that way. A test that stops on
-a crash or a fatal checker error leaves no data.
+when its program ended normally. ``test-link-cut``, whose harness run fails
+by design, ends that way. A test that stops on a crash or a fatal checker
+error leaves no data.
 
-The target stays outside ``make ci``. CI takes 22 minutes today, and the
-coverage builds compile every model once more with its counters, after which
-every test runs again, more slowly than without counters, so CI would pass
-half an hour. The generated function that registers the coverage points of a
-model is split into pieces (``--output-split-cfuncs 500``), because in one
-piece it had not compiled after half an hour for the home tracker's
-testbench.
+CI runs its tests this way, so there is no second test run. The shared
+builds of ``make ci`` are the coverage builds, its test phase is ``make
+coverage-tests`` and its coverage phase is ``make coverage-report``, which
+runs once the tests have ended. A unit under 90%, a waiver without a reason
+and a functional bin that no test of the run hit each fail CI.
+
+The counters cost about 40% more in both build and run time. Built cold
+(without the compiler cache), the layout-size home tracker and link
+testbenches took 281 s of CPU time with counters against 202 s without. Their
+runs at seed 7 took 10.6 s and 10.7 s against 7.5 s and 7.9 s. The plane
+harness was not built cold both ways. The generated function that registers
+the coverage points of a model is split into pieces
+(``--output-split-cfuncs 500``), because in one piece it had not compiled
+after half an hour for the home tracker's testbench.
 
 Lines and branches
 ~~~~~~~~~~~~~~~~~~
@@ -1219,6 +1256,17 @@ fixed list. A later draw is limited to the lines of one area by a line list
 beside the table, whose first line says how its lines were chosen, and lines
 that already carry a row are left out.
 
+A row runs against the shortest test that kills it. For a two-size unit
+test that is often its layout-size half alone, which the mutant make file
+gives as ``mutant-ht-pnr``, ``mutant-link-pnr``, ``mutant-msg-pnr``,
+``mutant-regs-pnr`` and ``mutant-rtr-pnr``, outside ``make test``. A row was
+moved to one of these only after ``make mutants`` had run it there at seed 7
+and the test had killed it. That holds for M01 and M15 (home tracker), M05,
+M19, M31 to M36 and M56 (link), M06 and M09 (message layer), M17 and M50
+(registers), and M25, M28, M62 and M63 (router). M52 survived the
+layout-size home tracker bench and M57 the layout-size link bench, whose
+wake check is loose with the small replay buffer, so both keep their tests.
+
 The last draw added two rows each on the link's standby lines, the power
 manager, the requester tracker's push buffer and the router's route set
 lines. The message layer's first-hop lookup was left out while its staging
@@ -1246,7 +1294,8 @@ interface specification forbids (section "Normal operation"). The full
 replay buffer phase of ``test-link`` now counts such idle flits, and M56
 sends 19 of them with the 32-flit buffer at seed 1. At seed 7, the seed of
 CI, it sends none, so ``test-link`` runs the layout-size bench once more at
-seed 1.
+seed 1. ``make mutants`` at seed 7 then killed M56 through that run, in
+``mutant-link-pnr``.
 
 M60 and M61 were drawn with ``test-rt-smoke``, which sends no push, and
 survived it. Both now run against ``test-rt-push``, the push buffer's own

@@ -1,20 +1,25 @@
 # gatesyn script: one top at the slow corner, netlist and timing reports
 #
-# gatesyn tools/synth.tcl TOP OUT_DIR SDC [-DNAME | -IDIR | -BMODULE | LIST.f] ...
+# gatesyn tools/synth.tcl TOP OUT_DIR SDC [-DNAME | -IDIR | -BMODULE | -KMODULE | LIST.f] ...
 #
 # -BMODULE keeps MODULE as a black box, for the equivalence check of the
-# top's wiring with its units as boxes.
+# top's wiring with its units as boxes. -KMODULE keeps MODULE as a module of
+# its own with the ports of its text, so that the netlist can be checked
+# against the RTL module by module.
 
 lassign $argv top out_dir sdc_file
 set defines {}
 set lists {}
 set include_dirs {}
 set boxes {}
+set kept {}
 foreach word [lrange $argv 3 end] {
   if {[string match -D* $word]} {
     lappend defines [string range $word 2 end]
   } elseif {[string match -B* $word]} {
     lappend boxes [string range $word 2 end]
+  } elseif {[string match -K* $word]} {
+    lappend kept [string range $word 2 end]
   } elseif {[string match -I* $word]} {
     lappend include_dirs [string range $word 2 end]
   } else {
@@ -78,6 +83,9 @@ foreach dir $include_dirs { lappend read_args -include $dir }
 foreach define $defines { lappend read_args -define $define }
 foreach box $boxes { lappend read_args -blackbox $box }
 read_rtl {*}$read_args {*}$sources
+if {[llength $kept]} {
+  set_keep_hierarchy -ports {*}$kept
+}
 set_reset_inputs rst_n
 link_design $top
 read_sdc $sdc_file

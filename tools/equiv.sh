@@ -34,7 +34,18 @@ verdict() {
 rm -rf "$work"
 mkdir -p "$work/in" || verdict "error (cannot make $work)" 1
 work=$(cd "$work" && pwd -P)
-cp "$netlist" "$work/in/net.v" || verdict "error (cannot copy the netlist)" 1
+# A module kept as a box is taken out of the netlist, where the unit keeps
+# its submodules, and the reference's box stands for it on both sides
+if [ -n "$EQ_BLACKBOXES" ]; then
+  awk -v boxes="$EQ_BLACKBOXES" '
+    BEGIN { count = split(boxes, list, " "); for (i = 1; i <= count; i++) box[list[i]] = 1 }
+    /^module / { name = $2; sub(/[ (;].*/, "", name); skip = (name in box) }
+    !skip { print }
+    /^endmodule/ { skip = 0 }
+  ' "$netlist" >"$work/in/net.v" || verdict "error (cannot copy the netlist)" 1
+else
+  cp "$netlist" "$work/in/net.v" || verdict "error (cannot copy the netlist)" 1
+fi
 hints=""
 if [ "$stages" != - ]; then
   [ -d "$stages" ] || verdict "error (no stages folder at $stages)" 1

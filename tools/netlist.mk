@@ -15,25 +15,11 @@ GATE_STAGES ?= $(GATE_SYN_DIR)/stages
 GATE_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACRO_MODELS := rtl/common/macros/glc_macro_sp_model.v rtl/common/macros/glc_macro_rf_model.v \
   $(sort $(wildcard rtl/common/macros/fakeram7_*.v rtl/common/macros/fakeregfile_*.v))
-GATE_RTL := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null) tools/synth.tcl $(SYN_SDC)
+GATE_RTL := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null) tools/synth.tcl tools/synth.mk $(SYN_SDC)
 
 $(GATE_SYN_DIR)/glc_top.v: $(GATE_RTL)
 	@$(MAKE) --no-print-directory synth SYN_SIZE=pnr
 	@test "$$(cat $(GATE_SYN_DIR)/status)" = 0
-
-# The routed netlist of make pnr, with the stages of the synthesis run that
-# it was placed from
-ROUTED_NETLIST ?= $(BUILD)/pnr/results/asap7/glc/$(or $(PNR_VARIANT),base)/6_final.v
-ROUTED_STAGES ?= $(GATE_STAGES)
-ROUTED_IGNORED := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
-  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
-  DECAPx10_ASAP7_75t_R
-
-.PHONY: equiv-synth equiv-synth-units equiv-routed gate-reset
-
-equiv-synth: $(GATE_NETLIST)
-	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) sh tools/equiv.sh synth-glc_top glc_top $(GATE_NETLIST) \
-	  $(GATE_STAGES) $(EQ_BUILD)/synth $(EQ_DEFINES) -I rtl -f $(RTL_F)
 
 # Unit by unit, for when the whole top is too large for one proof: each unit
 # of make synth-units SYN_SIZE=pnr against its own RTL, then the top's wiring
@@ -41,7 +27,6 @@ equiv-synth: $(GATE_NETLIST)
 # runs, and the target fails unless all are proved.
 EQ_UNITS := $(SYN_UNITS)
 EQ_UNIT_BOXES := $(foreach unit,$(EQ_UNITS),glc_$(unit))
-EQ_UNIT_NETLISTS := $(foreach unit,$(EQ_UNITS),$(SYN_BUILD)/pnr/glc_$(unit)/glc_$(unit).v)
 GATE_BOXED_DIR := $(SYN_BUILD)/pnr/glc_top_boxed
 
 define unit_netlist_rule
@@ -57,25 +42,77 @@ $(GATE_BOXED_DIR)/glc_top.v: $(GATE_RTL)
 	  $(addprefix -B,$(EQ_UNIT_BOXES)) $(RTL_F) >$(GATE_BOXED_DIR)/synth.log 2>&1; \
 	  status=$$?; echo "synth glc_top with unit boxes (pnr): exit $$status"; exit $$status
 
-equiv-synth-units: $(EQ_UNIT_NETLISTS) $(GATE_BOXED_DIR)/glc_top.v
+# eq_unit KIND UNIT NETLIST [ENV]: one unit's netlist against its RTL. A unit
+# that keeps its submodules is checked module by module: each module alone,
+# with the modules below it as boxes, then the unit with all of them as boxes
+# on both sides. Every module takes the unit's own clk and rst_n, so the
+# proofs hold together under the same reset. A module built apart has the
+# stages of its own run as hints, while those built in the unit's run are
+# proved without, because the stages of that run are those of the unit.
+eq_modules = $(sort $(SYN_KEEP_$(1)) $(SYN_APART_$(1)))
+eq_unit = status=0; folder=$(SYN_BUILD)/pnr/glc_$(2); \
+  for module in $(call eq_modules,$(2)); do \
+    stages=-; [ -d $$folder/$$module/stages ] && stages=$$folder/$$module/stages; \
+    boxes=$$(echo " $(call eq_modules,$(2)) " | sed -e "s/ $$module / /"); \
+    GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_BLACKBOXES="$$boxes" $(4) \
+      sh tools/equiv.sh $(1)-$$module $$module $(3) $$stages $(EQ_BUILD)/$(1)-$$module \
+      $(EQ_DEFINES) -I rtl -f rtl/common/common.f -f rtl/$(2)/$(2).f || status=1; \
+  done; \
+  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_BLACKBOXES="$(call eq_modules,$(2))" $(4) \
+    sh tools/equiv.sh $(1)-glc_$(2) glc_$(2) $(3) $$folder/stages $(EQ_BUILD)/$(1)-glc_$(2) \
+    $(EQ_DEFINES) -I rtl -f rtl/common/common.f -f rtl/$(2)/$(2).f || status=1; \
+  exit $$status
+
+# The routed netlist of each unit from make pnr, with the stages of the
+# synthesis run that it was placed from
+ROUTED_DIR = $(BUILD)/pnr/results/asap7/glc_$(1)/$(or $(PNR_VARIANT),base)
+ROUTED_IGNORED := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
+  DECAPx10_ASAP7_75t_R
+ROUTED_ENV := EQ_IGNORED_CELLS="$(ROUTED_IGNORED)"
+
+define unit_equiv_rule
+.PHONY: equiv-synth-$(1) equiv-routed-$(1)
+equiv-synth-$(1): $(SYN_BUILD)/pnr/glc_$(1)/glc_$(1).v
+	@$$(call eq_unit,synth,$(1),$(SYN_BUILD)/pnr/glc_$(1)/glc_$(1).v)
+
+equiv-routed-$(1):
+	@if [ ! -f $(call ROUTED_DIR,$(1))/6_final.v ]; then \
+	  echo "equiv routed-glc_$(1): error (no routed netlist at $(call ROUTED_DIR,$(1))/6_final.v, run make pnr)"; \
+	  exit 1; fi
+	@$$(call eq_unit,routed,$(1),$(call ROUTED_DIR,$(1))/6_final.v,$(ROUTED_ENV))
+endef
+$(foreach unit,$(EQ_UNITS),$(eval $(call unit_equiv_rule,$(unit))))
+
+.PHONY: equiv-synth equiv-synth-units equiv-routed equiv-top-wiring gate-reset
+
+equiv-synth: $(GATE_NETLIST)
+	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) sh tools/equiv.sh synth-glc_top glc_top $(GATE_NETLIST) \
+	  $(GATE_STAGES) $(EQ_BUILD)/synth $(EQ_DEFINES) -I rtl -f $(RTL_F)
+
+equiv-top-wiring: $(GATE_BOXED_DIR)/glc_top.v
+	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_BLACKBOXES="$(EQ_UNIT_BOXES)" sh tools/equiv.sh synth-glc_top-wiring \
+	  glc_top $(GATE_BOXED_DIR)/glc_top.v $(GATE_BOXED_DIR)/stages $(EQ_BUILD)/top-wiring \
+	  $(EQ_DEFINES) -I rtl -f $(RTL_F)
+
+# Every check runs, and the target fails unless all are proved
+equiv-synth-units:
 	@status=0; \
 	for unit in $(EQ_UNITS); do \
-	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) sh tools/equiv.sh synth-glc_$$unit glc_$$unit \
-	    $(SYN_BUILD)/pnr/glc_$$unit/glc_$$unit.v $(SYN_BUILD)/pnr/glc_$$unit/stages $(EQ_BUILD)/unit-$$unit \
-	    $(EQ_DEFINES) -I rtl -f rtl/common/common.f -f rtl/$$unit/$$unit.f || status=1; \
+	  $(MAKE) --no-print-directory equiv-synth-$$unit || status=1; \
 	done; \
-	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_BLACKBOXES="$(EQ_UNIT_BOXES)" sh tools/equiv.sh synth-glc_top-wiring \
-	  glc_top $(GATE_BOXED_DIR)/glc_top.v $(GATE_BOXED_DIR)/stages $(EQ_BUILD)/top-wiring \
-	  $(EQ_DEFINES) -I rtl -f $(RTL_F) || status=1; \
+	$(MAKE) --no-print-directory equiv-top-wiring || status=1; \
 	exit $$status
 
+# The layout's units of PNR_UNITS, then the top's wiring as above, which the
+# unit-by-unit layout leaves to this check
 equiv-routed:
-	@if [ ! -f $(ROUTED_NETLIST) ]; then \
-	  echo "equiv routed-glc_top: error (no routed netlist at $(ROUTED_NETLIST), run make pnr)"; exit 1; fi
-	@stages=$(ROUTED_STAGES); [ -d "$$stages" ] || stages=-; \
-	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_IGNORED_CELLS="$(ROUTED_IGNORED)" \
-	  sh tools/equiv.sh routed-glc_top glc_top $(ROUTED_NETLIST) $$stages $(EQ_BUILD)/routed \
-	  $(EQ_DEFINES) -I rtl -f $(RTL_F)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-routed-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory equiv-top-wiring || status=1; \
+	exit $$status
 
 # Four-state run of the synthesized netlist with the platform's cell models,
 # whose sequential cells start at x, and the macro models of the repository

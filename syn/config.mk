@@ -1,9 +1,15 @@
-# Layout of the bridge at the layout size on asap7
+# Layout of one unit of the bridge at the layout size on asap7
 
 GLC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME = glc_top
-export DESIGN_NICKNAME = glc
+# GLC_UNIT names the unit (ht for glc_ht), and every setting below that
+# differs between units is chosen by that name
+ifeq ($(GLC_UNIT),)
+$(error GLC_UNIT must name the unit to lay out, such as GLC_UNIT=ht)
+endif
+
+export DESIGN_NAME = glc_$(GLC_UNIT)
+export DESIGN_NICKNAME = glc_$(GLC_UNIT)
 export PLATFORM = asap7
 
 # Sources
@@ -16,16 +22,48 @@ glc_list = $(if $(1),$(foreach word,$(shell sed -e 's|//.*||' $(GLC_ROOT)/$(1)),
   $(if $(filter %.f,$(word)),$(call glc_list,$(word)),\
   $(if $(filter %.v %.sv,$(word)),$(GLC_ROOT)/$(word))))))
 
-export VERILOG_FILES := $(call glc_list,rtl/glc.f)
+export VERILOG_FILES := $(call glc_list,rtl/common/common.f) $(call glc_list,rtl/$(GLC_UNIT)/$(GLC_UNIT).f)
 export VERILOG_INCLUDE_DIRS = $(GLC_ROOT)/rtl
 export VERILOG_DEFINES = -DGLC_USE_MACROS -DGLC_PNR_SIZE
 export SDC_FILE = $(GLC_ROOT)/syn/constraints.sdc
 
+# Floorplan and placement per unit
+# A unit that has few cells behind many ports gets a fixed die, large enough
+# for its pins on M4 and M5. The rest are sized by utilization.
+glc_utilization = 40
+glc_density = 0.55
+
+glc_die_sp = 0 0 140 140
+glc_core_sp = 4 4 136 136
+glc_die_link = 0 0 110 110
+glc_core_link = 4 4 106 106
+
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 4
+ifneq ($(glc_die_$(GLC_UNIT)),)
+export DIE_AREA = $(glc_die_$(GLC_UNIT))
+export CORE_AREA = $(glc_core_$(GLC_UNIT))
+else
+export CORE_UTILIZATION = $(or $(glc_utilization_$(GLC_UNIT)),$(glc_utilization))
+endif
+export PLACE_DENSITY = $(or $(glc_density_$(GLC_UNIT)),$(glc_density))
+
+# Hierarchy
+# The trackers keep their submodules from synthesis to the routed netlist,
+# so that the netlist can be checked against the RTL module by module.
+glc_hierarchical_ht = 1
+glc_hierarchical_rt = 1
+export OPENROAD_HIERARCHICAL = $(or $(glc_hierarchical_$(GLC_UNIT)),0)
+
 # Macros
-# At the layout size the directory banks tile onto fakeram7_64x256 and the
-# router and replay buffers onto fakeregfile_64x64. The line buffers fit in
-# flops there.
-GLC_MACROS = fakeram7_64x256 fakeregfile_64x64
+# At the layout size the directory banks and the push buffer tile onto
+# fakeram7_64x256, and the router input and replay buffers onto
+# fakeregfile_64x64. The line buffers and every other array fit in flops.
+glc_macros_dir = fakeram7_64x256
+glc_macros_rt = fakeram7_64x256
+glc_macros_rtr = fakeregfile_64x64
+glc_macros_link = fakeregfile_64x64
+GLC_MACROS = $(glc_macros_$(GLC_UNIT))
 export ADDITIONAL_LEFS = $(foreach macro,$(GLC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(GLC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
@@ -37,13 +75,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 4
-export PLACE_DENSITY = 0.55
+# Hold repair
+# Repair aims 20 ps past zero hold slack, because the estimates that it works
+# on differ from the extracted wires of sign-off by a few picoseconds.
+export HOLD_SLACK_MARGIN = 20
 
 # Hooks
 export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/global_route.tcl
+export POST_CTS_TCL = $(GLC_ROOT)/syn/clock_tree.tcl
 export POST_FINAL_REPORT_TCL = $(GLC_ROOT)/syn/signoff_report.tcl

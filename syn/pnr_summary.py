@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize a finished layout run from the flow's reports and check its targets."""
+"""Summarize the layout runs of the units and check their targets."""
 
 import json
 import re
@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
-DESIGN = "glc"
 CORNERS = ("WC", "BC")
 CLOCK_PORT = "clk"
 
@@ -18,7 +17,7 @@ class ReportError(Exception):
 
 def read(path):
     if not path.is_file():
-        raise ReportError(f"{path} missing")
+        raise ReportError(f"{path.name} missing")
     return path.read_text()
 
 
@@ -69,6 +68,23 @@ def signoff_count(text, pattern, name):
     return int(match.group(1))
 
 
+# Earliest and latest clock arrival at the registers, per corner, from the
+# hook after clock tree synthesis
+def clock_latency(text):
+    latency = {}
+    for corner in CORNERS:
+        match = re.search(rf"^corner {corner}\n(.*?)(?=^corner |\Z)", text,
+                          re.MULTILINE | re.DOTALL)
+        if not match:
+            raise ReportError(f"no corner {corner} in 4_clock_latency.rpt")
+        figures = re.search(r"^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$", match.group(1),
+                            re.MULTILINE)
+        if not figures:
+            raise ReportError(f"no latency of clk at {corner} in 4_clock_latency.rpt")
+        latency[corner] = (float(figures.group(1)), float(figures.group(2)))
+    return latency
+
+
 # Total power of each corner, from the report_power section
 def corner_power(text):
     body = section(text, "report_power", "6_finish.rpt")
@@ -85,12 +101,18 @@ def corner_power(text):
     return power
 
 
-# Ports of the routed netlist, one name per bit
-def netlist_ports(path):
+# Ports of the unit's module in the routed netlist, one name per bit
+def netlist_ports(path, top):
     ports = {"input": set(), "output": set()}
     declaration = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
+    inside = False
     with open(path) as netlist:
         for line in netlist:
+            if re.match(rf"^module {re.escape(top)}\b", line):
+                inside = True
+                continue
+            if not inside:
+                continue
             if line.startswith("endmodule"):
                 break
             match = declaration.match(line)
@@ -106,7 +128,7 @@ def netlist_ports(path):
                     for bit in range(int(low), int(high) + step, step):
                         ports[direction].add(f"{name}[{bit}]")
     if not ports["input"] or not ports["output"]:
-        raise ReportError(f"no ports read from {path.name}")
+        raise ReportError(f"no ports of {top} read from {path.name}")
     return ports
 
 
@@ -132,22 +154,32 @@ def unconstrained_ports(sdc, ports):
     return missing
 
 
-def summarize(work_home, variant):
-    folder = lambda kind: Path(work_home) / kind / PLATFORM / DESIGN / variant
-    logs, reports, results = folder("logs"), folder("reports"), folder("results")
+def folders(work_home, unit, variant):
+    return {kind: Path(work_home) / kind / PLATFORM / f"glc_{unit}" / variant
+            for kind in ("logs", "reports", "results")}
+
+
+def summarize(work_home, variant, unit):
+    top = f"glc_{unit}"
+    folder = folders(work_home, unit, variant)
+    logs, reports, results = folder["logs"], folder["reports"], folder["results"]
 
     signoff = read(reports / "6_signoff.rpt")
     slacks = corner_slacks(signoff)
     routed = signoff_count(signoff, r"^routed (\d)$", "routing state")
     wiring = signoff_count(signoff, r"^wiring faults (\d+)$", "wiring fault count")
+    latency = clock_latency(read(reports / "4_clock_latency.rpt"))
 
     finish = metrics(logs / "6_report.json")
-    cell_area = metric(finish, "finish__design__instance__area__stdcell", "6_report.json")
-    macro_area = metric(finish, "finish__design__instance__area__macros", "6_report.json")
-    macros = metric(finish, "finish__design__instance__count__macros", "6_report.json")
-    utilization = metric(finish, "finish__design__instance__utilization", "6_report.json")
-    skew_setup = metric(finish, "finish__clock__skew__setup", "6_report.json")
-    skew_hold = metric(finish, "finish__clock__skew__hold", "6_report.json")
+    source = "6_report.json"
+    cells = metric(finish, "finish__design__instance__count__stdcell", source)
+    cell_area = metric(finish, "finish__design__instance__area__stdcell", source)
+    macro_area = metric(finish, "finish__design__instance__area__macros", source)
+    macros = metric(finish, "finish__design__instance__count__macros", source)
+    utilization = metric(finish, "finish__design__instance__utilization", source)
+    die_area = metric(finish, "finish__design__die__area", source)
+    skew_setup = metric(finish, "finish__clock__skew__setup", source)
+    skew_hold = metric(finish, "finish__clock__skew__hold", source)
     power = corner_power(read(reports / "6_finish.rpt"))
 
     route = metrics(logs / "5_2_route.json")
@@ -156,18 +188,23 @@ def summarize(work_home, variant):
     if drc == 0 and drc_report.strip():
         raise ReportError("5_route_drc.rpt lists violations but the router counted none")
 
-    ports = netlist_ports(results / "6_final.v")
+    ports = netlist_ports(results / "6_final.v", top)
     missing = unconstrained_ports(read(results / "6_final.sdc"), ports)
 
-    print(f"layout {DESIGN} ({variant})")
+    print(f"layout {top} ({variant})")
     for check in ("setup", "hold"):
         for corner in CORNERS:
             slack, failing, start, end = slacks[check, corner]
             print(f"  {check:5} {corner}  slack {slack:9.1f} ps  failing ends {failing:6d}"
                   f"  worst {start} -> {end}")
+    print(f"  cells          {cells:12.0f} (without fill and tap)")
     print(f"  cell area      {cell_area:12.1f} um2")
     print(f"  macro area     {macro_area:12.1f} um2 ({macros:.0f} macros)")
+    print(f"  die area       {die_area:12.1f} um2")
     print(f"  utilization    {100 * utilization:12.1f} %")
+    for corner in CORNERS:
+        early, late = latency[corner]
+        print(f"  clock {corner}       {early:7.1f} to {late:.1f} ps from the clock port")
     print(f"  clock skew     {skew_setup:12.1f} ps setup, {skew_hold:.1f} ps hold")
     for corner in CORNERS:
         print(f"  power {corner}       {1000 * power[corner]:12.1f} mW")
@@ -186,20 +223,65 @@ def summarize(work_home, variant):
         misses.append("unrouted nets")
     if missing:
         misses.append(f"ports without a minimum and maximum delay: {', '.join(missing[:10])}")
-    return misses
+    row = [top, f"{cells:,.0f}", f"{macros:.0f}", f"{100 * utilization:.1f}"]
+    row += [f"{slacks[check, corner][0]:.1f}" for corner in CORNERS for check in ("setup", "hold")]
+    row += [str(drc), "yes" if routed and not wiring else "no"]
+    return row, misses
+
+
+def summarize_tree(work_home, variant, unit):
+    reports = folders(work_home, unit, variant)["reports"]
+    latency = clock_latency(read(reports / "4_clock_latency.rpt"))
+    return [f"glc_{unit}"] + [f"{figure:.1f}" for corner in CORNERS
+                              for figure in latency[corner]], latency
+
+
+def table(header, rows):
+    widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(cell.rjust(width) if column else cell.ljust(width)
+                        for column, (cell, width) in enumerate(zip(row, widths))))
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: pnr_summary.py WORK_HOME VARIANT")
-    try:
-        misses = summarize(sys.argv[1], sys.argv[2])
-    except (ReportError, OSError) as error:
-        print(f"pnr summary: {error}")
-        return 1
-    for miss in misses:
-        print(f"MISSED: {miss}")
-    return 1 if misses else 0
+    arguments = sys.argv[1:]
+    trees = arguments[:1] == ["--trees"]
+    if trees:
+        arguments = arguments[1:]
+    if len(arguments) < 3:
+        sys.exit("usage: pnr_summary.py [--trees] WORK_HOME VARIANT UNIT...")
+    work_home, variant, units = arguments[0], arguments[1], arguments[2:]
+
+    rows = []
+    failed = False
+    latest = None
+    for unit in units:
+        try:
+            if trees:
+                row, latency = summarize_tree(work_home, variant, unit)
+                if latest is None or latency["WC"][1] > latest[1]:
+                    latest = (f"glc_{unit}", latency["WC"][1])
+                rows.append(row)
+                continue
+            row, misses = summarize(work_home, variant, unit)
+        except (ReportError, OSError) as error:
+            print(f"pnr summary glc_{unit}: {error}")
+            failed = True
+            continue
+        for miss in misses:
+            print(f"MISSED glc_{unit}: {miss}")
+        failed = failed or bool(misses)
+        rows.append(row)
+
+    print()
+    if trees:
+        table(["unit", "WC early", "WC late", "BC early", "BC late"], rows)
+        if latest:
+            print(f"latest register clock at WC: {latest[1]:.1f} ps in {latest[0]}")
+    else:
+        table(["unit", "cells", "macros", "util %", "WC setup", "WC hold", "BC setup",
+               "BC hold", "DRC", "routed"], rows)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

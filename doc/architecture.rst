@@ -466,9 +466,9 @@ entry names another socket as last reader with confidence at or above
 engine arms the line.
 
 The engine has 32 slots, each with a line address, producer, consumer and
-deadline. An arm request is taken when ``cfg_push_en`` is high, neither
-``pm_quiesce`` nor ``pm_push_drop`` is high, and the throttle bucket is at or
-below ``cfg_throttle_cap``. A taken request for a line that a slot already
+deadline. An arm request is taken when ``cfg_push_en`` is high,
+``pm_quiesce`` is low and the throttle bucket is at or below
+``cfg_throttle_cap``. A taken request for a line that a slot already
 holds re-arms that slot with the new producer, consumer and deadline, and a
 slot that had already fallen due starts timing again. Otherwise the request
 takes the lowest-numbered free slot. When every slot is busy the request is
@@ -508,15 +508,26 @@ cycle.
 ``ht_push_kill_*`` frees the slot that holds the line, unless that slot is in
 the issue register or is re-armed in the same cycle. The HT raises it when a
 back-invalidation of the line starts, and when an ownership grant for the
-line did not re-arm it. Quiesce and the idle drop free every slot, including
-the one in the issue register, and ``push_ht_req_valid`` is low in every
-cycle in which ``pm_quiesce`` is high. These are the only cases in which an
-offered push is withdrawn before it is taken. A push that the HT takes in
-the cycle of ``pm_push_drop`` counts as issued. Every freed slot that was not
-taken by the HT counts as a drop. A mass drop can free 32 slots at once,
-while ``ev_push_dropped`` counts one a cycle, so drops wait in a counter and
-are reported one a cycle from the cycle after the drop. ``push_idle`` is high
-when no slot is valid and no drop is left to report.
+line did not re-arm it. Quiesce frees every slot, including the one in the
+issue register, and ``push_ht_req_valid`` is low in every cycle in which
+``pm_quiesce`` is high. This is the only case in which an offered push is
+withdrawn before it is taken. Every freed slot that was not taken by the HT
+counts as a drop. Quiesce can free 32 slots at once, while
+``ev_push_dropped`` counts one a cycle, so drops wait in a counter and are
+reported one a cycle from the cycle after the drop. ``push_idle`` is high
+when no slot is valid and no drop is left to report, and ``push_busy`` is
+high when a slot has fallen due or a push waits in the issue register.
+
+An armed line stays armed while the rest of the instance is idle. Take a
+producer that writes its halo lines and then computes for several thousand
+cycles before its barrier, rewriting lines that it already owns. Its
+rewrites cause no bridge traffic, so its instance goes idle and its links
+sleep, but every armed push still leaves at its deadline. The engine keeps
+its clock while any slot is valid (see "Power manager" under "Unit
+interfaces"), so the cycle count and the deadline compares run through the
+quiet period. A due push reaches the HT as an arrival, and every unit on its
+way wakes by its own arrivals, the links included. Nothing but quiesce and a
+kill removes an armed line.
 
 Each consumer socket has its own delay register, which reads as its value
 clamped to the engine's copies of ``cfg_push_delay_min`` and
@@ -583,9 +594,9 @@ Signal                        Direction   Meaning
 ``ht_push_rpt_reader``        ht to push  Consumer of the push
 ``ev_ht_remote_read``         ht to push  Remote read served by the home
 ``pm_quiesce``                pm to push  No arming, no issue, drop every slot
-``pm_push_drop``              pm to push  One-cycle strobe from the instance
-                                          idle timer, drop every slot
 ``push_idle``                 push to pm  No slot valid, no drop to report
+``push_busy``                 push to pm  A slot due, or a push in the issue
+                                          register
 ``ev_push_dropped``           push to     One dropped slot
                               regs
 ============================  ==========  =====================================
@@ -693,10 +704,8 @@ fixed delay D (``PUSH_DELAY_MIN`` = ``PUSH_DELAY_MAX`` = D), in a step whose
 writes all fall within D cycles, loses at least A - 32 arms in the first
 step in which it arms. Before that step no slot is valid and the bucket is
 empty, the HT cannot take a push within D cycles of its arm, and each line
-has one grant a step, so no kill frees a slot either. The instance idle
-drop must also stay away for that long. With ``PM_IDLE`` at its reset value
-of 128 cycles, a quiet barrier drops every push armed with a delay longer
-than the barrier's first 128 cycles.
+has one grant a step, so no kill frees a slot either. An idle instance
+keeps its armed lines, so a quiet barrier does not free slots either.
 
 Message layer
 -------------
@@ -876,9 +885,9 @@ The power manager gates the clocks of the home tracker, the requester
 tracker, the directory, the message layer, the router and each link, one
 enable per unit, from the units' idle outputs and the valids that arrive at
 them. It counts the instance as idle once every unit has been idle for a
-register-set time, and then allows every link into standby and drops armed
-pushes. A link may also sleep alone once it has carried nothing for a longer
-time. The enables, the policy and their registers are in "Power manager"
+register-set time, and then allows every link into standby. Lines armed in
+the push engine do not count as work and stay armed. A link may also sleep
+alone once it has carried nothing for a longer time. The enables, the policy and their registers are in "Power manager"
 under "Unit interfaces" below. The directory banks, the buffer RAMs and the
 push engine have gates of their own, and the entries of each tracker are
 gated in four banks under their unit's gate.
@@ -961,9 +970,14 @@ Idle
 ~~~~
 
 The default standby idle timer of 256 cycles plus a handshake of about two
-PHY latencies stays under the 1,000-cycle limit. Armed pushes are dropped
-when the instance goes idle, so they can neither keep the push engine
-clocked nor wake a link later.
+PHY latencies stays under the 1,000-cycle limit. Armed pushes are kept
+through an idle period. The push engine stays clocked while it holds one,
+but its enable is not part of the idle duty. A push that goes out later
+sends PushData, a payload flit, so it is a transaction, and the limit and
+the duty window count again from its last flit. A push that the directory
+re-read cancels sends nothing on a port or a link. It moves neither the
+limit nor the window, so the HT and directory cycles that it takes, each
+followed by the hold time, count in the duty.
 
 Memories
 ~~~~~~~~
@@ -1639,13 +1653,16 @@ Unit   Enable of               Gated while
 13-16  RT entry bank 0 to 3    See "Tracker entry banks" below
 =====  ======================  ==============================================
 
-The push engine's slots are all empty while ``push_idle`` is high, so only
-the arrivals in the table can change it. The drop strobe ``pm_push_drop`` is
-not an arrival. A slot that it could drop keeps ``push_idle`` low, and with
-it the gate open, so an engine with nothing armed stays gated when its
-instance goes idle. Its free-running cycle count stops
-with its clock, which is harmless because every deadline is taken from that
-count when the line is armed, with the engine clocked.
+An armed line keeps ``push_idle`` low, and with it the push engine's gate
+open, for as long as it waits. The engine's cycle count and its deadline
+compares therefore run while the rest of the instance is gated, and a push
+falls due on time however quiet the plane is. We keep the engine clocked
+rather than wake it for each deadline because it also takes kills, reports
+and remote reads in any cycle, and its enable is not part of the idle duty.
+While ``push_idle`` is high the slots are empty, so only the arrivals in the
+table can change the engine. Its cycle count then stops with its clock,
+which is harmless because every deadline is taken from that count when the
+line is armed, with the engine clocked.
 
 Inside the units, the buffer RAMs have gates of their own, each enabled only
 in a cycle in which the RAM is written or read. The RAM sees no clock edge
@@ -1728,11 +1745,12 @@ comparison. Before the link's probe took ``pm_link_en``, the same run
 differed from cycle 820 on, when a sleeping link woke one cycle early, and
 the clock-enable duty of the idle window rose to 25% on every instance.
 
-The instance is idle once the SP, RT, HT, directory, message layer, router,
-every enabled link and the push engine have all reported idle for
-``PM_IDLE`` cycles (128 by default). The push engine counts as idle while it
-only holds armed lines waiting for their timers, because armed pushes must
-not keep the instance awake.
+The instance is idle once the SP, RT, HT, directory, message layer, router
+and every enabled link have reported idle, and the push engine has had no
+push due (``push_busy`` low), for ``PM_IDLE`` cycles (128 by default). Lines
+that wait in the push engine for their deadline do not count, because armed
+pushes must not keep the instance awake. So every link can go to standby
+with pushes still armed.
 
 The standby policy is a level per link, ``pm_link_stby_allow``. It is high
 for every link while the instance is idle, and for one link once that link
@@ -1756,12 +1774,21 @@ of ``make test-idle-power`` the figures were 476 cycles and 0.00%, and the
 first 3-hop read after idle took 860 cycles from ``s_req`` to completion,
 because the links on its path wake one after another.
 
-Armed pushes are dropped with the strobe ``pm_push_drop`` when the
-instance becomes idle and when quiesce is requested, so they can neither keep
-the push engine clocked nor start traffic during a table change.
+A push that falls due in an idle instance is handled as at any other time.
+For example, a core of socket 0 writes a line homed at socket 0, which arms
+a push to socket 1 with a delay of 2,000 cycles, and then leaves the bridge
+alone. Its
+instance is idle 128 cycles after the write completes, and its links sleep
+soon after. At the deadline the push engine loads the push, its offer opens
+the HT's gate, and the HT's lookup, its ``m_req`` and its PushData open the
+directory, the message layer and the router in turn. The link toward socket
+1 wakes for the PushData as for any flit. Neither the power manager nor the
+push engine opens another gate. The push ends with PushAck, the units go
+idle again, and the instance is idle ``PM_IDLE`` cycles after that.
 
-Quiesce reaches the SP (stop ``s_req`` and ``s_snp``) and the push engine as
-``pm_quiesce``. ``pm_quiesced`` is set once the SP, both trackers, the
+Quiesce drops every armed push and holds push issue until it is released,
+so that no push starts traffic during a table change. It reaches the SP
+(stop ``s_req`` and ``s_snp``) and the push engine as ``pm_quiesce``. ``pm_quiesced`` is set once the SP, both trackers, the
 message layer, the router, every enabled link and the push engine are idle.
 
 The registers ``UNITn_EN`` count the cycles in which enable ``n`` is high,

@@ -87,9 +87,7 @@ each row, or the planned test where none runs yet.
        firmware rewrites the route tables.
      - medium
      - Quiesce drops armed pushes and holds push issue until released.
-     - ``test-dr8``, quiesce with an armed push, table rewrite, release. The
-       test holds the instance idle drop off, so that the push is still armed
-       when quiesce comes.
+     - ``test-dr8``, quiesce with an armed push, table rewrite, release.
    * - DR9
      - The router's local port moves one flit a cycle, but one-hop traffic at
        85% needs 2.55 flits a cycle in and out of the socket, so links stop
@@ -129,8 +127,15 @@ each row, or the planned test where none runs yet.
        later, keeping the push engine clocked and waking a link after the
        1,000-cycle idle window.
      - medium
-     - The instance idle timer drops armed pushes.
-     - ``test-dr13``, an armed push after a trained burst, and
+     - First fixed by dropping armed pushes at instance idle, which lost the
+       pushes of a producer that computes between its halo writes and its
+       barrier. Replaced by T5 to T7: armed pushes stay armed through idle,
+       the push engine stays clocked while it holds one, and its enable is
+       not part of the idle duty. A push that leaves sends a payload flit,
+       so the 1,000-cycle window counts from it.
+     - ``test-dr13``, an armed push after a trained burst that leaves at its
+       deadline after every link has gone to standby, with every link back
+       in standby within 1,000 cycles of its PushAck, and
        ``test-idle-power-short``.
    * - R1
      - A WriteBack crosses a snoop at the socket port. The snoop reaches the

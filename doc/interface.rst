@@ -1225,7 +1225,10 @@ These are the specification's figures, measured by the harness at 360 MHz.
 * Within 1,000 cycles of the last transaction every link is in standby and
   the clock-enable duty is below 5%. The last transaction is the last cycle
   in which a socket port of the plane transfers anything or a link carries
-  a payload flit. A link is in standby while both of its ends drive
+  a payload flit. A push that leaves after the plane went quiet is
+  therefore a transaction, because its PushData is a payload flit, while a
+  push that its home cancels at the directory re-read moves nothing and is
+  not. A link is in standby while both of its ends drive
   ``phy_sleep`` high and both PHYs are asleep. The duty of one clock enable
   is the fraction of cycles in which it is high, over the 1,000 cycles that
   start 1,000 cycles after the last transaction. An instance's duty is the

@@ -74,7 +74,7 @@ FunctionalCoverage::FunctionalCoverage() {
   backInvArmed_ = bin("race.back_invalidation_of_armed_line");
   grantOwedSeveral_ = bin("race.credit_grant_with_several_owed");
   quiesceArmed_ = bin("race.quiesce_with_armed_push");
-  idleDropArmed_ = bin("race.drop_strobe_with_armed_push");
+  pushAtIdle_ = bin("race.push_offered_at_instance_idle");
   replay_ = bin("link.replay_request");
   crcDataSecond_ = bin("link.crc_error_second_data_flit");
   commandLost_ = bin("link.crc_error_standby_or_wake_command");
@@ -139,7 +139,7 @@ bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::str
         !find("push_ht_req_valid", &s.issueValid) || !find("push_ht_req_ready", &s.issueReady) ||
         !find("push_ht_req_addr", &s.issueAddr) || !find("ht_push_kill_valid", &s.killValid) ||
         !find("ht_push_kill_addr", &s.killAddr) || !find("pm_quiesce", &s.quiesce) ||
-        !find("pm_push_drop", &s.drop) || !find("victim_valid", &s.victimValid) ||
+        !find("pm_inst_idle", &s.instIdle) || !find("victim_valid", &s.victimValid) ||
         !find("victim_addr", &s.victimAddr)) {
       return false;
     }
@@ -206,10 +206,8 @@ void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
   bool quiesce = value(s.quiesce) != 0;
   if (quiesce && !s.quiesceBefore && !armed.empty()) hit(quiesceArmed_);
   s.quiesceBefore = quiesce;
-  if (value(s.drop)) {
-    if (!armed.empty()) hit(idleDropArmed_);
-    armed.clear();
-  }
+  if (quiesce) armed.clear();
+  if (value(s.issueValid) && value(s.instIdle)) hit(pushAtIdle_);
   if (value(s.killValid)) armed.erase(value(s.killAddr));
   if (value(s.issueValid) && value(s.issueReady)) armed.erase(value(s.issueAddr));
   if (value(s.armValid)) armed.insert(value(s.armAddr));

@@ -43,7 +43,7 @@ class FunctionalCoverage {
     int bits = 0;
   };
   struct Strobes {
-    Signal armValid, armAddr, issueValid, issueReady, issueAddr, killValid, killAddr, quiesce, drop;
+    Signal armValid, armAddr, issueValid, issueReady, issueAddr, killValid, killAddr, quiesce, instIdle;
     Signal victimValid, victimAddr;
     bool quiesceBefore = false;
   };
@@ -60,7 +60,7 @@ class FunctionalCoverage {
   int message_[2][4][8];
   int sreq_[4], ssnp_[2], srsp_[6], mreq_[3], msnp_[2], mrsp_[8];
   int pushMeetsRead_, pushMeetsOwn_, reownDowngrade_, backInvArmed_;
-  int grantOwedSeveral_, quiesceArmed_, idleDropArmed_;
+  int grantOwedSeveral_, quiesceArmed_, pushAtIdle_;
   int replay_, crcDataSecond_, retrain_, standbyEntered_, standbyRefused_, wake_, wakeCrossing_, commandLost_;
   int detour_[kLinks];
   int consultMeetsOwn_, snoopInvPushed_, ownershipWithPushed_, ownMeetsDirty_, threeLinks_, bothLanesIn_,

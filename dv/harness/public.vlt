@@ -11,7 +11,8 @@ public_flat_rd -module "glc_clock_gate" -var "en"
 public_flat_rd -module "glc_clock_gate" -var "en_latch"
 // Directory contents for the plane checks, read through the symbol table
 public_flat_rd -module "glc_ram_1rw" -var "mem_reg"
-// Push arming, issue, kills and drops for the functional cover points
+// Push arming, issue, kills, quiesce and instance idle for the functional
+// cover points
 public_flat_rd -module "glc_top" -var "dir_push_arm_valid"
 public_flat_rd -module "glc_top" -var "dir_push_arm_addr"
 public_flat_rd -module "glc_top" -var "push_ht_req_valid"
@@ -20,6 +21,6 @@ public_flat_rd -module "glc_top" -var "push_ht_req_addr"
 public_flat_rd -module "glc_top" -var "ht_push_kill_valid"
 public_flat_rd -module "glc_top" -var "ht_push_kill_addr"
 public_flat_rd -module "glc_top" -var "pm_quiesce"
-public_flat_rd -module "glc_top" -var "pm_push_drop"
+public_flat_rd -module "glc_top" -var "pm_inst_idle"
 public_flat_rd -module "glc_ht_push" -var "victim_valid"
 public_flat_rd -module "glc_ht_push" -var "victim_addr"

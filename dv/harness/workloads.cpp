@@ -122,12 +122,23 @@ class ThrottleShare : public RandomShare {
 // Idle after a burst. Once the burst is done, every link must be in
 // standby within 1,000 cycles of the last transaction, and the clock-enable
 // duty of every instance over the next 1,000 cycles must stay below 5%.
+// Pushes armed in the burst may leave later, and each is a transaction.
 // Then a single read wakes the plane, a second burst runs with every check
 // on, and the plane is reset once with its links in standby and once while
 // they wake, each time with a request in the first cycle after reset.
 class IdleAfterBurst : public RandomShare {
  public:
   using RandomShare::RandomShare;
+
+  void begin(Plane& plane) override {
+    RandomShare::begin(plane);
+    plane.onFlit([this, &plane](int, int, bool transmit, const Flit& flit) {
+      if (transmit && flit.kind() == kKindPayload && flit.pos() == 0 && flit.msgClass() == kClassDat &&
+          flit.op() == kOpPushData) {
+        pushSent_.push_back(plane.cycle());
+      }
+    });
+  }
 
   void tick(Plane& plane) override {
     uint64_t now = plane.cycle();
@@ -228,19 +239,17 @@ class IdleAfterBurst : public RandomShare {
   static constexpr double kDutyLimit = 0.05;
   static constexpr uint64_t kSettleLimit = 4000;
   static constexpr uint64_t kTailLimit = 500;
+  static constexpr uint64_t kPushSpan = 1000;
 
   // Acks and credits of the burst may still cross the links once the
-  // sockets are quiet, and they move the last transaction. Nothing may move
-  // it later than that. Every link must sleep by the limit and stay asleep
-  // through the window.
+  // sockets are quiet, and they move the last transaction. Later traffic
+  // must belong to a push armed in the burst: a PushData within kPushSpan
+  // cycles of it, before (its PushAck) or after (its snoop or memory read).
+  // Every link must sleep by the limit and stay asleep through the window.
   void watchIdle(Plane& plane, uint64_t now) {
     uint64_t latest = plane.lastActivity();
     if (latest != last_) {
-      if (latest > burstEnd_ + kTailLimit && !moved_) {
-        moved_ = true;
-        plane.errors().report(now, "idle-after-burst: traffic at cycle %llu, %llu cycles after the sockets went quiet",
-                              (unsigned long long)latest, (unsigned long long)(latest - burstEnd_));
-      }
+      if (latest > burstEnd_ + kTailLimit) late_.push_back(latest);
       last_ = latest;
       plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
     }
@@ -255,6 +264,21 @@ class IdleAfterBurst : public RandomShare {
   }
 
   void judgeIdle(Plane& plane) {
+    uint64_t pushes = 0;
+    for (uint64_t sent : pushSent_) pushes += sent > burstEnd_;
+    std::printf("after the burst: %llu PushData sent, %zu moves of the last transaction past the tail of %llu cycles\n",
+                (unsigned long long)pushes, late_.size(), (unsigned long long)kTailLimit);
+    for (uint64_t at : late_) {
+      bool explained = false;
+      for (uint64_t sent : pushSent_) explained |= sent + kPushSpan >= at && at + kPushSpan >= sent;
+      if (!explained) {
+        plane.errors().report(plane.cycle(), "idle-after-burst: traffic at cycle %llu, %llu cycles after the sockets "
+                              "went quiet, with no PushData within %llu cycles",
+                              (unsigned long long)at, (unsigned long long)(at - burstEnd_),
+                              (unsigned long long)kPushSpan);
+        break;
+      }
+    }
     if (asleepSince_) {
       std::printf("every link in standby %llu cycles after the last transaction (limit %llu)\n",
                   (unsigned long long)(asleepSince_ - last_), (unsigned long long)kStandbyLimit);
@@ -328,7 +352,8 @@ class IdleAfterBurst : public RandomShare {
   uint64_t burstEnd_ = 0;
   uint64_t last_ = 0;
   uint64_t asleepSince_ = 0;
-  bool moved_ = false;
+  std::vector<uint64_t> late_;
+  std::vector<uint64_t> pushSent_;
   bool standbyMissed_ = false;
   bool windowRead_ = false;
   int hops_ = 0;
@@ -1343,8 +1368,6 @@ class QuiesceArmed : public PushScript {
     uint64_t x = lineAddress(0, 0x6b00, 0);
     train(std::vector<uint64_t>{x}, 0, 1, false);
     add([=](Plane& p) {
-      // Hold the instance idle drop off, so that only quiesce can drop the push
-      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegPmIdle, 0xffff);
       droppedBefore_ = dropped(p, 0);
       pushed_.erase(x);
       access(p, 0, 0, OpKind::Write, x);
@@ -1392,35 +1415,81 @@ class QuiesceArmed : public PushScript {
   uint64_t duringQuiesce_ = 0, droppedBefore_ = 0, droppedAtQuiesce_ = 0;
 };
 
-// DR13: an armed push must be dropped once the instance goes idle, so no
-// push leaves after the idle window
-class IdleDrop : public PushScript {
+// DR13: an armed push outlasts an idle instance. The push armed by the last
+// write of a trained burst must leave at its deadline after every link has
+// gone to standby, nothing may be dropped, and every link must be back in
+// standby within 1,000 cycles of the push's last flit.
+class ArmedThroughIdle : public PushScript {
  public:
   void begin(Plane& plane) override {
     PushScript::begin(plane);
-    holdArmed(plane, 2000);
-    uint64_t x = lineAddress(0, 0x6c00, 0);
-    train(std::vector<uint64_t>{x}, 0, 1, false);
-    add([=](Plane& p) {
+    holdArmed(plane, kDelay);
+    line_ = lineAddress(0, 0x6c00, 0);
+    train(std::vector<uint64_t>{line_}, 0, 1, false);
+    add([this](Plane& p) {
       droppedBefore_ = dropped(p, 0);
-      pushed_.erase(x);
-      access(p, 0, 0, OpKind::Write, x);
+      pushed_.erase(line_);
+      access(p, 0, 0, OpKind::Write, line_);
+      writeAt_ = p.cycle();
+      watching_ = true;
     });
-    pause(3000);
-    add([=](Plane& p) {
+    pause(kDelay + 2500);
+    add([this](Plane& p) {
+      watching_ = false;
       uint64_t after = dropped(p, 0);
-      std::printf("DR13: %d pushes after the burst, PUSH_DROPPED %llu to %llu\n", pushed_[x],
+      uint64_t last = p.lastActivity();
+      std::printf("DR13: write at cycle %llu, every link asleep %s, %d pushes of the line, PushData at cycle %llu, "
+                  "PUSH_DROPPED %llu to %llu\n",
+                  (unsigned long long)writeAt_, sleptAt_ ? "before the push" : "never before the push",
+                  pushed_[line_], (unsigned long long)(pushed_[line_] ? lastPush_[line_] : 0),
                   (unsigned long long)droppedBefore_, (unsigned long long)after);
-      if (pushed_[x]) {
-        p.errors().report(p.cycle(), "DR13: the push armed by the last write left at cycle %llu, after the idle window",
-                          (unsigned long long)lastPush_[x]);
+      if (pushed_[line_] != 1) {
+        p.errors().report(p.cycle(), "DR13: %d pushes of the line armed by the last write, expected 1", pushed_[line_]);
+        return;
       }
-      if (after <= droppedBefore_) p.errors().report(p.cycle(), "DR13: the idle instance did not drop its armed push");
+      if (after != droppedBefore_) p.errors().report(p.cycle(), "DR13: the idle instance dropped its armed push");
+      if (!sleptAt_) p.errors().report(p.cycle(), "DR13: the links never all slept while the push was armed");
+      if (lastPush_[line_] < writeAt_ + kDelay || lastPush_[line_] > writeAt_ + kDelay + kLateLimit) {
+        p.errors().report(p.cycle(), "DR13: PushData at cycle %llu, %llu cycles after the write, outside %llu to %llu",
+                          (unsigned long long)lastPush_[line_], (unsigned long long)(lastPush_[line_] - writeAt_),
+                          (unsigned long long)kDelay, (unsigned long long)(kDelay + kLateLimit));
+      }
+      if (!asleepAfter_ || asleepAfter_ < last) {
+        p.errors().report(p.cycle(), "DR13: the links did not return to standby after the push's last flit at cycle %llu",
+                          (unsigned long long)last);
+      } else {
+        std::printf("DR13: last flit of the push at cycle %llu, every link in standby %llu cycles later (limit 1000)\n",
+                    (unsigned long long)last, (unsigned long long)(asleepAfter_ - last));
+        if (asleepAfter_ - last > 1000) {
+          p.errors().report(p.cycle(), "DR13: every link in standby only %llu cycles after the push's last flit",
+                            (unsigned long long)(asleepAfter_ - last));
+        }
+      }
     });
+  }
+  void react(Plane& plane) override {
+    if (!watching_) return;
+    bool asleep = plane.allLinksAsleep();
+    if (!pushed_[line_]) {
+      if (asleep && !sleptAt_) sleptAt_ = plane.cycle();
+      return;
+    }
+    uint64_t last = plane.lastActivity();
+    if (last != lastSeen_) {
+      lastSeen_ = last;
+      asleepAfter_ = 0;
+    }
+    if (asleep && !asleepAfter_) asleepAfter_ = plane.cycle();
   }
 
  private:
-  uint64_t droppedBefore_ = 0;
+  // The push waits in the engine for kDelay cycles and then wakes the link
+  // to its consumer, so its PushData may come that much later
+  static constexpr uint32_t kDelay = 2000;
+  static constexpr uint64_t kLateLimit = 1000;
+  uint64_t line_ = 0;
+  bool watching_ = false;
+  uint64_t writeAt_ = 0, sleptAt_ = 0, lastSeen_ = 0, asleepAfter_ = 0, droppedBefore_ = 0;
 };
 
 // R2 with push: a push serves socket 1's read, then socket 1's Upgrade
@@ -2208,7 +2277,7 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "push-full") return std::unique_ptr<Scenario>(new FullPushBuffer());
   if (name == "dr8") return std::unique_ptr<Scenario>(new QuiesceArmed());
   if (name == "dr12") return std::unique_ptr<Scenario>(new ThrottleShare(options));
-  if (name == "dr13") return std::unique_ptr<Scenario>(new IdleDrop());
+  if (name == "dr13") return std::unique_ptr<Scenario>(new ArmedThroughIdle());
   if (name == "r2-push") return std::unique_ptr<Scenario>(new PushUpgradeCross());
   if (name == "r4") return std::unique_ptr<Scenario>(new PushMeetsOwnRequest());
   *error = "unknown scenario '" + name + "'";

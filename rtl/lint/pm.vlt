@@ -2,5 +2,3 @@
 // Power manager waivers
 // The clock gate cell model is a latch by design, like the wrapper's own model
 lint_off -rule LATCH -file "*rtl/common/macros/ICGx1_ASAP7_75t_R.v"
-// The drop strobe for armed pushes waits for the push engine
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/glc_top.v" -match "*pm_push_drop_unused*"

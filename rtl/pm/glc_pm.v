@@ -5,8 +5,9 @@
 // enable is up while an arrival is waiting at the unit, while the unit is
 // busy, and for a hold time after both. The instance counts as idle once
 // every unit has been idle for the instance idle time, and then every link
-// may enter standby and armed pushes are dropped. Quiesce stops new socket
-// requests and reports quiesced once every unit that can hold traffic is idle.
+// may enter standby. Lines armed in the push engine are not work and stay
+// armed. Quiesce stops new socket requests and reports quiesced once every
+// unit that can hold traffic is idle.
 module glc_pm (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -29,6 +30,7 @@ module glc_pm (
     input  wire                                    rtr_idle,
     input  wire [                  `GLC_NLINK-1:0] link_idle,
     input  wire                                    push_idle,
+    input  wire                                    push_busy,
     input  wire [                  `GLC_NLINK-1:0] link_standby,
     input  wire [                  `GLC_NLINK-1:0] link_stall,
     // Arrivals at the gated units
@@ -45,7 +47,6 @@ module glc_pm (
     // Outputs
     output wire [               `GLC_PM_UNITS-1:0] pm_unit_en,
     output wire [                  `GLC_NLINK-1:0] pm_link_stby_allow,
-    output wire                                    pm_push_drop,
     output wire                                    pm_quiesce,
     output wire                                    pm_quiesced,
     output wire                                    pm_inst_idle,
@@ -65,11 +66,9 @@ module glc_pm (
   reg [`GLC_PM_IDLE_W-1:0] unit_idle_reg;
   reg all_idle_reg;
   reg [15:0] idle_count_reg;
-  reg quiet_reg;
   reg inst_idle_reg;
   reg [NL*16-1:0] link_quiet_reg;
   reg [NL-1:0] allow_reg;
-  reg drop_reg;
 
   // Clock enables
   reg [GATES-1:0] busy_reg;
@@ -80,10 +79,9 @@ module glc_pm (
   wire [NL-1:0] link_present = cfg_link_en & ~cfg_link_failed;
   wire [NL-1:0] link_idle_or_off = link_idle | ~link_present;
 
-  // Armed pushes are not work: the idle timer runs over every other unit,
-  // so that it can drop them
+  // A line armed in the push engine is not work, a due push is
   wire all_idle = sp_idle && rt_idle && ht_idle && dir_idle && msg_idle && rtr_idle &&
-      (&link_idle_or_off);
+      (&link_idle_or_off) && !push_busy;
 
   // Idle is sampled one cycle after the request reaches the socket port, so
   // a request accepted in the same cycle is already counted as busy
@@ -100,15 +98,13 @@ module glc_pm (
 
   // Instance idle timer
   wire idle_count_full = (idle_count_reg == 16'hFFFF);
-  wire quiet_next = all_idle_reg && (idle_count_reg >= cfg_pm_idle);
-  wire inst_idle_next = quiet_next && push_idle;
+  wire inst_idle_next = all_idle_reg && (idle_count_reg >= cfg_pm_idle);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       unit_idle_reg  <= {`GLC_PM_IDLE_W{1'b0}};
       all_idle_reg   <= 1'b0;
       idle_count_reg <= 16'd0;
-      quiet_reg      <= 1'b0;
       inst_idle_reg  <= 1'b0;
     end else begin
       unit_idle_reg <= {
@@ -117,7 +113,6 @@ module glc_pm (
       all_idle_reg <= all_idle;
       if (!all_idle_reg) idle_count_reg <= 16'd0;
       else if (!idle_count_full) idle_count_reg <= idle_count_reg + 1'b1;
-      quiet_reg <= quiet_next;
       inst_idle_reg <= inst_idle_next;
     end
   end
@@ -148,13 +143,6 @@ module glc_pm (
     end
   end
 
-  // Armed pushes are dropped when the instance goes idle and when quiesce
-  // is requested
-  always @(posedge clk) begin
-    if (!rst_n) drop_reg <= 1'b0;
-    else drop_reg <= (quiet_next && !quiet_reg) || (cfg_quiesce && !quiesce_reg);
-  end
-
   // Busy and arrivals per gated unit
   wire [GATES-1:0] busy;
   wire [GATES-1:0] arrive;
@@ -170,8 +158,8 @@ module glc_pm (
   assign arrive[`GLC_PM_DIR] = |dir_arrive;
   assign arrive[`GLC_PM_MSG] = |msg_arrive;
   assign arrive[`GLC_PM_RTR] = |rtr_arrive;
-  // The drop strobe is no arrival at the push engine. A slot that it could
-  // drop keeps the engine busy, so its gate is already open then.
+  // An armed line keeps the push engine clocked, so that its cycle count
+  // and deadline compares run while the rest of the instance sleeps
   assign busy[`GLC_PM_PUSH] = !push_idle;
   assign arrive[`GLC_PM_PUSH] = |push_arrive;
 
@@ -243,7 +231,6 @@ module glc_pm (
     gate_en
   };
   assign pm_link_stby_allow = allow_reg;
-  assign pm_push_drop = drop_reg;
   assign pm_quiesce = quiesce_reg;
   assign pm_quiesced = quiesced_reg;
   assign pm_inst_idle = inst_idle_reg;

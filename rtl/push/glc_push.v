@@ -36,7 +36,6 @@ module glc_push (
     input                       ev_ht_remote_read,
 
     input pm_quiesce,
-    input pm_push_drop,
 
     input                         cfg_push_en,
     input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_min,
@@ -47,7 +46,8 @@ module glc_push (
 
     output ev_push_dropped,
     output ev_push_arm_lost,
-    output push_idle
+    output push_idle,
+    output push_busy
 );
 
   localparam S = `GLC_PUSH_SLOTS;
@@ -77,7 +77,7 @@ module glc_push (
 
   reg [PW-1:0] drop_pending_reg;
 
-  wire [TW-1:0] arm_delay;
+  wire [`GLC_NSOCK*TW-1:0] arm_delays;
   wire throttle_block;
   wire [BW-1:0] bucket;
 
@@ -93,14 +93,13 @@ module glc_push (
       .cfg_push_delay_step(cfg_push_delay_step),
       .cfg_throttle_cap   (cfg_throttle_cap),
       .cfg_throttle_leak  (cfg_throttle_leak),
-      .arm_reader         (dir_push_arm_reader),
-      .arm_delay          (arm_delay),
+      .arm_delays         (arm_delays),
       .throttle_block     (throttle_block),
       .bucket             (bucket)
   );
 
-  // Handshake and mass drops
-  wire drop_all = pm_quiesce || pm_push_drop;
+  // Handshake, and quiesce drops every slot
+  wire drop_all = pm_quiesce;
   assign push_ht_req_valid = issue_valid_reg && !pm_quiesce;
   wire taken = push_ht_req_valid && push_ht_req_ready;
 
@@ -111,6 +110,7 @@ module glc_push (
   wire [S-1:0] expire_hit;
   genvar i;
   genvar j;
+  genvar c;
   generate
     for (i = 0; i < S; i = i + 1) begin : g_cmp
       localparam [SW-1:0] SLOT = i;
@@ -130,11 +130,30 @@ module glc_push (
   wire [S-1:0] rearm = {S{arm_take}} & arm_hit & ~issuing;
   wire [S-1:0] arm_new = {S{arm_take && !arm_match}} & free_first;
   wire [S-1:0] kill = {S{ht_push_kill_valid && !drop_all}} & kill_hit & ~issuing & ~rearm;
-  wire [TW-1:0] deadline_new = now_reg + arm_delay;
   wire arm_lost = arm_take && !arm_match && !(|free_slots);
 
+  // Deadline of an arm for each consumer, registered a cycle ahead so that
+  // the reader of an arm request only picks a register. Arms therefore see
+  // a report or a new bound one cycle after reports do. The count is 0 in
+  // the first cycle after reset, and the delay reads as the minimum.
+  reg [`GLC_NSOCK*TW-1:0] deadline_ahead_reg;
+  wire [TW-1:0] first_delay = (cfg_push_delay_min == {TW{1'b0}}) ? {{(TW - 1) {1'b0}}, 1'b1} :
+      cfg_push_delay_min;
+  generate
+    for (c = 0; c < `GLC_NSOCK; c = c + 1) begin : g_deadline
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          deadline_ahead_reg[c*TW+:TW] <= first_delay;
+        end else begin
+          deadline_ahead_reg[c*TW+:TW] <= now_reg + arm_delays[c*TW+:TW] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+  wire [TW-1:0] deadline_new = deadline_ahead_reg[dir_push_arm_reader*TW+:TW];
+
   // Oldest due slot, from registered state only
-  wire [S-1:0] oldest;
+  wire [ S-1:0] oldest;
   generate
     for (i = 0; i < S; i = i + 1) begin : g_oldest
       wire [S-1:0] ahead;
@@ -265,10 +284,8 @@ module glc_push (
   assign push_ht_req_writer = issue_writer_reg;
   assign push_ht_req_reader = issue_reader_reg;
 
-  // Drop count, one event a cycle. A mass drop can free every slot at once,
-  // so the drops wait in a counter and are reported over the next cycles.
-  // The slot under issue is always valid, and it is issued, not dropped,
-  // when the tracker takes it in the cycle of an idle drop.
+  // Drop count, one event a cycle. Quiesce can free every slot at once, so
+  // the drops wait in a counter and are reported over the next cycles.
   wire [PW-1:0] valid_count;
   glc_push_count #(
       .N (S),
@@ -278,8 +295,7 @@ module glc_push (
       .count(valid_count)
   );
 
-  wire [PW-1:0] mass_count = valid_count - {{(PW - 1) {1'b0}}, taken};
-  wire [PW-1:0] dropped_now = drop_all ? mass_count : {{(PW - 1) {1'b0}}, |kill};
+  wire [PW-1:0] dropped_now = drop_all ? valid_count : {{(PW - 1) {1'b0}}, |kill};
   wire report_drop = drop_pending_reg != {PW{1'b0}};
 
   always @(posedge clk) begin
@@ -293,5 +309,6 @@ module glc_push (
   assign ev_push_dropped = report_drop;
   assign ev_push_arm_lost = arm_lost;
   assign push_idle = !(|valid_reg) && !report_drop;
+  assign push_busy = (|due_reg) || issue_valid_reg;
 
 endmodule

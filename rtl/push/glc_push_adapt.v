@@ -23,10 +23,9 @@ module glc_push_adapt (
     input [                  7:0] cfg_throttle_cap,
     input [                  7:0] cfg_throttle_leak,
 
-    input  [       `GLC_SOCK_W-1:0] arm_reader,
-    output [ `GLC_PUSH_DELAY_W-1:0] arm_delay,
-    output                          throttle_block,
-    output [`GLC_PUSH_BUCKET_W-1:0] bucket
+    output [`GLC_NSOCK*`GLC_PUSH_DELAY_W-1:0] arm_delays,
+    output                                    throttle_block,
+    output [          `GLC_PUSH_BUCKET_W-1:0] bucket
 );
 
   localparam NSOCK = `GLC_NSOCK;
@@ -73,8 +72,12 @@ module glc_push_adapt (
   endgenerate
 
   // A zero delay would be missed by the deadline compare, so it acts as one
-  wire [DW-1:0] reader_delay = delay_read[arm_reader*DW+:DW];
-  assign arm_delay = (reader_delay == {DW{1'b0}}) ? {{(DW - 1) {1'b0}}, 1'b1} : reader_delay;
+  generate
+    for (c = 0; c < NSOCK; c = c + 1) begin : g_arm
+      wire [DW-1:0] delay = delay_read[c*DW+:DW];
+      assign arm_delays[c*DW+:DW] = (delay == {DW{1'b0}}) ? {{(DW - 1) {1'b0}}, 1'b1} : delay;
+    end
+  endgenerate
 
   // Report decode
   wire rpt_longer = rpt_valid && ((rpt_kind == `GLC_PUSH_RPT_UNUSED) ||

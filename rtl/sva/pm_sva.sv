@@ -9,10 +9,10 @@ module glc_pm_sva (
     input                     cfg_pm_gate_en,
     input                     cfg_quiesce,
     input                     inst_idle_reg,
-    input                     quiet_reg,
     input                     all_idle_reg,
+    input                     push_idle,
+    input                     push_busy,
     input [   `GLC_NLINK-1:0] pm_link_stby_allow,
-    input                     pm_push_drop,
     input                     pm_quiesce,
     input [`GLC_PM_GATES-1:0] gate_en,
     input [`GLC_PM_GATES-1:0] arrive,
@@ -34,12 +34,14 @@ module glc_pm_sva (
   a_idle_needs_units :
   assert property (@(posedge clk) disable iff (!rst_n) inst_idle_reg |-> $past(all_idle_reg));
 
-  // The drop strobe follows the idle timer or a quiesce request
-  a_drop_cause :
+  // A due push counts as work, an armed line does not
+  a_idle_no_push_due :
+  assert property (@(posedge clk) disable iff (!rst_n) all_idle_reg |-> !$past(push_busy));
+
+  // An armed line keeps the push engine's gate open from the next cycle
+  a_push_armed_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pm_push_drop |-> quiet_reg || (pm_quiesce && !$past(
-      pm_quiesce
-  )));
+      $past(rst_n) && !$past(push_idle) |-> gate_en[`GLC_PM_PUSH]);
 
   // With gating off every gate is open
   a_gating_off :
@@ -79,8 +81,8 @@ module glc_pm_sva (
   cover property (@(posedge clk) disable iff (!rst_n) $rose(inst_idle_reg));
   c_gated :
   cover property (@(posedge clk) disable iff (!rst_n) !(&gate_en));
-  c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) pm_push_drop);
+  c_idle_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) inst_idle_reg && !push_idle);
 
 endmodule
 
@@ -91,10 +93,10 @@ bind glc_pm glc_pm_sva u_pm_sva (
     .cfg_pm_gate_en    (cfg_pm_gate_en),
     .cfg_quiesce       (cfg_quiesce),
     .inst_idle_reg     (inst_idle_reg),
-    .quiet_reg         (quiet_reg),
     .all_idle_reg      (all_idle_reg),
+    .push_idle         (push_idle),
+    .push_busy         (push_busy),
     .pm_link_stby_allow(pm_link_stby_allow),
-    .pm_push_drop      (pm_push_drop),
     .pm_quiesce        (pm_quiesce),
     .gate_en           (gate_en),
     .arrive            (arrive),

@@ -6,7 +6,6 @@ module glc_push_sva (
     input clk,
     input rst_n,
     input pm_quiesce,
-    input pm_push_drop,
     input push_ht_req_valid,
     input push_ht_req_ready,
     input [`GLC_LADDR_W-1:0] push_ht_req_addr,
@@ -21,9 +20,12 @@ module glc_push_sva (
     input issue_valid_reg,
     input [`GLC_PUSH_SLOTS-1:0] arm_new,
     input [`GLC_PUSH_SLOTS-1:0] rearm,
+    input [`GLC_PUSH_SLOTS-1:0] kill,
+    input taken,
     input [`GLC_PUSH_SLOT_W+1:0] drop_pending_reg,
     input [`GLC_PUSH_BUCKET_W-1:0] bucket,
     input push_idle,
+    input push_busy,
     input [7:0] cfg_throttle_cap
 );
 
@@ -81,10 +83,10 @@ module glc_push_sva (
       oldest
   ) && ((due_reg != {S{1'b0}}) == (oldest != {S{1'b0}})));
 
-  // An offer holds until taken, unless quiesce or an idle drop withdraws it
+  // An offer holds until taken, unless quiesce withdraws it
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_ht_req_valid && !push_ht_req_ready && !pm_push_drop |=>
+      push_ht_req_valid && !push_ht_req_ready |=>
       pm_quiesce || (push_ht_req_valid && $stable(
       push_ht_req_addr
   ) && $stable(
@@ -100,10 +102,17 @@ module glc_push_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       pm_quiesce |-> arm_new == {S{1'b0}} && rearm == {S{1'b0}});
 
-  // Quiesce and the idle drop leave no slot behind
+  // Quiesce leaves no slot behind
   a_drop_all :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce |=> valid_reg == {S{1'b0}});
+
+  // An armed line leaves its slot only by a kill, by the tracker taking its
+  // push, or by quiesce
+  wire [S-1:0] kept = valid_reg & ~kill & ~(issuing & {S{taken}}) & {S{!pm_quiesce}};
+
+  a_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pm_quiesce || pm_push_drop |=> valid_reg == {S{1'b0}});
+      $past(rst_n) |-> (valid_reg & $past(kept)) == $past(kept));
 
   // Slot states
   a_due_valid :
@@ -149,13 +158,16 @@ module glc_push_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       push_idle |-> valid_reg == {S{1'b0}} && !issue_valid_reg);
 
+  // A due push is always an armed line
+  a_busy_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) push_busy |-> !push_idle);
+
 endmodule
 
 bind glc_push glc_push_sva u_push_sva (
     .clk(clk),
     .rst_n(rst_n),
     .pm_quiesce(pm_quiesce),
-    .pm_push_drop(pm_push_drop),
     .push_ht_req_valid(push_ht_req_valid),
     .push_ht_req_ready(push_ht_req_ready),
     .push_ht_req_addr(push_ht_req_addr),
@@ -170,8 +182,11 @@ bind glc_push glc_push_sva u_push_sva (
     .issue_valid_reg(issue_valid_reg),
     .arm_new(arm_new),
     .rearm(rearm),
+    .kill(kill),
+    .taken(taken),
     .drop_pending_reg(drop_pending_reg),
     .bucket(bucket),
     .push_idle(push_idle),
+    .push_busy(push_busy),
     .cfg_throttle_cap(cfg_throttle_cap)
 );

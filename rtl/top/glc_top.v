@@ -134,7 +134,6 @@ module glc_top (
   wire [        `GLC_NLINK-1:0] msg_ht_dat_sent;
   wire                          rtr_idle;
   wire [                NL-1:0] link_idle;
-  // The push engine is not built, so it never holds work
 
   // Configuration
   wire [    2*`GLC_NSOCK*3-1:0] cfg_route_own;
@@ -421,8 +420,8 @@ module glc_top (
   wire                          ht_push_rpt_valid;
   wire [   `GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind;
   wire [       `GLC_SOCK_W-1:0] ht_push_rpt_reader;
-  wire                          pm_push_drop;
   wire                          push_idle;
+  wire                          push_busy;
   wire                          ev_push_issued;
   wire                          ev_push_dropped;
   wire                          ev_push_arm_lost;
@@ -1058,7 +1057,6 @@ module glc_top (
       .ht_push_rpt_reader (ht_push_rpt_reader),
       .ev_ht_remote_read  (ev_ht_remote_read),
       .pm_quiesce         (pm_quiesce),
-      .pm_push_drop       (pm_push_drop),
       .cfg_push_en        (cfg_push_en),
       .cfg_push_delay_min (cfg_push_delay_min),
       .cfg_push_delay_max (cfg_push_delay_max),
@@ -1067,7 +1065,8 @@ module glc_top (
       .cfg_throttle_leak  (cfg_throttle_leak),
       .ev_push_dropped    (ev_push_dropped),
       .ev_push_arm_lost   (ev_push_arm_lost),
-      .push_idle          (push_idle)
+      .push_idle          (push_idle),
+      .push_busy          (push_busy)
   );
 
   // Registers
@@ -1191,7 +1190,7 @@ module glc_top (
 
   // The push engine's slots are empty while it is idle, so besides an arm
   // only a kill, a report or a remote read (its delay and throttle state)
-  // change it. A drop strobe then finds nothing to free.
+  // change it
   wire [`GLC_PM_PUSH_IN_W-1:0] push_arrive = {
     dir_push_arm_valid, ht_push_kill_valid, ht_push_rpt_valid, ev_ht_remote_read
   };
@@ -1217,6 +1216,7 @@ module glc_top (
       .rtr_idle          (rtr_idle),
       .link_idle         (link_idle),
       .push_idle         (push_idle),
+      .push_busy         (push_busy),
       .link_standby      (ev_link_standby),
       .link_stall        (link_rtr_stall),
       .ht_arrive         (ht_arrive),
@@ -1230,7 +1230,6 @@ module glc_top (
       .rt_bank_en        (rt_bank_en),
       .pm_unit_en        (pm_unit_en),
       .pm_link_stby_allow(pm_link_stby_allow),
-      .pm_push_drop      (pm_push_drop),
       .pm_quiesce        (pm_quiesce),
       .pm_quiesced       (pm_quiesced),
       .pm_inst_idle      (pm_inst_idle),

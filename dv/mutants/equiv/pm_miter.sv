@@ -29,7 +29,7 @@ module pm_miter (
     input wire [              `GLC_TRK_BANKS-1:0] rt_bank_en
 );
 
-  localparam OUT_W = `GLC_PM_UNITS + `GLC_NLINK + 4 + `GLC_PM_IDLE_W;
+  localparam OUT_W = `GLC_PM_UNITS + `GLC_NLINK + 3 + `GLC_PM_IDLE_W;
 
   wire [OUT_W-1:0] out_gold;
   wire [OUT_W-1:0] out_mut;
@@ -54,6 +54,7 @@ module pm_miter (
       .rtr_idle          (unit_idle[5]),
       .link_idle         (link_idle),
       .push_idle         (unit_idle[6]),
+      .push_busy         (unit_idle[7]),
       .link_standby      (link_standby),
       .link_stall        (link_stall),
       .ht_arrive         (ht_arrive),
@@ -67,11 +68,10 @@ module pm_miter (
       .rt_bank_en        (rt_bank_en),
       .pm_unit_en        (out_gold[0+:`GLC_PM_UNITS]),
       .pm_link_stby_allow(out_gold[`GLC_PM_UNITS+:`GLC_NLINK]),
-      .pm_push_drop      (out_gold[`GLC_PM_UNITS+`GLC_NLINK]),
-      .pm_quiesce        (out_gold[`GLC_PM_UNITS+`GLC_NLINK+1]),
-      .pm_quiesced       (out_gold[`GLC_PM_UNITS+`GLC_NLINK+2]),
-      .pm_inst_idle      (out_gold[`GLC_PM_UNITS+`GLC_NLINK+3]),
-      .pm_unit_idle      (out_gold[`GLC_PM_UNITS+`GLC_NLINK+4+:`GLC_PM_IDLE_W])
+      .pm_quiesce        (out_gold[`GLC_PM_UNITS+`GLC_NLINK]),
+      .pm_quiesced       (out_gold[`GLC_PM_UNITS+`GLC_NLINK+1]),
+      .pm_inst_idle      (out_gold[`GLC_PM_UNITS+`GLC_NLINK+2]),
+      .pm_unit_idle      (out_gold[`GLC_PM_UNITS+`GLC_NLINK+3+:`GLC_PM_IDLE_W])
   );
 
   glc_pm_mut u_mut (
@@ -94,6 +94,7 @@ module pm_miter (
       .rtr_idle          (unit_idle[5]),
       .link_idle         (link_idle),
       .push_idle         (unit_idle[6]),
+      .push_busy         (unit_idle[7]),
       .link_standby      (link_standby),
       .link_stall        (link_stall),
       .ht_arrive         (ht_arrive),
@@ -107,11 +108,10 @@ module pm_miter (
       .rt_bank_en        (rt_bank_en),
       .pm_unit_en        (out_mut[0+:`GLC_PM_UNITS]),
       .pm_link_stby_allow(out_mut[`GLC_PM_UNITS+:`GLC_NLINK]),
-      .pm_push_drop      (out_mut[`GLC_PM_UNITS+`GLC_NLINK]),
-      .pm_quiesce        (out_mut[`GLC_PM_UNITS+`GLC_NLINK+1]),
-      .pm_quiesced       (out_mut[`GLC_PM_UNITS+`GLC_NLINK+2]),
-      .pm_inst_idle      (out_mut[`GLC_PM_UNITS+`GLC_NLINK+3]),
-      .pm_unit_idle      (out_mut[`GLC_PM_UNITS+`GLC_NLINK+4+:`GLC_PM_IDLE_W])
+      .pm_quiesce        (out_mut[`GLC_PM_UNITS+`GLC_NLINK]),
+      .pm_quiesced       (out_mut[`GLC_PM_UNITS+`GLC_NLINK+1]),
+      .pm_inst_idle      (out_mut[`GLC_PM_UNITS+`GLC_NLINK+2]),
+      .pm_unit_idle      (out_mut[`GLC_PM_UNITS+`GLC_NLINK+3+:`GLC_PM_IDLE_W])
   );
 
   // Both copies start from any state and see one reset edge first, and

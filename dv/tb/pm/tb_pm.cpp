@@ -44,6 +44,9 @@ struct Inputs {
   unsigned hold = 16, idleTime = 128, linkIdleTime = 512;
   unsigned linkEn = 7, linkFailed = 0;
   bool sp = true, rt = true, ht = true, dir = true, msg = true, rtr = true, push = true;
+  // A push due or under issue; push stays the engine's idle output, low
+  // while any line is armed
+  bool pushBusy = false;
   unsigned linkIdle = 7, standby = 0, stall = 7;
   unsigned htArrive = 0, rtArrive = 0, dirArrive = 0, msgArrive = 0, rtrArrive = 0, linkArrive = 0;
   unsigned pushArrive = 0;
@@ -56,11 +59,9 @@ struct Model {
   unsigned unitIdle = 0;
   bool allIdle = false;
   unsigned idleCount = 0;
-  bool instQuiet = false;
   bool instIdle = false;
   unsigned quiet[kLinks] = {};
   unsigned allow = 0;
-  bool drop = false;
   unsigned busy = 0;
   unsigned hold[kGates] = {};
   bool wakeAll = false;
@@ -73,7 +74,8 @@ unsigned present(const Inputs& in) { return in.linkEn & ~in.linkFailed & 7; }
 
 bool allIdle(const Inputs& in) {
   unsigned links = (in.linkIdle | ~present(in)) & 7;
-  return in.sp && in.rt && in.ht && in.dir && in.msg && in.rtr && links == 7;
+  // Armed lines are not work, a due push is
+  return in.sp && in.rt && in.ht && in.dir && in.msg && in.rtr && links == 7 && !in.pushBusy;
 }
 
 unsigned busyOf(const Inputs& in) {
@@ -145,17 +147,13 @@ void modelEdge(const Inputs& in) {
                   unsigned(in.msg) << 4 | unsigned(in.rtr) << 5 | (in.linkIdle & 7) << 6 | unsigned(in.push) << 9;
   next.allIdle = allIdle(in);
   next.idleCount = !model.allIdle ? 0 : std::min(model.idleCount + 1, 0xffffu);
-  bool quietNext = model.allIdle && model.idleCount >= in.idleTime;
-  next.instQuiet = quietNext;
-  bool instNext = quietNext && in.push;
-  next.instIdle = instNext;
+  next.instIdle = model.allIdle && model.idleCount >= in.idleTime;
   next.allow = 0;
   for (int k = 0; k < kLinks; ++k) {
     next.quiet[k] = !((in.linkIdle >> k) & 1) ? 0 : std::min(model.quiet[k] + 1, 0xffffu);
     bool alone = in.linkIdleTime != 0 && model.quiet[k] >= in.linkIdleTime;
     next.allow |= unsigned(in.stbyEn && (model.instIdle || alone)) << k;
   }
-  next.drop = (quietNext && !model.instQuiet) || (in.quiesce && !model.quiesce);
   unsigned a = arriveOf(in);
   for (int u = 0; u < kGates; ++u) {
     if (((model.busy >> u) & 1) || ((a >> u) & 1) || model.wakeAll) next.hold[u] = in.hold + 1;
@@ -186,6 +184,7 @@ void drive(Vglc_pm& top, const Inputs& in) {
   top.rtr_idle = in.rtr;
   top.link_idle = in.linkIdle;
   top.push_idle = in.push;
+  top.push_busy = in.pushBusy;
   top.link_standby = in.standby;
   top.link_stall = in.stall;
   top.ht_arrive = in.htArrive;
@@ -210,12 +209,15 @@ void check(const Vglc_pm& top, const Inputs& in) {
         model.unitIdle);
   CHECK(top.pm_link_stby_allow == model.allow, "pm_link_stby_allow %u, expected %u", top.pm_link_stby_allow,
         model.allow);
-  CHECK(top.pm_push_drop == model.drop, "pm_push_drop %d, expected %d", top.pm_push_drop, model.drop);
 }
 
 Vglc_pm* top;
 Inputs in;
-uint64_t gatedCycles = 0, dropped = 0, droppedGated = 0, allowed = 0, idleCycles = 0;
+uint64_t gatedCycles = 0, allowed = 0, idleCycles = 0;
+// The instance idle with a line armed, the push engine's gate open then,
+// and a due push holding the instance awake
+uint64_t idleArmed = 0, idleArmedOpen = 0, dueSpells = 0;
+bool armedLast = false;
 
 // Tracker load of a spell: the banks that hold entries follow it, as the
 // trackers fill bank 0 first
@@ -260,11 +262,14 @@ void cycle() {
   bankCount(*top);
   if (!in.reset) {
     gatedCycles += ((top->pm_unit_en & 0x1ff) != 0x1ff);
-    dropped += top->pm_push_drop;
-    droppedGated += top->pm_push_drop && !((top->pm_unit_en >> kPush) & 1);
+    // A line armed since the cycle before, as the gate sees it
+    bool armed = !in.push && armedLast;
+    idleArmed += top->pm_inst_idle && armed;
+    idleArmedOpen += top->pm_inst_idle && armed && ((top->pm_unit_en >> kPush) & 1);
     allowed += top->pm_link_stby_allow != 0;
     idleCycles += top->pm_inst_idle;
   }
+  armedLast = !in.reset && !in.push;
   top->clk = 1;
   top->eval();
   modelEdge(in);
@@ -281,6 +286,7 @@ void randomInputs(int busyPercent, int arrivePercent) {
   in.msg = !chance(busyPercent);
   in.rtr = !chance(busyPercent);
   in.push = !chance(busyPercent / 2);
+  in.pushBusy = !in.push && chance(busyPercent / 2);
   in.linkIdle = chance(busyPercent) ? unsigned(rng() & 7) : 7u;
   in.standby = chance(50) ? 7u : unsigned(rng() & 7);
   in.stall = chance(50) ? 7u : unsigned(rng() & 7);
@@ -300,6 +306,7 @@ void randomInputs(int busyPercent, int arrivePercent) {
 
 void quietInputs() {
   in.sp = in.rt = in.ht = in.dir = in.msg = in.rtr = in.push = true;
+  in.pushBusy = false;
   in.linkIdle = 7;
   in.htArrive = in.rtArrive = in.dirArrive = in.msgArrive = in.rtrArrive = in.linkArrive = in.pushArrive = 0;
   in.write = false;
@@ -344,13 +351,23 @@ int main(int argc, char** argv) {
     quietInputs();
     in.quiesce = false;
     int rest = int(in.idleTime) + int(in.hold) + 20 + int(rng() % 800);
+
+    // Lines stay armed through half of the quiet spells, and in half of
+    // those one falls due somewhere in the spell
+    bool armedRest = chance(50);
+    int dueAt = armedRest && chance(50) ? int(rng() % rest) : -1;
+    in.push = !armedRest;
     for (int i = 0; i < rest; ++i) {
       if (chance(1)) in.linkArrive = 1u << (rng() % 12);
       // Mostly high, with the probe's low cycles now and then
       in.stall = chance(10) ? unsigned(rng() & 7) : 7u;
+      in.pushBusy = dueAt >= 0 && i >= dueAt && i < dueAt + 4;
+      dueSpells += in.pushBusy && i == dueAt && model.instIdle;
       cycle();
       in.linkArrive = 0;
     }
+    in.pushBusy = false;
+    in.push = true;
     if (chance(15)) {
       // Reset in the middle of work, with arrivals in the first cycle after it
       in.reset = true;
@@ -379,13 +396,18 @@ int main(int argc, char** argv) {
         "the long quiet spell did not hold the idle counts at 0xFFFF with the instance idle");
 
   std::printf("seed %llu: %llu cycles, %llu with a gate closed, %llu with the instance idle, %llu with a link "
-              "allowed into standby, %llu drop strobes\n",
+              "allowed into standby\n",
               (unsigned long long)seed, (unsigned long long)now, (unsigned long long)gatedCycles,
-              (unsigned long long)idleCycles, (unsigned long long)allowed, (unsigned long long)dropped);
-  CHECK(idleCycles > 0 && allowed > 0 && dropped > 0, "the instance never went idle, allowed standby or dropped");
-  // An idle push engine has nothing to drop, so the strobe leaves its gate shut
-  std::printf("%llu drop strobes with the push engine's gate closed\n", (unsigned long long)droppedGated);
-  CHECK(droppedGated > 0, "no drop strobe came while the push engine was gated");
+              (unsigned long long)idleCycles, (unsigned long long)allowed);
+  CHECK(idleCycles > 0 && allowed > 0, "the instance never went idle or allowed standby");
+  // Armed lines let the instance go idle and keep the push engine clocked,
+  // and a push that falls due ends the idle
+  std::printf("%llu cycles idle with a line armed, %llu of them with the push engine's gate open, %llu pushes due "
+              "in an idle instance\n",
+              (unsigned long long)idleArmed, (unsigned long long)idleArmedOpen, (unsigned long long)dueSpells);
+  CHECK(idleArmed > 0, "the instance never went idle with a line armed");
+  CHECK(idleArmedOpen == idleArmed, "the push engine's gate closed with a line armed");
+  CHECK(dueSpells > 0, "no push fell due in an idle instance");
   std::printf("tracker banks: %llu cycles with every bank counted under heavy load, %llu with an upper bank under "
               "light load, %llu with a bank open while idle\n",
               (unsigned long long)openInHeavy, (unsigned long long)upperInLight, (unsigned long long)openInIdle);

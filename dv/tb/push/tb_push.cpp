@@ -1,5 +1,6 @@
 // Push engine against a cycle model of the specification (architecture,
-// section "Push engine"), directed cases first, then random traffic
+// section "Push engine"), directed cases first, then random traffic, with
+// and without the power manager's gate around the engine
 
 #include <algorithm>
 #include <cinttypes>
@@ -35,7 +36,6 @@ struct Inputs {
   int rpt_kind = 0, rpt_reader = 0;
   bool remote_read = false;
   bool quiesce = false;
-  bool push_drop = false;
 };
 
 struct Config {
@@ -50,6 +50,7 @@ struct Outputs {
   int writer = 0, reader = 0;
   bool dropped = false;
   bool idle = true;
+  bool busy = false;
 };
 
 // Model of the engine as the specification states it
@@ -66,6 +67,9 @@ struct Model {
   uint64_t issue_addr = 0;
   int issue_writer = 0, issue_reader = 0;
   int delay[kSockets] = {};
+  // The delay that an arm sees, each consumer's delay as read one cycle
+  // before, with zero read as one
+  int arm_delay[kSockets] = {};
   // The engine's copy of the delay bounds and step, one cycle behind
   Config bounds;
   int bucket = 0, leak_count = 0, pending = 0;
@@ -73,11 +77,14 @@ struct Model {
 
   // Coverage of the interesting events
   uint64_t arms = 0, rearms = 0, kills = 0, full = 0, blocked = 0, issued = 0, mass = 0, late_pick = 0;
+  // Slots that fell due in this cycle
+  int fell_due = 0;
 
   // Reset loads the bounds that were driven during it
   void reset(const Config& cfg) {
     *this = Model();
     bounds = cfg;
+    for (int c = 0; c < kSockets; c++) arm_delay[c] = std::max(read_delay(c), 1);
   }
 
   // Maximum first, so the minimum wins when the bounds cross
@@ -91,9 +98,13 @@ struct Model {
     o.writer = issue_writer;
     o.reader = issue_reader;
     o.dropped = pending > 0;
-    bool any = false;
-    for (const Slot& s : slot) any |= s.valid;
+    bool any = false, due = false;
+    for (const Slot& s : slot) {
+      any |= s.valid;
+      due |= s.due;
+    }
     o.idle = !any && pending == 0;
+    o.busy = due || issue_valid;
     return o;
   }
 
@@ -107,7 +118,7 @@ struct Model {
 
   // An arm that finds no slot of its line and no free slot is lost
   bool arm_lost(const Inputs& in, const Config& cfg) const {
-    bool drop_all = in.quiesce || in.push_drop;
+    bool drop_all = in.quiesce;
     bool arm_take = in.arm && cfg.en && !drop_all && bucket <= cfg.cap;
     if (!arm_take || holder(in.arm_addr) >= 0) return false;
     for (const Slot& s : slot)
@@ -116,7 +127,7 @@ struct Model {
   }
 
   void step(const Inputs& in, const Config& cfg) {
-    bool drop_all = in.quiesce || in.push_drop;
+    bool drop_all = in.quiesce;
     bool taken = issue_valid && !in.quiesce && in.ready;
 
     // Arm and kill
@@ -137,8 +148,7 @@ struct Model {
       int h = holder(in.kill_addr);
       if (h >= 0 && !issuing(h) && h != rearm) kill = h;
     }
-    int d = read_delay(in.arm_reader);
-    if (d == 0) d = 1;
+    int d = arm_delay[in.arm_reader];
 
     // Oldest due slot
     int pick = -1;
@@ -162,6 +172,7 @@ struct Model {
     if (taken) issued++;
 
     // Next slot state
+    fell_due = 0;
     Slot next[kSlots];
     for (int i = 0; i < kSlots; i++) {
       Slot s = slot[i];
@@ -181,6 +192,7 @@ struct Model {
       } else if (s.valid && !s.due && !issuing(i) && s.deadline == cycle) {
         s.due = true;
         s.due_cycle = cycle;
+        fell_due++;
       }
       next[i] = s;
     }
@@ -202,6 +214,7 @@ struct Model {
     for (int i = 0; i < kSlots; i++) slot[i] = next[i];
 
     // Delay adaptation
+    for (int c = 0; c < kSockets; c++) arm_delay[c] = std::max(read_delay(c), 1);
     if (in.rpt && (in.rpt_kind == kUnused || in.rpt_kind == kDropped || in.rpt_kind == kLate)) {
       int r = read_delay(in.rpt_reader);
       int v = in.rpt_kind == kLate ? std::max(r - bounds.delay_step, 0) : r + bounds.delay_step;
@@ -243,6 +256,20 @@ struct Bench {
   uint64_t offers_seen = 0, drops_seen = 0, lost_seen = 0;
   std::string phase;
 
+  // The power manager's gate around the engine: open for an arrival, in the
+  // cycle after push_idle was low, for the hold time after both, and in the
+  // cycle after a configuration write. With gated off the engine sees every
+  // clock edge.
+  static const int kHoldAfterReset = 511;
+  bool gated = false;
+  int pm_hold = 16;
+  int hold = kHoldAfterReset;
+  bool busy_last = true, wake_all = true;
+  Config cfg_last;
+  // Gated cycles, and slots falling due with no arrival for longer than the
+  // hold time, when only the armed lines keep the gate open
+  uint64_t gated_cycles = 0, quiet_dues = 0, since_arrival = 0;
+
   Bench(int argc, char** argv, uint64_t seed) : ctx(new VerilatedContext), rng(seed) {
     ctx->commandArgs(argc, argv);
     dut.reset(new Vglc_push(ctx.get()));
@@ -270,7 +297,6 @@ struct Bench {
     dut->ht_push_rpt_reader = in.rpt_reader;
     dut->ev_ht_remote_read = in.remote_read;
     dut->pm_quiesce = in.quiesce;
-    dut->pm_push_drop = in.push_drop;
     apply_config();
   }
 
@@ -281,8 +307,18 @@ struct Bench {
     errors++;
   }
 
-  // One cycle: drive, compare the outputs with the model, clock both
+  static bool same(const Config& a, const Config& b) {
+    return a.en == b.en && a.delay_min == b.delay_min && a.delay_max == b.delay_max &&
+           a.delay_step == b.delay_step && a.cap == b.cap && a.leak == b.leak;
+  }
+
+  // One cycle: drive, compare the outputs with the model, clock both. The
+  // model sees every cycle, the engine only those with its gate open.
   Outputs tick(const Inputs& in) {
+    bool arrive = in.arm || in.kill || in.rpt || in.remote_read;
+    wake_all = wake_all || !same(cfg, cfg_last);
+    cfg_last = cfg;
+    bool enable = !gated || arrive || busy_last || wake_all || hold > 0;
     drive(in);
     dut->clk = 0;
     dut->eval();
@@ -300,16 +336,33 @@ struct Bench {
       if (got.writer != want.writer) error("push_ht_req_writer", want.writer, got.writer);
       if (got.reader != want.reader) error("push_ht_req_reader", want.reader, got.reader);
     }
+    got.busy = dut->push_busy;
     if (got.dropped != want.dropped) error("ev_push_dropped", want.dropped, got.dropped);
     if (got.idle != want.idle) error("push_idle", want.idle, got.idle);
+    if (got.busy != want.busy) error("push_busy", want.busy, got.busy);
     bool lost = model.arm_lost(in, cfg);
     if (dut->ev_push_arm_lost != lost) error("ev_push_arm_lost", lost, dut->ev_push_arm_lost);
     if (lost) lost_seen++;
     if (got.valid && in.ready) offers_seen++;
     if (got.dropped) drops_seen++;
     model.step(in, cfg);
-    dut->clk = 1;
-    dut->eval();
+    since_arrival = arrive ? 0 : since_arrival + 1;
+    if (model.fell_due && since_arrival > static_cast<uint64_t>(pm_hold) + 1) quiet_dues++;
+    if (enable) {
+      dut->clk = 1;
+      dut->eval();
+    } else {
+      gated_cycles++;
+    }
+
+    // Hold counter and busy flag of the power manager
+    if (busy_last || arrive || wake_all) {
+      hold = pm_hold + 1;
+    } else if (hold > 0) {
+      hold--;
+    }
+    busy_last = !got.idle;
+    wake_all = false;
     cycle++;
     return got;
   }
@@ -338,6 +391,12 @@ struct Bench {
     }
     dut->rst_n = 1;
     model.reset(cfg);
+
+    // Reset opens every gate for the longest hold
+    hold = kHoldAfterReset;
+    busy_last = true;
+    wake_all = true;
+    cfg_last = cfg;
   }
 
   void idle(int n, bool ready = true) {
@@ -578,7 +637,7 @@ void directed(Bench& b) {
   b.cfg = Config();
   b.idle(80);
 
-  // Quiesce and the idle drop
+  // Quiesce
   b.phase = "quiesce";
   b.reset();
   uint64_t drops_before = b.drops_seen;
@@ -599,34 +658,87 @@ void directed(Bench& b) {
   b.expect(b.model.issued == 0 && b.drops_seen - drops_before == 10, "quiesce drops every armed push");
   b.expect(b.dut->push_idle, "idle after the drops are counted");
 
-  b.phase = "idle drop";
+  // Armed lines through a quiet spell under the power manager's gate with
+  // no hold time: only the armed lines keep the engine clocked, and every
+  // push leaves at its deadline with nothing dropped
+  b.phase = "quiet";
+  b.gated = true;
+  b.pm_hold = 0;
+  b.cfg.delay_min = 3000;
+  b.cfg.delay_max = 3000;
   b.reset();
-  for (int i = 0; i < 32; i++) b.tick(b.arm(0x900 + i, 1, 2));
-  b.idle(40, false);
-  b.idle(20, false);  // the first ones are due and one is offered
-  {
-    Inputs d;
-    d.push_drop = true;
-    b.tick(d);
-  }
+  uint64_t gated_before = b.gated_cycles;
+  b.idle(600);
+  b.expect(b.gated_cycles > gated_before, "an engine with nothing armed is gated once the reset hold has run out");
   uint64_t before = b.drops_seen;
-  b.idle(60);
-  b.expect(b.drops_seen - before == 32, "idle drop counts all 32 slots, one a cycle");
-  b.expect(b.model.issued == 0, "nothing issued after the idle drop");
-
-  // An idle drop in the cycle the tracker takes a push
-  b.reset();
-  b.tick(b.arm(0xa00, 1, 2));
-  b.tick(b.arm(0xa01, 1, 2));
-  b.idle(70, false);
-  {
-    Inputs d;
-    d.push_drop = true;
-    d.ready = true;
-    b.tick(d);
+  uint64_t quiet_before = b.quiet_dues;
+  for (int i = 0; i < kSlots; i++) {
+    b.tick(b.arm(0x900 + i, 1, 2));
+    b.idle(7);
   }
-  b.idle(10);
-  b.expect(b.model.issued == 1, "push taken in the cycle of the idle drop counts as issued");
+  gated_before = b.gated_cycles;
+  b.idle(3300);
+  b.expect(b.model.issued == kSlots, "every push armed before a quiet spell is issued");
+  b.expect(b.drops_seen == before, "nothing dropped in a quiet spell");
+  b.expect(b.quiet_dues - quiet_before == kSlots, "every deadline fell due with no arrival for longer than the hold");
+  b.expect(b.gated_cycles > gated_before, "the engine is gated again once its last push has left");
+
+  // The home tracker takes no push for a while after the first deadline,
+  // a second deadline passes meanwhile, and a report and a kill come in
+  // otherwise quiet cycles
+  b.phase = "tracker full";
+  b.cfg = Config();
+  b.reset();
+  b.idle(600);
+  auto held = [](Inputs in) {
+    in.ready = false;
+    return in;
+  };
+  b.tick(held(b.arm(0xa00, 1, 2)));
+  b.idle(50, false);
+  b.tick(held(b.arm(0xa01, 1, 2)));
+  b.tick(held(b.arm(0xa02, 1, 2)));
+  b.idle(200, false);
+  b.tick(held(b.report(kUnused, 3)));
+  b.idle(100, false);
+  {
+    Inputs k;
+    k.kill = true;
+    k.kill_addr = 0xa02;
+    b.tick(k);
+  }
+  b.idle(100, false);
+  b.expect(b.model.issued == 0, "nothing issued while the tracker takes no push");
+  b.idle(20);
+  b.expect(b.model.issued == 2 && b.model.kills == 1, "both due pushes issued once the tracker takes them");
+  b.expect(b.time_to_offer(0xa03, 3) == 128 + 2, "a report in a quiet cycle moved its consumer's delay");
+  b.idle(20);
+  b.gated = false;
+  b.pm_hold = 16;
+
+  // Deadlines across the wrap of the 13-bit count, the earliest freed first
+  b.phase = "wrap";
+  b.cfg = Config();
+  b.cfg.delay_step = 136;
+  b.reset();
+  b.tick(b.report(kUnused, 1));
+  b.idle(8100 - 1 - static_cast<int>(b.model.cycle));
+  b.tick(b.arm(0xc00, 0, 1));
+  b.tick(b.arm(0xc01, 0, 2));
+  {
+    Inputs k;
+    k.kill = true;
+    k.kill_addr = 0xc01;
+    b.tick(k);
+  }
+  int offered_at = -1;
+  for (int n = 3; n < 400 && offered_at < 0; n++) {
+    Inputs in;
+    in.ready = true;
+    if (b.tick(in).valid) offered_at = n;
+  }
+  b.expect(offered_at == 200 + 2, "a deadline past the wrap is offered on time after the earlier slot was freed");
+  b.idle(5);
 
   // Kill and re-arm of the line in the issue register are ignored
   b.phase = "issuing";
@@ -648,18 +760,24 @@ void directed(Bench& b) {
   b.expect(b.model.issued == 1, "push issued once");
 }
 
-// Random traffic with random ready, configuration changes and resets
-void random_traffic(Bench& b, uint64_t cycles) {
-  b.phase = "random";
+// Random traffic with random ready, configuration changes and resets. In
+// the gated run the engine sits behind the power manager's gate with a
+// random hold time, and busy spells alternate with quiet ones in which
+// arrivals are rare and deadlines long.
+void random_traffic(Bench& b, uint64_t cycles, bool gated) {
+  b.phase = gated ? "random gated" : "random";
+  b.gated = gated;
   b.cfg = Config();
   b.reset();
   std::uniform_int_distribution<int> pct(0, 99);
   int ready_bias = 70;
   int quiesce_left = 0;
+  bool quiet = false;
   std::vector<uint64_t> pool;
   for (int i = 0; i < 48; i++) pool.push_back((b.rng() & 0x3ffffffffull) | 1);
   for (uint64_t n = 0; n < cycles; n++) {
     if (n % 2000 == 0) {
+      quiet = gated && pct(b.rng) < 50;
       b.cfg.en = pct(b.rng) < 90;
       b.cfg.delay_min = 1 + b.rng() % 60;
       b.cfg.delay_max = b.cfg.delay_min + b.rng() % 200;
@@ -672,9 +790,15 @@ void random_traffic(Bench& b, uint64_t cycles) {
         b.cfg.delay_max = b.rng() % 8192;
         b.cfg.delay_step = b.rng() % 8192;
       }
+      if (quiet) {
+        b.cfg.delay_min = 100 + b.rng() % 1500;
+        b.cfg.delay_max = b.cfg.delay_min + b.rng() % 2500;
+      }
       b.cfg.cap = b.rng() % 24;
       b.cfg.leak = b.rng() % 6;
       ready_bias = 10 + b.rng() % 91;
+      const int holds[] = {0, 1, 2, 16};
+      b.pm_hold = holds[b.rng() % 4];
     }
     if (n % 9973 == 9000) {
       // Reset in traffic, with an arm in the first cycle after it
@@ -682,27 +806,30 @@ void random_traffic(Bench& b, uint64_t cycles) {
       b.tick(b.arm(pool[b.rng() % pool.size()], b.rng() % 8, b.rng() % 8));
       continue;
     }
+    // Rates in percent, per thousand in a quiet spell
+    int scale = quiet ? 1000 : 100;
+    std::uniform_int_distribution<int> roll(0, scale - 1);
     Inputs in;
-    in.arm = pct(b.rng) < 30;
+    in.arm = roll(b.rng) < 30;
     in.arm_addr = pool[b.rng() % pool.size()];
     in.arm_writer = b.rng() % 8;
     in.arm_reader = b.rng() % 8;
-    in.kill = pct(b.rng) < 8;
+    in.kill = roll(b.rng) < 8;
     in.kill_addr = pct(b.rng) < 70 ? pool[b.rng() % pool.size()] : b.rng() & 0x3ffffffffull;
     in.ready = pct(b.rng) < ready_bias;
-    in.rpt = pct(b.rng) < 25;
+    in.rpt = roll(b.rng) < 25;
     in.rpt_kind = b.rng() % 8;
     in.rpt_reader = b.rng() % 8;
-    in.remote_read = pct(b.rng) < 40;
+    in.remote_read = roll(b.rng) < 40;
     if (quiesce_left == 0 && pct(b.rng) < 1 && pct(b.rng) < 20) quiesce_left = 1 + b.rng() % 40;
     if (quiesce_left) {
       in.quiesce = true;
       quiesce_left--;
     }
-    in.push_drop = pct(b.rng) < 1 && pct(b.rng) < 10;
     b.tick(in);
   }
   b.idle(300);
+  b.gated = false;
 }
 
 }  // namespace
@@ -719,17 +846,24 @@ int main(int argc, char** argv) {
   directed(b);
   uint64_t directed_errors = b.errors;
   b.totals = Model();
-  random_traffic(b, cycles);
+  random_traffic(b, cycles - cycles / 2, false);
+  uint64_t gated_before = b.gated_cycles, quiet_before = b.quiet_dues;
+  random_traffic(b, cycles / 2, true);
   b.reset();
   const Model& m = b.totals;
 
   // Random traffic must have reached the cases it is meant to mix
   std::printf("random: %" PRIu64 " offers taken, %" PRIu64 " drops, arms %" PRIu64 " re-arms %" PRIu64
-              " kills %" PRIu64 " full %" PRIu64 " throttled %" PRIu64 " mass drops %" PRIu64 " waited picks %" PRIu64
-              "\n",
+              " kills %" PRIu64 " full %" PRIu64 " throttled %" PRIu64 " quiesce drops %" PRIu64
+              " waited picks %" PRIu64 "\n",
               b.offers_seen, b.drops_seen, m.arms, m.rearms, m.kills, m.full, m.blocked, m.mass, m.late_pick);
   b.expect(m.arms > 0 && m.rearms > 0 && m.kills > 0 && m.mass > 0 && m.blocked > 0 && m.issued > 0,
-           "random traffic covers arm, re-arm, kill, throttle, mass drop and issue");
+           "random traffic covers arm, re-arm, kill, throttle, quiesce drop and issue");
+  std::printf("random gated: %" PRIu64 " cycles with the engine gated, %" PRIu64
+              " deadlines with no arrival for longer than the hold\n",
+              b.gated_cycles - gated_before, b.quiet_dues - quiet_before);
+  b.expect(b.gated_cycles > gated_before && b.quiet_dues > quiet_before,
+           "the gated run gates the engine and has deadlines fall due in quiet cycles");
 
   glc::writeCoverage(b.ctx.get());
   if (b.errors) {

@@ -93,11 +93,21 @@ ci-test:
 ci-coverage:
 	@$(MAKE) --no-print-directory coverage-report
 
-# A proof run that reaches the phase's limit is stopped and fails
+# A proof run that reaches the phase's limit is stopped and fails. Every
+# process under it is stopped, because each proof runs in a process group
+# of its own that a signal to the run's group would miss.
 ci-formal:
-	@timeout $(CI_FORMAL_LIMIT) $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS); rc=$$?; \
-	  [ $$rc -ne 124 ] || echo "formal: stopped at the phase limit of $(CI_FORMAL_LIMIT) s"; \
-	  exit $$rc
+	@mkdir -p $(BUILD)/logs; rm -f $(BUILD)/logs/ci-formal.inner; \
+	{ $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS); echo $$? >$(BUILD)/logs/ci-formal.inner; } & run=$$!; \
+	waited=0; \
+	while [ ! -e $(BUILD)/logs/ci-formal.inner ] && [ $$waited -lt $(CI_FORMAL_LIMIT) ]; do sleep 5; waited=$$((waited + 5)); done; \
+	if [ ! -e $(BUILD)/logs/ci-formal.inner ]; then \
+	  echo "formal: stopped at the phase limit of $(CI_FORMAL_LIMIT) s"; \
+	  below=$$(ps -e -o pid= -o ppid= | awk -v root=$$run '{ up[$$1] = $$2 } \
+	    END { for (p in up) { q = p; while (q in up && q != root) q = up[q]; if (q == root && p != root) print p } }'); \
+	  kill $$below 2>/dev/null; wait $$run; exit 1; \
+	fi; \
+	wait $$run; exit $$(cat $(BUILD)/logs/ci-formal.inner)
 
 # Shared builds of the tests, on every core
 .PHONY: prebuild

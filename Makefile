@@ -82,7 +82,11 @@ ci:
 .PHONY: ci-lint ci-elab ci-prebuild ci-test ci-coverage ci-formal ci-mutants
 ci-lint: lint
 ci-elab: elab
-ci-mutants: mutants
+
+# The mutant rows build with counters too, so that they share the compiler
+# cache with the shared builds
+ci-mutants:
+	@$(MAKE) --no-print-directory mutants MUTANT_COVERAGE=1
 
 ci-prebuild:
 	@$(MAKE) --no-print-directory prebuild BUILD=$(COVERAGE_BUILD) COVERAGE=1

@@ -13,6 +13,12 @@ jobs=${JOBS:-2}
 limit=${MUTANT_TIMEOUT:-900}
 build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 table=dv/mutants/mutants.tsv
+
+# MUTANT_COVERAGE=1 builds each row's testbench with coverage counters, as CI
+# builds its models, so that every model file the mutant does not change
+# comes from the compiler cache. A row never writes coverage data.
+coverage=${MUTANT_COVERAGE:-0}
+unset GLC_COVERAGE_DIR
 mkdir -p "$build"
 rm -f "$build"/*.result
 
@@ -54,7 +60,7 @@ row_verdict() {
   local builds rc
   builds=$(cd "$dir/tree" && make -pq "$test" BUILD=build 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
   if [ -n "$builds" ]; then
-    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD=build >"../build.log" 2>&1)
+    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD=build COVERAGE="$coverage" >"../build.log" 2>&1)
     rc=$?
     if [ $rc -ne 0 ]; then
       echo "$id $([ $rc -eq 124 ] && echo TIMEOUT || echo BUILDFAIL) $test (build)"
@@ -62,7 +68,7 @@ row_verdict() {
     fi
   fi
 
-  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build >"../test.log" 2>&1)
+  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build COVERAGE="$coverage" >"../test.log" 2>&1)
   rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT $test"
@@ -73,7 +79,7 @@ row_verdict() {
   fi
 }
 export -f run_one row_verdict
-export build build_root limit build_limit
+export build build_root limit build_limit coverage
 
 # Rows of the units whose own tests pass, longest test first
 grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do

@@ -143,10 +143,11 @@ machine can take longer than that to build the full-size home tracker
 testbench. A row that the layout-size half of a two-size unit test kills
 names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
 `mutant-regs-pnr` and `mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`),
-so it builds only the small bench. The rows share the compiler cache, so
-the Verilator runtime, the testbench C++ and every model file that the
-mutant does not change come from the cache. A mutant whose testbench does
-not build is reported as not killed and fails the run.
+so it builds only the small bench. In CI the rows build with coverage
+counters, as the shared builds do, and share their compiler cache, so the
+Verilator runtime and every model file that the mutant does not change come
+from the cache. A row writes no coverage data. A mutant whose testbench
+does not build is reported as not killed and fails the run.
 
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and it failed the way its entry says: the run printed its FAIL line, and

@@ -486,10 +486,12 @@ line is armed, and the 13-bit equality compare is a few gates deep, far
 inside the 360 MHz cycle at full size. Since delays stay below 8,192 cycles,
 the compare never matches early. Every input except ``push_ht_req_ready``
 leaves a register of its source unit (the directory's D3 register, the HT's
-kill and report registers, the register block), so the longest path, from
-the engine's copy of the delay bounds through the clamp, the 8-to-1 delay
-pick and the 13-bit add into a deadline, starts at a flop. A slot armed in
-cycle ``t`` with delay ``d`` falls due at the end of cycle ``t + d``.
+kill and report registers, the register block). The engine keeps, for every
+consumer, the deadline that an arm in the next cycle would get, the count
+plus that consumer's delay as read now. An arm request's consumer then only
+picks one of eight registers, and the clamp and the 13-bit add run a cycle
+ahead, away from the arm request's inputs. A slot armed in cycle ``t`` with
+delay ``d`` falls due at the end of cycle ``t + d``.
 
 Due slots wait for the issue register, which holds one push toward the HT. In
 a cycle in which that register is empty or handing its push over, it loads
@@ -537,15 +539,17 @@ maximum is raised again. It resets to zero, so it reads as the minimum until
 the first report. An UNUSED or DROPPED report sets the consumer's delay to
 the clamp of the read value plus the copied ``cfg_push_delay_step``, and a
 LATE report to the clamp of the read value minus the step (zero if the step
-is larger). A report changes the delay from the next cycle, and an arm
-request reads the delay as it stands at the start of its cycle. A delay that
-reads as zero acts as one cycle.
+is larger). A report changes the delay from the next cycle. An arm request
+reads the delay as it stood at the start of the cycle before, because of the
+deadline registers, so a report reaches arms one cycle later than it reaches
+reports. A delay that reads as zero acts as one cycle.
 
 The engine copies the two bounds and the step into registers of its own
 every cycle, so it works with the values that ``cfg_push_delay_*`` had in
-the previous cycle. A new bound or step therefore takes effect one cycle
-after it reaches the engine's inputs, and an arm request or a report in
-that first cycle still sees the old one. With the copies the engine also
+the previous cycle. A new bound or step therefore takes effect for reports
+one cycle after it reaches the engine's inputs, and for arms two cycles
+after. In the first cycle after reset an arm gets the minimum delay that
+``cfg_push_delay_min`` held during reset. With the copies the engine also
 registers the points at which the step saturates (the maximum less the
 step, and the minimum plus the step), so the step add and the compare that
 picks its clamp run side by side. For example, with bounds of 64 and 400
@@ -887,10 +891,11 @@ enable per unit, from the units' idle outputs and the valids that arrive at
 them. It counts the instance as idle once every unit has been idle for a
 register-set time, and then allows every link into standby. Lines armed in
 the push engine do not count as work and stay armed. A link may also sleep
-alone once it has carried nothing for a longer time. The enables, the policy and their registers are in "Power manager"
-under "Unit interfaces" below. The directory banks, the buffer RAMs and the
-push engine have gates of their own, and the entries of each tracker are
-gated in four banks under their unit's gate.
+alone once it has carried nothing for a longer time. The enables, the policy
+and their registers are in "Power manager" under "Unit interfaces" below.
+The directory banks, the buffer RAMs and the push engine have gates of their
+own, and the entries of each tracker are gated in four banks under their
+unit's gate.
 
 Quiesce stops ``s_req`` and ``s_snp`` at the SP, keeps serving remote
 requests and snoops, and reports quiesced when the SP, the trackers, the
@@ -1780,22 +1785,23 @@ because the links on its path wake one after another.
 A push that falls due in an idle instance is handled as at any other time.
 For example, a core of socket 0 writes a line homed at socket 0, which arms
 a push to socket 1 with a delay of 2,000 cycles, and then leaves the bridge
-alone. Its
-instance is idle 128 cycles after the write completes, and its links sleep
-soon after. At the deadline the push engine loads the push, its offer opens
-the HT's gate, and the HT's lookup, its ``m_req`` and its PushData open the
-directory, the message layer and the router in turn. The link toward socket
-1 wakes for the PushData as for any flit. Neither the power manager nor the
-push engine opens another gate. The push ends with PushAck, the units go
-idle again, and the instance is idle ``PM_IDLE`` cycles after that.
+alone. Its instance is idle 128 cycles after the write completes, and its
+links sleep soon after. At the deadline the push engine loads the push, its
+offer opens the HT's gate, and the HT's lookup, its ``m_req`` and its
+PushData open the directory, the message layer and the router in turn. The
+link toward socket 1 wakes for the PushData as for any flit. The power
+manager opens no gate for the push beyond these arrivals. The push ends with
+PushAck, the units go idle again, and the instance is idle ``PM_IDLE``
+cycles after that.
 
 Quiesce drops every armed push and holds push issue until it is released,
 so that no push starts traffic during a table change. It reaches the SP
-(stop ``s_req`` and ``s_snp``) and the push engine as ``pm_quiesce``. ``pm_quiesced`` is set once the SP, both trackers, the
-message layer, the router, every enabled link and the push engine are idle.
-From then on the links are not watched, and the flag stays set until quiesce
-is released or one of the other units goes busy, which only a message still
-in flight toward the instance can cause. We let it rise while the links are
+(stop ``s_req`` and ``s_snp``) and the push engine as ``pm_quiesce``.
+``pm_quiesced`` is set once the SP, both trackers, the message layer, the
+router, every enabled link and the push engine are idle. From then on the
+links are not watched, and the flag stays set until quiesce is released or
+one of the other units goes busy, which only a message still in flight
+toward the instance can cause. We let it rise while the links are
 still training after reset, because a training link carries no messages and
 reads no route table, and a broken link would otherwise hold it low until
 its init failed. With quiesce set in the first cycles after reset on four

@@ -71,22 +71,32 @@ Target              What it covers
                     and the write strobe toward the power manager, reset in
                     traffic.
 ``test-pm``         Power manager against a cycle model of its clock enables,
-                    hold counters, instance idle timer, standby allow, drop
-                    strobe and quiesce, under random idle, arrival and standby
-                    inputs and random settings, with reset in work and
-                    arrivals in the first cycle after it. The tracker bank
-                    enables are counted only under their tracker's gate, in
-                    light spells (bank 0), heavy spells (every bank) and idle
-                    spells (none). A drop strobe must come at least once
-                    while the push engine's gate is closed, and the model
-                    does not open the gate for it. A quiet spell of 70,000
-                    cycles with both idle times at 0xFFFF holds the idle and
-                    link quiet counts at their top value.
+                    hold counters, instance idle timer, standby allow and
+                    quiesce, under random idle, arrival and standby inputs
+                    and random settings, with reset in work and arrivals in
+                    the first cycle after it. The tracker bank enables are
+                    counted only under their tracker's gate, in light spells
+                    (bank 0), heavy spells (every bank) and idle spells
+                    (none). Half of the quiet spells keep a line armed in the
+                    push engine, and in half of those a push falls due. The
+                    instance must go idle with a line armed, the push
+                    engine's gate must stay open while one is, and a due
+                    push must end the idle. A quiet spell of 70,000 cycles
+                    with both idle times at 0xFFFF holds the idle and link
+                    quiet counts at their top value.
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
                     request held, delay adaptation at both bounds, the
-                    throttle's charge, refund, drain and cap, quiesce and
-                    idle drops, random traffic and reset in traffic.
+                    throttle's charge, refund, drain and cap, quiesce drops,
+                    deadlines across the wrap of the cycle count with the
+                    earliest slot killed first, random traffic and reset in
+                    traffic. The engine also runs behind a model of the
+                    power manager's gate, with hold times down to 0: 32
+                    lines armed before a quiet spell must all leave at their
+                    deadlines, a second deadline passes while the home
+                    tracker takes no push, and a report and a kill arrive in
+                    quiet cycles. Half of the random traffic runs gated, in
+                    busy and quiet spells.
 ``test-rt-push``    Requester tracker with its push buffer against home and
                     socket models: keep and hit, drops against own RdOwn,
                     Upgrade and WriteBack, a push during the own RdShared, a
@@ -148,8 +158,12 @@ Target                        What it covers
                               first read, a second burst, and plane resets with
                               the links in standby and while they wake, each
                               followed by requests in the first cycle after
-                              reset, with a burst of 10 steps. The customer's full run is
-                              ``run-idle-power``.
+                              reset, with a burst of 10 steps. A push armed in
+                              the burst may leave after it, and then moves the
+                              last transaction. Any traffic more than 500
+                              cycles after the sockets went quiet must lie
+                              within 1,000 cycles of a PushData. The
+                              customer's full run is ``run-idle-power``.
 ``test-dr2``                  A push-buffer hit held on ``m_dat`` and ``m_rsp``
                               while the home's write snoops the line.
 ``test-dr3``                  RdOwn after a push, an Upgrade that hits the push
@@ -164,15 +178,18 @@ Target                        What it covers
 ``test-push-full``            72 pushes to one consumer, more than its push
                               buffer holds, then reads of every line.
 ``test-dr8``                  Quiesce with an armed push, route-table rewrite
-                              and release, with the idle drop held off. No
-                              payload flit while quiesced, the push still
-                              armed at quiesce, counted dropped by it and never
-                              issued.
+                              and release. No payload flit while quiesced,
+                              the push still armed at quiesce, counted dropped
+                              by it and never issued.
 ``test-dr12``                 Random sharing with the push threshold at 0. The
                               throttle keeps issued less used less drained pushes
                               within its cap.
-``test-dr13``                 An armed push after a trained burst is dropped
-                              when the instance goes idle.
+``test-dr13``                 An armed push after a trained burst, with a
+                              delay of 2,000 cycles. Every link must sleep
+                              while it waits, its PushData must arrive 2,000
+                              to 3,000 cycles after the write, nothing may be
+                              dropped, and every link must be back in standby
+                              within 1,000 cycles of the push's last flit.
 ``test-r2-push``              A push serves a read, then the reader's Upgrade
                               crosses a third socket's RdOwn.
 ``test-r4``                   A push that meets the consumer's own RdOwn, or its
@@ -231,8 +248,7 @@ Target                        What it covers
                               every tracker entry bank above bank 0 stay
                               low, and the counters agree. The push engine
                               is clocked at the home only, since nothing is
-                              armed and the drop strobe alone does not open
-                              its gate.
+                              armed.
 ``test-wake-burst``           A request and a consult on every socket in the
                               first cycle after the unit enables of every
                               instance have fallen, and again after every
@@ -685,12 +701,12 @@ Option            Default  Reason
 48 lines a step for its two neighbors. It runs as ``make
 test-push-halo-overflow`` (20 steps) with the push delay fixed at 4,096
 cycles (``--push-delay``, which sets ``PUSH_DELAY_MIN`` and
-``PUSH_DELAY_MAX``), a barrier of 5,000 cycles and ``PM_IDLE`` at 65,535
-cycles (``--pm-idle``), so that every write phase of a step is shorter than
-the delay and the pushes still leave before the reads. A first run with
-``PM_IDLE`` at its reset value of 128 cycles issued no push at all, because
-the instance went idle in every barrier and the idle drop took every armed
-push. The hit rate is information without a target.
+``PUSH_DELAY_MAX``) and a barrier of 5,000 cycles, so that every write
+phase of a step is shorter than the delay and the pushes still leave before
+the reads. ``PM_IDLE`` stays at its reset value of 128 cycles, so every
+instance goes idle in each barrier with its pushes armed, and the pushes
+must still be issued (the halo workload fails a run with push on that issues
+none). The hit rate is information without a target.
 ``PUSH_ARM_LOST`` is checked as the push engine section of the
 microarchitecture derives it ("Wrong guesses"): every home with A > 32
 distinct lines must have lost at least A - 32 arm requests, and the harness
@@ -1155,8 +1171,8 @@ Bin                                                Counted when
 ``race.credit_grant_with_several_owed``            CreditGrant reaches a requester that holds two or
                                                    more Retries from that home (DR5)
 ``race.quiesce_with_armed_push``                   Quiesce starts with a line armed (DR8)
-``race.drop_strobe_with_armed_push``               The power manager's drop strobe with a line armed
-                                                   (DR13, and DR8, since quiesce drops too)
+``race.push_offered_at_instance_idle``             A push is offered to the home tracker while its
+                                                   instance is idle (DR13)
 ``link.replay_request``                            A ``REPLAY`` command is sent (DR7)
 ``link.crc_error_second_data_flit``                The second flit of a data packet arrives with a bad
                                                    CRC
@@ -1201,12 +1217,11 @@ Over the same runs 82 of the 88 bins were hit. These were not:
   tables, and no test writes them.
 * ``sp.s_rsp.SnpS``. The socket model answers SnpS only to a SnpShared of a
   line that it holds in S, and the homes send SnpShared only to an owner.
-* ``race.quiesce_with_armed_push``. In ``test-dr8`` the drop strobe found the
-  line armed once and quiesce never did, because the instance idle timer
+* ``race.quiesce_with_armed_push``. In ``test-dr8`` the instance idle timer
   (``PM_IDLE``, 128 cycles after reset) dropped the push in the 200 cycles
-  before quiesce was requested. The test now sets ``PM_IDLE`` to 65,535 and
-  fails if the push is dropped before quiesce, and a run of it with
-  ``--report coverage`` at seed 7 hits the bin. The coverage run was not
+  before quiesce was requested. The instance no longer drops armed pushes,
+  ``test-dr8`` fails if the push is dropped before quiesce, and a run of it
+  with ``--report coverage`` at seed 7 hits the bin. The coverage run was not
   repeated.
 * ``link.crc_error_standby_or_wake_command``. No plane test injects errors
   on standby or wake commands, and ``test-link`` does, outside the harness.

@@ -59,6 +59,8 @@ module glc_pm_gate_sva (
     input                     ev_ht_remote_read,
     // Unit state
     input                     push_idle,
+    input                     push_busy,
+    input                     pm_inst_idle,
     input                     rt_idle,
     input                     ht_idle,
     input                     dir_idle,
@@ -134,6 +136,11 @@ module glc_pm_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !rtr_idle |-> rtr_en);
   a_push_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !push_idle |-> push_en);
+
+  // An armed line keeps its engine clocked, but a push that falls due ends
+  // the instance's idle two cycles later
+  a_push_due_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) push_busy |-> ##2 !pm_inst_idle);
 
   // A link is gated only while it sleeps in standby or is held off
   genvar k;

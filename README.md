@@ -279,26 +279,27 @@ protocol models in `doc/models.rst`.
   push per line through at every change of consumer and up to two at every
   migration, and only the throttle limits the pushes of the steps in which
   the consumer does not read.
-- The instance idle drop takes every armed push once the plane has been
-  quiet for `PM_IDLE` cycles (128 after reset), so a push whose delay
-  outlasts the quiet start of a barrier is dropped rather than sent. The
-  overflow runs and `test-dr8` set `PM_IDLE` to 65,535 for this reason.
-  On the quiet halo, in which every producer computes for four `PM_IDLE`
-  periods after its halo writes, `test-push-halo-quiet-short` fails: at
-  seed 7 only 96 of the 384 halo reads from step 6 on hit the push buffer
-  (25.0% against 70%), with 176 armed pushes dropped. The same run with
-  `PM_IDLE` at 65,535 reached only 54.2% with none dropped, because the
-  wrong pushes that train the delays stay in the throttle bucket, and a
-  probe with `THROTTLE_CAP` raised to 255 as well served every read
-  (`doc/test_plan.rst`, "Quiet halo"). Keeping armed pushes over the
-  instance idle alone will therefore not meet the target on this workload.
-  On 8 sockets (16 steps) no push was dropped and only 5.8% of the reads
-  from step 6 on hit, with or without `PM_IDLE` at 65,535, against 97.5%
-  with the cap raised as well.
-  The long run with the arguments of `make test-push-halo-quiet` (8
-  sockets, 200 steps) was started once and stopped after two of its steps,
-  which took about 30 minutes on a loaded machine, so its figures are not
-  measured.
+- On the quiet halo, in which every producer computes for four `PM_IDLE`
+  periods after its halo writes, `test-push-halo-quiet-short` fails. With
+  the instance idle drop gone, no armed push is dropped, but at seed 7 only
+  54.2% of the halo reads from step 6 on hit the push buffer on 4 sockets,
+  and 5.8% on 8 sockets (16 steps), against 70%. The wrong pushes that
+  train the delays stay in the throttle bucket, and a probe with
+  `THROTTLE_CAP` raised to 255 served every read on 4 sockets and 97.5% on
+  8 (`doc/test_plan.rst`, "Quiet halo"). The long run with the arguments
+  of `make test-push-halo-quiet` (8 sockets, 200 steps) was started once
+  and stopped after two of its steps, which took about 30 minutes on a
+  loaded machine, so its figures are not measured.
+- Armed pushes stay armed while the plane is quiet and leave at their
+  deadlines. A push that its home cancels at the directory re-read, because
+  its consumer read the line or its producer wrote it back meanwhile, sends
+  nothing on a port or a link, so it does not move the last transaction,
+  and its home tracker and directory cycles count in the idle window. The
+  design review works through nine such pushes in one window, which take an
+  instance past the 5% duty. Its fix, a kill of the armed line when the home
+  serves a RdShared of the consumer or a WriteBack of the producer, belongs
+  to the directory and is not built, and no test yet makes cancelled pushes
+  fall in the idle window.
 - One poll of each instance does not prove that a plane quiesced under
   traffic has drained. This follows from reasoning and no test shows it.
   A home can read quiesced while a request to it is still on a link, and

@@ -16,6 +16,11 @@ module glc_push_fv (
     input [`GLC_PUSH_SLOTS-1:0] arm_new,
     input [`GLC_PUSH_SLOTS-1:0] rearm,
     input [`GLC_PUSH_BUCKET_W-1:0] bucket,
+    input [`GLC_PUSH_BUCKET_W+1:0] committed,
+    input [4:0] flight,
+    input taken,
+    input ht_push_rpt_valid,
+    input [`GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind,
     input [7:0] cfg_throttle_cap,
     input push_ht_req_valid,
     input push_ht_req_ready
@@ -50,13 +55,23 @@ module glc_push_fv (
     end
   endgenerate
 
-  // Bucket one cycle back
+  // Bucket, committed count and arm one cycle back
   reg [BW-1:0] bucket_last_reg;
+  reg [BW+1:0] committed_last_reg;
+  reg armed_last_reg;
   reg checked_reg;
   always @(posedge clk) begin
     bucket_last_reg <= bucket;
+    committed_last_reg <= committed;
+    armed_last_reg <= arm_new != '0;
     checked_reg <= rst_n;
   end
+
+  // The HT ends every push that it takes with exactly one ISSUED, LATE or
+  // CANCELLED report, so none comes while it holds no push
+  wire settled = ht_push_rpt_valid && (ht_push_rpt_kind == `GLC_PUSH_RPT_ISSUED ||
+      ht_push_rpt_kind == `GLC_PUSH_RPT_LATE || ht_push_rpt_kind == `GLC_PUSH_RPT_CANCELLED);
+  always @(*) if (rst_n) m_settled_in_flight : assume (!settled || flight != 5'd0);
 
   a_one_slot_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) same_line == '0);
@@ -76,8 +91,16 @@ module glc_push_fv (
 `endif
   // The throttle runs as a proof of its own
 `ifdef GLC_FV_BUCKET
-  a_arm_under_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) (arm_new | rearm) == '0 || bucket <= cfg_throttle_cap);
+  a_arm_under_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arm_new | rearm) == '0 || committed < {3'b000, cfg_throttle_cap} + S);
+  // Only a new slot raises the committed count, by one, so it stays within
+  // the cap plus the slot count while the cap holds, and the bucket with it
+  a_committed_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !checked_reg || committed <= committed_last_reg || (armed_last_reg && committed == committed_last_reg + 1'b1));
+  a_bucket_in_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) {2'b00, bucket} <= committed);
   a_bucket_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       !checked_reg || (bucket >= bucket_last_reg ? bucket - bucket_last_reg <= 1 : bucket_last_reg - bucket <= 2));
@@ -91,7 +114,7 @@ module glc_push_fv (
       c_rearm : cover (rearm != '0 && issue_valid_reg);
       c_two_due : cover ((due_reg & (due_reg - 1'b1)) != '0);
       c_issue_taken : cover (push_ht_req_valid && push_ht_req_ready);
-      c_cap_block : cover (bucket > cfg_throttle_cap && valid_reg != '0);
+      c_cap_block : cover (committed >= {3'b000, cfg_throttle_cap} + S && valid_reg != '0 && flight != 5'd0);
     end
   end
 
@@ -110,6 +133,11 @@ bind glc_push glc_push_fv u_push_fv (
     .arm_new          (arm_new),
     .rearm            (rearm),
     .bucket           (bucket),
+    .committed        (committed),
+    .flight           (flight),
+    .taken            (taken),
+    .ht_push_rpt_valid(ht_push_rpt_valid),
+    .ht_push_rpt_kind (ht_push_rpt_kind),
     .cfg_throttle_cap (cfg_throttle_cap),
     .push_ht_req_valid(push_ht_req_valid),
     .push_ht_req_ready(push_ht_req_ready)

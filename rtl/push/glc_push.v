@@ -78,8 +78,12 @@ module glc_push (
   reg [PW-1:0] drop_pending_reg;
 
   wire [`GLC_NSOCK*TW-1:0] arm_delays;
+  wire [PW-1:0] valid_count;
+  wire taken;
   wire throttle_block;
   wire [BW-1:0] bucket;
+  wire [BW+1:0] committed;
+  wire [4:0] flight;
 
   glc_push_adapt u_adapt (
       .clk                (clk),
@@ -88,6 +92,8 @@ module glc_push (
       .rpt_kind           (ht_push_rpt_kind),
       .rpt_reader         (ht_push_rpt_reader),
       .remote_read        (ev_ht_remote_read),
+      .taken              (taken),
+      .armed_count        (valid_count),
       .cfg_push_delay_min (cfg_push_delay_min),
       .cfg_push_delay_max (cfg_push_delay_max),
       .cfg_push_delay_step(cfg_push_delay_step),
@@ -95,13 +101,15 @@ module glc_push (
       .cfg_throttle_leak  (cfg_throttle_leak),
       .arm_delays         (arm_delays),
       .throttle_block     (throttle_block),
-      .bucket             (bucket)
+      .bucket             (bucket),
+      .committed          (committed),
+      .flight             (flight)
   );
 
   // Handshake, and quiesce drops every slot
   wire drop_all = pm_quiesce;
   assign push_ht_req_valid = issue_valid_reg && !pm_quiesce;
-  wire taken = push_ht_req_valid && push_ht_req_ready;
+  assign taken = push_ht_req_valid && push_ht_req_ready;
 
   // Tag compares and the slot under issue
   wire [S-1:0] issuing;
@@ -286,7 +294,6 @@ module glc_push (
 
   // Drop count, one event a cycle. Quiesce can free every slot at once, so
   // the drops wait in a counter and are reported over the next cycles.
-  wire [PW-1:0] valid_count;
   glc_push_count #(
       .N (S),
       .CW(PW)

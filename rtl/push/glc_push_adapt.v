@@ -4,7 +4,9 @@
 // the compare that decides its clamp. Each consumer's stored delay reads as
 // its value clamped to the copied bounds. The bucket is charged by ISSUED
 // reports, refunded by USED reports and drained once every
-// cfg_throttle_leak remote reads.
+// cfg_throttle_leak remote reads. Arms are held back once the bucket, the
+// armed slots and the pushes taken by the HT but not yet reported reach the
+// cap plus the slot count, since each of those may still be charged.
 
 `include "glc_defines.vh"
 
@@ -16,6 +18,8 @@ module glc_push_adapt (
     input [`GLC_PUSH_RPT_W-1:0] rpt_kind,
     input [    `GLC_SOCK_W-1:0] rpt_reader,
     input                       remote_read,
+    input                       taken,
+    input [  `GLC_PUSH_SLOT_W+1:0] armed_count,
 
     input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_min,
     input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_max,
@@ -25,13 +29,19 @@ module glc_push_adapt (
 
     output [`GLC_NSOCK*`GLC_PUSH_DELAY_W-1:0] arm_delays,
     output                                    throttle_block,
-    output [          `GLC_PUSH_BUCKET_W-1:0] bucket
+    output [          `GLC_PUSH_BUCKET_W-1:0] bucket,
+    output [        `GLC_PUSH_BUCKET_W+1:0] committed,
+    output [                             4:0] flight
 );
 
   localparam NSOCK = `GLC_NSOCK;
   localparam DW = `GLC_PUSH_DELAY_W;
   localparam BW = `GLC_PUSH_BUCKET_W;
   localparam [BW-1:0] BUCKET_MAX = {BW{1'b1}};
+  localparam FW = 5;
+  localparam [FW-1:0] FLIGHT_MAX = {FW{1'b1}};
+  localparam CW = BW + 2;
+  localparam [CW-1:0] SLOTS = `GLC_PUSH_SLOTS;
 
   reg [NSOCK*DW-1:0] delay_reg;
   reg [BW-1:0] bucket_reg;
@@ -146,7 +156,28 @@ module glc_push_adapt (
     end
   end
 
-  assign throttle_block = bucket_reg > {{(BW - 8) {1'b0}}, cfg_throttle_cap};
+  // Pushes taken by the HT and not yet reported ISSUED, LATE or CANCELLED.
+  // Each taken push ends in exactly one of these.
+  reg [FW-1:0] flight_reg;
+  wire settled = rpt_valid && ((rpt_kind == `GLC_PUSH_RPT_ISSUED) || (rpt_kind == `GLC_PUSH_RPT_LATE) ||
+                               (rpt_kind == `GLC_PUSH_RPT_CANCELLED));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_reg <= {FW{1'b0}};
+    end else if (taken && !settled) begin
+      if (flight_reg != FLIGHT_MAX) flight_reg <= flight_reg + 1'b1;
+    end else if (settled && !taken) begin
+      if (flight_reg != {FW{1'b0}}) flight_reg <= flight_reg - 1'b1;
+    end
+  end
+
+  // Throttle on every push that may still be charged
+  assign committed = {2'b00, bucket_reg} + {{(CW - FW) {1'b0}}, flight_reg} +
+      {{(CW - `GLC_PUSH_SLOT_W - 2) {1'b0}}, armed_count};
+  wire [CW-1:0] commit_limit = {{(CW - 8) {1'b0}}, cfg_throttle_cap} + SLOTS;
+  assign throttle_block = committed >= commit_limit;
   assign bucket = bucket_reg;
+  assign flight = flight_reg;
 
 endmodule

@@ -24,6 +24,7 @@ module glc_push_sva (
     input taken,
     input [`GLC_PUSH_SLOT_W+1:0] drop_pending_reg,
     input [`GLC_PUSH_BUCKET_W-1:0] bucket,
+    input [`GLC_PUSH_BUCKET_W+1:0] committed,
     input push_idle,
     input push_busy,
     input [7:0] cfg_throttle_cap
@@ -123,9 +124,11 @@ module glc_push_sva (
       issuing
   ) && (issuing & ~valid_reg) == {S{1'b0}} && (issuing & due_reg) == {S{1'b0}});
 
-  // Nothing is armed while the bucket is above its cap
-  a_arm_under_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) (arm_new | rearm) != '0 |-> bucket <= cfg_throttle_cap);
+  // Nothing is armed once the bucket, the armed slots and the pushes in the
+  // tracker reach the cap plus the slot count
+  a_arm_under_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arm_new | rearm) != '0 |-> committed < {3'b000, cfg_throttle_cap} + S);
 
   a_arm_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arm_new | rearm));
@@ -186,6 +189,7 @@ bind glc_push glc_push_sva u_push_sva (
     .taken(taken),
     .drop_pending_reg(drop_pending_reg),
     .bucket(bucket),
+    .committed(committed),
     .push_idle(push_idle),
     .push_busy(push_busy),
     .cfg_throttle_cap(cfg_throttle_cap)

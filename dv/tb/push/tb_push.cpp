@@ -21,6 +21,7 @@ namespace {
 const int kSlots = 32;
 const int kSockets = 8;
 const int kBucketMax = 511;
+const int kFlightMax = 31;
 
 // Report kinds of the specification
 enum Report { kIssued = 0, kUsed = 1, kUnused = 2, kDropped = 3, kLate = 4, kCancelled = 5 };
@@ -73,6 +74,8 @@ struct Model {
   // The engine's copy of the delay bounds and step, one cycle behind
   Config bounds;
   int bucket = 0, leak_count = 0, pending = 0;
+  // Pushes taken by the tracker and not yet reported ISSUED, LATE or CANCELLED
+  int flight = 0;
   uint64_t cycle = 0;
 
   // Coverage of the interesting events
@@ -116,10 +119,18 @@ struct Model {
     return -1;
   }
 
+  // Arms stop once every push that may still be charged reaches the cap
+  // plus the slot count
+  bool throttled(const Config& cfg) const {
+    int armed = 0;
+    for (const Slot& s : slot) armed += s.valid;
+    return bucket + armed + flight >= cfg.cap + kSlots;
+  }
+
   // An arm that finds no slot of its line and no free slot is lost
   bool arm_lost(const Inputs& in, const Config& cfg) const {
     bool drop_all = in.quiesce;
-    bool arm_take = in.arm && cfg.en && !drop_all && bucket <= cfg.cap;
+    bool arm_take = in.arm && cfg.en && !drop_all && !throttled(cfg);
     if (!arm_take || holder(in.arm_addr) >= 0) return false;
     for (const Slot& s : slot)
       if (!s.valid) return false;
@@ -131,7 +142,7 @@ struct Model {
     bool taken = issue_valid && !in.quiesce && in.ready;
 
     // Arm and kill
-    bool arm_take = in.arm && cfg.en && !drop_all && bucket <= cfg.cap;
+    bool arm_take = in.arm && cfg.en && !drop_all && !throttled(cfg);
     if (in.arm && !arm_take && cfg.en && !drop_all) blocked++;
     int rearm = -1, arm_new = -1, kill = -1;
     if (arm_take) {
@@ -239,6 +250,10 @@ struct Model {
     } else {
       bucket = std::max(bucket - (refund ? 1 : 0) - (drain ? 1 : 0), 0);
     }
+
+    bool settled = in.rpt && (in.rpt_kind == kIssued || in.rpt_kind == kLate || in.rpt_kind == kCancelled);
+    if (taken && !settled) flight = std::min(flight + 1, kFlightMax);
+    if (settled && !taken) flight = std::max(flight - 1, 0);
 
     pending = pending - (pending > 0 ? 1 : 0) + dropped_now;
     cycle++;
@@ -596,32 +611,40 @@ void directed(Bench& b) {
   b.expect(b.time_to_offer(0x60c, 3) == 300 + 2, "crossed bounds read as the minimum");
   b.cfg = Config();
 
-  // Throttle: charge, cap, refund, drain
+  // Throttle: charge, cap, refund, drain, and the pushes not yet charged
   b.phase = "throttle";
   b.reset();
   b.cfg.cap = 3;
   b.cfg.leak = 4;
-  for (int i = 0; i < 4; i++) b.tick(b.report(kIssued, 1));
+  for (int i = 0; i < 3 + kSlots; i++) b.tick(b.report(kIssued, 1));
   b.tick(b.arm(0x700, 0, 1));
-  b.expect(b.model.arms == 0, "no arming above the cap");
+  b.expect(b.model.arms == 0, "no arming at the cap plus the slot count");
   b.tick(b.report(kUsed, 1));
   b.tick(b.arm(0x701, 0, 1));
-  b.expect(b.model.arms == 1, "arming again at the cap after a refund");
-  b.tick(b.report(kIssued, 1));
+  b.expect(b.model.arms == 1, "arming again after a refund");
+  b.tick(b.arm(0x702, 0, 1));
+  b.expect(b.model.arms == 1, "an armed slot counts against the throttle");
+  b.idle(80);
+  b.expect(b.model.issued == 1 && b.model.flight == 1, "the armed push is taken by the tracker");
+  b.tick(b.arm(0x703, 0, 1));
+  b.expect(b.model.arms == 1, "a taken push counts until its report");
+  b.tick(b.report(kCancelled, 1));
+  b.tick(b.arm(0x704, 0, 1));
+  b.expect(b.model.arms == 2, "a cancelled push no longer counts");
   for (int i = 0; i < 3; i++) {
     Inputs in;
     in.remote_read = true;
     b.tick(in);
   }
-  b.tick(b.arm(0x702, 0, 1));
-  b.expect(b.model.arms == 1, "three reads do not drain with a leak of four");
+  b.tick(b.arm(0x705, 0, 1));
+  b.expect(b.model.arms == 2, "three reads do not drain with a leak of four");
   {
     Inputs in;
     in.remote_read = true;
     b.tick(in);
   }
-  b.tick(b.arm(0x703, 0, 1));
-  b.expect(b.model.arms == 2, "the fourth read drains");
+  b.tick(b.arm(0x706, 0, 1));
+  b.expect(b.model.arms == 3, "the fourth read drains");
   for (int i = 0; i < 600; i++) b.tick(b.report(kIssued, 1));
   b.expect(b.model.bucket == kBucketMax, "bucket saturates");
   b.cfg.en = false;
@@ -633,7 +656,7 @@ void directed(Bench& b) {
     b.tick(in);
   }
   b.tick(b.arm(0x704, 0, 1));
-  b.expect(b.model.bucket == 0 && b.model.arms == 2, "bucket empties, and push disable blocks arming");
+  b.expect(b.model.bucket == 0 && b.model.arms == 3, "bucket empties, and push disable blocks arming");
   b.cfg = Config();
   b.idle(80);
 

@@ -7,13 +7,15 @@ cover
 # Every task runs with four slots (the formal size set). The slot, issue
 # and expiry-order properties are over pairs and triples of slots, which
 # four slots hold, and the throttle bucket does not depend on the slot count.
-# k-induction closes at depth 2, and at depth 3 for the issue order.
+# The throttle proof takes the issue properties along, because its committed
+# count needs the slot under issue to be valid. k-induction closes at depth
+# 2, and at depth 3 with the issue order.
 
 [options]
 prove: mode prove
 prove: depth 2
 bucket: mode prove
-bucket: depth 2
+bucket: depth 3
 issue: mode prove
 issue: depth 3
 cover: mode cover
@@ -25,7 +27,7 @@ smtbmc yices
 
 [script]
 issue: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_ISSUE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
-bucket: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_BUCKET --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+bucket: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_BUCKET -D GLC_FV_ISSUE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
 prove: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
 cover: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
 setundef -undriven -anyseq

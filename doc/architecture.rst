@@ -369,10 +369,13 @@ that no queue overflows.
 
 ``ht_push_kill_*`` is raised for two reasons. The first is a back-invalidation:
 the directory's victim output with holders starts one, and the victim line is
-killed from it. The second is an ownership grant (RdOwn, Upgrade or
-ConsultOwn) whose lookup wrote the line without arming it, which the
-directory reports on ``dir_ht_disarm_*`` in the same D3 cycle as its
-response. We kill from the directory outputs rather than from the HT's own
+killed from it. The second is a lookup after which an armed push of the line
+would be wrong or cancelled at its re-read, which the directory reports on
+``dir_ht_disarm_*`` in the same D3 cycle as its response: an ownership grant
+(RdOwn, Upgrade or ConsultOwn) that wrote the line without arming it, a
+RdShared of the line's last reader, and a WriteBack of its last writer. The
+kill of the reader's RdShared carries ``ht_push_kill_late``, because the
+re-read would have reported that push LATE. We kill from the directory outputs rather than from the HT's own
 decisions because both are already registered there and carry the address.
 One lookup can produce both (an allocating grant that replaced a victim), so
 the two kinds are queued apart and merged one a cycle like the reports. A
@@ -467,8 +470,7 @@ engine arms the line.
 
 The engine has 32 slots, each with a line address, producer, consumer and
 deadline. An arm request is taken when ``cfg_push_en`` is high,
-``pm_quiesce`` is low and the throttle bucket is at or below
-``cfg_throttle_cap``. A taken request for a line that a slot already
+``pm_quiesce`` is low and the throttle lets it through (see below). A taken request for a line that a slot already
 holds re-arms that slot with the new producer, consumer and deadline, and a
 slot that had already fallen due starts timing again. Otherwise the request
 takes the lowest-numbered free slot. When every slot is busy the request is
@@ -509,8 +511,14 @@ cycle.
 
 ``ht_push_kill_*`` frees the slot that holds the line, unless that slot is in
 the issue register or is re-armed in the same cycle. The HT raises it when a
-back-invalidation of the line starts, and when an ownership grant for the
-line did not re-arm it. Quiesce frees every slot, including the one in the
+back-invalidation of the line starts, when an ownership grant for the line
+did not re-arm it, and when the home serves a RdShared of the line's last
+reader or a WriteBack of its last writer. A kill with ``ht_push_kill_late``
+that frees a slot shortens the slot's consumer delay by the step in the next
+cycle, as a LATE report does, unless a report changes that consumer's delay
+in the same cycle, which then wins. Without it a consumer that reads before
+the deadline would never see its delay come down, since its push is killed
+before any re-read. Quiesce frees every slot, including the one in the
 issue register, and ``push_ht_req_valid`` is low in every cycle in which
 ``pm_quiesce`` is high. This is the only case in which an offered push is
 withdrawn before it is taken. Every freed slot that was not taken by the HT
@@ -561,9 +569,22 @@ report and a drain each take one. The charge is applied first, so a charge
 and a drain in one cycle leave the bucket unchanged. The bucket stays at 0
 when there is nothing to take and at 511 when it is full. A counter of
 ``ev_ht_remote_read`` drains the bucket on the read that brings it to or
-past ``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the drain
-off. The bucket compared with the cap is the one at the start of the cycle.
-CANCELLED reports change nothing in the engine. Confidence is kept by the HT,
+past ``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the
+drain off. CANCELLED reports change nothing in the delays.
+
+The throttle does not compare the bucket alone with the cap. It adds every
+push that may still be charged: the valid slots, and the pushes that the HT
+has taken but not yet reported ISSUED, LATE or CANCELLED, which a 5-bit
+count in the engine follows (up on a taken push, down on those three
+reports). An arm request is taken only while this committed count, as it
+stands at the start of the cycle, is below ``cfg_throttle_cap`` plus the 32
+slots. We count this way because a push stays in the bucket until its USED
+report, which comes only with the snoop of the next write of the line. A
+trained step of pushes therefore sits in the bucket until the next step, on
+top of the wrong pushes that trained the delays, and with the bucket alone
+against the cap the room kept for armed lines was never used. On the quiet
+halo (Test plan, "Quiet halo") this held back every other step
+of pushes once the delays had been trained, although few lines were armed. Confidence is kept by the HT,
 which sends the directory ``CONF_UP`` on USED, ``CONF_DOWN`` on UNUSED and
 DROPPED, and ``CLEAR`` of the consumer's bit on DROPPED.
 
@@ -583,6 +604,8 @@ Signal                        Direction   Meaning
                               push
 ``ht_push_kill_valid``        ht to push  Disarm the slot holding the line
 ``ht_push_kill_addr``         ht to push  Line address of the kill
+``ht_push_kill_late``         ht to push  The kill comes from a RdShared of
+                                          the consumer
 ``push_ht_req_valid``         push to ht  Push from the push reserve
 ``push_ht_req_ready``         ht to push  High only when the HT can take the
                                           push into an entry now, so a push
@@ -630,12 +653,16 @@ directory and the HT:
 * A grant decides its arm on the confidence that its own lookup writes. The
   reports of the snoops that the grant sends come later.
 
-The throttle gives a bound at every home. An arm is taken only while the
-bucket is at or below ``THROTTLE_CAP``. Once the bucket has passed the cap,
-the pushes still to be charged were armed before, so they sit in the 32
-slots or in the HT's push entries (``HT_RSV.PUSH``). Issued pushes less USED
-reports less drains therefore never exceed the cap plus 32 plus the push
-entries at a home. Every USED report is a push that was read, so the pushes
+The throttle gives a bound at every home. Only a new slot raises the
+committed count, by one. A taken push moves from the slots to the pushes in
+the HT, and its ISSUED report moves it into the bucket, so neither changes
+the sum, while kills, quiesce, LATE, CANCELLED, USED and drains only lower
+it. A new slot is taken only while the sum is below ``THROTTLE_CAP`` + 32,
+so the sum never exceeds ``THROTTLE_CAP`` + 32 while the cap is unchanged.
+The bucket is part of the sum, so issued pushes less USED reports less
+drains never exceed the cap plus 32, which is within the cap plus 32 plus
+the push entries (``HT_RSV.PUSH``) at a home that the test plan checks.
+Every USED report is a push that was read, so the pushes
 never read in a plane (``PUSH_ISSUED`` less ``PUSH_USED``) are at most the
 sum over the homes of ``THROTTLE_CAP`` + 32 + ``HT_RSV.PUSH`` + one for every
 ``THROTTLE_LEAK`` remote reads that the home served. With the reset values
@@ -985,7 +1012,12 @@ sends PushData, a payload flit, so it is a transaction, and the limit and
 the duty window count again from its last flit. A push that the directory
 re-read cancels sends nothing on a port or a link. It moves neither the
 limit nor the window, so the HT and directory cycles that it takes, each
-followed by the hold time, count in the duty.
+followed by the hold time, would count in the duty. Nine such pushes in one
+window take an instance past 5%, so the directory kills an armed line when
+the home serves the RdShared of its consumer or the WriteBack of its
+producer, the two accesses after which the re-read would cancel the push.
+A push that is still cancelled is one whose producer lost the line to a
+third socket, which is traffic of its own.
 
 Memories
 ~~~~~~~~
@@ -1463,7 +1495,10 @@ Signal                         Dir   Meaning
 ``dir_push_arm_*``             out   ``valid``, ``addr``, ``writer``,
                                      ``reader`` in D3, no handshake
 ``dir_ht_disarm_valid/addr``   out   D3 of an ownership grant that wrote the
-                                     line without arming it
+                                     line without arming it, of a hit
+                                     RdShared of the last reader, or of a
+                                     WriteBack of the last writer
+``dir_ht_disarm_late``         out   The disarm is the last reader's RdShared
 =============================  ====  =========================================
 
 A way whose ``owned`` bit is set with an empty vector is invalid, because an
@@ -1509,7 +1544,11 @@ allocated entry starts with the requester as both writer and reader and
 confidence 0, so it cannot arm. An entry allocated by a ConsultOwn names the
 own socket as last reader, and the own socket is never pushed to, which is
 why the arm also checks the reader against it. Every other ownership grant
-that writes the line raises ``dir_ht_disarm_valid`` instead.
+that writes the line raises ``dir_ht_disarm_valid`` instead. So do a hit
+RdShared from the last reader, when that socket is not the last writer, and
+a WriteBack accepted from the last writer, because an armed push of the line
+would be cancelled at its re-read, LATE in the first case (which sets
+``dir_ht_disarm_late``) and CANCELLED in the second.
 
 A cancelled push has ``late`` set when the consumer is in the vector or the
 HT marked it queued, and then the HT reports LATE, otherwise CANCELLED. A push

@@ -52,6 +52,7 @@ module glc_dir (
     output [`GLC_SOCK_W-1:0] dir_push_arm_reader,
     output dir_ht_disarm_valid,
     output [`GLC_LADDR_W-1:0] dir_ht_disarm_addr,
+    output dir_ht_disarm_late,
 
     output dir_idle
 );
@@ -112,6 +113,7 @@ module glc_dir (
   reg d3_late_reg;
   reg [SOCK_W-1:0] d3_sock_reg;
   reg d3_disarm_reg;
+  reg d3_disarm_late_reg;
   reg d3_victim_valid_reg;
   reg [LADDR_W-1:0] d3_victim_addr_reg;
   reg d3_victim_owned_reg;
@@ -472,7 +474,12 @@ module glc_dir (
   // home socket is never pushed to
   wire arm = grants_ownership && writes_entry && new_conf >= cfg_push_thresh &&
       new_reader != new_writer && new_reader != strap_socket_id;
-  wire disarm = grants_ownership && writes_entry && !arm;
+  // A RdShared of the last reader or a WriteBack of the writer would have the
+  // line's armed push cancelled at its re-read, so the push is killed now. The
+  // reader's read marks the kill late, as the re-read would have.
+  wire read_by_reader = kind_rd_shared && hit && cur_writer != d2_sock_reg && cur_reader == d2_sock_reg;
+  wire written_back = kind_write_back && write_back_ok && cur_writer == d2_sock_reg;
+  wire disarm = (grants_ownership && writes_entry && !arm) || read_by_reader || written_back;
 
   // Stage advance
   always @(posedge clk) begin
@@ -482,6 +489,7 @@ module glc_dir (
       d3_valid_reg <= 1'b0;
       d3_arm_reg <= 1'b0;
       d3_disarm_reg <= 1'b0;
+      d3_disarm_late_reg <= 1'b0;
       sweep_reg <= 1'b1;
       sweep_row_reg <= {ROW_ADDR_W{1'b0}};
       lfsr_reg <= {{(LFSR_W - 1) {1'b0}}, 1'b1};
@@ -491,6 +499,7 @@ module glc_dir (
       d3_valid_reg <= d2_valid_reg;
       d3_arm_reg <= d2_valid_reg && arm;
       d3_disarm_reg <= d2_valid_reg && disarm;
+      d3_disarm_late_reg <= d2_valid_reg && read_by_reader;
       // Stepped only under the power manager's enable, so that an idle
       // directory clocked by test_mode keeps the same victim choice
       if (pm_dir_en) begin
@@ -576,6 +585,7 @@ module glc_dir (
   assign dir_push_arm_reader = d3_arm_reader_reg;
   assign dir_ht_disarm_valid = d3_disarm_reg;
   assign dir_ht_disarm_addr = d3_arm_addr_reg;
+  assign dir_ht_disarm_late = d3_disarm_late_reg;
 
   assign dir_idle = !sweep_reg && !d1_valid_reg && !d2_valid_reg && !d3_valid_reg;
 

@@ -138,6 +138,7 @@ module glc_ht (
     input [`GLC_NSOCK-1:0] dir_ht_rsp_victim_vec,
     input dir_ht_disarm_valid,
     input [`GLC_LADDR_W-1:0] dir_ht_disarm_addr,
+    input dir_ht_disarm_late,
 
     input push_ht_req_valid,
     output push_ht_req_ready,
@@ -149,6 +150,7 @@ module glc_ht (
     output [`GLC_SOCK_W-1:0] ht_push_rpt_reader,
     output ht_push_kill_valid,
     output [`GLC_LADDR_W-1:0] ht_push_kill_addr,
+    output ht_push_kill_late,
 
     input [3:0] cfg_ht_rsv_sock,
     input [3:0] cfg_ht_rsv_push,
@@ -855,11 +857,13 @@ module glc_ht (
       .victim_addr(dir_ht_rsp_victim_addr),
       .disarm_valid(dir_ht_disarm_valid),
       .disarm_addr(dir_ht_disarm_addr),
+      .disarm_late(dir_ht_disarm_late),
       .ht_push_rpt_valid(ht_push_rpt_valid),
       .ht_push_rpt_kind(ht_push_rpt_kind),
       .ht_push_rpt_reader(ht_push_rpt_reader),
       .ht_push_kill_valid(ht_push_kill_valid),
       .ht_push_kill_addr(ht_push_kill_addr),
+      .ht_push_kill_late(ht_push_kill_late),
       .ev_push_issued(ev_push_issued),
       .idle(push_idle)
   );

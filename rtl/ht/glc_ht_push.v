@@ -26,12 +26,14 @@ module glc_ht_push (
     input [`GLC_LADDR_W-1:0] victim_addr,
     input disarm_valid,
     input [`GLC_LADDR_W-1:0] disarm_addr,
+    input disarm_late,
 
     output ht_push_rpt_valid,
     output [`GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind,
     output [`GLC_SOCK_W-1:0] ht_push_rpt_reader,
     output ht_push_kill_valid,
     output [`GLC_LADDR_W-1:0] ht_push_kill_addr,
+    output ht_push_kill_late,
     output ev_push_issued,
     output idle
 );
@@ -41,12 +43,13 @@ module glc_ht_push (
   localparam LADDR_W = `GLC_LADDR_W;
   localparam EVENT_W = RPT_W + SOCK_W;
   localparam SOURCES = 4;
+  localparam KILL_W = LADDR_W + 1;
 
   // Events, registered as they arrive
   reg [SOURCES-1:0] event_valid_reg;
   reg [SOURCES*EVENT_W-1:0] event_reg;
   reg [1:0] kill_valid_in_reg;
-  reg [2*LADDR_W-1:0] kill_in_reg;
+  reg [2*KILL_W-1:0] kill_in_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -69,7 +72,7 @@ module glc_ht_push (
       `GLC_PUSH_RPT_ISSUED,
       issued_reader
     };
-    kill_in_reg <= {disarm_addr, victim_addr};
+    kill_in_reg <= {disarm_late, disarm_addr, 1'b0, victim_addr};
   end
 
   // One queue per source
@@ -140,7 +143,7 @@ module glc_ht_push (
   // Disarm requests
   wire [1:0] kill_in_ready;
   wire [1:0] kill_queue_valid;
-  wire [2*LADDR_W-1:0] kill_queue_data;
+  wire [2*KILL_W-1:0] kill_queue_data;
   wire [1:0] kill_grant;
   wire [3:0] kill_count;
 
@@ -149,16 +152,16 @@ module glc_ht_push (
     for (kill_source = 0; kill_source < 2; kill_source = kill_source + 1) begin : g_kill
       glc_fifo #(
           .DEPTH(2),
-          .WIDTH(LADDR_W)
+          .WIDTH(KILL_W)
       ) u_queue (
           .clk(clk),
           .rst_n(rst_n),
           .in_valid(kill_valid_in_reg[kill_source]),
           .in_ready(kill_in_ready[kill_source]),
-          .in_data(kill_in_reg[kill_source*LADDR_W+:LADDR_W]),
+          .in_data(kill_in_reg[kill_source*KILL_W+:KILL_W]),
           .out_valid(kill_queue_valid[kill_source]),
           .out_ready(kill_grant[kill_source]),
-          .out_data(kill_queue_data[kill_source*LADDR_W+:LADDR_W]),
+          .out_data(kill_queue_data[kill_source*KILL_W+:KILL_W]),
           .count(kill_count[kill_source*2+:2])
       );
     end
@@ -176,6 +179,7 @@ module glc_ht_push (
 
   reg kill_valid_reg;
   reg [LADDR_W-1:0] kill_addr_reg;
+  reg kill_late_reg;
 
   always @(posedge clk) begin
     if (!rst_n) kill_valid_reg <= 1'b0;
@@ -184,13 +188,14 @@ module glc_ht_push (
 
   always @(posedge clk) begin
     if (|kill_queue_valid) begin
-      kill_addr_reg <= kill_grant[1] ? kill_queue_data[LADDR_W+:LADDR_W] :
-          kill_queue_data[0+:LADDR_W];
+      {kill_late_reg, kill_addr_reg} <= kill_grant[1] ? kill_queue_data[KILL_W+:KILL_W] :
+          kill_queue_data[0+:KILL_W];
     end
   end
 
   assign ht_push_kill_valid = kill_valid_reg;
   assign ht_push_kill_addr = kill_addr_reg;
+  assign ht_push_kill_late = kill_late_reg;
 
   assign idle = !(|event_valid_reg) && !(|queue_valid) && !report_valid_reg &&
       !(|kill_valid_in_reg) && !(|kill_queue_valid) && !kill_valid_reg;

@@ -21,6 +21,7 @@ module glc_push (
     // Kills from the home tracker
     input                    ht_push_kill_valid,
     input [`GLC_LADDR_W-1:0] ht_push_kill_addr,
+    input                    ht_push_kill_late,
 
     // Pushes into the home tracker
     output                    push_ht_req_valid,
@@ -78,6 +79,8 @@ module glc_push (
   reg [PW-1:0] drop_pending_reg;
 
   wire [`GLC_NSOCK*TW-1:0] arm_delays;
+  reg late_kill_valid_reg;
+  reg [KW-1:0] late_kill_reader_reg;
   wire [PW-1:0] valid_count;
   wire taken;
   wire throttle_block;
@@ -93,6 +96,8 @@ module glc_push (
       .rpt_reader         (ht_push_rpt_reader),
       .remote_read        (ev_ht_remote_read),
       .taken              (taken),
+      .late_kill_valid    (late_kill_valid_reg),
+      .late_kill_reader   (late_kill_reader_reg),
       .armed_count        (valid_count),
       .cfg_push_delay_min (cfg_push_delay_min),
       .cfg_push_delay_max (cfg_push_delay_max),
@@ -197,6 +202,25 @@ module glc_push (
       pick_writer = pick_writer | ({KW{oldest[k]}} & writer_reg[k*KW+:KW]);
       pick_reader = pick_reader | ({KW{oldest[k]}} & reader_reg[k*KW+:KW]);
     end
+  end
+
+  // A late kill shortens its consumer's delay as a LATE report would
+  reg [KW-1:0] kill_reader;
+  always @(*) begin
+    kill_reader = {KW{1'b0}};
+    for (k = 0; k < S; k = k + 1) kill_reader = kill_reader | ({KW{kill[k]}} & reader_reg[k*KW+:KW]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_kill_valid_reg <= 1'b0;
+    end else begin
+      late_kill_valid_reg <= ht_push_kill_late && (|kill);
+    end
+  end
+
+  always @(posedge clk) begin
+    late_kill_reader_reg <= kill_reader;
   end
 
   // Slots

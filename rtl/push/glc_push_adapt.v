@@ -19,6 +19,8 @@ module glc_push_adapt (
     input [    `GLC_SOCK_W-1:0] rpt_reader,
     input                       remote_read,
     input                       taken,
+    input                       late_kill_valid,
+    input [    `GLC_SOCK_W-1:0] late_kill_reader,
     input [  `GLC_PUSH_SLOT_W+1:0] armed_count,
 
     input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_min,
@@ -113,13 +115,26 @@ module glc_push_adapt (
 
   wire [DW-1:0] delay_new = rpt_longer ? up_clamped : down_clamped;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      delay_reg <= {NSOCK * DW{1'b0}};
-    end else if (rpt_longer || rpt_shorter) begin
-      delay_reg[rpt_reader*DW+:DW] <= delay_new;
+  // A late kill in the same cycle shortens its own consumer's delay, unless
+  // a report changes that delay, which then wins
+  wire [DW-1:0] late_delay = delay_read[late_kill_reader*DW+:DW];
+  wire late_under = crossed_reg || ({1'b0, late_delay} < down_limit_reg);
+  wire [DW-1:0] late_clamped = late_under ? bound_min_reg : late_delay - step_reg;
+
+  generate
+    for (c = 0; c < NSOCK; c = c + 1) begin : g_delay
+      localparam [`GLC_SOCK_W-1:0] SOCK = c;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          delay_reg[c*DW+:DW] <= {DW{1'b0}};
+        end else if ((rpt_longer || rpt_shorter) && rpt_reader == SOCK) begin
+          delay_reg[c*DW+:DW] <= delay_new;
+        end else if (late_kill_valid && late_kill_reader == SOCK) begin
+          delay_reg[c*DW+:DW] <= late_clamped;
+        end
+      end
     end
-  end
+  endgenerate
 
   // Drain once every cfg_throttle_leak remote reads; zero turns it off
   wire [8:0] leak_count_inc = {1'b0, leak_count_reg} + 9'd1;

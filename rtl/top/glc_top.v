@@ -399,6 +399,7 @@ module glc_top (
   wire [       `GLC_SOCK_W-1:0] dir_ht_rsp_sock;
   wire                          dir_ht_disarm_valid;
   wire [                AW-1:0] dir_ht_disarm_addr;
+  wire                          dir_ht_disarm_late;
   wire                          dir_ht_rsp_victim_valid;
   wire [                AW-1:0] dir_ht_rsp_victim_addr;
   wire                          dir_ht_rsp_victim_owned;
@@ -412,6 +413,7 @@ module glc_top (
   // Push engine and home tracker
   wire                          ht_push_kill_valid;
   wire [                AW-1:0] ht_push_kill_addr;
+  wire                          ht_push_kill_late;
   wire                          push_ht_req_valid;
   wire                          push_ht_req_ready;
   wire [                AW-1:0] push_ht_req_addr;
@@ -787,6 +789,7 @@ module glc_top (
       .dir_ht_rsp_victim_vec  (dir_ht_rsp_victim_vec),
       .dir_ht_disarm_valid    (dir_ht_disarm_valid),
       .dir_ht_disarm_addr     (dir_ht_disarm_addr),
+      .dir_ht_disarm_late     (dir_ht_disarm_late),
       .push_ht_req_valid      (push_ht_req_valid),
       .push_ht_req_ready      (push_ht_req_ready),
       .push_ht_req_addr       (push_ht_req_addr),
@@ -797,6 +800,7 @@ module glc_top (
       .ht_push_rpt_reader     (ht_push_rpt_reader),
       .ht_push_kill_valid     (ht_push_kill_valid),
       .ht_push_kill_addr      (ht_push_kill_addr),
+      .ht_push_kill_late      (ht_push_kill_late),
       .ev_push_issued         (ev_push_issued),
       .cfg_ht_rsv_sock        (cfg_ht_rsv_sock),
       .cfg_ht_rsv_push        (cfg_ht_rsv_push),
@@ -1034,6 +1038,7 @@ module glc_top (
       .dir_push_arm_reader    (dir_push_arm_reader),
       .dir_ht_disarm_valid    (dir_ht_disarm_valid),
       .dir_ht_disarm_addr     (dir_ht_disarm_addr),
+      .dir_ht_disarm_late     (dir_ht_disarm_late),
       .dir_idle               (dir_idle)
   );
 
@@ -1047,6 +1052,7 @@ module glc_top (
       .dir_push_arm_reader(dir_push_arm_reader),
       .ht_push_kill_valid (ht_push_kill_valid),
       .ht_push_kill_addr  (ht_push_kill_addr),
+      .ht_push_kill_late  (ht_push_kill_late),
       .push_ht_req_valid  (push_ht_req_valid),
       .push_ht_req_ready  (push_ht_req_ready),
       .push_ht_req_addr   (push_ht_req_addr),

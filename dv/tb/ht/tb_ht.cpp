@@ -42,7 +42,7 @@ enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
 enum { RPT_ISSUED = 0, RPT_USED = 1, RPT_UNUSED = 2, RPT_DROPPED = 3, RPT_LATE = 4, RPT_CANCELLED = 5 };
 static const char *kRptName[6] = {"ISSUED", "USED", "UNUSED", "DROPPED", "LATE", "CANCELLED"};
 enum { DIR_UPD_CLEAR = 0, DIR_UPD_CONF_UP = 1, DIR_UPD_CONF_DOWN = 2 };
-enum { KIND_RD_OWN = 1, KIND_UPGRADE = 2, KIND_CONSULT_OWN = 5, KIND_PUSH = 6 };
+enum { KIND_RD_SHARED = 0, KIND_RD_OWN = 1, KIND_UPGRADE = 2, KIND_WRITE_BACK = 3, KIND_CONSULT_OWN = 5, KIND_PUSH = 6 };
 
 // Socket encodings
 enum { CON_SHARED = 0, CON_OWN = 1 };
@@ -366,6 +366,10 @@ static PushReq push_cur;
 static std::deque<int> expect_issued;                 // reader of each PushData, in sending order
 static std::multiset<std::pair<int, int>> expect_rpt;  // DROPPED, USED and UNUSED as kind and reader
 static std::multiset<uint64_t> expect_kill;
+// A RdShared or a WriteBack that hits may kill its line, as its requester may
+// be the line's last reader or writer, which the bench does not track. Only
+// the RdShared kill is late.
+static std::multiset<uint64_t> allow_read_kill, allow_write_back_kill;
 static std::map<uint64_t, int> drop_clear;  // line to the consumer whose bit the next lookup must not show
 static std::map<uint64_t, std::array<int, 3>> dir_updates;  // CLEAR, CONF_UP, CONF_DOWN per line
 struct Report {
@@ -1145,7 +1149,7 @@ struct Fired {
   uint64_t dir_req_addr = 0;
   int dir_rsp_entry = 0, dir_rsp_vec = 0;
   bool dir_rsp_hit = false, dir_rsp_owned = false;
-  bool push_taken = false, rpt = false, kill = false, ev_issued = false, arm = false;
+  bool push_taken = false, rpt = false, kill = false, kill_late = false, ev_issued = false, arm = false;
   int rpt_kind = 0, rpt_reader = 0, arm_writer = 0, arm_reader = 0;
   uint64_t kill_addr = 0, arm_addr = 0;
 };
@@ -1303,6 +1307,7 @@ static Fired sample() {
   f.rpt_reader = top->ht_push_rpt_reader;
   f.kill = top->ht_push_kill_valid;
   f.kill_addr = top->ht_push_kill_addr;
+  f.kill_late = top->ht_push_kill_late;
   f.ev_issued = top->ev_push_issued;
   f.arm = top->dir_arm_valid;
   f.arm_addr = top->dir_arm_addr;
@@ -1556,6 +1561,8 @@ static void process_events(const Fired &f) {
       // An ownership grant that does not arm the line disarms it
       bool grant = op.op == 0 && (op.kind == KIND_RD_OWN || op.kind == KIND_UPGRADE || op.kind == KIND_CONSULT_OWN);
       if (grant && !f.arm) expect_kill.insert(op.line);
+      if (op.op == 0 && f.dir_rsp_hit && op.kind == KIND_RD_SHARED) allow_read_kill.insert(op.line);
+      if (op.op == 0 && f.dir_rsp_hit && op.kind == KIND_WRITE_BACK) allow_write_back_kill.insert(op.line);
       if (grant && f.arm)
         CHECK(f.arm_addr == op.line, "arm of line %09llx with the grant of line %09llx",
               (unsigned long long)f.arm_addr, (unsigned long long)op.line);
@@ -1640,9 +1647,20 @@ static void process_events(const Fired &f) {
   if (f.kill) {
     stats.kills++;
     auto it = expect_kill.find(f.kill_addr);
-    CHECK(it != expect_kill.end(), "push kill of line %09llx without a back-invalidation or an unarmed grant",
-          (unsigned long long)f.kill_addr);
-    if (it != expect_kill.end()) expect_kill.erase(it);
+    auto read = allow_read_kill.find(f.kill_addr);
+    auto write_back = allow_write_back_kill.find(f.kill_addr);
+    if (f.kill_late) {
+      CHECK(read != allow_read_kill.end(), "late push kill of line %09llx without a RdShared that hit",
+            (unsigned long long)f.kill_addr);
+      if (read != allow_read_kill.end()) allow_read_kill.erase(read);
+    } else if (it != expect_kill.end()) {
+      expect_kill.erase(it);
+    } else {
+      CHECK(write_back != allow_write_back_kill.end(),
+            "push kill of line %09llx without a back-invalidation, an unarmed grant or a WriteBack",
+            (unsigned long long)f.kill_addr);
+      if (write_back != allow_write_back_kill.end()) allow_write_back_kill.erase(write_back);
+    }
     armed.erase(f.kill_addr);
   }
   if (f.arm) {
@@ -1851,6 +1869,8 @@ static void end_checks(const char *phase) {
     CHECK(false, "%s: no push kill for line %09llx after its back-invalidation or unarmed grant", phase,
           (unsigned long long)line);
   expect_kill.clear();
+  allow_read_kill.clear();
+  allow_write_back_kill.clear();
   CHECK(stats.pushes_taken == stats.rpt[RPT_ISSUED] + stats.rpt[RPT_LATE] + stats.rpt[RPT_CANCELLED],
         "%s: %llu pushes taken, but %llu ISSUED, %llu LATE and %llu CANCELLED", phase,
         (unsigned long long)stats.pushes_taken, (unsigned long long)stats.rpt[RPT_ISSUED],
@@ -1946,6 +1966,8 @@ static void reset_models() {
   expect_issued.clear();
   expect_rpt.clear();
   expect_kill.clear();
+  allow_read_kill.clear();
+  allow_write_back_kill.clear();
   drop_clear.clear();
   pushes_open = 0;
   for (auto &st : stable_out) st = Stability();

@@ -26,6 +26,7 @@ module tb_ht_top (
     output [`GLC_SOCK_W-1:0] ht_push_rpt_reader,
     output ht_push_kill_valid,
     output [`GLC_LADDR_W-1:0] ht_push_kill_addr,
+    output ht_push_kill_late,
     output ev_push_issued,
     output dir_arm_valid,
     output [`GLC_LADDR_W-1:0] dir_arm_addr,
@@ -190,6 +191,7 @@ module tb_ht_top (
   wire [`GLC_SOCK_W-1:0] dir_rsp_sock;
   wire dir_disarm_valid;
   wire [`GLC_LADDR_W-1:0] dir_disarm_addr;
+  wire dir_disarm_late;
   wire dir_rsp_victim_valid;
   wire [`GLC_LADDR_W-1:0] dir_rsp_victim_addr;
   wire dir_rsp_victim_owned;
@@ -344,6 +346,7 @@ module tb_ht_top (
       .dir_ht_rsp_victim_vec(dir_rsp_victim_vec),
       .dir_ht_disarm_valid(dir_disarm_valid),
       .dir_ht_disarm_addr(dir_disarm_addr),
+      .dir_ht_disarm_late(dir_disarm_late),
       .push_ht_req_valid(push_ht_req_valid),
       .push_ht_req_ready(push_ht_req_ready),
       .push_ht_req_addr(push_ht_req_addr),
@@ -354,6 +357,7 @@ module tb_ht_top (
       .ht_push_rpt_reader(ht_push_rpt_reader),
       .ht_push_kill_valid(ht_push_kill_valid),
       .ht_push_kill_addr(ht_push_kill_addr),
+      .ht_push_kill_late(ht_push_kill_late),
       .ev_push_issued(ev_push_issued),
       .ev_ht_retry(ev_ht_retry),
       .ev_ht_remote_read(ev_ht_remote_read),
@@ -403,6 +407,7 @@ module tb_ht_top (
       .dir_push_arm_reader(dir_arm_reader),
       .dir_ht_disarm_valid(dir_disarm_valid),
       .dir_ht_disarm_addr(dir_disarm_addr),
+      .dir_ht_disarm_late(dir_disarm_late),
       .dir_idle(dir_idle)
   );
 

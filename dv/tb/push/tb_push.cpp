@@ -32,6 +32,7 @@ struct Inputs {
   int arm_writer = 0, arm_reader = 0;
   bool kill = false;
   uint64_t kill_addr = 0;
+  bool kill_late = false;
   bool ready = false;
   bool rpt = false;
   int rpt_kind = 0, rpt_reader = 0;
@@ -76,6 +77,10 @@ struct Model {
   int bucket = 0, leak_count = 0, pending = 0;
   // Pushes taken by the tracker and not yet reported ISSUED, LATE or CANCELLED
   int flight = 0;
+  // A late kill of the cycle before, and its slot's consumer
+  bool late_kill = false;
+  int late_reader = 0;
+  uint64_t late_kills = 0;
   uint64_t cycle = 0;
 
   // Coverage of the interesting events
@@ -224,14 +229,25 @@ struct Model {
     }
     for (int i = 0; i < kSlots; i++) slot[i] = next[i];
 
-    // Delay adaptation
+    // Delay adaptation. A late kill takes effect a cycle after the kill,
+    // unless a report changes the same consumer's delay.
     for (int c = 0; c < kSockets; c++) arm_delay[c] = std::max(read_delay(c), 1);
-    if (in.rpt && (in.rpt_kind == kUnused || in.rpt_kind == kDropped || in.rpt_kind == kLate)) {
+    bool changed = in.rpt && (in.rpt_kind == kUnused || in.rpt_kind == kDropped || in.rpt_kind == kLate);
+    if (late_kill && !(changed && in.rpt_reader == late_reader)) {
+      delay[late_reader] = clamp(std::max(read_delay(late_reader) - bounds.delay_step, 0), bounds.delay_min,
+                                 bounds.delay_max);
+    }
+    if (changed) {
       int r = read_delay(in.rpt_reader);
       int v = in.rpt_kind == kLate ? std::max(r - bounds.delay_step, 0) : r + bounds.delay_step;
       delay[in.rpt_reader] = clamp(v, bounds.delay_min, bounds.delay_max);
     }
     bounds = cfg;
+    late_kill = kill >= 0 && in.kill_late;
+    if (late_kill) {
+      late_reader = slot[kill].reader;
+      late_kills++;
+    }
 
     // Throttle
     bool drain = false;
@@ -306,6 +322,7 @@ struct Bench {
     dut->dir_push_arm_reader = in.arm_reader;
     dut->ht_push_kill_valid = in.kill;
     dut->ht_push_kill_addr = in.kill_addr;
+    dut->ht_push_kill_late = in.kill_late;
     dut->push_ht_req_ready = in.ready;
     dut->ht_push_rpt_valid = in.rpt;
     dut->ht_push_rpt_kind = in.rpt_kind;
@@ -394,6 +411,7 @@ struct Bench {
     totals.issued += model.issued;
     totals.mass += model.mass;
     totals.late_pick += model.late_pick;
+    totals.late_kills += model.late_kills;
     dut->rst_n = 0;
     Inputs idle;
     for (int i = 0; i < cycles; i++) {
@@ -512,6 +530,33 @@ void directed(Bench& b) {
   b.idle(80);
   b.expect(b.model.issued == 1, "killed line not pushed");
   b.expect(b.drops_seen == drops + 1, "kill counted as one drop");
+
+  // A late kill shortens its consumer's delay as a LATE report does, and a
+  // late kill that frees no slot changes nothing
+  b.phase = "late kill";
+  b.reset();
+  b.cfg.delay_min = 100;
+  b.cfg.delay_step = 40;
+  b.idle(2);
+  b.tick(b.report(kUnused, 3));
+  b.tick(b.report(kUnused, 3));
+  b.idle(2);
+  b.tick(b.arm(0x410, 1, 3));
+  b.idle(5);
+  {
+    Inputs k;
+    k.kill = true;
+    k.kill_late = true;
+    k.kill_addr = 0x410;
+    b.tick(k);
+    k.kill_addr = 0x411;
+    b.tick(k);
+  }
+  b.idle(3);
+  b.expect(b.model.late_kills == 1, "one late kill freed a slot");
+  b.expect(b.time_to_offer(0x412, 3) == 140 + 2, "a late kill shortened the delay from 180 to 140");
+  b.cfg = Config();
+  b.idle(5);
 
   // Expiry order: a full table with ready low, then the pushes in order
   b.phase = "order";
@@ -839,6 +884,7 @@ void random_traffic(Bench& b, uint64_t cycles, bool gated) {
     in.arm_reader = b.rng() % 8;
     in.kill = roll(b.rng) < 8;
     in.kill_addr = pct(b.rng) < 70 ? pool[b.rng() % pool.size()] : b.rng() & 0x3ffffffffull;
+    in.kill_late = pct(b.rng) < 50;
     in.ready = pct(b.rng) < ready_bias;
     in.rpt = roll(b.rng) < 25;
     in.rpt_kind = b.rng() % 8;
@@ -878,10 +924,12 @@ int main(int argc, char** argv) {
   // Random traffic must have reached the cases it is meant to mix
   std::printf("random: %" PRIu64 " offers taken, %" PRIu64 " drops, arms %" PRIu64 " re-arms %" PRIu64
               " kills %" PRIu64 " full %" PRIu64 " throttled %" PRIu64 " quiesce drops %" PRIu64
-              " waited picks %" PRIu64 "\n",
-              b.offers_seen, b.drops_seen, m.arms, m.rearms, m.kills, m.full, m.blocked, m.mass, m.late_pick);
-  b.expect(m.arms > 0 && m.rearms > 0 && m.kills > 0 && m.mass > 0 && m.blocked > 0 && m.issued > 0,
-           "random traffic covers arm, re-arm, kill, throttle, quiesce drop and issue");
+              " waited picks %" PRIu64 " late kills %" PRIu64 "\n",
+              b.offers_seen, b.drops_seen, m.arms, m.rearms, m.kills, m.full, m.blocked, m.mass, m.late_pick,
+              m.late_kills);
+  b.expect(m.arms > 0 && m.rearms > 0 && m.kills > 0 && m.mass > 0 && m.blocked > 0 && m.issued > 0 &&
+               m.late_kills > 0,
+           "random traffic covers arm, re-arm, kill, late kill, throttle, quiesce drop and issue");
   std::printf("random gated: %" PRIu64 " cycles with the engine gated, %" PRIu64
               " deadlines with no arrival for longer than the hold\n",
               b.gated_cycles - gated_before, b.quiet_dues - quiet_before);

@@ -61,7 +61,12 @@ Target              What it covers
                     remote requesters, the home socket's consults and memory:
                     directed flows, DR1, DR3, DR4, DR5, random traffic with a
                     tiny pool, a filled set that forces back-invalidation,
-                    reset in traffic.
+                    reset in traffic. A push kill must follow a
+                    back-invalidation, an unarmed grant, a hit WriteBack or
+                    a hit RdShared of its line, and only the last may be
+                    late. The bench does not track the last reader and
+                    writer, so it does not check that every such RdShared
+                    and WriteBack kills.
 ``test-msg``        Message layer with its lanes looped back through a router
                     model: every message intact on the right channel, order
                     per class, the credit rule, the one-cycle packing stage.
@@ -86,8 +91,11 @@ Target              What it covers
                     quiet counts at their top value.
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
-                    request held, delay adaptation at both bounds, the
-                    throttle's charge, refund, drain and cap, quiesce drops,
+                    request held, delay adaptation at both bounds, a late
+                    kill shortening its consumer's delay, the throttle's
+                    charge, refund, drain and limit (the bucket, the armed
+                    slots and the pushes taken but not yet reported against
+                    the cap plus 32), quiesce drops,
                     deadlines across the wrap of the cycle count with the
                     earliest slot killed first, random traffic and reset in
                     traffic. The engine also runs behind a model of the
@@ -164,6 +172,19 @@ Target                        What it covers
                               cycles after the sockets went quiet must lie
                               within 1,000 cycles of a PushData. The
                               customer's full run is ``run-idle-power``.
+``test-idle-read-first``      The idle target on eight sockets with pushes
+                              whose consumers read them first
+                              (``--workload idle-after-read``). After the
+                              burst, socket h^1 writes nine lines homed at h,
+                              and socket h^2 reads them, four times to train,
+                              and then writes them again 30 cycles apart,
+                              which arms 72 pushes with a delay of 1,600
+                              cycles. The consumers read every line at once,
+                              so the deadlines fall in the idle window. Every
+                              armed line must be killed by its consumer's read
+                              (72 more in ``PUSH_DROPPED``), no push may be
+                              issued, and every check of
+                              ``test-idle-power-short`` applies.
 ``test-dr2``                  A push-buffer hit held on ``m_dat`` and ``m_rsp``
                               while the home's write snoops the line.
 ``test-dr3``                  RdOwn after a push, an Upgrade that hits the push
@@ -270,7 +291,11 @@ Target                        What it covers
                               reset value.
 ``test-test-mode``            The idle workload on eight sockets (a burst,
                               the idle window, a wake and resets in
-                              standby), run once with ``test_mode`` low and
+                              standby), with 72 lines armed after the burst
+                              with a delay of 4,000 cycles, which must all
+                              still be armed at the end of the idle window
+                              (``--workload idle-after-push``), run once with
+                              ``test_mode`` low and
                               once with it high. The harness finds every
                               clock gate of every instance in the symbol
                               table (47 each) and reads its enable and

@@ -72,12 +72,12 @@ harness_args = $(shell cat dv/tests/cases/harness-$(1).args)
 TESTS += test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 TESTS += test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-dr11-8 test-top-regs
 TESTS += test-harness-standin
-TESTS += test-idle-power-short
+TESTS += test-idle-power-short test-idle-read-first
 TESTS += test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 .PHONY: test-plane2 test-plane4 test-plane8 test-plane-reset test-latency
 .PHONY: test-dr1 test-dr2 test-dr3 test-dr4 test-dr5 test-dr11 test-dr11-8 test-top-regs
-.PHONY: test-harness-standin test-idle-power-short
+.PHONY: test-harness-standin test-idle-power-short test-idle-read-first
 .PHONY: test-r1 test-r2-upgrade test-r3 test-model-fix-a test-model-fix-b test-model-pipeline
 
 test-plane2: $(HARNESS)
@@ -115,6 +115,11 @@ test-dr11: $(HARNESS)
 
 test-dr11-8: $(HARNESS)
 	$(HARNESS) $(call harness_args,dr11-8) --seed $(SEED)
+
+# The idle run with pushes armed after the burst whose consumers read every
+# line before its deadline, which falls in the measured window
+test-idle-read-first: $(HARNESS)
+	$(HARNESS) $(call harness_args,idle-read-first) --seed $(SEED)
 
 test-top-regs: $(HARNESS)
 	$(HARNESS) $(call harness_args,top-regs) --seed $(SEED)
@@ -247,9 +252,10 @@ test-ber-short: $(HARNESS)
 run-ber-long: $(HARNESS)
 	$(HARNESS) $(call harness_args,ber-long) --seed $(SEED)
 
-# The test_mode input: the idle run once with it low and once with it high.
-# Every clock gate must be open in the second run, and the ports must show
-# the same values in every cycle.
+# The test_mode input: the idle run, with pushes armed across its idle
+# window, once with it low and once with it high. Every clock gate must be
+# open in the second run, and the ports must show the same values in every
+# cycle.
 TESTS += test-test-mode
 .PHONY: test-test-mode
 test-test-mode: $(HARNESS)

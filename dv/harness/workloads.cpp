@@ -128,10 +128,33 @@ class ThrottleShare : public RandomShare {
 // they wake, each time with a request in the first cycle after reset.
 class IdleAfterBurst : public RandomShare {
  public:
-  using RandomShare::RandomShare;
+  // After the burst a trained producer arms pushes: in kArmedAcross their
+  // delay outlasts the idle window, and in kReadFirst the consumers read
+  // every armed line before its deadline, which falls in the window
+  enum class Tail { kNone, kArmedAcross, kReadFirst };
+
+  IdleAfterBurst(const RunOptions& options, Tail tail = Tail::kNone) : RandomShare(options), tail_(tail) {}
 
   void begin(Plane& plane) override {
     RandomShare::begin(plane);
+    if (tail_ != Tail::kNone && plane.sockets() < 4) {
+      plane.errors().report(0, "the idle tails need at least 4 sockets, for a producer and a consumer apart from the home");
+      tail_ = Tail::kNone;
+    }
+    if (tail_ != Tail::kNone) {
+      uint32_t delay = tail_ == Tail::kArmedAcross ? kAcrossDelay : kReadFirstDelay;
+      for (int i = 0; i < plane.sockets(); ++i) {
+        plane.apb(i, true, kRegPushDelayMin, delay);
+        plane.apb(i, true, kRegPushDelayMax, delay);
+      }
+      for (int h = 0; h < plane.sockets(); ++h) {
+        for (int n = 0; n < kTailLines; ++n) {
+          uint64_t line = lineAddress(h, 0x7000 + n, plane.config().socket.half);
+          seedLine(plane, line, rng_);
+          tailLines_.push_back(line);
+        }
+      }
+    }
     plane.onFlit([this, &plane](int, int, bool transmit, const Flit& flit) {
       if (transmit && flit.kind() == kKindPayload && flit.pos() == 0 && flit.msgClass() == kClassDat &&
           flit.op() == kOpPushData) {
@@ -145,11 +168,12 @@ class IdleAfterBurst : public RandomShare {
     switch (phase_) {
       case Phase::Burst:
         if (coresIdle(plane) && plane.quiet()) {
-          burstEnd_ = now;
-          last_ = plane.lastActivity();
-          plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
-          phase_ = Phase::Idle;
+          if (tail_ == Tail::kNone) beginIdle(plane, now);
+          else phase_ = Phase::Tail;
         }
+        break;
+      case Phase::Tail:
+        if (coresIdle(plane) && plane.quiet() && tailStep(plane)) beginIdle(plane, now);
         break;
       case Phase::Idle:
         watchIdle(plane, now);
@@ -160,6 +184,7 @@ class IdleAfterBurst : public RandomShare {
         if (now >= last_ + kStandbyLimit + kWindow) {
           std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
           judgeIdle(plane);
+          judgeTail(plane);
           startRead(plane, 0x5001);
           phase_ = Phase::WakeRead;
         }
@@ -223,6 +248,7 @@ class IdleAfterBurst : public RandomShare {
  private:
   enum class Phase {
     Burst,
+    Tail,
     Idle,
     WakeRead,
     AwakeRead,
@@ -240,6 +266,72 @@ class IdleAfterBurst : public RandomShare {
   static constexpr uint64_t kSettleLimit = 4000;
   static constexpr uint64_t kTailLimit = 500;
   static constexpr uint64_t kPushSpan = 1000;
+  static constexpr int kTailLines = 9;
+  static constexpr uint32_t kAcrossDelay = 4000;
+  static constexpr uint32_t kReadFirstDelay = 1600;
+
+  void beginIdle(Plane& plane, uint64_t now) {
+    burstEnd_ = now;
+    last_ = plane.lastActivity();
+    plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
+    phase_ = Phase::Idle;
+  }
+
+  static uint64_t sum(Plane& plane, uint32_t reg) {
+    uint64_t total = 0;
+    for (int h = 0; h < plane.sockets(); ++h) total += plane.apb(h, false, reg, 0).data;
+    return total;
+  }
+
+  // Home h's tail lines are written by socket h^1 and read by socket h^2,
+  // four rounds to train, then the writes that arm, 30 cycles apart.
+  // Returns true once the tail is done.
+  bool tailStep(Plane& plane) {
+    auto each = [&](bool write) {
+      for (int h = 0; h < plane.sockets(); ++h) {
+        for (int n = 0; n < kTailLines; ++n) {
+          uint64_t line = tailLines_[h * kTailLines + n];
+          if (write) access(plane, h ^ 1, n % 4, OpKind::Write, line, 30 * (n / 4));
+          else access(plane, h ^ 2, n % 4, OpKind::Read, line);
+        }
+      }
+    };
+    int last = tail_ == Tail::kReadFirst ? 10 : 9;
+    if (tailRound_ == 8) {
+      issuedBefore_ = sum(plane, kRegPushIssued);
+      droppedBefore_ = sum(plane, kRegPushDropped);
+      armedAt_ = plane.cycle();
+    }
+    if (tailRound_ >= last) return true;
+    each(tailRound_ % 2 == 0);
+    ++tailRound_;
+    return false;
+  }
+
+  // The tail's pushes must all still be armed at the end of the window, or
+  // every one must have been killed by its consumer's read
+  void judgeTail(Plane& plane) {
+    if (tail_ == Tail::kNone) return;
+    uint64_t issued = sum(plane, kRegPushIssued) - issuedBefore_;
+    uint64_t dropped = sum(plane, kRegPushDropped) - droppedBefore_;
+    int armedHomes = 0;
+    for (int h = 0; h < plane.sockets(); ++h) armedHomes += !((plane.apb(h, false, kRegPmStatus, 0).data >> 9) & 1);
+    uint64_t lines = tailLines_.size();
+    std::printf("tail: %llu lines written to arm at cycle %llu; by the end of the idle window %llu pushes issued, "
+                "%llu dropped, %d homes with a line armed\n",
+                (unsigned long long)lines, (unsigned long long)armedAt_, (unsigned long long)issued,
+                (unsigned long long)dropped, armedHomes);
+    if (tail_ == Tail::kArmedAcross && (issued || dropped || armedHomes != plane.sockets())) {
+      plane.errors().report(plane.cycle(), "idle-after-push: %llu tail pushes issued, %llu dropped and %d of %d homes "
+                            "armed at the end of the idle window",
+                            (unsigned long long)issued, (unsigned long long)dropped, armedHomes, plane.sockets());
+    }
+    if (tail_ == Tail::kReadFirst && (issued || dropped != lines)) {
+      plane.errors().report(plane.cycle(), "idle-after-read: %llu of %llu armed lines killed by their consumer's read "
+                            "and %llu pushes issued",
+                            (unsigned long long)dropped, (unsigned long long)lines, (unsigned long long)issued);
+    }
+  }
 
   // Acks and credits of the burst may still cross the links once the
   // sockets are quiet, and they move the last transaction. Later traffic
@@ -361,6 +453,10 @@ class IdleAfterBurst : public RandomShare {
   uint64_t latency_ = 0;
   uint64_t settleStart_ = 0;
   uint64_t wakeStart_ = 0;
+  Tail tail_;
+  std::vector<uint64_t> tailLines_;
+  int tailRound_ = 0;
+  uint64_t armedAt_ = 0, issuedBefore_ = 0, droppedBefore_ = 0;
 };
 
 // Pushes never read (issued less PUSH_USED) against the smaller of the
@@ -2716,8 +2812,15 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
     if (options.workload == "migratory") return std::unique_ptr<Scenario>(new Migratory(options));
     if (options.workload == "all-to-all") return std::unique_ptr<Scenario>(new AllToAll(options));
     if (options.workload == "idle-after-burst") return std::unique_ptr<Scenario>(new IdleAfterBurst(options));
+    if (options.workload == "idle-after-push") {
+      return std::unique_ptr<Scenario>(new IdleAfterBurst(options, IdleAfterBurst::Tail::kArmedAcross));
+    }
+    if (options.workload == "idle-after-read") {
+      return std::unique_ptr<Scenario>(new IdleAfterBurst(options, IdleAfterBurst::Tail::kReadFirst));
+    }
     *error = "unknown workload '" + options.workload +
-             "' (random-share, halo, halo-shift, halo-skip, halo-quiet, migratory, all-to-all, idle-after-burst)";
+             "' (random-share, halo, halo-shift, halo-skip, halo-quiet, migratory, all-to-all, idle-after-burst, "
+             "idle-after-push, idle-after-read)";
     return nullptr;
   }
   if (name == "plane2") return std::unique_ptr<Scenario>(new PlaneTwo(options));

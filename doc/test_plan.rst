@@ -526,9 +526,13 @@ Proof                      Properties                                      Form 
                                                                            3
 ``push:prove``             No two valid slots on one line, due slots       k-induction  Proved      12 s
                            valid                                           2
-``push:bucket``            Nothing armed while the bucket is above the     k-induction  Proved      9 s
-                           throttle cap, the bucket moves by at most one   2
-                           up and two down and saturates at its top
+``push:bucket``            Nothing armed once the bucket, the armed        k-induction  Proved      13 s
+                           slots and the pushes in the home tracker        3
+                           reach the cap plus the slots, that sum rising
+                           only by one after a new slot, the bucket
+                           within it, moving by at most one up and two
+                           down and saturating at its top, with the
+                           issue properties
 ``push:issue``             The slot under issue valid and not due, one     k-induction  Proved      10 s
                            oldest due slot, a strict expiry order          3
 ``pm:prove``               Gate open with an arrival, in the cycle after   k-induction  Proved      3 s
@@ -561,9 +565,9 @@ Cover task             Covers                                               Dept
 ``rtr:cover_credit``   A full reserve, a full DAT reserve, a full pool      8      34 s
 ``rtr:cover_in``       A flit into a full buffer as another leaves, two     12     34 s
                        VCs queued at a grant
-``push:cover``         A re-arm while a push waits at issue, two due        16     17 s
-                       slots, a push taken, the bucket above the cap with
-                       slots armed
+``push:cover``         A re-arm while a push waits at issue, two due        16     16 s
+                       slots, a push taken, the committed count at its
+                       limit with slots armed and a push in the tracker
 ``pm:cover``           A gate shut with gating on, an arrival at an idle    12     3 s
                        tracker
 ``ht_pool:cover``      A full reserve, a full pool, a CreditGrant           12     18 s
@@ -580,10 +584,9 @@ the register block.
 A proof at a reduced size says nothing of a fault that shows only past the
 fourth push slot, the eighth buffer slot, the 16th tracker entry or a pool
 of four flits. The simulation checkers hold the same properties at every
-size. The push proofs leave the idle drop (``pm_push_drop``) free, so they
-hold with it tied low and stay as they are when it is removed. The push
-engine's simulation checks ``a_req_stable`` and ``a_drop_all`` and the power
-manager's ``a_drop_cause`` and ``c_drop`` name it and must change with it.
+size. The push proofs and checks were written with an instance idle drop of
+armed pushes, which has since been removed, and no property depended on
+it.
 
 The link proof also holds with the link's ``quiet`` test forced true, which
 was tried on a copy of the RTL: k-induction proved every link property, and
@@ -638,6 +641,13 @@ HT pool           ``m_retry_bound``           A socket has at most
 HT pool           ``m_grant_turn``            A CreditGrant goes to the socket
                                               picked in a turn, never in the home
                                               socket's own turn.
+Push              ``m_settled_in_flight``     An ISSUED, LATE or CANCELLED report
+                                              comes only while the home tracker
+                                              holds a push taken from the engine
+                                              (in simulation: ``test-ht`` checks
+                                              that the taken pushes equal these
+                                              reports, and the push bench sends
+                                              reports freely).
 Registers         ``m_apb_setup_first``       An access phase follows its setup
                                               phase.
 Registers         ``m_apb_hold``              Address, direction, data and
@@ -784,31 +794,29 @@ run checks the three targets against ``--no-push`` as ``test-push-halo``
 does, and the hit rate from step 6 on as well. It has not been run to its
 end.
 
-The short run fails on this version, because the power manager drops every
-armed push when the instance goes idle. At seed 7 it served 96 of the 384
-halo reads from step 6 on from the push buffer (25.0%), with 176 pushes
-dropped and 384 issued.
+Two earlier versions failed the short run. With the instance idle drop,
+which took every armed push once the plane had been quiet for ``PM_IDLE``
+cycles, it served 96 of the 384 reads from step 6 on at seed 7 (25.0%).
+Without the drop it served 208 (54.2%), with whole steps served and missed
+in turn. The wrong pushes of the delays' training stayed in the throttle
+bucket together with the pushes of the step before, whose USED reports come
+only with the next writes, and the bucket alone was held against the cap.
+The throttle now holds the bucket, the armed slots and the pushes in the
+home tracker against the cap plus 32 (Bridge microarchitecture, "Push
+engine").
+With that change the short run served all 384 reads from step 6 on at seed
+7, with 704 pushes issued and 160 of them never read, 40 a home.
 
-The same run with ``PM_IDLE`` at 65,535, so that the instance never goes
-idle and no armed push is dropped, stands in for a design that keeps armed
-pushes over the instance idle. It served 208 of the 384 halo reads from
-step 6 on (54.2%), with none dropped, and with 14 steps 272 of 512 (53.1%).
-From step 9 on its steps served all or none of their reads in turn. The
-wrong pushes of the delays' training stay in the throttle bucket, which
-then sits near ``THROTTLE_CAP``, and the pushes of one step fill it before
-their USED reports come back in the next. A probe run of 14 steps with
-``PM_IDLE`` at 65,535 and ``THROTTLE_CAP`` at 255, written by a change to
-the workload that was not kept, served all 512 reads from step 6 on, with
-160 of its 832 pushes never read.
-
-On 8 sockets (16 steps, seed 7) the run served 112 of the 1,920 halo reads
-from step 6 on (5.8%), and no read hit the push buffer from step 9 on. No
-push was dropped, and the run with ``PM_IDLE`` at 65,535 gave the same
-figures, so the idle drop played no part there. With three consumers a
-home spends more wrong pushes on the training, and its bucket drains by one
-for every 128 remote reads. The probe with ``THROTTLE_CAP`` at 255 and
-``PM_IDLE`` at 65,535 served 1,872 of the 1,920 reads from step 6 on
-(97.5%).
+On 8 sockets the training costs more. A run with the arguments of
+``test-push-halo-quiet`` cut to 16 steps, by hand at seed 7, served 776 of
+the 1,920 reads from step 6 on (40.4%), against 5.8% before the throttle
+change, with 472 of its 1,728 pushes never read (59 a home, against a
+throttle bound of 72 a home and one per 128 remote reads). The committed
+count then stays near the limit with a step of pushes in flight, and part
+of each step is held back. This run was made before the kills of
+``test-idle-read-first`` were added. Before the throttle change no read hit
+the push buffer from step 9 on, and a probe with ``THROTTLE_CAP`` at 255
+served 1,872 of the 1,920 reads (97.5%).
 
 Wrong-guess workloads
 ---------------------

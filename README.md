@@ -279,27 +279,20 @@ protocol models in `doc/models.rst`.
   push per line through at every change of consumer and up to two at every
   migration, and only the throttle limits the pushes of the steps in which
   the consumer does not read.
-- On the quiet halo, in which every producer computes for four `PM_IDLE`
-  periods after its halo writes, `test-push-halo-quiet-short` fails. With
-  the instance idle drop gone, no armed push is dropped, but at seed 7 only
-  54.2% of the halo reads from step 6 on hit the push buffer on 4 sockets,
-  and 5.8% on 8 sockets (16 steps), against 70%. The wrong pushes that
-  train the delays stay in the throttle bucket, and a probe with
-  `THROTTLE_CAP` raised to 255 served every read on 4 sockets and 97.5% on
-  8 (`doc/test_plan.rst`, "Quiet halo"). The long run with the arguments
-  of `make test-push-halo-quiet` (8 sockets, 200 steps) was started once
-  and stopped after two of its steps, which took about 30 minutes on a
-  loaded machine, so its figures are not measured.
-- Armed pushes stay armed while the plane is quiet and leave at their
-  deadlines. A push that its home cancels at the directory re-read, because
-  its consumer read the line or its producer wrote it back meanwhile, sends
-  nothing on a port or a link, so it does not move the last transaction,
-  and its home tracker and directory cycles count in the idle window. The
-  design review works through nine such pushes in one window, which take an
-  instance past the 5% duty. Its fix, a kill of the armed line when the home
-  serves a RdShared of the consumer or a WriteBack of the producer, belongs
-  to the directory and is not built, and no test yet makes cancelled pushes
-  fall in the idle window.
+- The quiet halo on 8 sockets misses the hit target. In this workload every
+  producer computes for four `PM_IDLE` periods after its halo writes and
+  rewrites every other line meanwhile. A run of 16 steps at seed 7 served
+  776 of the 1,920 halo reads from step 6 on from the push buffer (40.4%
+  against 70%), up from 5.8% before the throttle change. The delays learn
+  the rewrite only from pushes that leave before it, and on 8 sockets that
+  training took 472 pushes that were never read, 59 a home, against the
+  throttle's bound of 72 a home (`THROTTLE_CAP` + 32 + `HT_RSV.PUSH`) and
+  one more per 128 remote reads. The committed count then reaches the cap
+  plus 32 with a step of pushes in flight, and the throttle holds back part
+  of every step. Meeting the target here needs either a larger bound or a
+  delay that learns from fewer wrong pushes, and neither was done. The
+  short run on 4 sockets (`make test-push-halo-quiet-short`) passes, and the
+  long run (`make test-push-halo-quiet`, 200 steps) was not run.
 - One poll of each instance does not prove that a plane quiesced under
   traffic has drained. This follows from reasoning and no test shows it.
   A home can read quiesced while a request to it is still on a link, and

@@ -292,11 +292,13 @@ Target                        What it covers
 ``test-test-mode``            The idle workload on eight sockets (a burst,
                               the idle window, a wake and resets in
                               standby), with 72 lines armed after the burst
-                              with a delay of 4,000 cycles, which must all
-                              still be armed at the end of the idle window
-                              (``--workload idle-after-push``), run once with
-                              ``test_mode`` low and
-                              once with it high. The harness finds every
+                              with a delay of 4,000 cycles
+                              (``--workload idle-after-push``). None may be
+                              issued by the end of the idle window, and every
+                              home must still hold an armed line then (a
+                              producer's WriteBack may kill some). It runs
+                              once with ``test_mode`` low and once with it
+                              high. The harness finds every
                               clock gate of every instance in the symbol
                               table (47 each) and reads its enable and
                               latch before every clock edge. With the input
@@ -526,7 +528,7 @@ Proof                      Properties                                      Form 
                                                                            3
 ``push:prove``             No two valid slots on one line, due slots       k-induction  Proved      12 s
                            valid                                           2
-``push:bucket``            Nothing armed once the bucket, the armed        k-induction  Proved      13 s
+``push:bucket``            Nothing armed once the bucket, the armed        k-induction  Proved      10 s
                            slots and the pushes in the home tracker        3
                            reach the cap plus the slots, that sum rising
                            only by one after a new slot, the bucket
@@ -565,7 +567,7 @@ Cover task             Covers                                               Dept
 ``rtr:cover_credit``   A full reserve, a full DAT reserve, a full pool      8      34 s
 ``rtr:cover_in``       A flit into a full buffer as another leaves, two     12     34 s
                        VCs queued at a grant
-``push:cover``         A re-arm while a push waits at issue, two due        16     16 s
+``push:cover``         A re-arm while a push waits at issue, two due        16     18 s
                        slots, a push taken, the committed count at its
                        limit with slots armed and a push in the tracker
 ``pm:cover``           A gate shut with gating on, an arrival at an idle    12     3 s
@@ -579,7 +581,9 @@ The times are from ``make formal FORMAL_JOBS=2`` under ``taskset`` on two
 cores of the shared machine, while other jobs kept its load average on its 8
 cores between 28 and 65, so they are longer than on idle cores. The whole
 run took 222 seconds. Most of each register task's time is Yosys reading
-the register block.
+the register block. The times of ``push:bucket`` and ``push:cover`` are
+from a later run of the four push tasks alone, one at a time, after the
+throttle change.
 
 A proof at a reduced size says nothing of a fault that shows only past the
 fourth push slot, the eighth buffer slot, the 16th tracker entry or a pool

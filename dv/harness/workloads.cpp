@@ -308,8 +308,8 @@ class IdleAfterBurst : public RandomShare {
     return false;
   }
 
-  // The tail's pushes must all still be armed at the end of the window, or
-  // every one must have been killed by its consumer's read
+  // The tail's pushes must still be armed at every home at the end of the
+  // window, or every one must have been killed by its consumer's read
   void judgeTail(Plane& plane) {
     if (tail_ == Tail::kNone) return;
     uint64_t issued = sum(plane, kRegPushIssued) - issuedBefore_;
@@ -321,10 +321,11 @@ class IdleAfterBurst : public RandomShare {
                 "%llu dropped, %d homes with a line armed\n",
                 (unsigned long long)lines, (unsigned long long)armedAt_, (unsigned long long)issued,
                 (unsigned long long)dropped, armedHomes);
-    if (tail_ == Tail::kArmedAcross && (issued || dropped || armedHomes != plane.sockets())) {
-      plane.errors().report(plane.cycle(), "idle-after-push: %llu tail pushes issued, %llu dropped and %d of %d homes "
-                            "armed at the end of the idle window",
-                            (unsigned long long)issued, (unsigned long long)dropped, armedHomes, plane.sockets());
+    // A producer that writes a line back kills its push, so drops are allowed
+    if (tail_ == Tail::kArmedAcross && (issued || armedHomes != plane.sockets())) {
+      plane.errors().report(plane.cycle(), "idle-after-push: %llu tail pushes issued and %d of %d homes armed at the "
+                            "end of the idle window",
+                            (unsigned long long)issued, armedHomes, plane.sockets());
     }
     if (tail_ == Tail::kReadFirst && (issued || dropped != lines)) {
       plane.errors().report(plane.cycle(), "idle-after-read: %llu of %llu armed lines killed by their consumer's read "

@@ -340,3 +340,13 @@ be written.
      - ``test-dr13`` rewritten: an armed push after a trained burst issues
        at its deadline once every link is in standby, and every link is back
        in standby within 1,000 cycles of its PushAck.
+
+T5 to T8 are now built as their fix column says, and the tests named there
+exist: the gated cases of ``test-push`` (with the home tracker taking no
+push at the first deadline, a second deadline while it waits, and a report
+and a kill in quiet cycles) and its case across the wrap of the count,
+``test-test-mode`` on ``--workload idle-after-push``, ``test-idle-read-first``
+for the kills of T7, and ``test-dr13``. The kill of T7 carries a late mark
+for the reader's RdShared, so that the killed push still shortens its
+consumer's delay as the LATE report of its re-read would have. T1 to T4
+keep the status given above.

@@ -33,6 +33,7 @@ void RefModel::planeReset(const std::function<uint64_t(uint64_t)>& memoryStamp) 
   requests_.clear();
   consults_.clear();
   pushed_.clear();
+  taken_.clear();
   pushCounts_ = PushCounts();
 }
 
@@ -234,6 +235,7 @@ void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
   } else if (!copy->second.used) {
     pushCounts_.ownDrops++;
   }
+  taken_[copy->first] = {cycle, copy->second};
   pushed_.erase(copy);
 }
 
@@ -331,10 +333,25 @@ void RefModel::snoopAnsweredOnLink(uint64_t cycle, int socket, uint64_t addr, in
   bool shared = flags & 1, used = flags & 2, pushedFlag = flags & 4;
   TRACE(addr, "trace %llu: socket %d snoop answer flags %d\n", (unsigned long long)cycle, socket, flags);
   auto it = pushed_.find({socket, addr});
-  if (pushedFlag && it == pushed_.end()) {
+  // An answer that leaves up to 16 cycles after an own request took the copy
+  // was formed before the request reached the tracker
+  auto taken = taken_.find({socket, addr});
+  bool recent = taken != taken_.end() && taken->second.first + 16 >= cycle;
+  if (pushedFlag && it == pushed_.end() && !recent) {
     errors_.report(cycle, "socket %d answered a snoop of line 0x%09llx with PUSHED but holds no pushed copy",
                    socket, (unsigned long long)addr);
   }
+  if (used && it == pushed_.end() && recent && !taken->second.second.used) {
+    errors_.report(cycle, "socket %d reported the pushed copy of line 0x%09llx used, but the socket never read it",
+                   socket, (unsigned long long)addr);
+  }
+  // Such an answer reports the unread copy that the own request dropped, which
+  // the socket counts once
+  if (pushedFlag && !used && it == pushed_.end() && recent && !taken->second.second.used &&
+      pushCounts_.ownDrops > 0) {
+    pushCounts_.ownDrops--;
+  }
+  if (taken != taken_.end()) taken_.erase(taken);
   if (pushedFlag && shared) {
     errors_.report(cycle, "socket %d answered a snoop of line 0x%09llx with both PUSHED and SHARED", socket,
                    (unsigned long long)addr);

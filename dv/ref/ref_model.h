@@ -128,6 +128,9 @@ class RefModel {
   std::map<std::pair<int, int>, Pending> consults_;
   uint64_t completions_[8] = {};
   std::map<std::pair<int, uint64_t>, PushedCopy> pushed_;  // (consumer, line)
+  // Copies taken by an own request, with the cycle, for snoop answers that
+  // the tracker formed before the request reached it
+  std::map<std::pair<int, uint64_t>, std::pair<uint64_t, PushedCopy>> taken_;
   std::set<std::pair<int, uint64_t>> misrouted_;          // (requester, line)
   PushCounts pushCounts_;
   bool lastHit_ = false;

@@ -197,19 +197,19 @@ unless the row says otherwise.
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads) |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
-| Shifted halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | +37.3 against at most 53.3 (410.7 against 373.3), met |
-| Skipping halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | 128 against a bound of 288 at seed 7, met |
-| Skipping halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | +48.0 against at most 120.0 (240.0 against 192.0), met |
+| Shifted halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | +26.7 against at most 53.3 (400.0 against 373.3), met |
+| Skipping halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | 192 against a bound of 288 at seed 7, met |
+| Skipping halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | +58.7 against at most 120.0 (250.7 against 192.0), met |
 | Migratory sharing, pushes never read, 4 sockets | at most the derived bound | `make test-push-migratory-short` | 64 against a bound of 128 at seed 7, met |
 | Migratory sharing, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-migratory-short` | +22.0 against at most 88.0 (252.0 against 230.0), met |
-| Shifted halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-shift` | 352 of 1,120 issued against a bound of 600 at seed 7 (0.092 per remote read against 0.156), met |
-| Shifted halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-shift` | +41.3 against at most 125.0 (1,177.3 against 1,136.0), met |
-| Skipping halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-skip` | 352 of 480 issued against a bound of 592 at seed 7 (0.162 per remote read against 0.272), met |
-| Skipping halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-skip` | +68.0 against at most 123.3 (644.0 against 576.0), met |
-| Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met |
-| Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met |
+| Shifted halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-shift` | 352 of 1,120 issued against a bound of 600 at seed 7 (0.092 per remote read against 0.156), met, on the version before the throttle change |
+| Shifted halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-shift` | +41.3 against at most 125.0 (1,177.3 against 1,136.0), met, on the version before the throttle change |
+| Skipping halo, pushes never read, 8 sockets | at most the derived bound | `make test-push-halo-skip` | 352 of 480 issued against a bound of 592 at seed 7 (0.162 per remote read against 0.272), met, on the version before the throttle change |
+| Skipping halo, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-halo-skip` | +68.0 against at most 123.3 (644.0 against 576.0), met, on the version before the throttle change |
+| Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met, on the version before the throttle change |
+| Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met, on the version before the throttle change |
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
-| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 485 cycles on eight sockets, met; `make test-idle-power-short` checks it in every CI run |
+| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 485 cycles on eight sockets, met, measured again with armed pushes kept through idle and the kills on the consumer's read; `make test-idle-power-short` and `make test-idle-read-first` check it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn, 50 killed, 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 8 out of the table (M02, M23, M44 and M47 to M49 lost their lines, M18 and M26 are refused by the design lint), met; M56 survived the CI run at seed 7 and is killed by the extra seed-1 run of `test-link` at the layout size, shown by running its mutated bench alone, not yet through `make mutants` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
@@ -273,9 +273,10 @@ protocol models in `doc/models.rst`.
   wrong-guess workloads check the bounds of the push engine section.
 - Push still spends link flits on wrong guesses, within the bounds that the
   confidence rule and the throttle allow. At seed 7 the runs with push
-  carry more payload flits a step than without: 10.0% on 4 sockets and
-  3.6% on 8 on the shifted halo, 25.0% and 11.8% on the skipping halo, and
-  9.6% and 6.8% on migratory sharing. The confidence rule lets one wrong
+  carry more payload flits a step than without: 7.1% on 4 sockets on the
+  shifted halo, 30.6% on the skipping halo and 9.6% on migratory sharing,
+  and on 8 sockets, measured before the throttle change, 3.6%, 11.8% and
+  6.8%. The confidence rule lets one wrong
   push per line through at every change of consumer and up to two at every
   migration, and only the throttle limits the pushes of the steps in which
   the consumer does not read.

@@ -677,7 +677,10 @@ push-buffer hit. The reference model then checks:
 * PushAck clears ``KEPT`` when the consumer's own RdOwn, Upgrade or
   WriteBack of the line was outstanding, and sets it when the consumer's own
   RdShared was waiting at the home. ``PUSHED`` and ``PUSH_USED`` in a snoop
-  answer match what the consumer was pushed and read.
+  answer match what the consumer was pushed and read. An answer that leaves
+  within 16 cycles of the consumer's own request taking the copy was formed
+  before the request reached the tracker, so it is checked against the
+  copy as it was, and its unread copy is counted once.
 
 In every cycle the presence vector of every line with a holder is read from
 the directory's RAM models through Verilator's symbol table and decoded as

@@ -173,6 +173,9 @@ def summarize(work_home, variant, unit):
     finish = metrics(logs / "6_report.json")
     source = "6_report.json"
     cells = metric(finish, "finish__design__instance__count__stdcell", source)
+    repair = metric(finish, "finish__design__instance__count__class:timing_repair_buffer", source)
+    setup_tns = metric(finish, "finish__timing__setup__tns", source)
+    hold_tns = metric(finish, "finish__timing__hold__tns", source)
     cell_area = metric(finish, "finish__design__instance__area__stdcell", source)
     macro_area = metric(finish, "finish__design__instance__area__macros", source)
     macros = metric(finish, "finish__design__instance__count__macros", source)
@@ -197,7 +200,9 @@ def summarize(work_home, variant, unit):
             slack, failing, start, end = slacks[check, corner]
             print(f"  {check:5} {corner}  slack {slack:9.1f} ps  failing ends {failing:6d}"
                   f"  worst {start} -> {end}")
+    print(f"  total negative {setup_tns:12.1f} ps setup, {hold_tns:.1f} ps hold (both corners)")
     print(f"  cells          {cells:12.0f} (without fill and tap)")
+    print(f"  repair buffers {repair:12.0f} (setup and hold)")
     print(f"  cell area      {cell_area:12.1f} um2")
     print(f"  macro area     {macro_area:12.1f} um2 ({macros:.0f} macros)")
     print(f"  die area       {die_area:12.1f} um2")
@@ -223,9 +228,9 @@ def summarize(work_home, variant, unit):
         misses.append("unrouted nets")
     if missing:
         misses.append(f"ports without a minimum and maximum delay: {', '.join(missing[:10])}")
-    row = [top, f"{cells:,.0f}", f"{macros:.0f}", f"{100 * utilization:.1f}"]
+    row = [top, f"{cells:,.0f}", f"{repair:,.0f}", f"{macros:.0f}", f"{100 * utilization:.1f}"]
     row += [f"{slacks[check, corner][0]:.1f}" for corner in CORNERS for check in ("setup", "hold")]
-    row += [str(drc), "yes" if routed and not wiring else "no"]
+    row += [f"{setup_tns:.1f}", f"{hold_tns:.1f}", str(drc), "yes" if routed and not wiring else "no"]
     return row, misses
 
 
@@ -279,8 +284,8 @@ def main():
         if latest:
             print(f"latest register clock at WC: {latest[1]:.1f} ps in {latest[0]}")
     else:
-        table(["unit", "cells", "macros", "util %", "WC setup", "WC hold", "BC setup",
-               "BC hold", "DRC", "routed"], rows)
+        table(["unit", "cells", "buffers", "macros", "util %", "WC setup", "WC hold", "BC setup",
+               "BC hold", "setup TNS", "hold TNS", "DRC", "routed"], rows)
     return 1 if failed else 0
 
 

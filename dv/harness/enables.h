@@ -7,6 +7,9 @@
 
 #include "verilated.h"
 
+// The simulator's netlist build ships a verilated.h without this declaration
+class VerilatedScope;
+
 namespace glc {
 
 // One row per UNITn_EN counter, in counter order. The signal is the name

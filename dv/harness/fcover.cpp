@@ -6,7 +6,9 @@
 #include <cstdlib>
 
 #include "Vglc_top.h"
+#ifndef GLC_NETLIST
 #include "verilated_syms.h"
+#endif
 
 namespace glc {
 
@@ -117,6 +119,11 @@ bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::str
   up_.assign(sockets, std::vector<bool>(kLinks, false));
   ownLinks_.assign(sockets, 0);
   lastCommand_.assign(sockets, std::vector<int>(kLinks, kCmdNone));
+#ifdef GLC_NETLIST
+  (void)context;
+  *error = "a netlist build has no symbol table";
+  return false;
+#else
   const VerilatedScopeNameMap* scopes = context.scopeNameMap();
   for (int i = 0; i < sockets; ++i) {
     std::string prefix = "socket" + std::to_string(i) + ".";
@@ -145,6 +152,7 @@ bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::str
     }
   }
   return true;
+#endif
 }
 
 void FunctionalCoverage::reset() {

@@ -4,7 +4,9 @@
 #include <algorithm>
 
 #include "plane.h"
+#ifndef GLC_NETLIST
 #include "verilated_syms.h"
+#endif
 
 namespace glc {
 
@@ -70,6 +72,11 @@ OutputWords digestOutputs(const Vglc_top& t) {
 
 bool GateProbe::attach(VerilatedContext& context, const std::string& instance, std::string* error) {
   gates_.clear();
+#ifdef GLC_NETLIST
+  (void)context;
+  *error = instance + ": a netlist build has no symbol table";
+  return false;
+#else
   std::string prefix = instance + ".";
   for (const auto& scope : *context.scopeNameMap()) {
     const std::string& name = scope.first;
@@ -94,6 +101,7 @@ bool GateProbe::attach(VerilatedContext& context, const std::string& instance, s
     return false;
   }
   return true;
+#endif
 }
 
 TestModeCheck::TestModeCheck(Plane& plane, OutputTrace& trace)

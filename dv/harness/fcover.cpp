@@ -170,7 +170,16 @@ void FunctionalCoverage::reset() {
   for (auto& s : strobes_) s.quiesceBefore = false;
 }
 
+void FunctionalCoverage::track(int socket) {
+  size_t count = static_cast<size_t>(socket) + 1;
+  if (lastCommand_.size() >= count) return;
+  up_.resize(count, std::vector<bool>(kLinks, false));
+  ownLinks_.resize(count, 0);
+  lastCommand_.resize(count, std::vector<int>(kLinks, kCmdNone));
+}
+
 void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
+  track(socket);
   // Socket port transfers
   if (t.s_req_valid && t.s_req_ready) {
     hit(sreq_[t.s_req_op & 3]);
@@ -235,6 +244,7 @@ void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
 }
 
 void FunctionalCoverage::transmitted(int socket, int link, const Flit& flit, bool fresh) {
+  track(socket);
   if (flit.kind() != kKindPayload) {
     int cmd = command(flit);
     int& last = lastCommand_[socket][link];

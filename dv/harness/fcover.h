@@ -85,6 +85,9 @@ class FunctionalCoverage {
   // Per lane: up once a payload flit went out, and the last command sent
   std::vector<std::vector<bool>> up_;
   std::vector<std::vector<int>> lastCommand_;
+  // A netlist build never attaches, so the port-level rows of a socket are
+  // made on its first event
+  void track(int socket);
 };
 
 }  // namespace glc

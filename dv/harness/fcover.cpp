@@ -6,7 +6,9 @@
 #include <cstdlib>
 
 #include "Vglc_top.h"
+#ifndef GLC_NETLIST
 #include "verilated_syms.h"
+#endif
 
 namespace glc {
 
@@ -117,6 +119,11 @@ bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::str
   up_.assign(sockets, std::vector<bool>(kLinks, false));
   ownLinks_.assign(sockets, 0);
   lastCommand_.assign(sockets, std::vector<int>(kLinks, kCmdNone));
+#ifdef GLC_NETLIST
+  (void)context;
+  *error = "a netlist build has no symbol table";
+  return false;
+#else
   const VerilatedScopeNameMap* scopes = context.scopeNameMap();
   for (int i = 0; i < sockets; ++i) {
     std::string prefix = "socket" + std::to_string(i) + ".";
@@ -145,6 +152,7 @@ bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::str
     }
   }
   return true;
+#endif
 }
 
 void FunctionalCoverage::reset() {
@@ -162,7 +170,16 @@ void FunctionalCoverage::reset() {
   for (auto& s : strobes_) s.quiesceBefore = false;
 }
 
+void FunctionalCoverage::track(int socket) {
+  size_t count = static_cast<size_t>(socket) + 1;
+  if (lastCommand_.size() >= count) return;
+  up_.resize(count, std::vector<bool>(kLinks, false));
+  ownLinks_.resize(count, 0);
+  lastCommand_.resize(count, std::vector<int>(kLinks, kCmdNone));
+}
+
 void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
+  track(socket);
   // Socket port transfers
   if (t.s_req_valid && t.s_req_ready) {
     hit(sreq_[t.s_req_op & 3]);
@@ -227,6 +244,7 @@ void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
 }
 
 void FunctionalCoverage::transmitted(int socket, int link, const Flit& flit, bool fresh) {
+  track(socket);
   if (flit.kind() != kKindPayload) {
     int cmd = command(flit);
     int& last = lastCommand_[socket][link];

@@ -1,4 +1,5 @@
 // Plane harness: command line, run loop and summary
+#include <chrono>
 #include <cstdlib>
 #include <cstring>
 #include <string>
@@ -180,7 +181,13 @@ struct RunResult {
   uint64_t steps = 0;
 };
 
+using Clock = std::chrono::steady_clock;
+
+// Long runs print their progress, so that a log shows how far they got
+constexpr uint64_t kProgressCycles = 100000;
+
 RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, OutputTrace* trace = nullptr) {
+  Clock::time_point started = Clock::now();
   RunResult result;
   std::string error;
   std::unique_ptr<Scenario> scenario = makePlaneScenario(options, planeOptions, &error);
@@ -249,8 +256,18 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, 
   // other end can reach its replay limit as well.
   uint64_t firstError = 0;
   bool watchdog = false;
+  Clock::time_point lastProgress = Clock::now();
+  uint64_t lastCycle = plane.cycle();
   while (!(scenario->done(plane) && plane.quiet())) {
     plane.tick();
+    if (plane.cycle() % kProgressCycles == 0) {
+      Clock::time_point now = Clock::now();
+      double seconds = std::chrono::duration<double>(now - lastProgress).count();
+      std::printf("cycle %llu, %.0f cycles a second\n", (unsigned long long)plane.cycle(),
+                  seconds > 0 ? (plane.cycle() - lastCycle) / seconds : 0.0);
+      lastProgress = now;
+      lastCycle = plane.cycle();
+    }
     scenario->tick(plane);
     plane.service();
     if (errors.count() && !firstError) firstError = plane.cycle();
@@ -271,8 +288,12 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, 
   if (!watchdog) plane.finalChecks();
   if (testMode) testMode->finish();
   scenario->finish(plane);
+  double seconds = std::chrono::duration<double>(Clock::now() - started).count();
   plane.report(options.reportPower);
   if (planeOptions.reportCoverage) plane.reportCoverage();
+  std::printf("\nglc_harness: %llu plane cycles in %.1f s, %.0f cycles a second on %d host threads\n",
+              (unsigned long long)plane.cycle(), seconds, seconds > 0 ? plane.cycle() / seconds : 0.0,
+              plane.threads());
 
   uint64_t requests = 0;
   for (int i = 0; i < options.sockets; ++i) {

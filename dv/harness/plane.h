@@ -229,6 +229,7 @@ class Plane {
   bool declareFailedLink();
 
   uint64_t cycle() const { return cycle_; }
+  int threads() const { return pool_ ? pool_->threads() : 1; }
   int sockets() const { return config_.sockets; }
   int dimension() const { return dim_; }
   const PlaneConfig& config() const { return config_; }

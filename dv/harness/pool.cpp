@@ -50,7 +50,14 @@ int EvalPool::choose(int requested, int instances) {
     const char* text = std::getenv("GLC_HARNESS_THREADS");
     if (text && *text) threads = std::atoi(text);
   }
-  if (threads <= 0) threads = usableCores();
+  if (threads <= 0) {
+    // A pass lasts as many evaluations as the busiest thread has items, so
+    // the cores that cannot shorten it stay free: 8 instances on 6 cores
+    // take 4 threads of 2 instances each.
+    threads = std::max(1, std::min(usableCores(), instances));
+    int rounds = (instances + threads - 1) / threads;
+    threads = (instances + rounds - 1) / rounds;
+  }
   return std::max(1, std::min(threads, instances));
 }
 

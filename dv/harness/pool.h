@@ -30,7 +30,8 @@ class EvalPool {
   void run(int items, Work work, void* context);
 
   // Threads for a plane of the given instances: --threads, else
-  // GLC_HARNESS_THREADS, else one per instance up to the usable cores
+  // GLC_HARNESS_THREADS, else the fewest threads that evaluate the
+  // instances in as few rounds as the usable cores allow
   static int choose(int requested, int instances);
 
  private:

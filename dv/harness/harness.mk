@@ -19,11 +19,13 @@ HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 endif
 
 # The harness steps its instances on several host threads. make test runs a
-# test per core, so every run that make starts takes HARNESS_THREADS threads,
-# one unless given. The customer's lines take the harness's own default, a
-# thread per instance up to the usable cores, as they do when typed.
+# test per core, so every test that make starts takes HARNESS_THREADS threads,
+# one unless given. The customer's lines take the harness's own default, as
+# they do when typed, and so do the long push figure runs unless
+# HARNESS_THREADS is given.
 HARNESS_THREADS ?= 1
 export GLC_HARNESS_THREADS := $(HARNESS_THREADS)
+LONG_THREADS := $(if $(filter command line environment,$(origin HARNESS_THREADS)),$(HARNESS_THREADS),0)
 
 .PHONY: harness
 PREBUILD := harness $(PREBUILD)
@@ -164,6 +166,7 @@ $(PUSH_TESTS): test-%: $(HARNESS)
 PUSH_FIGURES := test-push-halo test-push-share test-push-share-failed test-push-halo-overflow \
   test-push-halo-shift test-push-halo-skip test-push-migratory
 .PHONY: $(PUSH_FIGURES)
+$(PUSH_FIGURES) test-push-halo-quiet: GLC_HARNESS_THREADS := $(LONG_THREADS)
 $(PUSH_FIGURES): test-%: $(HARNESS)
 	$(HARNESS) $(call harness_args,$*)
 

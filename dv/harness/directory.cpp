@@ -52,25 +52,28 @@ int DirectoryView::lookup(uint64_t line, DirEntry* result) const {
   unsigned set = static_cast<unsigned>(line >> 1) & ((1u << kSetBits) - 1);
   uint64_t tag = line >> (kSetBits + 1);
   const uint32_t* row = banks_[set & (kBanks - 1)] + static_cast<size_t>(set >> 2) * rowWords_;
+
+  // Each way is one unaligned 64-bit load from a padded copy of the row. This
+  // needs a little-endian host, on which the model's words lie in row order.
+  static_assert(__BYTE_ORDER__ == __ORDER_LITTLE_ENDIAN__, "the directory view reads rows as bytes");
+  unsigned char bytes[kRowBytes + 8] = {};
+  std::memcpy(bytes, row, static_cast<size_t>(rowWords_) * 4);
+
   int matches = 0;
   for (int way = 0; way < kWays; ++way) {
     int lsb = way * kEntryBits;
-    int word = lsb / 32;
-    unsigned __int128 window = 0;
-    for (int k = 0; k < 3 && word + k < rowWords_; ++k) {
-      window |= static_cast<unsigned __int128>(row[word + k]) << (32 * k);
-    }
-    uint64_t bits = static_cast<uint64_t>(window >> (lsb % 32)) & ((uint64_t{1} << kEntryBits) - 1);
+    uint64_t bits;
+    std::memcpy(&bits, bytes + lsb / 8, sizeof bits);
+    bits = (bits >> (lsb % 8)) & ((uint64_t{1} << kEntryBits) - 1);
+    if ((bits >> 17) != tag) continue;
     DirEntry entry;
     entry.conf = static_cast<int>(bits & 3);
     entry.reader = static_cast<int>((bits >> 2) & 7);
     entry.writer = static_cast<int>((bits >> 5) & 7);
     entry.vector = static_cast<unsigned>((bits >> 8) & 0xff);
     entry.owned = (bits >> 16) & 1;
-    uint64_t entryTag = bits >> 17;
     // Owned with an empty vector is the pattern of an unused way
     if (entry.owned && !entry.vector) continue;
-    if (entryTag != tag) continue;
     if (!matches) *result = entry;
     ++matches;
   }

@@ -27,6 +27,7 @@ class DirectoryView {
   static constexpr int kSetBits = 11;
   static constexpr int kBanks = 4;
   static constexpr int kRows = 512;
+  static constexpr int kRowBytes = (kWays * kEntryBits + 31) / 32 * 4;
 
   bool attach(VerilatedContext& context, const std::string& instance, std::string* error);
   bool attached() const { return banks_[0] != nullptr; }

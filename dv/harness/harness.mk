@@ -255,6 +255,16 @@ TESTS += test-test-mode
 test-test-mode: $(HARNESS)
 	$(HARNESS) $(call harness_args,test-mode) --seed $(SEED)
 
+# Pushes armed across the idle window on eight sockets: once read by their
+# consumer first, so that the home cancels them inside the duty window, and
+# once left to leave at their deadlines, compared with test_mode high. The
+# second takes minutes, so it stays out of make test.
+IDLE_PUSH_TESTS := test-idle-armed-read test-test-mode-push
+TESTS += test-idle-armed-read
+.PHONY: $(IDLE_PUSH_TESTS)
+$(IDLE_PUSH_TESTS): test-%: $(HARNESS)
+	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
+
 # Clock gates at the top: light load, requests in the first cycle after the
 # gates close, resets while gated and while waking, and heavy traffic with
 # every gate toggling on three seeds

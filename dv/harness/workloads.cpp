@@ -1582,6 +1582,317 @@ class ArmedThroughIdle : public PushScript {
   uint64_t writeAt_ = 0, sleptAt_ = 0, lastSeen_ = 0, asleepAfter_ = 0, droppedBefore_ = 0;
 };
 
+// Bits of PM_STATUS
+constexpr uint32_t kPushEngineIdle = 1u << 9, kInstanceIdle = 1u << 10, kPushEngineGated = 1u << 24;
+
+// Pushes armed across the idle window on eight sockets. One write of each
+// producer arms a push to each consumer, one to three hops from the home
+// and with a remote producer, and the delay lets every link sleep first.
+// The home must hold the lines while idle, every push must leave at its
+// deadline and be read from the push buffer, and every link must be back
+// in standby within 1,000 cycles of the last push. With --test-mode the
+// same run is compared with test_mode high.
+class ArmedAcrossIdle : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    if (plane.sockets() != 8) {
+      plane.errors().report(plane.cycle(), "armed-idle: runs on 8 sockets, not %d", plane.sockets());
+      return;
+    }
+    holdArmed(plane, kDelay);
+    const int pairs[kLines][2] = {{0, 1}, {0, 3}, {0, 7}, {6, 5}};
+    for (int n = 0; n < kLines; ++n) {
+      writer_[n] = pairs[n][0];
+      reader_[n] = pairs[n][1];
+      line_[n] = lineAddress(0, 0x6e00 + n, 0);
+    }
+
+    // Training, every pair side by side
+    for (int round = 0; round < 4; ++round) {
+      add([this](Plane& p) {
+        for (int n = 0; n < kLines; ++n) access(p, writer_[n], n, OpKind::Write, line_[n]);
+      });
+      add([this](Plane& p) {
+        for (int n = 0; n < kLines; ++n) access(p, reader_[n], n, OpKind::Read, line_[n]);
+      });
+    }
+
+    // The arming writes
+    add([this](Plane& p) {
+      droppedBefore_ = dropped(p, 0);
+      issuedBefore_ = p.apb(0, false, kRegPushIssued, 0).data;
+      for (int n = 0; n < kLines; ++n) {
+        pushed_.erase(line_[n]);
+        access(p, writer_[n], n, OpKind::Write, line_[n]);
+      }
+      writeAt_ = p.cycle();
+      watching_ = true;
+    });
+
+    // Idle with the lines armed
+    add([this](Plane& p) { waitUntil_ = writeAt_ + kDelay - 500; });
+    add([this](Plane& p) {
+      uint32_t status = p.apb(0, false, kRegPmStatus, 0).data;
+      std::printf("armed-idle: PM_STATUS of the home 0x%08x at cycle %llu, %llu cycles after the writes\n", status,
+                  (unsigned long long)p.cycle(), (unsigned long long)(p.cycle() - writeAt_));
+      if (!(status & kInstanceIdle)) {
+        p.errors().report(p.cycle(), "armed-idle: the home is not idle before the deadline");
+      }
+      if (status & kPushEngineIdle) {
+        p.errors().report(p.cycle(), "armed-idle: the home's push engine holds no armed line while the instance is idle");
+      }
+      if (status & kPushEngineGated) {
+        p.errors().report(p.cycle(), "armed-idle: the home's push engine is gated with lines armed");
+      }
+      waitUntil_ = writeAt_ + kDelay + kLateLimit + 1500;
+    });
+
+    // The pushes and the return to standby
+    add([this](Plane& p) {
+      watching_ = false;
+      uint64_t droppedAfter = dropped(p, 0);
+      uint64_t issued = p.apb(0, false, kRegPushIssued, 0).data - issuedBefore_;
+      uint64_t first = UINT64_MAX;
+      for (int n = 0; n < kLines; ++n) {
+        uint64_t line = line_[n];
+        if (pushed_[line] != 1 || pushedTo_[line] != reader_[n]) {
+          p.errors().report(p.cycle(), "armed-idle: %d pushes of line 0x%09llx to socket %d, expected 1",
+                            pushed_[line], (unsigned long long)line, reader_[n]);
+          continue;
+        }
+        uint64_t after = lastPush_[line] - writeAt_;
+        first = std::min(first, lastPush_[line]);
+        std::printf("armed-idle: line 0x%09llx, producer %d, consumer %d: PushData %llu cycles after the write\n",
+                    (unsigned long long)line, writer_[n], reader_[n], (unsigned long long)after);
+        if (after < kDelay || after > kDelay + kLateLimit) {
+          p.errors().report(p.cycle(), "armed-idle: PushData of line 0x%09llx %llu cycles after the write, outside "
+                            "%llu to %llu", (unsigned long long)line, (unsigned long long)after,
+                            (unsigned long long)kDelay, (unsigned long long)(kDelay + kLateLimit));
+        }
+      }
+      std::printf("armed-idle: PUSH_ISSUED at the home %llu, PUSH_DROPPED %llu to %llu\n", (unsigned long long)issued,
+                  (unsigned long long)droppedBefore_, (unsigned long long)droppedAfter);
+      if (issued != kLines) p.errors().report(p.cycle(), "armed-idle: PUSH_ISSUED rose by %llu, expected %d",
+                                              (unsigned long long)issued, kLines);
+      if (droppedAfter != droppedBefore_) p.errors().report(p.cycle(), "armed-idle: the home dropped an armed push");
+      if (!sleptAt_ || sleptAt_ > first) {
+        p.errors().report(p.cycle(), "armed-idle: the links did not all sleep between the writes and the first push");
+      }
+      uint64_t last = p.lastActivity();
+      if (!asleepAfter_ || asleepAfter_ < last) {
+        p.errors().report(p.cycle(), "armed-idle: the links did not return to standby after the last flit at cycle %llu",
+                          (unsigned long long)last);
+      } else {
+        std::printf("armed-idle: last flit at cycle %llu, every link in standby %llu cycles later (limit 1000)\n",
+                    (unsigned long long)last, (unsigned long long)(asleepAfter_ - last));
+        if (asleepAfter_ - last > 1000) {
+          p.errors().report(p.cycle(), "armed-idle: every link in standby only %llu cycles after the last flit",
+                            (unsigned long long)(asleepAfter_ - last));
+        }
+      }
+      hits_ = p.ref().pushCounts().hits;
+      for (int n = 0; n < kLines; ++n) access(p, reader_[n], n, OpKind::Read, line_[n]);
+    });
+
+    // Every consumer reads its line from the push buffer
+    add([this](Plane& p) {
+      uint64_t hits = p.ref().pushCounts().hits - hits_;
+      std::printf("armed-idle: %llu of %d reads after the pushes hit the push buffer\n", (unsigned long long)hits,
+                  kLines);
+      if (hits != kLines) {
+        p.errors().report(p.cycle(), "armed-idle: %llu of %d reads hit the push buffer", (unsigned long long)hits,
+                          kLines);
+      }
+    });
+  }
+
+  void react(Plane& plane) override {
+    if (!watching_) return;
+    bool asleep = plane.allLinksAsleep();
+    bool any = false;
+    for (int n = 0; n < kLines; ++n) any = any || pushed_[line_[n]];
+    if (!any) {
+      if (asleep && !sleptAt_) sleptAt_ = plane.cycle();
+      return;
+    }
+    uint64_t last = plane.lastActivity();
+    if (last != lastSeen_) {
+      lastSeen_ = last;
+      asleepAfter_ = 0;
+    }
+    if (asleep && !asleepAfter_) asleepAfter_ = plane.cycle();
+  }
+
+ private:
+  // A push to a far consumer wakes every link on its way and, with a remote
+  // producer, the links to the producer first
+  static constexpr int kLines = 4;
+  static constexpr uint32_t kDelay = 3000;
+  static constexpr uint64_t kLateLimit = 2000;
+  int writer_[kLines] = {}, reader_[kLines] = {};
+  uint64_t line_[kLines] = {};
+  bool watching_ = false;
+  uint64_t writeAt_ = 0, sleptAt_ = 0, lastSeen_ = 0, asleepAfter_ = 0;
+  uint64_t droppedBefore_ = 0, issuedBefore_ = 0, hits_ = 0;
+};
+
+// Armed lines that their consumer reads before the deadline, on eight
+// sockets. The home's own cores write nine trained lines, each arming a
+// push to one consumer, and the consumer reads them at once, so its last
+// CompAck is the last transaction. Each push falls due in the idle window,
+// where the home's re-read cancels it without a flit on any link or port.
+// Every link must be in standby within 1,000 cycles of the last transaction
+// and every instance's clock-enable duty must stay below 5% over the next
+// 1,000 cycles, with the lines still armed while the instance is idle.
+class ArmedReadBeforeIdle : public PushScript {
+ public:
+  // A core for every line, so that the writes start 30 cycles apart
+  void tune(PlaneConfig& config) override {
+    config.socket.cores = kLines;
+    config.socket.readyLow = 0;
+  }
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    if (plane.sockets() != 8) {
+      plane.errors().report(plane.cycle(), "armed-read-idle: runs on 8 sockets, not %d", plane.sockets());
+      return;
+    }
+    // A push armed in the training would leave if it were in the issue
+    // register when its line is written again, so the training pushes get
+    // a short delay and are done before the writes
+    holdArmed(plane, kTrainDelay);
+    for (int n = 0; n < kLines; ++n) lines_.push_back(lineAddress(0, 0x6f00 + n, 0));
+    train(lines_, 0, kConsumer, false);
+
+    // Writes about 30 cycles apart, then the consumer's reads
+    add([this](Plane& p) {
+      holdArmed(p, kDelay);
+      droppedBefore_ = dropped(p, 0);
+      issuedBefore_ = p.apb(0, false, kRegPushIssued, 0).data;
+      for (int n = 0; n < kLines; ++n) {
+        pushed_.erase(lines_[n]);
+        access(p, 0, n, OpKind::Write, lines_[n], 30 * n);
+      }
+      writeAt_ = p.cycle();
+    });
+    add([this](Plane& p) {
+      readAt_ = p.cycle();
+      for (int n = 0; n < kLines; ++n) access(p, kConsumer, n, OpKind::Read, lines_[n]);
+    });
+
+    // Acks of the reads may still cross the links once the sockets are
+    // quiet, so the last transaction is taken after a tail
+    add([this](Plane& p) { waitUntil_ = p.cycle() + kTail; });
+
+    // The idle window
+    add([this](Plane& p) {
+      last_ = p.lastActivity();
+      p.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
+      watching_ = true;
+      // Each line is armed between its write's start and the reads
+      uint64_t earliest = writeAt_ + kDelay, latest = readAt_ + kDelay;
+      std::printf("armed-read-idle: writes from cycle %llu, reads from cycle %llu, last transaction at cycle %llu, "
+                  "deadlines %lld to %lld cycles after it\n", (unsigned long long)writeAt_,
+                  (unsigned long long)readAt_, (unsigned long long)last_, (long long)earliest - (long long)last_,
+                  (long long)latest - (long long)last_);
+      if (earliest < last_ + kStandbyLimit || latest >= last_ + kStandbyLimit + kWindow) {
+        p.errors().report(p.cycle(), "armed-read-idle: the deadlines do not all fall in the idle window, case not "
+                          "reached");
+      }
+      waitUntil_ = last_ + 700;
+    });
+    add([this](Plane& p) {
+      uint32_t status = p.apb(0, false, kRegPmStatus, 0).data;
+      std::printf("armed-read-idle: PM_STATUS of the home 0x%08x, %llu cycles after the last transaction\n", status,
+                  (unsigned long long)(p.cycle() - last_));
+      if (!(status & kInstanceIdle)) p.errors().report(p.cycle(), "armed-read-idle: the home is not idle");
+      if (status & kPushEngineIdle) {
+        p.errors().report(p.cycle(), "armed-read-idle: the home's push engine holds no armed line while the instance "
+                          "is idle");
+      }
+      waitUntil_ = last_ + kStandbyLimit;
+    });
+    add([this](Plane& p) {
+      p.enableWindowBegin();
+      waitUntil_ = last_ + kStandbyLimit + kWindow;
+    });
+    add([this](Plane& p) { judge(p); });
+  }
+
+  void react(Plane& plane) override {
+    if (!watching_) return;
+    uint64_t now = plane.cycle();
+    uint64_t latest = plane.lastActivity();
+    if (latest != last_ && !moved_) {
+      moved_ = true;
+      plane.errors().report(now, "armed-read-idle: traffic at cycle %llu, %llu cycles after the last transaction",
+                            (unsigned long long)latest, (unsigned long long)(latest - last_));
+    }
+    bool asleep = plane.allLinksAsleep();
+    if (asleep && !asleepSince_) asleepSince_ = now;
+    if (!asleep) asleepSince_ = 0;
+    if (now >= last_ + kStandbyLimit && now < last_ + kStandbyLimit + kWindow && !asleep && !standbyMissed_) {
+      standbyMissed_ = true;
+      plane.errors().report(now, "armed-read-idle: not every link is in standby %llu cycles after the last transaction",
+                            (unsigned long long)(now - last_));
+    }
+  }
+
+  void judge(Plane& plane) {
+    watching_ = false;
+    if (asleepSince_) {
+      std::printf("armed-read-idle: every link in standby %llu cycles after the last transaction (limit %llu)\n",
+                  (unsigned long long)(asleepSince_ - last_), (unsigned long long)kStandbyLimit);
+    }
+    double highest = 0;
+    for (int i = 0; i < plane.sockets(); ++i) {
+      double duty = plane.instanceDuty(i);
+      highest = std::max(highest, duty);
+      if (duty >= kDutyLimit) {
+        plane.errors().report(plane.cycle(), "armed-read-idle: socket %d clock-enable duty %.2f%% in the idle window, "
+                              "limit 5%%", i, 100.0 * duty);
+      }
+    }
+    std::printf("armed-read-idle: duty in the idle window, highest instance %.2f%% (limit 5%%); at the home HT %.1f%%, "
+                "directory %.1f%%\n", 100.0 * highest, 100.0 * plane.windowDuty(0, 0), 100.0 * plane.windowDuty(0, 2));
+    plane.enableWindowEnd();
+
+    int sent = 0;
+    for (uint64_t line : lines_) {
+      sent += pushed_[line];
+      if (pushed_[line]) {
+        std::printf("armed-read-idle: PushData of line 0x%09llx at cycle %llu, %llu cycles after the writes began\n",
+                    (unsigned long long)line, (unsigned long long)lastPush_[line],
+                    (unsigned long long)(lastPush_[line] - writeAt_));
+      }
+    }
+    uint64_t issued = plane.apb(0, false, kRegPushIssued, 0).data - issuedBefore_;
+    uint64_t droppedAfter = dropped(plane, 0);
+    std::printf("armed-read-idle: %d PushData, PUSH_ISSUED at the home +%llu, PUSH_DROPPED %llu to %llu\n", sent,
+                (unsigned long long)issued, (unsigned long long)droppedBefore_, (unsigned long long)droppedAfter);
+    if (sent || issued) plane.errors().report(plane.cycle(), "armed-read-idle: a push of a line its consumer holds left");
+    if (droppedAfter != droppedBefore_) {
+      plane.errors().report(plane.cycle(), "armed-read-idle: the home dropped %llu armed pushes",
+                            (unsigned long long)(droppedAfter - droppedBefore_));
+    }
+  }
+
+ private:
+  static constexpr int kLines = 9;
+  static constexpr int kConsumer = 5;
+  static constexpr uint32_t kDelay = 2000;
+  static constexpr uint32_t kTrainDelay = 200;
+  static constexpr uint64_t kTail = 300;
+  static constexpr uint64_t kStandbyLimit = 1000;
+  static constexpr uint64_t kWindow = 1000;
+  static constexpr double kDutyLimit = 0.05;
+  std::vector<uint64_t> lines_;
+  bool watching_ = false, moved_ = false, standbyMissed_ = false;
+  uint64_t writeAt_ = 0, readAt_ = 0, last_ = 0, asleepSince_ = 0;
+  uint64_t droppedBefore_ = 0, issuedBefore_ = 0;
+};
+
 constexpr int kOpErrRsp = 7;
 
 // Firmware's table change: quiesce every instance, wait until each reports
@@ -2743,6 +3054,8 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "dr8") return std::unique_ptr<Scenario>(new QuiesceArmed());
   if (name == "dr12") return std::unique_ptr<Scenario>(new ThrottleShare(options));
   if (name == "dr13") return std::unique_ptr<Scenario>(new ArmedThroughIdle());
+  if (name == "armed-idle") return std::unique_ptr<Scenario>(new ArmedAcrossIdle());
+  if (name == "armed-read-idle") return std::unique_ptr<Scenario>(new ArmedReadBeforeIdle());
   if (name == "r2-push") return std::unique_ptr<Scenario>(new PushUpgradeCross());
   if (name == "r4") return std::unique_ptr<Scenario>(new PushMeetsOwnRequest());
   if (name == "err-rsp") return std::unique_ptr<Scenario>(new WrongRoute(options));

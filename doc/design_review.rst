@@ -206,8 +206,8 @@ socket skids with socket rule 6, reset and quiesce, in the registered
 ``phy_awake``, in the per-lane room counts across a route-table change or
 quiesce, in the push buffer compare against a slot written or invalidated
 in the same cycle, or in the credits and order of the DAT ejection queues.
-No test covers these rows yet, so the last column names the test that must
-be written.
+The last column names the make target that covers each row, or the test
+that must still be written.
 
 .. list-table::
    :header-rows: 1
@@ -294,10 +294,11 @@ be written.
      - Keep the push engine clocked while any slot is valid, as today. Its
        enable is not part of the idle duty. A due push then wakes the HT by
        the existing arrival term, and the power manager needs no compare.
-     - A push engine bench case under the power manager's gate with the push
-       reserve full at the first deadline, a second deadline while it waits,
-       and reports in quiet cycles, and ``test-test-mode`` with a push armed
-       across the idle window.
+     - ``test-test-mode-push``, pushes armed across the idle window on
+       eight sockets with ``test_mode`` high against the same run with it
+       low. Planned: a push engine bench case under the power manager's
+       gate with the push reserve full at the first deadline, a second
+       deadline while it waits, and reports in quiet cycles.
    * - T6
      - The running minimum of the deadlines. Deadlines are 13-bit and wrap.
        Slot A armed at count 8,100 with delay 200 has deadline 108, and slot
@@ -326,8 +327,9 @@ be written.
        cancelled is not kept. Open nothing for a due push but the push
        engine, and keep the specification's definition of the last
        transaction.
-     - An idle-power case on eight sockets in which the consumers read every
-       armed line before its deadline, with the duty checked in the window.
+     - ``test-idle-armed-read``, nine armed lines on eight sockets that
+       their consumer reads before the deadlines, which fall in the duty
+       window.
    * - T8
      - ``test-dr13`` checks that an armed push is dropped when the instance
        goes idle, which the change removes, so it fails. The fix of DR13, the

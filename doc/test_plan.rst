@@ -12,7 +12,8 @@ and runs with the bound SVA checkers on. Expected values come from the
 testbench's own models, written from the specification, never from the RTL.
 
 Every target below is part of ``make test`` and takes ``SEED``, except the
-shortened customer runs, which keep the customer's seeds. A test fails
+shortened customer runs, which keep the customer's seeds, and the rows that
+say they stay outside it. A test fails
 on any mismatch, assertion or cycle watchdog.
 
 Unit testbenches
@@ -171,8 +172,10 @@ Target                        What it covers
 ``test-dr12``                 Random sharing with the push threshold at 0. The
                               throttle keeps issued less used less drained pushes
                               within its cap.
-``test-dr13``                 An armed push after a trained burst is dropped
-                              when the instance goes idle.
+``test-dr13``                 An armed push after a trained burst leaves at
+                              its deadline after every link has gone to
+                              standby, and every link is back in standby
+                              within 1,000 cycles of its last flit.
 ``test-r2-push``              A push serves a read, then the reader's Upgrade
                               crosses a third socket's RdOwn.
 ``test-r4``                   A push that meets the consumer's own RdOwn, or its
@@ -266,6 +269,35 @@ Target                        What it covers
                               same value as in the first run in every cycle
                               after reset. Every other check of the workload
                               runs in both.
+``test-test-mode-push``       Pushes armed across the idle window on eight
+                              sockets, compared with ``test_mode`` high as
+                              above. It takes minutes, so it is run by hand
+                              and stays outside ``make test``. Trained lines of socket 0 are written by
+                              socket 0 for consumers 1, 3 and 7 and by socket
+                              6 for consumer 5, with the push delay at 3,000
+                              cycles. Before the deadline ``PM_STATUS`` of the
+                              home must show the instance idle, the push
+                              engine busy and its gate open. Each PushData
+                              must reach its consumer 3,000 to 5,000 cycles
+                              after the write, after every link has slept,
+                              with ``PUSH_ISSUED`` up by 4 and
+                              ``PUSH_DROPPED`` unchanged. Every link must be
+                              in standby within 1,000 cycles of the last
+                              flit, and each consumer's read must then hit
+                              its push buffer.
+``test-idle-armed-read``      Armed lines read before their deadline on eight
+                              sockets. Socket 0 writes nine trained lines of
+                              its own, 30 cycles apart with the push delay at
+                              2,000 cycles, and consumer 5 reads them at once,
+                              so that every push falls due in the duty window
+                              and is cancelled at the home's re-read. The
+                              idle target must hold as in
+                              ``test-idle-power-short``, nothing may move on a
+                              port or link after the consumer's last CompAck,
+                              ``PM_STATUS`` of the home must show the instance
+                              idle with the push engine busy, and
+                              ``PUSH_ISSUED`` and ``PUSH_DROPPED`` must not
+                              change.
 ``test-power-toggle``         Heavy all-to-all reads on four sockets (384 a
                               socket to every other socket, 192 in flight)
                               with writes on shared lines, in three rounds

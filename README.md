@@ -299,6 +299,15 @@ protocol models in `doc/models.rst`.
   sockets, 200 steps) was started once and stopped after two of its steps,
   which took about 30 minutes on a loaded machine, so its figures are not
   measured.
+- Pushes that the home cancels at its re-read count in the idle duty, and
+  `test-idle-armed-read` fails. Socket 0 writes nine trained lines of its
+  own and consumer 5 reads them at once, so every push falls due in the duty
+  window. The re-reads keep the home's HT enabled for 26.1% of the window
+  and its directory for 19.8%, and the instance's duty is 5.74% against
+  below 5% (seed 7). The fix of design review row T7, a kill of the armed
+  line when the home serves its reader's RdShared, is not in the
+  specification, which names only back-invalidations and ownership grants
+  as kills.
 - One poll of each instance does not prove that a plane quiesced under
   traffic has drained. This follows from reasoning and no test shows it.
   A home can read quiesced while a request to it is still on a link, and

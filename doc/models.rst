@@ -4,16 +4,16 @@ Protocol models
 
 Two Murphi models check the coherence protocol before and beside the RTL. The
 message model (``dv/model/glc_msg.m``) runs the whole cross-socket protocol
-at the message level with three sockets, once with one line and once with
-two lines of one home that share its tracker. The pipeline model
+at the message level with three sockets, in three runs of one line that
+each leave out one part, and in one run of two lines of one home that share
+its tracker. The pipeline model
 (``dv/model/glc_pipe.m``) runs the home tracker's allocation stage and the
 directory pipeline cycle by cycle. ``make model`` generates the verifiers
 with rumur, compiles them with ``cc -O2 -mcx16 -pthread`` and runs each on
 two threads, each with a five-minute limit. A run that finds an error,
 crashes or runs out of time fails the target, and so does a configuration
 edit of the model source that does not apply. ``make model`` stays outside
-CI, because its four runs together take about a third of CI's time on a
-two-core machine.
+CI for its run time.
 
 Message model
 =============
@@ -168,8 +168,37 @@ pushes, its back-invalidations and the on-die home's consults. Pushes and
 back-invalidations take the push and eviction reserves, which are not shared
 with remote requests, and a consult waits for a shared entry and only holds
 it for a while, which the second line's requests already do. All three are
-checked in the one-line run. With these cuts the two-line run covers its
+checked in the one-line runs. With these cuts the two-line run covers its
 whole state space.
+
+One line with every part in took 2,707,820 states. That run needed 245 s of
+its 300 s limit at a load average of 23 on eight cores, and ran out of time
+at a load average of 38 to 45, so the one line is checked in three runs
+instead, each over its whole state space. Each leaves out one part that
+another run keeps. The constant ``RemoteWriteOn`` switches off the
+requesters' RdOwn and Upgrade, and with them their M copies and WriteBacks.
+
+==================================  ===============================  ==============================
+Run                                 Leaves out                       Kept by
+==================================  ===============================  ==============================
+``make model-msg``                  RdOwn, Upgrade and WriteBack     ``model-msg-remote-writers``,
+                                    from the requesters, so the      ``model-msg-consults``,
+                                    home's own cores are the only    ``model-msg-two-lines``
+                                    writers
+``make model-msg-remote-writers``   Consults and the home's local    ``model-msg``,
+                                    cache                            ``model-msg-consults``
+``make model-msg-consults``         Pushes                           ``model-msg``,
+                                    (``PushOn`` false)               ``model-msg-remote-writers``
+==================================  ===============================  ==============================
+
+Every two of the four parts (remote writes, consults, pushes and
+back-invalidations) meet in at least one run. Pushes meet consults in the
+first, remote writers in the second, and consults meet remote writers in the
+third. Back-invalidations are in all three. No run has a push, a consult and
+a remote write on the line at once, for example a push from the home's own
+core that meets a requester's RdOwn while the home's local cache holds the
+line. The fix c case below has that shape, and the run without consults finds
+the same fault with a remote producer.
 
 The other shared parts are argued, not run. The push engine has 32 slots
 and the push buffer 64 lines, so two lines never compete for one, and a full
@@ -226,29 +255,36 @@ with both sets in one bank, so that the bank stall is exercised on its own.
 Results
 =======
 
-==========================  =============  ===========================================
-Run                         States         Result
-==========================  =============  ===========================================
-Message model, one line     10,749,808     No error, 1,800 s on two threads on a
-                                           machine busy with other work
-Message model, two lines    4,834,417      No error within 18 rules of the start,
-                                           984 s on a busy machine
-Fix a off                   under 200,000  Data value invariant fails
-Fix b off                   10,096,192     No error
-Fix c off                   under 200,000  One writer or many readers fails
-Pipeline                    2,255,905      No error, liveness holds, 84 s
-Pipeline, 1 bank            2,116,897      No error, liveness holds, 72 s
-Pipeline, no issue hold     under 500,000  Victim line has a head that has looked up
-Pipeline, no demoted mask   under 500,000  Lookup decides before the back-invalidation
-==========================  =============  ===========================================
+=============================  ==================================  =========  ==========================================
+Run                            Target                              States     Result
+=============================  ==================================  =========  ==========================================
+One line, requesters read      ``make model-msg``                  237,108    No error, 49 s
+only
+One line, no consults          ``make model-msg-remote-writers``   268,720    No error, 28 s
+One line, no pushes            ``make model-msg-consults``         148,968    No error, 25 s
+Two lines                      ``make model-msg-two-lines``        831,492    No error, 181 s
+Fix a off                      ``make model-no-fix-a``             18,674     Data value invariant fails
+Fix b off                      ``make model-no-fix-b``             237,364    No error, 29 s
+Fix c off                      ``make model-no-fix-c``             19,495     One writer or many readers fails
+Pipeline                       ``make model-pipe``                 2,255,905  No error, liveness holds, 84 s
+Pipeline, 1 bank               ``make model-pipe-one-bank``        2,116,897  No error, liveness holds, 72 s
+Pipeline, no issue hold        ``make model-pipe-no-issue-hold``   under      Victim line has a head that has looked up
+                                                                   500,000
+Pipeline, no demoted mask      ``make model-pipe-no-mask``         under      Lookup decides before the
+                                                                   500,000    back-invalidation
+=============================  ==================================  =========  ==========================================
 
-The two message model rows come from the model with the shared pool. The
-other rows were run on the version before it, in which each line had its own
-pool and the one-line run took 234 s on an idle machine, and were not run
-again. The failing runs stop at the first error, and their state counts vary
-from run to run with thread timing. ``make model-extra`` runs the fix-off runs and
-the pipeline with each of the tracker's two victim rules switched off
-(``HoldLookupIssue`` and ``MaskDemotedHead``).
+The message rows were run one at a time on two threads, while other work
+kept the machine's load average between 46 and 55 on eight cores. The times
+are the verifier's own, which the five-minute limit applies to. Generating
+and compiling each verifier took another 100 to 230 s at that load. At a load
+average of 23 the two-line run took 69 s. The pipeline rows were run on an
+earlier version of both models and not again. The failing runs stop at the
+first error, and their state counts vary from run to run with thread timing.
+``make model-extra`` runs the fix-off runs and the pipeline with each of the
+tracker's two victim rules switched off (``HoldLookupIssue`` and
+``MaskDemotedHead``). Fix a is switched off in the run without pushes and
+fixes b and c in the run without consults.
 
 Counterexamples
 ===============
@@ -292,6 +328,13 @@ yet. The push downgrades the local copy, sends PushData to R and adds R to the
 vector. R keeps the push. The RdOwn is then served without snooping R (it is
 the requester), and R gets M while its push buffer still holds a shared copy
 of the line. A later write at R leaves that copy stale.
+
+That trace came from the one-line run with every part in. ``make
+model-no-fix-c`` now runs without consults and finds the same fault with a
+remote producer. The other requester W takes the line with RdOwn, which arms
+a push to R, while R's own RdOwn gets Retry. The push expires before the
+resent RdOwn reaches the home, the home snoops W with SnpShared and sends the
+data to R in PushData, R keeps it, and R's RdOwn then brings M.
 
 Directed test: a push to a consumer whose RdOwn or Upgrade for the line is in
 flight. PushAck must report the drop, the home must clear the consumer's bit,

@@ -17,6 +17,9 @@ const
   VictimOn: true;
   LocalOn: true;
 
+  -- RdOwn and Upgrade from the requesters, and so their write-backs
+  RemoteWriteOn: true;
+
   -- settled fixes, switched off one at a time by the failure runs
   FixSnoopFromWriteBack: true;
   FixUpgradeToRdOwn: true;
@@ -1025,7 +1028,7 @@ ruleset s: Socket; line: Line do
   end;
 
   rule "socket write miss"
-    !draining &
+    RemoteWriteOn & !draining &
     IsRemote(s, line) & cache[s][line].state = CacheI & rt[s][line].kind = RtNone
   ==>
   begin
@@ -1037,7 +1040,7 @@ ruleset s: Socket; line: Line do
   end;
 
   rule "socket upgrade"
-    !draining &
+    RemoteWriteOn & !draining &
     IsRemote(s, line) & cache[s][line].state = CacheS & rt[s][line].kind = RtNone
   ==>
   begin

@@ -214,7 +214,7 @@ unless the row says otherwise.
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn, 50 killed, 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 8 out of the table (M02, M23, M44 and M47 to M49 lost their lines, M18 and M26 are refused by the design lint), met; M56 survived the CI run at seed 7 and is killed by the extra seed-1 run of `test-link` at the layout size, shown by running its mutated bench alone, not yet through `make mutants` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 222 s with `FORMAL_JOBS=2` on two cores of a loaded machine; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
-| Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
+| Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached after two attempts: global routing stayed over capacity (1,106 tracks over, almost all in one 100 by 50 um corner by the link inputs), so nothing was routed in detail; the clock tree met setup (+0.19 ps) and hold (+1.5 ps) before routing (`syn/README.rst`) |
@@ -332,12 +332,12 @@ protocol models in `doc/models.rst`.
   at larger sizes is left to the simulation checkers. The link proof also
   holds with the link's `quiet` test forced true on a copy of the RTL, so
   none of its properties depends on that test.
-- The two-line protocol model (`make model-msg-two-lines`) checks every
-  state within 18 rules of the start, not the whole space: with the second
-  line kept only as a user of the shared pool it passed 4 million states in
-  17 minutes with 790,000 still queued. The one-line run needs 30 minutes on
-  a loaded machine against its five-minute limit, and about 4 on an idle
-  one, so `make model` stays outside CI.
+- The message model checks one line in three runs, because the run with
+  every part in (2,707,820 states) took 245 s of its 300 s limit at a load
+  average of 23 and ran out of time at 38 to 45. No run has a push, a
+  consult and a requester's write on the line at once, and the two-line run
+  keeps only what the lines share (`doc/models.rst`). `make model` stays
+  outside CI.
 - In test mode the tracker timeout tick counters and the requester
   tracker's timeout scan also move on the extra clock edges, so with
   `TRK_TIMEOUT` set a timeout can be reported in another cycle than with

@@ -68,7 +68,19 @@ module glc_rtr (
   wire [   NOUT*NVC-1:0] out_fits_two;
   wire [       NOUT-1:0] out_empty;
 
-  assign out_stall = {{NLINK{1'b0}}, link_rtr_stall};
+  // The links' stalls are registered on the way in. A link raises its stall
+  // early enough to take the flits that this costs, three in flight at most.
+  reg  [      NLINK-1:0] link_stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_stall_reg <= {NLINK{1'b1}};
+    end else begin
+      link_stall_reg <= link_rtr_stall;
+    end
+  end
+
+  assign out_stall = {{NLINK{1'b0}}, link_stall_reg};
 
   // Input ports
   generate

@@ -30,7 +30,8 @@ module glc_rtr_sva (
   genvar j;
   generate
     for (j = 0; j < NLINK; j = j + 1) begin : g_link
-      // One grant per output, one output per input, nothing toward a stalled link
+      // One grant per output, one output per input, nothing toward a link whose
+      // stall was high in the cycle before
       a_one_grant :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
           link_gnt[j*`GLC_NPORT+:`GLC_NPORT]
@@ -99,7 +100,7 @@ bind glc_rtr glc_rtr_sva u_rtr_sva (
     .out_fits_one(out_fits_one),
     .out_fits_two(out_fits_two),
     .win_two(win_two),
-    .link_rtr_stall(link_rtr_stall),
+    .link_rtr_stall(link_stall_reg),
     .rtr_link_valid(rtr_link_valid),
     .rtr_msg_ej_valid(rtr_msg_ej_valid),
     .out_valid_reg(out_valid_reg),

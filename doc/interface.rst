@@ -898,6 +898,9 @@ the sockets start traffic, in four steps:
    copies, both route sets, with the detour tables below.
 4. Clear ``CTRL.QUIESCE`` on every instance.
 
+At plane init ``STATUS.QUIESCED`` can read 1 before the links have finished
+their init, and it stays 1 through steps 2 and 3 while the links train.
+
 The detour tables differ from the reset tables in two ways. At the two ends
 of the failed link, in dimension ``d`` of an ``n``-dimensional plane, every
 set-0 entry whose hop would cross the failed link names port
@@ -1181,9 +1184,13 @@ failing check in the order half (1), plane (2), own home (11), and an
 ``s_snp`` in the order half (3), plane (2), remote home (12). A request for a
 line that its home does not own can only follow from wrong route tables. The
 home logs code 4 and answers ErrRsp, and the requester completes the
-``s_req`` with ``REQ_ERROR``. A ``RD_SHARED`` that a push has already served
-(see `Push at the consumer`_) has had its ``GRANT_S``, so the requester logs
-an ErrRsp to it with code 5 instead, sends no CompAck and frees the tag.
+``s_req`` with ``REQ_ERROR``. The ErrRsp comes from the instance that took
+the request rather than from the line's home, so the requester takes it from
+any source for the sent request that its ``TAG`` names, as long as its
+``ADDR`` names the same home as that request's line. A ``RD_SHARED`` that a
+push has already served (see `Push at the consumer`_) has had its
+``GRANT_S``, so the requester logs an ErrRsp to it with code 5 instead, sends
+no CompAck and frees the tag.
 
 Reset
 =====
@@ -1225,7 +1232,10 @@ These are the specification's figures, measured by the harness at 360 MHz.
 * Within 1,000 cycles of the last transaction every link is in standby and
   the clock-enable duty is below 5%. The last transaction is the last cycle
   in which a socket port of the plane transfers anything or a link carries
-  a payload flit. A link is in standby while both of its ends drive
+  a payload flit. A push that leaves after the plane went quiet is
+  therefore a transaction, because its PushData is a payload flit, while a
+  push that its home cancels at the directory re-read moves nothing and is
+  not. A link is in standby while both of its ends drive
   ``phy_sleep`` high and both PHYs are asleep. The duty of one clock enable
   is the fraction of cycles in which it is high, over the 1,000 cycles that
   start 1,000 cycles after the last transaction. An instance's duty is the

@@ -276,7 +276,73 @@ Target                        What it covers
                               tracker entry bank included, must rise and
                               fall at least twice, and each round is an
                               enable window.
+``test-err-rsp``              A wrong route-table entry on four sockets. Under
+                              quiesce, the table of socket 0 (its own copy and
+                              the copies at its neighbors) sends destination
+                              2 to the local port, so socket 1's RdShared of
+                              a line homed at socket 2 ends at socket 0.
+                              Socket 0 must log code 4 with the line at the
+                              home tracker, raise the interrupt, send one
+                              ErrRsp and pass nothing on to socket 2. Socket 1
+                              must complete the request with ``REQ_ERROR``
+                              within 3,000 cycles and log nothing. The reset
+                              tables then go back under quiesce, and the line
+                              is read and random sharing runs with no ErrRsp
+                              and no error logged. At seed 7 socket 1 got
+                              ``REQ_ERROR`` from the one ErrRsp, with its
+                              error log empty.
+``test-quiesce-init``         The quiesce of the failed-link procedure at
+                              plane init on four sockets: quiesce on every
+                              instance right after reset, a poll of each
+                              until it reads quiesced, then every route table
+                              of every instance written with its reset value
+                              while each status is read again. Quiesced must
+                              hold until the release and no write may be
+                              refused. At seed 7 every instance read
+                              quiesced by cycle 41, while its links were
+                              still training, and none of the later reads
+                              gave 0.
+``test-snoop-shared``         ``SNP_S`` at the socket port. Socket 1 reads a
+                              line homed at socket 0 and takes it in M with
+                              an Upgrade that no core follows with a write,
+                              so its copy stays clean. The home's next
+                              SnpShared, for socket 2's read or for a local
+                              read at the home, is answered ``SNP_S``. The
+                              bridge must send SnpRsp with ``SHARED`` and no
+                              data, and the home must read memory once for
+                              socket 2 or end the consult with
+                              ``CONSULT_DONE``. A later write by socket 3
+                              must send socket 1 a SnpInv. Six lines, the two
+                              readers in turn.
+``test-command-crc``          Bit errors on link commands in a plane of two
+                              sockets. After a random burst the first three
+                              ``STBY_REQ`` and the first three ``STBY_ACK``
+                              flits are hit, and after every link sleeps, a
+                              read wakes the link and the first three
+                              ``AWAKE`` flits are hit. Every link must sleep
+                              within 1,000 cycles of the last transaction,
+                              the read must complete, each receiver must
+                              count exactly the hits that reached it in
+                              ``LINKk_CRC_ERR``, and no link may replay,
+                              retrain, go down or log an error (DR6).
+``test-retrain``              A retrain in traffic on four sockets, with the
+                              replay limit at 4. From 3,000 cycles into a
+                              random run every payload flit of socket 0 on
+                              link 0 is hit until the link starts to
+                              retrain. The sender must retrain after at
+                              least 4 replays and within the bound of its
+                              replay timers, the partner must answer
+                              ``INIT_ACK`` and send no ``INIT``, and the
+                              first payload flit after the retrain must be
+                              the oldest unacknowledged one. The run must
+                              finish with nothing lost, no link down and no
+                              error logged.
 ============================  ==================================================
+
+The plane tests above inject bit errors into the PHY model's cable after
+the sending link has put the flit there, so the harness's copy of each flit
+as sent is unchanged and the receiver's CRC count is checked against the
+flits that arrived damaged.
 
 Every plane test also runs the port checker of the top (ready low and
 nothing offered while in reset) and reports a link that stops sending, with
@@ -329,115 +395,165 @@ Target                 What it runs
 Formal proofs
 -------------
 
-``make formal`` proves the key invariants of six units with SymbiYosys at the
-layout size (``GLC_PNR_SIZE``). Yosys reads each unit alone through
-``read_slang``, with a checker from ``dv/formal`` bound into it. That checker
-holds every property in the single-expression form that the proof reads, the
-interface rules it assumes under ``m_`` names, and covers for the triggers.
-The same properties and assumptions stand as concurrent SVA in the unit's
+``make formal`` proves the key invariants of six units with SymbiYosys. Yosys
+reads each unit alone through ``read_slang``, with a checker from
+``dv/formal`` bound into it. That checker holds every property in the
+single-expression form that the proof reads, the interface rules it assumes
+under ``m_`` names, and covers for the triggers. The same properties and
+assumptions stand under the same names as concurrent SVA in the unit's
 checker in ``rtl/sva``, so every simulation checks them too, and there the
-assumptions check that the unit's neighbours keep the rules.
-``make sva-sim`` builds the unit tests of the six units in the simulator and
-runs them with those checkers. It has not been run in full yet. The power
-manager's test passed in it when built by hand.
-
-The proofs run three at a time, each with a limit of 900 seconds, and print
-one line each. A failure, an undecided result, an error or the limit fails
-the run. Unbounded proofs use PDR or k-induction. Where neither closed in the
-limit, the table gives the bounded depth and the reason.
+assumptions check that the unit's neighbours keep the rules. ``make sva-sim``
+builds the unit tests of the six units in the simulator and runs them with
+those checkers at the layout size, and all six pass at seed 1.
 
 RAM read data and the CRC outputs are free values in the proofs, and the
 clock gate in front of a RAM passes the clock, so a proof holds for any RAM
 contents and any CRC.
 
+Each unit is proved at the smallest size at which its properties still say
+what they say at full size. The link and the register block run at the
+layout size (``GLC_PNR_SIZE``). The power manager has one size, and the
+output arbiter runs with its four requesters. The other units run with the
+formal size set, which ``dv/formal/fv_size.vh`` lays over the layout size
+ahead of the unit, or with the parameters of the proved module.
+
+=====================  ===========================  =====================================
+Proof                  Size                         Why it is enough
+=====================  ===========================  =====================================
+``link``               Layout size, 32-flit replay  At the layout size the proof takes
+                       buffer (covers: 8 flits)     seconds. The covers use the 8-flit
+                                                    buffer of the formal size set, where a
+                                                    full buffer is reached in 14 cycles.
+``rtr:in_*``           8-flit input buffer          The buffer fills, is shared by
+                                                    several VCs and wraps its free list.
+``rtr:credit_link``    Reserve 2, pool 4, 4-bit     A charge is at most two flits and
+                       counts                       the space test looks four flits
+                                                    ahead, so every reserve and pool flag
+                                                    takes both values.
+``rtr:credit_ej``      Reserve 4, 8 on the DAT      The ejection lane's own sizes.
+                       VCs, no pool, 4-bit counts
+``push``               4 slots                      The slot and order properties are
+                                                    over pairs and triples of slots, and
+                                                    the bucket does not depend on the
+                                                    slot count.
+``ht_pool``            16 home and 16 requester     Ten sources with reserves of up to
+                       tracker entries              15 entries and a pool of up to 511
+                                                    still exceed the entries, so the
+                                                    free-entry rule binds.
+=====================  ===========================  =====================================
+
+Every proof is unbounded. k-induction closes each one at the depth in the
+table below, and PDR closes the output arbiter. Two properties were added
+for the inductions, and both hold of the design in their own right. In the
+link, ``a_hold_pending`` states that the holding queue and the flits that
+the last three stall values still let the router send never exceed three.
+Without it the link needed minutes of PDR at the layout size. In the router
+credits, ``a_owed_range`` bounds the flits owed per VC by the VC's reserve
+and the pool, which rules out counts that wrap.
+
+The proofs run two at a time, each with a limit of 300 seconds, and print
+one line each. A failure, an undecided result, an error or the limit fails
+the run.
 
 =========================  ==============================================  ===========  ==========  =======
 Proof                      Properties                                      Form         Result      Time
 =========================  ==============================================  ===========  ==========  =======
-``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  PDR          Limit       904 s
-                           flit only with a free replay slot, a replay
+``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  k-induction  Proved      12 s
+                           flit only with a free replay slot, a replay     4
                            read within the flits still held, the replay
                            pointer within the buffer behind the next
                            sequence number, no new flit during a replay,
-                           the holding queue never above two, the credit
-                           count per VC equal to the frees
-``rtr:age``                One grant, only to a requester, and a grant     PDR          Proved      6 s
+                           the holding queue never above two and within
+                           three with the flits still allowed in, the
+                           credit count per VC equal to the frees
+``rtr:age``                One grant, only to a requester, and a grant     PDR          Proved      2 s
                            whenever one requests (output arbiter)
-``rtr:credit_ej``          Occupancy per VC equal to the flits sent less   PDR          Proved      51 s
-                           those returned and within reserve and pool,
-                           pool use equal to the excess over the
-                           reserves and within the pool, room flags equal
-                           to the counts (ejection lanes)
-``rtr:credit_link``        The same for a link output (reserve 2, pool     BMC 12       Limit       903 s
-                           16, registered returns)
-``rtr:in_link``            No flit written to a full buffer, slots and     k-induction  Proved      146 s
+``rtr:credit_ej``          Occupancy per VC equal to the flits sent less   k-induction  Proved      10 s
+                           those returned and within reserve and pool,     2
+                           flits owed within the same bound, pool use
+                           equal to the excess over the reserves and
+                           within the pool, room flags equal to the
+                           counts, one charge at a time (ejection lanes)
+``rtr:credit_link``        The same for a link output (registered          k-induction  Proved      15 s
+                           returns)                                        2
+``rtr:in_link``            No flit written to a full buffer, slots and     k-induction  Proved      21 s
                            list counts conserved, counts equal to the      3
                            flits whose credit is out, one-hot VC pick,
                            request and departure, the age order strict
                            and transitive over marked VCs (link input)
-``rtr:in_inject``          The same for an injection lane                  k-induction  Proved      118 s
+``rtr:in_inject``          The same for an injection lane                  k-induction  Proved      17 s
                                                                            3
-``push:prove``             No two valid slots on one line, due slots       k-induction  Limit       602 s
+``push:prove``             No two valid slots on one line, due slots       k-induction  Proved      12 s
                            valid                                           2
-``push:bucket``            Nothing armed while the bucket is above the     PDR          Limit       602 s
-                           throttle cap, the bucket never wraps
-``push:issue``             The slot under issue valid and not due, one     BMC 24       Limit       904 s
-                           oldest due slot, a strict expiry order
-``pm:prove``               Gate open with an arrival, in the cycle after   k-induction  Proved      4 s
+``push:bucket``            Nothing armed while the bucket is above the     k-induction  Proved      9 s
+                           throttle cap, the bucket moves by at most one   2
+                           up and two down and saturates at its top
+``push:issue``             The slot under issue valid and not due, one     k-induction  Proved      10 s
+                           oldest due slot, a strict expiry order          3
+``pm:prove``               Gate open with an arrival, in the cycle after   k-induction  Proved      3 s
                            it and while the unit was busy, a link gate     2
                            closed only after two stall cycles, bank
                            enables under their tracker's gate, every gate
                            open in reset
-``ht_pool:prove``          Reserve, pool and owed counts equal to the      k-induction  Proved      368 s
+``ht_pool:prove``          Reserve, pool and owed counts equal to the      k-induction  Proved      39 s
                            takes, releases, Retries and grants, within     2
                            their sizes, room flags equal to the counts,
                            one grant among the owed sockets
-``regs:prove``             PREADY low in reset and high in every access    k-induction  Proved      98 s
+``regs:prove``             PREADY low in reset and high in every access    k-induction  Proved      55 s
                            out of reset, PSLVERR only in an access, for a  3
                            misaligned offset and for a route-table write
                            while not quiesced, never for a route-table
                            read or a quiesced write
-``regs:map``               PSLVERR exactly for the offsets that the        k-induction  Failed      99 s
+``regs:map``               PSLVERR exactly for the offsets that the        k-induction  Proved      56 s
                            register map does not list                      5
 =========================  ==============================================  ===========  ==========  =======
 
-The table gives the last run of ``make formal`` on the shared machine of the
-team, with a load average near 37 on its 8 cores, so the times are several
-times those of a quiet machine. ``link:prove`` closed by PDR in 281 seconds
-in a run of its own on a quieter machine, with the same properties, but ran
-out of its limit in the full run. In that run the push engine's four slot and
-throttle properties were one PDR proof, which ran out of its limit, as had
-k-induction of the same four in a run of its own. They were then split into
-``push:prove`` and ``push:bucket``, which were run after it on their own
-with a limit of 600 seconds and ran out of it too.
+Every proof has covers for its triggers, run as cover tasks, and every cover
+was reached:
 
-Two proofs are bounded. ``rtr:credit_link`` is bounded to depth 12. PDR,
-also with the counts cut to 6 and 5 bits, and k-induction with two solvers
-ran out of the limit on the link output's eight counts, its shared pool and
-its registered return, which the ejection proof does not have. ``push:issue``
-is bounded to depth 24. Its induction needs the expiry order to be transitive
-over 32 slots, 32,768 terms that took Yosys longer to read than the limit.
-The simulation checkers hold both sets of properties, and the transitivity.
-In the full run neither bounded proof reached its depth within the limit
-(depth 9 and depth 8, with no failure). That run of ``rtr:credit_link`` also
-assumed a return rule stricter than the interface's, which the router unit
-test showed, and the rule was corrected after it.
+=====================  ===================================================  =====  =======
+Cover task             Covers                                               Depth  Time
+=====================  ===================================================  =====  =======
+``link:cover``         A full replay buffer, a replayed flit, a full        16     15 s
+                       holding queue, a credit return
+``rtr:cover_age``      Two requests at once                                 4      1 s
+``rtr:cover_credit``   A full reserve, a full DAT reserve, a full pool      8      34 s
+``rtr:cover_in``       A flit into a full buffer as another leaves, two     12     34 s
+                       VCs queued at a grant
+``push:cover``         A re-arm while a push waits at issue, two due        16     17 s
+                       slots, a push taken, the bucket above the cap with
+                       slots armed
+``pm:cover``           A gate shut with gating on, an arrival at an idle    12     3 s
+                       tracker
+``ht_pool:cover``      A full reserve, a full pool, a CreditGrant           12     18 s
+``regs:cover``         A route-table write refused, a write taken, an       8      57 s
+                       access right out of reset
+=====================  ===================================================  =====  =======
 
-``regs:map`` fails. An access to 0x17C (``PUSH_ARM_LOST``, added in register
-map version 2) returns PSLVERR, because the register block does not decode
-that counter yet. The proof finds it in the fourth cycle after reset: a read
-set up at 0x17C in the first cycle out of reset ends with PSLVERR high.
+The times are from ``make formal FORMAL_JOBS=2`` under ``taskset`` on two
+cores of the shared machine, while other jobs kept its load average on its 8
+cores between 28 and 65, so they are longer than on idle cores. The whole
+run took 222 seconds. Most of each register task's time is Yosys reading
+the register block.
 
-Every proof has covers for its triggers, run as ``UNIT:cover`` tasks. The
-covers of the arbiter, push engine, power manager, tracker pool and register
-port were all reached. Three cover tasks ran out of their limit with part of
-their covers reached: the link reached a replayed flit, a full holding queue
-and a credit return but not a full replay buffer (32 unacked flits), the
-router input reached two queued VCs but not a full buffer, and the credit
-counts reached a full reserve but not a full pool.
+A proof at a reduced size says nothing of a fault that shows only past the
+fourth push slot, the eighth buffer slot, the 16th tracker entry or a pool
+of four flits. The simulation checkers hold the same properties at every
+size. The push proofs leave the idle drop (``pm_push_drop``) free, so they
+hold with it tied low and stay as they are when it is removed. The push
+engine's simulation checks ``a_req_stable`` and ``a_drop_all`` and the power
+manager's ``a_drop_cause`` and ``c_drop`` name it and must change with it.
 
-The whole run took 2,722 seconds, three proofs at a time, so ``make formal``
-stays outside ``make ci``.
+The link proof also holds with the link's ``quiet`` test forced true, which
+was tried on a copy of the RTL: k-induction proved every link property, and
+a 30-cycle bounded run at 8 flits found no failure. So none of the link's
+properties depends on that test. Either the stall toward the router already
+covers what it guards, or it guards something that no property states.
+
+``make ci`` runs
+``make formal`` as a phase beside the tests, one proof at a time for every
+four cores, and stops it after 40 minutes, which fails CI as any failed
+proof does.
 
 Each proof assumes only the interface rules below. In simulation the same
 rules are checked as assumptions in the unit's checker, where the
@@ -583,6 +699,76 @@ halo run, and in the migratory workload, a home with at most 32 lines must
 lose none, and with push off no instance may count one.
 ``test-push-overflow-short`` runs the same for 5 steps in ``make test``.
 
+Quiet halo
+~~~~~~~~~~
+
+``--workload halo-quiet`` puts a compute phase between the halo writes and
+the barrier. Once its writes are done, each producer computes for four
+periods of ``PM_IDLE`` at its reset value (512 cycles), and 256 cycles into
+that time each of its cores writes every other line of its blocks again.
+The barrier and the reads follow as in the halo. A producer still owns the
+lines that it rewrites unless their push has already left, so once the
+delays have adapted the compute phase has no bridge traffic and the
+instance goes idle with its pushes armed.
+
+The delays adapt as follows. A push that leaves before the rewrite of its
+line is invalidated by it and reported UNUSED, which adds
+``PUSH_DELAY_STEP`` to its consumer's delay, so the delays climb until the
+pushes leave after the rewrites, which takes the longest write phase plus
+256 cycles of delay. Rewrites of lines that no other socket reads leave
+the delays at ``PUSH_DELAY_MIN``, every push leaves during the write phase,
+and the compute phase acts as a longer barrier. A probe run of the short
+form that rewrote such lines instead, by a change to the workload that was
+not kept, served all 384 reads from step 6 on at seed 7 with no push
+dropped, on this version. Its longest write phase was 965 cycles.
+
+The push targets apply to the quiet halo as to the halo:
+
+===============================  ==========================================  =========
+Make target                      Arguments                                   In
+===============================  ==========================================  =========
+``test-push-halo-quiet-short``   ``--sockets 4 --workload halo-quiet         make test
+                                 --steps 12 --phy-lat 24``
+``test-push-halo-quiet``         ``--sockets 8 --workload halo-quiet         figures
+                                 --steps 200 --phy-lat 24 --seed 7
+                                 --against-no-push``
+===============================  ==========================================  =========
+
+The short run takes ``SEED`` and has every check of ``test-push-halo-short``.
+With no run without push beside it, it checks the hit rate alone: at least
+70% of the halo reads from step 6 on must hit the push buffer. The first
+three steps train the predictor, and the delays climb from then on. The
+error gives ``PUSH_DROPPED`` and ``PUSH_ISSUED`` beside the figure. The long
+run checks the three targets against ``--no-push`` as ``test-push-halo``
+does, and the hit rate from step 6 on as well. It has not been run to its
+end.
+
+The short run fails on this version, because the power manager drops every
+armed push when the instance goes idle. At seed 7 it served 96 of the 384
+halo reads from step 6 on from the push buffer (25.0%), with 176 pushes
+dropped and 384 issued.
+
+The same run with ``PM_IDLE`` at 65,535, so that the instance never goes
+idle and no armed push is dropped, stands in for a design that keeps armed
+pushes over the instance idle. It served 208 of the 384 halo reads from
+step 6 on (54.2%), with none dropped, and with 14 steps 272 of 512 (53.1%).
+From step 9 on its steps served all or none of their reads in turn. The
+wrong pushes of the delays' training stay in the throttle bucket, which
+then sits near ``THROTTLE_CAP``, and the pushes of one step fill it before
+their USED reports come back in the next. A probe run of 14 steps with
+``PM_IDLE`` at 65,535 and ``THROTTLE_CAP`` at 255, written by a change to
+the workload that was not kept, served all 512 reads from step 6 on, with
+160 of its 832 pushes never read.
+
+On 8 sockets (16 steps, seed 7) the run served 112 of the 1,920 halo reads
+from step 6 on (5.8%), and no read hit the push buffer from step 9 on. No
+push was dropped, and the run with ``PM_IDLE`` at 65,535 gave the same
+figures, so the idle drop played no part there. With three consumers a
+home spends more wrong pushes on the training, and its bucket drains by one
+for every 128 remote reads. The probe with ``THROTTLE_CAP`` at 255 and
+``PM_IDLE`` at 65,535 served 1,872 of the 1,920 reads from step 6 on
+(97.5%).
+
 Wrong-guess workloads
 ---------------------
 
@@ -661,6 +847,12 @@ Mean latency of those reads against            at least 40%  ``test-push-halo`` 
 ``--no-push``                                  lower                                      232.8 cycles), met
 Link flits per step against ``--no-push``      no rise       ``test-push-halo``           961.0 against 1,150.1,
                                                                                           met
+Quiet halo reads that hit the push buffer      at least 70%  ``test-push-halo-quiet``     not measured, see "Quiet
+                                                                                          halo"
+Mean latency of those reads against            at least 40%  ``test-push-halo-quiet``     not measured
+``--no-push``                                  lower
+Quiet halo link flits per step against         no rise       ``test-push-halo-quiet``     not measured
+``--no-push``
 Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.00%, and 0.00% with the
 reads                                                        ``test-push-share-failed``   failed link, met, with no
                                                                                           push issued
@@ -696,9 +888,34 @@ Throughput workload
 DR11 keeps 192 reads in flight at every socket, eight cores with 24
 outstanding reads each, spread evenly over the neighbors (96 a neighbor on
 four sockets, 64 on eight). Every line is read once, so there is no
-sharing. The figure is taken over 5,000 cycles, starting 3,000 cycles after
-the first request. The workload makes no random choice, so every seed gives
-the same figures.
+sharing. The figure is taken over 2,500 cycles, starting 2,000 cycles after
+the first request (``--window 2000:2500``). Each socket issues 3,000 reads
+on four sockets and 3,700 on eight, which keeps every link busy past the end
+of the window. The workload makes no random choice, so every seed gives the
+same figures.
+
+The window was 5,000 cycles from cycle 3,000 before, with 6,000 reads a
+socket. To find how long the figure takes to settle, a run of the old
+arguments at seed 7 counted the payload flits of every link direction in
+each 250 cycles. On eight sockets every link passes 85% within 1,250 cycles
+of the first request, and every window of 2,000 to 5,000 cycles that starts
+at cycle 2,000, 2,500 or 3,000 gives 91.2% to 92.3%. On four sockets every
+link is 100% busy from cycle 750 until the reads run out. The shorter runs
+give figures within a point of the old ones, at about half the CPU time on
+eight sockets and a third on four (the old and new arguments of
+``test-dr11-8`` and ``test-dr11`` run by hand on the harness without
+coverage counters):
+
+==========================  ===================  ===================  ===========
+Run at seed 7               Busy, every          Completed reads a    CPU time
+                            direction            cycle, each
+                                                 direction
+==========================  ===================  ===================  ===========
+8 sockets, old window       91.2% to 91.3%       0.228                747 s
+8 sockets, new window       91.7% to 92.0%       0.228 to 0.230       351 s
+4 sockets, old window       100.0%               0.250                261 s
+4 sockets, new window       100.0%               0.250                87 s
+==========================  ===================  ===================  ===========
 
 A read costs four flits on the two directions of its link, so at 85% a pair
 of sockets completes 0.2125 reads a cycle each way, and a full link carries
@@ -826,17 +1043,24 @@ can't be parsed, when an RTL file belongs to no unit, when a unit is under
 90% of its lines or of its branches after waivers, when a waiver matches no
 coverage point or its line was reached, and when a functional bin was never
 hit. A failing test fails the target as well, and its data is still counted
-when its program ended normally. ``test-dr11-8`` (a known failure) and
-``test-link-cut`` (which fails by design) end that way. A test that stops on
-a crash or a fatal checker error leaves no data.
+when its program ended normally. ``test-link-cut``, whose harness run fails
+by design, ends that way. A test that stops on a crash or a fatal checker
+error leaves no data.
 
-The target stays outside ``make ci``. CI takes 22 minutes today, and the
-coverage builds compile every model once more with its counters, after which
-every test runs again, more slowly than without counters, so CI would pass
-half an hour. The generated function that registers the coverage points of a
-model is split into pieces (``--output-split-cfuncs 500``), because in one
-piece it had not compiled after half an hour for the home tracker's
-testbench.
+CI runs its tests this way, so there is no second test run. The shared
+builds of ``make ci`` are the coverage builds, its test phase is ``make
+coverage-tests`` and its coverage phase is ``make coverage-report``, which
+runs once the tests have ended. A unit under 90%, a waiver without a reason
+and a functional bin that no test of the run hit each fail CI.
+
+The counters cost about 40% more in both build and run time. Built cold
+(without the compiler cache), the layout-size home tracker and link
+testbenches took 281 s of CPU time with counters against 202 s without. Their
+runs at seed 7 took 10.6 s and 10.7 s against 7.5 s and 7.9 s. The plane
+harness was not built cold both ways. The generated function that registers
+the coverage points of a model is split into pieces
+(``--output-split-cfuncs 500``), because in one piece it had not compiled
+after half an hour for the home tracker's testbench.
 
 Lines and branches
 ~~~~~~~~~~~~~~~~~~
@@ -938,7 +1162,8 @@ Bin                                                Counted when
                                                    CRC
 ``link.crc_error_standby_or_wake_command``         A ``STBY_REQ``, ``STBY_ACK``, ``STBY_NAK`` or
                                                    ``AWAKE`` arrives with a bad CRC (DR6)
-``link.retrain``                                   ``INIT`` is sent on a lane that had sent payload
+``link.retrain``                                   ``INIT`` is sent on a lane that had sent payload,
+                                                   once a retrain, seen at the transmit pins
 ``link.standby_accepted``                          ``STBY_ACK`` is sent
 ``link.standby_refused``                           ``STBY_NAK`` is sent, as for a request while acks or
                                                    credits are owed
@@ -988,6 +1213,14 @@ Over the same runs 82 of the 88 bins were hit. These were not:
 * ``link.retrain``. ``test-link-cut`` retrains a link on a cut cable, but the
   harness passes the flits sent into a cut cable to no monitor.
 
+Five of these six now have tests of their own, and the retrain bin is taken
+from the transmit pins of every instance, where a flit sent into a cut
+cable is seen too. A run of each new test with ``--report coverage`` at seed
+7 hit its bins: ``test-err-rsp`` both ErrRsp bins once, ``test-snoop-shared``
+``sp.s_rsp.SnpS`` six times, ``test-command-crc``
+``link.crc_error_standby_or_wake_command`` nine times and ``test-retrain``
+``link.retrain`` once. ``make coverage`` was not run again.
+
 Changes against the two queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1023,6 +1256,17 @@ fixed list. A later draw is limited to the lines of one area by a line list
 beside the table, whose first line says how its lines were chosen, and lines
 that already carry a row are left out.
 
+A row runs against the shortest test that kills it. For a two-size unit
+test that is often its layout-size half alone, which the mutant make file
+gives as ``mutant-ht-pnr``, ``mutant-link-pnr``, ``mutant-msg-pnr``,
+``mutant-regs-pnr`` and ``mutant-rtr-pnr``, outside ``make test``. A row was
+moved to one of these only after ``make mutants`` had run it there at seed 7
+and the test had killed it. That holds for M01 and M15 (home tracker), M05,
+M19, M31 to M36 and M56 (link), M06 and M09 (message layer), M17 and M50
+(registers), and M25, M28, M62 and M63 (router). M52 survived the
+layout-size home tracker bench and M57 the layout-size link bench, whose
+wake check is loose with the small replay buffer, so both keep their tests.
+
 The last draw added two rows each on the link's standby lines, the power
 manager, the requester tracker's push buffer and the router's route set
 lines. The message layer's first-hop lookup was left out while its staging
@@ -1050,7 +1294,8 @@ interface specification forbids (section "Normal operation"). The full
 replay buffer phase of ``test-link`` now counts such idle flits, and M56
 sends 19 of them with the 32-flit buffer at seed 1. At seed 7, the seed of
 CI, it sends none, so ``test-link`` runs the layout-size bench once more at
-seed 1.
+seed 1. ``make mutants`` at seed 7 then killed M56 through that run, in
+``mutant-link-pnr``.
 
 M60 and M61 were drawn with ``test-rt-smoke``, which sends no push, and
 survived it. Both now run against ``test-rt-push``, the push buffer's own

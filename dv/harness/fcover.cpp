@@ -74,7 +74,7 @@ FunctionalCoverage::FunctionalCoverage() {
   backInvArmed_ = bin("race.back_invalidation_of_armed_line");
   grantOwedSeveral_ = bin("race.credit_grant_with_several_owed");
   quiesceArmed_ = bin("race.quiesce_with_armed_push");
-  idleDropArmed_ = bin("race.drop_strobe_with_armed_push");
+  pushAtIdle_ = bin("race.push_offered_at_instance_idle");
   replay_ = bin("link.replay_request");
   crcDataSecond_ = bin("link.crc_error_second_data_flit");
   commandLost_ = bin("link.crc_error_standby_or_wake_command");
@@ -139,7 +139,7 @@ bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::str
         !find("push_ht_req_valid", &s.issueValid) || !find("push_ht_req_ready", &s.issueReady) ||
         !find("push_ht_req_addr", &s.issueAddr) || !find("ht_push_kill_valid", &s.killValid) ||
         !find("ht_push_kill_addr", &s.killAddr) || !find("pm_quiesce", &s.quiesce) ||
-        !find("pm_push_drop", &s.drop) || !find("victim_valid", &s.victimValid) ||
+        !find("pm_inst_idle", &s.instIdle) || !find("victim_valid", &s.victimValid) ||
         !find("victim_addr", &s.victimAddr)) {
       return false;
     }
@@ -198,6 +198,19 @@ void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
     if ((t.phy_sleep >> k) & 1) lastCommand_[socket][k] = kCmdNone;
   }
 
+  // Retrain, seen at the transmit pins, because a flit sent into a cut
+  // cable never reaches the PHY model's hooks
+  for (int k = 0; k < kLinks; ++k) {
+    if (!((t.phy_tx_valid >> k) & 1)) continue;
+    uint32_t control = t.phy_tx_flit[k * kFlitWords + kCtrlLsb / 32];
+    int kind = static_cast<int>(control & 3), cmd = static_cast<int>((control >> 2) & 7);
+    if (kind == kKindPayload) up_[socket][k] = true;
+    if (kind == kKindIdle && cmd == kCmdInit && up_[socket][k]) {
+      hit(retrain_);
+      up_[socket][k] = false;
+    }
+  }
+
   // Armed lines of the push engine
   if (strobes_.empty()) return;
   Strobes& s = strobes_[socket];
@@ -206,10 +219,8 @@ void FunctionalCoverage::sample(int socket, const Vglc_top& t, uint64_t) {
   bool quiesce = value(s.quiesce) != 0;
   if (quiesce && !s.quiesceBefore && !armed.empty()) hit(quiesceArmed_);
   s.quiesceBefore = quiesce;
-  if (value(s.drop)) {
-    if (!armed.empty()) hit(idleDropArmed_);
-    armed.clear();
-  }
+  if (quiesce) armed.clear();
+  if (value(s.issueValid) && value(s.instIdle)) hit(pushAtIdle_);
   if (value(s.killValid)) armed.erase(value(s.killAddr));
   if (value(s.issueValid) && value(s.issueReady)) armed.erase(value(s.issueAddr));
   if (value(s.armValid)) armed.insert(value(s.armAddr));
@@ -222,9 +233,6 @@ void FunctionalCoverage::transmitted(int socket, int link, const Flit& flit, boo
     switch (cmd) {
       case kCmdReplay:
         hit(replay_);
-        break;
-      case kCmdInit:
-        if (up_[socket][link]) hit(retrain_);
         break;
       case kCmdStbyAck:
         hit(standbyEntered_);
@@ -242,7 +250,6 @@ void FunctionalCoverage::transmitted(int socket, int link, const Flit& flit, boo
     if (cmd == kCmdStbyReq || cmd == kCmdStbyAck || cmd == kCmdAwake) last = cmd;
     return;
   }
-  up_[socket][link] = true;
   if (!fresh || flit.pos() != 0) return;
   if (routeSet(flit)) hit(detour_[link]);
   if (flit.src() != socket) return;

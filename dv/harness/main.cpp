@@ -16,7 +16,8 @@ namespace {
 void usage() {
   std::printf(
       "usage: glc_harness [--sockets 2|4|8]\n"
-      "                   [--workload random-share|halo|halo-shift|halo-skip|migratory|all-to-all|idle-after-burst]\n"
+      "                   [--workload random-share|halo|halo-shift|halo-skip|halo-quiet|migratory|all-to-all|\n"
+      "                              idle-after-burst]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power|coverage] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
@@ -24,11 +25,12 @@ void usage() {
       "                   [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
-      "                   [--probe] [--test-mode]\n"
+      "                   [--probe] [--test-mode] [--threads N] [--window WARMUP:CYCLES]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4\n"
-      "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n");
+      "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n"
+      "           err-rsp snoop-shared command-crc retrain\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {
@@ -127,10 +129,20 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       if (options.pmIdle < 1 || options.pmIdle > 0xffff) fail("--pm-idle must be 1 to 65535");
     } else if (arg == "--against-no-push") {
       options.againstNoPush = true;
+    } else if (arg == "--window") {
+      std::string spec = value();
+      size_t colon = spec.find(':');
+      if (colon == std::string::npos) fail("--window takes WARMUP:CYCLES");
+      options.warmup = number(spec.substr(0, colon).c_str(), "--window");
+      options.window = number(spec.substr(colon + 1).c_str(), "--window");
+      if (options.window == 0) fail("--window needs a window of at least one cycle");
     } else if (arg == "--probe") {
       options.probe = true;
     } else if (arg == "--test-mode") {
       plane.testMode = true;
+    } else if (arg == "--threads") {
+      plane.threads = static_cast<int>(number(value(), "--threads"));
+      if (plane.threads < 1) fail("--threads must be 1 or more");
     } else if (arg == "--reg-table") {
       options.regTable = value();
     } else if (arg == "--help" || arg == "-h") {
@@ -185,6 +197,7 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, 
   config.standIn = options.standIn;
   config.push = options.push;
   config.forceDataSecond = planeOptions.forceDataSecond;
+  config.threads = planeOptions.threads;
   config.testMode = trace && trace->filled;
   scenario->tune(config);
 
@@ -290,7 +303,7 @@ bool compareTargets(const RunOptions& options, const RunResult& with, const RunR
     return false;
   }
   double flitsWith = static_cast<double>(with.push.linkFlits), flitsWithout = static_cast<double>(without.push.linkFlits);
-  if (options.workload == "halo") {
+  if (options.workload == "halo" || options.workload == "halo-quiet") {
     const RunFigures& a = with.workload;
     const RunFigures& b = without.workload;
     double hitRate = a.haloReads ? static_cast<double>(with.push.used) / a.haloReads : 0;
@@ -352,11 +365,12 @@ int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   PlaneOptions planeOptions;
   RunOptions options = parse(argc, argv, planeOptions);
-  static const char* const compared[] = {"halo", "random-share", "halo-shift", "halo-skip", "migratory"};
+  static const char* const compared[] = {"halo", "random-share", "halo-shift", "halo-skip", "halo-quiet", "migratory"};
   bool comparable = false;
   for (const char* name : compared) comparable = comparable || options.workload == name;
   if (options.againstNoPush && (!options.scenario.empty() || !options.push || !comparable)) {
-    fail("--against-no-push takes the halo, random-share, halo-shift, halo-skip or migratory workload with push on");
+    fail("--against-no-push takes the halo, random-share, halo-shift, halo-skip, halo-quiet or migratory workload "
+         "with push on");
   }
   if (planeOptions.testMode) {
     if (options.againstNoPush || options.standIn || options.probe) {

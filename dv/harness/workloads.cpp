@@ -122,12 +122,23 @@ class ThrottleShare : public RandomShare {
 // Idle after a burst. Once the burst is done, every link must be in
 // standby within 1,000 cycles of the last transaction, and the clock-enable
 // duty of every instance over the next 1,000 cycles must stay below 5%.
+// Pushes armed in the burst may leave later, and each is a transaction.
 // Then a single read wakes the plane, a second burst runs with every check
 // on, and the plane is reset once with its links in standby and once while
 // they wake, each time with a request in the first cycle after reset.
 class IdleAfterBurst : public RandomShare {
  public:
   using RandomShare::RandomShare;
+
+  void begin(Plane& plane) override {
+    RandomShare::begin(plane);
+    plane.onFlit([this, &plane](int, int, bool transmit, const Flit& flit) {
+      if (transmit && flit.kind() == kKindPayload && flit.pos() == 0 && flit.msgClass() == kClassDat &&
+          flit.op() == kOpPushData) {
+        pushSent_.push_back(plane.cycle());
+      }
+    });
+  }
 
   void tick(Plane& plane) override {
     uint64_t now = plane.cycle();
@@ -228,19 +239,17 @@ class IdleAfterBurst : public RandomShare {
   static constexpr double kDutyLimit = 0.05;
   static constexpr uint64_t kSettleLimit = 4000;
   static constexpr uint64_t kTailLimit = 500;
+  static constexpr uint64_t kPushSpan = 1000;
 
   // Acks and credits of the burst may still cross the links once the
-  // sockets are quiet, and they move the last transaction. Nothing may move
-  // it later than that. Every link must sleep by the limit and stay asleep
-  // through the window.
+  // sockets are quiet, and they move the last transaction. Later traffic
+  // must belong to a push armed in the burst: a PushData within kPushSpan
+  // cycles of it, before (its PushAck) or after (its snoop or memory read).
+  // Every link must sleep by the limit and stay asleep through the window.
   void watchIdle(Plane& plane, uint64_t now) {
     uint64_t latest = plane.lastActivity();
     if (latest != last_) {
-      if (latest > burstEnd_ + kTailLimit && !moved_) {
-        moved_ = true;
-        plane.errors().report(now, "idle-after-burst: traffic at cycle %llu, %llu cycles after the sockets went quiet",
-                              (unsigned long long)latest, (unsigned long long)(latest - burstEnd_));
-      }
+      if (latest > burstEnd_ + kTailLimit) late_.push_back(latest);
       last_ = latest;
       plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
     }
@@ -255,6 +264,21 @@ class IdleAfterBurst : public RandomShare {
   }
 
   void judgeIdle(Plane& plane) {
+    uint64_t pushes = 0;
+    for (uint64_t sent : pushSent_) pushes += sent > burstEnd_;
+    std::printf("after the burst: %llu PushData sent, %zu moves of the last transaction past the tail of %llu cycles\n",
+                (unsigned long long)pushes, late_.size(), (unsigned long long)kTailLimit);
+    for (uint64_t at : late_) {
+      bool explained = false;
+      for (uint64_t sent : pushSent_) explained |= sent + kPushSpan >= at && at + kPushSpan >= sent;
+      if (!explained) {
+        plane.errors().report(plane.cycle(), "idle-after-burst: traffic at cycle %llu, %llu cycles after the sockets "
+                              "went quiet, with no PushData within %llu cycles",
+                              (unsigned long long)at, (unsigned long long)(at - burstEnd_),
+                              (unsigned long long)kPushSpan);
+        break;
+      }
+    }
     if (asleepSince_) {
       std::printf("every link in standby %llu cycles after the last transaction (limit %llu)\n",
                   (unsigned long long)(asleepSince_ - last_), (unsigned long long)kStandbyLimit);
@@ -328,7 +352,8 @@ class IdleAfterBurst : public RandomShare {
   uint64_t burstEnd_ = 0;
   uint64_t last_ = 0;
   uint64_t asleepSince_ = 0;
-  bool moved_ = false;
+  std::vector<uint64_t> late_;
+  std::vector<uint64_t> pushSent_;
   bool standbyMissed_ = false;
   bool windowRead_ = false;
   int hops_ = 0;
@@ -371,11 +396,25 @@ void judgeWrongGuesses(Plane& plane, const PushFigures& counters, const char* na
 // the lines of this plane's half take part (about half of them). Two
 // variants make the predictor guess wrong: the shifted halo hands every
 // block to another neighbor every four steps, and the skipping halo reads
-// its blocks only in even steps.
+// its blocks only in even steps. In the quiet halo each producer computes
+// for four PM_IDLE periods after its halo writes before it reaches the
+// barrier, and rewrites every other line of its blocks half way through.
 class Halo : public Scenario {
  public:
-  enum class Pattern { kFixed, kShift, kSkip };
+  enum class Pattern { kFixed, kShift, kSkip, kQuiet };
   static constexpr uint64_t kShiftPeriod = 4;
+
+  // Quiet phase, counted in periods of PM_IDLE at its reset value
+  static constexpr uint64_t kIdlePeriod = 128;
+  static constexpr uint64_t kQuietCycles = 4 * kIdlePeriod;
+  static constexpr int kRewriteDelay = 2 * kIdlePeriod;
+
+  // The quiet halo's hit rate is judged from this step on. The predictor
+  // needs three steps to reach the threshold, and the consumer's delay then
+  // climbs from PUSH_DELAY_MIN by one PUSH_DELAY_STEP for every rewritten
+  // line whose push left before the rewrite.
+  static constexpr uint64_t kQuietWarmup = 6;
+  static constexpr double kHitTarget = 0.70;
 
   Halo(const RunOptions& options, Pattern pattern) : options_(options), pattern_(pattern), rng_(options.seed, 8) {}
   void tune(PlaneConfig& config) override {
@@ -402,6 +441,10 @@ class Halo : public Scenario {
         ++figures_.haloReads;
         figures_.haloHits += read.pushHit;
         latencySum_ += read.latency;
+        if (step_ >= kQuietWarmup) {
+          ++judgedReads_;
+          judgedHits_ += read.pushHit;
+        }
       });
     }
     for (int i = 0; i < plane.sockets(); ++i) {
@@ -441,6 +484,19 @@ class Halo : public Scenario {
       case kWaitWrites:
         if (!coresIdle(plane)) return;
         writeWindow_ = std::max(writeWindow_, plane.cycle() - writeStart_);
+        if (pattern_ == Pattern::kQuiet) {
+          rewrite(plane);
+          quietEnd_ = plane.cycle() + kQuietCycles;
+          consultsBefore_ = consults(plane);
+          phase_ = kCompute;
+          return;
+        }
+        readsAt_ = plane.cycle() + options_.barrier;
+        phase_ = kBarrier;
+        break;
+      case kCompute:
+        if (!coresIdle(plane) || plane.cycle() < quietEnd_) return;
+        computeConsults_ = consults(plane) - consultsBefore_;
         readsAt_ = plane.cycle() + options_.barrier;
         phase_ = kBarrier;
         break;
@@ -460,6 +516,14 @@ class Halo : public Scenario {
         break;
       case kWaitReads:
         if (!coresIdle(plane)) return;
+        if (pattern_ == Pattern::kQuiet) {
+          std::printf("halo-quiet: step %llu, %llu of %llu halo reads hit the push buffer, %llu consults in the "
+                      "compute phase\n",
+                      (unsigned long long)step_, (unsigned long long)(figures_.haloHits - stepHits_),
+                      (unsigned long long)(figures_.haloReads - stepReads_), (unsigned long long)computeConsults_);
+          stepHits_ = figures_.haloHits;
+          stepReads_ = figures_.haloReads;
+        }
         ++step_;
         phase_ = kWrite;
         break;
@@ -480,7 +544,9 @@ class Halo : public Scenario {
                 (unsigned long long)f.haloReads, (unsigned long long)f.haloHits,
                 f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, f.haloLatency);
     if (counters.read) checkArmLost(plane, counters);
-    if (pattern_ != Pattern::kFixed && counters.read && plane.pushEnabled()) checkWrongGuesses(plane, counters);
+    bool wrongGuesses = pattern_ == Pattern::kShift || pattern_ == Pattern::kSkip;
+    if (wrongGuesses && counters.read && plane.pushEnabled()) checkWrongGuesses(plane, counters);
+    if (pattern_ == Pattern::kQuiet && counters.read && plane.pushEnabled()) checkQuietHits(plane, counters);
   }
   void figures(RunFigures& out) const override {
     out = figures_;
@@ -488,7 +554,7 @@ class Halo : public Scenario {
   }
 
  private:
-  enum Phase { kWrite, kWaitWrites, kBarrier, kWaitReads };
+  enum Phase { kWrite, kWaitWrites, kCompute, kBarrier, kWaitReads };
   static constexpr uint64_t kPushSlots = 32;
   static constexpr uint64_t kPushBufferLines = 64;
 
@@ -539,6 +605,53 @@ class Halo : public Scenario {
                 (unsigned long long)expected);
   }
 
+  static uint64_t consults(Plane& plane) {
+    uint64_t total = 0;
+    for (int s = 0; s < plane.sockets(); ++s) total += plane.socket(s).stats().consultsIssued;
+    return total;
+  }
+
+  // Every other line of each block, written again by the core that wrote it.
+  // The producer still owns them unless their push has left, so in steady
+  // state the rewrite makes no bridge traffic.
+  void rewrite(Plane& plane) {
+    for (int s = 0; s < plane.sockets(); ++s) {
+      std::vector<bool> delayed(plane.socket(s).cores(), false);
+      for (int k = 0; k < plane.dimension(); ++k) {
+        const auto& lines = halo_[s][k];
+        for (size_t j = 1; j < lines.size(); j += 2) {
+          int core = static_cast<int>(j % plane.socket(s).cores());
+          access(plane, s, core, OpKind::Write, lines[j], delayed[core] ? 0 : kRewriteDelay);
+          delayed[core] = true;
+        }
+      }
+    }
+  }
+
+  // The hit target on the reads after the warm-up. The error gives
+  // PUSH_DROPPED and PUSH_ISSUED, so that a miss caused by armed pushes
+  // dropped at instance idle reads as such.
+  void checkQuietHits(Plane& plane, const PushFigures& counters) {
+    if (options_.steps <= kQuietWarmup) {
+      plane.errors().report(plane.cycle(), "halo-quiet: %llu steps leave nothing after the warm-up of %llu steps",
+                            (unsigned long long)options_.steps, (unsigned long long)kQuietWarmup);
+      return;
+    }
+    double rate = judgedReads_ ? static_cast<double>(judgedHits_) / judgedReads_ : 0;
+    std::printf("halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer (%.1f%%, target 70%%); "
+                "PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu; longest write phase %llu cycles\n",
+                (unsigned long long)judgedHits_, (unsigned long long)judgedReads_, (unsigned long long)kQuietWarmup,
+                100 * rate, (unsigned long long)counters.issued, (unsigned long long)counters.used,
+                (unsigned long long)counters.dropped, (unsigned long long)writeWindow_);
+    if (!judgedReads_ || rate < kHitTarget) {
+      plane.errors().report(plane.cycle(), "halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer "
+                            "(%.1f%%), below the 70%% target, with %llu armed pushes dropped and %llu issued",
+                            (unsigned long long)judgedHits_, (unsigned long long)judgedReads_,
+                            (unsigned long long)kQuietWarmup, 100 * rate, (unsigned long long)counters.dropped,
+                            (unsigned long long)counters.issued);
+    }
+  }
+
   // The confidence rule's bound on pushes never read, and the throttle's
   void checkWrongGuesses(Plane& plane, const PushFigures& counters) {
     int dimension = plane.dimension();
@@ -574,7 +687,9 @@ class Halo : public Scenario {
   std::vector<uint64_t> halo_[kMaxSockets][kLinks];
   std::set<uint64_t> haloSet_;
   uint64_t step_ = 0, readsAt_ = 0, latencySum_ = 0;
-  uint64_t writeStart_ = 0, writeWindow_ = 0;
+  uint64_t writeStart_ = 0, writeWindow_ = 0, quietEnd_ = 0;
+  uint64_t judgedReads_ = 0, judgedHits_ = 0;
+  uint64_t stepReads_ = 0, stepHits_ = 0, consultsBefore_ = 0, computeConsults_ = 0;
   Phase phase_ = kWrite;
   RunFigures figures_;
 };
@@ -1343,8 +1458,6 @@ class QuiesceArmed : public PushScript {
     uint64_t x = lineAddress(0, 0x6b00, 0);
     train(std::vector<uint64_t>{x}, 0, 1, false);
     add([=](Plane& p) {
-      // Hold the instance idle drop off, so that only quiesce can drop the push
-      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegPmIdle, 0xffff);
       droppedBefore_ = dropped(p, 0);
       pushed_.erase(x);
       access(p, 0, 0, OpKind::Write, x);
@@ -1392,35 +1505,455 @@ class QuiesceArmed : public PushScript {
   uint64_t duringQuiesce_ = 0, droppedBefore_ = 0, droppedAtQuiesce_ = 0;
 };
 
-// DR13: an armed push must be dropped once the instance goes idle, so no
-// push leaves after the idle window
-class IdleDrop : public PushScript {
+// DR13: an armed push outlasts an idle instance. The push armed by the last
+// write of a trained burst must leave at its deadline after every link has
+// gone to standby, nothing may be dropped, and every link must be back in
+// standby within 1,000 cycles of the push's last flit.
+class ArmedThroughIdle : public PushScript {
  public:
   void begin(Plane& plane) override {
     PushScript::begin(plane);
-    holdArmed(plane, 2000);
-    uint64_t x = lineAddress(0, 0x6c00, 0);
-    train(std::vector<uint64_t>{x}, 0, 1, false);
-    add([=](Plane& p) {
+    holdArmed(plane, kDelay);
+    line_ = lineAddress(0, 0x6c00, 0);
+    train(std::vector<uint64_t>{line_}, 0, 1, false);
+    add([this](Plane& p) {
       droppedBefore_ = dropped(p, 0);
-      pushed_.erase(x);
-      access(p, 0, 0, OpKind::Write, x);
+      pushed_.erase(line_);
+      access(p, 0, 0, OpKind::Write, line_);
+      writeAt_ = p.cycle();
+      watching_ = true;
     });
-    pause(3000);
-    add([=](Plane& p) {
+    pause(kDelay + 2500);
+    add([this](Plane& p) {
+      watching_ = false;
       uint64_t after = dropped(p, 0);
-      std::printf("DR13: %d pushes after the burst, PUSH_DROPPED %llu to %llu\n", pushed_[x],
+      uint64_t last = p.lastActivity();
+      std::printf("DR13: write at cycle %llu, every link asleep %s, %d pushes of the line, PushData at cycle %llu, "
+                  "PUSH_DROPPED %llu to %llu\n",
+                  (unsigned long long)writeAt_, sleptAt_ ? "before the push" : "never before the push",
+                  pushed_[line_], (unsigned long long)(pushed_[line_] ? lastPush_[line_] : 0),
                   (unsigned long long)droppedBefore_, (unsigned long long)after);
-      if (pushed_[x]) {
-        p.errors().report(p.cycle(), "DR13: the push armed by the last write left at cycle %llu, after the idle window",
-                          (unsigned long long)lastPush_[x]);
+      if (pushed_[line_] != 1) {
+        p.errors().report(p.cycle(), "DR13: %d pushes of the line armed by the last write, expected 1", pushed_[line_]);
+        return;
       }
-      if (after <= droppedBefore_) p.errors().report(p.cycle(), "DR13: the idle instance did not drop its armed push");
+      if (after != droppedBefore_) p.errors().report(p.cycle(), "DR13: the idle instance dropped its armed push");
+      if (!sleptAt_) p.errors().report(p.cycle(), "DR13: the links never all slept while the push was armed");
+      if (lastPush_[line_] < writeAt_ + kDelay || lastPush_[line_] > writeAt_ + kDelay + kLateLimit) {
+        p.errors().report(p.cycle(), "DR13: PushData at cycle %llu, %llu cycles after the write, outside %llu to %llu",
+                          (unsigned long long)lastPush_[line_], (unsigned long long)(lastPush_[line_] - writeAt_),
+                          (unsigned long long)kDelay, (unsigned long long)(kDelay + kLateLimit));
+      }
+      if (!asleepAfter_ || asleepAfter_ < last) {
+        p.errors().report(p.cycle(), "DR13: the links did not return to standby after the push's last flit at cycle %llu",
+                          (unsigned long long)last);
+      } else {
+        std::printf("DR13: last flit of the push at cycle %llu, every link in standby %llu cycles later (limit 1000)\n",
+                    (unsigned long long)last, (unsigned long long)(asleepAfter_ - last));
+        if (asleepAfter_ - last > 1000) {
+          p.errors().report(p.cycle(), "DR13: every link in standby only %llu cycles after the push's last flit",
+                            (unsigned long long)(asleepAfter_ - last));
+        }
+      }
+    });
+  }
+  void react(Plane& plane) override {
+    if (!watching_) return;
+    bool asleep = plane.allLinksAsleep();
+    if (!pushed_[line_]) {
+      if (asleep && !sleptAt_) sleptAt_ = plane.cycle();
+      return;
+    }
+    uint64_t last = plane.lastActivity();
+    if (last != lastSeen_) {
+      lastSeen_ = last;
+      asleepAfter_ = 0;
+    }
+    if (asleep && !asleepAfter_) asleepAfter_ = plane.cycle();
+  }
+
+ private:
+  // The push waits in the engine for kDelay cycles and then wakes the link
+  // to its consumer, so its PushData may come that much later
+  static constexpr uint32_t kDelay = 2000;
+  static constexpr uint64_t kLateLimit = 1000;
+  uint64_t line_ = 0;
+  bool watching_ = false;
+  uint64_t writeAt_ = 0, sleptAt_ = 0, lastSeen_ = 0, asleepAfter_ = 0, droppedBefore_ = 0;
+};
+
+constexpr int kOpErrRsp = 7;
+
+// Firmware's table change: quiesce every instance, wait until each reports
+// quiesced, write the tables, release. Returns false when an instance never
+// quiesced or refused a write.
+bool underQuiesce(Plane& p, const char* who, const std::function<bool(Plane&)>& write) {
+  uint32_t ctrl = p.pushEnabled() ? kCtrlPushEn : 0;
+  bool good = true;
+  for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl | kCtrlQuiesce);
+  for (int i = 0; i < p.sockets(); ++i) {
+    bool quiesced = false;
+    for (int poll = 0; poll < 200 && !quiesced; ++poll) {
+      quiesced = p.apb(i, false, kRegStatus, 0).data & 1;
+      if (!quiesced) p.run(20);
+    }
+    if (!quiesced) {
+      p.errors().report(p.cycle(), "%s: socket %d never reports quiesced", who, i);
+      good = false;
+    }
+  }
+  if (good && !write(p)) {
+    p.errors().report(p.cycle(), "%s: a route table write was refused while the plane was quiesced", who);
+    good = false;
+  }
+  for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl);
+  return good;
+}
+
+// The table of one socket, set 0, in its own copy and in the copies that its
+// neighbors hold
+bool writeTable(Plane& p, int owner, uint32_t word) {
+  bool good = true;
+  auto write = [&](int instance, uint32_t addr) {
+    ApbResult result = p.apb(instance, true, addr, word);
+    if (result.error || !result.done) {
+      std::printf("route table write of 0x%06x to socket %d at 0x%03x refused, STATUS 0x%x\n", word, instance, addr,
+                  p.apb(instance, false, kRegStatus, 0).data);
+      good = false;
+    }
+  };
+  write(owner, kRegRouteOwn);
+  for (int k = 0; k < p.dimension(); ++k) write(owner ^ (1 << k), kRegRouteOwn + 8 + 8 * k);
+  return good;
+}
+
+struct ErrorLog {
+  uint32_t info = 0, irqStatus = 0;
+  uint64_t addr = 0;
+  bool irq = false;
+  bool valid() const { return info & 1; }
+  int code() const { return (info >> 8) & 0xf; }
+  int unit() const { return (info >> 4) & 7; }
+};
+
+ErrorLog readLog(Plane& p, int i) {
+  ErrorLog log;
+  log.info = p.apb(i, false, kRegErrInfo, 0).data;
+  log.irqStatus = p.apb(i, false, kRegIrqStatus, 0).data;
+  log.addr = p.apb(i, false, kRegErrAddrLo, 0).data | (static_cast<uint64_t>(p.apb(i, false, kRegErrAddrHi, 0).data & 3) << 32);
+  log.irq = p.top(i).irq;
+  return log;
+}
+
+// ErrRsp after a wrong route-table entry. Under quiesce, the table of
+// socket 0 (its own copy and its neighbors' copies) sends destination 2 to
+// the local port, so socket 1's RdShared of a line homed at socket 2 ends
+// at socket 0's home tracker. That home must log code 4 with the line,
+// answer ErrRsp, and forward nothing to socket 2, and socket 1 must complete
+// the request with REQ_ERROR and log nothing. The reset tables then go back
+// under quiesce, and the plane must serve the line and random sharing.
+class WrongRoute : public Script {
+ public:
+  explicit WrongRoute(const RunOptions& options) : options_(options), rng_(options.seed, 23) {}
+  void begin(Plane& plane) override {
+    if (plane.sockets() < 4) {
+      plane.errors().report(plane.cycle(), "err-rsp: needs 4 or 8 sockets, so that the request passes socket 0");
+      return;
+    }
+    line_ = lineAddress(2, 0x6d00, plane.config().socket.half);
+    seedLine(plane, line_, rng_);
+    plane.onFlit([this](int socket, int link, bool transmit, const Flit& flit) {
+      if (!transmit || flit.kind() != kKindPayload || flit.pos() != 0 || flit.addr() != line_) return;
+      if (flit.msgClass() == kClassReq && socket == 0 && link == 1) ++forwarded_;
+      if (flit.msgClass() == kClassRsp && flit.op() == kOpErrRsp) {
+        if (socket == 0 && flit.src() == 0 && flit.dest() == 1) {
+          ++errRsp_;
+        } else {
+          ++strayErrRsp_;
+        }
+      }
+    });
+    settled_ = [this](Plane& p) { return p.quiet() || (deadline_ && p.cycle() >= deadline_); };
+
+    // The plane has trained its links before the first table change, since
+    // a quiesce right after reset is the case of test-quiesce-init
+    uint32_t reset = Plane::routeWord(0, 0, plane.sockets(), -1, -1);
+    uint32_t wrong = (reset & ~(7u << 6)) | (3u << 6);
+    pause(1000);
+    add([=](Plane& p) {
+      underQuiesce(p, "err-rsp", [=](Plane& q) { return writeTable(q, 0, wrong); });
+    });
+    add([this](Plane& p) {
+      p.ref().misroute(1, line_, true);
+      refusedBefore_ = p.socket(1).stats().completions[kReqError];
+      deadline_ = p.cycle() + kAnswerLimit;
+      p.socket(1).issueRaw(kSreqRdShared, line_);
+    });
+    add([this](Plane& p) {
+      deadline_ = 0;
+      if (!checkRefused(p)) next_ = steps_.size();
+    });
+    add([=](Plane& p) {
+      underQuiesce(p, "err-rsp", [=](Plane& q) { return writeTable(q, 0, reset); });
+    });
+    add([this](Plane& p) {
+      grantsBefore_ = p.socket(1).stats().completions[kGrantS];
+      access(p, 1, 0, OpKind::Read, line_);
+    });
+    add([this](Plane& p) {
+      if (p.socket(1).stats().completions[kGrantS] != grantsBefore_ + 1) {
+        p.errors().report(p.cycle(), "err-rsp: the read after the tables were restored was not granted");
+      }
+      enqueueRandomShare(p, rng_, options_.steps, 3);
+    });
+    add([this](Plane& p) { checkAfter(p); });
+  }
+
+ private:
+  // A message over two hops and back takes a few hundred cycles
+  static constexpr uint64_t kAnswerLimit = 3000;
+
+  bool checkRefused(Plane& p) {
+    bool refused = p.socket(1).stats().completions[kReqError] == refusedBefore_ + 1;
+    ErrorLog home = readLog(p, 0), requester = readLog(p, 1);
+    std::printf("err-rsp: REQ_ERROR at socket 1 %s, %d ErrRsp from socket 0, %d requests passed on to socket 2; "
+                "socket 0 logs code %d unit %d line 0x%09llx, IRQ_STATUS 0x%02x, irq %d; socket 1 logs code %d unit %d%s\n",
+                refused ? "seen" : "missing", errRsp_, forwarded_, home.code(), home.unit(),
+                (unsigned long long)home.addr, home.irqStatus, home.irq, requester.code(), requester.unit(),
+                requester.valid() ? "" : " (log empty)");
+    if (errRsp_ != 1) p.errors().report(p.cycle(), "err-rsp: socket 0 sent %d ErrRsp to socket 1, not 1", errRsp_);
+    if (strayErrRsp_) p.errors().report(p.cycle(), "err-rsp: %d ErrRsp from another socket", strayErrRsp_);
+    if (forwarded_) p.errors().report(p.cycle(), "err-rsp: socket 0 passed the request on toward socket 2");
+    if (!home.valid() || home.code() != 4 || home.unit() != 2 || home.addr != line_) {
+      p.errors().report(p.cycle(), "err-rsp: socket 0 should log code 4 at the home tracker for line 0x%09llx; "
+                        "ERR_INFO 0x%03x, line 0x%09llx",
+                        (unsigned long long)line_, home.info, (unsigned long long)home.addr);
+    }
+    if (!(home.irqStatus & 4) || !home.irq) {
+      p.errors().report(p.cycle(), "err-rsp: socket 0 did not raise the interrupt (IRQ_STATUS 0x%02x, irq %d)",
+                        home.irqStatus, home.irq);
+    }
+    for (int i = 2; i < p.sockets(); ++i) {
+      if (readLog(p, i).valid()) p.errors().report(p.cycle(), "err-rsp: socket %d logged an error", i);
+    }
+    p.ref().misroute(1, line_, false);
+
+    // The request hangs when the ErrRsp is not taken. It is reported as one
+    // error, and a plane reset then clears it so that the run ends cleanly.
+    if (!refused) {
+      p.errors().report(p.cycle(), "err-rsp: socket 1 took the ErrRsp for its RdShared of line 0x%09llx, %s and gave "
+                        "no REQ_ERROR within %llu cycles",
+                        (unsigned long long)line_, requester.valid() ? logText(requester).c_str() : "logged nothing",
+                        (unsigned long long)kAnswerLimit);
+      p.reset(12);
+      return false;
+    }
+    if (requester.valid() || requester.irq) {
+      p.errors().report(p.cycle(), "err-rsp: socket 1 completed with REQ_ERROR but %s", logText(requester).c_str());
+    }
+
+    // Firmware clears the log and the interrupt
+    p.apb(0, true, kRegErrInfo, 3);
+    p.apb(0, true, kRegIrqStatus, 0x3f);
+    p.run(4);
+    ErrorLog cleared = readLog(p, 0);
+    if (cleared.valid() || cleared.irq) {
+      p.errors().report(p.cycle(), "err-rsp: socket 0 still shows ERR_INFO 0x%03x, irq %d after the clear", cleared.info,
+                        cleared.irq);
+    }
+    return true;
+  }
+
+  static std::string logText(const ErrorLog& log) {
+    char text[64];
+    snprintf(text, sizeof text, "logged code %d unit %d", log.code(), log.unit());
+    return text;
+  }
+
+  void checkAfter(Plane& p) {
+    std::printf("err-rsp: %d ErrRsp in the run\n", errRsp_);
+    if (errRsp_ != 1) p.errors().report(p.cycle(), "err-rsp: %d ErrRsp in the run, the restored tables must send none", errRsp_);
+    for (int i = 0; i < p.sockets(); ++i) {
+      ErrorLog log = readLog(p, i);
+      if (log.valid()) {
+        p.errors().report(p.cycle(), "err-rsp: socket %d %s after the tables were restored", i, logText(log).c_str());
+      }
+    }
+  }
+
+  RunOptions options_;
+  Rng rng_;
+  uint64_t line_ = 0, refusedBefore_ = 0, grantsBefore_ = 0, deadline_ = 0;
+  int errRsp_ = 0, strayErrRsp_ = 0, forwarded_ = 0;
+};
+
+// Quiesce at plane init, as the failed-link procedure of the specification
+// does it: firmware sets quiesce on every instance right after reset, polls
+// each until it reads quiesced, then writes every route table. Quiesced
+// must hold from the poll until the release, and no write may be refused.
+// Random sharing then runs on the reset tables.
+class QuiesceAtInit : public Script {
+ public:
+  explicit QuiesceAtInit(const RunOptions& options) : options_(options), rng_(options.seed, 26) {}
+  void begin(Plane& plane) override {
+    add([this](Plane& p) {
+      uint32_t ctrl = p.pushEnabled() ? kCtrlPushEn : 0;
+      uint64_t start = p.cycle();
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl | kCtrlQuiesce);
+      for (int i = 0; i < p.sockets(); ++i) {
+        bool quiesced = false;
+        for (int poll = 0; poll < 200 && !quiesced; ++poll) quiesced = p.apb(i, false, kRegStatus, 0).data & 1;
+        if (!quiesced) p.errors().report(p.cycle(), "quiesce-init: socket %d never reads quiesced", i);
+      }
+      uint64_t polled = p.cycle();
+      std::printf("quiesce-init: quiesce requested at cycle %llu, every instance read quiesced by cycle %llu\n",
+                  (unsigned long long)start, (unsigned long long)polled);
+
+      // Every instance, every table, while each status is read again in turn
+      int refused = 0, dropped = 0;
+      uint64_t firstDrop = 0;
+      int firstSocket = -1;
+      for (int round = 0; round < kRounds; ++round) {
+        for (int i = 0; i < p.sockets(); ++i) {
+          if (!(p.apb(i, false, kRegStatus, 0).data & 1)) {
+            if (!dropped++) {
+              firstDrop = p.cycle();
+              firstSocket = i;
+            }
+          }
+          if (round >= 2) continue;
+          int set = round;
+          refused += p.apb(i, true, kRegRouteOwn + 4 * set, Plane::routeWord(i, set, p.sockets(), -1, -1)).error;
+          for (int k = 0; k < p.dimension(); ++k) {
+            uint32_t word = Plane::routeWord(i ^ (1 << k), set, p.sockets(), -1, -1);
+            refused += p.apb(i, true, kRegRouteOwn + 8 + 8 * k + 4 * set, word).error;
+          }
+        }
+      }
+      std::printf("quiesce-init: %d status reads of 0 and %d refused table writes up to cycle %llu\n", dropped, refused,
+                  (unsigned long long)p.cycle());
+      if (dropped || refused) {
+        p.errors().report(p.cycle(), "quiesce-init: with quiesce held, %d status reads gave 0 (the first at socket %d, "
+                          "%llu cycles after every instance had read 1) and %d route table writes were refused",
+                          dropped, firstSocket, (unsigned long long)(dropped ? firstDrop - polled : 0), refused);
+      }
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegCtrl, ctrl);
+
+      // Traffic on tables that may be only partly written would only add
+      // errors of its own
+      if (dropped || refused) next_ = steps_.size();
+    });
+    add([this](Plane& p) { enqueueRandomShare(p, rng_, options_.steps, 3); });
+  }
+
+ private:
+  static constexpr int kRounds = 12;
+
+  RunOptions options_;
+  Rng rng_;
+};
+
+// A SnpShared answered SNP_S at the socket port. Socket 1 reads the line and
+// then takes ownership with an Upgrade that no core follows with a write (a
+// raw request, so its caches keep the clean copy). The home's next
+// SnpShared, for socket 2's read or for a local read at the home, finds that
+// clean copy, and the socket answers SNP_S. The bridge must answer SnpRsp
+// with SHARED and no data, the home must then read memory for the reader
+// (m_req RD_SHARED) or answer the consult with CONSULT_DONE, and a later
+// write by socket 3 must still invalidate socket 1's copy.
+class CleanOwnerSnoop : public Script {
+ public:
+  explicit CleanOwnerSnoop(const RunOptions& options) : rng_(options.seed, 24) {}
+  void begin(Plane& plane) override {
+    if (plane.sockets() < 4) {
+      plane.errors().report(plane.cycle(), "snoop-shared: needs 4 or 8 sockets");
+      return;
+    }
+    plane.onSample([this, &plane]() {
+      const Vglc_top& t = plane.top(1);
+      if (t.s_rsp_valid && t.s_rsp_ready && t.s_rsp_op == kSrspSnpS) ++answers_;
+    });
+    plane.onFlit([this](int socket, int, bool transmit, const Flit& flit) {
+      if (!transmit || flit.kind() != kKindPayload || flit.pos() != 0 || flit.addr() != line_) return;
+      if (socket == 1 && flit.src() == 1 && flit.msgClass() == kClassRsp && flit.op() == kOpSnpRsp) {
+        ++snoopRsp_;
+        sharedFlag_ += flit.flags() & 1;
+      }
+      if (socket == 1 && flit.src() == 1 && flit.msgClass() == kClassDat && flit.op() == kOpSnpRspData) ++snoopData_;
+      if (flit.msgClass() == kClassSnp && flit.op() == kOpSnpInv && flit.dest() == 1 && flit.src() == 0) ++invalidates_;
+    });
+    int half = plane.config().socket.half;
+    for (int n = 0; n < 6; ++n) {
+      uint64_t x = lineAddress(0, 0x6e00 + n, half);
+      bool consult = n % 2;
+      seedLine(plane, x, rng_);
+      add([=](Plane& p) {
+        line_ = x;
+        access(p, 1, n % 4, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        upgrades_ = p.socket(1).stats().completions[kUpgradeDone];
+        p.socket(1).issueRaw(kSreqUpgrade, x);
+      });
+      add([=](Plane& p) {
+        if (p.socket(1).stats().completions[kUpgradeDone] != upgrades_ + 1) {
+          p.errors().report(p.cycle(), "snoop-shared: socket 1's Upgrade of line 0x%09llx with its S copy in place "
+                            "did not complete with UPGRADE_DONE", (unsigned long long)x);
+        }
+        answersBefore_ = answers_;
+        snoopRspBefore_ = snoopRsp_;
+        sharedBefore_ = sharedFlag_;
+        dataBefore_ = snoopData_;
+        memReadsBefore_ = p.socket(0).stats().memRequests[kMreqRdShared];
+        consultDoneBefore_ = p.socket(0).stats().completions[kConsultDone];
+        access(p, consult ? 0 : 2, n % 4, OpKind::Read, x);
+      });
+      add([=](Plane& p) {
+        checkAnswer(p, x, consult);
+        invalidatesBefore_ = invalidates_;
+        access(p, 3, n % 4, OpKind::Write, x);
+      });
+      add([=](Plane& p) {
+        if (invalidates_ == invalidatesBefore_) {
+          p.errors().report(p.cycle(), "snoop-shared: socket 3's write of line 0x%09llx sent no SnpInv to socket 1, "
+                            "which kept an S copy", (unsigned long long)x);
+        }
+      });
+    }
+    add([this](Plane& p) {
+      std::printf("snoop-shared: %d SNP_S answers at socket 1's port, %d SnpRsp with SHARED, %d SnpRspData\n", answers_,
+                  sharedFlag_, snoopData_);
     });
   }
 
  private:
-  uint64_t droppedBefore_ = 0;
+  void checkAnswer(Plane& p, uint64_t x, bool consult) {
+    const char* reader = consult ? "the home's consult" : "socket 2's read";
+    if (answers_ != answersBefore_ + 1) {
+      p.errors().report(p.cycle(), "snoop-shared: socket 1 answered %d SNP_S for %s of line 0x%09llx, not 1, case not "
+                        "reached", answers_ - answersBefore_, reader, (unsigned long long)x);
+    }
+    if (snoopRsp_ != snoopRspBefore_ + 1 || sharedFlag_ != sharedBefore_ + 1 || snoopData_ != dataBefore_) {
+      p.errors().report(p.cycle(), "snoop-shared: for %s of line 0x%09llx socket 1 sent %d SnpRsp, %d with SHARED, and "
+                        "%d SnpRspData, not one SnpRsp with SHARED", reader, (unsigned long long)x,
+                        snoopRsp_ - snoopRspBefore_, sharedFlag_ - sharedBefore_, snoopData_ - dataBefore_);
+    }
+    uint64_t memReads = p.socket(0).stats().memRequests[kMreqRdShared] - memReadsBefore_;
+    if (!consult && memReads != 1) {
+      p.errors().report(p.cycle(), "snoop-shared: the home read memory %llu times for socket 2's read of line 0x%09llx "
+                        "after an answer without data, not once", (unsigned long long)memReads, (unsigned long long)x);
+    }
+    if (consult && p.socket(0).stats().completions[kConsultDone] != consultDoneBefore_ + 1) {
+      p.errors().report(p.cycle(), "snoop-shared: the home's consult of line 0x%09llx did not end with CONSULT_DONE",
+                        (unsigned long long)x);
+    }
+  }
+
+  Rng rng_;
+  uint64_t line_ = 0;
+  uint64_t upgrades_ = 0, memReadsBefore_ = 0, consultDoneBefore_ = 0;
+  int answers_ = 0, answersBefore_ = 0, snoopRsp_ = 0, snoopRspBefore_ = 0, sharedFlag_ = 0, sharedBefore_ = 0;
+  int snoopData_ = 0, dataBefore_ = 0, invalidates_ = 0, invalidatesBefore_ = 0;
 };
 
 // R2 with push: a push serves socket 1's read, then socket 1's Upgrade
@@ -1992,8 +2525,8 @@ class Throughput : public AllToAll {
   using AllToAll::AllToAll;
   void begin(Plane& plane) override {
     AllToAll::begin(plane);
-    start_ = plane.cycle() + 3000;
-    stop_ = start_ + 5000;
+    start_ = plane.cycle() + options_.warmup;
+    stop_ = start_ + options_.window;
     mix_.reset(new TrafficMix(plane.sockets()));
     plane.onFlit([this, &plane](int socket, int link, bool transmit, const Flit& flit) {
       if (transmit && plane.cycle() >= start_ && plane.cycle() < stop_) mix_->count(socket, link, flit);
@@ -2179,11 +2712,12 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
     if (options.workload == "halo") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kFixed));
     if (options.workload == "halo-shift") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kShift));
     if (options.workload == "halo-skip") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kSkip));
+    if (options.workload == "halo-quiet") return std::unique_ptr<Scenario>(new Halo(options, Halo::Pattern::kQuiet));
     if (options.workload == "migratory") return std::unique_ptr<Scenario>(new Migratory(options));
     if (options.workload == "all-to-all") return std::unique_ptr<Scenario>(new AllToAll(options));
     if (options.workload == "idle-after-burst") return std::unique_ptr<Scenario>(new IdleAfterBurst(options));
     *error = "unknown workload '" + options.workload +
-             "' (random-share, halo, halo-shift, halo-skip, migratory, all-to-all, idle-after-burst)";
+             "' (random-share, halo, halo-shift, halo-skip, halo-quiet, migratory, all-to-all, idle-after-burst)";
     return nullptr;
   }
   if (name == "plane2") return std::unique_ptr<Scenario>(new PlaneTwo(options));
@@ -2208,9 +2742,12 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "push-full") return std::unique_ptr<Scenario>(new FullPushBuffer());
   if (name == "dr8") return std::unique_ptr<Scenario>(new QuiesceArmed());
   if (name == "dr12") return std::unique_ptr<Scenario>(new ThrottleShare(options));
-  if (name == "dr13") return std::unique_ptr<Scenario>(new IdleDrop());
+  if (name == "dr13") return std::unique_ptr<Scenario>(new ArmedThroughIdle());
   if (name == "r2-push") return std::unique_ptr<Scenario>(new PushUpgradeCross());
   if (name == "r4") return std::unique_ptr<Scenario>(new PushMeetsOwnRequest());
+  if (name == "err-rsp") return std::unique_ptr<Scenario>(new WrongRoute(options));
+  if (name == "quiesce-init") return std::unique_ptr<Scenario>(new QuiesceAtInit(options));
+  if (name == "snoop-shared") return std::unique_ptr<Scenario>(new CleanOwnerSnoop(options));
   *error = "unknown scenario '" + name + "'";
   return nullptr;
 }

@@ -1,12 +1,34 @@
 # Mutants of the units whose own tests pass
 # The equivalence proofs of surviving rows run beside the rows, and both must
 # pass. A row builds its testbench in two jobs, at up to 2 GB between them.
+MUTANT_COVERAGE ?= 0
 MUTANT_JOBS ?= $(shell j=$(JOBS); m=$$(( $(or $(MEM_GB),2) / 2 )); [ $$m -lt $$j ] && j=$$m; echo $$(( j > 0 ? j : 1 )))
 
 mutants:
-	@BUILD=$(BUILD) JOBS=$(MUTANT_JOBS) SEED=$(SEED) bash dv/mutants/run.sh >$(BUILD)/mutant-rows.log 2>&1 & rows=$$!; \
+	@BUILD=$(BUILD) JOBS=$(MUTANT_JOBS) SEED=$(SEED) MUTANT_COVERAGE=$(MUTANT_COVERAGE) bash dv/mutants/run.sh >$(BUILD)/mutant-rows.log 2>&1 & rows=$$!; \
 	$(MAKE) --no-print-directory mutants-equiv; equiv=$$?; \
 	wait $$rows; status=$$?; cat $(BUILD)/mutant-rows.log; \
 	[ $$equiv -eq 0 ] && [ $$status -eq 0 ]
 
 -include dv/mutants/equiv.mk
+
+# The layout-size half of each two-size unit test, for the mutant rows that
+# it kills. Each repeats the layout-size lines of its unit test, which must
+# be kept the same, and stays outside make test.
+.PHONY: mutant-ht-pnr mutant-link-pnr mutant-msg-pnr mutant-regs-pnr mutant-rtr-pnr
+mutant-ht-pnr: $(HT_TB_DIR)/pnr/Vtb_ht
+	$(HT_TB_DIR)/pnr/Vtb_ht +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) \
+	  +seed=$(SEED) +cycles=$(HT_TB_CYCLES)
+
+mutant-link-pnr: $(TB_LINK_DIR)/pnr/tb_link
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+1 --seed 1
+
+mutant-msg-pnr: $(BUILD)/tb_msg/pnr/Vglc_msg
+	$(BUILD)/tb_msg/pnr/Vglc_msg +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+
+mutant-regs-pnr: $(BUILD)/tb_regs/pnr/Vglc_regs
+	$(BUILD)/tb_regs/pnr/Vglc_regs +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+
+mutant-rtr-pnr: $(RTR_TB_DIR)/pnr/Vglc_rtr
+	$(RTR_TB_DIR)/pnr/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $$(( $(SEED) + 1000 ))

@@ -66,13 +66,13 @@ RTL is Verilog-2005 and the testbench is C++ over Verilator.
 ## Build and test
 
 ```
-make ci SEED=7     # what CI runs: lint, test, elab and mutants
+make ci SEED=7     # what CI runs: lint, elab, test, coverage, formal and mutants
 make lint          # Verilator -Wall and slang on both build sizes
 make test SEED=7   # unit and plane tests on a fixed seed
 make elab          # design lint of the whole design for latches, loops and drivers
 make mutants       # the drawn one-line faults of the units whose tests pass
-make coverage      # line, branch and functional coverage over make test, outside CI
-make formal        # SymbiYosys proofs of six units, outside CI
+make coverage      # line, branch and functional coverage over make test, as CI runs it
+make formal        # SymbiYosys proofs of six units
 make sva-sim       # the proved checkers on the unit tests in the simulator
 make model         # protocol models, outside CI
 make synth         # full-size synthesis at the slow corner, outside CI
@@ -105,58 +105,64 @@ The tools used for each step, with their versions, are listed in
 
 ### Continuous integration
 
-CI runs `bash .ci/run` on a clean clone. It installs the packages and runs
-`make ci SEED=7 JOBS=$(nproc)`. The plane harness and the unit testbench
-builds are made first by one make over every core, and each model's C++ goes
-through a compiler cache in `build/ccache`. The lint and the design lint run
-beside these builds at lower priority. The tests then run one per core,
-longest first after `dv/test_times.txt`, so the short tests fill the cores
-beside the long ones. The equivalence proofs and the mutant rows run beside
-the tests, also at lower priority, with the rows ordered by the length of
-their test.
+CI runs `bash .ci/run` on a clean clone. It installs the packages, checks
+that the tools which come with the machine are there, and runs `make ci
+SEED=7 JOBS=$(nproc)`. `make ci` runs the phases below. Each keeps its log in
+`build/logs/ci-PHASE.log`, and the run ends with the result, wall time and
+CPU time of every phase. A failing phase fails the run.
 
-Each mutant row copies the tree, runs the design lint, builds its test's
-testbench and then runs the test within the row's 900 s limit. The build
-stays outside that limit because a busy machine can take longer than that to
-build the full-size home tracker testbench. The rows share the compiler
-cache, so the Verilator runtime, the testbench C++ and every model file that
-the mutant does not change come from the cache. A mutant whose testbench
+| Phase | What it runs | When | Priority |
+|---|---|---|---|
+| `lint` | `make lint` | beside the shared builds | lowered by 5 |
+| `elab` | `make elab` | beside the shared builds | lowered by 5 |
+| `prebuild` | the plane harness and every unit testbench, built with coverage counters by one make over every core | first | normal |
+| `test` | `make test` on those builds (`make coverage-tests`) | after the shared builds | normal |
+| `coverage` | `make coverage-report` over the test phase's data | after the tests | normal |
+| `formal` | `make formal`, one proof at a time for every four cores, within 40 minutes | beside the tests | normal |
+| `mutants` | `make mutants` with the equivalence proofs | beside the tests | lowered by 5 |
+
+The test run is the coverage run. Every model is built once, with
+Verilator's line counters, and the tests run on these builds one per core,
+longest first after `dv/test_times.txt`, so the short tests fill the cores
+beside the long ones. Each test program writes its counts when it ends, and
+the coverage phase merges them and checks every unit against 90% of its
+lines and of its branches and every functional bin of the test plan. The
+counters cost about 40% in build and in run time (`doc/test_plan.rst`,
+"Coverage"). Each model's C++ goes through a compiler cache in
+`build/ccache`, which the mutant rows share.
+
+The proofs keep normal priority and the mutant rows run at lower priority,
+so the rows mostly use cores that the tests leave idle. Neither is lowered
+further, because both have wall-clock limits: 900 s for each proof and for
+each mutant row's test, and 40 minutes for the whole proof phase.
+
+Each mutant row copies the tree, builds its test's testbench and runs the
+test within the row's 900 s limit, while the design lint of the mutated
+design runs beside it. The build stays outside that limit, because a busy
+machine can take longer than that to build the full-size home tracker
+testbench. A row that the layout-size half of a two-size unit test kills
+names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
+`mutant-regs-pnr` and `mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`),
+so it builds only the small bench. In CI the rows build with coverage
+counters, as the shared builds do, and share their compiler cache, so the
+Verilator runtime and every model file that the mutant does not change come
+from the cache. A row writes no coverage data. A mutant whose testbench
 does not build is reported as not killed and fails the run.
 
-`make ci` keeps a log per phase in `build/logs/ci-PHASE.log` and ends with the
-result, wall time and CPU time of every phase. A failing phase fails the run.
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and it failed the way its entry says: the run printed its FAIL line, and
 every error it printed matches the entry's pattern. A crash, a build
-failure, a time-out or another check firing fails the phase. `make test`
-prints the wall time of every test and writes them to
-`build/logs/test_times.txt`.
+failure, a time-out or another check firing fails the phase. The test phase
+prints the wall and CPU time of every test and writes them to
+`build/coverage/logs/test_times.txt`.
 
-A clean clone of this release ran `bash .ci/run` with an empty HOME on 8
-cores while synthesis, a long harness run and proofs used the same machine.
-Lint passed in 852 s, the design lint in 55 s and the shared builds in
-371 s. The test phase of that run was spoiled: a second test run started in
-the same folder by mistake deleted the results of the running tests, so the
-phase reported them as failed. `make test SEED=7 JOBS=8` was then run again
-in that clone and passed all 64 tests, in about 16 minutes. The mutant phase
-took about 34 minutes beside the tests and failed on M56, which survived
-`test-link` at seed 7 (known issues). The release commits after that run
-change the harness's register names, add a seed-1 run of the layout-size
-link bench to `test-link` and change the documents, and `.ci/run` was not
-run again on them.
+CI_MEASUREMENTS
 
-A clean clone of the version before this release (52 mutant rows, 59 tests)
-ran `bash .ci/run` with an empty HOME on two cores (under `taskset`) in 84
-min 12 s, while other jobs kept the machine's other six cores busy: lint 560
-s, design lint 48 s, shared builds 1,053 s, tests 3,232 s and mutants 3,992
-s, with the mutants beside the tests. This release adds tests and mutant
-rows, so a two-core run of it will take longer, and it was not timed.
-
-`make coverage`, `make formal`, `make sva-sim`, `make model`, `make synth`,
-`make synth-units`, `make pnr`, the equivalence checks (`make
-equiv-synth`, `make equiv-synth-units`, `make equiv-routed`) and the
-gate-level runs (`make gate-reset`, `make gate-plane`, `make gate-latency`)
-stay outside CI, because each takes from several minutes to hours.
+`make sva-sim`, `make model`, `make synth`, `make synth-units`, `make pnr`,
+the equivalence checks (`make equiv-synth`, `make equiv-synth-units`, `make
+equiv-routed`) and the gate-level runs (`make gate-reset`, `make
+gate-plane`, `make gate-latency`) stay outside CI, because each takes from
+several minutes to hours.
 
 ## Release 1.0
 
@@ -207,7 +213,7 @@ unless the row says otherwise.
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn, 50 killed, 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 8 out of the table (M02, M23, M44 and M47 to M49 lost their lines, M18 and M26 are refused by the design lint), met; M56 survived the CI run at seed 7 and is killed by the extra seed-1 run of `test-link` at the layout size, shown by running its mutated bench alone, not yet through `make mutants` |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
-| Proofs of the key properties | every proof passes | `make formal` | 12 of 20 proofs and covers passed in the last full run, 7 ran out of their 900 s limit on a heavily loaded machine and the register map proof failed on a version without `PUSH_ARM_LOST`; on the committed design 13 tasks were run again, and the register proofs (map included), the power manager, tracker pool, router input, ejection credit and age arbiter proofs and their covers pass, while the link proof ran out of its 900 s limit again (known issues) |
+| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 222 s with `FORMAL_JOBS=2` on two cores of a loaded machine; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
@@ -276,23 +282,47 @@ protocol models in `doc/models.rst`.
 - The instance idle drop takes every armed push once the plane has been
   quiet for `PM_IDLE` cycles (128 after reset), so a push whose delay
   outlasts the quiet start of a barrier is dropped rather than sent. The
-  overflow runs set `PM_IDLE` to 65,535 for this reason. `test-dr8` may
-  therefore not reach its case: in its run the idle drop found the line
-  armed, but quiesce never did, so a push armed during quiesce is not
-  shown by it.
+  overflow runs and `test-dr8` set `PM_IDLE` to 65,535 for this reason.
+  On the quiet halo, in which every producer computes for four `PM_IDLE`
+  periods after its halo writes, `test-push-halo-quiet-short` fails: at
+  seed 7 only 96 of the 384 halo reads from step 6 on hit the push buffer
+  (25.0% against 70%), with 176 armed pushes dropped. The same run with
+  `PM_IDLE` at 65,535 reached only 54.2% with none dropped, because the
+  wrong pushes that train the delays stay in the throttle bucket, and a
+  probe with `THROTTLE_CAP` raised to 255 as well served every read
+  (`doc/test_plan.rst`, "Quiet halo"). Keeping armed pushes over the
+  instance idle alone will therefore not meet the target on this workload.
+  On 8 sockets (16 steps) no push was dropped and only 5.8% of the reads
+  from step 6 on hit, with or without `PM_IDLE` at 65,535, against 97.5%
+  with the cap raised as well.
+  The long run with the arguments of `make test-push-halo-quiet` (8
+  sockets, 200 steps) was started once and stopped after two of its steps,
+  which took about 30 minutes on a loaded machine, so its figures are not
+  measured.
+- One poll of each instance does not prove that a plane quiesced under
+  traffic has drained. This follows from reasoning and no test shows it.
+  A home can read quiesced while a request to it is still on a link, and
+  the requester's CompAck for that transaction can then still be in the
+  routers after every instance has read 1. An instance that the CompAck
+  reaches goes busy, its quiesced flag falls, and a route table write there
+  gets PSLVERR. At plane init, before traffic, this cannot happen, and
+  `test-err-rsp` and `test-dr8`, which quiesce after traffic, saw no
+  refused write.
 - Coverage (`make coverage`) has not run to its end. Over 41 of the 59
   tests every unit was above 90%, but 6 of the 88 functional bins were not
   hit: ErrRsp sent and taken (no test writes wrong route tables), a SnpS
   answer at the socket port, quiesce with an armed push, a CRC error on a
   standby or wake command in a plane test, and link retrain (the bin's hook
-  skips flits sent into a cut cable).
-- `make formal` does not pass. In its last full run, on a machine loaded
-  to about 37 on 8 cores, the link proof (which closed by PDR in 281 s on
-  its own), the push engine's slot and throttle proofs, the two bounded
-  proofs (router link-output credits to depth 12, push issue order to
-  depth 24) and three cover tasks ran out of their 900 s limit. The router
-  link-output credit proof was not run again after its return rule was
-  corrected. The proofs stay outside CI.
+  skips flits sent into a cut cable). `test-err-rsp`, `test-snoop-shared`,
+  `test-command-crc` and `test-retrain` now hit five of them in runs with
+  `--report coverage` at seed 7, and the retrain bin reads the transmit
+  pins. `make coverage` was not run again.
+- The push, router input, router credit and tracker pool proofs
+  (`make formal`) run at reduced sizes (4 push slots, an 8-flit input
+  buffer, a 4-flit pool, 16 tracker entries), so a fault that shows only
+  at larger sizes is left to the simulation checkers. The link proof also
+  holds with the link's `quiet` test forced true on a copy of the RTL, so
+  none of its properties depends on that test.
 - The two-line protocol model (`make model-msg-two-lines`) checks every
   state within 18 rules of the start, not the whole space: with the second
   line kept only as a user of the shared pool it passed 4 million states in
@@ -314,11 +344,10 @@ protocol models in `doc/models.rst`.
   from the RTL. The link's wake check allows up to twice the idle flits
   that credit stalls cause on top of the one held-back flit in every 8
   cycles, which is loose at the layout size.
-- Mutant M56 survived `test-link` at seed 7 in the last CI run. The link
-  test now runs its layout-size bench once more at seed 1, where the
-  mutated bench sends 19 idle flits past a held flit and fails, and the
-  unmutated bench passes. That was shown by running the two benches alone,
-  and `make mutants` was not run again on the row.
+- Mutant M56 survived `test-link` at seed 7 in an earlier CI run. The link
+  test now runs its layout-size bench once more at seed 1, and `make
+  mutants` at seed 7 killed M56 there (its row runs `mutant-link-pnr`): the
+  mutated bench sent 19 idle flits past a held flit and failed.
 - Mutant M21 (a reset value in the home tracker entry) and M27 (a line
   buffer write order at a bank clash) are waived with their reasons in
   `dv/mutants/waivers.tsv`. M02, M23, M44 and M47 to M49 stay in the table

@@ -458,8 +458,8 @@ the run.
 =========================  ==============================================  ===========  ==========  =======
 Proof                      Properties                                      Form         Result      Time
 =========================  ==============================================  ===========  ==========  =======
-``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  k-induction  Proved      12 s
-                           flit only with a free replay slot, a replay     4
+``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  k-induction  Proved      89 s
+                           flit only with a free replay slot, a replay     6
                            read within the flits still held, the replay
                            pointer within the buffer behind the next
                            sequence number, no new flit during a replay,

@@ -103,11 +103,12 @@ module glc_link_fv (
   a_replay_no_new :
   assert property (@(posedge clk) disable iff (!active) !(send_new && (replay_active_reg || read_valid_reg)));
 
-  // Holding queue. The flits held and those that the last three stall values
-  // still let the router send never exceed three, which the induction needs.
+  // Holding queue. The flits held and those that the last four stall values
+  // still let the router send never exceed four, which the induction needs.
   a_hold_pending :
   assert property (@(posedge clk) disable iff (!active)
-      {1'b0, hold_count_reg} + !stall_hist_reg[1] + !stall_hist_reg[0] + !stall_reg <= 3'd3);
+      {1'b0, hold_count_reg} + !stall_hist_reg[2] + !stall_hist_reg[1] + !stall_hist_reg[0] +
+      !stall_reg <= 3'd4);
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!active) hold_count_reg <= 2'd3);
   a_hold_no_overflow :

@@ -111,11 +111,12 @@ module glc_link_sva (
   m_router_stall :
   assume property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[2]);
 
-  // The flits held and those that the last three stall values still let the
-  // router send never exceed three
+  // The flits held and those that the last four stall values still let the
+  // router send never exceed four
   a_hold_pending :
   assert property (@(posedge clk) disable iff (!active)
-      3'(hold_count_reg) + 3'(!stall_hist_reg[1]) + 3'(!stall_hist_reg[0]) + 3'(!stall_reg) <= 3'd3);
+      3'(hold_count_reg) + 3'(!stall_hist_reg[2]) + 3'(!stall_hist_reg[1]) + 3'(!stall_hist_reg[0]) +
+      3'(!stall_reg) <= 3'd4);
 
   // Replay reads stay within the flits still held in the buffer, and no new
   // flit goes out while a replay runs

@@ -216,7 +216,7 @@ unless the row says otherwise.
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 222 s with `FORMAL_JOBS=2` on two cores of a loaded machine; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-two-lines` | one line: 10,749,808 states, no error; two lines of one home: no error in every state within 18 rules of the start (4,834,417 states); the whole two-line space did not fit (known issues) |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
-| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
+| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, and every other unit met; on this version `glc_sp` +420.5 ps, `glc_rt` +240.0 ps, `glc_link` +279.7 ps, `glc_rtr` +94.1 ps and `glc_msg` +82.4 ps, with estimates of the routed result from +13 to +100 ps (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached after two attempts: global routing stayed over capacity (1,106 tracks over, almost all in one 100 by 50 um corner by the link inputs), so nothing was routed in detail; the clock tree met setup (+0.19 ps) and hold (+1.5 ps) before routing (`syn/README.rst`) |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure |
 | Routed netlist equal to the RTL | proved | `make equiv-routed` | not run, because there is no routed netlist |
@@ -239,9 +239,16 @@ protocol models in `doc/models.rst`.
   `m_req_ready`, whose RTL did not change, and `make synth-units` has
   `glc_ht` at -84.4 ps in its directory issue pick. Runs of close RTL move
   these paths by tens to hundreds of picoseconds, because synthesis relaxes
-  the whole clock once one path misses by far (`syn/README.rst`). Timed
-  alone, `glc_rt` met with +61.1 ps with the withdrawn picker and was not
-  timed alone again.
+  the whole clock once one path misses by far (`syn/README.rst`).
+- Timed alone (`make synth-units`), the units of this version meet, but
+  only `glc_sp` keeps +280 ps: `glc_rt` has +240.0 ps from its delivery
+  pick through the line buffer read arbitration into a RAM address,
+  `glc_link` +279.7 ps from `rtr_link_valid` into the transmit CRC,
+  `glc_rtr` +94.1 ps from `link_rtr_flit` into an output's credit charge,
+  and `glc_msg` +82.4 ps from `rt_msg_req_dest` into an injection stage.
+  The last three are the hop and request paths from input ports, which the
+  port clock of `constraints.sdc` now leaves 1,505 ps. The estimate of the
+  routed result is positive for all five, at +20 ps for `glc_rt`.
 - The layout (`make pnr`) did not route after two attempts. Global routing
   stayed over capacity, first at the platform's 25% layer margin and then at
   10%, where 845 of the 849 congested places lay in one corner by the link
@@ -350,8 +357,9 @@ protocol models in `doc/models.rst`.
   mutated bench sent 19 idle flits past a held flit and failed.
 - Mutant M21 (a reset value in the home tracker entry) and M27 (a line
   buffer write order at a bank clash) are waived with their reasons in
-  `dv/mutants/waivers.tsv`. M02, M23, M44 and M47 to M49 stay in the table
-  but are out of the runs, because their lines were rewritten.
+  `dv/mutants/waivers.tsv`. M02, M04, M12, M23, M44, M47 to M49, M58 and M61
+  stay in the table but are out of the runs, because their lines were
+  rewritten.
 - The first read after the plane has gone idle waits for every link on its
   path to wake in turn, 860 cycles for three hops in `make run-idle-power`.
 - The transaction bound of the specification's "Failed link" section is a

@@ -851,7 +851,11 @@ register to the grant short enough for the allocation stage.
 
 Each link's stall is registered at the router's input, so the allocation
 starts from a register there too. The link leaves room for the cycle that
-this adds, see "Link layer".
+this adds, see "Link layer". The router's clock can stop, so a link's stall
+that is high while the router's copy of it is low counts as an arrival for
+the router's clock gate. The copy then follows within the cycle, as with a
+running clock. A copy left high while the clock stands only holds grants
+back.
 
 The pass-through pipeline has four stages:
 

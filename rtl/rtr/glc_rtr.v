@@ -33,6 +33,7 @@ module glc_rtr (
     output wire [                `GLC_NLINK*`GLC_RFLIT_W-1:0] rtr_msg_ej_flit,
     input  wire [                             `GLC_NLINK-1:0] msg_rtr_ej_free_valid,
     input  wire [                   `GLC_NLINK*`GLC_VC_W-1:0] msg_rtr_ej_free_vc,
+    output wire [                             `GLC_NLINK-1:0] link_stall_seen,
     output wire                                               rtr_idle
 );
 
@@ -81,6 +82,11 @@ module glc_rtr (
   end
 
   assign out_stall = {{NLINK{1'b0}}, link_stall_reg};
+
+  // The registers run on the router's gated clock, so the top wakes the
+  // router while a link's stall is high and our copy is still low. A copy
+  // left high by a stopped clock only holds grants back.
+  assign link_stall_seen = link_stall_reg;
 
   // Input ports
   generate

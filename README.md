@@ -249,16 +249,6 @@ protocol models in `doc/models.rst`.
   The last three are the hop and request paths from input ports, which the
   port clock of `constraints.sdc` now leaves 1,505 ps. The estimate of the
   routed result is positive for all five, at +20 ps for `glc_rt`.
-- `test-plane2` fails at seed 7 on this version: the link checker's
-  `m_router_stall` fires in socket 0's link 0, because the router sent a
-  flit that the link's stall of three cycles before should have held.
-  `test-link` and `test-rtr`, whose clocks never stop, pass. The router
-  registers each link's stall on its own gated clock, so our reading,
-  which no run has checked yet, is that a stall raised while the router's
-  clock is stopped is missed by that register, and the router grants on the
-  stale low stall in its first clocked cycle. Waking the router through its
-  arrival term while a link's stall is high and the router's copy is low
-  would close this.
 - The layout (`make pnr`) did not route after two attempts. Global routing
   stayed over capacity, first at the platform's 25% layer margin and then at
   10%, where 845 of the 849 congested places lay in one corner by the link

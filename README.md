@@ -144,9 +144,10 @@ testbench. A row that the layout-size half of a two-size unit test kills
 names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
 `mutant-regs-pnr` and `mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`),
 so it builds only the small bench. In CI the rows build with coverage
-counters, as the shared builds do, and share their compiler cache, so the
-Verilator runtime and every model file that the mutant does not change come
-from the cache. A row writes no coverage data. A mutant whose testbench
+counters, as the shared builds do, and share their compiler cache. A
+mutant that changes a model's header changes its precompiled header too, so
+only about half of the rows' compiles came from the cache in the run below.
+A row writes no coverage data. A mutant whose testbench
 does not build is reported as not killed and fails the run.
 
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
@@ -156,7 +157,31 @@ failure, a time-out or another check firing fails the phase. The test phase
 prints the wall and CPU time of every test and writes them to
 `build/coverage/logs/test_times.txt`.
 
-CI_MEASUREMENTS
+The table gives the wall time of each phase of `bash .ci/run`, in minutes,
+on a clean clone with an empty home folder, so the compiler cache starts
+empty. The 2-core runs are pinned with `taskset -c 0,1` while other jobs
+keep the other cores busy. The phases overlap as described above, so the
+total is less than their sum. CI must end within 30 minutes on 8 cores and
+within 75 minutes on 2.
+
+| Cores | Commit | lint | elab | prebuild | test | coverage | formal | mutants | Total |
+|---|---|---|---|---|---|---|---|---|---|
+| 2 | the merge before the rows M31 to M36 returned to `mutant-link-pnr` | 7.4 | 0.9 | 23.0 | 87.1, failed | 0.1 | 7.2 | stopped after 92.9, 38 of 63 rows done | stopped at 116.0 |
+
+In that 2-core run every phase that ended passed except the test phase, in
+which `test-push-halo-quiet-short` failed otherwise than its entry in
+`dv/known_failures.txt` says. At seed 7 it served 208 of 384 halo reads
+from the push buffer (54.2%) with no armed push dropped, where the entry
+expects dropped pushes. Coverage passed with 88 of 88 functional bins hit
+and every unit at 97.7% of its lines and 97.8% of its branches or more
+(`top` has no points). All 21 proofs passed, and so did the three
+equivalence proofs of the mutant phase. The tests took 4,542 s of CPU time
+on the coverage builds and the shared builds 2,107 s. The run was stopped
+past the 75-minute target with 25 mutant rows still to run. Of the 38 rows
+done, 34 were killed, M02 and M23 had lost their lines, and M16 and M21
+survived as the proved and the waived rows they are. The 8-core time has
+not been measured. Since that run, M31 to M36 build only the layout-size
+link bench and the coverage harness compiles its construction code at -O0.
 
 `make sva-sim`, `make model`, `make synth`, `make synth-units`, `make pnr`,
 the equivalence checks (`make equiv-synth`, `make equiv-synth-units`, `make

@@ -367,13 +367,9 @@ module glc_dir (
   wire [NSOCK-1:0] cur_vec = hit_entry[`GLC_DE_VEC_LSB+:NSOCK];
   wire cur_owned = hit_entry[`GLC_DE_OWNED_BIT];
   wire [SOCK_W-1:0] cur_writer = hit ? hit_entry[`GLC_DE_WRITER_LSB+:SOCK_W] : d2_sock_reg;
-  wire [SOCK_W-1:0] cur_reader = hit ? hit_entry[`GLC_DE_READER_LSB+:SOCK_W] : d2_sock_reg;
-  wire [CONF_W-1:0] cur_conf = hit_entry[`GLC_DE_CONF_LSB+:CONF_W];
 
   wire [NSOCK-1:0] sock_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << d2_sock_reg;
   wire [NSOCK-1:0] writer_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << d2_writer_reg;
-  wire [CONF_W-1:0] conf_inc = (cur_conf == CONF_MAX) ? cur_conf : cur_conf + 1'b1;
-  wire [CONF_W-1:0] conf_dec = (cur_conf == {CONF_W{1'b0}}) ? cur_conf : cur_conf - 1'b1;
 
   // Push goes ahead only while the writer still owns the line and the reader
   // neither holds a copy nor is queued on the line (the late bit from the HT)
@@ -382,96 +378,140 @@ module glc_dir (
       (cur_owned && cur_vec == writer_bit && cur_writer == d2_writer_reg);
   wire push_late = d2_late_reg || cur_vec[d2_sock_reg];
   wire push_ok = hit && push_writer_holds && !push_late && d2_sock_reg != strap_socket_id;
-  wire write_back_ok = cur_owned && cur_vec == sock_bit;
 
-  // Final state and training
-  reg [NSOCK-1:0] new_vec;
-  reg new_owned;
-  reg [SOCK_W-1:0] new_writer;
-  reg [SOCK_W-1:0] new_reader;
-  reg [CONF_W-1:0] new_conf;
+  // Final state and training of an entry, the hit entry or, on a miss, a
+  // fresh one (all zero)
+  function [ENTRY_W-1:0] final_entry;
+    input [ENTRY_W-1:0] entry;
+    input found;
+    reg [NSOCK-1:0] vec;
+    reg owned;
+    reg [SOCK_W-1:0] writer;
+    reg [SOCK_W-1:0] reader;
+    reg [CONF_W-1:0] conf;
+    reg [CONF_W-1:0] conf_up;
+    reg [CONF_W-1:0] conf_down;
+    reg writer_holds;
+    reg late;
+    reg pushes;
+    begin
+      vec = entry[`GLC_DE_VEC_LSB+:NSOCK];
+      owned = entry[`GLC_DE_OWNED_BIT];
+      writer = found ? entry[`GLC_DE_WRITER_LSB+:SOCK_W] : d2_sock_reg;
+      reader = found ? entry[`GLC_DE_READER_LSB+:SOCK_W] : d2_sock_reg;
+      conf = entry[`GLC_DE_CONF_LSB+:CONF_W];
+      conf_up = (conf == CONF_MAX) ? conf : conf + 1'b1;
+      conf_down = (conf == {CONF_W{1'b0}}) ? conf : conf - 1'b1;
+      writer_holds = push_writer_local ? (!owned && writer == d2_writer_reg) :
+          (owned && vec == writer_bit && writer == d2_writer_reg);
+      late = d2_late_reg || vec[d2_sock_reg];
+      pushes = found && writer_holds && !late && d2_sock_reg != strap_socket_id;
 
-  always @(*) begin
-    new_vec = cur_vec;
-    new_owned = cur_owned;
-    new_writer = cur_writer;
-    new_reader = cur_reader;
-    new_conf = cur_conf;
+      final_entry = entry;
+      final_entry[`GLC_DE_WRITER_LSB+:SOCK_W] = writer;
+      final_entry[`GLC_DE_READER_LSB+:SOCK_W] = reader;
+      final_entry[`GLC_DE_TAG_LSB+:TAG_W] = d2_tag;
 
-    if (kind_rd_shared) begin
-      new_vec   = cur_vec | sock_bit;
-      new_owned = 1'b0;
-      if (hit && cur_writer != d2_sock_reg) begin
-        if (cur_reader == d2_sock_reg) begin
-          new_conf = conf_inc;
-        end else begin
-          new_conf   = conf_dec;
-          new_reader = d2_sock_reg;
+      if (kind_rd_shared) begin
+        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = vec | sock_bit;
+        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
+        if (found && writer != d2_sock_reg) begin
+          if (reader == d2_sock_reg) begin
+            final_entry[`GLC_DE_CONF_LSB+:CONF_W] = conf_up;
+          end else begin
+            final_entry[`GLC_DE_CONF_LSB+:CONF_W]   = conf_down;
+            final_entry[`GLC_DE_READER_LSB+:SOCK_W] = d2_sock_reg;
+          end
         end
       end
-    end
 
-    if (grants_ownership) begin
-      new_vec   = kind_consult_own ? {NSOCK{1'b0}} : sock_bit;
-      new_owned = !kind_consult_own;
-      if (cur_writer != d2_sock_reg) begin
-        new_conf   = conf_dec;
-        new_writer = d2_sock_reg;
+      if (grants_ownership) begin
+        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = kind_consult_own ? {NSOCK{1'b0}} : sock_bit;
+        final_entry[`GLC_DE_OWNED_BIT] = !kind_consult_own;
+        if (writer != d2_sock_reg) begin
+          final_entry[`GLC_DE_CONF_LSB+:CONF_W]   = conf_down;
+          final_entry[`GLC_DE_WRITER_LSB+:SOCK_W] = d2_sock_reg;
+        end
+      end
+
+      if (kind_write_back && owned && vec == sock_bit) begin
+        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = {NSOCK{1'b0}};
+        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
+      end
+
+      if (kind_consult_shared) begin
+        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
+      end
+
+      if (kind_push && pushes) begin
+        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = vec | sock_bit;
+        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
+      end
+
+      if (upd_clear) begin
+        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = vec & ~sock_bit;
+        final_entry[`GLC_DE_OWNED_BIT] = owned && (vec & ~sock_bit) != {NSOCK{1'b0}};
+      end
+
+      if (upd_conf_up) begin
+        final_entry[`GLC_DE_CONF_LSB+:CONF_W] = conf_up;
+      end
+
+      if (upd_conf_down) begin
+        final_entry[`GLC_DE_CONF_LSB+:CONF_W] = conf_down;
       end
     end
-
-    if (kind_write_back && write_back_ok) begin
-      new_vec   = {NSOCK{1'b0}};
-      new_owned = 1'b0;
-    end
-
-    if (kind_consult_shared) begin
-      new_owned = 1'b0;
-    end
-
-    if (kind_push && push_ok) begin
-      new_vec   = cur_vec | sock_bit;
-      new_owned = 1'b0;
-    end
-
-    if (upd_clear) begin
-      new_vec   = cur_vec & ~sock_bit;
-      new_owned = cur_owned && (cur_vec & ~sock_bit) != {NSOCK{1'b0}};
-    end
-
-    if (upd_conf_up) begin
-      new_conf = conf_inc;
-    end
-
-    if (upd_conf_down) begin
-      new_conf = conf_dec;
-    end
-  end
-
-  wire [ENTRY_W-1:0] new_entry;
-  assign new_entry[`GLC_DE_CONF_LSB+:CONF_W] = new_conf;
-  assign new_entry[`GLC_DE_READER_LSB+:SOCK_W] = new_reader;
-  assign new_entry[`GLC_DE_WRITER_LSB+:SOCK_W] = new_writer;
-  assign new_entry[`GLC_DE_VEC_LSB+:NSOCK] = new_vec;
-  assign new_entry[`GLC_DE_OWNED_BIT] = new_owned;
-  assign new_entry[`GLC_DE_TAG_LSB+:TAG_W] = d2_tag;
+  endfunction
 
   // Write-back row
-  wire [ WAYS-1:0] write_onehot = way_onehot & {WAYS{writes_entry}};
+  // Every way forms its final entry as if it were hit, so the hit only picks
+  // the way and the entry is not selected first. An allocation writes the
+  // fresh entry into the chosen way.
+  wire [WAYS-1:0] alloc_onehot = (use_free ? free_onehot : random_onehot) &
+      {WAYS{allocates && !op_wait}};
+  wire [ENTRY_W-1:0] fresh_entry = final_entry({ENTRY_W{1'b0}}, 1'b0);
   wire [ROW_W-1:0] new_row;
 
   genvar write_way;
   generate
     for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin : g_write
-      assign new_row[write_way*ENTRY_W+:ENTRY_W] = write_onehot[write_way] ? new_entry :
-          row[write_way*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] way_entry = row[write_way*ENTRY_W+:ENTRY_W];
+      assign new_row[write_way*ENTRY_W+:ENTRY_W] = hit_onehot[write_way] ?
+          final_entry(way_entry, 1'b1) : alloc_onehot[write_way] ? fresh_entry : way_entry;
     end
   endgenerate
 
   // A consult's allocation leaves the home socket as last reader, and the
-  // home socket is never pushed to
-  wire arm = grants_ownership && writes_entry && new_conf >= cfg_push_thresh &&
-      new_reader != new_writer && new_reader != strap_socket_id;
+  // home socket is never pushed to. An ownership grant leaves the requester
+  // as writer and keeps the reader, and an allocation has the requester as
+  // both, so only a hit can arm. The arm test of every way is formed from the
+  // row beside the tag compare, and the hit only selects it.
+  function way_arms;
+    input [CONF_W-1:0] way_conf;
+    input [SOCK_W-1:0] way_writer;
+    input [SOCK_W-1:0] way_reader;
+    reg [CONF_W-1:0] conf;
+    begin
+      conf = way_conf;
+      if (way_writer != d2_sock_reg && conf != {CONF_W{1'b0}}) conf = conf - 1'b1;
+      way_arms = conf >= cfg_push_thresh && way_reader != d2_sock_reg &&
+          way_reader != strap_socket_id;
+    end
+  endfunction
+
+  reg [WAYS-1:0] arm_way;
+  integer arm_index;
+  always @(*) begin
+    for (arm_index = 0; arm_index < WAYS; arm_index = arm_index + 1) begin
+      arm_way[arm_index] = way_arms(
+          row[arm_index*ENTRY_W+`GLC_DE_CONF_LSB+:CONF_W],
+          row[arm_index*ENTRY_W+`GLC_DE_WRITER_LSB+:SOCK_W],
+          row[arm_index*ENTRY_W+`GLC_DE_READER_LSB+:SOCK_W]
+      );
+    end
+  end
+
+  wire arm = grants_ownership && hit && |(arm_way & hit_onehot);
   wire disarm = grants_ownership && writes_entry && !arm;
 
   // Stage advance
@@ -546,8 +586,10 @@ module glc_dir (
       d3_victim_owned_reg <= old_owned;
       d3_victim_vec_reg <= old_vec;
       d3_arm_addr_reg <= d2_addr_reg;
-      d3_arm_writer_reg <= new_writer;
-      d3_arm_reader_reg <= new_reader;
+      // Read only with the arm, which leaves the requester as writer and
+      // keeps the hit entry's reader
+      d3_arm_writer_reg <= d2_sock_reg;
+      d3_arm_reader_reg <= hit_entry[`GLC_DE_READER_LSB+:SOCK_W];
     end
   end
 

@@ -212,6 +212,15 @@ socket: remote requests, consults, pushes and back-invalidations. The entries
 sit in four clock banks of 64 (see "Tracker entry banks"), and their line
 buffer slots in four RAM banks.
 
+Requests, responses and data from the message layer (``msg_ht_req``,
+``msg_ht_rsp`` and ``msg_ht_dat``) first wait a cycle in a two-entry queue
+each. The readies toward the message layer come from the queue counts, and
+no field of an arriving message reaches further than a queue register in its
+own cycle. The allocation stage, the inbound checks and the data path all
+read the queue heads. A queue passes one message a cycle, so the only cost is
+the cycle of latency at the home. The HT is not idle while a queue holds a
+message.
+
 Allocation
 ~~~~~~~~~~
 
@@ -309,6 +318,54 @@ idle while their data sat behind it.
 An entry older than the tracker timeout is logged and raises the interrupt,
 but it is not freed, because freeing it could hand out a line that is still
 in use.
+
+Picks over the entries
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every choice of one entry out of 256 (the directory issue, snoops, replies,
+memory requests, consult results, grant data, memory write data, free
+entries, the free stage and the CreditGrant holds) is made in two levels, so
+that no pick searches all entries in the cycle in which its result is used.
+The entries form four groups of 64 by the low two bits of their index, the
+same split as the line buffer banks. In the first level each group picks one
+requesting entry by its own round robin and registers it as the group's
+winner (the free entry pick takes the lowest instead, see "Tracker entry
+banks", and the snoop pick may take an entry with snoops left again at
+once). In the second level a round robin over the four groups takes one
+winner a cycle. The message fields of the winner are then read from the
+entries by its index. A group whose winner was taken picks again in the same
+cycle, with the taken entry left out, so a pick still sends one message a
+cycle even when every requesting entry is in one group.
+
+The message picks (snoops, replies, memory requests, consult results, grant
+data and memory write data) check a winner again in the cycle in which it is
+offered. It is offered only while its entry still asks, and a group whose
+winner no longer asks drops it without sending anything and picks again.
+The grant data pick also offers no winner from a group whose line buffer
+bank is written in that cycle, so its read is always granted, and the
+winner waits in its group for a later cycle.
+
+The other picks keep their winners without a check, because a winner there
+can only stop asking by being taken:
+
+* The directory issue. A head's lookup or update stops asking only when it
+  is loaded into the issue register or when the head is demoted. Its request
+  bit only falls at the end of the demotion cycle, so neither level may take
+  it in that cycle. The second level refuses it, and a group that holds it
+  drops it and picks again without it (see "Directory pipeline").
+* The free stage and the free entry pick. An entry that is done stays done,
+  and a free entry stays free, until the pick takes it.
+* The CreditGrant holds. An entry held for a socket is offered for its first
+  two cycles by the free stage's registered outcome, and the socket's picker
+  skips it in those cycles, so once the picker holds it only the picker can
+  hand it out.
+
+A bound checker asserts for each of these picks that a winner still asks
+until it is taken or dropped. Each pick is round robin inside its group and
+then across the groups, and no ordering rule depends on it. Per-line order
+comes from the line queues, because only a line head asks for any pick. A
+message whose entry becomes ready waits one cycle in its group before it can
+be sent.
 
 Pushes
 ~~~~~~
@@ -1376,17 +1433,18 @@ The HT issues at most one directory operation a cycle. An operation is a
 read-modify-write of a whole set and passes four stages.
 
 The HT keeps one issue register in front of D0 and one entry picker per
-directory bank, each a round robin over the line heads that want a lookup or
-an update in that bank. When the issue register is loaded, the bank of the
-operation now in D1 is skipped, because that operation is in D2 in the next
-cycle and its bank would refuse the issue. A round robin over the remaining
-banks with a waiting head chooses the picker. A run of lines in one bank
-therefore no longer holds the issue register for a cycle out of two while
-heads in other banks wait. The skip uses only the directory's registered D1
-set, and a same-set stall still holds the issue register until the earlier
-operation has written back. Each line's operations stay in one picker, so a
-line is served in allocation order and only heads of different lines are
-reordered.
+directory bank, each a two-level pick (see "Picks over the entries") over
+the line heads that want a lookup or an update in that bank. When the issue
+register is loaded, the bank of the operation now in D1 is skipped, because
+that operation is in D2 in the next cycle and its bank would refuse the
+issue. A round robin over the remaining banks with a waiting head chooses
+the picker. A run of lines in one bank therefore no longer holds the issue
+register for a cycle out of two while heads in other banks wait. The HT
+knows the skipped bank from a register of its own, the bank of the
+operation that issued in the last cycle, and a same-set stall still holds
+the issue register until the earlier operation has written back. Each
+line's operations stay in one picker, so a line is served in allocation
+order and only heads of different lines are reordered.
 
 ======  =====================================================================
 Stage   Work
@@ -1394,9 +1452,9 @@ Stage   Work
 D0      Issue. Bank is ``set[1:0]``. The operation waits (issue stall) while
         an earlier operation on the same set is in D1, D2 or D3, or while
         its bank is written in the cycle in which it would read.
-D1      Bank read of all ways. The HT receives the set index and returns the
-        lock mask of the set: the ways whose line is held by an HT line-head
-        entry, combinational from the HT's set-index compare.
+D1      Bank read of all ways. The lock mask of the set arrives from an HT
+        register: the ways whose line is held by an HT line-head entry,
+        compared in the cycle in which the operation issued.
 D2      Compare tags, pick the way (hit, else first way with an empty vector
         and no lock, else an LFSR pick among unlocked ways), apply the
         operation's update to the entry, form the response.
@@ -1438,9 +1496,10 @@ Signal                         Dir   Meaning
 ``ht_dir_req_entry``           in    HT entry, returned with the response
 ``ht_dir_req_late``            in    Push whose consumer is queued on the
                                      line, to be cancelled as late
-``dir_ht_lock_valid/set``      out   D1 set index for the lock compare
-``ht_dir_lock_mask``           in    ``W`` bits, combinational in the same
-                                     cycle
+``dir_ht_lock_valid/set``      out   Issue in D0 and the set index of the
+                                     operation, for the lock compare
+``ht_dir_lock_mask``           in    ``W`` bits from an HT register, the
+                                     compare of the issue cycle, taken in D1
 ``dir_ht_rsp_valid``           out   D3 response, always taken by the HT
 ``dir_ht_rsp_entry``           out   HT entry of the operation
 ``dir_ht_rsp_wait``            out   Miss in a fully locked set, nothing was
@@ -1535,11 +1594,24 @@ them together with the stages above:
 * The demoted entry is not loaded into the issue register in the cycle in
   which it is demoted. Without this, a head that became head just before the
   victim was placed can be loaded in that cycle and issue once the FIFO is
-  empty, while the back-invalidation is still running.
+  empty, while the back-invalidation is still running. The rule sits at the
+  second level of the picker, because a group can hold the head as its
+  winner in that cycle.
 
 The D3 term of the same-set stall is needed here too. It keeps a head of the
 victim's line from issuing in the cycle of the D3 response, before the victim
 reaches the FIFO.
+
+The lock compare is made in the cycle in which the operation issues, not
+when it enters the issue register. An operation can wait in D0 behind an
+earlier operation on its set, and that earlier lookup can take a way and
+tell its head in D3. A compare made when the waiting operation was loaded
+would miss that way, and the operation could then choose the new line as a
+victim under its own transaction. In the issue cycle no operation on the
+same set is in D1 to D3, so no head of the set can learn its way in that
+cycle, and the registered mask is exact for D1. Heads that leave or lose
+their line between the compare and D1 only leave extra ways locked for that
+operation.
 
 Registers and events
 ~~~~~~~~~~~~~~~~~~~~

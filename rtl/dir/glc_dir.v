@@ -594,8 +594,10 @@ module glc_dir (
   end
 
   // Outputs
-  assign dir_ht_lock_valid = d1_valid_reg;
-  assign dir_ht_lock_set = d1_set;
+  // The HT forms the lock mask of the issuing set and registers it, so the
+  // mask is ready in D1 without a compare in that cycle
+  assign dir_ht_lock_valid = issue;
+  assign dir_ht_lock_set = req_set;
 
   assign dir_ht_rsp_valid = d3_valid_reg;
   assign dir_ht_rsp_entry = d3_entry_reg;

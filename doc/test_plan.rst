@@ -60,8 +60,13 @@ Target              What it covers
 ``test-ht``         Home tracker with the directory, driven as up to seven
                     remote requesters, the home socket's consults and memory:
                     directed flows, DR1, DR3, DR4, DR5, random traffic with a
-                    tiny pool, a filled set that forces back-invalidation,
-                    reset in traffic.
+                    tiny pool, a filled set that forces back-invalidation
+                    (which must also demote a head that a directory picker
+                    holds, and hold an operation in D0 behind an allocating
+                    lookup of its set that then misses in the full set),
+                    a demotion race in which a new head is demoted while
+                    its directory picker holds it and the issue register is
+                    free, and reset in traffic.
 ``test-msg``        Message layer with its lanes looped back through a router
                     model: every message intact on the right channel, order
                     per class, the credit rule, the one-cycle packing stage.

@@ -245,21 +245,25 @@ Message model, two lines    4,834,417      No error within 18 rules of the start
 Fix a off                   under 200,000  Data value invariant fails
 Fix b off                   10,096,192     No error
 Fix c off                   under 200,000  One writer or many readers fails
-Pipeline                    2,255,905      No error, liveness holds, 84 s
+Pipeline                    3,451,369      No error, liveness holds, 832 s on
+                                           two threads on a busy machine, over
+                                           the 300 s limit of ``make model-pipe``
 Pipeline, 1 bank            2,116,897      No error, liveness holds, 72 s
 Pipeline, no issue hold     under 500,000  Victim line has a head that has looked up
 Pipeline, no demoted mask   under 500,000  Lookup decides before the back-invalidation
 ==========================  =============  ===========================================
 
-The two message model rows come from the model with the shared pool. The
-other rows were run on the version before it, in which each line had its own
-pool and the one-line run took 234 s on an idle machine, and were not run
-again. The failing runs stop at the first error, and their state counts vary
-from run to run with thread timing. ``make model-extra`` runs the fix-off runs and
-the pipeline with each of the tracker's two victim rules switched off
-(``HoldLookupIssue`` and ``MaskDemotedHead``). ``LockAtIssue`` switched off
-takes the lock when the operation enters the issue register instead of when
-it issues. No make target runs that variant.
+The two message model rows come from the model with the shared pool, and the
+first pipeline row from the pipeline model with the pickers' winners. The
+other rows were run on earlier versions, in which each line had its own pool
+and the one-line run took 234 s on an idle machine, or the pipeline had no
+winner registers, and were not run again. The failing runs stop at the first
+error, and their state counts vary from run to run with thread timing. ``make
+model-extra`` runs the fix-off runs and the pipeline with each of the
+tracker's two victim rules switched off (``HoldLookupIssue`` and
+``MaskDemotedHead``). ``LockAtIssue`` switched off takes the lock when the
+operation enters the issue register instead of when it issues. No make target
+runs that variant.
 
 Counterexamples
 ===============

@@ -105,6 +105,8 @@ module glc_ht_free (
       .req  (e_done),
       .mask (freeing_onehot_reg),
       .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
       .block(4'b0000),
       .data ({N{1'b0}}),
       .take (free_fire),

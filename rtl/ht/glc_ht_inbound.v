@@ -146,6 +146,8 @@ module glc_ht_inbound (
       .req  (e_err_todo),
       .mask ({N{1'b0}}),
       .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
       .block(4'b0000),
       .data ({N{1'b0}}),
       .take (err_timeout_sent),

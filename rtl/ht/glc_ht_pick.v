@@ -22,6 +22,8 @@ module glc_ht_pick #(
     input [N-1:0] req,
     input [N-1:0] mask,
     input [N-1:0] drop,
+    input drop_valid,
+    input [IDX_W-1:0] drop_index,
     input [3:0] block,
     input [N*DATA_W-1:0] data,
     input take,
@@ -147,7 +149,6 @@ module glc_ht_pick #(
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire [BANK_N-1:0] bank_open;
-      wire [BANK_N-1:0] bank_drop;
       wire [BANK_N-1:0] bank_held;
       wire [BANK_N-1:0] bank_candidate;
       wire [BANK_N-1:0] bank_pick;
@@ -155,7 +156,6 @@ module glc_ht_pick #(
 
       for (row = 0; row < BANK_N; row = row + 1) begin : g_row
         assign bank_open[row] = open[row*BANKS+bank];
-        assign bank_drop[row] = drop[row*BANKS+bank];
         assign bank_held[row] = held_reg[row*BANKS+bank];
         assign bank_candidate[row] = candidate[row*BANKS+bank];
       end
@@ -163,7 +163,11 @@ module glc_ht_pick #(
       // A stable pick stays good until it is taken. A blocked bank keeps its
       // pick for a later cycle.
       wire held_open = STABLE != 0 || |(bank_held & bank_open);
-      wire held_drop = |(bank_held & bank_drop);
+      // The dropped entry's index, which comes with the drop vector, is
+      // compared with the held row. This is shorter than an AND-OR over the
+      // bank's rows, and the check sits in front of the second level.
+      localparam [1:0] BANK_ID = bank;
+      wire held_drop = drop_valid && drop_index == {held_row_reg[bank*ROW_W+:ROW_W], BANK_ID};
       wire kept = held_valid_reg[bank] && held_open && !held_drop && !taken_reg[bank];
       assign live[bank] = kept && !block[bank];
       wire reload = !kept || LATE_TAKE == 0 && taken[bank];
@@ -202,7 +206,6 @@ module glc_ht_pick #(
       end
 
       // Data of the held pick
-      localparam [1:0] BANK_ID = bank;
       assign bank_data[bank*DATA_W+:DATA_W] =
           data[{held_row_reg[bank*ROW_W+:ROW_W], BANK_ID}*DATA_W+:DATA_W];
 

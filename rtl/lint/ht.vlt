@@ -30,8 +30,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_*.v" -match "*'*_unused'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'alloc_entry'*"
 // Allocation, free and pool state observed only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'apply_tail'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_sched.v" -match "*'apply_front'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_sched.v" -match "*'demoting'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'head_match'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'victim_first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'alloc_head'*"

@@ -100,6 +100,23 @@ timeout.
 ./build/glc_harness --sockets 8 --workload idle-after-burst --report power
 ```
 
+`make run-customer` runs these four lines as written. Each must finish
+within 20 minutes on an idle machine of 8 cores. The harness evaluates the
+instances on several host threads, as few as give the shortest cycle on
+the cores it may use, and prints its progress and plane cycles a second.
+The times below were measured with the four targets of `make run-customer`,
+the two halo runs side by side and the other two after each other beside
+them, on 6 cores of a machine shared with other jobs. With load averages of
+21 to 56 on its 8 cores every run got about one core or less, so the times
+show the load and not the harness (see the known issues).
+
+| Line | Plane cycles | Wall time | Cycles a second | Host threads | Load average at start and end |
+|------|--------------|-----------|-----------------|--------------|-------------------------------|
+| Halo with push | 552,480 | 95.6 minutes | 96 | 6 | 24.9 and 28.8 |
+| Halo with `--no-push` | not finished | over 105 minutes | not known | 6 | 24.9 at start |
+| Random sharing, failed link | 55,911 | 14.7 minutes | 63 | 4 | 46.6 and 55.4 |
+| Idle after a burst | 97,437 | 63.0 minutes | 26 | 4 | 55.4 and 30.4 |
+
 The tools used for each step, with their versions, are listed in
 `tools/README.rst`.
 
@@ -258,14 +275,21 @@ protocol models in `doc/models.rst`.
   the routed netlist was never checked. The gate-level runs and the
   equivalence results come from an earlier version of this release, before
   the throughput and test-mode changes.
-- The halo targets (`make test-push-halo`): not measured on this release. The
-  run was started twice on versions of this release, once on a machine
-  loaded to about 36 where it got a fifth of a core and was stopped after
-  61 minutes, and once on the committed design, where it had not finished
-  its push run after 50 minutes when the release was made. The figures of
-  the table come from an earlier version (552,141 cycles with push and
-  817,939 without). `make test` carries `test-push-halo-short` and
-  `test-halo`, which pass.
+- The customer's four lines were not timed on an idle machine, so their
+  20-minute limit is not shown to be met. On the shared machine of the
+  table in "Build and test" the halo run with push took 95.6 minutes and
+  the one with `--no-push` had not finished after 105 minutes. A 4-step
+  halo run on one thread took 309 s there for 42 s of CPU, about 2.6 ms of
+  CPU a plane cycle, of which nine tenths go to the model's evaluation and
+  a tenth to the harness and its checks. The two halo runs were started on
+  the harness before its thread count change and took 6 threads.
+- The halo targets (`make test-push-halo`): not measured on this release.
+  The run was started on this version with the harness's own threads on a
+  machine loaded to about 46, and was stopped after 10 minutes, before its
+  first 100,000 cycles, because it could not end before the release. Its
+  two runs are the two halo lines above. The figures of the table come from
+  an earlier version (552,141 cycles with push and 817,939 without). `make
+  test` carries `test-push-halo-short` and `test-halo`, which pass.
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms

@@ -107,13 +107,13 @@ the cores it may use, and prints its progress and plane cycles a second.
 The times below were measured with the four targets of `make run-customer`,
 the two halo runs side by side and the other two after each other beside
 them, on 6 cores of a machine shared with other jobs. With load averages of
-21 to 56 on its 8 cores every run got about one core or less, so the times
+12 to 56 on its 8 cores every run got about one core or less, so the times
 show the load and not the harness (see the known issues).
 
 | Line | Plane cycles | Wall time | Cycles a second | Host threads | Load average at start and end |
 |------|--------------|-----------|-----------------|--------------|-------------------------------|
 | Halo with push | 552,480 | 95.6 minutes | 96 | 6 | 24.9 and 28.8 |
-| Halo with `--no-push` | not finished | over 100 minutes | not known | 6 | 24.9 at start |
+| Halo with `--no-push` | 817,462 | 107.3 minutes | 127 | 6 | 24.9 and 12.3 |
 | Random sharing, failed link | 55,911 | 14.7 minutes | 63 | 4 | 46.6 and 55.4 |
 | Idle after a burst | 97,437 | 63.0 minutes | 26 | 4 | 55.4 and 30.4 |
 
@@ -278,7 +278,7 @@ protocol models in `doc/models.rst`.
 - The customer's four lines were not timed on an idle machine, so their
   20-minute limit is not shown to be met. On the shared machine of the
   table in "Build and test" the halo run with push took 95.6 minutes and
-  the one with `--no-push` had not finished after 100 minutes. A 4-step
+  the one with `--no-push` 107.3 minutes. A 4-step
   halo run on one thread took 309 s there for 42 s of CPU, about 2.6 ms of
   CPU a plane cycle, of which nine tenths go to the model's evaluation and
   a tenth to the harness and its checks. The two halo runs were started on

@@ -278,11 +278,11 @@ protocol models in `doc/models.rst`.
 - The customer's four lines were not timed on an idle machine, so their
   20-minute limit is not shown to be met. On the shared machine of the
   table in "Build and test" the halo run with push took 95.6 minutes and
-  the one with `--no-push` 107.3 minutes. A 4-step
-  halo run on one thread took 309 s there for 42 s of CPU, about 2.6 ms of
-  CPU a plane cycle, of which nine tenths go to the model's evaluation and
-  a tenth to the harness and its checks. The two halo runs were started on
-  the harness before its thread count change and took 6 threads.
+  the one with `--no-push` 107.3 minutes. A 4-step halo run on one thread
+  took 309 s there for 42 s of CPU, about 2.6 ms of CPU a plane cycle, of
+  which nine tenths go to the model's evaluation and a tenth to the
+  harness and its checks. The two halo runs were started on the harness
+  before its thread count change and took 6 threads.
 - The halo targets (`make test-push-halo`): not measured on this release.
   The run was started on this version with the harness's own threads on a
   machine loaded to about 46, and was stopped after 10 minutes, before its

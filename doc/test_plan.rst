@@ -345,15 +345,15 @@ Target                        What it covers
                               sockets. Socket 0 writes nine trained lines of
                               its own, 30 cycles apart with the push delay at
                               2,000 cycles, and consumer 5 reads them at once,
-                              so that every push falls due in the duty window
-                              and is cancelled at the home's re-read. The
-                              idle target must hold as in
+                              so that every deadline would fall in the duty
+                              window. Each read kills its line at the home.
+                              The idle target must hold as in
                               ``test-idle-power-short``, nothing may move on a
                               port or link after the consumer's last CompAck,
                               ``PM_STATUS`` of the home must show the instance
-                              idle with the push engine busy, and
-                              ``PUSH_ISSUED`` and ``PUSH_DROPPED`` must not
-                              change.
+                              and the push engine idle, ``PUSH_ISSUED`` must
+                              not change and ``PUSH_DROPPED`` must rise by
+                              nine.
 ``test-power-toggle``         Heavy all-to-all reads on four sockets (384 a
                               socket to every other socket, 192 in flight)
                               with writes on shared lines, in three rounds

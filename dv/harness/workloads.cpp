@@ -1837,11 +1837,12 @@ class ArmedAcrossIdle : public PushScript {
 // Armed lines that their consumer reads before the deadline, on eight
 // sockets. The home's own cores write nine trained lines, each arming a
 // push to one consumer, and the consumer reads them at once, so its last
-// CompAck is the last transaction. Each push falls due in the idle window,
-// where the home's re-read cancels it without a flit on any link or port.
+// CompAck is the last transaction. Each deadline would fall in the idle
+// window, but the consumer's RdShared kills its line at the home, so no
+// push is left armed, none is sent and every kill counts in PUSH_DROPPED.
 // Every link must be in standby within 1,000 cycles of the last transaction
 // and every instance's clock-enable duty must stay below 5% over the next
-// 1,000 cycles, with the lines still armed while the instance is idle.
+// 1,000 cycles.
 class ArmedReadBeforeIdle : public PushScript {
  public:
   // A core for every line, so that the writes start 30 cycles apart
@@ -1904,9 +1905,9 @@ class ArmedReadBeforeIdle : public PushScript {
       std::printf("armed-read-idle: PM_STATUS of the home 0x%08x, %llu cycles after the last transaction\n", status,
                   (unsigned long long)(p.cycle() - last_));
       if (!(status & kInstanceIdle)) p.errors().report(p.cycle(), "armed-read-idle: the home is not idle");
-      if (status & kPushEngineIdle) {
-        p.errors().report(p.cycle(), "armed-read-idle: the home's push engine holds no armed line while the instance "
-                          "is idle");
+      if (!(status & kPushEngineIdle)) {
+        p.errors().report(p.cycle(), "armed-read-idle: the home's push engine still holds an armed line that its "
+                          "consumer has read");
       }
       waitUntil_ = last_ + kStandbyLimit;
     });
@@ -1969,9 +1970,9 @@ class ArmedReadBeforeIdle : public PushScript {
     std::printf("armed-read-idle: %d PushData, PUSH_ISSUED at the home +%llu, PUSH_DROPPED %llu to %llu\n", sent,
                 (unsigned long long)issued, (unsigned long long)droppedBefore_, (unsigned long long)droppedAfter);
     if (sent || issued) plane.errors().report(plane.cycle(), "armed-read-idle: a push of a line its consumer holds left");
-    if (droppedAfter != droppedBefore_) {
-      plane.errors().report(plane.cycle(), "armed-read-idle: the home dropped %llu armed pushes",
-                            (unsigned long long)(droppedAfter - droppedBefore_));
+    if (droppedAfter - droppedBefore_ != (uint64_t)kLines) {
+      plane.errors().report(plane.cycle(), "armed-read-idle: the home killed %llu armed pushes, not the %d that "
+                            "their consumer read", (unsigned long long)(droppedAfter - droppedBefore_), kLines);
     }
   }
 

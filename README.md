@@ -350,15 +350,6 @@ protocol models in `doc/models.rst`.
   delay that learns from fewer wrong pushes, and neither was done. The
   short run on 4 sockets (`make test-push-halo-quiet-short`) passes, and the
   long run (`make test-push-halo-quiet`, 200 steps) was not run.
-- Pushes that the home cancels at its re-read count in the idle duty, and
-  `test-idle-armed-read` fails. Socket 0 writes nine trained lines of its
-  own and consumer 5 reads them at once, so every push falls due in the duty
-  window. The re-reads keep the home's HT enabled for 26.1% of the window
-  and its directory for 19.8%, and the instance's duty is 5.74% against
-  below 5% (seed 7). The fix of design review row T7, a kill of the armed
-  line when the home serves its reader's RdShared, is not in the
-  specification, which names only back-invalidations and ownership grants
-  as kills.
 - One poll of each instance does not prove that a plane quiesced under
   traffic has drained. This follows from reasoning and no test shows it.
   A home can read quiesced while a request to it is still on a link, and

@@ -373,19 +373,20 @@ protocol models in `doc/models.rst`.
   cycle, and it then issued while the back-invalidation ran. The current
   design holds lookups while a victim is placed and masks the demoted head,
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
-- `make synth-units SYN_UNITS=ht` at full size gives `glc_ht` +14.6 ps
-  with an ideal clock and +26.1 ps in the routed estimate, short of the
+- `make synth-units SYN_UNITS=ht` at full size gives `glc_ht` +183.9 ps
+  with an ideal clock and +11.1 ps in the routed estimate, short of the
   280 ps margin asked for the two-level picks. The worst path runs from the
   demoted-head register of the allocation stage through the drop check of
   the directory issue pick's groups, the round robin over the groups and
-  the 256-to-1 field select into the issue register. The worst port path
-  runs from `sp_ht_con_valid` through the input choice and the 256-entry
-  line compare of the allocation stage. A run before the demoted head was
-  kept out of the groups' own picks gave +138.0 ps on a path from
-  `push_ht_req_valid`, and a form with one line compare per input gave
-  +18.2 ps, because the push and consult addresses then drive 256 compares
-  each and their readies sit behind that load. `glc_dir` meets with
-  +547.4 ps and +352.5 ps in the routed estimate.
+  the 256-to-1 field select into the issue register. The worst path of the
+  routed estimate runs from `sp_ht_con_valid` through the input choice and
+  the 256-entry line compare of the allocation stage. The run before the
+  drop check became an index compare gave +14.6 ps, a run before the
+  demoted head was kept out of the groups' own picks gave +138.0 ps on a
+  path from `push_ht_req_valid`, and a form with one line compare per input
+  gave +18.2 ps, because the push and consult addresses then drive 256
+  compares each and their readies sit behind that load. `glc_dir` meets
+  with +547.4 ps and +352.5 ps in the routed estimate.
 - `make model-pipe` finds no error in 3,451,369 states, but took 832 s on a
   busy machine, over its 300 s limit, once the directory pickers' winners
   were added to the model. The plane tests were not run on the two-level

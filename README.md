@@ -397,12 +397,10 @@ protocol models in `doc/models.rst`.
   pick's lane room select can index past its three lanes (SV-276).
 - The home tracker testbench at the layout size fails at seed 3 (seeds 1
   and 7 pass) with "resend of RdOwn tag 7 from socket 3 ... after its
-  CreditGrant ... got Retry" in the push phase under random traffic, on the
-  two-level picks both before and after the directory drop check moved to
-  an index compare. `make test-ht` runs seeds 7 and 1007 under
-  `make test SEED=7`, which pass. Whether the tracker's CreditGrant holds
-  or the testbench's count of taken requests at the new input queues is at
-  fault was not found.
+  CreditGrant ... got Retry" in the push phase under random traffic. The
+  release before the two-level picks fails there in the same way, at
+  another cycle and request. `make test-ht` runs seeds 7 and 1007 under
+  `make test SEED=7`, which pass. The cause was not found.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
 
 ## Departure from the socket interface

@@ -74,7 +74,6 @@ module glc_dir (
   localparam BANK_DEPTH = `GLC_DIR_SETS / BANKS;
   localparam ROW_W = WAYS * ENTRY_W;
   localparam LFSR_W = 16;
-  localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
 
   // An owned way with an empty vector cannot occur in use, so it marks an invalid way
   localparam [ENTRY_W-1:0] INVALID_ENTRY = {{TAG_W{1'b0}}, 1'b1, {(ENTRY_W - TAG_W - 1) {1'b0}}};
@@ -382,105 +381,70 @@ module glc_dir (
   wire push_late = d2_late_reg || cur_vec[d2_sock_reg];
   wire push_ok = hit && push_writer_holds && !push_late && d2_sock_reg != strap_socket_id;
 
-  // Final state and training of an entry, the hit entry or, on a miss, a
-  // fresh one (all zero)
-  function [ENTRY_W-1:0] final_entry;
-    input [ENTRY_W-1:0] entry;
-    input found;
-    reg [NSOCK-1:0] vec;
-    reg owned;
-    reg [SOCK_W-1:0] writer;
-    reg [SOCK_W-1:0] reader;
-    reg [CONF_W-1:0] conf;
-    reg [CONF_W-1:0] conf_up;
-    reg [CONF_W-1:0] conf_down;
-    reg writer_holds;
-    reg late;
-    reg pushes;
-    begin
-      vec = entry[`GLC_DE_VEC_LSB+:NSOCK];
-      owned = entry[`GLC_DE_OWNED_BIT];
-      writer = found ? entry[`GLC_DE_WRITER_LSB+:SOCK_W] : d2_sock_reg;
-      reader = found ? entry[`GLC_DE_READER_LSB+:SOCK_W] : d2_sock_reg;
-      conf = entry[`GLC_DE_CONF_LSB+:CONF_W];
-      conf_up = (conf == CONF_MAX) ? conf : conf + 1'b1;
-      conf_down = (conf == {CONF_W{1'b0}}) ? conf : conf - 1'b1;
-      writer_holds = push_writer_local ? (!owned && writer == d2_writer_reg) :
-          (owned && vec == writer_bit && writer == d2_writer_reg);
-      late = d2_late_reg || vec[d2_sock_reg];
-      pushes = found && writer_holds && !late && d2_sock_reg != strap_socket_id;
-
-      final_entry = entry;
-      final_entry[`GLC_DE_WRITER_LSB+:SOCK_W] = writer;
-      final_entry[`GLC_DE_READER_LSB+:SOCK_W] = reader;
-      final_entry[`GLC_DE_TAG_LSB+:TAG_W] = d2_tag;
-
-      if (kind_rd_shared) begin
-        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = vec | sock_bit;
-        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
-        if (found && writer != d2_sock_reg) begin
-          if (reader == d2_sock_reg) begin
-            final_entry[`GLC_DE_CONF_LSB+:CONF_W] = conf_up;
-          end else begin
-            final_entry[`GLC_DE_CONF_LSB+:CONF_W]   = conf_down;
-            final_entry[`GLC_DE_READER_LSB+:SOCK_W] = d2_sock_reg;
-          end
-        end
-      end
-
-      if (grants_ownership) begin
-        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = kind_consult_own ? {NSOCK{1'b0}} : sock_bit;
-        final_entry[`GLC_DE_OWNED_BIT] = !kind_consult_own;
-        if (writer != d2_sock_reg) begin
-          final_entry[`GLC_DE_CONF_LSB+:CONF_W]   = conf_down;
-          final_entry[`GLC_DE_WRITER_LSB+:SOCK_W] = d2_sock_reg;
-        end
-      end
-
-      if (kind_write_back && owned && vec == sock_bit) begin
-        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = {NSOCK{1'b0}};
-        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
-      end
-
-      if (kind_consult_shared) begin
-        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
-      end
-
-      if (kind_push && pushes) begin
-        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = vec | sock_bit;
-        final_entry[`GLC_DE_OWNED_BIT] = 1'b0;
-      end
-
-      if (upd_clear) begin
-        final_entry[`GLC_DE_VEC_LSB+:NSOCK] = vec & ~sock_bit;
-        final_entry[`GLC_DE_OWNED_BIT] = owned && (vec & ~sock_bit) != {NSOCK{1'b0}};
-      end
-
-      if (upd_conf_up) begin
-        final_entry[`GLC_DE_CONF_LSB+:CONF_W] = conf_up;
-      end
-
-      if (upd_conf_down) begin
-        final_entry[`GLC_DE_CONF_LSB+:CONF_W] = conf_down;
-      end
-    end
-  endfunction
-
   // Write-back row
   // Every way forms its final entry as if it were hit, so the hit only picks
   // the way and the entry is not selected first. An allocation writes the
   // fresh entry into the chosen way.
   wire [WAYS-1:0] alloc_onehot = (use_free ? free_onehot : random_onehot) &
       {WAYS{allocates && !op_wait}};
-  wire [ENTRY_W-1:0] fresh_entry = final_entry({ENTRY_W{1'b0}}, 1'b0);
+  wire [ENTRY_W-1:0] fresh_entry;
+
+  glc_dir_entry u_fresh (
+      .entry              ({ENTRY_W{1'b0}}),
+      .found              (1'b0),
+      .requester          (d2_sock_reg),
+      .requester_bit      (sock_bit),
+      .push_writer        (d2_writer_reg),
+      .push_writer_bit    (writer_bit),
+      .push_writer_local  (push_writer_local),
+      .push_late          (d2_late_reg),
+      .home_socket        (strap_socket_id),
+      .tag                (d2_tag),
+      .kind_rd_shared     (kind_rd_shared),
+      .grants_ownership   (grants_ownership),
+      .kind_consult_own   (kind_consult_own),
+      .kind_write_back    (kind_write_back),
+      .kind_consult_shared(kind_consult_shared),
+      .kind_push          (kind_push),
+      .upd_clear          (upd_clear),
+      .upd_conf_up        (upd_conf_up),
+      .upd_conf_down      (upd_conf_down),
+      .final_entry        (fresh_entry)
+  );
+
   wire [ROW_W-1:0] new_row;
 
   genvar write_way;
   generate
     for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin : g_write
       wire [ENTRY_W-1:0] way_entry = row[write_way*ENTRY_W+:ENTRY_W];
-      assign new_row[write_way*ENTRY_W+:ENTRY_W] = hit_onehot[write_way] ?
-          final_entry(way_entry, 1'b1) : alloc_onehot[write_way] ? fresh_entry : way_entry;
+      wire [ENTRY_W-1:0] hit_final;
+
+      glc_dir_entry u_final (
+          .entry              (way_entry),
+          .found              (1'b1),
+          .requester          (d2_sock_reg),
+          .requester_bit      (sock_bit),
+          .push_writer        (d2_writer_reg),
+          .push_writer_bit    (writer_bit),
+          .push_writer_local  (push_writer_local),
+          .push_late          (d2_late_reg),
+          .home_socket        (strap_socket_id),
+          .tag                (d2_tag),
+          .kind_rd_shared     (kind_rd_shared),
+          .grants_ownership   (grants_ownership),
+          .kind_consult_own   (kind_consult_own),
+          .kind_write_back    (kind_write_back),
+          .kind_consult_shared(kind_consult_shared),
+          .kind_push          (kind_push),
+          .upd_clear          (upd_clear),
+          .upd_conf_up        (upd_conf_up),
+          .upd_conf_down      (upd_conf_down),
+          .final_entry        (hit_final)
+      );
+
+      assign new_row[write_way*ENTRY_W+:ENTRY_W] = hit_onehot[write_way] ? hit_final :
+          alloc_onehot[write_way] ? fresh_entry : way_entry;
     end
   endgenerate
 
@@ -493,12 +457,14 @@ module glc_dir (
     input [CONF_W-1:0] way_conf;
     input [SOCK_W-1:0] way_writer;
     input [SOCK_W-1:0] way_reader;
+    input [SOCK_W-1:0] requester;
+    input [CONF_W-1:0] threshold;
+    input [SOCK_W-1:0] home;
     reg [CONF_W-1:0] conf;
     begin
       conf = way_conf;
-      if (way_writer != d2_sock_reg && conf != {CONF_W{1'b0}}) conf = conf - 1'b1;
-      way_arms = conf >= cfg_push_thresh && way_reader != d2_sock_reg &&
-          way_reader != strap_socket_id;
+      if (way_writer != requester && conf != {CONF_W{1'b0}}) conf = conf - 1'b1;
+      way_arms = conf >= threshold && way_reader != requester && way_reader != home;
     end
   endfunction
 
@@ -509,7 +475,8 @@ module glc_dir (
       arm_way[arm_index] = way_arms(
           row[arm_index*ENTRY_W+`GLC_DE_CONF_LSB+:CONF_W],
           row[arm_index*ENTRY_W+`GLC_DE_WRITER_LSB+:SOCK_W],
-          row[arm_index*ENTRY_W+`GLC_DE_READER_LSB+:SOCK_W]
+          row[arm_index*ENTRY_W+`GLC_DE_READER_LSB+:SOCK_W],
+          d2_sock_reg, cfg_push_thresh, strap_socket_id
       );
     end
   end

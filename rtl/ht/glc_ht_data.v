@@ -237,6 +237,7 @@ module glc_ht_data (
   reg [NLINK-1:0] room_if_read;
   reg [NLINK-1:0] room_if_not;
   reg [NLINK-1:0] lane_room_next;
+  reg [NLINK:0] port_room;
 
   always @(*) begin
     lane_read = {NLINK{1'b0}};
@@ -258,8 +259,11 @@ module glc_ht_data (
       lane_count_next[lane_index*LANE_CNT_W+:LANE_CNT_W] =
           lane_left + {{(LANE_CNT_W - 1) {1'b0}}, lane_read[lane_index]};
     end
+    // Port 3 names the home's own socket, which no lane carries, so it never
+    // waits for lane room
+    port_room = {1'b1, lane_room_next};
     for (sock_index = 0; sock_index < NSOCK; sock_index = sock_index + 1) begin
-      sock_room_next[sock_index] = lane_room_next[cfg_route_own[sock_index*3+:PORT_W]];
+      sock_room_next[sock_index] = port_room[cfg_route_own[sock_index*3+:PORT_W]];
     end
     for (entry_index = 0; entry_index < N; entry_index = entry_index + 1) begin
       dat_mask[entry_index] = !sock_room_reg[e_sock[entry_index*SOCK_W+:SOCK_W]];

@@ -217,10 +217,12 @@ power manager with its clock gates and `test_mode`, and the APB4 registers.
 Software reads register map version 2 in `ID.VERSION` (`ID` reads
 0x474C4302), and `sw/glc_regs.h` is the header of that map.
 
-The release is not signed off. The full-size design misses 360 MHz in
-synthesis, the layout at the layout size did not route, and the
-equivalence of the two trackers' netlists is undecided, as the table and
-the known issues below say. No test shows data corruption or a hang.
+The release is not signed off. Timed alone, four units keep less than the
+10% margin asked of them at 360 MHz, three of the ten units (`glc_rtr`,
+`glc_rt` and `glc_ht`) have no routed layout, CI takes far longer than its
+target on two cores, and the quiet halo on eight sockets misses its hit
+target, as the table and the known issues below say. No test shows data
+corruption or a hang.
 
 ### Results
 
@@ -258,7 +260,7 @@ unless the row says otherwise.
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 222 s with `FORMAL_JOBS=2` on two cores of a loaded machine; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
-| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, and every other unit met; on this version `glc_sp` +420.5 ps, `glc_rt` +240.0 ps, `glc_link` +279.7 ps, `glc_rtr` +94.1 ps and `glc_msg` +82.4 ps, with estimates of the routed result from +13 to +100 ps (`syn/README.rst`) |
+| Setup slack per unit at 360 MHz, full size, slow corner | at least +280 ps with an ideal clock and a positive estimate of the routed result | `make synth-units` | missed: `glc_sp` +420.5 ps and `glc_dir` +547.4 ps meet, `glc_ht` +183.9 ps, `glc_rt` +240.0 ps, `glc_link` +279.7 ps, `glc_rtr` +94.1 ps and `glc_msg` +82.4 ps do not; every estimate of the routed result is positive (+11 to +352 ps); `glc_push`, `glc_regs` and `glc_pm` were last run on earlier versions (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached after two attempts: global routing stayed over capacity (1,106 tracks over, almost all in one 100 by 50 um corner by the link inputs), so nothing was routed in detail; the clock tree met setup (+0.19 ps) and hold (+1.5 ps) before routing (`syn/README.rst`) |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure |
 | Routed netlist equal to the RTL | proved | `make equiv-routed` | not run, because there is no routed netlist |
@@ -283,7 +285,7 @@ protocol models in `doc/models.rst`.
   these paths by tens to hundreds of picoseconds, because synthesis relaxes
   the whole clock once one path misses by far (`syn/README.rst`).
 - Timed alone (`make synth-units`), the units of this version meet, but
-  only `glc_sp` keeps +280 ps: `glc_rt` has +240.0 ps from its delivery
+  only `glc_sp` and `glc_dir` keep +280 ps (`glc_ht` is below): `glc_rt` has +240.0 ps from its delivery
   pick through the line buffer read arbitration into a RAM address,
   `glc_link` +279.7 ps from `rtr_link_valid` into the transmit CRC,
   `glc_rtr` +94.1 ps from `link_rtr_flit` into an output's credit charge,
@@ -291,22 +293,38 @@ protocol models in `doc/models.rst`.
   The last three are the hop and request paths from input ports, which the
   port clock of `constraints.sdc` now leaves 1,505 ps. The estimate of the
   routed result is positive for all five, at +20 ps for `glc_rt`.
-- The layout (`make pnr`) did not route after two attempts. Global routing
-  stayed over capacity, first at the platform's 25% layer margin and then at
-  10%, where 845 of the 849 congested places lay in one corner by the link
-  inputs, among buffers that hold repair had added. Before hold repair
-  15,491 end points failed hold, the worst by 663.5 ps on a link receive
-  register fed straight from `phy_rx_flit`, because the minimum input delay
-  counts from the clock at the port while the registers see it 430 to 780
-  ps later. A clock tree of lower latency, or port budgets that count it,
-  is the next step. The layout-size netlist has 645,000 cells, so the
-  layout was taken whole although the requirements allow units or reduced
-  sizes past 40,000 cells.
-- The equivalence check proves eight units and the top's wiring, but ends
-  undecided on `glc_rt`, `glc_ht` and the whole top after 1,500 s each, and
-  the routed netlist was never checked. The gate-level runs and the
-  equivalence results come from an earlier version of this release, before
-  the throughput and test-mode changes.
+- The layout (`make pnr`) is made unit by unit, because the whole top at
+  the layout size (645,000 cells) did not route in two attempts. Seven
+  units are routed with every net, no router DRC violation and no negative
+  setup or hold slack at WC and BC: `glc_pm`, `glc_regs`, `glc_link`,
+  `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (`syn/README.rst`, "Layout
+  results"). Global routing of `glc_rtr` stayed over capacity around the
+  register files of input 0 (25,867 gcell edges over, up to 151%) in the
+  one attempt made. `glc_rt` was stopped in global placement of 225,133
+  instances after 24 minutes, and `glc_ht` was not run, so neither tracker
+  has a layout. The routed units used the RTL before the timing changes of
+  the socket port, the link, the trackers and the directory, so `glc_sp`,
+  `glc_link` and `glc_dir` must be laid out again. `make pnr-summary` fails
+  over the ten units, because three have no sign-off report.
+- The port budgets take the clock tree's insertion delay as a source
+  latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
+  trees of the routed units are 70 to 296 ps at WC, so the budget is
+  conservative there, and at BC, where the trees are about half as long,
+  hold repair adds many buffers on the outputs (24,152 of the 37,258 cells
+  of `glc_sp`, 41,541 of the 154,638 of `glc_msg`).
+- Equivalence: the routed netlists of the seven routed units and the top's
+  wiring are proved equal to their RTL (`make equiv-routed-UNIT`, `make
+  equiv-top-wiring`). The synthesized netlists of `glc_rt`, `glc_ht` and the
+  whole top were not checked again since they ended undecided after 1,500
+  s, and the trackers' routed netlists do not exist.
+- The gate-level runs (`make gate-reset`, `make gate-latency`, `make
+  gate-plane`) pass on the layout-size netlist of the RTL before the timing
+  changes: every control output known for 824 cycles of reset, hops of 4
+  cycles and requests of 6, and 26,376 cycles of `plane2` with no error.
+  That `gate-plane` run printed two error-log interrupts (socket 1 at cycle
+  34 with code 2, socket 0 at cycle 52 with code 12) that the harness does
+  not count as errors, and they were not looked into. They were not run on
+  the final RTL.
 - The customer's four lines were not timed on an idle machine, so their
   20-minute limit is not shown to be met. On the shared machine of the
   table in "Build and test" the halo run with push took 95.6 minutes and
@@ -348,8 +366,28 @@ protocol models in `doc/models.rst`.
   plus 32 with a step of pushes in flight, and the throttle holds back part
   of every step. Meeting the target here needs either a larger bound or a
   delay that learns from fewer wrong pushes, and neither was done. The
-  short run on 4 sockets (`make test-push-halo-quiet-short`) passes, and the
-  long run (`make test-push-halo-quiet`, 200 steps) was not run.
+  short run on 4 sockets (`make test-push-halo-quiet-short`) passes. The
+  long run (`make test-push-halo-quiet`, 200 steps) was run only on the
+  version before the throttle change, where its push half served 374 of
+  37,248 halo reads from step 6 on (1.0%) in 926,199 cycles, and its
+  `--no-push` half was stopped, so it gives no latency or flit figure.
+- The reference model accepts a socket's PUSHED answer to a snoop for 16
+  cycles after the same socket's own RdOwn of the line was accepted, and
+  counts the unread copy once. `test-dr12` met this race once the throttle
+  changed: the requester tracker's answer had been formed before the RdOwn
+  was taken. The requester tracker was not checked against the
+  specification for this case, so the allowance could hide a fault there.
+- The review rows of the timing and quiet-plane changes are covered as
+  `doc/design_review.rst` says, with three gaps. The push engine bench
+  cases of rows T5 and T6 (the push reserve full at a deadline, a second
+  deadline while it waits, reports in quiet cycles, slots armed across the
+  wrap of the count) are not written; row T5's plane case runs as `make
+  test-test-mode-push`, outside `make test` because it takes 210 s of CPU.
+  The requester tracker bench offers the three ejection lanes' merged
+  stream on its one input rather than a message on each lane (row T4).
+  `test-ht` accepts a push kill after any hit RdShared or WriteBack,
+  because the bench does not track the last reader and writer, so it does
+  not check that every such access kills.
 - One poll of each instance does not prove that a plane quiesced under
   traffic has drained. This follows from reasoning and no test shows it.
   A home can read quiesced while a request to it is still on a link, and
@@ -441,12 +479,10 @@ protocol models in `doc/models.rst`.
   with +547.4 ps and +352.5 ps in the routed estimate.
 - `make model-pipe` finds no error in 3,451,369 states, but took 832 s on a
   busy machine, over its 300 s limit, once the directory pickers' winners
-  were added to the model. The plane tests were not run on the two-level
-  picks, because the plane harness did not finish building in time.
-- The design lint (`make elab`) warns that the directory's per-way final
-  entry function reads module signals other than its arguments (SV-222),
-  which an event-driven simulator does not follow, and that the grant data
-  pick's lane room select can index past its three lanes (SV-276).
+  were added to the model. The model before them took 219 s on the same
+  machine.
+- The design lint (`make elab`) warns that the grant data pick's lane room
+  select can index past its three lanes (SV-276).
 - The home tracker testbench at the layout size fails at seed 3 (seeds 1
   and 7 pass) with "resend of RdOwn tag 7 from socket 3 ... after its
   CreditGrant ... got Retry" in the push phase under random traffic. The

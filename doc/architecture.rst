@@ -939,11 +939,11 @@ register to the grant short enough for the allocation stage.
 
 Each link's stall is registered at the router's input, so the allocation
 starts from a register there too. The link leaves room for the cycle that
-this adds, see "Link layer". The router's clock can stop, so a link's stall
-that is high while the router's copy of it is low counts as an arrival for
-the router's clock gate. The copy then follows within the cycle, as with a
-running clock. A copy left high while the clock stands only holds grants
-back.
+this adds, see "Link layer". The router's clock can stop, so the copy of
+each link's stall is kept at the top on the free-running clock rather than
+in the router. A copy on the router's gated clock would go stale while the
+clock stands, and the router would grant toward a stalled link in its first
+clocked cycle.
 
 The pass-through pipeline has four stages:
 
@@ -1493,7 +1493,7 @@ Signal                         Dir   Meaning
 ``rtr_link_valid[k]``          out   Flit for link ``k`` from the router's
 ``rtr_link_flit``                    output register. The link always takes
                                      it.
-``link_rtr_stall[k]``          in    Registered in the link and again in the
+``link_rtr_stall[k]``          in    Registered in the link and again at the
                                      router. While the router's copy is high
                                      it grants nothing toward link ``k``, so
                                      a flit granted in the last cycle of a

@@ -259,7 +259,7 @@
 `define GLC_PM_RT_IN_W 11
 `define GLC_PM_DIR_IN_W 1
 `define GLC_PM_MSG_IN_W 12
-`define GLC_PM_RTR_IN_W 15
+`define GLC_PM_RTR_IN_W 12
 `define GLC_PM_LINK_IN_W 4
 `define GLC_PM_PUSH_IN_W 4
 

@@ -33,7 +33,6 @@ module glc_rtr (
     output wire [                `GLC_NLINK*`GLC_RFLIT_W-1:0] rtr_msg_ej_flit,
     input  wire [                             `GLC_NLINK-1:0] msg_rtr_ej_free_valid,
     input  wire [                   `GLC_NLINK*`GLC_VC_W-1:0] msg_rtr_ej_free_vc,
-    output wire [                             `GLC_NLINK-1:0] link_stall_seen,
     output wire                                               rtr_idle
 );
 
@@ -69,24 +68,11 @@ module glc_rtr (
   wire [   NOUT*NVC-1:0] out_fits_two;
   wire [       NOUT-1:0] out_empty;
 
-  // The links' stalls are registered on the way in. A link raises its stall
-  // early enough to take the flits that this costs, three in flight at most.
-  reg  [      NLINK-1:0] link_stall_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      link_stall_reg <= {NLINK{1'b1}};
-    end else begin
-      link_stall_reg <= link_rtr_stall;
-    end
-  end
-
-  assign out_stall = {{NLINK{1'b0}}, link_stall_reg};
-
-  // The registers run on the router's gated clock, so the top wakes the
-  // router while a link's stall is high and our copy is still low. A copy
-  // left high by a stopped clock only holds grants back.
-  assign link_stall_seen = link_stall_reg;
+  // The top registers the links' stalls on the free-running clock, because a
+  // copy on our gated clock would go stale while that clock stands. A link
+  // raises its stall early enough to take the flits that the register costs,
+  // three in flight at most.
+  assign out_stall = {{NLINK{1'b0}}, link_rtr_stall};
 
   // Input ports
   generate

@@ -100,7 +100,7 @@ bind glc_rtr glc_rtr_sva u_rtr_sva (
     .out_fits_one(out_fits_one),
     .out_fits_two(out_fits_two),
     .win_two(win_two),
-    .link_rtr_stall(link_stall_reg),
+    .link_rtr_stall(link_rtr_stall),
     .rtr_link_valid(rtr_link_valid),
     .rtr_msg_ej_valid(rtr_msg_ej_valid),
     .out_valid_reg(out_valid_reg),

@@ -370,10 +370,22 @@ module glc_top (
   wire [                NL-1:0] rtr_link_valid;
   wire [   NL*`GLC_RFLIT_W-1:0] rtr_link_flit;
   wire [                NL-1:0] link_rtr_stall;
-  wire [                NL-1:0] rtr_link_stall_seen;
   wire [                NL-1:0] link_rtr_crd_valid;
   wire [      NL*`GLC_VC_W-1:0] link_rtr_crd_vc;
   wire [     NL*`GLC_CRD_W-1:0] link_rtr_crd_num;
+
+  // The router's copy of every link's stall runs on the free-running clock,
+  // because a copy on the router's gated clock goes stale while that clock
+  // stands and the router would then grant into a stalled link
+  reg [NL-1:0] rtr_stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rtr_stall_reg <= {NL{1'b1}};
+    end else begin
+      rtr_stall_reg <= link_rtr_stall;
+    end
+  end
 
   // Home tracker to directory
   wire                          ht_dir_req_valid;
@@ -936,7 +948,7 @@ module glc_top (
       .rtr_link_free_vc      (rtr_link_free_vc),
       .rtr_link_valid        (rtr_link_valid),
       .rtr_link_flit         (rtr_link_flit),
-      .link_rtr_stall        (link_rtr_stall),
+      .link_rtr_stall        (rtr_stall_reg),
       .link_rtr_crd_valid    (link_rtr_crd_valid),
       .link_rtr_crd_vc       (link_rtr_crd_vc),
       .link_rtr_crd_num      (link_rtr_crd_num),
@@ -948,7 +960,6 @@ module glc_top (
       .rtr_msg_ej_flit       (rtr_msg_ej_flit),
       .msg_rtr_ej_free_valid (msg_rtr_ej_free_valid),
       .msg_rtr_ej_free_vc    (msg_rtr_ej_free_vc),
-      .link_stall_seen       (rtr_link_stall_seen),
       .rtr_idle              (rtr_idle)
   );
 
@@ -1190,11 +1201,8 @@ module glc_top (
     rtr_msg_inj_free_valid,
     rtr_msg_ej_valid
   };
-  // A link's stall that rises while the router's clock is stopped must
-  // still reach the router's copy of it
   wire [`GLC_PM_RTR_IN_W-1:0] rtr_arrive = {
-    link_rtr_stall & ~rtr_link_stall_seen, link_rtr_valid, link_rtr_crd_valid, msg_rtr_inj_valid,
-    msg_rtr_ej_free_valid
+    link_rtr_valid, link_rtr_crd_valid, msg_rtr_inj_valid, msg_rtr_ej_free_valid
   };
   // A link also wakes on its partner's wake pin and on a flit from its PHY
   wire [NL*`GLC_PM_LINK_IN_W-1:0] link_arrive;

@@ -298,7 +298,7 @@ void randomInputs(int busyPercent, int arrivePercent) {
   in.rtArrive = arrivals(11);
   in.dirArrive = arrivals(1);
   in.msgArrive = arrivals(12);
-  in.rtrArrive = arrivals(15);
+  in.rtrArrive = arrivals(12);
   in.linkArrive = arrivals(12);
   in.pushArrive = arrivals(4);
   in.write = chance(arrivePercent / 4);

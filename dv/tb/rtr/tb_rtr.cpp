@@ -701,13 +701,16 @@ class Bench {
       senders_cycle();
       downstream_cycle();
     }
-    t.link_rtr_stall = stall;
+    // The top registers the links' stalls on the free-running clock before
+    // the router sees them, and so does the bench
+    t.link_rtr_stall = stall_copy_;
     for (int k = 0; k < kLinks; k++) stall_history_[cycle_ % kHistory][k] = (stall >> k) & 1;
 
     t.clk = 0;
     t.eval();
     t.clk = 1;
     t.eval();
+    stall_copy_ = in_reset_ ? (1u << kLinks) - 1 : stall;
     if (in_reset_) reset_cycles_seen_++;
     else reset_cycles_seen_ = 0;
     cycle_++;
@@ -1036,6 +1039,7 @@ class Bench {
   uint64_t expect_seq_[kInputs][kVcs] = {};
   uint64_t last_departure_[kInputs][kVcs] = {};
   uint8_t stall_history_[kHistory][kLinks] = {};
+  uint32_t stall_copy_ = (1u << kLinks) - 1;
   int stall_left_[kLinks] = {};
   bool forced_stall_[kLinks] = {};
   Mode mode_;

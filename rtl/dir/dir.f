@@ -1,2 +1,1 @@
 rtl/dir/glc_dir.v
-rtl/dir/glc_dir_entry.v

@@ -217,12 +217,11 @@ power manager with its clock gates and `test_mode`, and the APB4 registers.
 Software reads register map version 2 in `ID.VERSION` (`ID` reads
 0x474C4302), and `sw/glc_regs.h` is the header of that map.
 
-The release is not signed off. Timed alone, four units keep less than the
-10% margin asked of them at 360 MHz, three of the ten units (`glc_rtr`,
-`glc_rt` and `glc_ht`) have no routed layout, CI takes far longer than its
-target on two cores, and the quiet halo on eight sockets misses its hit
-target, as the table and the known issues below say. No test shows data
-corruption or a hang.
+The release is not signed off. The full-size design misses 360 MHz in
+synthesis, three of the ten units (`glc_rtr`, `glc_rt` and `glc_ht`) have
+no routed layout, CI takes far longer than its target on two cores, and the
+quiet halo on eight sockets misses its hit target, as the table and the
+known issues below say. No test shows data corruption or a hang.
 
 ### Results
 
@@ -238,8 +237,8 @@ unless the row says otherwise.
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured on this release (known issues); 98.5% on an earlier version, before the timing changes and the tracker bank gates |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured on this release; 95.2% lower (11.1 against 232.8 cycles) on the same earlier version |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured on this release; 961.0 against 1,150.1 payload flits a step on the same earlier version |
-| Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads) |
-| Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without |
+| Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads); on an earlier version of this release, before the timing and throttle changes |
+| Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without; on the same earlier version |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
 | Shifted halo, extra link flits per step against `--no-push`, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | +26.7 against at most 53.3 (400.0 against 373.3), met |
 | Skipping halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-skip-short` | 192 against a bound of 288 at seed 7, met |
@@ -260,11 +259,11 @@ unless the row says otherwise.
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 222 s with `FORMAL_JOBS=2` on two cores of a loaded machine; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
-| Setup slack per unit at 360 MHz, full size, slow corner | at least +280 ps with an ideal clock and a positive estimate of the routed result | `make synth-units` | missed: `glc_sp` +420.5 ps and `glc_dir` +547.4 ps meet, `glc_ht` +183.9 ps, `glc_rt` +240.0 ps, `glc_link` +279.7 ps, `glc_rtr` +94.1 ps and `glc_msg` +82.4 ps do not; every estimate of the routed result is positive (+11 to +352 ps); `glc_push`, `glc_regs` and `glc_pm` were last run on earlier versions (`syn/README.rst`) |
-| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size | as stated | `make pnr` | not reached after two attempts: global routing stayed over capacity (1,106 tracks over, almost all in one 100 by 50 um corner by the link inputs), so nothing was routed in detail; the clock tree met setup (+0.19 ps) and hold (+1.5 ps) before routing (`syn/README.rst`) |
-| Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure |
-| Routed netlist equal to the RTL | proved | `make equiv-routed` | not run, because there is no routed netlist |
-| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass on the layout-size netlist of an earlier version of this release (26,372 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known from the second cycle of reset) |
+| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
+| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (worst WC setup +97.6 ps, worst BC hold +6.0 ps, on the RTL before the throttle change and the push kills); `glc_rtr` stayed congested in global routing in one attempt, `glc_rt` was stopped in placement and `glc_ht` was not run (`syn/README.rst`, "Layout results") |
+| Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the seven routed units (6 to 164 s each) and the top's wiring; the trackers and the router have no routed netlist |
+| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass on the layout-size netlist of the RTL before the throttle change and the push kills (26,376 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset); not run on the final RTL |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
 `syn/README.rst`, the proofs and coverage in `doc/test_plan.rst`, and the
@@ -283,16 +282,27 @@ protocol models in `doc/models.rst`.
   `m_req_ready`, whose RTL did not change, and `make synth-units` has
   `glc_ht` at -84.4 ps in its directory issue pick. Runs of close RTL move
   these paths by tens to hundreds of picoseconds, because synthesis relaxes
-  the whole clock once one path misses by far (`syn/README.rst`).
-- Timed alone (`make synth-units`), the units of this version meet, but
-  only `glc_sp` and `glc_dir` keep +280 ps (`glc_ht` is below): `glc_rt` has +240.0 ps from its delivery
-  pick through the line buffer read arbitration into a RAM address,
-  `glc_link` +279.7 ps from `rtr_link_valid` into the transmit CRC,
-  `glc_rtr` +94.1 ps from `link_rtr_flit` into an output's credit charge,
-  and `glc_msg` +82.4 ps from `rt_msg_req_dest` into an injection stage.
-  The last three are the hop and request paths from input ports, which the
-  port clock of `constraints.sdc` now leaves 1,505 ps. The estimate of the
-  routed result is positive for all five, at +20 ps for `glc_rt`.
+  the whole clock once one path misses by far (`syn/README.rst`). Timed
+  alone, `glc_rt` met with +61.1 ps with the withdrawn picker and was not
+  timed alone again.
+- Registered readies and valids at the socket port (two-entry skids), a
+  registered `phy_awake` in the link and registered link stalls in the
+  router, two-level picks of 256 entries in both trackers and a registered
+  directory lock mask were built, reviewed (`doc/design_review.rst`, rows
+  T1 to T4) and timed, and then withdrawn from this version. With them,
+  `make synth` ended at +10.5 ps worst with no failing end point, and `make
+  synth-units` gave `glc_sp` +420.5 ps, `glc_dir` +547.4 ps, `glc_link`
+  +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps and
+  `glc_msg` +82.4 ps, so five units still lacked the 280 ps margin. On the
+  whole plane they failed four tests of `make test`: in
+  `test-push-halo-quiet-short` the link checker's assumption that the
+  router sends nothing that a stall three cycles earlier should have held
+  fired, also with the socket port, requester tracker, link and router
+  changes alone; in `test-link-cut` a cut link never went down and a
+  presence check fired; `test-test-mode` saw its ports differ from the run
+  with `test_mode` low; and in `test-fail-link8-d0` and `-d1` the input
+  buffer behind the detour no longer filled (109 of 112 shared places). The
+  causes were not found in time.
 - The layout (`make pnr`) is made unit by unit, because the whole top at
   the layout size (645,000 cells) did not route in two attempts. Seven
   units are routed with every net, no router DRC violation and no negative
@@ -302,9 +312,9 @@ protocol models in `doc/models.rst`.
   register files of input 0 (25,867 gcell edges over, up to 151%) in the
   one attempt made. `glc_rt` was stopped in global placement of 225,133
   instances after 24 minutes, and `glc_ht` was not run, so neither tracker
-  has a layout. The routed units used the RTL before the timing changes of
-  the socket port, the link, the trackers and the directory, so `glc_sp`,
-  `glc_link` and `glc_dir` must be laid out again. `make pnr-summary` fails
+  has a layout. The routed units used the RTL before the throttle change
+  and the push kills, so `glc_push`, `glc_dir` and `glc_pm` must be laid out
+  again. `make pnr-summary` fails
   over the ten units, because three have no sign-off report.
 - The port budgets take the clock tree's insertion delay as a source
   latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
@@ -318,8 +328,8 @@ protocol models in `doc/models.rst`.
   whole top were not checked again since they ended undecided after 1,500
   s, and the trackers' routed netlists do not exist.
 - The gate-level runs (`make gate-reset`, `make gate-latency`, `make
-  gate-plane`) pass on the layout-size netlist of the RTL before the timing
-  changes: every control output known for 824 cycles of reset, hops of 4
+  gate-plane`) pass on the layout-size netlist of the RTL before the
+  throttle change and the push kills: every control output known for 824 cycles of reset, hops of 4
   cycles and requests of 6, and 26,376 cycles of `plane2` with no error.
   That `gate-plane` run printed two error-log interrupts (socket 1 at cycle
   34 with code 2, socket 0 at cycle 52 with code 12) that the harness does
@@ -463,32 +473,15 @@ protocol models in `doc/models.rst`.
   cycle, and it then issued while the back-invalidation ran. The current
   design holds lookups while a victim is placed and masks the demoted head,
   so it cannot reach that case; `test-model-pipeline` keeps the stress.
-- `make synth-units SYN_UNITS=ht` at full size gives `glc_ht` +183.9 ps
-  with an ideal clock and +11.1 ps in the routed estimate, short of the
-  280 ps margin asked for the two-level picks. The worst path runs from the
-  demoted-head register of the allocation stage through the drop check of
-  the directory issue pick's groups, the round robin over the groups and
-  the 256-to-1 field select into the issue register. The worst path of the
-  routed estimate runs from `sp_ht_con_valid` through the input choice and
-  the 256-entry line compare of the allocation stage. The run before the
-  drop check became an index compare gave +14.6 ps, a run before the
-  demoted head was kept out of the groups' own picks gave +138.0 ps on a
-  path from `push_ht_req_valid`, and a form with one line compare per input
-  gave +18.2 ps, because the push and consult addresses then drive 256
-  compares each and their readies sit behind that load. `glc_dir` meets
-  with +547.4 ps and +352.5 ps in the routed estimate.
-- `make model-pipe` finds no error in 3,451,369 states, but took 832 s on a
-  busy machine, over its 300 s limit, once the directory pickers' winners
-  were added to the model. The model before them took 219 s on the same
-  machine.
-- The design lint (`make elab`) warns that the grant data pick's lane room
-  select can index past its three lanes (SV-276).
+- The design lint (`make elab`) warns that the home tracker's data pick
+  reads its lane room with a route table port of 3, the home's own socket,
+  past the end of its three lanes (SV-276). A simulator then reads X and a
+  netlist any value.
 - The home tracker testbench at the layout size fails at seed 3 (seeds 1
-  and 7 pass) with "resend of RdOwn tag 7 from socket 3 ... after its
-  CreditGrant ... got Retry" in the push phase under random traffic. The
-  release before the two-level picks fails there in the same way, at
-  another cycle and request. `make test-ht` runs seeds 7 and 1007 under
-  `make test SEED=7`, which pass. The cause was not found.
+  and 7 pass) in the push phase under random traffic, with a resend of a
+  RdOwn after its CreditGrant that got Retry. The withdrawn two-level picks
+  failed there in the same way, at another cycle and request. `make test`
+  runs `test-ht` at seeds 7 and 1007, which pass. The cause was not found.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
 
 ## Departure from the socket interface

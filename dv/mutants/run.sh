@@ -37,15 +37,18 @@ run_one() {
 
   # Built means the design lint of the whole design accepts the mutated tree.
   # The design lint spends most of its time waiting rather than computing,
-  # so it runs beside the row's build and test, and its verdict comes first.
+  # so it runs beside the row's build, and its verdict comes first. A row
+  # that it refuses runs no test, because such a mutant can hang its test
+  # until the time limit (a loop that never ends, for example).
   (cd "$dir/tree" && make --no-print-directory elab SIZES=full >"../lint.log" 2>&1) &
   local lint=$!
   local verdict
-  verdict=$(row_verdict "$id" "$dir" "$test")
+  verdict=$(row_build "$id" "$dir" "$test")
   if ! wait $lint; then
     echo "$id NOBUILD $file:$line" >"$build/$id.result"
     return
   fi
+  [ -n "$verdict" ] || verdict=$(row_test "$id" "$dir" "$test")
   echo "$verdict" >"$build/$id.result"
   case $verdict in
     *" KILLED "*) rm -rf "$dir/tree" ;;
@@ -54,8 +57,9 @@ run_one() {
 
 # The test's builds come first, outside the test's time limit, so that a slow
 # build on a busy machine is not taken for a hang. They compile through the
-# shared compiler cache. A mutant that does not build is not a kill.
-row_verdict() {
+# shared compiler cache. A mutant that does not build is not a kill. Only a
+# failed build prints a verdict.
+row_build() {
   local id=$1 dir=$2 test=$3
   local builds rc
   builds=$(cd "$dir/tree" && make -pq "$test" BUILD=build 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
@@ -64,10 +68,13 @@ row_verdict() {
     rc=$?
     if [ $rc -ne 0 ]; then
       echo "$id $([ $rc -eq 124 ] && echo TIMEOUT || echo BUILDFAIL) $test (build)"
-      return
     fi
   fi
+}
 
+row_test() {
+  local id=$1 dir=$2 test=$3
+  local rc
   (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build COVERAGE="$coverage" >"../test.log" 2>&1)
   rc=$?
   if [ $rc -eq 124 ]; then
@@ -78,7 +85,7 @@ row_verdict() {
     echo "$id SURVIVED $test"
   fi
 }
-export -f run_one row_verdict
+export -f run_one row_build row_test
 export build build_root limit build_limit coverage
 
 # Rows of the units whose own tests pass, longest test first

@@ -176,29 +176,29 @@ prints the wall and CPU time of every test and writes them to
 
 The table gives the wall time of each phase of `bash .ci/run`, in minutes,
 on a clean clone with an empty home folder, so the compiler cache starts
-empty. The 2-core runs are pinned with `taskset -c 0,1` while other jobs
-keep the other cores busy. The phases overlap as described above, so the
-total is less than their sum. CI must end within 30 minutes on 8 cores and
-within 75 minutes on 2.
+empty. The 2-core run was pinned with `taskset -c 0,1` while other jobs kept
+the other cores busy, and the 8-core runs had the machine to themselves.
+The phases overlap as described above, so the total is less than their sum.
+CI must end within 30 minutes on 8 cores and within 75 minutes on 2.
 
 | Cores | Commit | lint | elab | prebuild | test | coverage | formal | mutants | Total |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 | the merge before the rows M31 to M36 returned to `mutant-link-pnr` | 7.4 | 0.9 | 23.0 | 87.1, failed | 0.1 | 7.2 | stopped after 92.9, 38 of 63 rows done | stopped at 116.0 |
+| 2 | an earlier commit, before the throttle change | 7.4 | 0.9 | 23.0 | 87.1, failed | 0.1 | 7.2 | stopped after 92.9, 38 of 63 rows done | stopped at 116.0 |
+| 8 | the commit before the runner change below | 6.3 | 0.8 | 6.9 | 18.7 | 0.1 | 3.4 | 36.8 | 43.7 |
+| 8 | the commit with the runner change, whose later commits change only this file | 6.7 | 0.6 | 8.0 | 15.5 | 0.1 | 3.5 | 23.9 | 31.9 |
 
-In that 2-core run every phase that ended passed except the test phase, in
-which `test-push-halo-quiet-short` failed otherwise than its entry in
-`dv/known_failures.txt` says. At seed 7 it served 208 of 384 halo reads
-from the push buffer (54.2%) with no armed push dropped, where the entry
-expects dropped pushes. Coverage passed with 88 of 88 functional bins hit
-and every unit at 97.7% of its lines and 97.8% of its branches or more
-(`top` has no points). All 21 proofs passed, and so did the three
-equivalence proofs of the mutant phase. The tests took 4,542 s of CPU time
-on the coverage builds and the shared builds 2,107 s. The run was stopped
-past the 75-minute target with 25 mutant rows still to run. Of the 38 rows
-done, 34 were killed, M02 and M23 had lost their lines, and M16 and M21
-survived as the proved and the waived rows they are. The 8-core time has
-not been measured. Since that run, M31 to M36 build only the layout-size
-link bench and the coverage harness compiles its construction code at -O0.
+Both targets are missed, the 8-core one by 1.9 minutes. In both 8-core
+runs every phase passed: the 72 tests, coverage with 88 of 88 functional
+bins, the 21 proofs and the mutant rows. The mutant phase sets the total.
+In the first run M18 and M26, which the design lint refuses, ran their
+tests into the 900 s limit, because each mutant makes a loop that never
+ends. Since that run a row that the design lint refuses runs no test. M52
+still rebuilds the whole coverage harness before `test-plane2` kills it,
+which takes about 16 of the last minutes. On 2 cores the tests alone took 4,542 s of CPU time on the
+coverage builds, the shared builds 2,107 s and the mutant rows about 100 s
+each, so the 75-minute target needs the test and mutant work itself cut by
+about a third, not only better packing. In that run the test phase failed
+on `test-push-halo-quiet-short`, which the throttle change has since fixed.
 
 `make sva-sim`, `make model`, `make synth`, `make synth-units`, `make pnr`,
 the equivalence checks (`make equiv-synth`, `make equiv-synth-units`, `make
@@ -234,9 +234,9 @@ unless the row says otherwise.
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 100.0% at seeds 7 and 3, 0.250 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 91.2% to 91.3% at seeds 7 and 3, 0.228 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
-| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured on this release (known issues); 98.5% on an earlier version, before the timing changes and the tracker bank gates |
-| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured on this release; 95.2% lower (11.1 against 232.8 cycles) on the same earlier version |
-| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured on this release; 961.0 against 1,150.1 payload flits a step on the same earlier version |
+| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured on this release (known issues); 98.5% (37,824 of 38,400) on an earlier version of this release, before the throttle change, in the same two runs made with `make run-halo` and `make run-halo-no-push` |
+| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured on this release; 95.2% lower (11.1 against 232.5 cycles) on the same earlier version |
+| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured on this release; 961.0 against 1,150.1 payload flits a step (192,192 against 230,016) on the same earlier version |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads); on an earlier version of this release, before the timing and throttle changes |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without; on the same earlier version |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
@@ -254,9 +254,9 @@ unless the row says otherwise.
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 485 cycles on eight sockets, met, measured again with armed pushes kept through idle and the kills on the consumer's read; `make test-idle-power-short` and `make test-idle-read-first` check it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn, 50 killed, 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 8 out of the table (M02, M23, M44 and M47 to M49 lost their lines, M18 and M26 are refused by the design lint), met; M56 survived the CI run at seed 7 and is killed by the extra seed-1 run of `test-link` at the layout size, shown by running its mutated bench alone, not yet through `make mutants` |
-| Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.6% or more of its branches (design 99.3% and 99.0%), over 41 of the 59 tests of `make test` at seed 1 on an earlier version; the full target has not run to its end, and 82 of 88 functional bins were hit, so the target fails (known issues) |
-| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 222 s with `FORMAL_JOBS=2` on two cores of a loaded machine; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
+| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn: 50 killed (M56 by `mutant-link-pnr`), 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 9 out of the table (M02, M23, M44, M47 to M49 and M58 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
+| Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.8% or more of its branches (design 99.3% and 99.1%, 42 waived locations), and 88 of 88 functional bins hit over the 72 tests of `make test` at seed 7, met in `bash .ci/run` |
+| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 201 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
@@ -344,12 +344,13 @@ protocol models in `doc/models.rst`.
   harness and its checks. The two halo runs were started on the harness
   before its thread count change and took 6 threads.
 - The halo targets (`make test-push-halo`): not measured on this release.
-  The run was started on this version with the harness's own threads on a
-  machine loaded to about 46, and was stopped after 10 minutes, before its
-  first 100,000 cycles, because it could not end before the release. Its
-  two runs are the two halo lines above. The figures of the table come from
-  an earlier version (552,141 cycles with push and 817,939 without). `make
-  test` carries `test-push-halo-short` and `test-halo`, which pass.
+  The run was started twice on versions of this release and stopped both
+  times before it ended, to free the machine for other runs. Its two runs
+  are the two halo lines above, which passed on an earlier version of this
+  release, before the throttle change, with 98.5% of 38,400 reads served by
+  the push buffer, 11.1 against 232.5 cycles of mean latency and 192,192
+  against 230,016 payload flits. `make test` carries `test-push-halo-short`
+  and `test-halo`, which pass.
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms
@@ -407,15 +408,6 @@ protocol models in `doc/models.rst`.
   gets PSLVERR. At plane init, before traffic, this cannot happen, and
   `test-err-rsp` and `test-dr8`, which quiesce after traffic, saw no
   refused write.
-- Coverage (`make coverage`) has not run to its end. Over 41 of the 59
-  tests every unit was above 90%, but 6 of the 88 functional bins were not
-  hit: ErrRsp sent and taken (no test writes wrong route tables), a SnpS
-  answer at the socket port, quiesce with an armed push, a CRC error on a
-  standby or wake command in a plane test, and link retrain (the bin's hook
-  skips flits sent into a cut cable). `test-err-rsp`, `test-snoop-shared`,
-  `test-command-crc` and `test-retrain` now hit five of them in runs with
-  `--report coverage` at seed 7, and the retrain bin reads the transmit
-  pins. `make coverage` was not run again.
 - The push, router input, router credit and tracker pool proofs
   (`make formal`) run at reduced sizes (4 push slots, an 8-flit input
   buffer, a 4-flit pool, 16 tracker entries), so a fault that shows only
@@ -443,15 +435,10 @@ protocol models in `doc/models.rst`.
   from the RTL. The link's wake check allows up to twice the idle flits
   that credit stalls cause on top of the one held-back flit in every 8
   cycles, which is loose at the layout size.
-- Mutant M56 survived `test-link` at seed 7 in an earlier CI run. The link
-  test now runs its layout-size bench once more at seed 1, and `make
-  mutants` at seed 7 killed M56 there (its row runs `mutant-link-pnr`): the
-  mutated bench sent 19 idle flits past a held flit and failed.
 - Mutant M21 (a reset value in the home tracker entry) and M27 (a line
   buffer write order at a bank clash) are waived with their reasons in
-  `dv/mutants/waivers.tsv`. M02, M04, M12, M23, M44, M47 to M49, M58 and M61
-  stay in the table but are out of the runs, because their lines were
-  rewritten.
+  `dv/mutants/waivers.tsv`. M02, M23, M44, M47 to M49 and M58 stay in the
+  table but are out of the runs, because their lines were rewritten.
 - The first read after the plane has gone idle waits for every link on its
   path to wake in turn, 860 cycles for three hops in `make run-idle-power`.
 - The transaction bound of the specification's "Failed link" section is a

@@ -97,15 +97,23 @@ Target              What it covers
                     charge, refund, drain and limit (the bucket, the armed
                     slots and the pushes taken but not yet reported against
                     the cap plus 32), quiesce drops,
-                    deadlines across the wrap of the cycle count with the
-                    earliest slot killed first, random traffic and reset in
-                    traffic. The engine also runs behind a model of the
-                    power manager's gate, with hold times down to 0: 32
-                    lines armed before a quiet spell must all leave at their
-                    deadlines, a second deadline passes while the home
-                    tracker takes no push, and a report and a kill arrive in
-                    quiet cycles. Half of the random traffic runs gated, in
-                    busy and quiet spells.
+                    deadlines across the wrap of the cycle count (on both
+                    sides of it and on its last and first values, with the
+                    earliest slot killed first or taken first, each push
+                    offered exactly d + 2 cycles after its arm), random
+                    traffic and reset in traffic. The engine also runs
+                    behind a model of the power manager's gate, with hold
+                    times down to 0: 32 lines armed before a quiet spell
+                    must all leave at their deadlines, and the home tracker
+                    takes no push at a deadline while two more slots fall
+                    due, which must follow the first push one a cycle in
+                    deadline order. ISSUED, USED, UNUSED, DROPPED and LATE
+                    reports and remote reads arrive in cycles in which only
+                    they open the gate, and each must reach the throttle or
+                    the delay (a full table shows through the lost arm
+                    strobe whether the throttle let an arm through). Half
+                    of the random traffic runs gated, in busy and quiet
+                    spells.
 ``test-rt-push``    Requester tracker with its push buffer against home and
                     socket models: keep and hit, drops against own RdOwn,
                     Upgrade and WriteBack, a push during the own RdShared, a

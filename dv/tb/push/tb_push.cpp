@@ -300,6 +300,8 @@ struct Bench {
   // Gated cycles, and slots falling due with no arrival for longer than the
   // hold time, when only the armed lines keep the gate open
   uint64_t gated_cycles = 0, quiet_dues = 0, since_arrival = 0;
+  // Arrivals in cycles in which only the arrival itself opens the gate
+  uint64_t quiet_arrivals = 0;
 
   Bench(int argc, char** argv, uint64_t seed) : ctx(new VerilatedContext), rng(seed) {
     ctx->commandArgs(argc, argv);
@@ -351,6 +353,7 @@ struct Bench {
     wake_all = wake_all || !same(cfg, cfg_last);
     cfg_last = cfg;
     bool enable = !gated || arrive || busy_last || wake_all || hold > 0;
+    if (gated && arrive && !(busy_last || wake_all || hold > 0)) quiet_arrivals++;
     drive(in);
     dut->clk = 0;
     dut->eval();
@@ -828,6 +831,228 @@ void directed(Bench& b) {
   b.expect(b.model.issued == 1, "push issued once");
 }
 
+// Offers taken with ready high over n cycles, as line and model cycle
+std::vector<std::pair<uint64_t, uint64_t>> take_offers(Bench& b, int n) {
+  std::vector<std::pair<uint64_t, uint64_t>> offers;
+  for (int i = 0; i < n; i++) {
+    Inputs in;
+    in.ready = true;
+    uint64_t at = b.model.cycle;
+    Outputs o = b.tick(in);
+    if (o.valid) offers.push_back({o.addr, at});
+  }
+  return offers;
+}
+
+// The cases of the review rows on the engine's gate and its cycle count,
+// with the times that the specification gives: a slot armed in cycle t with
+// delay d is offered from t + d + 2, due slots load oldest first, one a
+// cycle, and the throttle takes every report and remote read whenever it
+// comes
+void directed_gate_and_wrap(Bench& b) {
+  auto held = [](Inputs in) {
+    in.ready = false;
+    return in;
+  };
+
+  // The home tracker takes no push at the first deadline, and two more
+  // slots fall due while that push waits in the issue register
+  b.phase = "reserve full at a deadline";
+  b.gated = true;
+  b.pm_hold = 0;
+  b.cfg = Config();
+  b.cfg.delay_min = 100;
+  b.cfg.delay_max = 100;
+  b.reset();
+  b.idle(600, false);
+  uint64_t armed_x = b.model.cycle;
+  b.tick(held(b.arm(0xd00, 1, 2)));
+  b.idle(9, false);
+  b.tick(held(b.arm(0xd01, 1, 3)));
+  b.idle(9, false);
+  b.tick(held(b.arm(0xd02, 1, 4)));
+  uint64_t first_valid = 0;
+  bool steady = true;
+  while (b.model.cycle < armed_x + 150) {
+    uint64_t at = b.model.cycle;
+    Outputs o = b.tick(Inputs{});
+    if (o.valid && !first_valid) first_valid = at;
+    if (first_valid && (!o.valid || o.addr != 0xd00)) steady = false;
+  }
+  b.expect(first_valid == armed_x + 102, "the first push is offered d + 2 cycles after its arm with ready low");
+  b.expect(steady, "the waiting push stays offered, unchanged, while ready is low");
+  b.expect(b.dut->push_busy, "push_busy high while due pushes wait");
+  uint64_t ready_at = b.model.cycle;
+  auto offers = take_offers(b, 10);
+  bool in_order = offers.size() == 3 && offers[0] == std::make_pair(uint64_t{0xd00}, ready_at) &&
+                  offers[1] == std::make_pair(uint64_t{0xd01}, ready_at + 1) &&
+                  offers[2] == std::make_pair(uint64_t{0xd02}, ready_at + 2);
+  b.expect(in_order, "the pushes that fell due while the first waited follow it in deadline order, one a cycle");
+  b.idle(5);
+  b.expect(b.dut->push_idle, "the engine is idle once the three pushes are taken");
+
+  // ISSUED and USED reports in quiet cycles. With a cap of 1, a full table
+  // and the one push charged and refunded, the committed count is 32, so
+  // an arm for a new line passes the throttle and is lost on the full
+  // table. A report missed while the gate was closed would leave the push
+  // counted as in flight, and the arm would be held back instead.
+  b.phase = "reports in quiet cycles";
+  b.cfg = Config();
+  b.cfg.cap = 1;
+  b.cfg.leak = 0;
+  b.reset();
+  b.idle(600);
+  b.expect(b.time_to_offer(0xe00, 5) == 64 + 2, "the push to be reported is offered and taken");
+  b.idle(50);
+  uint64_t quiet_before = b.quiet_arrivals;
+  b.tick(b.report(kIssued, 5));
+  b.idle(40);
+  b.tick(b.report(kUsed, 5));
+  b.idle(40);
+  b.expect(b.quiet_arrivals == quiet_before + 2, "both reports came in cycles in which only they open the gate");
+  b.expect(b.model.bucket == 0 && b.model.flight == 0, "the push was charged and refunded");
+  b.cfg.delay_min = 4000;
+  b.cfg.delay_max = 4000;
+  b.idle(2);
+  for (int i = 0; i < kSlots; i++) b.tick(b.arm(0xe10 + i, 1, 5));
+  uint64_t lost_before = b.lost_seen;
+  b.tick(b.arm(0xe40, 1, 5));
+  b.expect(b.lost_seen == lost_before + 1, "an arm on a full table passes the throttle after the quiet reports");
+  {
+    Inputs q;
+    q.quiesce = true;
+    b.tick(q);
+  }
+  b.idle(60);
+
+  // A remote read that drains the bucket in a quiet cycle
+  b.phase = "remote reads in quiet cycles";
+  b.cfg = Config();
+  b.cfg.cap = 1;
+  b.cfg.leak = 2;
+  b.reset();
+  b.idle(600);
+  b.expect(b.time_to_offer(0xe80, 5) == 64 + 2, "the push to be charged is offered and taken");
+  b.idle(50);
+  quiet_before = b.quiet_arrivals;
+  b.tick(b.report(kIssued, 5));
+  b.idle(40);
+  for (int i = 0; i < 2; i++) {
+    Inputs in;
+    in.remote_read = true;
+    b.tick(in);
+    b.idle(40);
+  }
+  b.expect(b.quiet_arrivals == quiet_before + 3, "the report and both reads came in quiet cycles");
+  b.expect(b.model.bucket == 0, "the second read drained the charge");
+  b.cfg.delay_min = 4000;
+  b.cfg.delay_max = 4000;
+  b.idle(2);
+  for (int i = 0; i < kSlots; i++) b.tick(b.arm(0xe90 + i, 1, 5));
+  lost_before = b.lost_seen;
+  b.tick(b.arm(0xec0, 1, 5));
+  b.expect(b.lost_seen == lost_before + 1, "an arm on a full table passes the throttle after the quiet drain");
+  {
+    Inputs q;
+    q.quiesce = true;
+    b.tick(q);
+  }
+  b.idle(60);
+
+  // Delay reports in quiet cycles: two UNUSED and one LATE move consumer
+  // 6's delay from 64 to 128
+  b.phase = "delay reports in quiet cycles";
+  b.cfg = Config();
+  b.reset();
+  b.idle(600);
+  quiet_before = b.quiet_arrivals;
+  b.tick(b.report(kUnused, 6));
+  b.idle(30);
+  b.tick(b.report(kDropped, 6));
+  b.idle(30);
+  b.tick(b.report(kUnused, 6));
+  b.idle(30);
+  b.tick(b.report(kLate, 6));
+  b.idle(30);
+  b.expect(b.quiet_arrivals == quiet_before + 4, "the four reports came in quiet cycles");
+  b.expect(b.time_to_offer(0xf00, 6) == 64 + 128 + 2, "three rises and one fall of 64 from the minimum of 64");
+  b.idle(20);
+  b.gated = false;
+  b.pm_hold = 16;
+
+  // Slots armed around the wrap of the 13-bit count, with deadlines on both
+  // sides of it and on its last and first values. Consumer delays: 1 at 64,
+  // 2 at 80, 3 at 100, 4 at 200 and 7 at 4,000.
+  b.phase = "armed across the wrap";
+  b.cfg = Config();
+  b.cfg.delay_step = 4;
+  b.reset();
+  for (int i = 0; i < 4; i++) b.tick(b.report(kUnused, 2));
+  for (int i = 0; i < 9; i++) b.tick(b.report(kUnused, 3));
+  for (int i = 0; i < 34; i++) b.tick(b.report(kUnused, 4));
+  b.cfg.delay_step = 3936;
+  b.idle(2);
+  b.tick(b.report(kUnused, 7));
+  b.cfg.delay_step = 64;
+  struct Armed {
+    uint64_t line;
+    int reader, delay;
+    uint64_t at;
+  };
+  // Count at the arm, line, consumer and delay
+  std::vector<Armed> armed = {
+      {0xa100, 4, 200, 8100},  // deadline 8300, 108 after the wrap
+      {0xa101, 1, 64, 8101},   // 8165, the earliest, killed first
+      {0xa102, 3, 100, 8102},  // 8202
+      {0xa103, 7, 4000, 8103}, // 12103
+      {0xa104, 2, 80, 8104},   // 8184
+      {0xa105, 1, 64, 8127},   // 8191, the last value of the count
+      {0xa106, 1, 64, 8128},   // 8192, its first value again
+  };
+  for (const Armed& a : armed) {
+    b.idle(static_cast<int>(a.at - b.model.cycle));
+    b.tick(b.arm(a.line, 0, a.reader));
+  }
+  b.idle(static_cast<int>(8150 - b.model.cycle));
+  {
+    Inputs k;
+    k.kill = true;
+    k.kill_addr = 0xa101;
+    k.ready = true;
+    b.tick(k);
+  }
+  std::vector<std::pair<uint64_t, uint64_t>> want;
+  for (const Armed& a : armed) {
+    if (a.line != 0xa101) want.push_back({a.line, a.at + a.delay + 2});
+  }
+  std::sort(want.begin(), want.end(), [](const auto& x, const auto& y) { return x.second < y.second; });
+  offers = take_offers(b, static_cast<int>(12200 - b.model.cycle));
+  bool on_time = offers == want;
+  for (size_t i = 0; i < offers.size(); i++) {
+    auto expected = i < want.size() ? want[i] : std::make_pair(uint64_t{0}, uint64_t{0});
+    if (offers[i] != expected && b.errors < 20) {
+      std::printf("  wrap: offer %zu line %" PRIx64 " at %" PRIu64 ", expected line %" PRIx64 " at %" PRIu64 "\n", i,
+                  offers[i].first, offers[i].second, expected.first, expected.second);
+    }
+  }
+  b.expect(on_time, "every slot armed around the wrap is offered d + 2 cycles after its arm, the killed one never");
+
+  // The same slots with the earliest taken instead of killed
+  b.phase = "armed across the wrap, earliest taken";
+  b.cfg = Config();
+  b.cfg.delay_step = 16;
+  b.reset();
+  b.tick(b.report(kUnused, 2));
+  b.idle(static_cast<int>(8180 - b.model.cycle));
+  uint64_t a_at = b.model.cycle;
+  b.tick(b.arm(0xa200, 0, 1));  // deadline 8244, past the wrap
+  b.tick(b.arm(0xa201, 0, 2));  // 80 cycles, deadline 8261
+  offers = take_offers(b, 200);
+  want = {{0xa200, a_at + 64 + 2}, {0xa201, a_at + 1 + 80 + 2}};
+  b.expect(offers == want, "both pushes past the wrap offered on time, the earlier one first");
+  b.idle(5);
+}
+
 // Random traffic with random ready, configuration changes and resets. In
 // the gated run the engine sits behind the power manager's gate with a
 // random hold time, and busy spells alternate with quiet ones in which
@@ -913,6 +1138,7 @@ int main(int argc, char** argv) {
   std::printf("Push engine, seed %" PRIu64 "\n", seed);
 
   directed(b);
+  directed_gate_and_wrap(b);
   uint64_t directed_errors = b.errors;
   b.totals = Model();
   random_traffic(b, cycles - cycles / 2, false);

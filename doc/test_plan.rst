@@ -715,10 +715,15 @@ push-buffer hit. The reference model then checks:
 * PushAck clears ``KEPT`` when the consumer's own RdOwn, Upgrade or
   WriteBack of the line was outstanding, and sets it when the consumer's own
   RdShared was waiting at the home. ``PUSHED`` and ``PUSH_USED`` in a snoop
-  answer match what the consumer was pushed and read. An answer that leaves
-  within 16 cycles of the consumer's own request taking the copy was formed
-  before the request reached the tracker, so it is checked against the
-  copy as it was, and its unread copy is counted once.
+  answer match what the consumer was pushed and read. The consumer's own
+  RdOwn, Upgrade or WriteBack takes the line out of the push buffer when
+  the requester tracker allocates it, so a SnpInv that the tracker took on
+  ``msg_rt_snp`` no later than that allocation on ``sp_rt_req`` may still
+  answer with ``PUSHED``, however late its answer leaves. It is then checked
+  against the copy as it was, and its unread copy is counted once. The
+  harness reads both transfers at the tracker's ports through the symbol
+  table. A netlist build cannot, and there an answer within 16 cycles of
+  the ``s_req`` transfer is let through instead.
 
 In every cycle the presence vector of every line with a holder is read from
 the directory's RAM models through Verilator's symbol table and decoded as

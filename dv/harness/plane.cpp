@@ -19,6 +19,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
       ref_(config.sockets, config.socket.half, errors),
       checks_(errors),
       presence_(errors, ref_),
+      trackerPorts_(ref_),
       forceRng_(config.seed, 77) {
   // Random initial state of every register, seeded
   context_.reset(new VerilatedContext);
@@ -115,6 +116,9 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
     if (!coverage_.attach(*context_, config_.sockets, &error)) {
       errors_.report(0, "functional coverage: %s", error.c_str());
     }
+    if (!trackerPorts_.attach(*context_, config_.sockets, &error)) {
+      errors_.report(0, "requester tracker ports: %s", error.c_str());
+    }
   }
 }
 
@@ -183,6 +187,7 @@ void Plane::reset(int cycles) {
   resetReported_.assign(config_.sockets, false);
   ++resets_;
   coverage_.reset();
+  trackerPorts_.reset();
   for (auto& ring : rawRing_) ring.fill(0);
   for (auto& socket : sockets_) socket->planeReset(cycle_);
   ref_.planeReset([this](uint64_t line) { return sockets_[homeOf(line)]->memoryStamp(line); });
@@ -355,6 +360,7 @@ void Plane::tick() {
   if (!inReset) {
     for (auto& hook : sampleHooks_) hook();
     for (int i = 0; i < config_.sockets; ++i) coverage_.sample(i, *tops_[i], cycle_);
+    trackerPorts_.sample(cycle_);
   }
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
@@ -1301,6 +1307,8 @@ void Plane::reportPower(bool power) {
     std::printf("  unread       %10llu  (%llu PushAck without KEPT, %llu snoop answers with PUSHED and without "
                 "PUSH_USED)\n",
                 u(figures_.unread), u(seen.dropped), u(seen.unusedReports));
+    std::printf("               %10s  (%llu of those answers to a SnpInv that the tracker took before the socket's "
+                "own request took the copy)\n", "", u(seen.snoopFirst));
     std::printf("  left unread  %10llu  (issued - used - unread; at most %llu pushed copies unread)\n",
                 u(figures_.left()), u(ref_.unreadCopies()));
     std::printf("  dropped      %10llu  armed pushes dropped before issue\n", u(figures_.dropped));

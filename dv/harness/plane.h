@@ -18,6 +18,7 @@
 #include "pool.h"
 #include "presence.h"
 #include "socket.h"
+#include "tracker_ports.h"
 #include "verilated.h"
 
 namespace glc {
@@ -262,6 +263,7 @@ class Plane {
   void finalChecks();
   void report(bool power);
   void reportCoverage() const { coverage_.report(); }
+  const TrackerPorts& trackerPorts() const { return trackerPorts_; }
 
   // Power: clock enables as the harness sees them, standby at the PHYs
   uint64_t unitEnables(int i, uint64_t* raw = nullptr) const;
@@ -367,6 +369,7 @@ class Plane {
   uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0, dataSent_ = 0;
   PresenceCheck presence_;
   FunctionalCoverage coverage_;
+  TrackerPorts trackerPorts_;
   std::map<std::array<int, 4>, Flit> pushHalves_;  // first PushData flit by receiver, link, source, tag
   std::vector<std::map<uint64_t, int>> bounced_;  // own flits back from a detour, by socket and route-free header
   uint64_t passedBack_ = 0;

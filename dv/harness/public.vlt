@@ -24,3 +24,13 @@ public_flat_rd -module "glc_top" -var "pm_quiesce"
 public_flat_rd -module "glc_top" -var "pm_inst_idle"
 public_flat_rd -module "glc_ht_push" -var "victim_valid"
 public_flat_rd -module "glc_ht_push" -var "victim_addr"
+// The requester tracker's request allocation, snoop intake and snoop
+// answers, for the order of a snoop and an own request on a pushed line
+public_flat_rd -module "glc_rt" -var "sp_rt_req_valid"
+public_flat_rd -module "glc_rt" -var "sp_rt_req_ready"
+public_flat_rd -module "glc_rt" -var "sp_rt_req_op"
+public_flat_rd -module "glc_rt" -var "sp_rt_req_addr"
+public_flat_rd -module "glc_rt" -var "msg_rt_snp_valid"
+public_flat_rd -module "glc_rt" -var "msg_rt_snp_ready"
+public_flat_rd -module "glc_rt" -var "msg_rt_snp_op"
+public_flat_rd -module "glc_rt" -var "msg_rt_snp_addr"

@@ -34,6 +34,7 @@ void RefModel::planeReset(const std::function<uint64_t(uint64_t)>& memoryStamp) 
   consults_.clear();
   pushed_.clear();
   taken_.clear();
+  snoopIn_.clear();
   pushCounts_ = PushCounts();
 }
 
@@ -235,8 +236,42 @@ void RefModel::requestAccepted(uint64_t cycle, int socket, int tag) {
   } else if (!copy->second.used) {
     pushCounts_.ownDrops++;
   }
-  taken_[copy->first] = {cycle, copy->second};
+  Taken& taken = taken_[copy->first];
+  taken = Taken();
+  taken.accepted = cycle;
+  taken.tag = tag;
+  taken.copy = copy->second;
   pushed_.erase(copy);
+}
+
+// The tracker allocated an own request: the oldest one of the socket on the
+// line that the socket port has passed on
+void RefModel::requestAllocated(uint64_t cycle, int socket, int op, uint64_t addr) {
+  TRACE(addr, "trace %llu: socket %d tracker allocated %s\n", (unsigned long long)cycle, socket, sreqName(op));
+  Pending* oldest = nullptr;
+  int oldestTag = -1;
+  for (auto& entry : requests_) {
+    Pending& request = entry.second;
+    if (entry.first.first != socket || request.line != addr || request.op != op || !request.accepted ||
+        request.allocated) {
+      continue;
+    }
+    if (!oldest || request.accepted < oldest->accepted) {
+      oldest = &request;
+      oldestTag = entry.first.second;
+    }
+  }
+  if (!oldest) return;
+  oldest->allocated = cycle;
+  auto taken = taken_.find({socket, addr});
+  if (taken != taken_.end() && taken->second.tag == oldestTag && !taken->second.allocated) {
+    taken->second.allocated = cycle;
+  }
+}
+
+void RefModel::snoopReachedTracker(uint64_t cycle, int socket, uint64_t addr) {
+  TRACE(addr, "trace %llu: socket %d tracker took SnpInv\n", (unsigned long long)cycle, socket);
+  snoopIn_[{socket, addr}] = cycle;
 }
 
 // A REQ flit that a socket's own bridge sent toward the line's home
@@ -333,21 +368,39 @@ void RefModel::snoopAnsweredOnLink(uint64_t cycle, int socket, uint64_t addr, in
   bool shared = flags & 1, used = flags & 2, pushedFlag = flags & 4;
   TRACE(addr, "trace %llu: socket %d snoop answer flags %d\n", (unsigned long long)cycle, socket, flags);
   auto it = pushed_.find({socket, addr});
-  // An answer that leaves up to 16 cycles after an own request took the copy
-  // was formed before the request reached the tracker
+  // A SnpInv that the tracker took no later than the own request's
+  // allocation may still have found the copy, however late its answer
+  // leaves. Without a view of the tracker's ports (a netlist) an answer up
+  // to 16 cycles after the s_req transfer is let through instead.
   auto taken = taken_.find({socket, addr});
-  bool recent = taken != taken_.end() && taken->second.first + 16 >= cycle;
-  if (pushedFlag && it == pushed_.end() && !recent) {
+  auto in = snoopIn_.find({socket, addr});
+  bool recent = false;
+  if (taken != taken_.end() && seesTrackers_) {
+    const Taken& t = taken->second;
+    auto request = requests_.find({socket, t.tag});
+    bool waiting = request != requests_.end() && request->second.line == addr && !t.allocated;
+    recent = waiting || (t.allocated && in != snoopIn_.end() && in->second <= t.allocated);
+  } else if (taken != taken_.end()) {
+    recent = taken->second.accepted + 16 >= cycle;
+  }
+  if (in != snoopIn_.end()) snoopIn_.erase(in);
+  if (pushedFlag && it == pushed_.end() && !recent && taken != taken_.end() && taken->second.allocated) {
+    errors_.report(cycle,
+                   "socket %d answered a SnpInv of line 0x%09llx with PUSHED, but its tracker allocated the own "
+                   "request that took the copy in cycle %llu, before it took the snoop",
+                   socket, (unsigned long long)addr, (unsigned long long)taken->second.allocated);
+  } else if (pushedFlag && it == pushed_.end() && !recent) {
     errors_.report(cycle, "socket %d answered a snoop of line 0x%09llx with PUSHED but holds no pushed copy",
                    socket, (unsigned long long)addr);
   }
-  if (used && it == pushed_.end() && recent && !taken->second.second.used) {
+  if (used && it == pushed_.end() && recent && !taken->second.copy.used) {
     errors_.report(cycle, "socket %d reported the pushed copy of line 0x%09llx used, but the socket never read it",
                    socket, (unsigned long long)addr);
   }
   // Such an answer reports the unread copy that the own request dropped, which
   // the socket counts once
-  if (pushedFlag && !used && it == pushed_.end() && recent && !taken->second.second.used &&
+  if (pushedFlag && it == pushed_.end() && recent) pushCounts_.snoopFirst++;
+  if (pushedFlag && !used && it == pushed_.end() && recent && !taken->second.copy.used &&
       pushCounts_.ownDrops > 0) {
     pushCounts_.ownDrops--;
   }

@@ -58,6 +58,12 @@ class RefModel {
   void pushArrived(uint64_t cycle, int consumer, uint64_t line, uint64_t stamp, bool dataGood);
   void pushAcked(uint64_t cycle, int consumer, uint64_t line, bool kept);
   void snoopAnsweredOnLink(uint64_t cycle, int socket, uint64_t line, int flags);
+
+  // The requester tracker's own ports, where the harness can see them: an
+  // own request allocated (sp_rt_req) and a SnpInv taken (msg_rt_snp)
+  void seeTrackers(bool on) { seesTrackers_ = on; }
+  void requestAllocated(uint64_t cycle, int socket, int op, uint64_t line);
+  void snoopReachedTracker(uint64_t cycle, int socket, uint64_t line);
   bool pushedCopy(int socket, uint64_t line) const;
   void checkWriter(uint64_t cycle, int socket, uint64_t line) const;
   bool lastCompletionWasHit() const { return lastHit_; }
@@ -80,6 +86,7 @@ class RefModel {
     uint64_t kept = 0, dropped = 0;
     uint64_t usedReports = 0, unusedReports = 0;
     uint64_t mustDrop = 0;       // pushes that met the consumer's own RdOwn, Upgrade or WriteBack
+    uint64_t snoopFirst = 0;     // PUSHED answers to a SnpInv taken before an own request took the copy
   };
   const PushCounts& pushCounts() const { return pushCounts_; }
   uint64_t unreadCopies() const;
@@ -93,6 +100,7 @@ class RefModel {
     uint64_t line;
     uint64_t issued;
     uint64_t accepted = 0;
+    uint64_t allocated = 0;
     bool sent = false;
     bool tookPush = false;
   };
@@ -128,9 +136,17 @@ class RefModel {
   std::map<std::pair<int, int>, Pending> consults_;
   uint64_t completions_[8] = {};
   std::map<std::pair<int, uint64_t>, PushedCopy> pushed_;  // (consumer, line)
-  // Copies taken by an own request, with the cycle, for snoop answers that
-  // the tracker formed before the request reached it
-  std::map<std::pair<int, uint64_t>, std::pair<uint64_t, PushedCopy>> taken_;
+  // Copies taken by an own request, for snoop answers that the tracker
+  // formed before the request reached it
+  struct Taken {
+    uint64_t accepted = 0;
+    uint64_t allocated = 0;
+    int tag = 0;
+    PushedCopy copy;
+  };
+  std::map<std::pair<int, uint64_t>, Taken> taken_;
+  std::map<std::pair<int, uint64_t>, uint64_t> snoopIn_;  // last SnpInv taken by the tracker
+  bool seesTrackers_ = false;
   std::set<std::pair<int, uint64_t>> misrouted_;          // (requester, line)
   PushCounts pushCounts_;
   bool lastHit_ = false;

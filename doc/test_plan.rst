@@ -224,6 +224,19 @@ Target                        What it covers
                               crosses a third socket's RdOwn.
 ``test-r4``                   A push that meets the consumer's own RdOwn, or its
                               WriteBack held at ``WB_DONE``, must be dropped.
+``test-push-snoop-race``      The home's SnpInv of 30 unread pushed lines on 2
+                              sockets, each against the consumer's own RdOwn
+                              of the line. The RdOwn starts 8 to 33 cycles
+                              after the snoop leaves the home, one cycle later
+                              on every line, so that the requester tracker
+                              takes the snoop before, in and after the cycle
+                              in which it allocates the RdOwn, and 42 to 66
+                              cycles after on four more lines, whose answers
+                              leave before the allocation. An answer that leaves
+                              before the allocation must carry ``PUSHED``, a
+                              snoop taken after it must not, ``PUSH_USED`` is
+                              never set, and ``PUSH_UNREAD`` rises by exactly
+                              one for every line.
 ``test-push-halo-short``      8 halo steps on 4 sockets with every check on.
 ``test-push-share-short``     Random sharing with push on 4 sockets with a
                               failed link at a bit error rate of 1e-6.

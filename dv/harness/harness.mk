@@ -305,3 +305,11 @@ $(CASE_TESTS): test-%: $(HARNESS)
 # The push targets on the quiet halo, against --no-push, outside make test
 test-push-halo-quiet: $(HARNESS)
 	$(HARNESS) $(call harness_args,push-halo-quiet)
+
+# A home's SnpInv of an unread pushed line against the consumer's own RdOwn
+# of it, the snoop reaching the requester tracker before, in and after the
+# cycle in which it allocates the RdOwn
+TESTS += test-push-snoop-race
+.PHONY: test-push-snoop-race
+test-push-snoop-race: $(HARNESS)
+	$(HARNESS) $(call harness_args,push-snoop-race) --seed $(SEED)

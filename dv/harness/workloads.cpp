@@ -3112,6 +3112,168 @@ class Registers : public Script {
   std::vector<Entry> entries_;
 };
 
+
+// A home's SnpInv of a line in the consumer's push buffer against the
+// consumer's own RdOwn of the line. The RdOwn leaves the socket a little
+// earlier or later on every line, so that the requester tracker takes the
+// snoop before, in and after the cycle in which it allocates the RdOwn. A
+// snoop that the tracker takes after the allocation must find the line gone
+// and answer without PUSHED, an answer that leaves before the allocation
+// must carry PUSHED, and either way the unread line counts once in
+// PUSH_UNREAD.
+class PushSnoopRace : public PushScript {
+ public:
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    if (!plane.trackerPorts().attached()) {
+      plane.errors().report(plane.cycle(), "push-snoop race: the tracker ports are not visible in this build");
+      return;
+    }
+    plane.onFlit([this, &plane](int socket, int, bool transmit, const Flit& flit) { watch(plane, socket, transmit, flit); });
+    for (int n = 0; n < kLines; ++n) lines_.push_back(lineAddress(0, 0x7100 + n, 0));
+    train(lines_, 0, kConsumer, true, 3000);
+
+    // Every line waits unread in the push buffer, and nothing more is armed
+    add([this](Plane& p) {
+      for (uint64_t line : lines_) {
+        if (!needPush(p, line, "push-snoop race")) return;
+      }
+      p.setPush(false);
+    });
+    for (int n = 0; n < kLines; ++n) {
+      add([this, n](Plane& p) {
+        Race& race = races_[n];
+        race.line = lines_[n];
+        race.delay = n < kSteps ? kFirstDelay + n : kFirstDelay + kSteps + 8 * (n - kSteps + 1);
+        race.begin = p.cycle();
+        unreadBefore_ = p.apb(kConsumer, false, kRegPushUnread, 0).data;
+        usedBefore_ = p.apb(kConsumer, false, kRegPushUsed, 0).data;
+        current_ = n;
+        access(p, 0, n % 4, OpKind::Write, race.line);
+      });
+      add([this, n](Plane& p) {
+        current_ = -1;
+        judge(p, races_[n], p.apb(kConsumer, false, kRegPushUnread, 0).data - unreadBefore_,
+              p.apb(kConsumer, false, kRegPushUsed, 0).data - usedBefore_);
+      });
+    }
+  }
+
+  void react(Plane& plane) override {
+    if (current_ < 0) return;
+    Race& race = races_[current_];
+    uint64_t accepted = plane.socket(kConsumer).requestAcceptedAt();
+    if (race.issued && !race.accepted && accepted > race.begin) race.accepted = accepted;
+  }
+
+  void finish(Plane& plane) override {
+    int before = 0, same = 0, after = 0, early = 0, pushed = 0;
+    for (const Race& race : races_) {
+      if (!race.snoopTaken || !race.allocated || !race.answered) continue;
+      long gap = static_cast<long>(race.snoopTaken) - static_cast<long>(race.allocated);
+      before += gap < 0;
+      same += gap == 0;
+      after += gap > 0;
+      early += race.answered < race.allocated;
+      pushed += (race.flags & kFlagPushed) != 0;
+    }
+    std::printf("push-snoop race: the tracker took the SnpInv before the RdOwn's allocation on %d lines (%d answered "
+                "before it), in its cycle on %d and after it on %d; %d answers carried PUSHED\n",
+                before, early, same, after, pushed);
+    if (!before || !same || !after || !early) {
+      plane.errors().report(plane.cycle(), "push-snoop race: the snoop did not reach the tracker before, in and after "
+                            "the RdOwn's allocation cycle, or no answer left before it, case not reached");
+    }
+  }
+
+ private:
+  // Delays of 8 to 33 cycles move the snoop across the allocation one cycle
+  // at a time, and four more, 8 apart, let the answer leave before it
+  static constexpr int kLines = 30;
+  static constexpr int kSteps = 26;
+  static constexpr int kConsumer = 1;
+  static constexpr int kFirstDelay = 8;
+  static constexpr int kFlagPushed = 4, kFlagUsed = 2;
+
+  struct Race {
+    uint64_t line = 0;
+    int delay = 0;
+    uint64_t begin = 0, snoopSent = 0, snoopArrived = 0, accepted = 0, answered = 0;
+    uint64_t snoopTaken = 0, allocated = 0;
+    int flags = 0;
+    bool issued = false;
+  };
+
+  // The SnpInv leaving the home starts the consumer's RdOwn, and the
+  // consumer's answer ends the race
+  void watch(Plane& plane, int socket, bool transmit, const Flit& flit) {
+    if (current_ < 0 || flit.kind() != kKindPayload || flit.pos() != 0) return;
+    Race& race = races_[current_];
+    if (flit.addr() != race.line) return;
+    bool snoop = flit.msgClass() == kClassSnp && flit.op() == kOpSnpInv && flit.dest() == kConsumer;
+    if (snoop && transmit && socket == 0 && !race.issued) {
+      race.issued = true;
+      race.snoopSent = plane.cycle();
+      access(plane, kConsumer, 0, OpKind::Write, race.line, race.delay);
+    } else if (snoop && !transmit && socket == kConsumer && !race.snoopArrived) {
+      race.snoopArrived = plane.cycle();
+    }
+    bool answer = (flit.msgClass() == kClassRsp && flit.op() == kOpSnpRsp) ||
+                  (flit.msgClass() == kClassDat && flit.op() == kOpSnpRspData);
+    if (answer && transmit && socket == kConsumer && !race.answered) {
+      race.answered = plane.cycle();
+      race.flags = flit.flags();
+    }
+  }
+
+  void judge(Plane& p, Race& race, uint64_t unread, uint64_t used) {
+    uint64_t allocated = p.trackerPorts().allocatedAt(kConsumer, race.line);
+    uint64_t taken = p.trackerPorts().snoopTakenAt(kConsumer, race.line);
+    race.allocated = allocated > race.begin ? allocated : 0;
+    race.snoopTaken = taken > race.begin ? taken : 0;
+    bool pushed = race.flags & kFlagPushed;
+    std::printf("push-snoop race: line 0x%09llx, RdOwn %2d cycles after the SnpInv left: s_req taken %llu, "
+                "allocated %llu; SnpInv on the link %llu, taken %llu (%+ld); answer %llu with%s PUSHED; "
+                "PUSH_UNREAD +%llu\n",
+                (unsigned long long)race.line, race.delay, (unsigned long long)race.accepted,
+                (unsigned long long)race.allocated, (unsigned long long)race.snoopArrived,
+                (unsigned long long)race.snoopTaken,
+                static_cast<long>(race.snoopTaken) - static_cast<long>(race.allocated),
+                (unsigned long long)race.answered, pushed ? "" : "out", (unsigned long long)unread);
+    if (!race.issued || !race.accepted || !race.allocated || !race.snoopTaken || !race.answered) {
+      p.errors().report(p.cycle(), "push-snoop race: line 0x%09llx: the SnpInv, the RdOwn or the answer was not seen",
+                        (unsigned long long)race.line);
+      return;
+    }
+    if (race.answered < race.allocated && !pushed) {
+      p.errors().report(p.cycle(), "push-snoop race: line 0x%09llx: the SnpInv was answered at cycle %llu without "
+                        "PUSHED, before the RdOwn that drops the unread line was allocated at cycle %llu",
+                        (unsigned long long)race.line, (unsigned long long)race.answered,
+                        (unsigned long long)race.allocated);
+    }
+    if (race.snoopTaken > race.allocated && pushed) {
+      p.errors().report(p.cycle(), "push-snoop race: line 0x%09llx: the SnpInv taken at cycle %llu was answered with "
+                        "PUSHED, but the RdOwn allocated at cycle %llu had dropped the line",
+                        (unsigned long long)race.line, (unsigned long long)race.snoopTaken,
+                        (unsigned long long)race.allocated);
+    }
+    if (race.flags & kFlagUsed) {
+      p.errors().report(p.cycle(), "push-snoop race: line 0x%09llx: the answer says the unread line was used",
+                        (unsigned long long)race.line);
+    }
+    if (unread != 1 || used != 0) {
+      p.errors().report(p.cycle(), "push-snoop race: line 0x%09llx: PUSH_UNREAD rose by %llu and PUSH_USED by %llu, "
+                        "expected 1 and 0", (unsigned long long)race.line, (unsigned long long)unread,
+                        (unsigned long long)used);
+    }
+  }
+
+  std::vector<uint64_t> lines_;
+  Race races_[kLines];
+  int current_ = -1;
+  uint64_t unreadBefore_ = 0, usedBefore_ = 0;
+};
+
 }  // namespace
 
 std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* error) {
@@ -3163,6 +3325,7 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "armed-read-idle") return std::unique_ptr<Scenario>(new ArmedReadBeforeIdle());
   if (name == "r2-push") return std::unique_ptr<Scenario>(new PushUpgradeCross());
   if (name == "r4") return std::unique_ptr<Scenario>(new PushMeetsOwnRequest());
+  if (name == "push-snoop-race") return std::unique_ptr<Scenario>(new PushSnoopRace());
   if (name == "err-rsp") return std::unique_ptr<Scenario>(new WrongRoute(options));
   if (name == "quiesce-init") return std::unique_ptr<Scenario>(new QuiesceAtInit(options));
   if (name == "snoop-shared") return std::unique_ptr<Scenario>(new CleanOwnerSnoop(options));

@@ -1602,6 +1602,27 @@ class QuiesceArmed : public PushScript {
   uint64_t duringQuiesce_ = 0, droppedBefore_ = 0, droppedAtQuiesce_ = 0;
 };
 
+// Link standby around armed pushes: the first cycle in which every link is
+// asleep before any watched push has arrived, and once one has, the first
+// cycle in which every link is asleep again after the latest flit
+struct LinkSleepWatch {
+  uint64_t sleptAt = 0, lastSeen = 0, asleepAfter = 0;
+
+  void update(Plane& plane, bool pushed) {
+    bool asleep = plane.allLinksAsleep();
+    if (!pushed) {
+      if (asleep && !sleptAt) sleptAt = plane.cycle();
+      return;
+    }
+    uint64_t last = plane.lastActivity();
+    if (last != lastSeen) {
+      lastSeen = last;
+      asleepAfter = 0;
+    }
+    if (asleep && !asleepAfter) asleepAfter = plane.cycle();
+  }
+};
+
 // DR13: an armed push outlasts an idle instance. The push armed by the last
 // write of a trained burst must leave at its deadline after every link has
 // gone to standby, nothing may be dropped, and every link must be back in
@@ -1627,7 +1648,7 @@ class ArmedThroughIdle : public PushScript {
       uint64_t last = p.lastActivity();
       std::printf("DR13: write at cycle %llu, every link asleep %s, %d pushes of the line, PushData at cycle %llu, "
                   "PUSH_DROPPED %llu to %llu\n",
-                  (unsigned long long)writeAt_, sleptAt_ ? "before the push" : "never before the push",
+                  (unsigned long long)writeAt_, sleep_.sleptAt ? "before the push" : "never before the push",
                   pushed_[line_], (unsigned long long)(pushed_[line_] ? lastPush_[line_] : 0),
                   (unsigned long long)droppedBefore_, (unsigned long long)after);
       if (pushed_[line_] != 1) {
@@ -1635,38 +1656,27 @@ class ArmedThroughIdle : public PushScript {
         return;
       }
       if (after != droppedBefore_) p.errors().report(p.cycle(), "DR13: the idle instance dropped its armed push");
-      if (!sleptAt_) p.errors().report(p.cycle(), "DR13: the links never all slept while the push was armed");
+      if (!sleep_.sleptAt) p.errors().report(p.cycle(), "DR13: the links never all slept while the push was armed");
       if (lastPush_[line_] < writeAt_ + kDelay || lastPush_[line_] > writeAt_ + kDelay + kLateLimit) {
         p.errors().report(p.cycle(), "DR13: PushData at cycle %llu, %llu cycles after the write, outside %llu to %llu",
                           (unsigned long long)lastPush_[line_], (unsigned long long)(lastPush_[line_] - writeAt_),
                           (unsigned long long)kDelay, (unsigned long long)(kDelay + kLateLimit));
       }
-      if (!asleepAfter_ || asleepAfter_ < last) {
+      if (!sleep_.asleepAfter || sleep_.asleepAfter < last) {
         p.errors().report(p.cycle(), "DR13: the links did not return to standby after the push's last flit at cycle %llu",
                           (unsigned long long)last);
       } else {
         std::printf("DR13: last flit of the push at cycle %llu, every link in standby %llu cycles later (limit 1000)\n",
-                    (unsigned long long)last, (unsigned long long)(asleepAfter_ - last));
-        if (asleepAfter_ - last > 1000) {
+                    (unsigned long long)last, (unsigned long long)(sleep_.asleepAfter - last));
+        if (sleep_.asleepAfter - last > 1000) {
           p.errors().report(p.cycle(), "DR13: every link in standby only %llu cycles after the push's last flit",
-                            (unsigned long long)(asleepAfter_ - last));
+                            (unsigned long long)(sleep_.asleepAfter - last));
         }
       }
     });
   }
   void react(Plane& plane) override {
-    if (!watching_) return;
-    bool asleep = plane.allLinksAsleep();
-    if (!pushed_[line_]) {
-      if (asleep && !sleptAt_) sleptAt_ = plane.cycle();
-      return;
-    }
-    uint64_t last = plane.lastActivity();
-    if (last != lastSeen_) {
-      lastSeen_ = last;
-      asleepAfter_ = 0;
-    }
-    if (asleep && !asleepAfter_) asleepAfter_ = plane.cycle();
+    if (watching_) sleep_.update(plane, pushed_[line_] != 0);
   }
 
  private:
@@ -1676,7 +1686,8 @@ class ArmedThroughIdle : public PushScript {
   static constexpr uint64_t kLateLimit = 1000;
   uint64_t line_ = 0;
   bool watching_ = false;
-  uint64_t writeAt_ = 0, sleptAt_ = 0, lastSeen_ = 0, asleepAfter_ = 0, droppedBefore_ = 0;
+  uint64_t writeAt_ = 0, droppedBefore_ = 0;
+  LinkSleepWatch sleep_;
 };
 
 // Bits of PM_STATUS
@@ -1773,19 +1784,19 @@ class ArmedAcrossIdle : public PushScript {
       if (issued != kLines) p.errors().report(p.cycle(), "armed-idle: PUSH_ISSUED rose by %llu, expected %d",
                                               (unsigned long long)issued, kLines);
       if (droppedAfter != droppedBefore_) p.errors().report(p.cycle(), "armed-idle: the home dropped an armed push");
-      if (!sleptAt_ || sleptAt_ > first) {
+      if (!sleep_.sleptAt || sleep_.sleptAt > first) {
         p.errors().report(p.cycle(), "armed-idle: the links did not all sleep between the writes and the first push");
       }
       uint64_t last = p.lastActivity();
-      if (!asleepAfter_ || asleepAfter_ < last) {
+      if (!sleep_.asleepAfter || sleep_.asleepAfter < last) {
         p.errors().report(p.cycle(), "armed-idle: the links did not return to standby after the last flit at cycle %llu",
                           (unsigned long long)last);
       } else {
         std::printf("armed-idle: last flit at cycle %llu, every link in standby %llu cycles later (limit 1000)\n",
-                    (unsigned long long)last, (unsigned long long)(asleepAfter_ - last));
-        if (asleepAfter_ - last > 1000) {
+                    (unsigned long long)last, (unsigned long long)(sleep_.asleepAfter - last));
+        if (sleep_.asleepAfter - last > 1000) {
           p.errors().report(p.cycle(), "armed-idle: every link in standby only %llu cycles after the last flit",
-                            (unsigned long long)(asleepAfter_ - last));
+                            (unsigned long long)(sleep_.asleepAfter - last));
         }
       }
       hits_ = p.ref().pushCounts().hits;
@@ -1806,19 +1817,9 @@ class ArmedAcrossIdle : public PushScript {
 
   void react(Plane& plane) override {
     if (!watching_) return;
-    bool asleep = plane.allLinksAsleep();
     bool any = false;
     for (int n = 0; n < kLines; ++n) any = any || pushed_[line_[n]];
-    if (!any) {
-      if (asleep && !sleptAt_) sleptAt_ = plane.cycle();
-      return;
-    }
-    uint64_t last = plane.lastActivity();
-    if (last != lastSeen_) {
-      lastSeen_ = last;
-      asleepAfter_ = 0;
-    }
-    if (asleep && !asleepAfter_) asleepAfter_ = plane.cycle();
+    sleep_.update(plane, any);
   }
 
  private:
@@ -1830,8 +1831,9 @@ class ArmedAcrossIdle : public PushScript {
   int writer_[kLines] = {}, reader_[kLines] = {};
   uint64_t line_[kLines] = {};
   bool watching_ = false;
-  uint64_t writeAt_ = 0, sleptAt_ = 0, lastSeen_ = 0, asleepAfter_ = 0;
+  uint64_t writeAt_ = 0;
   uint64_t droppedBefore_ = 0, issuedBefore_ = 0, hits_ = 0;
+  LinkSleepWatch sleep_;
 };
 
 // Armed lines that their consumer reads before the deadline, on eight

@@ -345,8 +345,9 @@ that must still be written.
 
 T5 to T8 are now built as their fix column says, and the tests named there
 exist: the gated cases of ``test-push`` (with the home tracker taking no
-push at the first deadline, a second deadline while it waits, and a report
-and a kill in quiet cycles) and its case across the wrap of the count,
+push at the first deadline while two more slots fall due, a kill while a
+push waits, and reports and remote reads in quiet cycles) and its cases
+across the wrap of the count,
 ``test-test-mode`` on ``--workload idle-after-push``, ``test-idle-read-first``
 for the kills of T7, and ``test-dr13``. The kill of T7 carries a late mark
 for the reader's RdShared, so that the killed push still shortens its

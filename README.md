@@ -382,19 +382,34 @@ protocol models in `doc/models.rst`.
   version before the throttle change, where its push half served 374 of
   37,248 halo reads from step 6 on (1.0%) in 926,199 cycles, and its
   `--no-push` half was stopped, so it gives no latency or flit figure.
-- The reference model accepts a socket's PUSHED answer to a snoop for 16
-  cycles after the same socket's own RdOwn of the line was accepted, and
-  counts the unread copy once. `test-dr12` met this race once the throttle
-  changed: the requester tracker's answer had been formed before the RdOwn
-  was taken. The requester tracker was not checked against the
-  specification for this case, so the allowance could hide a fault there.
+- A SnpInv of an unread pushed line can meet the consumer's own RdOwn of
+  the line. The line leaves the push buffer when the requester tracker
+  allocates the RdOwn, and only a snoop that finds it there answers with
+  `PUSHED`, so the answer depends on which comes first at the tracker, and
+  `PUSH_UNREAD` counts the line once either way. The reference model now
+  accepts `PUSHED` for a line that the own request has taken only when the
+  tracker took the snoop on `msg_rt_snp` no later than it allocated the
+  request on `sp_rt_req`, both read at the tracker's ports. The
+  specification does not say how many cycles after `msg_rt_snp` the snoop
+  looks at the buffer, so either answer passes for a snoop taken at or
+  before the allocation. `make test-push-snoop-race` moves the snoop across
+  the allocation a cycle at a time. At seed 7 the tracker answered with
+  `PUSHED` when it took the snoop two or more cycles before the allocation
+  and without it from one cycle before on, every answer that left before
+  the allocation carried `PUSHED`, and `PUSH_UNREAD` rose by one on every
+  line. `make test-dr12` passed at seed 7 with the tightened model and
+  met the race three times, each a `PUSHED` answer to a snoop that the
+  tracker took no later than it allocated the socket's own request. A
+  netlist build cannot read the tracker's ports, so there the model keeps
+  its earlier allowance of 16 cycles after the `s_req` transfer. The model
+  still does not require `PUSHED` from a snoop that finds the line in the
+  buffer, because it does not follow replacements in the buffer, and its
+  check that PushAck drops a push meeting an own request still allows 16
+  cycles (64 for a WriteBack) after the `s_req` transfer.
 - The review rows of the timing and quiet-plane changes are covered as
-  `doc/design_review.rst` says, with three gaps. The push engine bench
-  cases of rows T5 and T6 (the push reserve full at a deadline, a second
-  deadline while it waits, reports in quiet cycles, slots armed across the
-  wrap of the count) are not written; row T5's plane case runs as `make
-  test-test-mode-push`, outside `make test` because it takes 210 s of CPU.
-  The requester tracker bench offers the three ejection lanes' merged
+  `doc/design_review.rst` says, with two gaps. Row T5's plane case runs
+  as `make test-test-mode-push`, outside `make test` because it takes 210 s
+  of CPU. The requester tracker bench offers the three ejection lanes' merged
   stream on its one input rather than a message on each lane (row T4).
   `test-ht` accepts a push kill after any hit RdShared or WriteBack,
   because the bench does not track the last reader and writer, so it does

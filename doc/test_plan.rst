@@ -123,11 +123,14 @@ Plane tests
 ============================  ==================================================
 Target                        What it covers
 ============================  ==================================================
-``test-plane2``               Two sockets end to end: reads, ownership,
-                              upgrades, write-backs and consults. On an
-                              instance that never had 15 HT entries busy and
-                              sent no Retry, no HT entry bank above bank 0
-                              was clocked.
+``test-plane2``               Two sockets end to end: five refused requests
+                              and consults (codes 1, 2, 11, 3 and 12), whose
+                              first refusal must stay in each error log with
+                              the overflow bit set until firmware clears it,
+                              then reads, ownership, upgrades, write-backs
+                              and consults. On an instance that never had 15
+                              HT entries busy and sent no Retry, no HT entry
+                              bank above bank 0 was clocked.
 ``test-plane4``,              Random sharing on four and eight sockets with
 ``test-plane8``               multi-hop routing and backpressure on every
                               socket channel, four sockets at a bit error rate
@@ -420,6 +423,16 @@ flits that arrived damaged.
 Every plane test also runs the port checker of the top (ready low and
 nothing offered while in reset) and reports a link that stops sending, with
 the error log of its instance.
+
+When an instance raises ``irq``, the harness reads its error log over APB
+and prints it. A tracker timeout or a link code fails the run as described
+above, and so does any other code unless the scenario causes it on purpose
+at that socket and unit: the refusals of ``test-plane2``, code 4 at the home
+tracker in ``test-err-rsp`` and code 5 at the requester tracker in
+``test-reset-ports``. The log keeps its first report until firmware clears
+it, and only ``test-plane2`` and ``test-err-rsp`` clear it, so in the other
+tests a second error on the same instance shows only as the overflow bit
+and is not read.
 
 Clock-enable checks
 -------------------

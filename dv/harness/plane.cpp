@@ -1157,12 +1157,18 @@ bool Plane::service() {
       std::printf("interrupt: socket %d at cycle %llu, IRQ_STATUS 0x%02x, error log code %d unit %d line 0x%09llx%s\n",
                   i, (unsigned long long)cycle_, irqStatus, code, unit, (unsigned long long)addr,
                   info & 2 ? " with overflow" : "");
-      if (code == kErrHtTimeout || code == kErrRtTimeout) {
+      bool timeout = code == kErrHtTimeout || code == kErrRtTimeout;
+      if (timeout) {
         errors_.report(cycle_, "socket %d: tracker timeout (error code %d) on line 0x%09llx", i, code,
                        (unsigned long long)addr);
       }
       int link = unit - 3;
       bool linkCode = code == kErrReplayLimit || code == kErrInitFail || code == kErrPhyAsleep;
+      bool expected = expectedErrors_.count(std::make_tuple(i, unit, code)) > 0;
+      if (!timeout && !(linkCode && link >= 0 && link < dim_) && !expected) {
+        errors_.report(cycle_, "socket %d: unexpected error-log interrupt, code %d unit %d line 0x%09llx", i, code,
+                       unit, (unsigned long long)addr);
+      }
       // A link marked failed does not train, so it cannot fail its init. This
       // is counted at the end, so that the run still goes through its traffic.
       if (linkCode && link >= 0 && link < dim_ && !linkUsed(i, link)) {

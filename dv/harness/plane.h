@@ -5,7 +5,9 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "../ref/ref_model.h"
@@ -303,6 +305,11 @@ class Plane {
   // Firmware and error service between cycles: interrupts and links that
   // went down, read over APB. Returns true when a fatal link error was seen.
   bool service();
+  // Error-log interrupts that the scenario causes on purpose, by socket, unit
+  // and code. service() fails the run on any other, apart from the tracker
+  // timeouts and link codes that it judges itself.
+  void expectError(int socket, int unit, int code) { expectedErrors_.insert({socket, unit, code}); }
+  void clearExpectedErrors() { expectedErrors_.clear(); }
   const std::vector<LinkDownEvent>& linkDowns() const { return linkDowns_; }
   void cutLink(int socket, int link);
   bool linkCut(int socket, int link) const;
@@ -415,6 +422,7 @@ class Plane {
   std::vector<ResetPoke> pokes_;
   std::vector<FirstCycle> first_;
   std::vector<std::string> deferred_;  // findings reported at the end of the run
+  std::set<std::tuple<int, int, int>> expectedErrors_;
   bool firstAfterReset_ = false;
 };
 

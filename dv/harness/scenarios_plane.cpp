@@ -209,6 +209,7 @@ class ResetPorts : public Scenario {
       }
       plane.pokeAfterReset(i, poke);
     }
+    plane.expectError(kPoked, 1, 5);
     plane.run(12);
     ApbResult id = plane.apb(3, false, kRegId, 0);
     if (!id.done || id.error || id.data != kIdValue) {

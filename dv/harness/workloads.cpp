@@ -945,6 +945,32 @@ class Script : public Scenario {
   std::function<bool(Plane&)> settled_;  // when to start the next step, quiet if empty
 };
 
+// The refused requests of plane2 in the socket port's log: the first
+// refusal of each socket with the others as overflow. Firmware then clears
+// both logs, so that any later error raises the interrupt again.
+void checkRefusals(Plane& p) {
+  const int first[2] = {12, 2};
+  for (int i = 0; i < 2; ++i) {
+    uint32_t info = p.apb(i, false, kRegErrInfo, 0).data;
+    uint32_t irqStatus = p.apb(i, false, kRegIrqStatus, 0).data;
+    int code = (info >> 8) & 0xf, unit = (info >> 4) & 7;
+    if (!(info & 1) || !(info & 2) || code != first[i] || unit != 0 || irqStatus != 1 || !p.top(i).irq) {
+      p.errors().report(p.cycle(), "plane2: socket %d should log code %d at the socket port with overflow and raise "
+                        "irq; ERR_INFO 0x%03x, IRQ_STATUS 0x%02x, irq %d",
+                        i, first[i], info, irqStatus, p.top(i).irq);
+    }
+    p.apb(i, true, kRegErrInfo, 3);
+    p.apb(i, true, kRegIrqStatus, 0x3f);
+  }
+  p.run(4);
+  for (int i = 0; i < 2; ++i) {
+    if ((p.apb(i, false, kRegErrInfo, 0).data & 1) || p.top(i).irq) {
+      p.errors().report(p.cycle(), "plane2: socket %d still shows its error log or irq after the clear", i);
+    }
+  }
+  p.clearExpectedErrors();
+}
+
 // Two sockets end to end: refused requests, then each grant and consult
 // kind once in order, then random sharing. Every kind must be seen.
 class PlaneTwo : public Script {
@@ -959,6 +985,10 @@ class PlaneTwo : public Script {
     add([](Plane& p) { p.socket(1).issueRaw(kSreqRdOwn, lineAddress(1, 0x12, 0)); });
     add([](Plane& p) { p.socket(0).issueRawConsult(kConsultShared, lineAddress(1, 0x13, 0)); });
     add([](Plane& p) { p.socket(0).issueRawConsult(kConsultOwn, lineAddress(0, 0x14, 1)); });
+    for (int code : {2, 1, 11}) plane.expectError(1, 0, code);
+    for (int code : {12, 3}) plane.expectError(0, 0, code);
+    pause(8);
+    add([](Plane& p) { checkRefusals(p); });
     add([=](Plane& p) { access(p, 1, 0, OpKind::Read, x); });    // RdShared
     add([=](Plane& p) { access(p, 1, 0, OpKind::Write, x); });   // Upgrade
     add([=](Plane& p) { access(p, 0, 0, OpKind::Read, x); });    // ConsultShared, dirty
@@ -2096,6 +2126,7 @@ class WrongRoute : public Script {
       p.ref().misroute(1, line_, true);
       refusedBefore_ = p.socket(1).stats().completions[kReqError];
       deadline_ = p.cycle() + kAnswerLimit;
+      p.expectError(0, 2, 4);
       p.socket(1).issueRaw(kSreqRdShared, line_);
     });
     add([this](Plane& p) {
@@ -2165,6 +2196,7 @@ class WrongRoute : public Script {
     p.apb(0, true, kRegErrInfo, 3);
     p.apb(0, true, kRegIrqStatus, 0x3f);
     p.run(4);
+    p.clearExpectedErrors();
     ErrorLog cleared = readLog(p, 0);
     if (cleared.valid() || cleared.irq) {
       p.errors().report(p.cycle(), "err-rsp: socket 0 still shows ERR_INFO 0x%03x, irq %d after the clear", cleared.info,

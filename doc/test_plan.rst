@@ -430,9 +430,9 @@ above, and so does any other code unless the scenario causes it on purpose
 at that socket and unit: the refusals of ``test-plane2``, code 4 at the home
 tracker in ``test-err-rsp`` and code 5 at the requester tracker in
 ``test-reset-ports``. The log keeps its first report until firmware clears
-it, and only ``test-plane2`` and ``test-err-rsp`` clear it, so in the other
-tests a second error on the same instance shows only as the overflow bit
-and is not read.
+it. ``test-plane2`` and ``test-err-rsp`` clear it after their expected
+errors, but ``test-reset-ports`` does not, so a later error on its socket 2
+would show only as the overflow bit.
 
 Clock-enable checks
 -------------------

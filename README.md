@@ -263,7 +263,7 @@ unless the row says otherwise.
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (worst WC setup +97.6 ps, worst BC hold +6.0 ps, on the RTL before the throttle change and the push kills); `glc_rtr` stayed congested in global routing in one attempt, `glc_rt` was stopped in placement and `glc_ht` was not run (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
 | Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the seven routed units (6 to 164 s each) and the top's wiring; the trackers and the router have no routed netlist |
-| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass on the layout-size netlist of the RTL before the throttle change and the push kills (26,376 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset); not run on the final RTL |
+| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of commit e8701b2: 26,607 cycles of `plane2` with no error (182 s), hops of 4 cycles and requests of 6 (89 s), every control output known for 824 cycles of reset (43 s), met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
 `syn/README.rst`, the proofs and coverage in `doc/test_plan.rst`, and the
@@ -328,13 +328,20 @@ protocol models in `doc/models.rst`.
   whole top were not checked again since they ended undecided after 1,500
   s, and the trackers' routed netlists do not exist.
 - The gate-level runs (`make gate-reset`, `make gate-latency`, `make
-  gate-plane`) pass on the layout-size netlist of the RTL before the
-  throttle change and the push kills: every control output known for 824 cycles of reset, hops of 4
-  cycles and requests of 6, and 26,376 cycles of `plane2` with no error.
-  That `gate-plane` run printed two error-log interrupts (socket 1 at cycle
-  34 with code 2, socket 0 at cycle 52 with code 12) that the harness does
-  not count as errors, and they were not looked into. They were not run on
-  the final RTL.
+  gate-plane`) cover one seed each, and the plane harness sees only the
+  ports of the netlist, so the clock enable, tracker bank, presence and
+  bound checks are off there (`syn/README.rst`, "Netlist checks"). The two
+  error-log interrupts that `gate-plane` prints (socket 1 at cycle 34 with
+  code 2, socket 0 at cycle 52 with code 12) are the refusals that the
+  `plane2` scenario causes on purpose, and the RTL run prints them at the
+  same cycles. The harness had counted no error-log interrupt other than
+  tracker timeouts and link codes. It now fails on any interrupt that the
+  scenario does not cause on purpose. It reads the log only when `irq`
+  rises, so an error that follows an expected one before firmware clears
+  the log is not seen. `plane2` and `test-err-rsp` clear the log after
+  their expected errors, but `test-reset-ports` keeps the expected code 5
+  of socket 2 to the end, so a later error on that instance would show only
+  as the overflow bit that the test expects anyway.
 - The customer's four lines were not timed on an idle machine, so their
   20-minute limit is not shown to be met. On the shared machine of the
   table in "Build and test" the halo run with push took 95.6 minutes and

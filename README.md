@@ -263,7 +263,7 @@ unless the row says otherwise.
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (worst WC setup +97.6 ps, worst BC hold +6.0 ps, on the RTL before the throttle change and the push kills); `glc_rtr` stayed congested in global routing in one attempt, `glc_rt` was stopped in placement and `glc_ht` was not run (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
 | Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the seven routed units (6 to 164 s each) and the top's wiring; the trackers and the router have no routed netlist |
-| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of commit e8701b2: 26,607 cycles of `plane2` with no error (182 s), hops of 4 cycles and requests of 6 (89 s), every control output known for 824 cycles of reset (43 s), met |
+| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of commit e8701b2: 26,607 cycles of `plane2` with no error (182 s, and 25,443 cycles at seed 7 in 136 s), hops of 4 cycles and requests of 6 (89 s), every control output known for 824 cycles of reset (43 s), met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
 `syn/README.rst`, the proofs and coverage in `doc/test_plan.rst`, and the

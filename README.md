@@ -327,21 +327,21 @@ protocol models in `doc/models.rst`.
   equiv-top-wiring`). The synthesized netlists of `glc_rt`, `glc_ht` and the
   whole top were not checked again since they ended undecided after 1,500
   s, and the trackers' routed netlists do not exist.
-- The gate-level runs (`make gate-reset`, `make gate-latency`, `make
-  gate-plane`) cover one seed each, and the plane harness sees only the
-  ports of the netlist, so the clock enable, tracker bank, presence and
-  bound checks are off there (`syn/README.rst`, "Netlist checks"). The two
-  error-log interrupts that `gate-plane` prints (socket 1 at cycle 34 with
-  code 2, socket 0 at cycle 52 with code 12) are the refusals that the
-  `plane2` scenario causes on purpose, and the RTL run prints them at the
-  same cycles. The harness had counted no error-log interrupt other than
-  tracker timeouts and link codes. It now fails on any interrupt that the
-  scenario does not cause on purpose. It reads the log only when `irq`
-  rises, so an error that follows an expected one before firmware clears
-  the log is not seen. `plane2` and `test-err-rsp` clear the log after
-  their expected errors, but `test-reset-ports` keeps the expected code 5
-  of socket 2 to the end, so a later error on that instance would show only
-  as the overflow bit that the test expects anyway.
+- The gate-level runs were made at seed 1 (`make gate-reset`, `make
+  gate-latency`) and at seeds 1 and 7 (`make gate-plane`) only, and the
+  plane harness sees only the ports of the netlist, so the clock enable,
+  tracker bank, presence and bound checks are off there (`syn/README.rst`,
+  "Netlist checks"). The two error-log interrupts that `gate-plane` prints
+  (socket 1 at cycle 34 with code 2, socket 0 at cycle 52 with code 12) are
+  the refusals that the `plane2` scenario causes on purpose, and the RTL run
+  prints them at the same cycles. The harness had counted no error-log
+  interrupt other than tracker timeouts and link codes. It now fails on any
+  interrupt that the scenario does not cause on purpose. It reads the log
+  only when `irq` rises, so an error that follows an expected one before
+  firmware clears the log is not seen. `plane2` and `err-rsp` clear the
+  log after their expected errors, but `test-reset-ports` keeps the expected
+  code 5 of socket 2 to the end, so a later error on that instance would
+  show only as the overflow bit that the test expects anyway.
 - The customer's four lines were not timed on an idle machine, so their
   20-minute limit is not shown to be met. On the shared machine of the
   table in "Build and test" the halo run with push took 95.6 minutes and

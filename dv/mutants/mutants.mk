@@ -14,11 +14,12 @@ mutants:
 
 # The layout-size half of each two-size unit test, for the mutant rows that
 # it kills. Each repeats the layout-size lines of its unit test, which must
-# be kept the same, and stays outside make test.
-.PHONY: mutant-ht-pnr mutant-link-pnr mutant-msg-pnr mutant-regs-pnr mutant-rtr-pnr
+# be kept the same, and stays outside make test. The home tracker's bench
+# stops at its first error here, which fails it as the full count would.
+.PHONY: mutant-ht-pnr mutant-link-pnr mutant-msg-pnr mutant-regs-pnr mutant-rtr-pnr mutant-push
 mutant-ht-pnr: $(HT_TB_DIR)/pnr/Vtb_ht
 	$(HT_TB_DIR)/pnr/Vtb_ht +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) \
-	  +seed=$(SEED) +cycles=$(HT_TB_CYCLES)
+	  +seed=$(SEED) +cycles=$(HT_TB_CYCLES) +maxerr=1
 
 mutant-link-pnr: $(TB_LINK_DIR)/pnr/tb_link
 	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
@@ -32,3 +33,9 @@ mutant-regs-pnr: $(BUILD)/tb_regs/pnr/Vglc_regs
 
 mutant-rtr-pnr: $(RTR_TB_DIR)/pnr/Vglc_rtr
 	$(RTR_TB_DIR)/pnr/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $$(( $(SEED) + 1000 ))
+
+# The push engine test with a tenth of its random traffic. Every row on it
+# fails in the directed cases, which run in full before the random traffic.
+mutant-push: $(TB_PUSH_DIR)/tb_push
+	$(TB_PUSH_DIR)/tb_push +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) \
+	  --cycles $$(( $(TB_PUSH_CYCLES) / 10 ))

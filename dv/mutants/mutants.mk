@@ -34,6 +34,16 @@ mutant-regs-pnr: $(BUILD)/tb_regs/pnr/Vglc_regs
 mutant-rtr-pnr: $(RTR_TB_DIR)/pnr/Vglc_rtr
 	$(RTR_TB_DIR)/pnr/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $$(( $(SEED) + 1000 ))
 
+# The full-size half of the link and router tests, for the rows that their
+# first run kills, so that these rows skip the layout-size build. Each
+# repeats the first line of its unit test and must be kept the same.
+.PHONY: mutant-link-full mutant-rtr-full
+mutant-link-full: $(TB_LINK_DIR)/full/tb_link
+	$(TB_LINK_DIR)/full/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+
+mutant-rtr-full: $(RTR_TB_DIR)/full/Vglc_rtr
+	$(RTR_TB_DIR)/full/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $(SEED)
+
 # The push engine test with a tenth of its random traffic. Every row on it
 # fails in the directed cases, which run in full before the random traffic.
 mutant-push: $(TB_PUSH_DIR)/tb_push

@@ -163,7 +163,10 @@ names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
 so it builds only the small bench. `mutant-ht-pnr` stops the bench at its
 first error, which fails it as the full error count would. The push
 engine's rows run `mutant-push`, the push test with a tenth of its random
-traffic, because each of them fails in the directed cases that run first. In CI the rows build with coverage
+traffic, because each of them fails in the directed cases that run first.
+A row that the first, full-size run of `test-link` or `test-rtr` kills
+runs that run alone (`mutant-link-full`, `mutant-rtr-full`) and skips the
+layout-size build. In CI the rows build with coverage
 counters, as the shared builds do, and share their compiler cache. A
 mutant that changes a model's header changes its precompiled header too, so
 only about half of the rows' compiles came from the cache in the run below.

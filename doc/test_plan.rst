@@ -433,6 +433,8 @@ tracker in ``test-err-rsp`` and code 5 at the requester tracker in
 it. ``test-plane2`` and ``test-err-rsp`` clear it after their expected
 errors, but ``test-reset-ports`` does not, so a later error on its socket 2
 would show only as the overflow bit.
+Every plane test of ``make test`` (60 targets) passed with this check at
+seed 7, and ``test-plane2`` also at seed 1.
 
 Clock-enable checks
 -------------------

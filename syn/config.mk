@@ -33,6 +33,15 @@ export SDC_FILE = $(GLC_ROOT)/syn/constraints.sdc
 glc_utilization = 40
 glc_density = 0.55
 
+# The router's 30 register files bring 208 pins each on one edge, and at 40%
+# the nets around those of input 0 asked for more tracks than global routing
+# had. The router gets a larger core, a looser placement and a wider halo
+# on the pin side.
+glc_utilization_rtr = 25
+glc_density_rtr = 0.45
+glc_halo = 2 2
+glc_halo_rtr = 6 3
+
 glc_die_sp = 0 0 140 140
 glc_core_sp = 4 4 136 136
 glc_die_link = 0 0 110 110
@@ -55,6 +64,7 @@ glc_hierarchical_ht = 1
 glc_hierarchical_rt = 1
 export OPENROAD_HIERARCHICAL = $(or $(glc_hierarchical_$(GLC_UNIT)),0)
 
+
 # Macros
 # At the layout size the directory banks and the push buffer tile onto
 # fakeram7_64x256, and the router input and replay buffers onto
@@ -66,7 +76,7 @@ glc_macros_link = fakeregfile_64x64
 GLC_MACROS = $(glc_macros_$(GLC_UNIT))
 export ADDITIONAL_LEFS = $(foreach macro,$(GLC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(GLC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(glc_halo_$(GLC_UNIT)),$(glc_halo))
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners

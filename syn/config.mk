@@ -64,6 +64,15 @@ glc_hierarchical_ht = 1
 glc_hierarchical_rt = 1
 export OPENROAD_HIERARCHICAL = $(or $(glc_hierarchical_$(GLC_UNIT)),0)
 
+# Global placement of the trackers
+# With some 225,000 instances, each timing-driven round of global placement
+# sizes and buffers the whole netlist again, and one run was still placing
+# after 24 minutes. The trackers are placed for wire length and routability
+# alone, and their timing is repaired after placement and clock tree
+# synthesis as in every other unit.
+glc_timing_driven_ht = 0
+glc_timing_driven_rt = 0
+export GPL_TIMING_DRIVEN = $(or $(glc_timing_driven_$(GLC_UNIT)),1)
 
 # Macros
 # At the layout size the directory banks and the push buffer tile onto

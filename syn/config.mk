@@ -97,7 +97,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold repair
 # Repair aims 20 ps past zero hold slack, because the estimates that it works
 # on differ from the extracted wires of sign-off by a few picoseconds.
-export HOLD_SLACK_MARGIN = 20
+# With this margin, 69 of the router's outputs missed hold at BC by up to
+# 14 ps after detailed routing, some 40 ps below the estimate after global
+# routing, so the router's repair aims further past zero.
+glc_hold_margin = 20
+glc_hold_margin_rtr = 50
+export HOLD_SLACK_MARGIN = $(or $(glc_hold_margin_$(GLC_UNIT)),$(glc_hold_margin))
 
 # Hooks
 export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl

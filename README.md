@@ -218,8 +218,8 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 0x474C4302), and `sw/glc_regs.h` is the header of that map.
 
 The release is not signed off. The full-size design misses 360 MHz in
-synthesis, three of the ten units (`glc_rtr`, `glc_rt` and `glc_ht`) have
-no routed layout, CI takes far longer than its target on two cores, and the
+synthesis, two of the ten units (`glc_rt` and `glc_ht`) have no finished
+layout and `glc_rtr` misses hold at the fast corner by 14 ps, CI takes far longer than its target on two cores, and the
 quiet halo on eight sockets misses its hit target, as the table and the
 known issues below say. No test shows data corruption or a hang.
 
@@ -260,9 +260,9 @@ unless the row says otherwise.
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
-| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (worst WC setup +97.6 ps, worst BC hold +6.0 ps, on the RTL before the throttle change and the push kills); `glc_rtr` stayed congested in global routing in one attempt, `glc_rt` was stopped in placement and `glc_ht` was not run (`syn/README.rst`, "Layout results") |
+| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (worst WC setup +97.6 ps, worst BC hold +6.0 ps, on the RTL before the throttle change and the push kills); `glc_rtr` routes with no DRC violation in its second attempt but misses hold at BC by 14.0 ps on 69 outputs; the layouts of `glc_rt` and `glc_ht` have not ended (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the seven routed units (6 to 164 s each) and the top's wiring; the trackers and the router have no routed netlist |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the seven routed units (6 to 164 s each), for `glc_rtr` (179 s) and for the top's wiring; the trackers have no routed netlist |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass on the layout-size netlist of the RTL before the throttle change and the push kills (26,376 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset); not run on the final RTL |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
@@ -308,14 +308,16 @@ protocol models in `doc/models.rst`.
   units are routed with every net, no router DRC violation and no negative
   setup or hold slack at WC and BC: `glc_pm`, `glc_regs`, `glc_link`,
   `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (`syn/README.rst`, "Layout
-  results"). Global routing of `glc_rtr` stayed over capacity around the
-  register files of input 0 (25,867 gcell edges over, up to 151%) in the
-  one attempt made. `glc_rt` was stopped in global placement of 225,133
-  instances after 24 minutes, and `glc_ht` was not run, so neither tracker
-  has a layout. The routed units used the RTL before the throttle change
+  results"). `glc_rtr` did not route at 40% utilization, and at 25% with
+  wider halos around its register files it routes with no DRC violation,
+  but 69 of its outputs miss hold at BC by up to 14.0 ps. A run with a
+  larger hold margin for the router had not ended at the time of writing.
+  The layouts of `glc_rt` and `glc_ht` had not ended either, so neither
+  tracker has a routed layout yet. The routed units used the RTL before the throttle change
   and the push kills, so `glc_push`, `glc_dir` and `glc_pm` must be laid out
   again. `make pnr-summary` fails
-  over the ten units, because three have no sign-off report.
+  over the ten units, because two have no sign-off report and `glc_rtr`
+  misses hold.
 - The port budgets take the clock tree's insertion delay as a source
   latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
   trees of the routed units are 70 to 296 ps at WC, so the budget is

@@ -33,6 +33,15 @@ export SDC_FILE = $(GLC_ROOT)/syn/constraints.sdc
 glc_utilization = 40
 glc_density = 0.55
 
+# The router's 30 register files bring 208 pins each on one edge, and at 40%
+# the nets around those of input 0 asked for more tracks than global routing
+# had. The router gets a larger core, a looser placement and a wider halo
+# on the pin side.
+glc_utilization_rtr = 25
+glc_density_rtr = 0.45
+glc_halo = 2 2
+glc_halo_rtr = 6 3
+
 glc_die_sp = 0 0 140 140
 glc_core_sp = 4 4 136 136
 glc_die_link = 0 0 110 110
@@ -55,6 +64,16 @@ glc_hierarchical_ht = 1
 glc_hierarchical_rt = 1
 export OPENROAD_HIERARCHICAL = $(or $(glc_hierarchical_$(GLC_UNIT)),0)
 
+# Global placement of the trackers
+# With some 225,000 instances, each timing-driven round of global placement
+# sizes and buffers the whole netlist again, and one run was still placing
+# after 24 minutes. The trackers are placed for wire length and routability
+# alone, and their timing is repaired after placement and clock tree
+# synthesis as in every other unit.
+glc_timing_driven_ht = 0
+glc_timing_driven_rt = 0
+export GPL_TIMING_DRIVEN = $(or $(glc_timing_driven_$(GLC_UNIT)),1)
+
 # Macros
 # At the layout size the directory banks and the push buffer tile onto
 # fakeram7_64x256, and the router input and replay buffers onto
@@ -66,7 +85,7 @@ glc_macros_link = fakeregfile_64x64
 GLC_MACROS = $(glc_macros_$(GLC_UNIT))
 export ADDITIONAL_LEFS = $(foreach macro,$(GLC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(GLC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(glc_halo_$(GLC_UNIT)),$(glc_halo))
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
@@ -78,7 +97,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold repair
 # Repair aims 20 ps past zero hold slack, because the estimates that it works
 # on differ from the extracted wires of sign-off by a few picoseconds.
-export HOLD_SLACK_MARGIN = 20
+# With this margin, 69 of the router's outputs missed hold at BC by up to
+# 14 ps after detailed routing, some 40 ps below the estimate after global
+# routing, so the router's repair aims further past zero.
+glc_hold_margin = 20
+glc_hold_margin_rtr = 50
+export HOLD_SLACK_MARGIN = $(or $(glc_hold_margin_$(GLC_UNIT)),$(glc_hold_margin))
 
 # Hooks
 export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl

@@ -26,7 +26,7 @@ void usage() {
       "                   [--against-no-push]\n"
       "                   [--cut-link S:L] [--cut-after N] [--expect-fill] [--min-replays N]\n"
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
-      "                   [--probe] [--test-mode] [--threads N] [--window WARMUP:CYCLES]\n"
+      "                   [--probe] [--push-trace] [--test-mode] [--threads N] [--window WARMUP:CYCLES]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
       "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4 armed-idle armed-read-idle\n"
@@ -137,6 +137,8 @@ RunOptions parse(int argc, char** argv, PlaneOptions& plane) {
       options.warmup = number(spec.substr(0, colon).c_str(), "--window");
       options.window = number(spec.substr(colon + 1).c_str(), "--window");
       if (options.window == 0) fail("--window needs a window of at least one cycle");
+    } else if (arg == "--push-trace") {
+      options.pushTrace = true;
     } else if (arg == "--probe") {
       options.probe = true;
     } else if (arg == "--test-mode") {

@@ -235,6 +235,7 @@ class Plane {
   const PlaneConfig& config() const { return config_; }
   Socket& socket(int i) { return *sockets_[i]; }
   Vglc_top& top(int i) { return *tops_[i]; }
+  VerilatedContext& context() { return *context_; }
   RefModel& ref() { return ref_; }
   Errors& errors() { return errors_; }
   bool quiet() const;

@@ -24,3 +24,16 @@ public_flat_rd -module "glc_top" -var "pm_quiesce"
 public_flat_rd -module "glc_top" -var "pm_inst_idle"
 public_flat_rd -module "glc_ht_push" -var "victim_valid"
 public_flat_rd -module "glc_ht_push" -var "victim_addr"
+// Push engine state for the per-home trace of the halo workloads
+public_flat_rd -module "glc_push" -var "arm_take"
+public_flat_rd -module "glc_push" -var "throttle_block"
+public_flat_rd -module "glc_push" -var "taken"
+public_flat_rd -module "glc_push" -var "kill"
+public_flat_rd -module "glc_push" -var "ht_push_kill_late"
+public_flat_rd -module "glc_push" -var "ht_push_rpt_valid"
+public_flat_rd -module "glc_push" -var "ht_push_rpt_kind"
+public_flat_rd -module "glc_push" -var "ht_push_rpt_reader"
+public_flat_rd -module "glc_push" -var "push_ht_req_reader"
+public_flat_rd -module "glc_push_adapt" -var "delay_reg"
+public_flat_rd -module "glc_push_adapt" -var "bucket_reg"
+public_flat_rd -module "glc_push_adapt" -var "committed"

@@ -7,6 +7,7 @@
 #include <sstream>
 
 #include "probe.h"
+#include "verilated_syms.h"
 
 namespace glc {
 
@@ -487,6 +488,102 @@ void judgeWrongGuesses(Plane& plane, const PushFigures& counters, const char* na
   figures.flitsPerWrongPush = flitsPerPush;
 }
 
+// Push engine figures per home, counted every cycle from the engine's own
+// signals and printed at the end of each halo step
+class PushTrace {
+ public:
+  bool attach(Plane& plane) {
+    const VerilatedScopeNameMap* scopes = plane.context().scopeNameMap();
+    homes_.assign(plane.sockets(), Home());
+    for (int i = 0; i < plane.sockets(); ++i) {
+      std::string prefix = "socket" + std::to_string(i) + ".";
+      auto find = [&](const char* name, Signal* signal) {
+        for (const auto& scope : *scopes) {
+          if (scope.first.compare(0, prefix.size(), prefix) != 0) continue;
+          const VerilatedVar* var = scope.second->varFind(name);
+          if (!var) continue;
+          signal->data = var->datap();
+          signal->bits = static_cast<int>(var->entBits());
+          return true;
+        }
+        std::fprintf(stderr, "push trace: %s is not in the symbol table of socket %d\n", name, i);
+        return false;
+      };
+      Home& h = homes_[i];
+      if (!find("arm_take", &h.armTake) || !find("throttle_block", &h.block) || !find("taken", &h.taken) ||
+          !find("kill", &h.kill) || !find("ht_push_kill_late", &h.killLate) || !find("ht_push_rpt_valid", &h.rptValid) ||
+          !find("ht_push_rpt_kind", &h.rptKind) || !find("ht_push_rpt_reader", &h.rptReader) ||
+          !find("push_ht_req_reader", &h.takenReader) || !find("delay_reg", &h.delays) ||
+          !find("bucket_reg", &h.bucket) || !find("committed", &h.committed) ||
+          !find("dir_push_arm_valid", &h.armValid)) {
+        return false;
+      }
+    }
+    return true;
+  }
+
+  void sample() {
+    for (Home& h : homes_) {
+      if (value(h.armValid) && !value(h.armTake) && value(h.block)) ++h.holds;
+      if (value(h.armTake)) ++h.arms;
+      if (value(h.taken)) ++h.taken_;
+      if (value(h.kill)) {
+        ++h.kills;
+        if (value(h.killLate)) ++h.lateKills;
+      }
+      if (value(h.rptValid)) {
+        uint64_t kind = value(h.rptKind);
+        if (kind < 6) ++h.reports[kind];
+      }
+      h.maxCommitted = std::max(h.maxCommitted, value(h.committed));
+    }
+  }
+
+  void print(uint64_t step, int sockets) {
+    for (int i = 0; i < static_cast<int>(homes_.size()); ++i) {
+      Home& h = homes_[i];
+      std::printf("push trace: step %llu home %d: arms %llu, throttle holds %llu, taken %llu, kills %llu (late %llu), "
+                  "issued %llu, used %llu, unused %llu, dropped %llu, late %llu, cancelled %llu, bucket %llu, "
+                  "committed at most %llu; delays",
+                  (unsigned long long)step, i, (unsigned long long)h.arms, (unsigned long long)h.holds,
+                  (unsigned long long)h.taken_, (unsigned long long)h.kills, (unsigned long long)h.lateKills,
+                  (unsigned long long)h.reports[0], (unsigned long long)h.reports[1], (unsigned long long)h.reports[2],
+                  (unsigned long long)h.reports[3], (unsigned long long)h.reports[4], (unsigned long long)h.reports[5],
+                  (unsigned long long)value(h.bucket), (unsigned long long)h.maxCommitted);
+      const uint32_t* words = static_cast<const uint32_t*>(h.delays.data);
+      for (int c = 0; c < sockets; ++c) {
+        if ((c ^ i) == 0 || ((c ^ i) & ((c ^ i) - 1))) continue;
+        int bit = c * kDelayBits;
+        uint64_t pair = words[bit / 32] | (static_cast<uint64_t>(words[bit / 32 + 1]) << 32);
+        std::printf(" %d:%llu", c, (unsigned long long)((pair >> (bit % 32)) & ((1u << kDelayBits) - 1)));
+      }
+      std::printf("\n");
+      h.arms = h.holds = h.taken_ = h.kills = h.lateKills = h.maxCommitted = 0;
+      for (auto& r : h.reports) r = 0;
+    }
+  }
+
+ private:
+  static constexpr int kDelayBits = 13;
+  struct Signal {
+    const void* data = nullptr;
+    int bits = 0;
+  };
+  struct Home {
+    Signal armValid, armTake, block, taken, kill, killLate, rptValid, rptKind, rptReader, takenReader, delays, bucket,
+        committed;
+    uint64_t arms = 0, holds = 0, taken_ = 0, kills = 0, lateKills = 0, maxCommitted = 0;
+    uint64_t reports[6] = {};
+  };
+  static uint64_t value(const Signal& signal) {
+    if (signal.bits <= 8) return *static_cast<const uint8_t*>(signal.data);
+    if (signal.bits <= 16) return *static_cast<const uint16_t*>(signal.data);
+    if (signal.bits <= 32) return *static_cast<const uint32_t*>(signal.data);
+    return *static_cast<const uint64_t*>(signal.data);
+  }
+  std::vector<Home> homes_;
+};
+
 // Halo exchange. In every step each socket's cores write the halo lines
 // they own for each neighbor, a barrier passes, and each neighbor's cores
 // read them. A halo is a run of consecutive lines at the producer, and only
@@ -552,6 +649,13 @@ class Halo : public Scenario {
       if (options_.pmIdle) plane.apb(i, true, kRegPmIdle, options_.pmIdle);
     }
     figures_.steps = options_.steps;
+    if (options_.pushTrace) {
+      if (!trace_.attach(plane)) {
+        plane.errors().report(plane.cycle(), "halo: --push-trace needs the push engine's signals");
+      } else {
+        plane.onSample([this] { trace_.sample(); });
+      }
+    }
   }
 
   // Block k of producer p goes to the neighbor across dimension k, turned
@@ -581,6 +685,8 @@ class Halo : public Scenario {
       case kWaitWrites:
         if (!coresIdle(plane)) return;
         writeWindow_ = std::max(writeWindow_, plane.cycle() - writeStart_);
+        if (options_.pushTrace) std::printf("push trace: step %llu write phase %llu cycles\n", (unsigned long long)step_,
+                                            (unsigned long long)(plane.cycle() - writeStart_));
         if (pattern_ == Pattern::kQuiet) {
           rewrite(plane);
           quietEnd_ = plane.cycle() + kQuietCycles;
@@ -621,6 +727,7 @@ class Halo : public Scenario {
           stepHits_ = figures_.haloHits;
           stepReads_ = figures_.haloReads;
         }
+        if (options_.pushTrace) trace_.print(step_, plane.sockets());
         ++step_;
         phase_ = kWrite;
         break;
@@ -789,6 +896,7 @@ class Halo : public Scenario {
   uint64_t stepReads_ = 0, stepHits_ = 0, consultsBefore_ = 0, computeConsults_ = 0;
   Phase phase_ = kWrite;
   RunFigures figures_;
+  PushTrace trace_;
 };
 
 // Migratory sharing after training. Each home's lines go through cycles

@@ -30,6 +30,7 @@ struct RunOptions {
   bool againstNoPush = false;
   uint32_t pushDelay = 0;   // PUSH_DELAY_MIN and PUSH_DELAY_MAX at set-up when nonzero
   uint32_t pmIdle = 0;      // PM_IDLE at set-up when nonzero
+  bool pushTrace = false;   // halo workloads: push engine figures per home and step
   bool probe = false;  // idle-slot causes of DR11, probe build only
   uint64_t warmup = 3000;  // DR11: cycles before the measured window
   uint64_t window = 5000;  // DR11: cycles measured

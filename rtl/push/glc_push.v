@@ -96,6 +96,8 @@ module glc_push (
       .rpt_reader         (ht_push_rpt_reader),
       .remote_read        (ev_ht_remote_read),
       .taken              (taken),
+      .taken_reader       (issue_reader_reg),
+      .now                (now_reg),
       .late_kill_valid    (late_kill_valid_reg),
       .late_kill_reader   (late_kill_reader_reg),
       .armed_count        (valid_count),

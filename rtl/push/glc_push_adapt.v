@@ -2,8 +2,10 @@
 // The delay bounds and step are copied into registers here, together with
 // the thresholds at which the step add saturates, so the add runs beside
 // the compare that decides its clamp. Each consumer's stored delay reads as
-// its value clamped to the copied bounds. The bucket is charged by ISSUED
-// reports, refunded by USED reports and drained once every
+// its value clamped to the copied bounds. An UNUSED report lengthens the
+// delay by the step, or to the time from the arm of the consumer's earliest
+// unreported push to the report if that is longer. The bucket is charged by
+// ISSUED reports, refunded by USED reports and drained once every
 // cfg_throttle_leak remote reads. Arms are held back once the bucket, the
 // armed slots and the pushes taken by the HT but not yet reported reach the
 // cap plus the slot count, since each of those may still be charged.
@@ -19,6 +21,8 @@ module glc_push_adapt (
     input [    `GLC_SOCK_W-1:0] rpt_reader,
     input                       remote_read,
     input                       taken,
+    input [    `GLC_SOCK_W-1:0] taken_reader,
+    input [`GLC_PUSH_DELAY_W-1:0] now,
     input                       late_kill_valid,
     input [    `GLC_SOCK_W-1:0] late_kill_reader,
     input [  `GLC_PUSH_SLOT_W+1:0] armed_count,
@@ -113,7 +117,49 @@ module glc_push_adapt (
   wire down_under = crossed_reg || ({1'b0, rpt_delay} < down_limit_reg);
   wire [DW-1:0] down_clamped = down_under ? bound_min_reg : delay_down;
 
-  wire [DW-1:0] delay_new = rpt_longer ? up_clamped : down_clamped;
+  // Each consumer's earliest push taken since its last report, kept as the
+  // estimated arm time, the count at the take less the delay as read. The
+  // record closes on a report other than ISSUED or UNUSED, on a late kill,
+  // and before the count wraps onto it.
+  reg [NSOCK-1:0] open_reg;
+  reg [NSOCK*DW-1:0] armed_at_reg;
+  wire [NSOCK*DW-1:0] age;
+  generate
+    for (c = 0; c < NSOCK; c = c + 1) begin : g_record
+      localparam [`GLC_SOCK_W-1:0] SOCK = c;
+      wire [DW-1:0] armed_at = armed_at_reg[c*DW+:DW];
+      wire opens = taken && (taken_reader == SOCK) && !open_reg[c];
+      wire reported = rpt_valid && (rpt_reader == SOCK) && (rpt_kind != `GLC_PUSH_RPT_ISSUED) &&
+          (rpt_kind != `GLC_PUSH_RPT_UNUSED);
+      wire late = late_kill_valid && (late_kill_reader == SOCK);
+      wire wraps = open_reg[c] && (armed_at == now + 1'b1);
+      assign age[c*DW+:DW] = now - armed_at;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          open_reg[c] <= 1'b0;
+        end else if (reported || late || wraps) begin
+          open_reg[c] <= 1'b0;
+        end else if (opens) begin
+          open_reg[c] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (opens) armed_at_reg[c*DW+:DW] <= now - delay_read[c*DW+:DW];
+      end
+    end
+  endgenerate
+
+  // An UNUSED push of an open record was written again by its producer, or
+  // left unread, that long after its arm. A delay as long as that age would
+  // have kept it armed, so the delay takes the age at once.
+  wire rpt_unused = rpt_valid && (rpt_kind == `GLC_PUSH_RPT_UNUSED);
+  wire [DW-1:0] rpt_age = age[rpt_reader*DW+:DW];
+  wire learn = rpt_unused && open_reg[rpt_reader] && !crossed_reg && (rpt_age > up_clamped);
+  wire [DW-1:0] learned = (rpt_age > bound_max_reg) ? bound_max_reg : rpt_age;
+
+  wire [DW-1:0] delay_new = !rpt_longer ? down_clamped : learn ? learned : up_clamped;
 
   // A late kill in the same cycle shortens its own consumer's delay, unless
   // a report changes that delay, which then wins

@@ -82,6 +82,14 @@ struct Model {
   int late_reader = 0;
   uint64_t late_kills = 0;
   uint64_t cycle = 0;
+  // The engine's own count, which stops with its clock, and each consumer's
+  // record of its earliest push taken since its last report
+  static const int kCountMask = 8191;
+  int now = 0;
+  bool clocked = true;
+  bool open[kSockets] = {};
+  int armed_at[kSockets] = {};
+  uint64_t learned = 0;
 
   // Coverage of the interesting events
   uint64_t arms = 0, rearms = 0, kills = 0, full = 0, blocked = 0, issued = 0, mass = 0, late_pick = 0;
@@ -216,6 +224,7 @@ struct Model {
     if (rearm >= 0) rearms++;
 
     // Issue register
+    int issue_reader_before = issue_reader;
     if (drop_all) {
       issue_valid = false;
     } else if (load) {
@@ -233,14 +242,43 @@ struct Model {
     // unless a report changes the same consumer's delay.
     for (int c = 0; c < kSockets; c++) arm_delay[c] = std::max(read_delay(c), 1);
     bool changed = in.rpt && (in.rpt_kind == kUnused || in.rpt_kind == kDropped || in.rpt_kind == kLate);
+    int read[kSockets];
+    for (int c = 0; c < kSockets; c++) read[c] = read_delay(c);
     if (late_kill && !(changed && in.rpt_reader == late_reader)) {
-      delay[late_reader] = clamp(std::max(read_delay(late_reader) - bounds.delay_step, 0), bounds.delay_min,
+      delay[late_reader] = clamp(std::max(read[late_reader] - bounds.delay_step, 0), bounds.delay_min,
                                  bounds.delay_max);
     }
     if (changed) {
-      int r = read_delay(in.rpt_reader);
+      int r = read[in.rpt_reader];
       int v = in.rpt_kind == kLate ? std::max(r - bounds.delay_step, 0) : r + bounds.delay_step;
-      delay[in.rpt_reader] = clamp(v, bounds.delay_min, bounds.delay_max);
+      int next = clamp(v, bounds.delay_min, bounds.delay_max);
+
+      // An UNUSED report with an open record takes the age if it is longer
+      int age = (now - armed_at[in.rpt_reader]) & kCountMask;
+      bool crossed = bounds.delay_min > bounds.delay_max;
+      if (in.rpt_kind == kUnused && open[in.rpt_reader] && !crossed && age > next) {
+        next = std::min(age, bounds.delay_max);
+        learned++;
+      }
+      delay[in.rpt_reader] = next;
+    }
+
+    // Records open on a take and close on any other report than ISSUED or
+    // UNUSED, on a late kill, and a cycle before the count wraps onto them
+    if (clocked) {
+      for (int c = 0; c < kSockets; c++) {
+        bool opens = taken && issue_reader_before == c && !open[c];
+        bool reported = in.rpt && in.rpt_reader == c && in.rpt_kind != kIssued && in.rpt_kind != kUnused;
+        bool late = late_kill && late_reader == c;
+        bool wraps = open[c] && armed_at[c] == ((now + 1) & kCountMask);
+        if (opens) armed_at[c] = (now - read[c]) & kCountMask;
+        if (reported || late || wraps) {
+          open[c] = false;
+        } else if (opens) {
+          open[c] = true;
+        }
+      }
+      now = (now + 1) & kCountMask;
     }
     bounds = cfg;
     late_kill = kill >= 0 && in.kill_late;
@@ -377,6 +415,7 @@ struct Bench {
     if (lost) lost_seen++;
     if (got.valid && in.ready) offers_seen++;
     if (got.dropped) drops_seen++;
+    model.clocked = enable;
     model.step(in, cfg);
     since_arrival = arrive ? 0 : since_arrival + 1;
     if (model.fell_due && since_arrival > static_cast<uint64_t>(pm_hold) + 1) quiet_dues++;
@@ -412,6 +451,7 @@ struct Bench {
     totals.mass += model.mass;
     totals.late_pick += model.late_pick;
     totals.late_kills += model.late_kills;
+    totals.learned += model.learned;
     dut->rst_n = 0;
     Inputs idle;
     for (int i = 0; i < cycles; i++) {
@@ -556,6 +596,73 @@ void directed(Bench& b) {
   b.expect(b.model.late_kills == 1, "one late kill freed a slot");
   b.expect(b.time_to_offer(0x412, 3) == 140 + 2, "a late kill shortened the delay from 180 to 140");
   b.cfg = Config();
+  b.idle(5);
+
+  // An UNUSED report takes the age of the consumer's earliest push taken
+  // since its last report, counted from the take less the delay
+  b.phase = "learned delay";
+  b.reset();
+  b.tick(b.arm(0x700, 1, 4));
+  int take_now = -1;
+  for (int n = 0; n < 100 && take_now < 0; n++) {
+    int now = b.model.now;
+    Inputs in;
+    in.ready = true;
+    if (b.tick(in).valid) take_now = now;
+  }
+  b.expect(take_now >= 0, "push of the learned-delay case taken");
+  b.idle(400);
+  int report_now = b.model.now;
+  b.tick(b.report(kUnused, 4));
+  b.idle(2);
+  int age = report_now - take_now + 64;
+  b.expect(b.time_to_offer(0x701, 4) == age + 2, "an unused report sets the delay to the age of the earliest push");
+  b.idle(100);
+  report_now = b.model.now;
+  b.tick(b.report(kUnused, 4));
+  b.idle(2);
+  age = report_now - take_now + 64;
+  b.expect(b.time_to_offer(0x702, 4) == age + 2, "a later unused report measures from the same push");
+  b.tick(b.report(kUsed, 4));
+  b.tick(b.report(kUnused, 4));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x703, 4) == age + 64 + 2, "after a used report an unused report adds the step");
+  b.expect(b.time_to_offer(0x704, 3) == 64 + 2, "another consumer keeps its own delay and record");
+
+  // The learned delay stops at the maximum
+  b.phase = "learned delay maximum";
+  b.cfg.delay_max = 500;
+  b.reset();
+  b.expect(b.time_to_offer(0x710, 4) == 64 + 2, "first push at the minimum");
+  b.idle(800);
+  b.tick(b.report(kUnused, 4));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x711, 4) == 500 + 2, "a learned delay over the maximum is held at it");
+  b.cfg = Config();
+
+  // A record closes before the count wraps onto it, and on a late kill
+  b.phase = "learned delay closes";
+  b.reset();
+  b.expect(b.time_to_offer(0x720, 5) == 64 + 2, "push before the wrap");
+  b.idle(8200);
+  b.tick(b.report(kUnused, 5));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x721, 5) == 128 + 2, "an unused report after the wrap adds the step");
+  b.reset();
+  b.expect(b.time_to_offer(0x722, 6) == 64 + 2, "push before the late kill");
+  b.tick(b.arm(0x723, 1, 6));
+  b.idle(10);
+  {
+    Inputs k;
+    k.kill = true;
+    k.kill_late = true;
+    k.kill_addr = 0x723;
+    b.tick(k);
+  }
+  b.idle(300);
+  b.tick(b.report(kUnused, 6));
+  b.idle(2);
+  b.expect(b.time_to_offer(0x724, 6) == 128 + 2, "an unused report after a late kill adds the step");
   b.idle(5);
 
   // Expiry order: a full table with ready low, then the pushes in order
@@ -924,11 +1031,11 @@ int main(int argc, char** argv) {
   // Random traffic must have reached the cases it is meant to mix
   std::printf("random: %" PRIu64 " offers taken, %" PRIu64 " drops, arms %" PRIu64 " re-arms %" PRIu64
               " kills %" PRIu64 " full %" PRIu64 " throttled %" PRIu64 " quiesce drops %" PRIu64
-              " waited picks %" PRIu64 " late kills %" PRIu64 "\n",
+              " waited picks %" PRIu64 " late kills %" PRIu64 " learned delays %" PRIu64 "\n",
               b.offers_seen, b.drops_seen, m.arms, m.rearms, m.kills, m.full, m.blocked, m.mass, m.late_pick,
-              m.late_kills);
+              m.late_kills, m.learned);
   b.expect(m.arms > 0 && m.rearms > 0 && m.kills > 0 && m.mass > 0 && m.blocked > 0 && m.issued > 0 &&
-               m.late_kills > 0,
+               m.late_kills > 0 && m.learned > 0,
            "random traffic covers arm, re-arm, kill, late kill, throttle, quiesce drop and issue");
   std::printf("random gated: %" PRIu64 " cycles with the engine gated, %" PRIu64
               " deadlines with no arrival for longer than the hold\n",

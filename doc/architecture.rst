@@ -552,6 +552,39 @@ reads the delay as it stood at the start of the cycle before, because of the
 deadline registers, so a report reaches arms one cycle later than it reaches
 reports. A delay that reads as zero acts as one cycle.
 
+The step alone learns slowly when a producer writes a line again soon after
+its push left. The invalidated push is reported UNUSED, and the consumer's
+delay grows by one step for each such push. In the quiet halo (Test plan,
+"Quiet halo") a producer rewrites half of its lines 256 cycles after its
+last halo write, so the delay must grow from 64 cycles to more than the
+write phase plus 256, and at a step of 64 that took about 19 wrong pushes
+for each consumer, 59 a home on 8 sockets, which the throttle then kept in
+the bucket. The engine therefore also measures how long a wrong push had
+been armed. For each consumer it keeps a record of the earliest push that
+the HT took since the consumer's last report, which stores the cycle count
+at the take less the consumer's delay as read in that cycle. That is the
+arm cycle, or later if the push waited for the HT. An UNUSED report while
+the record is open sets the delay to the record's age (the count less the
+stored value) when that is longer than the step would make it, held at the
+maximum. A delay that long would have kept the push armed until the write
+that invalidated it. For example, a consumer at 64 cycles whose first push
+of a step was taken at count 1,000 stores 936, and an UNUSED report at count
+2,300 sets its delay to 1,364.
+
+The record opens on a take for a consumer that has none, and it closes on a
+USED, DROPPED, LATE or CANCELLED report of the consumer, on a late kill of
+one of its slots, and in the cycle before the count would come round to the
+stored value, so an age never wraps. ISSUED and UNUSED reports leave it
+open, so that every UNUSED report of a step measures from the step's first
+push. The count stops while the engine's gate is closed, so an age leaves
+out the gated cycles and can only come out short. An UNUSED report also
+comes when the consumer never reads the line, as in the skipping halo. The
+record is then about a step old, and the consumer's later pushes from this
+home wait about a step, until late kills shorten the delay again. This
+costs hits in the shifted and skipping halo and in migratory sharing, but
+no wrong push, because neither bound of "Wrong guesses" below depends on the
+delay.
+
 The engine copies the two bounds and the step into registers of its own
 every cycle, so it works with the values that ``cfg_push_delay_*`` had in
 the previous cycle. A new bound or step therefore takes effect for reports

@@ -352,3 +352,97 @@ for the kills of T7, and ``test-dr13``. The kill of T7 carries a late mark
 for the reader's RdShared, so that the killed push still shortens its
 consumer's delay as the LATE report of its re-read would have. T1 to T4
 keep the status given above.
+
+Learned push delay
+------------------
+
+A later change lets an UNUSED report set its consumer's delay to the age of
+the consumer's earliest push since its last report (Bridge
+microarchitecture, "Push engine"). The change was checked by working the
+cases below through the engine and the harness runs. The last column names
+the make target that covers each row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The quiet halo on eight sockets. Each producer rewrites half of its
+       lines 256 cycles after its last halo write, and its write phase takes
+       up to 1,427 cycles. Every push that leaves before the rewrite is
+       reported UNUSED and adds one step of 64 cycles, so each consumer's
+       delay takes about 20 wrong pushes to pass the rewrite. At seed 7 over
+       16 steps the homes sent 472 pushes that were never read, 59 a home,
+       which the throttle keeps in the bucket beside a step of read pushes
+       that wait for their USED reports. The committed count reaches the
+       cap plus 32 and part of every step is held back, and 776 of the 1,920
+       halo reads from step 6 on hit the push buffer (40.4%).
+     - high
+     - An UNUSED report sets the delay to the age of the consumer's earliest
+       push taken since its last report, if that is longer than the step
+       makes it, held at the maximum. The same run then sends 192 pushes
+       that are never read, 24 a home, from two steps of training (L3), and
+       serves 1,502 of the 1,920 reads from step 6 on (78.2%).
+     - The ``learned delay`` cases of ``test-push`` and
+       ``test-push-halo-quiet-short``. The eight-socket runs are described
+       under "Quiet halo" in the test plan and in the README's known issues.
+   * - L2
+     - The record stores a 13-bit count. A consumer whose push was taken
+       8,200 cycles before its UNUSED report would read an age of 8 cycles
+       and keep a short delay.
+     - medium
+     - The record closes in the cycle before the count comes round to the
+       stored value, so a later UNUSED report adds the step only.
+     - The ``learned delay closes`` case of ``test-push``.
+   * - L3
+     - The engine's count stops while its gate is closed. A push is taken,
+       no slot stays valid and the gate closes until the rewrite's grant
+       arms the line again, so the age comes out short by that time. In the
+       quiet halo on eight sockets the first step of training set the delays
+       to 842 to 1,364 cycles, short of the rewrites, and a second step of 12
+       wrong pushes a home was needed.
+     - medium
+     - None yet. A short age lengthens the delay less, never more, and the
+       next wrong push measures again. Keeping the engine clocked while a
+       record is open would remove it, at the cost of the engine's clock for
+       up to 8,192 cycles after a push. The gated half of the random
+       traffic of ``test-push`` checks the engine against a model whose
+       count stops with the gate.
+     - ``test-push``
+   * - L4
+     - A consumer that does not read a step's lines, as in the skipping
+       halo. The UNUSED reports come with the next step's writes, a whole
+       step after the take, so the delay grows to about a step and the
+       consumer's pushes of the next step wait past its reads. Late kills
+       then shorten the delay by one step each.
+     - low
+     - None. Fewer pushes leave, and the bounds on pushes never read and on
+       link flits come from the confidence rule and the throttle, which do
+       not depend on the delay. Hits are lost on the shifted and skipping
+       halo and on migratory sharing, which have no hit target.
+     - ``test-push-halo-shift-short``, ``test-push-halo-skip-short`` and
+       ``test-push-migratory-short`` against their bounds.
+   * - L5
+     - The age is taken while the training disturbs the step. The early
+       pushes make the producer's rewrites ConsultOwn round trips, so the
+       last rewrites and their UNUSED reports come several hundred cycles
+       later than in a trained step. In the quiet halo on eight sockets the
+       second step of training set the delays to 1,843 to 2,005 cycles,
+       while the last lines written are read about 1,712 cycles after the
+       write phase. Such a push leaves while its consumer's read is on its
+       way to the home. It is neither killed nor reported LATE, so nothing
+       shortens the delay, and it is never reported USED, so its charge
+       stays in the bucket. At seed 7 each home lost about 4 reads a step
+       this way, and from step 11 or 12 the throttle held back 3 to 8 arms
+       a home in each step.
+     - high
+     - None yet. A push that meets its consumer's read at the home would
+       need to shorten that consumer's delay, as a late kill does, which
+       needs the consumer with the kill of a line that no slot holds.
+     - The eight-socket quiet halo runs under "Quiet halo" in the test
+       plan. ``test-push-halo-quiet`` has not been run to its end.

@@ -800,10 +800,13 @@ delays have adapted the compute phase has no bridge traffic and the
 instance goes idle with its pushes armed.
 
 The delays adapt as follows. A push that leaves before the rewrite of its
-line is invalidated by it and reported UNUSED, which adds
-``PUSH_DELAY_STEP`` to its consumer's delay, so the delays climb until the
-pushes leave after the rewrites, which takes the longest write phase plus
-256 cycles of delay. Rewrites of lines that no other socket reads leave
+line is invalidated by it and reported UNUSED, which sets its consumer's
+delay to the age of the consumer's first push of the step, measured at the
+report (Bridge microarchitecture, "Push engine"). One step of early pushes
+therefore brings the delays past the rewrites, which takes the longest
+write phase plus 256 cycles of delay. The reads of the last lines written
+come about 1,712 cycles after the write phase ends, so a delay that
+overshoots is brought back by late kills. Rewrites of lines that no other socket reads leave
 the delays at ``PUSH_DELAY_MIN``, every push leaves during the write phase,
 and the compute phase acts as a longer barrier. A probe run of the short
 form that rewrote such lines instead, by a change to the workload that was
@@ -842,7 +845,9 @@ The throttle now holds the bucket, the armed slots and the pushes in the
 home tracker against the cap plus 32 (Bridge microarchitecture, "Push
 engine").
 With that change the short run served all 384 reads from step 6 on at seed
-7, with 704 pushes issued and 160 of them never read, 40 a home.
+7, with 704 pushes issued and 160 of them never read, 40 a home. With the
+learned delay it serves all 384 at seed 1, with 608 pushes issued and 64
+never read.
 
 On 8 sockets the training costs more. A run with the arguments of
 ``test-push-halo-quiet`` cut to 16 steps, by hand at seed 7, served 776 of
@@ -854,6 +859,23 @@ of each step is held back. This run was made before the kills of
 ``test-idle-read-first`` were added. Before the throttle change no read hit
 the push buffer from step 9 on, and a probe with ``THROTTLE_CAP`` at 255
 served 1,872 of the 1,920 reads (97.5%).
+
+With the learned delay the same 16-step run, with ``--push-trace``, served
+1,502 of the 1,920 reads from step 6 on (78.2%), with 192 of its 2,316
+pushes never read (24 a home) and 16 dropped. Every home behaves alike. The
+first pushes leave in step 3, and the rewrites teach the three delays of a
+home 842 to 1,364 cycles from 12 wrong pushes. That is short of the
+rewrites, because the engine's gate closes between the last push of the
+write phase and the first rewrite, so step 5 teaches them again with 12
+more, now to 1,843 to 2,005 cycles. Those delays overshoot the reads of
+the last lines written, about 1,712 cycles after the write phase. Such a
+push leaves as its consumer's read reaches the home, so it is neither
+killed nor reported LATE, and no report shortens the delay. Each home
+misses about 4 reads a step from step 6 on, up to 4 of those pushes a step
+stay in the bucket, and from step 11 or 12 the committed count reaches the
+cap plus 32 and the throttle holds back 3 to 8 arms a home in each step. Steps
+12 to 15 served 131 to 136 of their 192 reads. The trend of a longer run
+is given in the README's known issues.
 
 Wrong-guess workloads
 ---------------------

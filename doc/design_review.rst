@@ -434,12 +434,14 @@ the make target that covers each row.
        later than in a trained step. In the quiet halo on eight sockets the
        second step of training set the delays to 1,843 to 2,005 cycles,
        while the last lines written are read about 1,712 cycles after the
-       write phase. Such a push leaves while its consumer's read is on its
-       way to the home. It is neither killed nor reported LATE, so nothing
-       shortens the delay, and it is never reported USED, so its charge
-       stays in the bucket. At seed 7 each home lost about 4 reads a step
-       this way, and from step 11 or 12 the throttle held back 3 to 8 arms
-       a home in each step.
+       write phase. From step 6 on each home missed about 4 reads a step
+       with no kill and no LATE, UNUSED or DROPPED report, and received 4
+       USED reports fewer than the pushes it sent, which fits pushes that
+       leave while their consumer's read is on its way to the home. Nothing
+       then shortens the delay, the unreported charges stay in the bucket,
+       and from step 11 or 12 the throttle held back 3 to 8 arms a home in
+       each step. How the requester tracker ends such a push was not
+       traced.
      - high
      - None yet. A push that meets its consumer's read at the home would
        need to shorten that consumer's delay, as a late kill does, which

@@ -868,14 +868,15 @@ home 842 to 1,364 cycles from 12 wrong pushes. That is short of the
 rewrites, because the engine's gate closes between the last push of the
 write phase and the first rewrite, so step 5 teaches them again with 12
 more, now to 1,843 to 2,005 cycles. Those delays overshoot the reads of
-the last lines written, about 1,712 cycles after the write phase. Such a
-push leaves as its consumer's read reaches the home, so it is neither
-killed nor reported LATE, and no report shortens the delay. Each home
-misses about 4 reads a step from step 6 on, up to 4 of those pushes a step
-stay in the bucket, and from step 11 or 12 the committed count reaches the
+the last lines written, about 1,712 cycles after the write phase. Each
+home misses about 4 reads a step from step 6 on with no kill and no LATE,
+UNUSED or DROPPED report, and gets 4 USED reports fewer than the pushes it
+sent, which fits pushes that leave while their consumer's read is on its
+way. No report then shortens the delay, up to 4 charges a step stay in the
+bucket, and from step 11 or 12 the committed count reaches the
 cap plus 32 and the throttle holds back 3 to 8 arms a home in each step. Steps
-12 to 15 served 131 to 136 of their 192 reads. The trend of a longer run
-is given in the README's known issues.
+12 to 15 served 131 to 136 of their 192 reads, so a longer run is
+expected to fall below the target. No longer run was made.
 
 Wrong-guess workloads
 ---------------------

@@ -220,8 +220,8 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 The release is not signed off. The full-size design misses 360 MHz in
 synthesis, three of the ten units (`glc_rtr`, `glc_rt` and `glc_ht`) have
 no routed layout, CI takes far longer than its target on two cores, and the
-quiet halo on eight sockets misses its hit target, as the table and the
-known issues below say. No test shows data corruption or a hang.
+quiet halo on eight sockets meets its hit target only in short runs, as the
+table and the known issues below say. No test shows data corruption or a hang.
 
 ### Results
 
@@ -365,23 +365,26 @@ protocol models in `doc/models.rst`.
   push per line through at every change of consumer and up to two at every
   migration, and only the throttle limits the pushes of the steps in which
   the consumer does not read.
-- The quiet halo on 8 sockets misses the hit target. In this workload every
-  producer computes for four `PM_IDLE` periods after its halo writes and
-  rewrites every other line meanwhile. A run of 16 steps at seed 7 served
-  776 of the 1,920 halo reads from step 6 on from the push buffer (40.4%
-  against 70%), up from 5.8% before the throttle change. The delays learn
-  the rewrite only from pushes that leave before it, and on 8 sockets that
-  training took 472 pushes that were never read, 59 a home, against the
-  throttle's bound of 72 a home (`THROTTLE_CAP` + 32 + `HT_RSV.PUSH`) and
-  one more per 128 remote reads. The committed count then reaches the cap
-  plus 32 with a step of pushes in flight, and the throttle holds back part
-  of every step. Meeting the target here needs either a larger bound or a
-  delay that learns from fewer wrong pushes, and neither was done. The
-  short run on 4 sockets (`make test-push-halo-quiet-short`) passes. The
-  long run (`make test-push-halo-quiet`, 200 steps) was run only on the
-  version before the throttle change, where its push half served 374 of
-  37,248 halo reads from step 6 on (1.0%) in 926,199 cycles, and its
-  `--no-push` half was stopped, so it gives no latency or flit figure.
+- The quiet halo on 8 sockets is at the hit target only in short runs. In
+  this workload every producer computes for four `PM_IDLE` periods after
+  its halo writes and rewrites every other line meanwhile. The push engine
+  now sets a consumer's delay on an UNUSED report to the age of the
+  consumer's earliest push since its last report (design review rows L1 to
+  L5). A run of 16 steps at seed 7, by hand with `--push-trace`, served
+  1,502 of the 1,920 halo reads from step 6 on from the push buffer (78.2%
+  against 70%), up from 776 (40.4%) before the change, with 192 pushes never
+  read (24 a home) against 472 (59 a home). The training still takes two
+  steps of wrong pushes, because the engine's count stops while its gate is
+  closed (row L3), and the second step sets delays of 1,843 to 2,005 cycles,
+  past the reads of the last lines written (row L5). About 4 reads a home
+  are then missed in each step, with no report that shortens the delay, and
+  their charges stay in the throttle bucket. From step 11 or 12 the
+  throttle holds back 3 to 8 arms a home in each step, and steps 12 to 15
+  served 131 to 136 of their 192 reads (68% to 71%), so a long run is
+  expected to fall below the target. The short run on 4 sockets (`make
+  test-push-halo-quiet-short`) serves all 384 reads from step 6 on at seed
+  1. The long run (`make test-push-halo-quiet`, 200 steps) has not been run
+  on this version.
 - The reference model accepts a socket's PUSHED answer to a snoop for 16
   cycles after the same socket's own RdOwn of the line was accepted, and
   counts the unread copy once. `test-dr12` met this race once the throttle

@@ -492,21 +492,22 @@ void judgeWrongGuesses(Plane& plane, const PushFigures& counters, const char* na
 // signals and printed at the end of each halo step
 class PushTrace {
  public:
-  bool attach(Plane& plane) {
+  bool attach(Plane& plane, bool report = true) {
     const VerilatedScopeNameMap* scopes = plane.context().scopeNameMap();
     homes_.assign(plane.sockets(), Home());
     for (int i = 0; i < plane.sockets(); ++i) {
       std::string prefix = "socket" + std::to_string(i) + ".";
       auto find = [&](const char* name, Signal* signal) {
         for (const auto& scope : *scopes) {
-          if (scope.first.compare(0, prefix.size(), prefix) != 0) continue;
+          const std::string scopeName = scope.first;
+          if (scopeName.compare(0, prefix.size(), prefix) != 0) continue;
           const VerilatedVar* var = scope.second->varFind(name);
           if (!var) continue;
           signal->data = var->datap();
           signal->bits = static_cast<int>(var->entBits());
           return true;
         }
-        std::fprintf(stderr, "push trace: %s is not in the symbol table of socket %d\n", name, i);
+        if (report) std::fprintf(stderr, "push trace: %s is not in the symbol table of socket %d\n", name, i);
         return false;
       };
       Home& h = homes_[i];
@@ -518,6 +519,14 @@ class PushTrace {
           !find("dir_push_arm_valid", &h.armValid)) {
         return false;
       }
+    }
+    return true;
+  }
+
+  // No push armed or taken by a home tracker and still unsettled
+  bool settled() const {
+    for (const Home& h : homes_) {
+      if (value(h.committed) != value(h.bucket)) return false;
     }
     return true;
   }
@@ -649,8 +658,11 @@ class Halo : public Scenario {
       if (options_.pmIdle) plane.apb(i, true, kRegPmIdle, options_.pmIdle);
     }
     figures_.steps = options_.steps;
+    // The run ends once the pushes that it armed have left, since a learned
+    // delay can reach past the last step
+    engine_ = trace_.attach(plane, options_.pushTrace);
     if (options_.pushTrace) {
-      if (!trace_.attach(plane)) {
+      if (!engine_) {
         plane.errors().report(plane.cycle(), "halo: --push-trace needs the push engine's signals");
       } else {
         plane.onSample([this] { trace_.sample(); });
@@ -733,7 +745,9 @@ class Halo : public Scenario {
         break;
     }
   }
-  bool done(Plane& plane) override { return step_ >= options_.steps && coresIdle(plane); }
+  bool done(Plane& plane) override {
+    return step_ >= options_.steps && coresIdle(plane) && (!engine_ || trace_.settled());
+  }
   void finish(Plane& plane) override {
     RunFigures f;
     figures(f);
@@ -897,6 +911,7 @@ class Halo : public Scenario {
   Phase phase_ = kWrite;
   RunFigures figures_;
   PushTrace trace_;
+  bool engine_ = false;
 };
 
 // Migratory sharing after training. Each home's lines go through cycles
@@ -925,6 +940,7 @@ class Migratory : public Scenario {
       }
     }
     figures_.steps = options_.steps;
+    engine_ = pushes_.attach(plane, false);
   }
 
   // The writer of a home's lines in a step, and whether the neighbor reads
@@ -971,7 +987,9 @@ class Migratory : public Scenario {
         break;
     }
   }
-  bool done(Plane& plane) override { return step_ >= options_.steps && coresIdle(plane); }
+  bool done(Plane& plane) override {
+    return step_ >= options_.steps && coresIdle(plane) && (!engine_ || pushes_.settled());
+  }
 
   // At most two pushes per line and migration, all to the trained reader
   void finish(Plane& plane) override {
@@ -1002,6 +1020,8 @@ class Migratory : public Scenario {
   uint64_t step_ = 0, readsAt_ = 0;
   Phase phase_ = kWrite;
   RunFigures figures_;
+  PushTrace pushes_;
+  bool engine_ = false;
 };
 
 // One-hop reads between every neighbor pair, many in flight, no sharing

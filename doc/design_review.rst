@@ -421,10 +421,15 @@ the make target that covers each row.
        consumer's pushes of the next step wait past its reads. Late kills
        then shorten the delay by one step each.
      - low
-     - None. Fewer pushes leave, and the bounds on pushes never read and on
-       link flits come from the confidence rule and the throttle, which do
-       not depend on the delay. Hits are lost on the shifted and skipping
-       halo and on migratory sharing, which have no hit target.
+     - None in the engine. Fewer pushes leave, and the bounds on pushes
+       never read and on link flits come from the confidence rule and the
+       throttle, which do not depend on the delay. Hits are lost on the
+       shifted and skipping halo and on migratory sharing, which have no hit
+       target. Pushes armed in the last step can now leave after the
+       harness's end of the run, which failed
+       ``test-push-halo-skip-short`` with a snoop at a socket after the
+       end, so these workloads now end only once every home's pushes have
+       settled.
      - ``test-push-halo-shift-short``, ``test-push-halo-skip-short`` and
        ``test-push-migratory-short`` against their bounds.
    * - L5

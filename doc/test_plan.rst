@@ -769,6 +769,11 @@ Option            Default  Reason
                            memory latency 100.
 ================  =======  =====================================================
 
+A halo run, and a run of migratory sharing, ends only once no home holds
+an armed push or a push that its home tracker has taken and not yet
+reported, because a learned delay can reach past the last step, and a push
+that left during the final drain would find the run already judged.
+
 ``--halo-lines 48`` overflows the slots. On 4 sockets a home then arms about
 48 lines a step for its two neighbors. It runs as ``make
 test-push-halo-overflow`` (20 steps) with the push delay fixed at 4,096

@@ -881,7 +881,11 @@ way. No report then shortens the delay, up to 4 charges a step stay in the
 bucket, and from step 11 or 12 the committed count reaches the
 cap plus 32 and the throttle holds back 3 to 8 arms a home in each step. Steps
 12 to 15 served 131 to 136 of their 192 reads, so a longer run is
-expected to fall below the target. No longer run was made.
+expected to fall below the target. No longer run was made. With
+``--against-no-push`` the same 16 steps gave 69.1% of all 3,072 halo reads
+served by the push buffer, a mean latency 66.9% lower (76.9 against 232.5
+cycles) and 1,094.8 against 1,128.0 payload flits a step, where the run
+before the change gave 40.9%, 40.8% lower and 1,197.0 flits a step.
 
 Wrong-guess workloads
 ---------------------

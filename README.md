@@ -381,7 +381,13 @@ protocol models in `doc/models.rst`.
   their charges stay in the throttle bucket. From step 11 or 12 the
   throttle holds back 3 to 8 arms a home in each step, and steps 12 to 15
   served 131 to 136 of their 192 reads (68% to 71%), so a long run is
-  expected to fall below the target. The short run on 4 sockets (`make
+  expected to fall below the target. The same 16 steps with
+  `--against-no-push` give the three push figures over the whole run: 2,124
+  of 3,072 halo reads served by the push buffer (69.1%, missed, since the
+  figure includes the training steps), mean latency 76.9 against 232.5
+  cycles (66.9% lower, met) and 1,094.8 against 1,128.0 payload flits a
+  step (met). Before the change the push half gave 40.9%, 137.7 cycles
+  (40.8% lower) and 1,197.0 flits a step, a rise. The short run on 4 sockets (`make
   test-push-halo-quiet-short`) serves all 384 reads from step 6 on at seed
   1. The long run (`make test-push-halo-quiet`, 200 steps) has not been run
   on this version.

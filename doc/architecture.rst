@@ -76,21 +76,33 @@ address. WriteBack beats go to the RT as they arrive, and the WriteBack
 request itself follows only when both beats are in.
 
 Outbound, the SP merges the RT's and HT's messages onto the socket's
-channels, one output register per channel. It keeps the bridge's side of
-socket rule 6 by comparing the line of each candidate against the lines still
-waiting for acceptance on the other channels. A message whose line is pending
-elsewhere waits, and others go past it. A snoop from the RT also yields to an
-RT response or data beat for its line that is offered at the same time. The
-RT's responses and snoops and the HT's responses first pass a two-entry input
-stage in the SP, so that these compares and the response merge start from
-registers, and every compare covers both entries of a response stage. A snoop
-is not taken into its stage while the RT offers a response that the response
-stage refuses, so a snoop never gets ahead of a response offered before or
-with it. The stages add a cycle to the way of a grant or a consult result to
-the socket, which is not on the request path. Because the trackers must act
-on the socket's acceptance rather than the SP's (CompAck, a consult's
-release, a snoop's wait), the SP returns a ``done`` strobe with the tag when
-the socket takes the transfer.
+channels. Each channel and data lane ends in a two-entry skid: the output
+register that the socket sees and one spare entry behind it. The merge loads
+a skid only while at most one entry is taken at the start of the cycle, so
+a message loaded now always finds a place, and the socket's ready only moves
+the skid. A message that enters an empty skid is in the output register in
+the next cycle, as with a plain output register.
+
+Every tracker channel but the HT's memory requests first passes a two-entry
+input stage whose ready is a register, so the ready that a tracker sees never
+depends on a socket ready or on the merge. The memory requests go straight
+into the ``m_req`` skid, whose ready is a register too. The stages add a cycle
+to the way of a grant, its data or a consult result to the socket, which is
+not on the request path.
+
+The SP keeps the bridge's side of socket rule 6 by comparing the line of each
+candidate against the lines still waiting for acceptance on the other
+channels: both entries of every skid and the line still open on a data lane
+(its first beat taken, its second not yet loaded). A message whose line is
+pending elsewhere waits, and others go past it. A snoop from the RT also
+yields to an RT response or data beat for its line that waits in the RT's
+stages. A snoop is taken into its stage only while the RT's response and data
+stages have room, so a snoop never gets ahead of a response or beat offered
+before or with it. Because the trackers must act on the socket's acceptance
+rather than the SP's (CompAck, a consult's release, a snoop's wait), the SP
+returns a ``done`` strobe with the tag when the socket takes the transfer from
+the output register. An error completion of the SP's own is loaded only into
+an empty register.
 
 Requester tracker
 -----------------
@@ -104,7 +116,16 @@ order needs.
 
 A new request compares its line against all active entries in the allocation
 stage. The RT keeps at most one transaction per line, so a second request
-for the same line is parked until the first completes.
+for the same line is parked until the first completes. The request register
+and the link from the line's last entry to the new one are written in the
+allocation cycle. The new entry's fields that follow from the compares (its
+state, its use of the push buffer and its slot, an Upgrade's conversion) wait
+a cycle in pending registers that are laid over the entry, and the entry
+takes them at the end of the next cycle. The late compare result therefore
+reaches a few registers instead of all 256 entries, and the request path
+keeps its six stages. The send picks of requests and WriteBacks read the
+entry's own state only, so a request queued in SEND becomes a candidate a
+cycle after its allocation.
 
 Home snoops arrive in one of 32 snoop slots, which are also the ``m_snp``
 tags. The rule is to answer a snoop without waiting for the RT's own request
@@ -125,6 +146,32 @@ so that the snoop finds the line installed. Three races need care:
 
 WriteBack data stays in the RT until WbAck, so that a crossing snoop can be
 answered from it.
+
+The picks over all 256 entries (responses and grant data toward the socket,
+WriteBacks, and CompAck and PushAck toward the homes) work in two levels.
+Each group of 64 entries, which is one clock bank, holds its own round-robin
+winner in registers, and a second round-robin over the four held winners
+gives one winner a cycle, so each pick still sends one message a cycle. The
+checks on a winner (a snoop at the socket for its line, a line buffer bank in
+use, a CompAck still queued for its line) are made on all four held winners
+before the second level chooses. A held winner whose request has dropped is
+not given out, and its group picks again. The delivery and WriteBack picks
+read the line buffer, and the read arbitration there comes late in the
+cycle. Their groups therefore pick again only through that check, in the
+cycle after a take, when the taken entry has stopped requesting. A group of
+these two picks gives at most one winner every two cycles, and a winner
+skipped for a snoop at the socket is replaced a cycle later. The order is
+round-robin within a group and then across the groups. No stated order
+depends on it, because the RT keeps one transaction per line and resends
+retried requests from their own age-ordered queue.
+
+Every channel toward the message layer and the socket port ends in an output
+register with a second entry behind it, so its ready toward the RT's picks
+is a register of the RT's own. Data messages toward the homes are the
+exception: a line is loaded only into an empty output register, which suits
+their rate. A request waits while the CompAck that ended the last
+transaction on its line still waits behind another message toward the homes,
+so the CompAck leaves first.
 
 Push buffer
 ~~~~~~~~~~~
@@ -166,10 +213,20 @@ A hit is not taken in the cycle in which a SnpInv for the same line is
 handled, so the socket never installs a line that the snoop has just
 invalidated.
 
+The slot's pin, used mark and invalidation that follow from a request's hit
+are written to the slot flags a cycle after the allocation. Until then they
+wait in pending registers that every compare and the victim choice read
+together with the flags, so the request's tag compare reaches only those
+registers.
+
 PushData arrives on the data path like a grant, but it names the home's
-entry, so its line is matched against the RT entries one cycle after arrival.
-Allocation is held in that cycle so that the match sees every entry. The
-outcome is one of three:
+entry, so its line is compared against the RT entries and the buffer's slots
+in the cycle after arrival, and the push is decided from the registered
+results in the cycle after that. Allocation is held in both cycles so that
+the decision sees every entry. The intake of data messages pauses for the
+compare cycle, so a PushData takes two intake cycles and DataS and DataM one,
+and no grant writes the line buffer beside a served push. The outcome is one
+of three:
 
 * Kept, when no RT entry has the line. The slot is chosen among the unpinned
   ones in the order that the specification gives, by priority encoders over
@@ -177,9 +234,11 @@ outcome is one of three:
   queue.
 * Served, when the line's first entry is the RT's own RdShared that has not
   been granted yet (SEND, SENT or RETRY) and every other entry on the line is
-  a queued RdShared. The data goes into that entry's line buffer slot and is
-  delivered as ``GRANT_S``. PushAck with ``KEPT`` leaves once the socket has
-  accepted everything, with the home's entry kept in the entry's AUX field.
+  a queued RdShared. An entry that leaves that state in the compare cycle (an
+  ErrRsp) turns the serve into a drop. The data goes into that entry's line
+  buffer slot and is delivered as ``GRANT_S``. PushAck with ``KEPT`` leaves
+  once the socket has accepted everything, with the home's entry kept in the
+  entry's AUX field.
   The RdShared then completes at the home as usual, and its DataS is
   acknowledged with CompAck without a second delivery. The socket's tag stays
   busy until then. An ErrRsp in its place leaves the delivery from the push
@@ -211,6 +270,15 @@ The HT has 256 entries for transactions on local lines that involve a remote
 socket: remote requests, consults, pushes and back-invalidations. The entries
 sit in four clock banks of 64 (see "Tracker entry banks"), and their line
 buffer slots in four RAM banks.
+
+Requests, responses and data from the message layer (``msg_ht_req``,
+``msg_ht_rsp`` and ``msg_ht_dat``) first wait a cycle in a two-entry queue
+each. The readies toward the message layer come from the queue counts, and
+no field of an arriving message reaches further than a queue register in its
+own cycle. The allocation stage, the inbound checks and the data path all
+read the queue heads. A queue passes one message a cycle, so the only cost is
+the cycle of latency at the home. The HT is not idle while a queue holds a
+message.
 
 Allocation
 ~~~~~~~~~~
@@ -309,6 +377,54 @@ idle while their data sat behind it.
 An entry older than the tracker timeout is logged and raises the interrupt,
 but it is not freed, because freeing it could hand out a line that is still
 in use.
+
+Picks over the entries
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every choice of one entry out of 256 (the directory issue, snoops, replies,
+memory requests, consult results, grant data, memory write data, free
+entries, the free stage and the CreditGrant holds) is made in two levels, so
+that no pick searches all entries in the cycle in which its result is used.
+The entries form four groups of 64 by the low two bits of their index, the
+same split as the line buffer banks. In the first level each group picks one
+requesting entry by its own round robin and registers it as the group's
+winner (the free entry pick takes the lowest instead, see "Tracker entry
+banks", and the snoop pick may take an entry with snoops left again at
+once). In the second level a round robin over the four groups takes one
+winner a cycle. The message fields of the winner are then read from the
+entries by its index. A group whose winner was taken picks again in the same
+cycle, with the taken entry left out, so a pick still sends one message a
+cycle even when every requesting entry is in one group.
+
+The message picks (snoops, replies, memory requests, consult results, grant
+data and memory write data) check a winner again in the cycle in which it is
+offered. It is offered only while its entry still asks, and a group whose
+winner no longer asks drops it without sending anything and picks again.
+The grant data pick also offers no winner from a group whose line buffer
+bank is written in that cycle, so its read is always granted, and the
+winner waits in its group for a later cycle.
+
+The other picks keep their winners without a check, because a winner there
+can only stop asking by being taken:
+
+* The directory issue. A head's lookup or update stops asking only when it
+  is loaded into the issue register or when the head is demoted. Its request
+  bit only falls at the end of the demotion cycle, so neither level may take
+  it in that cycle. The second level refuses it, and a group that holds it
+  drops it and picks again without it (see "Directory pipeline").
+* The free stage and the free entry pick. An entry that is done stays done,
+  and a free entry stays free, until the pick takes it.
+* The CreditGrant holds. An entry held for a socket is offered for its first
+  two cycles by the free stage's registered outcome, and the socket's picker
+  skips it in those cycles, so once the picker holds it only the picker can
+  hand it out.
+
+A bound checker asserts for each of these picks that a winner still asks
+until it is taken or dropped. Each pick is round robin inside its group and
+then across the groups, and no ordering rule depends on it. Per-line order
+comes from the line queues, because only a line head asks for any pick. A
+message whose entry becomes ready waits one cycle in its group before it can
+be sent.
 
 Pushes
 ~~~~~~
@@ -821,6 +937,14 @@ header reaches only its own check against the output state and the final
 select of the offer. This keeps the arrival's path from the link's receive
 register to the grant short enough for the allocation stage.
 
+Each link's stall is registered at the router's input, so the allocation
+starts from a register there too. The link leaves room for the cycle that
+this adds, see "Link layer". The router's clock can stop, so the copy of
+each link's stall is kept at the top on the free-running clock rather than
+in the router. A copy on the router's gated clock would go stale while the
+clock stands, and the router would grant toward a stalled link in its first
+clocked cycle.
+
 The pass-through pipeline has four stages:
 
 1. CRC check into the link receive register,
@@ -864,9 +988,16 @@ transmitter also replays when no ack has advanced for the replay timeout. The
 replay count clears on every ack progress, so only a link that stops making
 progress reaches the limit. It then retrains with its state kept, and goes
 down if that does not help. The link raises a registered stall toward the
-router while it has fewer than three free places, while it replays or trains,
+router while it has fewer than four free places, while it replays or trains,
 and while it owes a command, so the router never sends a flit that the link
-cannot hold.
+cannot hold. The router registers the stall again, so up to three flits that
+it granted may still arrive after the link raises it. The holding queue has
+three places, and a replay, a command or training takes the transmitter from
+the router only when the queue can take every flit still on its way.
+
+The link registers ``phy_awake`` on the way in and sees the PHY wake and fall
+asleep a cycle late. The port then reaches only that register, not the send
+decision and the stall and replay registers behind it.
 
 The receiver checks the CRC as the PHY flit enters its receive register and
 keeps the result in a flop beside the flit. The CRC tree takes about a third
@@ -886,9 +1017,10 @@ may be sent. A forced ``AWAKE`` or ``STBY_NAK`` holds back new payload and
 replay reads for one cycle like the other owed commands.
 
 While a standby exchange runs or the link sleeps, the link's stall register
-drops for one cycle in three when the holding queue is empty, so the router
-can hand over a single flit, which wakes the link. The router needs no
-change for this.
+drops for one cycle in four when the holding queue is empty and no flit is
+on its way, so the router can hand over a single flit, which wakes the link.
+A flit granted in such a cycle reaches the link three cycles later, so the
+next probe already sees it.
 
 The power manager allows standby per link on ``pm_link_stby_allow`` (tied
 high in ``glc_top`` until the power manager drives it), and reads
@@ -897,8 +1029,8 @@ high in ``glc_top`` until the power manager drives it), and reads
 because they decide when to wake or must catch what arrives:
 
 * ``glc_link_stby`` whole,
-* the stall registers and the two-flit holding queue, which take a flit from
-  the router,
+* the stall registers and the three-flit holding queue, which take a flit
+  from the router,
 * the credit counts toward the partner, which count buffer frees from the
   router.
 
@@ -1205,8 +1337,9 @@ Socket port and trackers
 The socket port (SP) registers every socket channel in a skid register,
 checks the address half and home socket of ``s_req`` and ``s_snp``, steers
 inbound traffic by kind, and merges outbound traffic onto the socket's
-channels. Each outbound socket channel has a one-entry output register in
-the SP. The SP reports the socket's acceptance of an outbound message back
+channels. Each outbound socket channel and data lane has a two-entry skid in
+the SP, and every ready and valid that the SP gives a tracker comes from a
+register. The SP reports the socket's acceptance of an outbound message back
 to the unit that sent it with a ``done`` strobe, because the trackers must
 act on acceptance by the socket (CompAck, a consult's release, a snoop's
 wait), not on acceptance by the SP.
@@ -1360,14 +1493,18 @@ Signal                         Dir   Meaning
 ``rtr_link_valid[k]``          out   Flit for link ``k`` from the router's
 ``rtr_link_flit``                    output register. The link always takes
                                      it.
-``link_rtr_stall[k]``          in    Registered. While high the router grants
-                                     nothing toward link ``k``. The link
-                                     raises it while it has fewer than three
-                                     free places (replay buffer and a
-                                     two-flit holding queue), while it
-                                     replays, while it is not up and awake,
-                                     and during standby, except for single
-                                     cycles that let one flit through.
+``link_rtr_stall[k]``          in    Registered in the link and again at the
+                                     router. While the router's copy is high
+                                     it grants nothing toward link ``k``, so
+                                     a flit granted in the last cycle of a
+                                     low stall reaches the link three cycles
+                                     after it. The link raises it while it
+                                     has fewer than four free places (replay
+                                     buffer and a three-flit holding queue),
+                                     while it replays, while it is not up and
+                                     awake, and during standby, except for
+                                     single cycles that let one flit
+                                     through.
 ``link_rtr_crd_valid[k]``      in    Credit return from the partner router:
 ``link_rtr_crd_vc``                  ``num`` flits were freed on VC ``vc``
 ``link_rtr_crd_num``                 (``GLC_CRD_W`` bits, the difference of
@@ -1413,17 +1550,18 @@ The HT issues at most one directory operation a cycle. An operation is a
 read-modify-write of a whole set and passes four stages.
 
 The HT keeps one issue register in front of D0 and one entry picker per
-directory bank, each a round robin over the line heads that want a lookup or
-an update in that bank. When the issue register is loaded, the bank of the
-operation now in D1 is skipped, because that operation is in D2 in the next
-cycle and its bank would refuse the issue. A round robin over the remaining
-banks with a waiting head chooses the picker. A run of lines in one bank
-therefore no longer holds the issue register for a cycle out of two while
-heads in other banks wait. The skip uses only the directory's registered D1
-set, and a same-set stall still holds the issue register until the earlier
-operation has written back. Each line's operations stay in one picker, so a
-line is served in allocation order and only heads of different lines are
-reordered.
+directory bank, each a two-level pick (see "Picks over the entries") over
+the line heads that want a lookup or an update in that bank. When the issue
+register is loaded, the bank of the operation now in D1 is skipped, because
+that operation is in D2 in the next cycle and its bank would refuse the
+issue. A round robin over the remaining banks with a waiting head chooses
+the picker. A run of lines in one bank therefore no longer holds the issue
+register for a cycle out of two while heads in other banks wait. The HT
+knows the skipped bank from a register of its own, the bank of the
+operation that issued in the last cycle, and a same-set stall still holds
+the issue register until the earlier operation has written back. Each
+line's operations stay in one picker, so a line is served in allocation
+order and only heads of different lines are reordered.
 
 ======  =====================================================================
 Stage   Work
@@ -1431,9 +1569,9 @@ Stage   Work
 D0      Issue. Bank is ``set[1:0]``. The operation waits (issue stall) while
         an earlier operation on the same set is in D1, D2 or D3, or while
         its bank is written in the cycle in which it would read.
-D1      Bank read of all ways. The HT receives the set index and returns the
-        lock mask of the set: the ways whose line is held by an HT line-head
-        entry, combinational from the HT's set-index compare.
+D1      Bank read of all ways. The lock mask of the set arrives from an HT
+        register: the ways whose line is held by an HT line-head entry,
+        compared in the cycle in which the operation issued.
 D2      Compare tags, pick the way (hit, else first way with an empty vector
         and no lock, else an LFSR pick among unlocked ways), apply the
         operation's update to the entry, form the response.
@@ -1475,9 +1613,10 @@ Signal                         Dir   Meaning
 ``ht_dir_req_entry``           in    HT entry, returned with the response
 ``ht_dir_req_late``            in    Push whose consumer is queued on the
                                      line, to be cancelled as late
-``dir_ht_lock_valid/set``      out   D1 set index for the lock compare
-``ht_dir_lock_mask``           in    ``W`` bits, combinational in the same
-                                     cycle
+``dir_ht_lock_valid/set``      out   Issue in D0 and the set index of the
+                                     operation, for the lock compare
+``ht_dir_lock_mask``           in    ``W`` bits from an HT register, the
+                                     compare of the issue cycle, taken in D1
 ``dir_ht_rsp_valid``           out   D3 response, always taken by the HT
 ``dir_ht_rsp_entry``           out   HT entry of the operation
 ``dir_ht_rsp_wait``            out   Miss in a fully locked set, nothing was
@@ -1579,11 +1718,24 @@ them together with the stages above:
 * The demoted entry is not loaded into the issue register in the cycle in
   which it is demoted. Without this, a head that became head just before the
   victim was placed can be loaded in that cycle and issue once the FIFO is
-  empty, while the back-invalidation is still running.
+  empty, while the back-invalidation is still running. The rule sits at the
+  second level of the picker, because a group can hold the head as its
+  winner in that cycle.
 
 The D3 term of the same-set stall is needed here too. It keeps a head of the
 victim's line from issuing in the cycle of the D3 response, before the victim
 reaches the FIFO.
+
+The lock compare is made in the cycle in which the operation issues, not
+when it enters the issue register. An operation can wait in D0 behind an
+earlier operation on its set, and that earlier lookup can take a way and
+tell its head in D3. A compare made when the waiting operation was loaded
+would miss that way, and the operation could then choose the new line as a
+victim under its own transaction. In the issue cycle no operation on the
+same set is in D1 to D3, so no head of the set can learn its way in that
+cycle, and the registered mask is exact for D1. Heads that leave or lose
+their line between the compare and D1 only leave extra ways locked for that
+operation.
 
 Registers and events
 ~~~~~~~~~~~~~~~~~~~~
@@ -1742,7 +1894,7 @@ included. Everything that can wake a sleeping link reaches it as an arrival:
 a flit that the router passes into its empty holding queue, a freed input
 buffer place whose credit it then owes, and a flit or the wake pin from its
 partner. A flit waiting in the router for a sleeping link is the exception.
-The link lowers its stall toward the router for one cycle in three while it
+The link lowers its stall toward the router for one cycle in four while it
 sleeps, so that the router can pass the flit, and that needs the link's
 clock. So a sleeping link is gated only while the router is idle. Its gate
 also closes only after two cycles of high stall. The link then stops with
@@ -1774,7 +1926,7 @@ allocated. The push engine's free-running cycle count does move, but every
 deadline is taken from it while the engine is clocked anyway. Two registers
 would move and be read later, so they take their unit's enable from the
 power manager. The link's standby probe, which lowers the stall toward the
-router one cycle in three, also waits for ``pm_link_en``, so that a link
+router one cycle in four, also waits for ``pm_link_en``, so that a link
 clocked by ``test_mode`` keeps its stall high like a stopped one. The
 directory's victim LFSR steps only with ``pm_dir_en``. The tracker timeouts'
 tick counters, and the requester tracker's timeout scan, still run on an

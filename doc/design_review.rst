@@ -231,10 +231,10 @@ that must still be written.
      - high
      - The holding queue takes three flits and the free-place count includes
        the third. The probe drops the stall one cycle in four.
-     - A link bench case in which the router grants toward the link in every
-       cycle while a ``REPLAY`` arrives and at the first ``STBY_REQ``, with
-       every flit checked to leave once and in order, and a count of the
-       flits passed per probe in standby.
+     - ``test-link``: the router model grants toward the link in every
+       cycle while a ``REPLAY`` arrives and at the first ``STBY_REQ``, every
+       flit is checked to leave once and in order, and every standby probe
+       is checked against the flits held or on their way.
    * - T2
      - Two-level directory issue pick. A head's ``LOOKUP`` waits in its group
        register when a back-invalidation of its line is placed in front of
@@ -276,9 +276,11 @@ that must still be written.
      - Compare the heads of the three DAT ejection lanes before the merge, or
        hold only PushData for the cycle, because DataS and DataM land in
        their entry's own slot.
-     - ``test-dr11`` and ``test-dr11-8`` for the throughput, and a requester
-       tracker bench case with a data message on every ejection lane in
-       every cycle, taken one a cycle.
+     - ``test-dr11`` and ``test-dr11-8`` for the throughput, and
+       ``test-rt-push``, in which a data message is offered to the requester
+       tracker in every cycle and DataS are taken one a cycle. The three
+       ejection lanes meet in the message layer, so the bench offers their
+       merged stream.
    * - T5
      - The push engine's gate opens only in cycles in which a slot is armed,
        freed or due. Its cycle count stops with its clock, so a slot never

@@ -146,9 +146,10 @@ Port                   Dir   Width  Meaning
 =====================  ====  =====  ==========================================
 
 ``phy_tx_valid`` is high in every cycle in which the link is enabled and not
-down and ``phy_awake`` was high in the cycle before, including the cycles of
-link init. The power signals are described in section "Standby and wake"
-below.
+down and ``phy_awake`` was high two cycles before, including the cycles of
+link init. The link registers ``phy_awake``, so it may still send an idle
+flit in the cycle after ``phy_awake`` falls, which the PHY drops. The power
+signals are described in section "Standby and wake" below.
 
 Registers and interrupt
 -----------------------
@@ -413,9 +414,11 @@ to avoid deadlock and to keep ownership single.
 
 The bridge keeps its side of rule 6. While an earlier completion, data beat or
 snoop about a line is not yet accepted, it presents nothing further about that
-line toward the socket. The completion and the data beats of one transaction
-count as one message here, so they may be presented together. This wait is
-bounded by rules 1 and 2.
+line toward the socket. A message counts from the cycle in which the bridge
+queues it for its channel, whether it is presented or still waits behind
+another message of that channel. The completion and the data beats of one
+transaction count as one message here, so they may be presented together.
+This wait is bounded by rules 1 and 2.
 
 Two data lanes
 --------------

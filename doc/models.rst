@@ -220,26 +220,35 @@ microarchitecture document and the home tracker's allocation and directory
 issue as built. It has two sets of one way each, two lines per set and two
 banks (bank is the set index modulo the bank count), and four transactions in
 all. Every stage register is kept: the allocation decision and the cycle in
-which it reaches the entries, the victim FIFO, the tracker's issue register,
-the operation in D0, D1, D2 and D3 with the set data read in D1, and the lock
-bit of the set's way. The issue stall is exactly the contract's (an earlier
-operation on the set in D1, D2 or D3, or an operation on the same bank in D2).
-A head issues a LOOKUP and may later issue one UPDATE. A lookup that misses a
-set whose way is locked gets ``wait`` and issues again.
+which it reaches the entries, the victim FIFO, the registered winner of each
+bank's picker, the tracker's issue register, the operation in D0, D1, D2 and
+D3 with the set data read in D1, and the lock bit of the set's way, taken in
+the cycle in which the operation issues. The issue stall is exactly the
+contract's (an earlier operation on the set in D1, D2 or D3, or an operation
+on the same bank in D2). A head issues a LOOKUP and may later issue one
+UPDATE. A lookup that misses a set whose way is locked gets ``wait`` and
+issues again.
 
 The lock follows the tracker. A line head locks its way only when it knows the
 way, from its own lookup or handed on by the entry ahead of it. A miss that
-replaces a way with holders sends the victim to the FIFO at the D3 response.
-A victim is chosen for allocation ahead of a new arrival whenever the
-eviction reserve has room, which the model picks freely each cycle. When the
-victim's line already has entries, the back-invalidation is placed in front
-of the line's head, which is demoted. Lookups are held in the issue register
-while a victim waits in the FIFO or is being placed. A demoted head's lookup is
+replaces a way with holders sends the victim to the FIFO at the D3 response. A
+victim is chosen for allocation ahead of a new arrival whenever the eviction
+reserve has room, which the model picks freely each cycle. When the victim's
+line already has entries, the back-invalidation is placed in front of the
+line's head, which is demoted. Lookups are held in the issue register while a
+victim waits in the FIFO or is being placed. A demoted head's lookup is
 dropped from the issue register, and the head cannot be loaded in the cycle in
-which it is demoted. The tracker's entry picker is replaced by a free choice
-among the heads that want to issue, including no choice at all. The
-per-bank pickers and the skip of the bank in D1 only narrow that choice, so
-the model covers them.
+which it is demoted. Each bank's picker holds one winner. A bank whose winner
+was taken or is the head being demoted picks again, freely among its heads
+that want to issue except the head in the issue register, the winner it held
+and the head being demoted, and it picks one whenever there is one. The issue
+register takes a winner that is not being demoted, from a bank other than the
+bank of the operation in D1, whenever there is one. Like the tracker, the
+model does not check a winner's request again, and it asserts instead that
+every winner still wants to issue. The tracker's round robins only narrow
+these choices, so the model covers them. The demoted head can thus sit in its
+bank's winner register in the cycle of its demotion, which is the case the
+second-level check exists for.
 
 A reference copy of each set is updated when an operation decides in D2. The
 model checks that the set read in D1 equals the reference when the operation
@@ -266,7 +275,8 @@ Two lines                      ``make model-msg-two-lines``        831,492    No
 Fix a off                      ``make model-no-fix-a``             18,674     Data value invariant fails
 Fix b off                      ``make model-no-fix-b``             237,364    No error, 29 s
 Fix c off                      ``make model-no-fix-c``             19,495     One writer or many readers fails
-Pipeline                       ``make model-pipe``                 2,255,905  No error, liveness holds, 84 s
+Pipeline                       ``make model-pipe``                 3,451,369  No error, liveness holds, 832 s,
+                                                                              over the 300 s limit
 Pipeline, 1 bank               ``make model-pipe-one-bank``        2,116,897  No error, liveness holds, 72 s
 Pipeline, no issue hold        ``make model-pipe-no-issue-hold``   under      Victim line has a head that has looked up
                                                                    500,000
@@ -278,13 +288,16 @@ The message rows were run one at a time on two threads, while other work
 kept the machine's load average between 46 and 55 on eight cores. The times
 are the verifier's own, which the five-minute limit applies to. Generating
 and compiling each verifier took another 100 to 230 s at that load. At a load
-average of 23 the two-line run took 69 s. The pipeline rows were run on an
-earlier version of both models and not again. The failing runs stop at the
+average of 23 the two-line run took 69 s. The first pipeline row comes from the pipeline model with the directory
+pickers' registered winners, run on two threads on a busy machine. The other
+pipeline rows were run on an earlier version of the model and not again. The failing runs stop at the
 first error, and their state counts vary from run to run with thread timing.
 ``make model-extra`` runs the fix-off runs and the pipeline with each of the
 tracker's two victim rules switched off (``HoldLookupIssue`` and
 ``MaskDemotedHead``). Fix a is switched off in the run without pushes and
-fixes b and c in the run without consults.
+fixes b and c in the run without consults. ``LockAtIssue`` switched off
+takes the lock when the operation enters the issue register instead of when
+it issues. No make target runs that variant.
 
 Counterexamples
 ===============

@@ -27,8 +27,9 @@ Target              What it covers
                     reordering per VC, lookahead fields, whole-packet space
                     before a head leaves, credits back at the end, every VC's
                     reserve usable while the shared pool is full, a fairness
-                    bound, the 2-cycle router share of the hop, reset in
-                    traffic and a transfer in the first cycle after it,
+                    bound, the 2-cycle router share of the hop, no grant
+                    toward a link whose stall was high a cycle before, reset
+                    in traffic and a transfer in the first cycle after it,
                     and the detour tables of a failed link at full load on
                     mostly set-1 traffic, with the router at the failed
                     link and after the detour hop: every buffer fills,
@@ -52,7 +53,11 @@ Target              What it covers
                     first flit after wake, reset in standby and in a wake
                     with a packet in the first cycle after reset, standby not
                     allowed, ``phy_awake`` lost (error 10), and bursts with
-                    standby at a high bit error rate.
+                    standby at a high bit error rate. The router model
+                    registers the stall as the router does. Replays and the
+                    first ``STBY_REQ`` under a grant in every cycle, and every
+                    standby probe checked against flits held or on their
+                    way.
 ``test-link-long``  Outside ``make test``: the same with a busy run of
                     1,200,000 cycles at 1e-6 (DR7) and a longer standby run
                     with bit errors.
@@ -61,8 +66,13 @@ Target              What it covers
 ``test-ht``         Home tracker with the directory, driven as up to seven
                     remote requesters, the home socket's consults and memory:
                     directed flows, DR1, DR3, DR4, DR5, random traffic with a
-                    tiny pool, a filled set that forces back-invalidation,
-                    reset in traffic. A push kill must follow a
+                    tiny pool, a filled set that forces back-invalidation
+                    (which must also demote a head that a directory picker
+                    holds, and hold an operation in D0 behind an allocating
+                    lookup of its set that then misses in the full set),
+                    a demotion race in which a new head is demoted while
+                    its directory picker holds it and the issue register is
+                    free, and reset in traffic. A push kill must follow a
                     back-invalidation, an unarmed grant, a hit WriteBack or
                     a hit RdShared of its line, and only the last may be
                     late. The bench does not track the last reader and
@@ -111,10 +121,15 @@ Target              What it covers
                     Upgrade and WriteBack, a push during the own RdShared, a
                     hit against SnpInv with ``m_dat`` stalled (DR2), the
                     Upgrade hit (DR3), a full buffer, an ErrRsp to a read
-                    served by a push, and random push traffic.
+                    served by a push, a data message offered in every cycle
+                    (DataS taken one a cycle, one more cycle for each
+                    PushData), and random push traffic.
 ``test-ht-smoke``,  Short directed bring-up benches of the home tracker, the
-``test-rt-smoke``,  requester tracker and the socket port.
-``test-sp-smoke``
+``test-rt-smoke``,  requester tracker and the socket port. The socket port's
+``test-sp-smoke``   bench checks in every cycle that no socket ready and no
+                    tracker valid or ready moves a ready or valid toward a
+                    tracker within the cycle, and the line order against a
+                    message in the second entry of a skid.
 ==================  ==========================================================
 
 Plane tests
@@ -531,8 +546,8 @@ the run.
 =========================  ==============================================  ===========  ==========  =======
 Proof                      Properties                                      Form         Result      Time
 =========================  ==============================================  ===========  ==========  =======
-``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  k-induction  Proved      12 s
-                           flit only with a free replay slot, a replay     4
+``link:prove``             At most ``GLC_BUF_FLITS`` flits unacked, a new  k-induction  Proved      89 s
+                           flit only with a free replay slot, a replay     6
                            read within the flits still held, the replay
                            pointer within the buffer behind the next
                            sequence number, no new flit during a replay,

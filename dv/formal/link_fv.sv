@@ -38,11 +38,11 @@ module glc_link_fv (
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) m_reset_first : assume (!rst_n);
 
-  // Stall seen by the router two cycles earlier
-  reg [1:0] stall_hist_reg;
+  // Stall registered by the router and seen three cycles before its flit
+  reg [2:0] stall_hist_reg;
   always @(posedge clk) begin
-    if (!active) stall_hist_reg <= 2'b11;
-    else stall_hist_reg <= {stall_hist_reg[0], stall_reg};
+    if (!active) stall_hist_reg <= 3'b111;
+    else stall_hist_reg <= {stall_hist_reg[1:0], stall_reg};
   end
 
   // Flits handed to the router and not yet freed, per VC
@@ -80,7 +80,7 @@ module glc_link_fv (
   // Interface rules
   always @(posedge clk) begin
     if (active) begin
-      m_router_stall : assume (!rtr_link_valid || !stall_hist_reg[1]);
+      m_router_stall : assume (!rtr_link_valid || !stall_hist_reg[2]);
       m_free_held : assume (!rtr_link_free_valid || held[rtr_link_free_vc*CRD_W+:CRD_W] != '0);
       m_partner_credit : assume (!link_rtr_valid || held_total < BUF_FLITS);
     end
@@ -103,15 +103,16 @@ module glc_link_fv (
   a_replay_no_new :
   assert property (@(posedge clk) disable iff (!active) !(send_new && (replay_active_reg || read_valid_reg)));
 
-  // Holding queue. The flits held and those that the last three stall values
-  // still let the router send never exceed three, which the induction needs.
+  // Holding queue. The flits held and those that the last four stall values
+  // still let the router send never exceed four, which the induction needs.
   a_hold_pending :
   assert property (@(posedge clk) disable iff (!active)
-      {1'b0, hold_count_reg} + !stall_hist_reg[1] + !stall_hist_reg[0] + !stall_reg <= 3'd3);
+      {1'b0, hold_count_reg} + !stall_hist_reg[2] + !stall_hist_reg[1] + !stall_hist_reg[0] +
+      !stall_reg <= 3'd4);
   a_hold_bound :
-  assert property (@(posedge clk) disable iff (!active) hold_count_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (!active) hold_count_reg <= 2'd3);
   a_hold_no_overflow :
-  assert property (@(posedge clk) disable iff (!active) !(hold_push && !hold_pop) || hold_count_reg < 2'd2);
+  assert property (@(posedge clk) disable iff (!active) !(hold_push && !hold_pop) || hold_count_reg < 2'd3);
 
   // Credits owed to the partner follow the frees exactly
   generate
@@ -128,7 +129,7 @@ module glc_link_fv (
     if (active) begin
       c_replay_full : cover ({1'b0, unacked} == BUF_FLITS);
       c_replay_send : cover (send_replay);
-      c_hold_full : cover (hold_count_reg == 2'd2);
+      c_hold_full : cover (hold_count_reg == 2'd3);
       c_credit : cover (rtr_link_free_valid);
     end
   end

@@ -84,6 +84,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   cut_.assign(config_.sockets, std::vector<bool>(kLinks, false));
   txSeen_.assign(config_.sockets, std::vector<bool>(kLinks, false));
   awakeBefore_.assign(config_.sockets, std::vector<bool>(kLinks, false));
+  awakeTwoBefore_.assign(config_.sockets, std::vector<bool>(kLinks, false));
   txDown_.assign(config_.sockets, std::vector<bool>(kLinks, false));
   irqLevel_.assign(config_.sockets, false);
   pokes_.resize(config_.sockets);
@@ -197,6 +198,7 @@ void Plane::reset(int cycles) {
       txSeen_[i][k] = false;
       txDown_[i][k] = false;
       awakeBefore_[i][k] = false;
+      awakeTwoBefore_[i][k] = false;
     }
     apb_[i] = ApbPort();
     irqLevel_[i] = false;
@@ -592,9 +594,11 @@ void Plane::samplePhy(int i, bool inReset) {
     PhyLane& lane = lanes_[i][k];
     bool valid = !inReset && ((t.phy_tx_valid >> k) & 1);
 
-    // A link must send in every cycle after one in which its PHY was awake,
-    // so one that stops then has gone down
-    bool awakeBefore = awakeBefore_[i][k];
+    // A link must send in every cycle two after one in which its PHY was
+    // awake, because it registers phy_awake, so one that stops then has gone
+    // down
+    bool awakeBefore = awakeBefore_[i][k] && awakeTwoBefore_[i][k];
+    awakeTwoBefore_[i][k] = awakeBefore_[i][k];
     awakeBefore_[i][k] = !inReset && ((t.phy_awake >> k) & 1);
     if (!inReset) {
       bool sleeping = (t.phy_sleep >> k) & 1;

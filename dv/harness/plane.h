@@ -407,7 +407,7 @@ class Plane {
   std::vector<std::vector<LaneBuffer>> buffers_;
   std::vector<std::vector<std::vector<Flit>>> shadow_;  // flit as sent, by lane and PHY slot
   std::vector<std::vector<bool>> cut_;
-  std::vector<std::vector<bool>> txSeen_, txDown_, awakeBefore_;
+  std::vector<std::vector<bool>> txSeen_, txDown_, awakeBefore_, awakeTwoBefore_;
   std::vector<bool> irqLevel_;
   std::vector<int> irqPending_;
   std::vector<LinkDownEvent> linkDowns_;

@@ -9,12 +9,15 @@ const
   Requests: 4;
   VictimDepth: 4;
 
-  -- Both on as built, and each must fail when switched off. MaskDemotedHead
+  -- All on as built, and each must fail when switched off. MaskDemotedHead
   -- keeps the head that a back-invalidation goes in front of out of the issue
   -- register in that cycle. HoldLookupIssue keeps every lookup in the issue
-  -- register while a victim waits or is being placed.
+  -- register while a victim waits or is being placed. LockAtIssue takes the
+  -- lock in the cycle in which the operation moves to D1; off, it is taken
+  -- when the operation is loaded into the issue register.
   MaskDemotedHead: true;
   HoldLookupIssue: true;
+  LockAtIssue: true;
 
 type
   SetIndex: 0..NumSets-1;
@@ -25,6 +28,8 @@ type
   Budget: 0..Requests;
   VictimSlot: 0..VictimDepth-1;
   VictimCount: 0..VictimDepth;
+  -- a picker's choice among the heads of its bank
+  FillChoice: 0..NumLines/NumBanks-1;
 
   OpKind: enum { OpLookup, OpUpdate };
 
@@ -55,6 +60,13 @@ type
     kind: OpKind;
     line: LineIndex;
     demoted: boolean;
+    lock: boolean;
+  end;
+
+  -- a picker's registered winner, one per bank
+  Group: record
+    valid: boolean;
+    line: LineIndex;
   end;
 
   HeadKind: enum { HeadNone, HeadRequest, HeadBackInv };
@@ -89,6 +101,7 @@ var
   bank: array [SetIndex] of Way;
   reference: array [SetIndex] of Way;
   issue: Issue;
+  groups: array [BankIndex] of Group;
   d1: Op;
   d2: Op;
   d3: Op;
@@ -184,14 +197,71 @@ begin
   return !IssueStall(issue.line);
 end;
 
--- the issue register takes a new operation when it is empty or fires
-function CanLoad(line: LineIndex): boolean;
+-- a winner still offered to the issue register: it is not being demoted. The
+-- tracker does not check the winner's request again, because a head only
+-- stops wanting to issue when its operation is loaded or it is demoted.
+function Live(bank: BankIndex): boolean;
+begin
+  if !groups[bank].valid then return false; endif;
+  if MaskDemotedHead & Demoting(groups[bank].line) then return false; endif;
+  return true;
+end;
+
+-- a winner that the issue register may take: the register is empty or fires
+-- and is not being dropped for a demotion, and the winner's bank is not the
+-- bank of the operation in D1
+function Eligible(bank: BankIndex): boolean;
 begin
   if issue.valid & !Fires() then return false; endif;
-  if issue.valid & issue.line = line then return false; endif;
+  if issue.valid & Demoting(issue.line) then return false; endif;
+  if d1.valid & BankOf(SetOf(d1.line)) = bank then return false; endif;
+  return Live(bank);
+end;
+
+-- the issue register takes one eligible winner whenever there is one
+function CanTake(take: 0..NumBanks): boolean;
+begin
+  if take != NumBanks then return Eligible(take); endif;
+  for b: BankIndex do
+    if Eligible(b) then return false; endif;
+  endfor;
+  return true;
+end;
+
+-- a head that the bank may pick: it wants to issue, it is not being demoted,
+-- and it is not the operation in the issue register or the winner the bank
+-- held
+function Candidate(bank: BankIndex; line: LineIndex): boolean;
+begin
+  if BankOf(SetOf(line)) != bank then return false; endif;
   if !WantsIssue(line) then return false; endif;
   if MaskDemotedHead & Demoting(line) then return false; endif;
+  if issue.valid & issue.line = line then return false; endif;
+  if groups[bank].valid & groups[bank].line = line then return false; endif;
   return true;
+end;
+
+-- the line that a bank whose winner is gone or taken picks: its choice-th
+-- candidate, NumLines for none
+function FillLine(bank: BankIndex; choice: FillChoice; take: 0..NumBanks): 0..NumLines;
+var seen: 0..NumLines;
+begin
+  if Live(bank) & take != bank then return NumLines; endif;
+  seen := 0;
+  for line: LineIndex do
+    if Candidate(bank, line) then
+      if seen = choice then return line; endif;
+      seen := seen + 1;
+    endif;
+  endfor;
+  return NumLines;
+end;
+
+-- a bank picks one whenever it has a candidate, so choice 0 stands for no
+-- pick only when there is none
+function CanFill(bank: BankIndex; choice: FillChoice; take: 0..NumBanks): boolean;
+begin
+  return choice = 0 | FillLine(bank, choice, take) != NumLines;
 end;
 
 -- D2 decision on the set read in D1, checked against the reference set
@@ -251,11 +321,14 @@ begin
   lines[line].wayKnown := false;
 end;
 
--- clock edge. load is the head that enters the issue register, NumLines for
--- none. room says whether the eviction reserve has an entry this cycle.
-ruleset load: 0..NumLines; room: boolean do
+-- clock edge. take is the bank whose winner enters the issue register,
+-- NumBanks for none. chooseLow and chooseHigh name the candidates that banks 0
+-- and 1 pick as their new winners. room says whether the eviction reserve has
+-- an entry this cycle.
+ruleset take: 0..NumBanks; chooseLow: FillChoice; chooseHigh: FillChoice; room: boolean do
   rule "clock"
-    (load = NumLines | CanLoad(load)) & (room -> victimCount > 0)
+    (room -> victimCount > 0) & CanTake(take) & CanFill(0, chooseLow, take)
+    & (NumBanks = 1 ? chooseHigh = 0 : CanFill(NumBanks - 1, chooseHigh, take))
   ==>
   var next1: Op;
   var next2: Op;
@@ -264,7 +337,18 @@ ruleset load: 0..NumLines; room: boolean do
   var nextIssue: Issue;
   var fire: boolean;
   var next: Apply;
+  var load: 0..NumLines;
+  var nextGroups: array [BankIndex] of Group;
+  var fillLow: 0..NumLines;
+  var fillHigh: 0..NumLines;
   begin
+    -- new winners, from the heads before this edge
+    fillLow := FillLine(0, chooseLow, take);
+    fillHigh := NumLines;
+    if NumBanks > 1 then
+      fillHigh := FillLine(NumBanks - 1, chooseHigh, take);
+    endif;
+
     -- single-port bank
     if d1.valid & d3.valid then
       assert BankOf(SetOf(d1.line)) != BankOf(SetOf(d3.line))
@@ -283,11 +367,10 @@ ruleset load: 0..NumLines; room: boolean do
       Decide(next3);
     endif;
 
-    -- D1 read and lock mask
+    -- D1 read, the lock mask registered at issue
     next2 := d1;
     if next2.valid then
       next2.data := bank[SetOf(next2.line)];
-      next2.lock := Locked(SetOf(next2.line));
     endif;
 
     -- D0 issue from the issue register
@@ -299,6 +382,11 @@ ruleset load: 0..NumLines; room: boolean do
       next1.line := issue.line;
       next1.kind := issue.kind;
       next1.demoted := issue.demoted;
+      if LockAtIssue then
+        next1.lock := Locked(SetOf(issue.line));
+      else
+        next1.lock := issue.lock;
+      endif;
       if issue.demoted then
         next1.holders := true;
       elsif issue.kind = OpLookup then
@@ -308,7 +396,35 @@ ruleset load: 0..NumLines; room: boolean do
       endif;
     endif;
 
-    -- issue register load, from the heads before this edge
+    for b: BankIndex do
+      if Live(b) then
+        assert WantsIssue(groups[b].line)
+               & !(issue.valid & issue.line = groups[b].line)
+          "a picker's winner no longer wants to issue";
+      endif;
+    endfor;
+
+    -- issue register load from a bank's winner, and the banks' new winners,
+    -- from the heads before this edge
+    if take = NumBanks then
+      load := NumLines;
+    else
+      load := groups[take].line;
+    endif;
+    for b: BankIndex do
+      nextGroups[b] := groups[b];
+      if !Live(b) | take = b then
+        undefine nextGroups[b];
+        nextGroups[b].valid := false;
+        if b = 0 & fillLow != NumLines then
+          nextGroups[b].valid := true;
+          nextGroups[b].line := fillLow;
+        elsif b = NumBanks - 1 & b != 0 & fillHigh != NumLines then
+          nextGroups[b].valid := true;
+          nextGroups[b].line := fillHigh;
+        endif;
+      endif;
+    endfor;
     nextIssue := issue;
     if fire then
       undefine nextIssue;
@@ -318,6 +434,8 @@ ruleset load: 0..NumLines; room: boolean do
       nextIssue.valid := true;
       nextIssue.line := load;
       nextIssue.demoted := false;
+      -- only the switched-off lock rule reads this copy
+      nextIssue.lock := !LockAtIssue & Locked(SetOf(load));
       if lines[load].phase = PhaseIssue then
         nextIssue.kind := OpLookup;
       else
@@ -421,6 +539,7 @@ ruleset load: 0..NumLines; room: boolean do
 
     issue := nextIssue;
     if !issue.valid then undefine issue; issue.valid := false; endif;
+    groups := nextGroups;
     undefine d1;
     undefine d2;
     undefine d3;
@@ -495,6 +614,10 @@ begin
   endfor;
   undefine issue;
   issue.valid := false;
+  for b: BankIndex do
+    undefine groups[b];
+    groups[b].valid := false;
+  endfor;
   undefine d1;
   d1.valid := false;
   undefine d2;
@@ -532,5 +655,6 @@ invariant "a head that knows its way finds its line there"
 
 liveness "every transaction completes"
   budget = 0 & !alloc.valid & !apply.valid & !issue.valid & victimCount = 0
+  & forall b: BankIndex do !groups[b].valid endforall
   & !d1.valid & !d2.valid & !d3.valid
   & forall line: LineIndex do lines[line].head = HeadNone endforall;

@@ -19,7 +19,7 @@ mutants-equiv:
 	  case $$id in \
 	    M30) files="$(EQUIV_M30)" ;; \
 	    M21) files="$(EQUIV_M21)" ;; \
-	    M16) files="$(EQUIV_M16)"; cp rtl/common/glc_clock_gate.v $$dir/ ;; \
+	    M16) files="$(EQUIV_M16)"; cp rtl/common/glc_clock_gate.v rtl/dir/glc_dir_entry.v $$dir/ ;; \
 	    M37) files="$(EQUIV_M37)" ;; \
 	  esac; \
 	  for file in $$files; do cp dv/mutants/equiv/$$file $$dir/; done; \

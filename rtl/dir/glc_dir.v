@@ -74,7 +74,6 @@ module glc_dir (
   localparam BANK_DEPTH = `GLC_DIR_SETS / BANKS;
   localparam ROW_W = WAYS * ENTRY_W;
   localparam LFSR_W = 16;
-  localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
 
   // An owned way with an empty vector cannot occur in use, so it marks an invalid way
   localparam [ENTRY_W-1:0] INVALID_ENTRY = {{TAG_W{1'b0}}, 1'b1, {(ENTRY_W - TAG_W - 1) {1'b0}}};
@@ -370,12 +369,9 @@ module glc_dir (
   wire cur_owned = hit_entry[`GLC_DE_OWNED_BIT];
   wire [SOCK_W-1:0] cur_writer = hit ? hit_entry[`GLC_DE_WRITER_LSB+:SOCK_W] : d2_sock_reg;
   wire [SOCK_W-1:0] cur_reader = hit ? hit_entry[`GLC_DE_READER_LSB+:SOCK_W] : d2_sock_reg;
-  wire [CONF_W-1:0] cur_conf = hit_entry[`GLC_DE_CONF_LSB+:CONF_W];
 
   wire [NSOCK-1:0] sock_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << d2_sock_reg;
   wire [NSOCK-1:0] writer_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << d2_writer_reg;
-  wire [CONF_W-1:0] conf_inc = (cur_conf == CONF_MAX) ? cur_conf : cur_conf + 1'b1;
-  wire [CONF_W-1:0] conf_dec = (cur_conf == {CONF_W{1'b0}}) ? cur_conf : cur_conf - 1'b1;
 
   // Push goes ahead only while the writer still owns the line and the reader
   // neither holds a copy nor is queued on the line (the late bit from the HT)
@@ -384,100 +380,114 @@ module glc_dir (
       (cur_owned && cur_vec == writer_bit && cur_writer == d2_writer_reg);
   wire push_late = d2_late_reg || cur_vec[d2_sock_reg];
   wire push_ok = hit && push_writer_holds && !push_late && d2_sock_reg != strap_socket_id;
-  wire write_back_ok = cur_owned && cur_vec == sock_bit;
-
-  // Final state and training
-  reg [NSOCK-1:0] new_vec;
-  reg new_owned;
-  reg [SOCK_W-1:0] new_writer;
-  reg [SOCK_W-1:0] new_reader;
-  reg [CONF_W-1:0] new_conf;
-
-  always @(*) begin
-    new_vec = cur_vec;
-    new_owned = cur_owned;
-    new_writer = cur_writer;
-    new_reader = cur_reader;
-    new_conf = cur_conf;
-
-    if (kind_rd_shared) begin
-      new_vec   = cur_vec | sock_bit;
-      new_owned = 1'b0;
-      if (hit && cur_writer != d2_sock_reg) begin
-        if (cur_reader == d2_sock_reg) begin
-          new_conf = conf_inc;
-        end else begin
-          new_conf   = conf_dec;
-          new_reader = d2_sock_reg;
-        end
-      end
-    end
-
-    if (grants_ownership) begin
-      new_vec   = kind_consult_own ? {NSOCK{1'b0}} : sock_bit;
-      new_owned = !kind_consult_own;
-      if (cur_writer != d2_sock_reg) begin
-        new_conf   = conf_dec;
-        new_writer = d2_sock_reg;
-      end
-    end
-
-    if (kind_write_back && write_back_ok) begin
-      new_vec   = {NSOCK{1'b0}};
-      new_owned = 1'b0;
-    end
-
-    if (kind_consult_shared) begin
-      new_owned = 1'b0;
-    end
-
-    if (kind_push && push_ok) begin
-      new_vec   = cur_vec | sock_bit;
-      new_owned = 1'b0;
-    end
-
-    if (upd_clear) begin
-      new_vec   = cur_vec & ~sock_bit;
-      new_owned = cur_owned && (cur_vec & ~sock_bit) != {NSOCK{1'b0}};
-    end
-
-    if (upd_conf_up) begin
-      new_conf = conf_inc;
-    end
-
-    if (upd_conf_down) begin
-      new_conf = conf_dec;
-    end
-  end
-
-  wire [ENTRY_W-1:0] new_entry;
-  assign new_entry[`GLC_DE_CONF_LSB+:CONF_W] = new_conf;
-  assign new_entry[`GLC_DE_READER_LSB+:SOCK_W] = new_reader;
-  assign new_entry[`GLC_DE_WRITER_LSB+:SOCK_W] = new_writer;
-  assign new_entry[`GLC_DE_VEC_LSB+:NSOCK] = new_vec;
-  assign new_entry[`GLC_DE_OWNED_BIT] = new_owned;
-  assign new_entry[`GLC_DE_TAG_LSB+:TAG_W] = d2_tag;
 
   // Write-back row
-  wire [ WAYS-1:0] write_onehot = way_onehot & {WAYS{writes_entry}};
+  // Every way forms its final entry as if it were hit, so the hit only picks
+  // the way and the entry is not selected first. An allocation writes the
+  // fresh entry into the chosen way.
+  wire [WAYS-1:0] alloc_onehot = (use_free ? free_onehot : random_onehot) &
+      {WAYS{allocates && !op_wait}};
+  wire [ENTRY_W-1:0] fresh_entry;
+
+  glc_dir_entry u_fresh (
+      .entry              ({ENTRY_W{1'b0}}),
+      .found              (1'b0),
+      .requester          (d2_sock_reg),
+      .requester_bit      (sock_bit),
+      .push_writer        (d2_writer_reg),
+      .push_writer_bit    (writer_bit),
+      .push_writer_local  (push_writer_local),
+      .push_late          (d2_late_reg),
+      .home_socket        (strap_socket_id),
+      .tag                (d2_tag),
+      .kind_rd_shared     (kind_rd_shared),
+      .grants_ownership   (grants_ownership),
+      .kind_consult_own   (kind_consult_own),
+      .kind_write_back    (kind_write_back),
+      .kind_consult_shared(kind_consult_shared),
+      .kind_push          (kind_push),
+      .upd_clear          (upd_clear),
+      .upd_conf_up        (upd_conf_up),
+      .upd_conf_down      (upd_conf_down),
+      .final_entry        (fresh_entry)
+  );
+
   wire [ROW_W-1:0] new_row;
 
   genvar write_way;
   generate
     for (write_way = 0; write_way < WAYS; write_way = write_way + 1) begin : g_write
-      assign new_row[write_way*ENTRY_W+:ENTRY_W] = write_onehot[write_way] ? new_entry :
-          row[write_way*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] way_entry = row[write_way*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] hit_final;
+
+      glc_dir_entry u_final (
+          .entry              (way_entry),
+          .found              (1'b1),
+          .requester          (d2_sock_reg),
+          .requester_bit      (sock_bit),
+          .push_writer        (d2_writer_reg),
+          .push_writer_bit    (writer_bit),
+          .push_writer_local  (push_writer_local),
+          .push_late          (d2_late_reg),
+          .home_socket        (strap_socket_id),
+          .tag                (d2_tag),
+          .kind_rd_shared     (kind_rd_shared),
+          .grants_ownership   (grants_ownership),
+          .kind_consult_own   (kind_consult_own),
+          .kind_write_back    (kind_write_back),
+          .kind_consult_shared(kind_consult_shared),
+          .kind_push          (kind_push),
+          .upd_clear          (upd_clear),
+          .upd_conf_up        (upd_conf_up),
+          .upd_conf_down      (upd_conf_down),
+          .final_entry        (hit_final)
+      );
+
+      assign new_row[write_way*ENTRY_W+:ENTRY_W] = hit_onehot[write_way] ? hit_final :
+          alloc_onehot[write_way] ? fresh_entry : way_entry;
     end
   endgenerate
 
   // A consult's allocation leaves the home socket as last reader, and the
-  // home socket is never pushed to
-  wire arm = grants_ownership && writes_entry && new_conf >= cfg_push_thresh &&
-      new_reader != new_writer && new_reader != strap_socket_id;
+  // home socket is never pushed to. An ownership grant leaves the requester
+  // as writer and keeps the reader, and an allocation has the requester as
+  // both, so only a hit can arm. The arm test of every way is formed from the
+  // row beside the tag compare, and the hit only selects it.
+  function way_arms;
+    input [CONF_W-1:0] way_conf;
+    input [SOCK_W-1:0] way_writer;
+    input [SOCK_W-1:0] way_reader;
+    input [SOCK_W-1:0] requester;
+    input [CONF_W-1:0] threshold;
+    input [SOCK_W-1:0] home;
+    reg [CONF_W-1:0] conf;
+    begin
+      conf = way_conf;
+      if (way_writer != requester && conf != {CONF_W{1'b0}}) conf = conf - 1'b1;
+      way_arms = conf >= threshold && way_reader != requester && way_reader != home;
+    end
+  endfunction
+
+  reg [WAYS-1:0] arm_way;
+  integer arm_index;
+  always @(*) begin
+    for (arm_index = 0; arm_index < WAYS; arm_index = arm_index + 1) begin
+      arm_way[arm_index] = way_arms(
+          row[arm_index*ENTRY_W+`GLC_DE_CONF_LSB+:CONF_W],
+          row[arm_index*ENTRY_W+`GLC_DE_WRITER_LSB+:SOCK_W],
+          row[arm_index*ENTRY_W+`GLC_DE_READER_LSB+:SOCK_W],
+          d2_sock_reg, cfg_push_thresh, strap_socket_id
+      );
+    end
+  end
+
+  wire arm = grants_ownership && hit && |(arm_way & hit_onehot);
+
   // A RdShared of the last reader or a WriteBack of the writer would have the
   // line's armed push cancelled at its re-read, so the push is killed now. The
   // reader's read marks the kill late, as the re-read would have.
   wire read_by_reader = kind_rd_shared && hit && cur_writer != d2_sock_reg && cur_reader == d2_sock_reg;
+  wire write_back_ok = cur_owned && cur_vec == sock_bit;
   wire written_back = kind_write_back && write_back_ok && cur_writer == d2_sock_reg;
   wire disarm = (grants_ownership && writes_entry && !arm) || read_by_reader || written_back;
 
@@ -555,14 +565,18 @@ module glc_dir (
       d3_victim_owned_reg <= old_owned;
       d3_victim_vec_reg <= old_vec;
       d3_arm_addr_reg <= d2_addr_reg;
-      d3_arm_writer_reg <= new_writer;
-      d3_arm_reader_reg <= new_reader;
+      // Read only with the arm, which leaves the requester as writer and
+      // keeps the hit entry's reader
+      d3_arm_writer_reg <= d2_sock_reg;
+      d3_arm_reader_reg <= hit_entry[`GLC_DE_READER_LSB+:SOCK_W];
     end
   end
 
   // Outputs
-  assign dir_ht_lock_valid = d1_valid_reg;
-  assign dir_ht_lock_set = d1_set;
+  // The HT forms the lock mask of the issuing set and registers it, so the
+  // mask is ready in D1 without a compare in that cycle
+  assign dir_ht_lock_valid = issue;
+  assign dir_ht_lock_set = req_set;
 
   assign dir_ht_rsp_valid = d3_valid_reg;
   assign dir_ht_rsp_entry = d3_entry_reg;

@@ -180,6 +180,87 @@ module glc_ht (
   localparam KIND_W = `GLC_DIR_KIND_W;
   localparam WAY_W = `GLC_DIR_WAY_W;
 
+  // Messages from the network wait a cycle in two-entry queues, so that no
+  // valid or field of the message layer reaches further than a register in
+  // its own cycle and the readies come from the queue counts
+  localparam REQ_MSG_W = SOCK_W + `GLC_OP_W + TAG_W + LADDR_W;
+  localparam RSP_MSG_W = REQ_MSG_W + `GLC_FLAGS_W;
+  localparam DAT_MSG_W = RSP_MSG_W + `GLC_LINE_W;
+
+  wire net_req_valid;
+  wire net_req_ready;
+  wire [SOCK_W-1:0] net_req_src;
+  wire [`GLC_OP_W-1:0] net_req_op;
+  wire [TAG_W-1:0] net_req_tag;
+  wire [LADDR_W-1:0] net_req_addr;
+  wire [1:0] net_req_count;
+
+  wire net_rsp_valid;
+  wire net_rsp_ready;
+  wire [SOCK_W-1:0] net_rsp_src;
+  wire [`GLC_OP_W-1:0] net_rsp_op;
+  wire [TAG_W-1:0] net_rsp_tag;
+  wire [LADDR_W-1:0] net_rsp_addr;
+  wire [`GLC_FLAGS_W-1:0] net_rsp_flags;
+  wire [1:0] net_rsp_count;
+
+  wire net_dat_valid;
+  wire net_dat_ready;
+  wire [SOCK_W-1:0] net_dat_src;
+  wire [`GLC_OP_W-1:0] net_dat_op;
+  wire [TAG_W-1:0] net_dat_tag;
+  wire [LADDR_W-1:0] net_dat_addr;
+  wire [`GLC_FLAGS_W-1:0] net_dat_flags;
+  wire [`GLC_LINE_W-1:0] net_dat_data;
+  wire [1:0] net_dat_count;
+
+  glc_fifo #(
+      .DEPTH(2),
+      .WIDTH(REQ_MSG_W)
+  ) u_req_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(msg_ht_req_valid),
+      .in_ready(msg_ht_req_ready),
+      .in_data({msg_ht_req_src, msg_ht_req_op, msg_ht_req_tag, msg_ht_req_addr}),
+      .out_valid(net_req_valid),
+      .out_ready(net_req_ready),
+      .out_data({net_req_src, net_req_op, net_req_tag, net_req_addr}),
+      .count(net_req_count)
+  );
+
+  glc_fifo #(
+      .DEPTH(2),
+      .WIDTH(RSP_MSG_W)
+  ) u_rsp_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(msg_ht_rsp_valid),
+      .in_ready(msg_ht_rsp_ready),
+      .in_data({msg_ht_rsp_src, msg_ht_rsp_op, msg_ht_rsp_tag, msg_ht_rsp_addr, msg_ht_rsp_flags}),
+      .out_valid(net_rsp_valid),
+      .out_ready(net_rsp_ready),
+      .out_data({net_rsp_src, net_rsp_op, net_rsp_tag, net_rsp_addr, net_rsp_flags}),
+      .count(net_rsp_count)
+  );
+
+  glc_fifo #(
+      .DEPTH(2),
+      .WIDTH(DAT_MSG_W)
+  ) u_dat_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(msg_ht_dat_valid),
+      .in_ready(msg_ht_dat_ready),
+      .in_data({
+        msg_ht_dat_src, msg_ht_dat_op, msg_ht_dat_tag, msg_ht_dat_addr, msg_ht_dat_flags, msg_ht_dat_data
+      }),
+      .out_valid(net_dat_valid),
+      .out_ready(net_dat_ready),
+      .out_data({net_dat_src, net_dat_op, net_dat_tag, net_dat_addr, net_dat_flags, net_dat_data}),
+      .count(net_dat_count)
+  );
+
   // The socket strap is static, so a copy in a register keeps it off the
   // allocation paths. It is loaded in every cycle, reset included.
   reg [SOCK_W-1:0] home_sock_reg;
@@ -237,6 +318,7 @@ module glc_ht (
   wire use_grant;
   wire take_shared;
   wire [IDX_W-1:0] alloc_entry;
+  wire [IDX_W-1:0] wb_entry;
   wire wb_taken;
   wire apply_valid;
   wire [IDX_W-1:0] apply_entry;
@@ -252,6 +334,7 @@ module glc_ht (
   wire [N-1:0] apply_front_onehot;
   wire apply_tail_link;
   wire [IDX_W-1:0] apply_tail;
+  wire [N-1:0] apply_tail_onehot;
   wire apply_grant;
   wire [SRC_W-1:0] apply_src;
   wire apply_shared;
@@ -341,17 +424,17 @@ module glc_ht (
       .sp_ht_con_op(sp_ht_con_op),
       .sp_ht_con_addr(sp_ht_con_addr),
       .sp_ht_con_tag(sp_ht_con_tag),
-      .msg_ht_req_valid(msg_ht_req_valid),
-      .msg_ht_req_ready(msg_ht_req_ready),
-      .msg_ht_req_src(msg_ht_req_src),
-      .msg_ht_req_op(msg_ht_req_op),
-      .msg_ht_req_tag(msg_ht_req_tag),
-      .msg_ht_req_addr(msg_ht_req_addr),
-      .msg_ht_dat_valid(msg_ht_dat_valid),
-      .msg_ht_dat_src(msg_ht_dat_src),
-      .msg_ht_dat_op(msg_ht_dat_op),
-      .msg_ht_dat_tag(msg_ht_dat_tag),
-      .msg_ht_dat_addr(msg_ht_dat_addr),
+      .msg_ht_req_valid(net_req_valid),
+      .msg_ht_req_ready(net_req_ready),
+      .msg_ht_req_src(net_req_src),
+      .msg_ht_req_op(net_req_op),
+      .msg_ht_req_tag(net_req_tag),
+      .msg_ht_req_addr(net_req_addr),
+      .msg_ht_dat_valid(net_dat_valid),
+      .msg_ht_dat_src(net_dat_src),
+      .msg_ht_dat_op(net_dat_op),
+      .msg_ht_dat_tag(net_dat_tag),
+      .msg_ht_dat_addr(net_dat_addr),
       .push_ht_req_valid(push_ht_req_valid),
       .push_ht_req_ready(push_ht_req_ready),
       .push_ht_req_addr(push_ht_req_addr),
@@ -391,6 +474,7 @@ module glc_ht (
       .use_grant(use_grant),
       .take_shared(take_shared),
       .alloc_entry(alloc_entry),
+      .wb_entry(wb_entry),
       .wb_taken(wb_taken),
       .con_wait(con_wait),
       .apply_valid(apply_valid),
@@ -407,6 +491,7 @@ module glc_ht (
       .apply_front_onehot(apply_front_onehot),
       .apply_tail_link(apply_tail_link),
       .apply_tail(apply_tail),
+      .apply_tail_onehot(apply_tail_onehot),
       .apply_grant(apply_grant),
       .apply_src(apply_src),
       .apply_shared(apply_shared),
@@ -577,15 +662,15 @@ module glc_ht (
       .e_snp_wait(e_snp_wait),
       .e_owner_snoop(e_owner_snoop),
       .e_mem_data_wait(e_mem_data_wait),
-      .msg_ht_dat_valid(msg_ht_dat_valid),
-      .msg_ht_dat_ready(msg_ht_dat_ready),
-      .msg_ht_dat_src(msg_ht_dat_src),
-      .msg_ht_dat_op(msg_ht_dat_op),
-      .msg_ht_dat_tag(msg_ht_dat_tag),
-      .msg_ht_dat_data(msg_ht_dat_data),
+      .msg_ht_dat_valid(net_dat_valid),
+      .msg_ht_dat_ready(net_dat_ready),
+      .msg_ht_dat_src(net_dat_src),
+      .msg_ht_dat_op(net_dat_op),
+      .msg_ht_dat_tag(net_dat_tag),
+      .msg_ht_dat_data(net_dat_data),
       .wb_alloc(sel_wb && alloc_fire),
       .wb_taken(wb_taken),
-      .wb_entry(alloc_entry),
+      .wb_entry(wb_entry),
       .msg_wr_ready(msg_wr_ready),
       .sp_ht_dat_valid(sp_ht_dat_valid),
       .sp_ht_dat_ready(sp_ht_dat_ready),
@@ -632,12 +717,12 @@ module glc_ht (
   glc_ht_inbound u_inbound (
       .clk(clk),
       .rst_n(rst_n),
-      .msg_ht_rsp_valid(msg_ht_rsp_valid),
-      .msg_ht_rsp_ready(msg_ht_rsp_ready),
-      .msg_ht_rsp_src(msg_ht_rsp_src),
-      .msg_ht_rsp_op(msg_ht_rsp_op),
-      .msg_ht_rsp_tag(msg_ht_rsp_tag),
-      .msg_ht_rsp_addr(msg_ht_rsp_addr),
+      .msg_ht_rsp_valid(net_rsp_valid),
+      .msg_ht_rsp_ready(net_rsp_ready),
+      .msg_ht_rsp_src(net_rsp_src),
+      .msg_ht_rsp_op(net_rsp_op),
+      .msg_ht_rsp_tag(net_rsp_tag),
+      .msg_ht_rsp_addr(net_rsp_addr),
       .sp_ht_rsp_valid(sp_ht_rsp_valid),
       .sp_ht_rsp_ready(sp_ht_rsp_ready),
       .sp_ht_rsp_op(sp_ht_rsp_op),
@@ -662,7 +747,7 @@ module glc_ht (
       .con_order_entry(con_order_entry),
       .dat_bad(dat_bad),
       .lane_bad(lane_bad),
-      .msg_ht_dat_addr(msg_ht_dat_addr),
+      .msg_ht_dat_addr(net_dat_addr),
       .error_fire(error_fire),
       .retry_fire(retry_fire),
       .sel_addr(sel_addr),
@@ -720,8 +805,8 @@ module glc_ht (
   );
 
   // Entries
-  wire [NSOCK-1:0] rsp_src_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << msg_ht_rsp_src;
-  wire [NSOCK-1:0] dat_src_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << msg_ht_dat_src;
+  wire [NSOCK-1:0] rsp_src_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << net_rsp_src;
+  wire [NSOCK-1:0] dat_src_bit = {{(NSOCK - 1) {1'b0}}, 1'b1} << net_dat_src;
 
   genvar entry;
   generate
@@ -746,12 +831,12 @@ module glc_ht (
           .alloc_vec(apply_vec),
           .alloc_owned(apply_owned),
           .link(alloc_here ? apply_victim_first :
-                apply_valid && apply_tail_link && apply_tail == ID),
+                apply_valid && apply_tail_link && apply_tail_onehot[entry]),
           .link_next(alloc_here ? apply_front : apply_entry),
           .promote(promote_valid && promote_entry == ID),
           .promote_way_valid(promote_way_valid),
           .promote_way(promote_way),
-          .demote(apply_valid && apply_victim_first && apply_front == ID),
+          .demote(apply_front_onehot[entry]),
           .queued_mark(apply_valid && apply_remote && apply_match[entry]),
           .queued_sock(apply_sock),
           .look_issue(dir_fire && dir_lookup && dir_entry == ID),
@@ -769,11 +854,11 @@ module glc_ht (
           .snp_rsp_mask(snp_rsp_mask),
           .snp_rsp_data(dat_here),
           .pushed({
-            dat_here && msg_ht_dat_flags[`GLC_FLAG_PUSHED],
-            snp_rsp_take && rsp_here && msg_ht_rsp_flags[`GLC_FLAG_PUSHED]
+            dat_here && net_dat_flags[`GLC_FLAG_PUSHED],
+            snp_rsp_take && rsp_here && net_rsp_flags[`GLC_FLAG_PUSHED]
           }),
           .pushed_used({
-            msg_ht_dat_flags[`GLC_FLAG_PUSH_USED], msg_ht_rsp_flags[`GLC_FLAG_PUSH_USED]
+            net_dat_flags[`GLC_FLAG_PUSH_USED], net_rsp_flags[`GLC_FLAG_PUSH_USED]
           }),
           .msg_data_written(msg_wr_done && msg_wr_done_entry == ID),
           .mem_data_written(lane_wr_done[0] && lane_wr_done_entry[0+:IDX_W] == ID ||
@@ -788,7 +873,7 @@ module glc_ht (
           .spdat_done(spdat_done_take && order_entry == ID),
           .con_done(con_done_take && con_order_entry == ID),
           .ack(ack_take && rsp_here),
-          .ack_kept(msg_ht_rsp_flags[`GLC_FLAG_KEPT]),
+          .ack_kept(net_rsp_flags[`GLC_FLAG_KEPT]),
           .age_tick(age_tick),
           .err_sent(err_sent_valid && err_sent_entry == ID),
           .free(free_valid && free_apply_entry == ID),
@@ -832,10 +917,10 @@ module glc_ht (
   endgenerate
 
   // Push reports
-  wire rsp_pushed = snp_rsp_take && msg_ht_rsp_flags[`GLC_FLAG_PUSHED] && e_snp_inv[rsp_in_entry];
-  wire rsp_dropped = ack_take && msg_ht_rsp_op == `GLC_OP_PUSH_ACK &&
-      !msg_ht_rsp_flags[`GLC_FLAG_KEPT];
-  wire dat_pushed = snp_data_take && msg_ht_dat_flags[`GLC_FLAG_PUSHED] && e_snp_inv[dat_in_entry];
+  wire rsp_pushed = snp_rsp_take && net_rsp_flags[`GLC_FLAG_PUSHED] && e_snp_inv[rsp_in_entry];
+  wire rsp_dropped = ack_take && net_rsp_op == `GLC_OP_PUSH_ACK &&
+      !net_rsp_flags[`GLC_FLAG_KEPT];
+  wire dat_pushed = snp_data_take && net_dat_flags[`GLC_FLAG_PUSHED] && e_snp_inv[dat_in_entry];
   wire push_idle;
 
   glc_ht_push u_push (
@@ -848,11 +933,11 @@ module glc_ht (
       .cancel_reader(dir_ht_rsp_sock),
       .rsp_valid(rsp_pushed || rsp_dropped),
       .rsp_kind(rsp_dropped ? `GLC_PUSH_RPT_DROPPED :
-                msg_ht_rsp_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),
-      .rsp_reader(msg_ht_rsp_src),
+                net_rsp_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),
+      .rsp_reader(net_rsp_src),
       .dat_valid(dat_pushed),
-      .dat_kind(msg_ht_dat_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),
-      .dat_reader(msg_ht_dat_src),
+      .dat_kind(net_dat_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),
+      .dat_reader(net_dat_src),
       .victim_valid(dir_ht_rsp_victim_valid),
       .victim_addr(dir_ht_rsp_victim_addr),
       .disarm_valid(dir_ht_disarm_valid),
@@ -869,6 +954,6 @@ module glc_ht (
   );
 
   assign ht_idle = !(|e_valid) && !apply_valid && !free_valid && !victim_valid && sched_idle &&
-      data_idle && push_idle;
+      data_idle && push_idle && !net_req_valid && !net_rsp_valid && !net_dat_valid;
 
 endmodule

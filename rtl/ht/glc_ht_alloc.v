@@ -74,6 +74,7 @@ module glc_ht_alloc (
     output use_grant,
     output take_shared,
     output [`GLC_HT_IDX_W-1:0] alloc_entry,
+    output [`GLC_HT_IDX_W-1:0] wb_entry,
     output wb_taken,
     output con_wait,
 
@@ -91,6 +92,7 @@ module glc_ht_alloc (
     output [`GLC_HT_ENTRIES-1:0] apply_front_onehot,
     output apply_tail_link,
     output [`GLC_HT_IDX_W-1:0] apply_tail,
+    output [`GLC_HT_ENTRIES-1:0] apply_tail_onehot,
     output apply_grant,
     output [`GLC_SRC_W-1:0] apply_src,
     output apply_shared,
@@ -141,10 +143,9 @@ module glc_ht_alloc (
   reg [NSOCK-1:0] apply_vec_reg;
   reg apply_owned_reg;
   reg apply_victim_first_reg;
-  reg [IDX_W-1:0] apply_front_reg;
   reg [N-1:0] apply_front_onehot_reg;
   reg apply_tail_link_reg;
-  reg [IDX_W-1:0] apply_tail_reg;
+  reg [N-1:0] apply_tail_onehot_reg;
   reg apply_grant_reg;
   reg [SRC_W-1:0] apply_src_reg;
   reg apply_shared_reg;
@@ -178,6 +179,9 @@ module glc_ht_alloc (
   wire free_slot_valid;
   wire [N-1:0] free_slot_grant;
   wire [IDX_W-1:0] free_slot_entry;
+  wire free_slot_data_unused;
+  wire [3:0] free_slot_groups_unused;
+  wire [3:0] free_slot_group_data_unused;
 
   glc_ht_pick #(
       .N(N),
@@ -190,15 +194,34 @@ module glc_ht_alloc (
       .rst_n(rst_n),
       .req  (~e_valid & ~granted),
       .mask (pending_onehot_reg),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data ({N{1'b0}}),
       .take (alloc_fire && !use_grant),
       .valid(free_slot_valid),
       .grant(free_slot_grant),
-      .index(free_slot_entry)
+      .index(free_slot_entry),
+      .pick_data(free_slot_data_unused),
+      .group_grant(free_slot_groups_unused),
+      .group_data(free_slot_group_data_unused)
   );
 
   wire grant_from_pick;
   wire [NSOCK-1:0] grant_slot_valid;
   wire [NSOCK*IDX_W-1:0] grant_slot_entry;
+
+  // A held entry is only ever taken through its socket's picker once the
+  // picker can see it: the entry being written and the one offered by the
+  // recent-grant register are kept from the pickers' first level. A held
+  // winner therefore stays held until its picker takes it, and is not
+  // checked again.
+  reg recent_valid_reg;
+  reg [IDX_W-1:0] recent_entry_reg;
+  wire [N-1:0] recent_onehot = {N{recent_valid_reg}} &
+      ({{(N - 1) {1'b0}}, 1'b1} << recent_entry_reg);
+  wire [N-1:0] grant_slot_mask = pending_onehot_reg | recent_onehot;
 
   genvar sock;
   genvar entry;
@@ -206,6 +229,9 @@ module glc_ht_alloc (
     for (sock = 0; sock < NSOCK; sock = sock + 1) begin : g_grant_slot
       wire [N-1:0] held_for;
       wire [N-1:0] slot_grant;
+      wire pick_data_unused;
+      wire [3:0] pick_groups_unused;
+      wire [3:0] pick_group_data_unused;
       for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
         assign held_for[entry] = granted[entry] && granted_sock[entry*SOCK_W+:SOCK_W] == sock;
       end
@@ -213,16 +239,25 @@ module glc_ht_alloc (
       glc_ht_pick #(
           .N(N),
           .IDX_W(IDX_W),
-          .LATE_TAKE(1)
+          .LATE_TAKE(1),
+          .STABLE(1)
       ) u_pick (
           .clk  (clk),
           .rst_n(rst_n),
           .req  (held_for),
-          .mask (pending_onehot_reg),
+          .mask (grant_slot_mask),
+          .drop ({N{1'b0}}),
+          .drop_valid(1'b0),
+          .drop_index({IDX_W{1'b0}}),
+          .block(4'b0000),
+          .data ({N{1'b0}}),
           .take (alloc_fire && grant_from_pick && sel_sock == sock),
           .valid(grant_slot_valid[sock]),
           .grant(slot_grant),
-          .index(grant_slot_entry[sock*IDX_W+:IDX_W])
+          .index(grant_slot_entry[sock*IDX_W+:IDX_W]),
+          .pick_data(pick_data_unused),
+          .group_grant(pick_groups_unused),
+          .group_data(pick_group_data_unused)
       );
     end
   endgenerate
@@ -319,8 +354,6 @@ module glc_ht_alloc (
 
   // An entry granted in the last two cycles is not seen by its socket's
   // picker yet, so it is offered here. The socket can answer a CreditGrant at once.
-  reg recent_valid_reg;
-  reg [IDX_W-1:0] recent_entry_reg;
   reg [SOCK_W-1:0] recent_sock_reg;
   assign grant_from_pick = sel_holder && grant_slot_valid[sock_sel];
   wire grant_from_free = free_pending && free_pending_grant && free_pending_sock == sock_sel;
@@ -397,22 +430,59 @@ module glc_ht_alloc (
   end
   assign con_wait = con_wait_reg;
 
-  wire has_room = free_slot_valid && (can_reserve || can_share);
   assign take_shared = !can_reserve;
   assign alloc_entry = use_grant ? grant_entry : free_slot_entry;
 
-  // A remote request for a line homed elsewhere can only come from wrong route tables
-  wire misdirected = sel_socket && addr[`GLC_HOME_MSB:`GLC_HOME_LSB] != strap_socket_id;
+  // Outcome of each input as if it were selected, formed beside the input
+  // choice, so that a consult's or a push's valid only passes the choice on
+  // its way to the ready
+  wire [NSOCK-1:0] from_free = {NSOCK{free_pending && free_pending_grant}} &
+      ({{(NSOCK - 1) {1'b0}}, 1'b1} << free_pending_sock);
+  wire [NSOCK-1:0] from_recent = {NSOCK{recent_valid_reg}} &
+      ({{(NSOCK - 1) {1'b0}}, 1'b1} << recent_sock_reg);
+  wire [NSOCK-1:0] held_now = grant_slot_valid | from_free | from_recent;
 
   // The line of an entry whose free is in flight waits a cycle, until its
-  // successor has become the head
-  wire free_line_wait = free_pending && free_pending_addr == addr;
+  // successor has become the head. A remote request for a line homed
+  // elsewhere can only come from wrong route tables.
+  wire wb_wait = free_pending && free_pending_addr == msg_ht_dat_addr;
+  wire req_wait = free_pending && free_pending_addr == msg_ht_req_addr;
+  wire con_line_wait = free_pending && free_pending_addr == sp_ht_con_addr;
+  wire push_wait = free_pending && free_pending_addr == push_ht_req_addr;
+  wire vic_wait = free_pending && free_pending_addr == victim_data[NSOCK+1+:LADDR_W];
 
-  assign alloc_fire = sel_any && !misdirected && (use_grant || has_room) &&
-      (!sel_wb || msg_wr_ready) && !free_line_wait;
-  assign retry_fire = sel_socket && !misdirected && !use_grant && !has_room && rsp_load_ok &&
-      !held_sock_reg[sock_sel];
-  assign error_fire = misdirected && rsp_load_ok;
+  wire wb_astray = msg_ht_dat_addr[`GLC_HOME_MSB:`GLC_HOME_LSB] != strap_socket_id;
+  wire req_astray = msg_ht_req_addr[`GLC_HOME_MSB:`GLC_HOME_LSB] != strap_socket_id;
+
+  wire wb_held = held_now[msg_ht_dat_src];
+  wire req_held = held_now[msg_ht_req_src];
+  wire con_held = held_now[strap_socket_id];
+
+  wire wb_room = free_slot_valid && (room[{1'b0, msg_ht_dat_src}] || can_share);
+  wire req_room = free_slot_valid && (room[{1'b0, msg_ht_req_src}] || can_share);
+  wire con_free = free_slot_valid && (room[{1'b0, strap_socket_id}] || can_share);
+  wire push_room = free_slot_valid && (room[`GLC_SRC_PUSH] || can_share);
+
+  wire wb_fire = !wb_astray && (wb_held || wb_room) && msg_wr_ready && !wb_wait;
+  wire req_fire = !req_astray && (req_held || req_room) && !req_wait;
+  wire con_fire = (con_held || con_free) && !con_line_wait;
+  wire push_fire = push_room && !push_wait;
+  wire vic_fire = victim_room && !vic_wait;
+
+  // Entry that the WriteBack at the head of its queue takes if it is chosen,
+  // for the line buffer's staging register
+  wire [IDX_W-1:0] wb_grant_entry = grant_slot_valid[msg_ht_dat_src] ?
+      grant_slot_entry[msg_ht_dat_src*IDX_W+:IDX_W] : from_free[msg_ht_dat_src] ? free_pending_entry :
+      recent_entry_reg;
+  assign wb_entry = wb_held ? wb_grant_entry : free_slot_entry;
+
+  wire wb_retry = !wb_astray && !wb_held && !wb_room && !held_sock_reg[msg_ht_dat_src];
+  wire req_retry = !req_astray && !req_held && !req_room && !held_sock_reg[msg_ht_req_src];
+
+  assign alloc_fire = sel_vic && vic_fire || sel_wb && wb_fire || sel_req && req_fire ||
+      sel_con && con_fire || sel_push && push_fire;
+  assign retry_fire = rsp_load_ok && (sel_wb && wb_retry || sel_req && req_retry);
+  assign error_fire = rsp_load_ok && (sel_wb && wb_astray || sel_req && req_astray);
 
   // Line match
   reg [N-1:0] match;
@@ -429,9 +499,8 @@ module glc_ht_alloc (
   wire any_match = |match || pending_match;
   wire [N-1:0] tail_match = match & ~e_has_next;
   assign head_match = match & e_head;
-  wire [IDX_W-1:0] tail_entry = pending_match && !apply_victim_first_reg ? apply_entry_reg : encode(
-      tail_match
-  );
+  wire tail_pending = pending_match && !apply_victim_first_reg;
+  wire [N-1:0] tail_onehot = tail_pending ? pending_onehot_reg : tail_match;
   wire head_pending = pending_match && apply_head_reg;
   assign head_entry = head_pending ? apply_entry_reg : encode(head_match);
   wire [N-1:0] head_onehot = head_pending ? pending_onehot_reg : head_match;
@@ -459,10 +528,14 @@ module glc_ht_alloc (
     if (!rst_n) begin
       apply_valid_reg <= 1'b0;
       pending_onehot_reg <= {N{1'b0}};
+      apply_front_onehot_reg <= {N{1'b0}};
       push_turn_reg <= 1'b0;
     end else begin
       apply_valid_reg <= alloc_fire;
       pending_onehot_reg <= alloc_onehot & {N{alloc_fire}};
+      // Zero unless a head is demoted, so the directory issue reads it as the
+      // demotion itself. The head vector is zero when the line has no entry.
+      apply_front_onehot_reg <= head_onehot & {N{sel_vic && vic_fire}};
       if (alloc_fire && input_grant[2]) push_turn_reg <= !pick_push;
     end
   end
@@ -478,10 +551,8 @@ module glc_ht_alloc (
       apply_vec_reg <= victim_data[0+:NSOCK] & ~home_bit;
       apply_owned_reg <= victim_data[NSOCK];
       apply_victim_first_reg <= victim_first;
-      apply_front_reg <= head_entry;
-      apply_front_onehot_reg <= head_onehot;
       apply_tail_link_reg <= any_match && !victim_first;
-      apply_tail_reg <= tail_entry;
+      apply_tail_onehot_reg <= tail_onehot;
       apply_grant_reg <= use_grant;
       apply_src_reg <= src;
       apply_shared_reg <= take_shared;
@@ -501,10 +572,11 @@ module glc_ht_alloc (
   assign apply_vec = apply_vec_reg;
   assign apply_owned = apply_owned_reg;
   assign apply_victim_first = apply_victim_first_reg;
-  assign apply_front = apply_front_reg;
+  assign apply_front = encode(apply_front_onehot_reg);
   assign apply_front_onehot = apply_front_onehot_reg;
   assign apply_tail_link = apply_tail_link_reg;
-  assign apply_tail = apply_tail_reg;
+  assign apply_tail = encode(apply_tail_onehot_reg);
+  assign apply_tail_onehot = apply_tail_onehot_reg;
   assign apply_grant = apply_grant_reg;
   assign apply_src = apply_src_reg;
   assign apply_shared = apply_shared_reg;

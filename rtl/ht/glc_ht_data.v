@@ -134,6 +134,7 @@ module glc_ht_data (
   wire dat_fifo_out_valid;
   wire [DAT_HDR_W+LINE_W-1:0] dat_fifo_out;
   wire line_rd_grant;
+  wire [3:0] line_busy;
   wire [LINE_W-1:0] line_rd_data;
 
   wire [2:0] beat_fifo_count;
@@ -178,8 +179,10 @@ module glc_ht_data (
     end
   endgenerate
   assign lane_wr_valid = sp_ht_dat_valid & lane_ok;
-  assign sp_ht_dat_ready = ~lane_ok | lane_wr_ready;
-  assign lane_bad = sp_ht_dat_valid & ~lane_ok;
+  // A lane's ready is its staging register's alone, so the tag check stays
+  // off the ready. A bad beat is dropped, and reported, when it is taken.
+  assign sp_ht_dat_ready = lane_wr_ready;
+  assign lane_bad = sp_ht_dat_valid & ~lane_ok & lane_wr_ready;
 
   // Grant data: one line read a cycle while the output queue has room
   wire dat_pick_valid;
@@ -196,21 +199,71 @@ module glc_ht_data (
   reg [NSOCK-1:0] sock_room_reg;
   reg [NSOCK-1:0] sock_room_next;
   reg [N-1:0] dat_mask;
-  wire [PORT_W-1:0] pick_lane = cfg_route_own[e_sock[dat_pick*SOCK_W+:SOCK_W]*3+:PORT_W];
+  // Fields of the winner, read by the picker from its registered row
+  localparam DAT_DATA_W = 2 + TAG_W + LADDR_W + SOCK_W;
+  wire [N*DAT_DATA_W-1:0] dat_data;
+  wire [DAT_DATA_W-1:0] dat_pick_data;
+  wire dat_pick_push = dat_pick_data[DAT_DATA_W-1];
+  wire dat_pick_exclusive = dat_pick_data[DAT_DATA_W-2];
+  wire [TAG_W-1:0] dat_pick_tag = dat_pick_data[SOCK_W+LADDR_W+:TAG_W];
+  wire [LADDR_W-1:0] dat_pick_addr = dat_pick_data[SOCK_W+:LADDR_W];
+  wire [SOCK_W-1:0] dat_pick_sock = dat_pick_data[0+:SOCK_W];
+  wire [3:0] dat_group_grant;
+  wire [4*DAT_DATA_W-1:0] dat_group_data;
+
+  genvar data_entry;
+  generate
+    for (data_entry = 0; data_entry < N; data_entry = data_entry + 1) begin : g_dat_data
+      assign dat_data[data_entry*DAT_DATA_W+:DAT_DATA_W] = {
+        e_dat_push[data_entry],
+        e_dat_exclusive[data_entry],
+        e_tag[data_entry*TAG_W+:TAG_W],
+        e_addr[data_entry*LADDR_W+:LADDR_W],
+        e_sock[data_entry*SOCK_W+:SOCK_W]
+      };
+    end
+  endgenerate
   integer lane_index;
   integer sock_index;
   integer entry_index;
+  integer group_index;
+
+  // The lane of every group's held winner is looked up before the groups
+  // are chosen between, and each lane's room is formed both with and
+  // without the line now read, so the choice only selects
+  reg [NLINK-1:0] lane_read;
+  reg [PORT_W-1:0] group_lane;
+  reg [LANE_CNT_W-1:0] lane_left;
+  reg [NLINK-1:0] room_if_read;
+  reg [NLINK-1:0] room_if_not;
+  reg [NLINK-1:0] lane_room_next;
+  reg [NLINK:0] port_room;
 
   always @(*) begin
-    for (lane_index = 0; lane_index < NLINK; lane_index = lane_index + 1) begin
-      lane_count_next[lane_index*LANE_CNT_W+:LANE_CNT_W] =
-          lane_count_reg[lane_index*LANE_CNT_W+:LANE_CNT_W] +
-          {{(LANE_CNT_W - 1) {1'b0}}, line_rd_grant && pick_lane == lane_index[PORT_W-1:0]} -
-          {{(LANE_CNT_W - 1) {1'b0}}, msg_ht_dat_sent[lane_index]};
+    lane_read = {NLINK{1'b0}};
+    for (group_index = 0; group_index < 4; group_index = group_index + 1) begin
+      group_lane = cfg_route_own[dat_group_data[group_index*DAT_DATA_W+:SOCK_W]*3+:PORT_W];
+      for (lane_index = 0; lane_index < NLINK; lane_index = lane_index + 1) begin
+        if (dat_group_grant[group_index] && group_lane == lane_index[PORT_W-1:0]) begin
+          lane_read[lane_index] = line_rd_grant;
+        end
+      end
     end
+    for (lane_index = 0; lane_index < NLINK; lane_index = lane_index + 1) begin
+      lane_left = lane_count_reg[lane_index*LANE_CNT_W+:LANE_CNT_W] -
+          {{(LANE_CNT_W - 1) {1'b0}}, msg_ht_dat_sent[lane_index]};
+      room_if_read[lane_index] = {1'b0, lane_left} + 1'b1 < LANE_LIMIT[LANE_CNT_W:0];
+      room_if_not[lane_index] = lane_left < LANE_LIMIT[LANE_CNT_W-1:0];
+      lane_room_next[lane_index] = lane_read[lane_index] ? room_if_read[lane_index] :
+          room_if_not[lane_index];
+      lane_count_next[lane_index*LANE_CNT_W+:LANE_CNT_W] =
+          lane_left + {{(LANE_CNT_W - 1) {1'b0}}, lane_read[lane_index]};
+    end
+    // Port 3 names the home's own socket, which no lane carries, so it never
+    // waits for lane room
+    port_room = {1'b1, lane_room_next};
     for (sock_index = 0; sock_index < NSOCK; sock_index = sock_index + 1) begin
-      sock_room_next[sock_index] = lane_count_next[cfg_route_own[sock_index*3+:PORT_W]*LANE_CNT_W+:
-          LANE_CNT_W] < LANE_LIMIT[LANE_CNT_W-1:0];
+      sock_room_next[sock_index] = port_room[cfg_route_own[sock_index*3+:PORT_W]];
     end
     for (entry_index = 0; entry_index < N; entry_index = entry_index + 1) begin
       dat_mask[entry_index] = !sock_room_reg[e_sock[entry_index*SOCK_W+:SOCK_W]];
@@ -229,16 +282,25 @@ module glc_ht_data (
 
   glc_ht_pick #(
       .N(N),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .DATA_W(DAT_DATA_W)
   ) u_dat_pick (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (e_want_dat),
       .mask (dat_mask),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(line_busy),
+      .data (dat_data),
       .take (line_rd_grant),
       .valid(dat_pick_valid),
       .grant(dat_grant),
-      .index(dat_pick)
+      .index(dat_pick),
+      .pick_data(dat_pick_data),
+      .group_grant(dat_group_grant),
+      .group_data(dat_group_data)
   );
 
   // Memory write and consult data: both beats of a line back to back
@@ -247,6 +309,9 @@ module glc_ht_data (
   wire spdat_pick_valid;
   wire [N-1:0] spdat_grant;
   wire [IDX_W-1:0] spdat_pick;
+  wire spdat_pick_data_unused;
+  wire [3:0] spdat_pick_groups_unused;
+  wire [3:0] spdat_pick_group_data_unused;
   wire spdat_load = !beat_active_reg && spdat_pick_valid && order_in_ready;
   wire beat_room = {1'b0, beat_fifo_count} + {3'd0, beat_rd_data_valid} < 4'd3;
   wire beat_consult = e_spdat_consult[beat_entry_reg];
@@ -259,10 +324,18 @@ module glc_ht_data (
       .rst_n(rst_n),
       .req  (e_want_spdat),
       .mask ({N{1'b0}}),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data ({N{1'b0}}),
       .take (spdat_load),
       .valid(spdat_pick_valid),
       .grant(spdat_grant),
-      .index(spdat_pick)
+      .index(spdat_pick),
+      .pick_data(spdat_pick_data_unused),
+      .group_grant(spdat_pick_groups_unused),
+      .group_data(spdat_pick_group_data_unused)
   );
 
   glc_ht_lbuf u_lbuf (
@@ -271,7 +344,7 @@ module glc_ht_data (
       .test_mode(test_mode),
       .msg_wr_valid(msg_wr_valid),
       .msg_wr_ready(msg_wr_ready),
-      .msg_wr_entry(wb_alloc ? wb_entry : dat_in_entry),
+      .msg_wr_entry(msg_ht_dat_op == `GLC_OP_WRITE_BACK ? wb_entry : dat_in_entry),
       .msg_wr_data(msg_ht_dat_data),
       .msg_wr_done(msg_wr_done),
       .msg_wr_done_entry(msg_wr_done_entry),
@@ -285,6 +358,7 @@ module glc_ht_data (
       .line_rd_valid(dat_pick_valid && dat_room),
       .line_rd_entry(dat_pick),
       .line_rd_grant(line_rd_grant),
+      .line_busy(line_busy),
       .line_rd_data_valid(line_rd_data_valid),
       .line_rd_data(line_rd_data),
       .beat_rd_valid(beat_active_reg && beat_room),
@@ -298,16 +372,12 @@ module glc_ht_data (
 
   // Grant data out. PushData starts a transaction, so it carries the entry
   // in its tag and a plain line address.
-  wire [LADDR_W-1:0] dat_pick_addr = e_addr[dat_pick*LADDR_W+:LADDR_W];
-  wire dat_pick_push = e_dat_push[dat_pick];
-
   always @(posedge clk) begin
     if (line_rd_grant) begin
       dat_hdr_reg <= {
-        e_sock[dat_pick*SOCK_W+:SOCK_W],
-        dat_pick_push ? `GLC_OP_PUSH_DATA :
-            e_dat_exclusive[dat_pick] ? `GLC_OP_DATA_M : `GLC_OP_DATA_S,
-        dat_pick_push ? entry_tag(dat_pick) : e_tag[dat_pick*TAG_W+:TAG_W],
+        dat_pick_sock,
+        dat_pick_push ? `GLC_OP_PUSH_DATA : dat_pick_exclusive ? `GLC_OP_DATA_M : `GLC_OP_DATA_S,
+        dat_pick_push ? entry_tag(dat_pick) : dat_pick_tag,
         dat_pick_push ? dat_pick_addr : with_aux(dat_pick_addr, dat_pick)
       };
     end
@@ -336,7 +406,7 @@ module glc_ht_data (
   assign ht_msg_dat_dest = dat_fifo_out[LINE_W+LADDR_W+TAG_W+`GLC_OP_W+:SOCK_W];
   assign ht_msg_dat_flags = {`GLC_FLAGS_W{1'b0}};
   assign dat_sent = dat_grant & {N{line_rd_grant}};
-  assign remote_read = line_rd_grant && !e_dat_exclusive[dat_pick] && !dat_pick_push;
+  assign remote_read = line_rd_grant && !dat_pick_exclusive && !dat_pick_push;
 
   // Beats out
   always @(posedge clk) begin

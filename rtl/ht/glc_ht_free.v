@@ -88,20 +88,34 @@ module glc_ht_free (
   wire pick_valid;
   wire [N-1:0] pick_grant;
   wire [IDX_W-1:0] pick_entry;
+  wire pick_data_unused;
+  wire [3:0] pick_groups_unused;
+  wire [3:0] pick_group_data_unused;
 
+  // A finished entry stays finished until it is freed, so the picks of the
+  // banks are not checked against e_done again before they are used
   glc_ht_pick #(
       .N(N),
       .IDX_W(IDX_W),
-      .LATE_TAKE(1)
+      .LATE_TAKE(1),
+      .STABLE(1)
   ) u_pick (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (e_done),
       .mask (freeing_onehot_reg),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data ({N{1'b0}}),
       .take (free_fire),
       .valid(pick_valid),
       .grant(pick_grant),
-      .index(pick_entry)
+      .index(pick_entry),
+      .pick_data(pick_data_unused),
+      .group_grant(pick_groups_unused),
+      .group_data(pick_group_data_unused)
   );
 
   // An allocation on the same line this cycle links behind the entry, so the free waits

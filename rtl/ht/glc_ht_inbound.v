@@ -132,6 +132,10 @@ module glc_ht_inbound (
   wire [IDX_W-1:0] err_pick;
   wire err_timeout_sent = !err_inbound && err_pick_valid;
 
+  wire err_pick_data_unused;
+  wire [3:0] err_pick_groups_unused;
+  wire [3:0] err_pick_group_data_unused;
+
   glc_ht_pick #(
       .N(N),
       .IDX_W(IDX_W),
@@ -141,10 +145,18 @@ module glc_ht_inbound (
       .rst_n(rst_n),
       .req  (e_err_todo),
       .mask ({N{1'b0}}),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data ({N{1'b0}}),
       .take (err_timeout_sent),
       .valid(err_pick_valid),
       .grant(err_grant),
-      .index(err_pick)
+      .index(err_pick),
+      .pick_data(err_pick_data_unused),
+      .group_grant(err_pick_groups_unused),
+      .group_data(err_pick_group_data_unused)
   );
 
   // The entry hears of its report a cycle late, which keeps the inbound error

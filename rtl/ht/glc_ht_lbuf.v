@@ -29,6 +29,7 @@ module glc_ht_lbuf (
     input line_rd_valid,
     input [`GLC_HT_IDX_W-1:0] line_rd_entry,
     output line_rd_grant,
+    output [3:0] line_busy,
     output line_rd_data_valid,
     output [`GLC_LINE_W-1:0] line_rd_data,
 
@@ -91,10 +92,18 @@ module glc_ht_lbuf (
   end
 
   // Read grants
+  // The line reader only asks for a bank that no write holds, from the busy
+  // flags below, so its request is its grant
   wire [1:0] line_bank = line_rd_entry[1:0];
   wire [2:0] beat_ram = {beat_rd_entry[1:0], beat_rd_beat};
-  assign line_rd_grant = line_rd_valid && !write_busy[{line_bank, 1'b0}] &&
-      !write_busy[{line_bank, 1'b1}];
+  assign line_rd_grant = line_rd_valid;
+
+  genvar busy_bank;
+  generate
+    for (busy_bank = 0; busy_bank < 4; busy_bank = busy_bank + 1) begin : g_busy
+      assign line_busy[busy_bank] = write_busy[2*busy_bank] || write_busy[2*busy_bank+1];
+    end
+  endgenerate
   assign beat_rd_grant = beat_rd_valid && !write_busy[beat_ram] &&
       !(line_rd_grant && line_bank == beat_ram[2:1]);
 
@@ -122,7 +131,9 @@ module glc_ht_lbuf (
   end
 
   always @(posedge clk) begin
-    if (msg_wr_valid && msg_wr_ready) begin
+    // Loaded whenever the stage is free, so only the valid waits for the
+    // write decision
+    if (msg_wr_ready) begin
       msg_stage_entry_reg <= msg_wr_entry;
       msg_stage_data_reg  <= msg_wr_data;
     end

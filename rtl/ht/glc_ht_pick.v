@@ -3,7 +3,10 @@
 // among the banks whose held pick still asks. A bank picks again when its
 // pick is taken or has gone stale. With LOWEST a bank picks its lowest
 // request instead, which keeps the free entries of the upper clock banks
-// unused under light load.
+// unused under light load. A dropped entry is neither offered nor picked in
+// its cycle, and a bank that holds it picks again. A blocked bank keeps its
+// pick and offers nothing in that cycle. The data of each held pick is read
+// by its registered row, so the winner's data only passes a four-way select.
 
 module glc_ht_pick #(
     parameter N = 256,
@@ -11,31 +14,108 @@ module glc_ht_pick #(
     parameter RETAKE = 0,
     parameter LATE_TAKE = 0,
     parameter STABLE = 0,
-    parameter LOWEST = 0
+    parameter LOWEST = 0,
+    parameter DATA_W = 1
 ) (
     input clk,
     input rst_n,
     input [N-1:0] req,
     input [N-1:0] mask,
+    input [N-1:0] drop,
+    input drop_valid,
+    input [IDX_W-1:0] drop_index,
+    input [3:0] block,
+    input [N*DATA_W-1:0] data,
     input take,
     output valid,
     output [N-1:0] grant,
-    output [IDX_W-1:0] index
+    output [IDX_W-1:0] index,
+    output [DATA_W-1:0] pick_data,
+    output [3:0] group_grant,
+    output [4*DATA_W-1:0] group_data
 );
 
   localparam BANKS = 4;
   localparam BANK_N = N / BANKS;
   localparam ROW_W = IDX_W - 2;
 
-  // Every bit at or above the lowest set bit
-  function [BANK_N-1:0] prefix_or;
-    input [BANK_N-1:0] vector;
-    integer step;
+  // A bank's rows in eight blocks, searched block first
+  localparam BLOCKS = 8;
+  localparam BLOCK_N = BANK_N / BLOCKS;
+  localparam LOCAL_W = ROW_W - 3;
+
+  // Lowest set bit of a block, and of the block flags
+  function [BLOCK_N-1:0] lowest_in_block;
+    input [BLOCK_N-1:0] vector;
+    integer bit_index;
+    reg seen;
     begin
-      prefix_or = vector;
-      for (step = 1; step < BANK_N; step = step * 2) begin
-        prefix_or = prefix_or | (prefix_or << step);
+      seen = 1'b0;
+      for (bit_index = 0; bit_index < BLOCK_N; bit_index = bit_index + 1) begin
+        lowest_in_block[bit_index] = vector[bit_index] && !seen;
+        seen = seen || vector[bit_index];
       end
+    end
+  endfunction
+
+  function [BLOCKS-1:0] lowest_block;
+    input [BLOCKS-1:0] vector;
+    integer bit_index;
+    reg seen;
+    begin
+      seen = 1'b0;
+      for (bit_index = 0; bit_index < BLOCKS; bit_index = bit_index + 1) begin
+        lowest_block[bit_index] = vector[bit_index] && !seen;
+        seen = seen || vector[bit_index];
+      end
+    end
+  endfunction
+
+  // Rows at or above a row number
+  function [BANK_N-1:0] rows_from;
+    input [ROW_W-1:0] first;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < BANK_N; bit_index = bit_index + 1) begin
+        rows_from[bit_index] = bit_index[ROW_W:0] >= {1'b0, first};
+      end
+    end
+  endfunction
+
+  // Lowest set bit of a bank's rows as a one-hot vector above its row
+  // number. The block flags and every block's own lowest bit are formed side
+  // by side, so the search is two short chains instead of one long one.
+  function [BANK_N+ROW_W-1:0] first_row;
+    input [BANK_N-1:0] vector;
+    reg [BLOCKS-1:0] block_any;
+    reg [BLOCKS-1:0] block_first;
+    reg [BLOCK_N-1:0] local_first;
+    reg [BANK_N-1:0] onehot;
+    reg [2:0] block_row;
+    reg [LOCAL_W-1:0] local_row;
+    integer block_index;
+    integer bit_index;
+    begin
+      for (block_index = 0; block_index < BLOCKS; block_index = block_index + 1) begin
+        block_any[block_index] = |vector[block_index*BLOCK_N+:BLOCK_N];
+      end
+      block_first = lowest_block(block_any);
+      onehot = {BANK_N{1'b0}};
+      block_row = 3'd0;
+      local_row = {LOCAL_W{1'b0}};
+      for (block_index = 0; block_index < BLOCKS; block_index = block_index + 1) begin
+        local_first = lowest_in_block(vector[block_index*BLOCK_N+:BLOCK_N]);
+        if (block_first[block_index]) begin
+          onehot[block_index*BLOCK_N+:BLOCK_N] = local_first;
+          block_row = block_index[2:0];
+        end
+        for (bit_index = 0; bit_index < BLOCK_N; bit_index = bit_index + 1) begin
+          if (block_first[block_index] && local_first[bit_index]) begin
+            local_row = local_row | bit_index[LOCAL_W-1:0];
+          end
+        end
+      end
+      first_row = {onehot, block_row, local_row};
     end
   endfunction
 
@@ -47,6 +127,7 @@ module glc_ht_pick #(
 
   wire [BANKS-1:0] live;
   wire [BANKS-1:0] bank_grant;
+  wire [BANKS*DATA_W-1:0] bank_data;
 
   // With a late take the bank learns of the take a cycle later and sits out
   // that cycle, so that the take only reaches four flops
@@ -59,8 +140,9 @@ module glc_ht_pick #(
   end
 
   // Unless the same entry may ask again at once, a taken pick is not picked
-  // in its own cycle, because its request only drops in the next one
-  wire [N-1:0] candidate = RETAKE != 0 ? open : open & ~held_reg;
+  // in its own cycle, because its request only drops in the next one. A
+  // dropped entry still asks in its cycle too.
+  wire [N-1:0] candidate = (RETAKE != 0 ? open : open & ~held_reg) & ~drop;
 
   genvar bank;
   genvar row;
@@ -71,7 +153,6 @@ module glc_ht_pick #(
       wire [BANK_N-1:0] bank_candidate;
       wire [BANK_N-1:0] bank_pick;
       reg [ROW_W-1:0] pick_row;
-      integer row_index;
 
       for (row = 0; row < BANK_N; row = row + 1) begin : g_row
         assign bank_open[row] = open[row*BANKS+bank];
@@ -79,42 +160,54 @@ module glc_ht_pick #(
         assign bank_candidate[row] = candidate[row*BANKS+bank];
       end
 
-      // A stable pick stays good until it is taken
+      // A stable pick stays good until it is taken. A blocked bank keeps its
+      // pick for a later cycle.
       wire held_open = STABLE != 0 || |(bank_held & bank_open);
-      assign live[bank] = held_valid_reg[bank] && held_open && !taken_reg[bank];
-      wire reload = !live[bank] || LATE_TAKE == 0 && taken[bank];
+      // The dropped entry's index, which comes with the drop vector, is
+      // compared with the held row. This is shorter than an AND-OR over the
+      // bank's rows, and the check sits in front of the second level.
+      localparam [1:0] BANK_ID = bank;
+      wire held_drop = drop_valid && drop_index == {held_row_reg[bank*ROW_W+:ROW_W], BANK_ID};
+      wire kept = held_valid_reg[bank] && held_open && !held_drop && !taken_reg[bank];
+      assign live[bank] = kept && !block[bank];
+      wire reload = !kept || LATE_TAKE == 0 && taken[bank];
 
       // Round robin over the bank: the lowest candidate at or above the
-      // pointer, else the lowest. One prefix OR gives both the pick and the
-      // next pointer, which keeps the chain short.
-      reg [BANK_N-1:0] pointer_reg;
-      wire [BANK_N-1:0] above = prefix_or(bank_candidate & pointer_reg);
-      wire [BANK_N-1:0] any = prefix_or(bank_candidate);
-      wire [BANK_N-1:0] reach = LOWEST == 0 && above[BANK_N-1] ? above : any;
-      assign bank_pick = reach & ~(reach << 1);
+      // pointer, else the lowest. The pointer is the row after the last
+      // pick, and its rows at or above come straight from the register.
+      reg [ROW_W-1:0] pointer_reg;
+      wire [BANK_N-1:0] from_pointer = LOWEST == 0 ? rows_from(pointer_reg) : {BANK_N{1'b0}};
+
+      wire [BANK_N-1:0] ahead = bank_candidate & from_pointer;
+      wire [BANK_N+ROW_W-1:0] first_ahead = first_row(ahead);
+      wire [BANK_N+ROW_W-1:0] first_any = first_row(bank_candidate);
+      wire use_ahead = |ahead;
+      wire any = |bank_candidate;
+      assign bank_pick = use_ahead ? first_ahead[ROW_W+:BANK_N] : first_any[ROW_W+:BANK_N];
+
+      always @(*) begin
+        pick_row = use_ahead ? first_ahead[ROW_W-1:0] : first_any[ROW_W-1:0];
+      end
 
       // Pointer update
       // Both enables come from registers and the take picks between them
       // last, because the take follows the memory request ready port late
       // in the cycle.
-      wire move_kept = !live[bank] && any[BANK_N-1];
-      wire move_taken = any[BANK_N-1];
+      wire move_kept = !kept && any;
+      wire move_taken = any;
       wire move = LATE_TAKE == 0 && taken[bank] ? move_taken : move_kept;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          pointer_reg <= {BANK_N{1'b1}};
+          pointer_reg <= {ROW_W{1'b0}};
         end else if (move) begin
-          pointer_reg <= reach << 1;
+          pointer_reg <= pick_row + 1'b1;
         end
       end
 
-      always @(*) begin
-        pick_row = {ROW_W{1'b0}};
-        for (row_index = 0; row_index < BANK_N; row_index = row_index + 1) begin
-          pick_row = pick_row | ({ROW_W{bank_pick[row_index]}} & row_index[ROW_W-1:0]);
-        end
-      end
+      // Data of the held pick
+      assign bank_data[bank*DATA_W+:DATA_W] =
+          data[{held_row_reg[bank*ROW_W+:ROW_W], BANK_ID}*DATA_W+:DATA_W];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -152,15 +245,21 @@ module glc_ht_pick #(
   );
 
   reg [IDX_W-1:0] pick_index;
+  reg [DATA_W-1:0] pick_value;
   integer bank_index;
   always @(*) begin
     pick_index = {IDX_W{1'b0}};
+    pick_value = {DATA_W{1'b0}};
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
       if (bank_grant[bank_index]) begin
         pick_index = {held_row_reg[bank_index*ROW_W+:ROW_W], bank_index[1:0]};
+        pick_value = bank_data[bank_index*DATA_W+:DATA_W];
       end
     end
   end
+  assign pick_data = pick_value;
+  assign group_grant = bank_grant;
+  assign group_data = bank_data;
 
   assign valid = |live;
   assign index = pick_index;

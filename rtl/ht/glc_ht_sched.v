@@ -155,15 +155,17 @@ module glc_ht_sched (
   assign dir_fire = dir_valid_reg && !dir_lookup_held && dir_ht_req_ready;
   wire dir_load_ok = !dir_valid_reg || dir_fire;
 
-  // A head that a back-invalidation is being placed in front of must not look up
-  wire demoting = apply_valid && apply_victim_first;
-  wire demote_dir = demoting && dir_valid_reg && dir_entry_reg == apply_front;
-
   // The entry in the output register, one-hot, and the head being demoted.
   // Both come from registers, so that no index decode sits in front of the
-  // pickers.
+  // pickers. The demoted head is only kept from the second level: a picker
+  // may still hold it, and drops it in the next cycle, when it is no longer a
+  // head.
   reg [N-1:0] dir_hold_reg;
-  wire [N-1:0] dir_mask = dir_hold_reg | (apply_front_onehot & {N{demoting}});
+  wire [N-1:0] dir_drop = apply_front_onehot;
+
+  // A head that a back-invalidation is being placed in front of must not look up
+  wire demoting = apply_valid && apply_victim_first;
+  wire demote_dir = dir_valid_reg && |(dir_hold_reg & apply_front_onehot);
 
   // One picker per directory bank (line address bits 2:1). The output register
   // is loaded from a bank that the directory will not be writing in the next
@@ -177,9 +179,21 @@ module glc_ht_sched (
   wire [DIR_BANKS*N-1:0] dir_bank_onehot;
   wire [DIR_BANKS-1:0] dir_bank_take;
 
-  // Bank barred from the next issue
-  wire [DIR_BANKS-1:0] dir_bank_busy =
-      {{(DIR_BANKS - 1) {1'b0}}, dir_ht_lock_valid} << dir_ht_lock_set[1:0];
+  // Bank barred from the next issue: the operation that issued in the last
+  // cycle is in D1 now
+  reg skip_valid_reg;
+  reg [1:0] skip_bank_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) skip_valid_reg <= 1'b0;
+    else skip_valid_reg <= dir_fire;
+  end
+
+  always @(posedge clk) begin
+    skip_bank_reg <= dir_addr_reg[2:1];
+  end
+
+  wire [DIR_BANKS-1:0] dir_bank_busy = {{(DIR_BANKS - 1) {1'b0}}, skip_valid_reg} << skip_bank_reg;
   wire [DIR_BANKS-1:0] dir_bank_open = dir_bank_valid & ~dir_bank_busy;
   wire [DIR_BANKS-1:0] dir_bank_grant;
   wire dir_pick_valid = |dir_bank_open;
@@ -206,18 +220,34 @@ module glc_ht_sched (
         assign bank_req[entry] = dir_req[entry] && e_addr[entry*LADDR_W+1+:2] == dir_bank;
       end
 
+      wire dir_pick_data_unused;
+      wire [3:0] dir_pick_groups_unused;
+      wire [3:0] dir_pick_group_data_unused;
+
+      // A head's lookup or update only stops asking when it issues or when
+      // the head is demoted, which the second level drops, so the winners are
+      // not checked against the requests again
       glc_ht_pick #(
           .N(N),
-          .IDX_W(IDX_W)
+          .IDX_W(IDX_W),
+          .STABLE(1)
       ) u_dir_pick (
           .clk  (clk),
           .rst_n(rst_n),
           .req  (bank_req),
-          .mask (dir_mask),
+          .mask (dir_hold_reg),
+          .drop (dir_drop),
+          .drop_valid(demoting),
+          .drop_index(apply_front),
+          .block(4'b0000),
+          .data ({N{1'b0}}),
           .take (dir_bank_take[dir_bank]),
           .valid(dir_bank_valid[dir_bank]),
           .grant(dir_bank_onehot[dir_bank*N+:N]),
-          .index(dir_bank_index[dir_bank*IDX_W+:IDX_W])
+          .index(dir_bank_index[dir_bank*IDX_W+:IDX_W]),
+          .pick_data(dir_pick_data_unused),
+          .group_grant(dir_pick_groups_unused),
+          .group_data(dir_pick_group_data_unused)
       );
     end
   endgenerate
@@ -284,20 +314,27 @@ module glc_ht_sched (
   assign dir_lookup = dir_op_reg == `GLC_DIR_OP_LOOKUP;
   assign dir_entry = dir_entry_reg;
 
-  // Ways held by line heads in the set being read
+  // Ways held by line heads in the set of the operation that issues, kept
+  // for its D1 cycle. A head can only learn its way in that cycle from a
+  // response in D3, which the same-set stall keeps off the issuing set.
   reg [WAYS-1:0] lock_mask;
+  reg [WAYS-1:0] lock_mask_reg;
   integer entry_index;
   always @(*) begin
     lock_mask = {WAYS{1'b0}};
     for (entry_index = 0; entry_index < N; entry_index = entry_index + 1) begin
-      if (dir_ht_lock_valid && e_valid[entry_index] && e_head[entry_index] &&
-          e_way_valid[entry_index] &&
+      if (e_valid[entry_index] && e_head[entry_index] && e_way_valid[entry_index] &&
           e_addr[entry_index*LADDR_W+1+:SET_W] == dir_ht_lock_set) begin
         lock_mask[e_way[entry_index*WAY_W+:WAY_W]] = 1'b1;
       end
     end
   end
-  assign ht_dir_lock_mask = lock_mask;
+
+  always @(posedge clk) begin
+    if (dir_ht_lock_valid) lock_mask_reg <= lock_mask;
+  end
+
+  assign ht_dir_lock_mask = lock_mask_reg;
 
   // ---------------------------------------------------------------------
   // Snoops, one message a cycle
@@ -314,23 +351,34 @@ module glc_ht_sched (
   wire [N-1:0] snp_grant;
   wire [IDX_W-1:0] snp_pick;
   wire snp_load = snp_load_ok && snp_pick_valid;
-  wire [NSOCK-1:0] snp_pick_todo = e_snp_todo[snp_pick*NSOCK+:NSOCK];
+  wire [NSOCK-1:0] snp_pick_todo;
+  wire [3:0] snp_pick_groups_unused;
+  wire [4*NSOCK-1:0] snp_pick_group_data_unused;
   wire [NSOCK-1:0] snp_pick_mask = snp_pick_todo & ~(snp_pick_todo -{{(NSOCK - 1) {1'b0}}, 1'b1});
 
   // An entry with snoops left may be picked again at once
   glc_ht_pick #(
       .N(N),
       .IDX_W(IDX_W),
-      .RETAKE(1)
+      .RETAKE(1),
+      .DATA_W(NSOCK)
   ) u_snp_pick (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (e_want_snp),
       .mask ({N{1'b0}}),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data (e_snp_todo),
       .take (snp_load),
       .valid(snp_pick_valid),
       .grant(snp_grant),
-      .index(snp_pick)
+      .index(snp_pick),
+      .pick_data(snp_pick_todo),
+      .group_grant(snp_pick_groups_unused),
+      .group_data(snp_pick_group_data_unused)
   );
 
   reg [SOCK_W-1:0] snp_pick_dest;
@@ -384,6 +432,9 @@ module glc_ht_sched (
   wire rsp_pick_valid;
   wire [N-1:0] rsp_grant;
   wire [IDX_W-1:0] rsp_pick;
+  wire rsp_pick_data_unused;
+  wire [3:0] rsp_pick_groups_unused;
+  wire [3:0] rsp_pick_group_data_unused;
   wire reply_load = reply_in_ready && rsp_pick_valid;
   wire [LADDR_W-1:0] rsp_pick_addr = e_addr[rsp_pick*LADDR_W+:LADDR_W];
 
@@ -395,10 +446,18 @@ module glc_ht_sched (
       .rst_n(rst_n),
       .req  (e_want_rsp),
       .mask ({N{1'b0}}),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data ({N{1'b0}}),
       .take (reply_load),
       .valid(rsp_pick_valid),
       .grant(rsp_grant),
-      .index(rsp_pick)
+      .index(rsp_pick),
+      .pick_data(rsp_pick_data_unused),
+      .group_grant(rsp_pick_groups_unused),
+      .group_data(rsp_pick_group_data_unused)
   );
 
   glc_fifo #(
@@ -484,6 +543,9 @@ module glc_ht_sched (
   wire mreq_pick_valid;
   wire [N-1:0] mreq_grant;
   wire [IDX_W-1:0] mreq_pick;
+  wire mreq_pick_data_unused;
+  wire [3:0] mreq_pick_groups_unused;
+  wire [3:0] mreq_pick_group_data_unused;
   wire mreq_load = mreq_load_ok && mreq_pick_valid;
 
   glc_ht_pick #(
@@ -494,10 +556,18 @@ module glc_ht_sched (
       .rst_n(rst_n),
       .req  (e_want_mreq),
       .mask ({N{1'b0}}),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data ({N{1'b0}}),
       .take (mreq_load),
       .valid(mreq_pick_valid),
       .grant(mreq_grant),
-      .index(mreq_pick)
+      .index(mreq_pick),
+      .pick_data(mreq_pick_data_unused),
+      .group_grant(mreq_pick_groups_unused),
+      .group_data(mreq_pick_group_data_unused)
   );
 
   always @(posedge clk) begin
@@ -533,20 +603,34 @@ module glc_ht_sched (
   wire con_pick_valid;
   wire [N-1:0] con_grant;
   wire [IDX_W-1:0] con_pick;
+  wire con_pick_data_unused;
+  wire [3:0] con_pick_groups_unused;
+  wire [3:0] con_pick_group_data_unused;
   wire con_load = con_load_ok && con_pick_valid && con_order_in_ready;
 
+  // The take follows the socket port's ready, so it only reaches the
+  // pickers' take flags and the bank sits out the next cycle
   glc_ht_pick #(
       .N(N),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .LATE_TAKE(1)
   ) u_con_pick (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (e_want_con),
       .mask ({N{1'b0}}),
+      .drop ({N{1'b0}}),
+      .drop_valid(1'b0),
+      .drop_index({IDX_W{1'b0}}),
+      .block(4'b0000),
+      .data ({N{1'b0}}),
       .take (con_load),
       .valid(con_pick_valid),
       .grant(con_grant),
-      .index(con_pick)
+      .index(con_pick),
+      .pick_data(con_pick_data_unused),
+      .group_grant(con_pick_groups_unused),
+      .group_data(con_pick_group_data_unused)
   );
 
   always @(posedge clk) begin

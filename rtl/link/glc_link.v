@@ -57,7 +57,7 @@ module glc_link (
   localparam IDX_W = `GLC_BUF_IDX_W;
   localparam RFLIT_W = `GLC_RFLIT_W;
   localparam [8:0] BUF_FLITS = `GLC_BUF_FLITS;
-  localparam [8:0] HOLD_FLITS = 9'd2;
+  localparam [8:0] HOLD_FLITS = 9'd3;
 
   localparam [1:0] STATE_OFF = 2'd0;
   localparam [1:0] STATE_TRAIN = 2'd1;
@@ -120,11 +120,17 @@ module glc_link (
   reg  [       RFLIT_W-1:0] hold0_next;
   reg  [       RFLIT_W-1:0] hold1_reg;
   reg  [       RFLIT_W-1:0] hold1_next;
+  reg  [       RFLIT_W-1:0] hold2_reg;
+  reg  [       RFLIT_W-1:0] hold2_next;
   reg  [               1:0] hold_count_reg;
   reg  [               1:0] hold_count_next;
   reg                       stall_reg;
   reg                       stall_next;
   reg                       stall_d1_reg;
+  reg                       stall_d2_reg;
+
+  // The PHY's awake flag, registered on the way in
+  reg                       awake_reg;
 
   // Credit counts toward the partner
   reg  [`GLC_NVC*CRD_W-1:0] crd_count_reg;
@@ -195,7 +201,7 @@ module glc_link (
   wire state_up = (state_reg == STATE_UP);
   wire state_train = (state_reg == STATE_TRAIN);
   wire tx_ready = state_up || state_train;
-  wire tx_on = tx_ready && phy_awake;
+  wire tx_on = tx_ready && awake_reg;
 
 
   // Ack from the partner
@@ -214,19 +220,21 @@ module glc_link (
   // Room for what the router may still send
   // A replay, a command or training takes the transmitter away from the
   // router only when the holding queue can absorb every flit that the router
-  // may already have granted, counted from the last two stall values. The
-  // count without the router's flit of this cycle is formed from registers,
-  // and that flit only picks one of two compares.
-  wire [2:0] may_arrive = {1'b0, hold_count_reg} + {2'b0, !stall_d1_reg} + {2'b0, !stall_reg};
-  wire quiet = rtr_link_valid ? (may_arrive <= 3'd1) : (may_arrive <= 3'd2);
+  // may already have granted. The router registers the stall and needs two
+  // more cycles to hand a granted flit over, so the last three stall values
+  // count. The count without the router's flit of this cycle is formed from
+  // registers, and that flit only picks one of two compares.
+  wire [2:0] may_arrive = {1'b0, hold_count_reg} + {2'b0, !stall_d2_reg} + {2'b0, !stall_d1_reg} +
+      {2'b0, !stall_reg};
+  wire quiet = rtr_link_valid ? (may_arrive <= 3'd2) : (may_arrive <= 3'd3);
 
   // Transmit choice
   // Every choice is formed for an awake PHY from registers and the router's
-  // valid, and phy_awake only gates the result. The input arrives late, so
-  // we keep it off the deep send logic and its high fan-out nets.
+  // valid, and the awake flag only gates the result, to keep it off the deep
+  // send logic and its high fan-out nets.
   wire cmd_wanted = initack_pending_reg || (state_up && (replay_req_pending_reg || stby_cmd_wanted));
   wire event_ready = state_up && replay_pending_reg && quiet;
-  wire start_event = event_ready && phy_awake;
+  wire start_event = event_ready && awake_reg;
   wire limit_hit = (cfg_replay_limit != 8'd0) && (replay_count_reg >= cfg_replay_limit);
   wire start_replay = start_event && !limit_hit;
   wire start_retrain = start_event && limit_hit && !retrained_reg;
@@ -239,9 +247,9 @@ module glc_link (
   wire new_ready = state_up && stby_run && !replay_active_reg && !replay_ready &&
       !(cmd_wanted && quiet) && !event_ready && new_avail && slot_free;
   wire idle_ready = tx_ready && !replay_ready && !new_ready;
-  wire send_replay = replay_ready && phy_awake;
-  wire send_new = new_ready && phy_awake;
-  wire send_idle = idle_ready && phy_awake;
+  wire send_replay = replay_ready && awake_reg;
+  wire send_new = new_ready && awake_reg;
+  wire send_idle = idle_ready && awake_reg;
   wire [RFLIT_W-1:0] new_flit = (hold_count_reg != 2'd0) ? hold0_reg : rtr_link_flit;
 
   wire initack_sent = send_idle && initack_pending_reg;
@@ -328,8 +336,8 @@ module glc_link (
   // finds a free transmit slot in the middle of a long replay. A read is only
   // made while the pointer is short of the next sequence number, so the
   // replay stays active exactly while the registered pointer is short. We
-  // take that compare from registers to keep the late phy_awake and the send
-  // decision out of the replay and stall flops.
+  // take that compare from registers to keep the send decision out of the
+  // replay and stall flops.
   wire hold_read = initack_pending_next || replay_req_pending_next;
 
   always @* begin
@@ -375,14 +383,17 @@ module glc_link (
   always @* begin
     hold0_next = hold0_reg;
     hold1_next = hold1_reg;
+    hold2_next = hold2_reg;
     hold_count_next = hold_count_reg;
     if (hold_pop) begin
       hold0_next = hold1_reg;
+      hold1_next = hold2_reg;
       hold_count_next = hold_count_reg - 1'b1;
     end
     if (hold_push) begin
       if (hold_count_next == 2'd0) hold0_next = rtr_link_flit;
-      else hold1_next = rtr_link_flit;
+      else if (hold_count_next == 2'd1) hold1_next = rtr_link_flit;
+      else hold2_next = rtr_link_flit;
       hold_count_next = hold_count_next + 1'b1;
     end
   end
@@ -397,10 +408,10 @@ module glc_link (
   wire [8:0] places_kept = (BUF_FLITS - {1'b0, unacked_kept}) +
       (HOLD_FLITS - {7'd0, hold_count_reg});
   wire flit_taken = rtr_link_valid && (state_reg != STATE_DOWN);
-  wire places_low = flit_taken ? (places_kept - 9'd1 < 9'd3) : (places_kept < 9'd3);
+  wire places_low = flit_taken ? (places_kept - 9'd1 < 9'd4) : (places_kept < 9'd4);
 
   always @* begin
-    stall_next = !probe_ok && ((state_next != STATE_UP) || !phy_awake || replay_active_next ||
+    stall_next = !probe_ok && ((state_next != STATE_UP) || !awake_reg || replay_active_next ||
         replay_pending_next || initack_pending_next || replay_req_pending_next ||
         stby_cmd_wanted_next || !stby_run_next || places_low);
   end
@@ -502,7 +513,7 @@ module glc_link (
       .rst_n               (rst_n),
       .link_clear          (link_clear),
       .link_up             (state_up),
-      .phy_awake           (phy_awake),
+      .phy_awake           (awake_reg),
       .phy_wake_in         (phy_wake_in),
       .pm_link_stby_allow  (pm_link_stby_allow),
       .cfg_stby_idle       (cfg_stby_idle),
@@ -530,11 +541,13 @@ module glc_link (
 
   // While a standby exchange runs or the link sleeps, the router may pass one
   // flit at a time into the empty holding queue, so that a waiting flit can
-  // wake the link. The probe also waits for the power manager's enable,
-  // because with test_mode high the link is clocked where its gate would be
-  // shut, and its stall must then stay high as a stopped link's does.
+  // wake the link. A flit granted in a probe reaches us three cycles after
+  // it, so a probe follows three cycles of stall, one cycle in four. The
+  // probe also waits for the power manager's enable, because with test_mode
+  // high the link is clocked where its gate would be shut, and its stall
+  // must then stay high as a stopped link's does.
   assign probe_ok = stby_probe_next && (state_next == STATE_UP) && (hold_count_next == 2'd0) &&
-      !rtr_link_valid && stall_reg && stall_d1_reg && pm_link_en;
+      !rtr_link_valid && stall_reg && stall_d1_reg && stall_d2_reg && pm_link_en;
 
   // Replay buffer
   // Its clock runs only in a cycle that writes a new flit or reads one back
@@ -560,6 +573,15 @@ module glc_link (
       .raddr(read_addr),
       .rdata(replay_rdata)
   );
+
+  // The PHY's flag is seen a cycle late, so it reaches no more than a register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awake_reg <= 1'b0;
+    end else begin
+      awake_reg <= phy_awake;
+    end
+  end
 
   // Control state
   always @(posedge clk) begin
@@ -587,6 +609,7 @@ module glc_link (
       hold_count_reg <= 2'd0;
       stall_reg <= 1'b1;
       stall_d1_reg <= 1'b1;
+      stall_d2_reg <= 1'b1;
       crd_count_reg <= {`GLC_NVC * CRD_W{1'b0}};
       crd_vc_reg <= {`GLC_VC_W{1'b0}};
       tx_valid_reg <= 1'b0;
@@ -619,6 +642,7 @@ module glc_link (
       hold_count_reg <= hold_count_next;
       stall_reg <= stall_next;
       stall_d1_reg <= stall_reg;
+      stall_d2_reg <= stall_d1_reg;
       crd_count_reg <= crd_count_next;
       if (tx_on) crd_vc_reg <= crd_vc_reg + 1'b1;
       tx_valid_reg <= tx_on;
@@ -634,6 +658,7 @@ module glc_link (
   always @(posedge clk) begin
     hold0_reg   <= hold0_next;
     hold1_reg   <= hold1_next;
+    hold2_reg   <= hold2_next;
     tx_flit_reg <= {tx_crc, tx_ctrl, tx_data};
   end
 

@@ -83,7 +83,11 @@ module glc_link_stby (
   wire        settled = (settle_reg == SETTLE_FLITS) && !counts_changed;
   wire        owe_any = owe || !settled;
   wire        may_agree = pm_link_stby_allow && !owe_any && !wake_in_reg;
-  wire        timer_done = (cfg_stby_idle != 16'd0) && (idle_timer_reg >= cfg_stby_idle);
+  // The compare with the setting is made on the timer's next value and kept
+  // in a flop, so that the port reaches no more than that flop. A new
+  // setting then counts from the cycle after it is written.
+  reg         timer_done_reg;
+  wire        timer_done = timer_done_reg;
 
   always @* begin
     state_next = state_reg;
@@ -169,6 +173,7 @@ module glc_link_stby (
     if (!rst_n || link_clear) begin
       state_reg <= STBY_RUN;
       idle_timer_reg <= 16'd0;
+      timer_done_reg <= 1'b0;
       settle_reg <= 5'd0;
       wake_in_reg <= 1'b0;
       sleep_reg <= 1'b0;
@@ -184,6 +189,7 @@ module glc_link_stby (
     end else begin
       state_reg <= state_next;
       idle_timer_reg <= idle_timer_next;
+      timer_done_reg <= (cfg_stby_idle != 16'd0) && (idle_timer_next >= cfg_stby_idle);
       settle_reg <= settle_next;
       wake_in_reg <= phy_wake_in;
       sleep_reg <= sleep_next;

@@ -7,7 +7,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'sp_ht_dat_done_ta
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_data.v" -match "*'ht_sp_dat_ready'[1]*"
 // REQ messages to the home define no flags, and the home does not need SHARED in a snoop answer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'msg_ht_req_flags'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'msg_ht_dat_flags'[0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'net_dat_flags'[0]*"
+// The network input queues are read by their valid, not their count
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'net_*_count'*"
 // Queue space is guaranteed by construction and checked by the bound checker, not used in logic
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_alloc.v" -match "*'victim_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_sched.v" -match "*'reply_count'*"
@@ -23,7 +25,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_alloc.v" -match "*'free_slot_g
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_alloc.v" -match "*'slot_grant'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_sched.v" -match "*'dir_grant'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_inbound.v" -match "*'err_grant'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht_*.v" -match "*'*_unused'*"
+// The bank gates read only the bank bits of the allocated entry
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'alloc_entry'*"
 // Allocation, free and pool state observed only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'apply_tail'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'head_match'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'victim_first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ht/glc_ht.v" -match "*'alloc_head'*"

@@ -17,3 +17,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'bypass'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'need_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'hit_open'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt_push.v" -match "*'addr_flat'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'link_valid'*"
+// The flat picks of the snoop slots and the send pick need no staleness test
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rt/glc_rt_*.v" -match "*held*"
+// Only the CompAck queue toward the homes has its second entry compared
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rt/glc_rt_*.v" -match "*spare_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt_ack_out.v" -match "*'spare'*"
+// The acknowledgement pick needs no check of its held winners, and the
+// others read the bank bits of a held index only
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rt/glc_rt_*.v" -match "*group_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/rt/glc_rt_ack_out.v" -match "*choice*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt_sock_out.v" -match "*_group_low*"
+// A group pick that takes its winners at once has no late skip
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt_group_pick.v" -match "*'skip'*"

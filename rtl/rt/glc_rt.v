@@ -149,6 +149,7 @@ module glc_rt (
   wire timeout_ready;
   wire [W-1:0] timeout_index;
   wire alloc_valid;
+  wire alloc_open;
   wire [W-1:0] alloc_index;
   wire [2:0] alloc_state;
   wire alloc_convert;
@@ -184,6 +185,8 @@ module glc_rt (
   wire [W-1:0] dlv_index;
   wire ack_send;
   wire [W-1:0] ack_index;
+  wire ack_wait_valid;
+  wire [A-1:0] ack_wait_addr;
 
   wire [N-1:0] active;
   wire [N-1:0] freeing;
@@ -214,13 +217,18 @@ module glc_rt (
   wire pb_read;
   wire pb_take;
   wire pb_kill;
+  wire pb_drop;
   wire pb_snp_hit;
   wire pb_snp_used;
+  wire push_check;
   wire push_valid;
   wire [A-1:0] push_addr;
   wire [T-1:0] push_tag;
   wire push_line_busy;
   wire push_serve_ok;
+  wire push_serve_slot;
+  wire [`GLC_TRK_BANKS-1:0] push_serve_bank;
+  wire [`GLC_TRK_BANKS-1:0] line_bank;
   wire [W-1:0] push_serve_index;
   wire push_serve;
   wire push_room;
@@ -286,6 +294,7 @@ module glc_rt (
       .timeout_ready(timeout_ready),
       .timeout_index(timeout_index),
       .alloc_valid(alloc_valid),
+      .alloc_open(alloc_open),
       .alloc_index(alloc_index),
       .alloc_state(alloc_state),
       .alloc_convert(alloc_convert),
@@ -294,7 +303,6 @@ module glc_rt (
       .alloc_slot(pb_slot),
       .alloc_op(sp_rt_req_op),
       .alloc_addr(sp_rt_req_addr),
-      .link_valid(link_valid),
       .tail_hit(tail_hit),
       .send_done(send_load),
       .send_index(send_index),
@@ -312,11 +320,14 @@ module glc_rt (
       .grant_index(dat_index),
       .grant_shared(grant_shared),
       .grant_aux(grant_aux),
+      .push_check(push_check),
       .push_valid(push_valid),
       .push_addr(push_addr),
       .push_tag(push_tag),
       .push_line_busy(push_line_busy),
       .push_serve_ok(push_serve_ok),
+      .push_serve_slot(push_serve_slot),
+      .push_serve_bank(push_serve_bank),
       .push_serve_index(push_serve_index),
       .push_serve(push_serve),
       .served_error(served_error),
@@ -369,7 +380,7 @@ module glc_rt (
       .clk(clk),
       .rst_n(rst_n),
       .run(run_reg),
-      .hold(push_valid),
+      .hold(push_check || push_valid),
       .sp_rt_req_valid(sp_rt_req_valid),
       .sp_rt_req_ready(sp_rt_req_ready),
       .sp_rt_req_op(sp_rt_req_op),
@@ -384,11 +395,15 @@ module glc_rt (
       .entry_addr(entry_addr),
       .snp_match_inv(snp_match_inv),
       .snp_match_addr(snp_match_addr),
+      .ack_wait_valid(ack_wait_valid),
+      .ack_wait_addr(ack_wait_addr),
       .pb_hit(pb_hit),
       .pb_read(pb_read),
       .pb_take(pb_take),
       .pb_kill(pb_kill),
+      .pb_drop(pb_drop),
       .alloc_valid(alloc_valid),
+      .alloc_open(alloc_open),
       .alloc_index(alloc_index),
       .alloc_state(alloc_state),
       .alloc_convert(alloc_convert),
@@ -450,6 +465,9 @@ module glc_rt (
       .grant_shared(grant_shared),
       .grant_aux(grant_aux),
       .grant_data(grant_data),
+      .serve_bank(push_serve_bank),
+      .line_bank(line_bank),
+      .push_check(push_check),
       .push_valid(push_valid),
       .push_addr(push_addr),
       .push_tag(push_tag),
@@ -566,8 +584,9 @@ module glc_rt (
       .clk(clk),
       .rst_n(rst_n),
       .test_mode(test_mode),
-      .line_wr_valid(grant_in || push_serve),
-      .line_wr_index(push_serve ? push_serve_index : dat_index),
+      .line_wr_valid(grant_in || push_serve_slot),
+      .line_wr_index(push_serve_slot ? push_serve_index : dat_index),
+      .line_wr_bank(line_bank),
       .line_wr_data(grant_data),
       .beat_wr_valid(sp_rt_dat_valid & lane_is_wb),
       .beat_wr_index({sp_rt_dat_tag[T+:W], sp_rt_dat_tag[0+:W]}),
@@ -604,6 +623,8 @@ module glc_rt (
       .entry_slot(entry_slot),
       .slot_at_socket(slot_at_socket),
       .slot_addr(slot_addr),
+      .ack_wait_valid(ack_wait_valid),
+      .ack_wait_addr(ack_wait_addr),
       .rt_sp_rsp_valid(rt_sp_rsp_valid),
       .rt_sp_rsp_ready(rt_sp_rsp_ready),
       .rt_sp_rsp_op(rt_sp_rsp_op),
@@ -687,6 +708,8 @@ module glc_rt (
       .ack_send(ack_send),
       .ack_index(ack_index),
       .pack_send(pack_send),
+      .ack_wait_valid(ack_wait_valid),
+      .ack_wait_addr(ack_wait_addr),
       .pack_valid(pack_valid),
       .pack_ready(pack_ready),
       .pack_dest(pack_dest),
@@ -719,10 +742,12 @@ module glc_rt (
       .hit_read(pb_read),
       .hit_take(pb_take),
       .hit_kill(pb_kill),
+      .hit_drop(pb_drop),
       .snp_addr(snp_match_addr),
       .snp_hit(pb_snp_hit),
       .snp_used(pb_snp_used),
       .snp_kill(snp_match_inv && !snp_match_busy),
+      .push_check(push_check),
       .push_valid(push_valid),
       .push_addr(push_addr),
       .push_tag(push_tag),

@@ -17,6 +17,9 @@ module glc_rt_ack_out (
     output wire [`GLC_RT_IDX_W-1:0] ack_index,
     output wire                     pack_send,
 
+    output wire                    ack_wait_valid,
+    output wire [`GLC_LADDR_W-1:0] ack_wait_addr,
+
     input  wire                    pack_valid,
     output wire                    pack_ready,
     input  wire [ `GLC_SOCK_W-1:0] pack_dest,
@@ -46,21 +49,16 @@ module glc_rt_ack_out (
   localparam A = `GLC_LADDR_W;
   localparam HW = `GLC_SOCK_W;
   localparam FW = `GLC_FLAGS_W;
-  localparam DW = A + 2;
-
-  reg out_valid_reg;
-  reg [HW-1:0] out_dest_reg;
-  reg [`GLC_OP_W-1:0] out_op_reg;
-  reg [T-1:0] out_tag_reg;
-  reg [A-1:0] out_addr_reg;
-  reg [FW-1:0] out_flags_reg;
+  localparam DW = 2;
 
   wire ack_any;
   wire [W-1:0] ack_pick_index;
-  wire [A-1:0] ack_addr;
+  // The winner's line is read by its index when it is used, which keeps the
+  // wide field out of the pick's data registers
+  wire [A-1:0] ack_addr = entry_addr[A*ack_pick_index+:A];
   wire ack_pack;
   wire ack_local;
-  wire out_free = !out_valid_reg || rt_msg_rsp_ready;
+  wire out_free;
   wire [2:0] grant;
   wire load = out_free && (ack_any || snp_reply_valid || pack_valid);
 
@@ -85,11 +83,11 @@ module glc_rt_ack_out (
   integer e;
   always @(*) begin
     for (e = 0; e < N; e = e + 1) begin
-      ack_data[DW*e+:DW] = {pack_owed[e], entry_local[e], entry_addr[A*e+:A]};
+      ack_data[DW*e+:DW] = {pack_owed[e], entry_local[e]};
     end
   end
 
-  glc_rt_pick #(
+  glc_rt_group_pick #(
       .N(N),
       .W(W),
       .P(DW)
@@ -99,52 +97,72 @@ module glc_rt_ack_out (
       .req(ack_due),
       .data(ack_data),
       .advance(ack_go),
+      .skip(1'b0),
       .valid(ack_any),
       .index(ack_pick_index),
-      .picked({ack_pack, ack_local, ack_addr})
+      .picked({ack_pack, ack_local}),
+      .choice(),
+      .group_data(),
+      .group_low()
   );
 
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-    end else if (load && !quiet) begin
-      out_valid_reg <= 1'b1;
-    end else if (load || rt_msg_rsp_ready) begin
-      out_valid_reg <= 1'b0;
+  // Output register, with a second entry behind it so that its ready is a
+  // register of our own
+  reg [HW-1:0] out_dest;
+  reg [`GLC_OP_W-1:0] out_op;
+  reg [T-1:0] out_tag;
+  reg [A-1:0] out_addr;
+  reg [FW-1:0] out_flags;
+
+  always @(*) begin
+    if (grant[0]) begin
+      out_dest  = ack_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
+      out_op    = ack_pack ? `GLC_OP_PUSH_ACK : `GLC_OP_COMP_ACK;
+      out_tag   = entry_aux[T*ack_pick_index+:T];
+      out_addr  = ack_addr;
+      out_flags = ack_pack ? KEPT_FLAGS : {FW{1'b0}};
+    end else if (grant[2]) begin
+      out_dest  = pack_dest;
+      out_op    = `GLC_OP_PUSH_ACK;
+      out_tag   = pack_tag;
+      out_addr  = pack_addr;
+      out_flags = pack_kept ? KEPT_FLAGS : {FW{1'b0}};
+    end else begin
+      out_dest  = snp_reply_dest;
+      out_op    = `GLC_OP_SNP_RSP;
+      out_tag   = snp_reply_tag;
+      out_addr  = snp_reply_addr;
+      out_flags = snp_reply_flags;
     end
   end
 
-  always @(posedge clk) begin
-    if (ack_go) begin
-      out_dest_reg  <= ack_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
-      out_op_reg    <= ack_pack ? `GLC_OP_PUSH_ACK : `GLC_OP_COMP_ACK;
-      out_tag_reg   <= entry_aux[T*ack_pick_index+:T];
-      out_addr_reg  <= ack_addr;
-      out_flags_reg <= ack_pack ? KEPT_FLAGS : {FW{1'b0}};
-    end else if (load && grant[2]) begin
-      out_dest_reg  <= pack_dest;
-      out_op_reg    <= `GLC_OP_PUSH_ACK;
-      out_tag_reg   <= pack_tag;
-      out_addr_reg  <= pack_addr;
-      out_flags_reg <= pack_kept ? KEPT_FLAGS : {FW{1'b0}};
-    end else if (load) begin
-      out_dest_reg  <= snp_reply_dest;
-      out_op_reg    <= `GLC_OP_SNP_RSP;
-      out_tag_reg   <= snp_reply_tag;
-      out_addr_reg  <= snp_reply_addr;
-      out_flags_reg <= snp_reply_flags;
-    end
-  end
+  wire spare_valid;
+  wire [HW+`GLC_OP_W+T+A+FW-1:0] spare;
+
+  glc_rt_skid #(
+      .WIDTH(HW + `GLC_OP_W + T + A + FW)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(load && !quiet),
+      .in_ready(out_free),
+      .in_data({out_dest, out_op, out_tag, out_addr, out_flags}),
+      .out_valid(rt_msg_rsp_valid),
+      .out_ready(rt_msg_rsp_ready),
+      .out_data({
+        rt_msg_rsp_dest, rt_msg_rsp_op, rt_msg_rsp_tag, rt_msg_rsp_addr, rt_msg_rsp_flags
+      }),
+      .spare_valid(spare_valid),
+      .spare_data(spare)
+  );
+
+  // A CompAck that waits behind another message
+  assign ack_wait_valid = spare_valid && (spare[FW+A+T+:`GLC_OP_W] == `GLC_OP_COMP_ACK);
+  assign ack_wait_addr = spare[FW+:A];
 
   assign ack_send = ack_go && !ack_pack;
   assign pack_send = ack_go && ack_pack;
   assign ack_index = ack_pick_index;
-  assign rt_msg_rsp_valid = out_valid_reg;
-  assign rt_msg_rsp_dest = out_dest_reg;
-  assign rt_msg_rsp_op = out_op_reg;
-  assign rt_msg_rsp_tag = out_tag_reg;
-  assign rt_msg_rsp_addr = out_addr_reg;
-  assign rt_msg_rsp_flags = out_flags_reg;
 
 endmodule

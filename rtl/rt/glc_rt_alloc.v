@@ -28,12 +28,17 @@ module glc_rt_alloc (
     input wire                    snp_match_inv,
     input wire [`GLC_LADDR_W-1:0] snp_match_addr,
 
+    input wire                    ack_wait_valid,
+    input wire [`GLC_LADDR_W-1:0] ack_wait_addr,
+
     input  wire pb_hit,
     output wire pb_read,
     output wire pb_take,
     output wire pb_kill,
+    output wire pb_drop,
 
     output wire                       alloc_valid,
+    output wire                       alloc_open,
     output wire [  `GLC_RT_IDX_W-1:0] alloc_index,
     output wire [                2:0] alloc_state,
     output wire                       alloc_convert,
@@ -72,7 +77,8 @@ module glc_rt_alloc (
   wire req_is_wb = sp_rt_req_op == `GLC_SREQ_WRITE_BACK;
   wire alloc = sp_rt_req_valid && sp_rt_req_ready;
 
-  // Held while a PushData is decided, so the decision sees every entry
+  // Held while a PushData is compared and decided, so the decision sees every
+  // entry
   assign sp_rt_req_ready = run && !hold && !active[req_index];
 
   // Line match
@@ -114,21 +120,32 @@ module glc_rt_alloc (
     end
   end
 
-  // Request register
-  reg req_out_valid_reg;
-  reg [HW-1:0] req_out_dest_reg;
-  reg [`GLC_OP_W-1:0] req_out_op_reg;
-  reg [T-1:0] req_out_tag_reg;
-  reg [A-1:0] req_out_addr_reg;
-
-  wire req_out_free = !req_out_valid_reg || rt_msg_req_ready;
+  // Request register, with a second entry behind it so that its ready is a
+  // register of our own
+  wire req_out_free;
   wire send_any;
   wire [A-1:0] send_addr;
-  wire send_go = send_any && req_out_free;
+  // A request waits while the CompAck that ended the last transaction on its
+  // line is still queued behind another message toward the homes, so the
+  // CompAck always leaves first. The held winner of every group of the send
+  // pick is checked before the pick's second level chooses.
+  wire [3:0] send_choice;
+  wire [4*A-1:0] send_group_addr;
+  wire [3:0] send_group_wait;
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_send_wait
+      assign send_group_wait[g] = ack_wait_valid && (ack_wait_addr == send_group_addr[g*A+:A]);
+    end
+  endgenerate
+  wire send_after_ack = |(send_choice & send_group_wait);
+  wire now_after_ack = ack_wait_valid && (ack_wait_addr == sp_rt_req_addr);
+  wire send_go = send_any && req_out_free && !send_after_ack;
   // A request whose line ends this cycle waits one cycle, after the CompAck
-  wire go_now = alloc && !(|line_hit) && !req_is_wb && !hit_local && !send_any && req_out_free;
+  wire go_now = alloc && !(|line_hit) && !req_is_wb && !hit_local && !send_any && req_out_free &&
+      !now_after_ack;
 
-  glc_rt_pick #(
+  glc_rt_group_pick #(
       .N(N),
       .W(W),
       .P(A)
@@ -138,9 +155,13 @@ module glc_rt_alloc (
       .req(send_req),
       .data(entry_addr),
       .advance(send_go),
+      .skip(1'b0),
       .valid(send_any),
       .index(send_index),
-      .picked(send_addr)
+      .picked(send_addr),
+      .choice(send_choice),
+      .group_data(send_group_addr),
+      .group_low()
   );
 
   wire [T-1:0] send_tag;
@@ -159,38 +180,31 @@ module glc_rt_alloc (
   wire [`GLC_OP_W-1:0] send_link_op = send_convert ? `GLC_OP_RD_OWN : {1'b0, send_op};
   wire [`GLC_OP_W-1:0] now_link_op = req_convert ? `GLC_OP_RD_OWN : {1'b0, sp_rt_req_op};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_out_valid_reg <= 1'b0;
-    end else if (send_go || go_now) begin
-      req_out_valid_reg <= 1'b1;
-    end else if (rt_msg_req_ready) begin
-      req_out_valid_reg <= 1'b0;
-    end
-  end
+  wire [HW-1:0] out_dest = send_go ? send_addr[`GLC_HOME_MSB:`GLC_HOME_LSB] :
+      sp_rt_req_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
+  wire [`GLC_OP_W-1:0] out_op = send_go ? send_link_op : now_link_op;
+  wire [T-1:0] out_tag = send_go ? send_tag : sp_rt_req_tag;
+  wire [A-1:0] out_addr = send_go ? send_addr : sp_rt_req_addr;
 
-  always @(posedge clk) begin
-    if (send_go) begin
-      req_out_dest_reg <= send_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
-      req_out_op_reg   <= send_link_op;
-      req_out_tag_reg  <= send_tag;
-      req_out_addr_reg <= send_addr;
-    end else if (go_now) begin
-      req_out_dest_reg <= sp_rt_req_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
-      req_out_op_reg   <= now_link_op;
-      req_out_tag_reg  <= sp_rt_req_tag;
-      req_out_addr_reg <= sp_rt_req_addr;
-    end
-  end
+  glc_rt_skid #(
+      .WIDTH(HW + `GLC_OP_W + T + A)
+  ) u_req_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(send_go || go_now),
+      .in_ready(req_out_free),
+      .in_data({out_dest, out_op, out_tag, out_addr}),
+      .out_valid(rt_msg_req_valid),
+      .out_ready(rt_msg_req_ready),
+      .out_data({rt_msg_req_dest, rt_msg_req_op, rt_msg_req_tag, rt_msg_req_addr}),
+      .spare_valid(),
+      .spare_data()
+  );
 
-  assign rt_msg_req_valid = req_out_valid_reg;
-  assign rt_msg_req_dest = req_out_dest_reg;
-  assign rt_msg_req_op = req_out_op_reg;
-  assign rt_msg_req_tag = req_out_tag_reg;
-  assign rt_msg_req_addr = req_out_addr_reg;
   assign rt_msg_req_flags = {FW{1'b0}};
 
   assign alloc_valid = alloc;
+  assign alloc_open = sp_rt_req_valid && run && !hold;
   assign alloc_index = req_index;
   assign alloc_state = link ? ST_WAIT : hit_local ? ST_DONE : go_now ? ST_SENT : ST_SEND;
   assign alloc_convert = req_convert || hit_convert;
@@ -199,6 +213,8 @@ module glc_rt_alloc (
   assign pb_read = hit_local;
   assign pb_take = hit_take;
   assign pb_kill = hit_kill;
+  // The slot goes on every hit but a read's, taken or not
+  assign pb_drop = alloc && pb_hit && !req_is_read;
   assign link_valid = link;
   assign tail_hit = tail;
   assign bypass = go_now;

@@ -63,9 +63,10 @@ module glc_rt_dat_out (
   reg [FW-1:0] out_flags_reg;
   reg [LW-1:0] out_data_reg;
 
-  // Snoop lines go first, a read only into an empty register
-  wire out_free = !out_valid_reg || rt_msg_dat_ready;
-  wire lane_ok = out_free && !land_valid_reg;
+  // Snoop lines go first, a read only into an empty register. A snoop line
+  // also waits for an empty register, so that the message layer's ready only
+  // clears it.
+  wire lane_ok = !out_valid_reg && !land_valid_reg;
 
   assign read_ok = !out_valid_reg && !land_valid_reg && !(|snp_line_valid);
   assign snp_line_ready[0] = lane_ok;

@@ -46,6 +46,9 @@ module glc_rt_home_in (
     output wire [   `GLC_TAG_W-1:0] grant_aux,
     output wire [  `GLC_LINE_W-1:0] grant_data,
 
+    input  wire [`GLC_TRK_BANKS-1:0] serve_bank,
+    output wire [`GLC_TRK_BANKS-1:0] line_bank,
+    output wire                    push_check,
     output wire                    push_valid,
     output wire [`GLC_LADDR_W-1:0] push_addr,
     output wire [  `GLC_TAG_W-1:0] push_tag,
@@ -158,7 +161,14 @@ module glc_rt_home_in (
   reg [A-1:0] dat_in_addr_reg;
   reg [LW-1:0] dat_in_data_reg;
 
-  assign msg_rt_dat_ready = run && push_room;
+  // A PushData's line is compared in the cycle after its arrival and decided
+  // in the one after that. Intake pauses for the compare cycle, so the
+  // message registers still hold the push when it is decided and no grant
+  // writes the line buffer beside a served push.
+  reg push_decide_reg;
+  wire push_compare = dat_in_valid_reg && dat_in_push_reg;
+
+  assign msg_rt_dat_ready = run && push_room && !push_compare;
 
   wire [W-1:0] arrive_index = msg_rt_dat_tag[W-1:0];
   wire [HW-1:0] arrive_home = entry_addr[A*arrive_index+`GLC_HOME_LSB+:HW];
@@ -176,15 +186,36 @@ module glc_rt_home_in (
   always @(posedge clk) begin
     if (!rst_n) begin
       dat_in_valid_reg <= 1'b0;
+      push_decide_reg  <= 1'b0;
     end else begin
       dat_in_valid_reg <= msg_rt_dat_valid && msg_rt_dat_ready;
+      push_decide_reg  <= push_compare;
     end
   end
 
+  // The line buffer bank that a grant or a served push writes in the next
+  // cycle, so that the reads' bank check starts from a register of its own
+  // and not from the write's select of the RAM inputs
+  wire arrive_ok = arrive_sent && !arrive_clash && (arrive_shared || arrive_owned) && !arrive_push;
+  reg [`GLC_TRK_BANKS-1:0] line_bank_reg;
+  integer b;
+
   always @(posedge clk) begin
-    if (msg_rt_dat_valid) begin
-      dat_in_ok_reg <= arrive_sent && !arrive_clash && (arrive_shared || arrive_owned) &&
-          !arrive_push;
+    if (!rst_n) begin
+      line_bank_reg <= {`GLC_TRK_BANKS{1'b0}};
+    end else begin
+      for (b = 0; b < `GLC_TRK_BANKS; b = b + 1) begin
+        line_bank_reg[b] <= serve_bank[b] || (msg_rt_dat_valid && msg_rt_dat_ready && arrive_ok &&
+            (arrive_index[`GLC_TRK_BANK_W-1:0] == b[`GLC_TRK_BANK_W-1:0]));
+      end
+    end
+  end
+
+  assign line_bank = line_bank_reg;
+
+  always @(posedge clk) begin
+    if (msg_rt_dat_valid && msg_rt_dat_ready) begin
+      dat_in_ok_reg <= arrive_ok;
       dat_in_shared_reg <= arrive_shared;
       dat_in_push_reg <= arrive_push;
       dat_in_tag_reg <= msg_rt_dat_tag;
@@ -201,12 +232,13 @@ module glc_rt_home_in (
   assign grant_shared = dat_in_shared_reg;
   assign grant_aux = dat_in_addr_reg[T-1:0];
   assign grant_data = dat_in_data_reg;
-  assign push_valid = dat_in_valid_reg && dat_in_push_reg;
+  assign push_check = push_compare;
+  assign push_valid = push_decide_reg;
   assign push_addr = dat_in_addr_reg;
   assign push_tag = dat_in_tag_reg;
   assign dat_bad = dat_in_valid_reg && !grant_ok && !dat_in_push_reg;
   assign dat_bad_addr = dat_in_addr_reg;
 
-  assign idle = retry_empty && !rsp_in_valid_reg && !dat_in_valid_reg;
+  assign idle = retry_empty && !rsp_in_valid_reg && !dat_in_valid_reg && !push_decide_reg;
 
 endmodule

@@ -12,6 +12,7 @@ module glc_rt_linebuf (
 
     input wire                     line_wr_valid,
     input wire [`GLC_RT_IDX_W-1:0] line_wr_index,
+    input wire [`GLC_TRK_BANKS-1:0] line_wr_bank,
     input wire [  `GLC_LINE_W-1:0] line_wr_data,
 
     input  wire [                1:0] beat_wr_valid,
@@ -48,9 +49,11 @@ module glc_rt_linebuf (
   assign beat_b[0] = stage_index_reg[0][`GLC_TRK_BANK_W-1:0];
   assign beat_b[1] = stage_index_reg[1][`GLC_TRK_BANK_W-1:0];
 
+  // The bank checks read the registered bank of the line write, which
+  // matches line_wr_valid and line_wr_index, and not the write's own select
   wire [1:0] stage_blocked;
-  assign stage_blocked[0] = line_wr_valid && (line_wr_b == beat_b[0]);
-  assign stage_blocked[1] = (line_wr_valid && (line_wr_b == beat_b[1])) ||
+  assign stage_blocked[0] = line_wr_bank[beat_b[0]];
+  assign stage_blocked[1] = line_wr_bank[beat_b[1]] ||
       (stage_valid_reg[0] && !stage_blocked[0] && (beat_b[0] == beat_b[1]) &&
        (stage_beat_reg[0] == stage_beat_reg[1]));
   wire [1:0] stage_write = stage_valid_reg & ~stage_blocked;
@@ -84,7 +87,7 @@ module glc_rt_linebuf (
 
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank_busy
-      assign bank_busy[b] = (line_wr_valid && (line_wr_b == b)) ||
+      assign bank_busy[b] = line_wr_bank[b] ||
           (stage_write[0] && (beat_b[0] == b)) || (stage_write[1] && (beat_b[1] == b));
     end
   endgenerate

@@ -15,13 +15,16 @@ module glc_rt_pick #(
     input  wire           advance,
     output wire           valid,
     output wire [  W-1:0] index,
-    output wire [  P-1:0] picked
+    output wire [  P-1:0] picked,
+    output wire [  N-1:0] held
 );
 
   reg valid_reg;
   reg [W-1:0] index_reg;
   reg [P-1:0] picked_reg;
-  // The winner one-hot and the positions above it, kept to spare a decode
+  // The winner one-hot and the positions above it, kept to spare a decode.
+  // They are decoded from the next index, so the advance only picks that
+  // index and does not fan out to every position.
   reg [N-1:0] here_reg;
   reg [N-1:0] above_reg;
 
@@ -54,37 +57,33 @@ module glc_rt_pick #(
   wire self = |(req & here_reg);
   wire [W-1:0] winner_index = node_index[W-1:0];
 
-  reg [N-1:0] winner;
-  reg [N-1:0] winner_above;
-  integer i;
-  always @(*) begin
-    for (i = 0; i < N; i = i + 1) begin
-      winner[i] = winner_index == i[W-1:0];
-      winner_above[i] = i[W-1:0] > winner_index;
-    end
-  end
+  wire load = advance || !valid_reg;
+  wire [W-1:0] index_next = (load && others) ? winner_index : index_reg;
 
   // The data follows the index, so it is loaded whenever the index may change
   wire [W-1:0] load_index = others ? winner_index : index_reg;
 
   always @(posedge clk) begin
-    if (advance || !valid_reg) begin
+    if (load) begin
       picked_reg <= data[P*load_index+:P];
     end
   end
 
+  integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= 1'b0;
       index_reg <= {W{1'b0}};
       here_reg  <= {{(N - 1) {1'b0}}, 1'b1};
       above_reg <= {{(N - 1) {1'b1}}, 1'b0};
-    end else if (advance || !valid_reg) begin
-      valid_reg <= others || (!advance && self);
-      if (others) begin
-        index_reg <= winner_index;
-        here_reg  <= winner;
-        above_reg <= winner_above;
+    end else begin
+      if (load) begin
+        valid_reg <= others || (!advance && self);
+      end
+      index_reg <= index_next;
+      for (i = 0; i < N; i = i + 1) begin
+        here_reg[i]  <= index_next == i[W-1:0];
+        above_reg[i] <= i[W-1:0] > index_next;
       end
     end
   end
@@ -92,5 +91,6 @@ module glc_rt_pick #(
   assign valid  = valid_reg;
   assign index  = index_reg;
   assign picked = picked_reg;
+  assign held   = here_reg;
 
 endmodule

@@ -18,12 +18,14 @@ module glc_rt_push (
     input wire hit_read,
     input wire hit_take,
     input wire hit_kill,
+    input wire hit_drop,
 
     input  wire [`GLC_LADDR_W-1:0] snp_addr,
     output wire                    snp_hit,
     output wire                    snp_used,
     input  wire                    snp_kill,
 
+    input wire                    push_check,
     input wire                    push_valid,
     input wire [`GLC_LADDR_W-1:0] push_addr,
     input wire [  `GLC_TAG_W-1:0] push_tag,
@@ -65,10 +67,25 @@ module glc_rt_push (
   localparam LW = `GLC_LINE_W;
   localparam QW = HW + T + A + 1;
 
-  reg  [  A-1:0] addr_reg  [0:P-1];
-  reg  [  P-1:0] valid_reg;
-  reg  [  P-1:0] used_reg;
-  reg  [  P-1:0] pin_reg;
+  reg [A-1:0] addr_reg[0:P-1];
+  reg [P-1:0] valid_reg;
+  reg [P-1:0] used_reg;
+  reg [P-1:0] pin_reg;
+
+  // A request's pin, drop and read of its hit depend on its line compares,
+  // so they wait a cycle in these registers and are laid over the slot flags.
+  // The matching slots and the three events are kept apart, so that the
+  // compares and the event decision each reach only registers of their own.
+  reg [P-1:0] match_reg;
+  reg pin_pend_reg;
+  reg used_pend_reg;
+  reg drop_pend_reg;
+  wire [P-1:0] pin_pend = match_reg & {P{pin_pend_reg}};
+  wire [P-1:0] used_pend = match_reg & {P{used_pend_reg}};
+  wire [P-1:0] drop_pend = match_reg & {P{drop_pend_reg}};
+  wire [P-1:0] pin_now = pin_reg | pin_pend;
+  wire [P-1:0] valid_now = valid_reg & ~drop_pend;
+  wire [P-1:0] used_now = used_reg | used_pend;
 
   // Flat view of the tags for the bound checker
   wire [P*A-1:0] addr_flat;
@@ -114,9 +131,9 @@ module glc_rt_push (
   integer i;
   always @(*) begin
     for (i = 0; i < P; i = i + 1) begin
-      req_match[i]  = valid_reg[i] && (addr_reg[i] == req_addr);
-      snp_match[i]  = valid_reg[i] && (addr_reg[i] == snp_addr);
-      push_match[i] = valid_reg[i] && (addr_reg[i] == push_addr);
+      req_match[i]  = valid_now[i] && (addr_reg[i] == req_addr);
+      snp_match[i]  = valid_now[i] && (addr_reg[i] == snp_addr);
+      push_match[i] = valid_now[i] && (addr_reg[i] == push_addr);
     end
   end
 
@@ -125,23 +142,35 @@ module glc_rt_push (
 
   assign req_hit  = |req_match;
   assign req_slot = req_index;
-  wire req_used = |(req_match & used_reg);
+  wire req_used = |(req_match & used_now);
   assign snp_hit  = |snp_match;
-  assign snp_used = |(snp_match & used_reg);
+  assign snp_used = |(snp_match & used_now);
 
-  // Slot for a kept push, one-hot
-  wire [P-1:0] free_slots = ~valid_reg & ~pin_reg;
-  wire [P-1:0] read_slots = valid_reg & used_reg & ~pin_reg;
-  wire [P-1:0] any_slots = valid_reg & ~pin_reg;
-  wire [P-1:0] victim_vec = (|push_match) ? push_match : (|free_slots) ? lowest(
+  // Slot for a kept push, one-hot, chosen in the compare cycle
+  wire [P-1:0] free_slots = ~valid_now & ~pin_now;
+  wire [P-1:0] read_slots = valid_now & used_now & ~pin_now;
+  wire [P-1:0] any_slots = valid_now & ~pin_now;
+  wire [P-1:0] victim_pick = (|push_match) ? push_match : (|free_slots) ? lowest(
       free_slots
   ) : (|read_slots) ? lowest(
       read_slots
   ) : lowest(
       any_slots
   );
+
+  reg [P-1:0] victim_vec_reg;
+  reg room_reg;
+
+  always @(posedge clk) begin
+    if (push_check) begin
+      victim_vec_reg <= victim_pick;
+      room_reg <= (|push_match) || (|any_slots) || (|free_slots);
+    end
+  end
+
+  wire [P-1:0] victim_vec = victim_vec_reg;
+  wire room = room_reg;
   wire [PW-1:0] victim = onehot_slot(victim_vec);
-  wire room = (|push_match) || (|any_slots) || (|free_slots);
 
   wire pack_room;
   wire serve = push_valid && push_serve_ok;
@@ -153,27 +182,42 @@ module glc_rt_push (
 
   // Slot updates
   wire snp_go = snp_kill && (|snp_match);
-  wire hit_any = hit_read || hit_take || hit_kill;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_pend_reg  <= 1'b0;
+      drop_pend_reg <= 1'b0;
+      used_pend_reg <= 1'b0;
+    end else begin
+      pin_pend_reg  <= hit_read || hit_take;
+      drop_pend_reg <= hit_drop;
+      used_pend_reg <= hit_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    match_reg <= req_match;
+  end
+
+  // A pin laid over the flags takes effect ahead of a release in its cycle,
+  // as it would have in the cycle of its request
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {P{1'b0}};
       pin_reg   <= {P{1'b0}};
     end else begin
       for (i = 0; i < P; i = i + 1) begin
+        if (pin_pend[i]) begin
+          pin_reg[i] <= 1'b1;
+        end
         if (release0_valid && (release0_slot == i[PW-1:0])) begin
           pin_reg[i] <= 1'b0;
         end
         if (release1_valid && (release1_slot == i[PW-1:0])) begin
           pin_reg[i] <= 1'b0;
         end
-        if (hit_any && req_match[i]) begin
-          if (hit_take || hit_kill) begin
-            valid_reg[i] <= 1'b0;
-          end
-          if (hit_read || hit_take) begin
-            pin_reg[i] <= 1'b1;
-          end
+        if (drop_pend[i]) begin
+          valid_reg[i] <= 1'b0;
         end
         if (snp_go && snp_match[i]) begin
           valid_reg[i] <= 1'b0;
@@ -187,7 +231,7 @@ module glc_rt_push (
 
   always @(posedge clk) begin
     for (i = 0; i < P; i = i + 1) begin
-      if (hit_read && req_match[i]) begin
+      if (used_pend[i]) begin
         used_reg[i] <= 1'b1;
       end
       if (keep && victim_vec[i]) begin
@@ -248,10 +292,22 @@ module glc_rt_push (
   assign pack_kept = pack_out[0];
 
   // Events, queued so that two in one cycle are both counted
-  wire victim_unread = keep && |(victim_vec & valid_reg & ~used_reg & ~(snp_match & {P{snp_go}}));
-  wire snp_unread = snp_go && !(|(snp_match & used_reg));
+  wire victim_unread = keep && |(victim_vec & valid_now & ~used_now & ~(snp_match &{P{snp_go}}));
+  wire snp_unread = snp_go && !(|(snp_match & used_now));
   wire hit_unread = hit_kill && req_hit && !req_used && !(snp_go && (snp_index == req_index));
   wire hit_first = (hit_read || hit_take) && req_hit && !req_used;
+
+  // A first read waits a cycle in a flag before its add, because the
+  // request's compares already take most of the cycle
+  reg  hit_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_first_reg <= 1'b0;
+    end else begin
+      hit_first_reg <= hit_first;
+    end
+  end
 
   // The unread events wait a cycle in flags before the add, because the
   // victim choice already takes most of the cycle
@@ -267,7 +323,7 @@ module glc_rt_push (
 
   wire [1:0] unread_add = {1'b0, unread_event_reg[2]} + {1'b0, unread_event_reg[1]} +
       {1'b0, unread_event_reg[0]};
-  wire [1:0] used_add = {1'b0, hit_first} + {1'b0, serve};
+  wire [1:0] used_add = {1'b0, hit_first_reg} + {1'b0, serve};
 
   reg [3:0] unread_owed_reg;
   reg [3:0] used_owed_reg;
@@ -285,7 +341,7 @@ module glc_rt_push (
   assign ev_push_used = |used_owed_reg;
   assign ev_push_unread = |unread_owed_reg;
 
-  assign idle = !pack_valid && !push_valid && !(|unread_event_reg) && !(|unread_owed_reg) &&
+  assign idle = !pack_valid && !push_valid && !hit_first_reg && !(|unread_event_reg) && !(|unread_owed_reg) &&
       !(|used_owed_reg);
 
 endmodule

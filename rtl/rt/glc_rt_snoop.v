@@ -166,7 +166,8 @@ module glc_rt_snoop (
       .advance(match_any),
       .valid(match_any),
       .index(match_slot),
-      .picked(match_addr)
+      .picked(match_addr),
+      .held()
   );
 
   wire match_first = state_reg[match_slot] == ST_MATCH;
@@ -214,7 +215,8 @@ module glc_rt_snoop (
       .advance(snp_out_load),
       .valid(send_any),
       .index(send_slot),
-      .picked(send_addr)
+      .picked(send_addr),
+      .held()
   );
 
   always @(posedge clk) begin
@@ -319,7 +321,10 @@ module glc_rt_snoop (
           b0_slot_reg[g] <= slot;
           b0_data_reg[g] <= beat_data[g*BW+:BW];
         end
-        if (b1_take[g]) begin
+        // A last beat on a lane with an open first beat may load the data
+        // even when it is refused, because the line is not full then and
+        // its data is not read. The enable then waits for no slot lookup.
+        if (beat_valid[g] && is_last && b0_valid_reg[g]) begin
           b1_data_reg[g] <= beat_data[g*BW+:BW];
         end
       end
@@ -342,7 +347,8 @@ module glc_rt_snoop (
       .advance(read_grant),
       .valid(read_any),
       .index(read_slot),
-      .picked(read_addr)
+      .picked(read_addr),
+      .held()
   );
 
   assign read_valid = read_any;
@@ -370,7 +376,8 @@ module glc_rt_snoop (
       .advance(reply_fire),
       .valid(reply_any),
       .index(reply_slot),
-      .picked(reply_addr)
+      .picked(reply_addr),
+      .held()
   );
 
   assign reply_valid = reply_any;
@@ -447,7 +454,6 @@ module glc_rt_snoop (
 
   // Unexpected messages
   reg err_valid_reg;
-  reg [A-1:0] err_addr_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
@@ -456,20 +462,29 @@ module glc_rt_snoop (
     end
   end
 
+  // Every source's address is kept with its flag and chosen after the
+  // register, so that the late checks only reach single flags
+  reg snp_bad_reg;
+  reg rsp_bad_reg;
+  reg beat_bad_reg;
+  reg [A-1:0] snp_addr_reg;
+  reg [A-1:0] rsp_addr_reg;
+  reg [A-1:0] lane0_addr_reg;
+  reg [A-1:0] lane1_addr_reg;
+
   always @(posedge clk) begin
-    if (snp_bad) begin
-      err_addr_reg <= msg_rt_snp_addr;
-    end else if (rsp_bad) begin
-      err_addr_reg <= rsp_in_range ? addr_reg[rsp_slot] : {A{1'b0}};
-    end else if (beat_bad[0]) begin
-      err_addr_reg <= addr_reg[lane_slot[0]];
-    end else begin
-      err_addr_reg <= addr_reg[lane_slot[1]];
-    end
+    snp_bad_reg <= snp_bad;
+    rsp_bad_reg <= rsp_bad;
+    beat_bad_reg <= beat_bad[0];
+    snp_addr_reg <= msg_rt_snp_addr;
+    rsp_addr_reg <= rsp_in_range ? addr_reg[rsp_slot] : {A{1'b0}};
+    lane0_addr_reg <= addr_reg[lane_slot[0]];
+    lane1_addr_reg <= addr_reg[lane_slot[1]];
   end
 
   assign err_valid = err_valid_reg;
-  assign err_addr = err_addr_reg;
+  assign err_addr = snp_bad_reg ? snp_addr_reg : rsp_bad_reg ? rsp_addr_reg :
+      beat_bad_reg ? lane0_addr_reg : lane1_addr_reg;
 
   assign idle = (&is_free) && !snp_out_valid_reg && !(|b0_valid_reg) && !(|full_valid_reg) &&
       !err_valid_reg;

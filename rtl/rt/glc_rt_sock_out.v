@@ -20,6 +20,9 @@ module glc_rt_sock_out (
     input wire [             `GLC_SNP_SLOTS-1:0] slot_at_socket,
     input wire [`GLC_SNP_SLOTS*`GLC_LADDR_W-1:0] slot_addr,
 
+    input wire                    ack_wait_valid,
+    input wire [`GLC_LADDR_W-1:0] ack_wait_addr,
+
     output wire                      rt_sp_rsp_valid,
     input  wire                      rt_sp_rsp_ready,
     output wire [`GLC_MRSP_OP_W-1:0] rt_sp_rsp_op,
@@ -96,20 +99,20 @@ module glc_rt_sock_out (
     end
   endfunction
 
-  // Completions
-  reg rsp_out_valid_reg;
-  reg [RW-1:0] rsp_out_op_reg;
-  reg [T-1:0] rsp_out_tag_reg;
-  reg [A-1:0] rsp_out_addr_reg;
-
+  // Completions, with a second entry behind the output register so that its
+  // ready is a register of our own
   wire rsp_any;
   wire [W-1:0] rsp_index;
   wire [A-1:0] rsp_addr;
-  wire rsp_held = line_at_socket(rsp_addr, slot_at_socket, slot_addr);
-  wire rsp_out_free = !rsp_out_valid_reg || rt_sp_rsp_ready;
+  wire [3:0] rsp_choice;
+  wire [4*A-1:0] rsp_group_addr;
+  wire [3:0] rsp_group_held;
+  wire rsp_held = |(rsp_choice & rsp_group_held);
+  wire rsp_out_free;
   wire rsp_load = rsp_any && !rsp_held && rsp_out_free;
+  wire rsp_out_valid;
 
-  glc_rt_pick #(
+  glc_rt_group_pick #(
       .N(N),
       .W(W),
       .P(A)
@@ -119,33 +122,31 @@ module glc_rt_sock_out (
       .req(rsp_pend),
       .data(entry_addr),
       .advance(rsp_load || (rsp_any && rsp_held)),
+      .skip(1'b0),
       .valid(rsp_any),
       .index(rsp_index),
-      .picked(rsp_addr)
+      .picked(rsp_addr),
+      .choice(rsp_choice),
+      .group_data(rsp_group_addr),
+      .group_low()
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_out_valid_reg <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_out_valid_reg <= 1'b1;
-    end else if (rt_sp_rsp_ready) begin
-      rsp_out_valid_reg <= 1'b0;
-    end
-  end
+  glc_rt_skid #(
+      .WIDTH(RW + T + A)
+  ) u_rsp_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rsp_load),
+      .in_ready(rsp_out_free),
+      .in_data({entry_rsp_op[RW*rsp_index+:RW], as_tag(rsp_index), rsp_addr}),
+      .out_valid(rsp_out_valid),
+      .out_ready(rt_sp_rsp_ready),
+      .out_data({rt_sp_rsp_op, rt_sp_rsp_tag, rt_sp_rsp_addr}),
+      .spare_valid(),
+      .spare_data()
+  );
 
-  always @(posedge clk) begin
-    if (rsp_load) begin
-      rsp_out_op_reg   <= entry_rsp_op[RW*rsp_index+:RW];
-      rsp_out_tag_reg  <= as_tag(rsp_index);
-      rsp_out_addr_reg <= rsp_addr;
-    end
-  end
-
-  assign rt_sp_rsp_valid = rsp_out_valid_reg;
-  assign rt_sp_rsp_op = rsp_out_op_reg;
-  assign rt_sp_rsp_tag = rsp_out_tag_reg;
-  assign rt_sp_rsp_addr = rsp_out_addr_reg;
+  assign rt_sp_rsp_valid = rsp_out_valid;
   assign rsp_out_load = rsp_load;
   assign rsp_out_index = rsp_index;
 
@@ -167,14 +168,42 @@ module glc_rt_sock_out (
   wire [A-1:0] dlv_addr;
   wire dlv_pb;
   wire [PW-1:0] dlv_slot;
-  wire dlv_held = line_at_socket(dlv_addr, slot_at_socket, slot_addr);
+  wire [3:0] dlv_choice;
+  wire [4*DW-1:0] dlv_group_data;
+  wire [4*(W-2)-1:0] dlv_group_low;
+  wire [3:0] dlv_group_held;
+  wire [3:0] dlv_group_ok;
+  wire [3:0] wb_choice;
+  wire [4*A-1:0] wb_group_addr;
+  wire [4*(W-2)-1:0] wb_group_low;
+  wire [3:0] wb_group_ok;
+  wire dlv_held = |(dlv_choice & dlv_group_held);
   wire [2:0] rd_req;
   wire [2:0] rd_grant;
 
-  // A push buffer hit reads the push buffer instead, unless a push is written
-  assign rd_req[0] = dlv_any && !dlv_held && (|lane_ok) &&
-      (dlv_pb ? !pb_busy : !bank_busy[dlv_pick_index[BKW-1:0]]);
-  assign rd_req[1] = wb_any && dat_read_ok && !bank_busy[wb_pick_index[BKW-1:0]];
+  // The held winner of every group is checked before the second level's
+  // choice, so the pick's data select stays off these compares. A push buffer
+  // hit reads the push buffer instead, unless a push is written.
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_check
+      wire [DW-1:0] dlv_held_data = dlv_group_data[g*DW+:DW];
+      wire [A-1:0] dlv_group_addr = dlv_held_data[A-1:0];
+      wire dlv_group_pb = dlv_held_data[DW-1];
+      wire [BKW-1:0] dlv_bank = dlv_group_low[g*(W-2)+:BKW];
+      wire [A-1:0] wb_addr_held = wb_group_addr[g*A+:A];
+      wire [BKW-1:0] wb_bank = wb_group_low[g*(W-2)+:BKW];
+
+      assign rsp_group_held[g] = line_at_socket(rsp_group_addr[g*A+:A], slot_at_socket, slot_addr);
+      assign dlv_group_held[g] = line_at_socket(dlv_group_addr, slot_at_socket, slot_addr);
+      assign dlv_group_ok[g] = !dlv_group_held[g] && (dlv_group_pb ? !pb_busy : !bank_busy[dlv_bank]);
+      assign wb_group_ok[g] = !bank_busy[wb_bank] &&
+          !(ack_wait_valid && (ack_wait_addr == wb_addr_held));
+    end
+  endgenerate
+
+  assign rd_req[0] = dlv_any && (|(dlv_choice & dlv_group_ok)) && (|lane_ok);
+  assign rd_req[1] = wb_any && dat_read_ok && (|(wb_choice & wb_group_ok));
   assign rd_req[2] = snp_read_valid && dat_read_ok && !bank_busy[snp_read_index[BKW-1:0]];
   wire read_any = |rd_req;
   assign rd_index = rd_grant[0] ? dlv_pick_index : rd_grant[1] ? wb_pick_index : snp_read_index;
@@ -205,34 +234,44 @@ module glc_rt_sock_out (
     end
   end
 
-  glc_rt_pick #(
+  glc_rt_group_pick #(
       .N(N),
       .W(W),
-      .P(DW)
+      .P(DW),
+      .LATE(1)
   ) dlv_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(dlv_pend),
       .data(dlv_data),
       .advance(dlv_go || (dlv_any && dlv_held)),
+      .skip(dlv_any && dlv_held),
       .valid(dlv_any),
       .index(dlv_pick_index),
-      .picked({dlv_pb, dlv_slot, dlv_addr})
+      .picked({dlv_pb, dlv_slot, dlv_addr}),
+      .choice(dlv_choice),
+      .group_data(dlv_group_data),
+      .group_low(dlv_group_low)
   );
 
-  glc_rt_pick #(
+  glc_rt_group_pick #(
       .N(N),
       .W(W),
-      .P(A)
+      .P(A),
+      .LATE(1)
   ) wb_pick (
       .clk(clk),
       .rst_n(rst_n),
       .req(send_wb),
       .data(entry_addr),
+      .skip(1'b0),
       .advance(wb_go),
       .valid(wb_any),
       .index(wb_pick_index),
-      .picked(wb_entry_addr)
+      .picked(wb_entry_addr),
+      .choice(wb_choice),
+      .group_data(wb_group_addr),
+      .group_low(wb_group_low)
   );
 
   // Lanes alternate when both have room
@@ -291,6 +330,6 @@ module glc_rt_sock_out (
       .idle(deliver_idle)
   );
 
-  assign idle = !rsp_out_valid_reg && !land_valid_reg && deliver_idle;
+  assign idle = !rsp_out_valid && !land_valid_reg && deliver_idle;
 
 endmodule

@@ -15,6 +15,7 @@ module glc_rt_table (
     output wire [`GLC_RT_IDX_W-1:0] timeout_index,
 
     input wire                       alloc_valid,
+    input wire                       alloc_open,
     input wire [  `GLC_RT_IDX_W-1:0] alloc_index,
     input wire [                2:0] alloc_state,
     input wire                       alloc_convert,
@@ -23,7 +24,6 @@ module glc_rt_table (
     input wire [  `GLC_PB_IDX_W-1:0] alloc_slot,
     input wire [ `GLC_SREQ_OP_W-1:0] alloc_op,
     input wire [   `GLC_LADDR_W-1:0] alloc_addr,
-    input wire                       link_valid,
     input wire [`GLC_RT_ENTRIES-1:0] tail_hit,
 
     input wire                     send_done,
@@ -45,11 +45,14 @@ module glc_rt_table (
     input wire                     grant_shared,
     input wire [   `GLC_TAG_W-1:0] grant_aux,
 
+    input  wire                     push_check,
     input  wire                     push_valid,
     input  wire [ `GLC_LADDR_W-1:0] push_addr,
     input  wire [   `GLC_TAG_W-1:0] push_tag,
     output wire                     push_line_busy,
     output wire                     push_serve_ok,
+    output wire                     push_serve_slot,
+    output wire [   `GLC_TRK_BANKS-1:0] push_serve_bank,
     output wire [`GLC_RT_IDX_W-1:0] push_serve_index,
     input  wire                     push_serve,
     output wire                     served_error,
@@ -143,6 +146,65 @@ module glc_rt_table (
   wire [N-1:0] pack_pend;
   reg [N-1:0] pack_pend_next;
 
+  // Pending allocation
+  // The fields of a new entry that depend on its line compares are held in
+  // these registers for the cycle after the allocation and laid over the
+  // entry's own registers, which take them at the end of that cycle. The
+  // late compare result then reaches a few registers instead of every entry.
+  reg [N-1:0] pend_onehot_reg;
+  reg [2:0] pend_state_reg;
+  reg pend_convert_reg;
+  reg pend_local_reg;
+  reg pend_pb_reg;
+  reg [PW-1:0] pend_slot_reg;
+  integer p;
+
+  // The entry that a request is written into. Its own idle state stands in
+  // for the port's ready, which reads every entry through the tag.
+  wire [N-1:0] alloc_here;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_onehot_reg <= {N{1'b0}};
+    end else begin
+      for (p = 0; p < N; p = p + 1) begin
+        pend_onehot_reg[p] <= alloc_here[p];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    pend_state_reg <= alloc_state;
+    pend_convert_reg <= alloc_convert;
+    pend_local_reg <= alloc_local;
+    pend_pb_reg <= alloc_pb;
+    pend_slot_reg <= alloc_slot;
+  end
+
+  wire [3*N-1:0] state_held;
+  wire [N-1:0] rsp_pend_held;
+  wire [N-1:0] dlv_pend_held;
+  wire [N-1:0] pin_held;
+  wire [N-1:0] convert_held;
+  wire [N-1:0] local_held;
+  wire [N-1:0] pb_held;
+  wire [PW*N-1:0] slot_held;
+
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_pend
+      wire here = pend_onehot_reg[g];
+      assign entry_state[3*g+:3] = here ? pend_state_reg : state_held[3*g+:3];
+      assign rsp_pend[g] = here ? pend_local_reg : rsp_pend_held[g];
+      assign dlv_pend[g] = here ? pend_local_reg : dlv_pend_held[g];
+      assign pin[g] = here ? pend_pb_reg : pin_held[g];
+      assign convert[g] = here ? pend_convert_reg : convert_held[g];
+      assign entry_local[g] = here ? pend_local_reg : local_held[g];
+      assign entry_pb[g] = here ? pend_pb_reg : pb_held[g];
+      assign entry_slot[PW*g+:PW] = here ? pend_slot_reg : slot_held[PW*g+:PW];
+    end
+  endgenerate
+
   // Entry views
   reg [N-1:0] is_active;
   reg [N-1:0] is_wb;
@@ -156,9 +218,12 @@ module glc_rt_table (
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      is_active[i] = entry_state[3*i+:3] != ST_IDLE;
+      // A pending allocation is never idle, so its own flag stands in for its state
+      is_active[i] = pend_onehot_reg[i] || (state_held[3*i+:3] != ST_IDLE);
       is_wb[i] = entry_op[OW*i+:OW] == `GLC_SREQ_WRITE_BACK;
-      is_send[i] = entry_state[3*i+:3] == ST_SEND;
+      // The send picks see a new entry a cycle late, from its own state, which
+      // keeps the pending registers off their trees
+      is_send[i] = state_held[3*i+:3] == ST_SEND;
       is_ack[i] = entry_state[3*i+:3] == ST_ACK;
       accepted[i] = rsp_seen[i] && (dat_seen[i] || !need_data[i]);
       delivering[i] = ((entry_state[3*i+:3] == ST_DONE) && need_ack[i] && !accepted[i]) ||
@@ -174,6 +239,13 @@ module glc_rt_table (
   end
 
   assign active = is_active;
+
+  genvar a;
+  generate
+    for (a = 0; a < N; a = a + 1) begin : g_alloc
+      assign alloc_here[a] = alloc_open && (alloc_index == a[W-1:0]) && !is_active[a];
+    end
+  endgenerate
   assign send_req = is_send & ~is_wb;
   assign send_wb = is_send & is_wb;
   assign ack_due = is_ack | pack_owed;
@@ -187,8 +259,6 @@ module glc_rt_table (
       .bank_clk(bank_clk),
       .cfg_trk_timeout(cfg_trk_timeout),
       .active(is_active),
-      .alloc_valid(alloc_valid),
-      .alloc_index(alloc_index),
       .report_valid(timeout_valid),
       .report_ready(timeout_ready),
       .report_index(timeout_index)
@@ -211,22 +281,44 @@ module glc_rt_table (
   assign snp_match_wb_index = snp_wb_index;
   assign snp_match_busy = |(snp_hit & delivering);
 
-  // PushData line match
+  // PushData line match, registered for the decision in the next cycle.
+  // Allocation is held in both cycles. A served entry that has left its
+  // open read in the compare cycle turns the serve into a drop.
   reg [N-1:0] push_hit;
   reg [W-1:0] push_index;
   always @(*) begin
     push_index = {W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      push_hit[i] = push_valid && is_active[i] && (entry_addr[A*i+:A] == push_addr);
+      push_hit[i] = push_check && is_active[i] && (entry_addr[A*i+:A] == push_addr);
       if (push_hit[i] && read_open[i]) begin
         push_index = push_index | i[W-1:0];
       end
     end
   end
 
-  assign push_line_busy = |push_hit;
-  assign push_serve_ok = (|(push_hit & read_open)) && !(|(push_hit & ~read_open & ~read_wait));
-  assign push_serve_index = push_index;
+  wire serve_next = (|(push_hit & read_open)) && !(|(push_hit & ~read_open & ~read_wait));
+  reg push_busy_reg;
+  reg push_serve_ok_reg;
+  reg [W-1:0] push_serve_index_reg;
+
+  always @(posedge clk) begin
+    push_busy_reg <= |push_hit;
+    push_serve_ok_reg <= serve_next;
+    push_serve_index_reg <= push_index;
+  end
+
+  assign push_line_busy = push_busy_reg;
+  assign push_serve_ok = push_valid && push_serve_ok_reg && read_open[push_serve_index_reg];
+  assign push_serve_index = push_serve_index_reg;
+  assign push_serve_slot = push_valid && push_serve_ok_reg;
+
+  // The line buffer bank that a serve writes in the next cycle
+  genvar sb;
+  generate
+    for (sb = 0; sb < BANKS; sb = sb + 1) begin : g_serve_bank
+      assign push_serve_bank[sb] = serve_next && (push_index[`GLC_TRK_BANK_W-1:0] == sb);
+    end
+  endgenerate
 
   // ErrRsp to a read the socket already has from a push
   assign served_error = rsp_final && served[rsp_index];
@@ -389,28 +481,47 @@ module glc_rt_table (
           (rsp_wake && (rsp_wake_index == i[W-1:0]))) begin
         state_next[3*i+:3] = ST_SEND;
       end
-      if (link_valid && tail_hit[i]) begin
+      // A tail hit is only ever seen with a link to it
+      if (alloc_valid && tail_hit[i]) begin
         has_next_next[i] = 1'b1;
       end
 
-      // New request
-      if (alloc_valid && (alloc_index == i[W-1:0])) begin
-        state_next[3*i+:3] = alloc_state;
-        convert_next[i] = alloc_convert;
+      // New request. The fields that depend on the request's line compares
+      // wait in the pending registers for a cycle, see below.
+      if (alloc_here[i]) begin
         has_next_next[i] = 1'b0;
-        rsp_pend_next[i] = alloc_local;
-        dlv_pend_next[i] = alloc_local;
         need_data_next[i] = 1'b1;
         need_ack_next[i] = 1'b1;
         rsp_seen_next[i] = 1'b0;
         dat_seen_next[i] = 1'b0;
-        local_next[i] = alloc_local;
-        pb_next[i] = alloc_pb;
-        pin_next[i] = alloc_pb;
         served_next[i] = 1'b0;
         pack_pend_next[i] = 1'b0;
       end
     end
+  end
+
+  // Completion fields of a final response, written a cycle late. Nothing
+  // reads them before the socket has the completion, and the late write keeps
+  // the response's checks off the fields of every entry.
+  reg late_valid_reg;
+  reg [W-1:0] late_index_reg;
+  reg late_upgrade_reg;
+  reg [RW-1:0] late_rsp_op_reg;
+  reg [T-1:0] late_aux_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid_reg <= 1'b0;
+    end else begin
+      late_valid_reg <= rsp_final && !served[rsp_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    late_index_reg <= rsp_index;
+    late_upgrade_reg <= rsp_upgrade;
+    late_rsp_op_reg <= (rsp_upgrade && entry_pb[rsp_index]) ? `GLC_MRSP_GRANT_M : rsp_result;
+    late_aux_reg <= rsp_aux;
   end
 
   // Entry registers, clocked by bank
@@ -470,22 +581,23 @@ module glc_rt_table (
       integer e;
       always @(posedge bank_clk[bank]) begin
         for (e = LO; e < LO + BANK_N; e = e + 1) begin
-          if (alloc_valid && (alloc_index == e[W-1:0])) begin
-            op_bank_reg[OW*(e-LO)+:OW]   <= alloc_op;
-            addr_bank_reg[A*(e-LO)+:A]   <= alloc_addr;
-            slot_bank_reg[PW*(e-LO)+:PW] <= alloc_slot;
-            if (alloc_local) begin
+          if (alloc_here[e]) begin
+            op_bank_reg[OW*(e-LO)+:OW] <= alloc_op;
+            addr_bank_reg[A*(e-LO)+:A] <= alloc_addr;
+          end
+          if (pend_onehot_reg[e]) begin
+            slot_bank_reg[PW*(e-LO)+:PW] <= pend_slot_reg;
+            if (pend_local_reg) begin
               rsp_op_bank_reg[RW*(e-LO)+:RW] <= `GLC_MRSP_GRANT_S;
             end
           end
-          if (link_valid && tail_hit[e]) begin
+          if (alloc_valid && tail_hit[e]) begin
             next_bank_reg[W*(e-LO)+:W] <= alloc_index;
           end
-          if (rsp_final && (rsp_index == e[W-1:0]) && !served[e]) begin
-            rsp_op_bank_reg[RW*(e-LO)+:RW] <= (rsp_upgrade && entry_pb[e]) ? `GLC_MRSP_GRANT_M :
-                rsp_result;
-            if (rsp_upgrade) begin
-              aux_bank_reg[T*(e-LO)+:T] <= rsp_aux;
+          if (late_valid_reg && (late_index_reg == e[W-1:0])) begin
+            rsp_op_bank_reg[RW*(e-LO)+:RW] <= late_rsp_op_reg;
+            if (late_upgrade_reg) begin
+              aux_bank_reg[T*(e-LO)+:T] <= late_aux_reg;
             end
           end
           if (grant_valid && (grant_index == e[W-1:0])) begin
@@ -499,23 +611,23 @@ module glc_rt_table (
         end
       end
 
-      assign entry_state[3*LO+:3*BANK_N] = state_bank_reg;
-      assign rsp_pend[LO+:BANK_N] = rsp_pend_bank_reg;
-      assign dlv_pend[LO+:BANK_N] = dlv_pend_bank_reg;
+      assign state_held[3*LO+:3*BANK_N] = state_bank_reg;
+      assign rsp_pend_held[LO+:BANK_N] = rsp_pend_bank_reg;
+      assign dlv_pend_held[LO+:BANK_N] = dlv_pend_bank_reg;
       assign has_next[LO+:BANK_N] = has_next_bank_reg;
-      assign pin[LO+:BANK_N] = pin_bank_reg;
+      assign pin_held[LO+:BANK_N] = pin_bank_reg;
       assign pack_pend[LO+:BANK_N] = pack_pend_bank_reg;
-      assign convert[LO+:BANK_N] = convert_bank_reg;
+      assign convert_held[LO+:BANK_N] = convert_bank_reg;
       assign need_data[LO+:BANK_N] = need_data_bank_reg;
       assign need_ack[LO+:BANK_N] = need_ack_bank_reg;
       assign rsp_seen[LO+:BANK_N] = rsp_seen_bank_reg;
       assign dat_seen[LO+:BANK_N] = dat_seen_bank_reg;
-      assign entry_local[LO+:BANK_N] = local_bank_reg;
-      assign entry_pb[LO+:BANK_N] = pb_bank_reg;
+      assign local_held[LO+:BANK_N] = local_bank_reg;
+      assign pb_held[LO+:BANK_N] = pb_bank_reg;
       assign served[LO+:BANK_N] = served_bank_reg;
       assign entry_op[OW*LO+:OW*BANK_N] = op_bank_reg;
       assign entry_addr[A*LO+:A*BANK_N] = addr_bank_reg;
-      assign entry_slot[PW*LO+:PW*BANK_N] = slot_bank_reg;
+      assign slot_held[PW*LO+:PW*BANK_N] = slot_bank_reg;
       assign entry_rsp_op[RW*LO+:RW*BANK_N] = rsp_op_bank_reg;
       assign entry_next[W*LO+:W*BANK_N] = next_bank_reg;
       assign entry_aux[T*LO+:T*BANK_N] = aux_bank_reg;

@@ -12,8 +12,6 @@ module glc_rt_timeout (
 
     input wire [               23:0] cfg_trk_timeout,
     input wire [`GLC_RT_ENTRIES-1:0] active,
-    input wire                       alloc_valid,
-    input wire [  `GLC_RT_IDX_W-1:0] alloc_index,
 
     output wire                     report_valid,
     input  wire                     report_ready,
@@ -44,7 +42,9 @@ module glc_rt_timeout (
     end
   end
 
-  // Ages, clocked with their entries
+  // Ages, clocked with their entries. An idle entry's age is held at zero,
+  // which its bank's clock allows because the bank runs for a cycle after
+  // its last entry frees, so no allocation needs to clear it.
   genvar bank;
   genvar entry;
   generate
@@ -55,7 +55,7 @@ module glc_rt_timeout (
 
       always @(posedge bank_clk[bank]) begin
         for (e = LO; e < LO + BANK_N; e = e + 1) begin
-          if (!rst_n || (alloc_valid && (alloc_index == e[W-1:0]))) begin
+          if (!rst_n || !active[e]) begin
             age_reg[e-LO] <= 3'd0;
           end else if (tick && active[e] && (age_reg[e-LO] != AGE_OLD)) begin
             age_reg[e-LO] <= age_reg[e-LO] + 3'd1;
@@ -91,7 +91,7 @@ module glc_rt_timeout (
         report_valid_reg <= 1'b0;
       end
       for (i = 0; i < N; i = i + 1) begin
-        if (alloc_valid && (alloc_index == i[W-1:0])) begin
+        if (!active[i]) begin
           reported_reg[i] <= 1'b0;
         end else if (scan_take && (scan_reg == i[W-1:0])) begin
           reported_reg[i] <= 1'b1;

@@ -1,4 +1,6 @@
 rtl/rt/glc_rt_pick.v
+rtl/rt/glc_rt_group_pick.v
+rtl/rt/glc_rt_skid.v
 rtl/rt/glc_rt_retry.v
 rtl/rt/glc_rt_timeout.v
 rtl/rt/glc_rt_linebuf.v

@@ -68,6 +68,10 @@ module glc_rtr (
   wire [   NOUT*NVC-1:0] out_fits_two;
   wire [       NOUT-1:0] out_empty;
 
+  // The top registers the links' stalls on the free-running clock, because a
+  // copy on our gated clock would go stale while that clock stands. A link
+  // raises its stall early enough to take the flits that the register costs,
+  // three in flight at most.
   assign out_stall = {{NLINK{1'b0}}, link_rtr_stall};
 
   // Input ports

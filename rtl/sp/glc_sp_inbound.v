@@ -252,7 +252,9 @@ module glc_sp_inbound (
   reg err_req_valid_reg;
   reg [T-1:0] err_req_tag_reg;
   reg [A-1:0] err_req_addr_reg;
-  wire err_req_free = !err_req_valid_reg || err_req_ready;
+  // An error completion is loaded only into an empty register, so the merge
+  // onto m_rsp stays out of the skids' pop
+  wire err_req_free = !err_req_valid_reg;
   wire req_err_pop = req_head_valid && (req_err != ERR_NONE) && err_req_free;
   wire req_fwd = sp_rt_req_valid && sp_rt_req_ready;
 
@@ -288,7 +290,7 @@ module glc_sp_inbound (
   reg err_snp_valid_reg;
   reg [T-1:0] err_snp_tag_reg;
   reg [A-1:0] err_snp_addr_reg;
-  wire err_snp_free = !err_snp_valid_reg || err_snp_ready;
+  wire err_snp_free = !err_snp_valid_reg;
 
   // One error report a cycle, the request side first
   wire snp_err_pop = snp_head_valid && (snp_err != ERR_NONE) && err_snp_free && !req_err_pop;

@@ -20,7 +20,8 @@ module glc_ht_entry_sva (
     input upd_issue,
     input [`GLC_DIR_KIND_W-1:0] upd_issue_kind,
     input dir_rsp,
-    input dir_rsp_cancel
+    input dir_rsp_cancel,
+    input done
 );
 
   // No consult result before the last snoop response
@@ -37,6 +38,11 @@ module glc_ht_entry_sva (
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !valid_reg);
   a_free_active :
   assert property (@(posedge clk) disable iff (!rst_n) free |-> valid_reg && head_reg);
+
+  // A finished entry stays finished until it is freed, which lets the free
+  // picker keep its registered pick without checking it again
+  a_done_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) done && !free |=> done);
 
   // Push lifecycle
   logic push_sent;
@@ -93,5 +99,6 @@ bind glc_ht_entry glc_ht_entry_sva u_ht_entry_sva (
     .upd_issue(upd_issue),
     .upd_issue_kind(upd_issue_kind),
     .dir_rsp(dir_rsp),
-    .dir_rsp_cancel(dir_rsp_cancel)
+    .dir_rsp_cancel(dir_rsp_cancel),
+    .done(done)
 );

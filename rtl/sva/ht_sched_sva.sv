@@ -10,7 +10,12 @@ module glc_ht_sched_sva (
     input [`GLC_HT_ENTRIES-1:0] dir_hold_reg,
     input demoting,
     input [`GLC_HT_IDX_W-1:0] apply_front,
-    input [`GLC_HT_ENTRIES-1:0] apply_front_onehot
+    input [`GLC_HT_ENTRIES-1:0] apply_front_onehot,
+    input dir_load,
+    input [`GLC_HT_ENTRIES-1:0] dir_pick_onehot,
+    input [`GLC_HT_ENTRIES-1:0] dir_drop,
+    input dir_ht_lock_valid,
+    input dir_fire
 );
 
   localparam N = `GLC_HT_ENTRIES;
@@ -20,10 +25,21 @@ module glc_ht_sched_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       dir_hold_reg == (dir_valid_reg ? {{(N - 1) {1'b0}}, 1'b1} << dir_entry_reg : {N{1'b0}}));
 
-  // The demoted head's one-hot names the head's index
+  // The demoted head's one-hot names the head's index, and is zero without a
+  // demotion
   a_front_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      demoting |-> apply_front_onehot == {{(N - 1) {1'b0}}, 1'b1} << apply_front);
+      apply_front_onehot == (demoting ? {{(N - 1) {1'b0}}, 1'b1} << apply_front : {N{1'b0}}));
+
+  // A head being demoted is not loaded into the issue register in that cycle,
+  // even when a picker holds it
+  a_demoted_not_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_load |-> (dir_pick_onehot & dir_drop) == '0);
+
+  // The lock mask is formed in the cycle in which the operation issues
+  a_lock_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_ht_lock_valid == dir_fire);
 
 endmodule
 
@@ -35,5 +51,10 @@ bind glc_ht_sched glc_ht_sched_sva u_ht_sched_sva (
     .dir_hold_reg(dir_hold_reg),
     .demoting(demoting),
     .apply_front(apply_front),
-    .apply_front_onehot(apply_front_onehot)
+    .apply_front_onehot(apply_front_onehot),
+    .dir_load(dir_load),
+    .dir_pick_onehot(dir_pick_onehot),
+    .dir_drop(dir_drop),
+    .dir_ht_lock_valid(dir_ht_lock_valid),
+    .dir_fire(dir_fire)
 );

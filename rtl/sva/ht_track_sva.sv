@@ -6,6 +6,7 @@ module glc_ht_track_sva (
     input clk,
     input rst_n,
     input [`GLC_HT_ENTRIES-1:0] e_valid,
+    input [`GLC_HT_ENTRIES-1:0] e_head,
     input [`GLC_HT_ENTRIES-1:0] granted_reg,
     input [`GLC_HT_ENTRIES*`GLC_SOCK_W-1:0] granted_sock,
     input [`GLC_SOCK_W-1:0] home_sock_reg,
@@ -30,6 +31,7 @@ module glc_ht_track_sva (
     input [`GLC_NSRC*(`GLC_HT_IDX_W+1)-1:0] used,
     input [`GLC_HT_IDX_W:0] shared_used,
     input dir_ht_rsp_victim_valid,
+    input [`GLC_LADDR_W-1:0] dir_ht_rsp_victim_addr,
     input victim_in_ready,
     input line_rd_data_valid,
     input dat_fifo_in_ready,
@@ -49,6 +51,19 @@ module glc_ht_track_sva (
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire && victim_first |-> $onehot(
       head_match
   ) && !e_way_valid[head_entry] || head_match == '0 && apply_onehot[head_entry]);
+  // The lock mask keeps every way whose line head knows it, so the directory
+  // never chooses such a line as a victim
+  logic [`GLC_HT_ENTRIES-1:0] victim_looked_up;
+  always_comb begin
+    for (int e = 0; e < `GLC_HT_ENTRIES; e++) begin
+      victim_looked_up[e] = e_valid[e] && e_head[e] && e_way_valid[e] &&
+          e_addr[e*LADDR_W+:LADDR_W] == dir_ht_rsp_victim_addr;
+    end
+  end
+  a_victim_not_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_ht_rsp_victim_valid |-> victim_looked_up == '0);
+
   a_promote_same_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       promote_valid |->
@@ -117,6 +132,7 @@ bind glc_ht glc_ht_track_sva u_ht_track_sva (
     .clk(clk),
     .rst_n(rst_n),
     .e_valid(e_valid),
+    .e_head(e_head),
     .granted_reg(granted_reg),
     .granted_sock(granted_sock),
     .home_sock_reg(home_sock_reg),
@@ -141,6 +157,7 @@ bind glc_ht glc_ht_track_sva u_ht_track_sva (
     .used(used),
     .shared_used(shared_used),
     .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
+    .dir_ht_rsp_victim_addr(dir_ht_rsp_victim_addr),
     .victim_in_ready(victim_in_ready),
     .line_rd_data_valid(line_rd_data_valid),
     .dat_fifo_in_ready(dat_fifo_in_ready),

@@ -96,25 +96,27 @@ module glc_link_sva (
       next_seq_reg
   ) + 1'b1);
   a_hold_bound :
-  assert property (@(posedge clk) disable iff (!active) hold_count_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (!active) hold_count_reg <= 2'd3);
   a_hold_no_overflow :
   assert property (@(posedge clk) disable iff (!active)
-      hold_push && !hold_pop |-> hold_count_reg < 2'd2);
+      hold_push && !hold_pop |-> hold_count_reg < 2'd3);
 
-  // The router sends nothing that a stall two cycles earlier should have held
-  logic [1:0] stall_hist_reg;
+  // The router registers the stall, so it sends nothing that a stall three
+  // cycles earlier should have held
+  logic [2:0] stall_hist_reg;
   always_ff @(posedge clk) begin
-    if (!active) stall_hist_reg <= 2'b11;
-    else stall_hist_reg <= {stall_hist_reg[0], stall_reg};
+    if (!active) stall_hist_reg <= 3'b111;
+    else stall_hist_reg <= {stall_hist_reg[1:0], stall_reg};
   end
   m_router_stall :
-  assume property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[1]);
+  assume property (@(posedge clk) disable iff (!active) rtr_link_valid |-> !stall_hist_reg[2]);
 
-  // The flits held and those that the last three stall values still let the
-  // router send never exceed three
+  // The flits held and those that the last four stall values still let the
+  // router send never exceed four
   a_hold_pending :
   assert property (@(posedge clk) disable iff (!active)
-      3'(hold_count_reg) + 3'(!stall_hist_reg[1]) + 3'(!stall_hist_reg[0]) + 3'(!stall_reg) <= 3'd3);
+      3'(hold_count_reg) + 3'(!stall_hist_reg[2]) + 3'(!stall_hist_reg[1]) + 3'(!stall_hist_reg[0]) +
+      3'(!stall_reg) <= 3'd4);
 
   // Replay reads stay within the flits still held in the buffer, and no new
   // flit goes out while a replay runs
@@ -173,8 +175,10 @@ module glc_link_sva (
   wire [`GLC_CMD_W-1:0] tx_cmd = tx_ctrl[`GLC_C_CMD];
   wire rx_awake = rx_good && (rx_cmd == `GLC_CMD_AWAKE);
 
+  // phy_awake is registered on the way in, and the transmit register adds a
+  // cycle
   a_no_tx_asleep :
-  assert property (@(posedge clk) disable iff (!active) phy_tx_valid |-> $past(phy_awake));
+  assert property (@(posedge clk) disable iff (!active) phy_tx_valid |-> $past(phy_awake, 2));
   a_no_payload_in_standby :
   assert property (@(posedge clk) disable iff (!active) tx_payload |-> $past(
       stby_run
@@ -197,7 +201,7 @@ module glc_link_sva (
   ) |-> $past(
       !state_up
   ) || $past(
-      !phy_awake
+      !phy_awake, 2
   ));
   a_no_wake_asleep :
   assert property (@(posedge clk) disable iff (!active) !(phy_sleep && phy_wake_out));

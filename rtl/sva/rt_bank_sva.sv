@@ -37,7 +37,14 @@ module glc_rt_bank_sva (
     input [  `GLC_RT_IDX_W-1:0] rsp_done_index,
     input [                1:0] dat_done,
     input [  `GLC_RT_IDX_W-1:0] dat_done_index0,
-    input [  `GLC_RT_IDX_W-1:0] dat_done_index1
+    input [  `GLC_RT_IDX_W-1:0] dat_done_index1,
+    // Allocation fields taken from the pending registers, and the table's
+    // own choice of the entry written
+    input [`GLC_RT_ENTRIES-1:0] pend_onehot,
+    input [`GLC_RT_ENTRIES-1:0] alloc_here,
+    // Completion fields written a cycle after their response
+    input                       late_valid,
+    input [  `GLC_RT_IDX_W-1:0] late_index
 );
 
   localparam N = `GLC_RT_ENTRIES;
@@ -71,6 +78,10 @@ module glc_rt_bank_sva (
       rsp_out_load, rsp_out_index
   ) | bank_of(
       dlv_issue, dlv_index
+  ) | banks_in(
+      pend_onehot
+  ) | bank_of(
+      late_valid, late_index
   );
 
   wire [BANKS-1:0] done_touch = bank_of(
@@ -80,6 +91,11 @@ module glc_rt_bank_sva (
   ) | bank_of(
       dat_done[1], dat_done_index1
   );
+
+  // The table's own choice of the written entry is the port's allocation
+  a_alloc_here :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_here == (alloc_valid ? {{(N - 1) {1'b0}}, 1'b1} << alloc_index : {N{1'b0}}));
 
   // Every gate is open during reset
   a_open_in_reset :
@@ -131,5 +147,9 @@ bind glc_rt glc_rt_bank_sva u_rt_bank_sva (
     .rsp_done_index(u_table.rsp_done_index_reg),
     .dat_done(u_table.dat_done_reg),
     .dat_done_index0(u_table.dat_done_index0_reg),
-    .dat_done_index1(u_table.dat_done_index1_reg)
+    .dat_done_index1(u_table.dat_done_index1_reg),
+    .pend_onehot(u_table.pend_onehot_reg),
+    .alloc_here(u_table.alloc_here),
+    .late_valid(u_table.late_valid_reg),
+    .late_index(u_table.late_index_reg)
 );

@@ -12,6 +12,8 @@ module glc_rt_pb_sva (
     input pack_room,
     input hit_read,
     input hit_take,
+    input hit_kill,
+    input hit_drop,
     input req_hit,
     input rd_valid,
     input busy
@@ -43,6 +45,11 @@ module glc_rt_pb_sva (
   a_hit_valid :
   assert property (@(posedge clk) disable iff (!rst_n) hit_read || hit_take |-> req_hit);
 
+  // The slot flag that the allocation clears early is the one that a taken
+  // or killed hit clears
+  a_hit_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_drop == (hit_take || hit_kill));
+
   // A hit read never meets the write of a kept push
   a_read_write :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !busy);
@@ -59,6 +66,8 @@ bind glc_rt_push glc_rt_pb_sva u_rt_pb_sva (
     .pack_room(pack_room),
     .hit_read(hit_read),
     .hit_take(hit_take),
+    .hit_kill(hit_kill),
+    .hit_drop(hit_drop),
     .req_hit(req_hit),
     .rd_valid(rd_valid),
     .busy(busy)

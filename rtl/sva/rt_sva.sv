@@ -35,6 +35,8 @@ module glc_rt_sva (
     input alloc_valid,
     input alloc_local,
     input push_serve,
+    input push_serve_slot,
+    input [`GLC_TRK_BANKS-1:0] line_bank,
     input [`GLC_RT_IDX_W-1:0] push_serve_index,
     input served_error
 );
@@ -137,6 +139,15 @@ module glc_rt_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_in && rd_issue |-> dat_index[`GLC_TRK_BANK_W-1:0] != rd_index[`GLC_TRK_BANK_W-1:0]);
 
+  // The registered bank of the line write is the bank that the write takes
+  wire line_write = grant_in || push_serve_slot;
+  wire [`GLC_RT_IDX_W-1:0] line_index = push_serve_slot ? push_serve_index : dat_index;
+  a_line_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_bank == (line_write ? 4'b0001 << line_index[`GLC_TRK_BANK_W-1:0] : 4'b0000));
+  a_one_line_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_in && push_serve_slot));
+
 endmodule
 
 bind glc_rt glc_rt_sva u_rt_sva (
@@ -172,6 +183,8 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .alloc_valid(alloc_valid),
     .alloc_local(alloc_local),
     .push_serve(push_serve),
+    .push_serve_slot(push_serve_slot),
+    .line_bank(line_bank),
     .push_serve_index(push_serve_index),
     .served_error(served_error)
 );

@@ -30,7 +30,8 @@ module glc_rtr_sva (
   genvar j;
   generate
     for (j = 0; j < NLINK; j = j + 1) begin : g_link
-      // One grant per output, one output per input, nothing toward a stalled link
+      // One grant per output, one output per input, nothing toward a link whose
+      // stall was high in the cycle before
       a_one_grant :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
           link_gnt[j*`GLC_NPORT+:`GLC_NPORT]

@@ -19,21 +19,29 @@ module glc_sp_outbound_sva (
     input m_rsp_ready,
     input [`GLC_MRSP_OP_W-1:0] m_rsp_op,
     input [`GLC_TAG_W-1:0] m_rsp_tag,
-    input [1:0] dat_valid_reg,
-    input [1:0] lane_ready,
-    input [1:0] lane_busy,
-    input [1:0] dat_beat_reg,
-    input [1:0] dat_from_ht_reg,
+    input [1:0] rsp_valid,
+    input [1:0] rsp_unit0,
+    input [`GLC_LADDR_W-1:0] rsp_addr0,
+    input [`GLC_LADDR_W-1:0] rsp_addr1,
+    input [1:0] snp_valid,
+    input [`GLC_LADDR_W-1:0] snp_addr0,
+    input [`GLC_LADDR_W-1:0] snp_addr1,
+    input [1:0] lane_m_valid,
+    input [1:0] lane_m_ready,
+    input [1:0] lane_m_beat,
+    input [1:0] lane_m_from_ht,
+    input [1:0] lane_out_valid0,
+    input [1:0] lane_out_valid1,
+    input [2*`GLC_LADDR_W-1:0] lane_out_addr0,
+    input [2*`GLC_LADDR_W-1:0] lane_out_addr1,
+    input [1:0] lane_out_from_ht0,
+    input [1:0] lane_out_from_ht1,
     input [`GLC_MDAT_KIND_W-1:0] m_dat0_kind,
     input [`GLC_MDAT_KIND_W-1:0] m_dat1_kind,
     input [`GLC_TAG_W-1:0] m_dat0_tag,
     input [`GLC_TAG_W-1:0] m_dat1_tag,
     input [`GLC_BEAT_W-1:0] m_dat0_data,
     input [`GLC_BEAT_W-1:0] m_dat1_data,
-    input [`GLC_LADDR_W-1:0] dat_addr0,
-    input [`GLC_LADDR_W-1:0] dat_addr1,
-    input [`GLC_LADDR_W-1:0] rsp_addr_reg,
-    input [1:0] rsp_unit_reg,
     input sp_rt_rsp_done,
     input sp_ht_rsp_done,
     input sp_rt_snp_done,
@@ -46,9 +54,21 @@ module glc_sp_outbound_sva (
   localparam [1:0] UNIT_RT = 2'd0;
   localparam [1:0] UNIT_HT = 2'd1;
 
-  wire [A-1:0] lane_addr[0:1];
-  assign lane_addr[0] = dat_addr0;
-  assign lane_addr[1] = dat_addr1;
+  wire [A-1:0] rsp_addr[0:1];
+  wire [A-1:0] snp_addr[0:1];
+  wire [1:0] lane_out_valid[0:1];
+  wire [2*A-1:0] lane_out_addr[0:1];
+  wire [1:0] lane_out_from_ht[0:1];
+  assign rsp_addr[0] = rsp_addr0;
+  assign rsp_addr[1] = rsp_addr1;
+  assign snp_addr[0] = snp_addr0;
+  assign snp_addr[1] = snp_addr1;
+  assign lane_out_valid[0] = lane_out_valid0;
+  assign lane_out_valid[1] = lane_out_valid1;
+  assign lane_out_addr[0] = lane_out_addr0;
+  assign lane_out_addr[1] = lane_out_addr1;
+  assign lane_out_from_ht[0] = lane_out_from_ht0;
+  assign lane_out_from_ht[1] = lane_out_from_ht1;
 
   // Valid held and payload stable until accepted
   a_req_hold :
@@ -68,25 +88,25 @@ module glc_sp_outbound_sva (
   ));
   a_dat0_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_valid_reg[0] && !lane_ready[0] |=> dat_valid_reg[0] &&
+      lane_m_valid[0] && !lane_m_ready[0] |=> lane_m_valid[0] &&
       $stable(
-      {m_dat0_kind, m_dat0_tag, dat_beat_reg[0], m_dat0_data}
+      {m_dat0_kind, m_dat0_tag, lane_m_beat[0], m_dat0_data}
   ));
   a_dat1_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_valid_reg[1] && !lane_ready[1] |=> dat_valid_reg[1] &&
+      lane_m_valid[1] && !lane_m_ready[1] |=> lane_m_valid[1] &&
       $stable(
-      {m_dat1_kind, m_dat1_tag, dat_beat_reg[1], m_dat1_data}
+      {m_dat1_kind, m_dat1_tag, lane_m_beat[1], m_dat1_data}
   ));
 
   // Done strobes one cycle after the socket takes the transfer
   a_rt_rsp_done :
   assert property (@(posedge clk) disable iff (!rst_n) sp_rt_rsp_done == $past(
-      m_rsp_valid && m_rsp_ready && rsp_unit_reg == UNIT_RT
+      m_rsp_valid && m_rsp_ready && rsp_unit0 == UNIT_RT
   ));
   a_ht_rsp_done :
   assert property (@(posedge clk) disable iff (!rst_n) sp_ht_rsp_done == $past(
-      m_rsp_valid && m_rsp_ready && rsp_unit_reg == UNIT_HT
+      m_rsp_valid && m_rsp_ready && rsp_unit0 == UNIT_HT
   ));
   a_snp_done :
   assert property (@(posedge clk) disable iff (!rst_n) sp_rt_snp_done == $past(
@@ -97,11 +117,24 @@ module glc_sp_outbound_sva (
       m_req_valid && m_req_ready
   ));
 
+  // A snoop and a response never wait on one line, in either skid entry
+  genvar e;
+  genvar f;
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_snp
+      for (f = 0; f < 2; f = f + 1) begin : g_rsp
+        a_snp_rsp_line :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            snp_valid[e] && rsp_valid[f] |-> snp_addr[e] != rsp_addr[f]);
+      end
+    end
+  endgenerate
+
   // Line beats back to back on a lane, beat 0 first
   genvar k;
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_lane
-      wire fire = dat_valid_reg[k] && lane_ready[k];
+      wire fire = lane_m_valid[k] && lane_m_ready[k];
       wire [`GLC_TAG_W-1:0] tag = (k == 0) ? m_dat0_tag : m_dat1_tag;
       wire [`GLC_MDAT_KIND_W-1:0] kind = (k == 0) ? m_dat0_kind : m_dat1_kind;
       reg open_reg;
@@ -111,39 +144,49 @@ module glc_sp_outbound_sva (
         if (!rst_n) begin
           open_reg <= 1'b0;
         end else if (fire) begin
-          open_reg <= !dat_beat_reg[k];
+          open_reg <= !lane_m_beat[k];
           open_tag_reg <= tag;
           open_kind_reg <= kind;
         end
       end
       a_beat_order :
-      assert property (@(posedge clk) disable iff (!rst_n) fire |-> dat_beat_reg[k] == open_reg);
+      assert property (@(posedge clk) disable iff (!rst_n) fire |-> lane_m_beat[k] == open_reg);
       a_beat_same_line :
       assert property (@(posedge clk) disable iff (!rst_n)
           fire && open_reg |-> tag == open_tag_reg && kind == open_kind_reg);
       a_rt_dat_done :
       assert property (@(posedge clk) disable iff (!rst_n) sp_rt_dat_done[k] == $past(
-          fire && dat_beat_reg[k] && !dat_from_ht_reg[k]
+          fire && lane_m_beat[k] && !lane_m_from_ht[k]
       ));
       a_ht_dat_done :
       assert property (@(posedge clk) disable iff (!rst_n) sp_ht_dat_done[k] == $past(
-          fire && dat_beat_reg[k] && dat_from_ht_reg[k]
+          fire && lane_m_beat[k] && lane_m_from_ht[k]
       ));
 
-      // A snoop never shares its line with an RT line in flight
-      a_snp_lane_line :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          m_snp_valid && lane_busy[k] && !dat_from_ht_reg[k] |-> m_snp_addr != lane_addr[k]);
+      // A snoop never shares its line with an RT beat in a lane's skid
+      for (e = 0; e < 2; e = e + 1) begin : g_entry
+        for (f = 0; f < 2; f = f + 1) begin : g_snp
+          a_snp_lane_line :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              snp_valid[f] && lane_out_valid[k][e] && !lane_out_from_ht[k][e]
+              |-> snp_addr[f] != lane_out_addr[k][e*A+:A]);
+        end
+      end
     end
   endgenerate
 
-  a_snp_rsp_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_snp_valid && m_rsp_valid && rsp_unit_reg == UNIT_RT |-> m_snp_addr != rsp_addr_reg);
-  a_lane_lane_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_busy[0] && lane_busy[1] && dat_from_ht_reg[0] == dat_from_ht_reg[1]
-      |-> lane_addr[0] != lane_addr[1]);
+  // The two lanes never hold one line of one unit
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_lane0
+      for (f = 0; f < 2; f = f + 1) begin : g_lane1
+        a_lane_lane_line :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            lane_out_valid[0][e] && lane_out_valid[1][f] &&
+            lane_out_from_ht[0][e] == lane_out_from_ht[1][f]
+            |-> lane_out_addr[0][e*A+:A] != lane_out_addr[1][f*A+:A]);
+      end
+    end
+  endgenerate
 
 endmodule
 
@@ -164,21 +207,29 @@ bind glc_sp_outbound glc_sp_outbound_sva u_sp_outbound_sva (
     .m_rsp_ready(m_rsp_ready),
     .m_rsp_op(m_rsp_op),
     .m_rsp_tag(m_rsp_tag),
-    .dat_valid_reg(dat_valid_reg),
-    .lane_ready(lane_ready),
-    .lane_busy(lane_busy),
-    .dat_beat_reg(dat_beat_reg),
-    .dat_from_ht_reg(dat_from_ht_reg),
+    .rsp_valid(rsp_valid),
+    .rsp_unit0(rsp_unit[0]),
+    .rsp_addr0(rsp_addr[0]),
+    .rsp_addr1(rsp_addr[1]),
+    .snp_valid(snp_valid),
+    .snp_addr0(snp_addr[0]),
+    .snp_addr1(snp_addr[1]),
+    .lane_m_valid(lane_m_valid),
+    .lane_m_ready(lane_m_ready),
+    .lane_m_beat(lane_m_beat),
+    .lane_m_from_ht(lane_m_from_ht),
+    .lane_out_valid0(lane_out_valid[0]),
+    .lane_out_valid1(lane_out_valid[1]),
+    .lane_out_addr0(lane_out_addr[0]),
+    .lane_out_addr1(lane_out_addr[1]),
+    .lane_out_from_ht0(lane_out_from_ht[0]),
+    .lane_out_from_ht1(lane_out_from_ht[1]),
     .m_dat0_kind(m_dat0_kind),
     .m_dat1_kind(m_dat1_kind),
     .m_dat0_tag(m_dat0_tag),
     .m_dat1_tag(m_dat1_tag),
     .m_dat0_data(m_dat0_data),
     .m_dat1_data(m_dat1_data),
-    .dat_addr0(dat_addr_reg[0]),
-    .dat_addr1(dat_addr_reg[1]),
-    .rsp_addr_reg(rsp_addr_reg),
-    .rsp_unit_reg(rsp_unit_reg),
     .sp_rt_rsp_done(sp_rt_rsp_done),
     .sp_ht_rsp_done(sp_ht_rsp_done),
     .sp_rt_snp_done(sp_rt_snp_done),

@@ -374,6 +374,19 @@ module glc_top (
   wire [      NL*`GLC_VC_W-1:0] link_rtr_crd_vc;
   wire [     NL*`GLC_CRD_W-1:0] link_rtr_crd_num;
 
+  // The router's copy of every link's stall runs on the free-running clock,
+  // because a copy on the router's gated clock goes stale while that clock
+  // stands and the router would then grant into a stalled link
+  reg [NL-1:0] rtr_stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rtr_stall_reg <= {NL{1'b1}};
+    end else begin
+      rtr_stall_reg <= link_rtr_stall;
+    end
+  end
+
   // Home tracker to directory
   wire                          ht_dir_req_valid;
   wire                          dir_ht_req_ready;
@@ -935,7 +948,7 @@ module glc_top (
       .rtr_link_free_vc      (rtr_link_free_vc),
       .rtr_link_valid        (rtr_link_valid),
       .rtr_link_flit         (rtr_link_flit),
-      .link_rtr_stall        (link_rtr_stall),
+      .link_rtr_stall        (rtr_stall_reg),
       .link_rtr_crd_valid    (link_rtr_crd_valid),
       .link_rtr_crd_vc       (link_rtr_crd_vc),
       .link_rtr_crd_num      (link_rtr_crd_num),

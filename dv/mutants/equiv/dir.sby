@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D GLC_PNR_SIZE glc_clock_gate.v glc_dir.v glc_dir_mut.v ram_free.sv dir_miter.sv
+read_slang -D GLC_PNR_SIZE glc_clock_gate.v glc_dir_entry.v glc_dir.v glc_dir_mut.v ram_free.sv dir_miter.sv
 setundef -undriven -anyseq
 prep -top dir_miter
 
@@ -14,6 +14,7 @@ prep -top dir_miter
 glc_defines.vh
 dir/glc_dir_defines.vh glc_dir_defines.vh
 glc_clock_gate.v
+glc_dir_entry.v
 glc_dir.v
 glc_dir_mut.v
 ram_free.sv

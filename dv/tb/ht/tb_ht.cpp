@@ -148,6 +148,7 @@ struct Stats {
   uint64_t mreq[3] = {};
   uint64_t consult_data = 0;
   uint64_t lookups = 0, victims = 0, victims_dirty = 0, victim_snoops = 0, dir_waits = 0;
+  uint64_t demotes = 0, demote_held = 0, demote_held_free = 0, behind_alloc = 0, behind_alloc_full = 0;
   uint64_t errors_seen = 0;
   uint64_t max_latency = 0;
   uint64_t max_consult = 0;
@@ -235,7 +236,7 @@ struct Remote {
   std::vector<int> free_tags;
   std::set<uint64_t> snooping;
   std::map<uint64_t, uint64_t> acking;  // line to the cycle its CompAck is sent
-  std::vector<std::pair<uint64_t, int>> accepted;  // HT acceptances: cycle, tag
+  std::vector<std::pair<uint64_t, int>> accepted;  // taken by the allocation stage: cycle, tag
 };
 static Remote remotes[kSockets];
 
@@ -1144,7 +1145,10 @@ struct Fired {
   uint64_t err_addr = 0, victim_addr = 0;
   int victim_vec = 0;
   bool retry_ev = false, read_ev = false, dir_wait = false;
-  bool dir_req = false, dir_rsp = false;
+  bool dir_req = false, dir_rsp = false, dir_req_wait = false;
+  bool demote = false, demote_held = false, demote_held_free = false;
+  bool alloc[2] = {};
+  int alloc_src[2] = {}, alloc_tag[2] = {};
   int dir_req_op = 0, dir_req_kind = 0, dir_req_sock = 0, dir_req_entry = 0;
   uint64_t dir_req_addr = 0;
   int dir_rsp_entry = 0, dir_rsp_vec = 0;
@@ -1292,6 +1296,16 @@ static Fired sample() {
   f.read_ev = top->ev_ht_remote_read;
   f.dir_wait = top->mon_dir_rsp_valid && top->mon_dir_rsp_wait;
   f.dir_req = top->mon_dir_req_fire;
+  f.dir_req_wait = top->mon_dir_req_wait;
+  f.alloc[0] = top->mon_alloc_req;
+  f.alloc_src[0] = top->mon_alloc_req_src;
+  f.alloc_tag[0] = top->mon_alloc_req_tag;
+  f.alloc[1] = top->mon_alloc_wb;
+  f.alloc_src[1] = top->mon_alloc_wb_src;
+  f.alloc_tag[1] = top->mon_alloc_wb_tag;
+  f.demote = top->mon_demote;
+  f.demote_held = top->mon_demote_held;
+  f.demote_held_free = top->mon_demote_held_free;
   f.dir_req_op = top->mon_dir_req_op;
   f.dir_req_kind = top->mon_dir_req_kind;
   f.dir_req_sock = top->mon_dir_req_sock;
@@ -1316,8 +1330,16 @@ static Fired sample() {
   return f;
 }
 
-// Acceptances by the home tracker of what we sent
+// Acceptances by the home tracker of what we sent. Requests and WriteBacks
+// wait in the tracker's input queues, and count as taken when the allocation
+// stage takes them.
 static void process_inbound(const Fired &f) {
+  for (int k = 0; k < 2; k++) {
+    if (!f.alloc[k]) continue;
+    Remote &r = remotes[f.alloc_src[k] % kSockets];
+    r.accepted.push_back({cycle, f.alloc_tag[k]});
+    if (r.accepted.size() > 256) r.accepted.erase(r.accepted.begin(), r.accepted.begin() + 128);
+  }
   for (int c = 0; c < 3; c++) {
     if (!f.in[c]) continue;
     NetIn &in = net_in[c];
@@ -1326,10 +1348,6 @@ static void process_inbound(const Fired &f) {
     TRACE(m.addr, "home tracker takes %s opcode %d from socket %d tag %d", c == CLS_REQ ? "REQ" : c == CLS_RSP ? "RSP" : "DAT",
           m.op, m.sock, m.tag);
     Remote &r = remotes[m.sock];
-    if (c == CLS_REQ || (c == CLS_DAT && m.op == DAT_WRITE_BACK)) {
-      r.accepted.push_back({cycle, m.tag});
-      if (r.accepted.size() > 256) r.accepted.erase(r.accepted.begin(), r.accepted.begin() + 128);
-    }
     if (c == CLS_RSP && m.op == RSP_COMP_ACK) {
       auto it = grant_hold.find(m.addr);
       if (it != grant_hold.end() && it->second.sock == m.sock && it->second.entry == m.tag) grant_hold.erase(it);
@@ -1523,8 +1541,28 @@ static void process_outbound(const Fired &f) {
 struct DirOp {
   int op = 0, kind = 0;
   uint64_t line = 0;
+  bool behind_alloc = false;
 };
 static std::map<int, DirOp> dir_ops;
+
+// Issue register entry and line that waited for an allocating lookup of its set
+static int behind_entry = -1;
+static uint64_t behind_line = 0;
+
+// A request sent when the lookup of a given line issues
+struct FireHook {
+  bool armed = false;
+  uint64_t line = 0;
+  int sock = 0;
+  uint64_t follow = 0;
+  int delay = 0;
+};
+static FireHook fire_hook;
+
+static bool allocating_lookup(const DirOp &op) {
+  return op.op == 0 && (op.kind == KIND_RD_SHARED || op.kind == KIND_RD_OWN || op.kind == KIND_UPGRADE ||
+                        op.kind == KIND_CONSULT_OWN);
+}
 
 // The vector may name more sockets than hold the line, never fewer, and a
 // remote M copy must be the recorded owner
@@ -1551,6 +1589,7 @@ static void process_events(const Fired &f) {
             f.dir_rsp_owned, f.dir_rsp_vec);
       const DirOp &op = it->second;
       if (op.op == 0) check_lookup(op, f.dir_rsp_hit, f.dir_rsp_owned, f.dir_rsp_vec);
+      if (op.behind_alloc && !f.dir_rsp_hit && f.victim) stats.behind_alloc_full++;
       auto clear = drop_clear.find(op.line);
       if (op.op == 0 && clear != drop_clear.end()) {
         CHECK(!((f.dir_rsp_vec >> clear->second) & 1),
@@ -1569,12 +1608,38 @@ static void process_events(const Fired &f) {
       dir_ops.erase(it);
     }
   } else if (f.dir_wait) {
-    if (dir_ops.count(f.dir_rsp_entry))
+    if (dir_ops.count(f.dir_rsp_entry)) {
       TRACE(dir_ops[f.dir_rsp_entry].line, "directory answers entry %d: wait", f.dir_rsp_entry);
+      if (dir_ops[f.dir_rsp_entry].behind_alloc) stats.behind_alloc_full++;
+    }
     dir_ops.erase(f.dir_rsp_entry);
   }
+
+  // An operation held in D0 while an allocating lookup of its set is in D1 to
+  // D3 must see the way that lookup takes, from the lock of its own issue cycle
+  if (f.dir_req_wait) {
+    for (const auto &it : dir_ops) {
+      if (allocating_lookup(it.second) && set_of(it.second.line) == set_of(f.dir_req_addr) &&
+          it.second.line != f.dir_req_addr) {
+        behind_entry = f.dir_req_entry;
+        behind_line = f.dir_req_addr;
+      }
+    }
+  }
+  if (f.demote) stats.demotes++;
+  if (f.demote_held) stats.demote_held++;
+  if (f.demote_held_free) stats.demote_held_free++;
+  if (f.dir_req && f.dir_req_op == 0 && fire_hook.armed && f.dir_req_addr == fire_hook.line) {
+    fire_hook.armed = false;
+    issue(fire_hook.sock, REQ_RD_SHARED, fire_hook.follow, fire_hook.delay);
+  }
   if (f.dir_req) {
-    dir_ops[f.dir_req_entry] = {f.dir_req_op, f.dir_req_kind, f.dir_req_addr};
+    bool behind = behind_entry == f.dir_req_entry && behind_line == f.dir_req_addr;
+    if (behind) {
+      stats.behind_alloc++;
+      behind_entry = -1;
+    }
+    dir_ops[f.dir_req_entry] = {f.dir_req_op, f.dir_req_kind, f.dir_req_addr, behind};
     if (f.dir_req_op == 1 && f.dir_req_kind <= DIR_UPD_CONF_DOWN) dir_updates[f.dir_req_addr][f.dir_req_kind]++;
     CHECK(f.dir_req_op == 0 || f.dir_req_kind <= DIR_UPD_CONF_DOWN, "directory UPDATE of kind %d", f.dir_req_kind);
     TRACE(f.dir_req_addr, "directory op %d kind %d for socket %d entry %d issued", f.dir_req_op, f.dir_req_kind,
@@ -1909,6 +1974,11 @@ static void print_stats(const char *phase, uint64_t start) {
               (unsigned long long)stats.lookups, (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
               (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency,
               (unsigned long long)stats.max_consult);
+  std::printf("  demoted heads %llu (held by a picker %llu, with the issue register free %llu), operations held"
+              " behind an allocation of their set %llu (then missing a full set %llu)\n",
+              (unsigned long long)stats.demotes, (unsigned long long)stats.demote_held,
+              (unsigned long long)stats.demote_held_free, (unsigned long long)stats.behind_alloc,
+              (unsigned long long)stats.behind_alloc_full);
   if (stats.pushes_taken || stats.arms || stats.kills)
     std::printf("  pushes taken %llu, PushData %llu (serving a read %llu), PushAck kept %llu dropped %llu, reports"
                 " ISSUED %llu USED %llu UNUSED %llu DROPPED %llu LATE %llu CANCELLED %llu, arms %llu kills %llu\n",
@@ -2246,8 +2316,50 @@ static void phase_backinv(uint64_t cycles) {
   drain("back-invalidation");
   CHECK(stats.victims > victims, "back-invalidation: %d lines in set %llx held remotely, but no victim had holders",
         3 * kWays, (unsigned long long)set);
+  // The two races of the picker's registered winners and the lock compare
+  // must both have happened
+  CHECK(stats.demote_held > 0, "back-invalidation: no head was demoted while a picker held it as its winner");
+  CHECK(stats.behind_alloc_full > 0,
+        "back-invalidation: no operation that waited in D0 behind an allocating lookup of its set then missed in the"
+        " full set");
   end_checks("back-invalidation");
   print_stats("back-invalidation", start);
+}
+
+// Phase 9: a full set whose ways are all locked but one, and a request for
+// that way's line timed to reach the allocation stage as a new line's lookup
+// chooses it as victim. The back-invalidation then demotes the new head while
+// its directory picker holds it and the issue register is free, and the head
+// must look up only after the back-invalidation and miss.
+static void phase_demote_race() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+  std::vector<int> ids = remote_ids();
+  int a = ids[0], b = ids[1], c = ids[2], d = ids[3];
+  for (int trial = 0; trial < 8; trial++) {
+    uint64_t set = rng() & ((1ull << kSetBits) - 1);
+    std::vector<uint64_t> lines;
+    for (int i = 0; i <= kWays; i++) lines.push_back(make_addr(home_id, 0x600 + 97 * trial + 11 * i, set));
+    for (int i = 0; i < kWays; i++) issue(a, REQ_RD_SHARED, lines[i]);
+    wait_quiet("demotion race: set filled");
+    knobs.ack_min = knobs.ack_delay = 1500;
+    for (int i = 0; i < kWays - 1; i++) issue(b, REQ_RD_SHARED, lines[i]);
+    run(400);
+    fire_hook = {true, lines[kWays], d, lines[kWays - 1], trial % 4};
+    issue(c, REQ_RD_SHARED, lines[kWays]);
+    run(50);
+    CHECK(!fire_hook.armed, "demotion race: the lookup of line %09llx did not issue", (unsigned long long)lines[kWays]);
+    fire_hook.armed = false;
+    knobs.ack_min = Knobs().ack_min;
+    knobs.ack_delay = Knobs().ack_delay;
+    wait_quiet("demotion race");
+  }
+  CHECK(stats.demote_held_free > 0,
+        "demotion race: no head was demoted while its picker held it and the issue register was free");
+  end_checks("demotion race");
+  print_stats("demotion race", start);
 }
 
 // Phase 4: reset in mid-traffic, then a request in the first cycle after it
@@ -2613,7 +2725,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   uint64_t length = 20000;
-  int phases = 255;
+  int phases = 511;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (!std::strncmp(argv[i], "+exhaust=", 9))
@@ -2675,6 +2787,10 @@ int main(int argc, char **argv) {
   if (phases & 128) {
     rng.seed(seed * 1000 + 10);
     phase_push_random(length, true);
+  }
+  if (phases & 256) {
+    rng.seed(seed * 1000 + 11);
+    phase_demote_race();
   }
 
   glc::writeCoverage(Verilated::threadContextp());

@@ -163,7 +163,24 @@ module tb_ht_top (
     output mon_dir_victim_valid,
     output [`GLC_LADDR_W-1:0] mon_dir_victim_addr,
     output mon_dir_victim_owned,
-    output [`GLC_NSOCK-1:0] mon_dir_victim_vec
+    output [`GLC_NSOCK-1:0] mon_dir_victim_vec,
+
+    // Tracker's issue register held back by the directory, and a demoted head,
+    // one that a directory picker holds, and one held while the issue
+    // register could load
+    output mon_dir_req_wait,
+    output mon_demote,
+    output mon_demote_held,
+    output mon_demote_held_free,
+
+    // Requests and WriteBacks leaving the tracker's input queues for the
+    // allocation stage
+    output mon_alloc_req,
+    output [`GLC_SOCK_W-1:0] mon_alloc_req_src,
+    output [`GLC_TAG_W-1:0] mon_alloc_req_tag,
+    output mon_alloc_wb,
+    output [`GLC_SOCK_W-1:0] mon_alloc_wb_src,
+    output [`GLC_TAG_W-1:0] mon_alloc_wb_tag
 );
 
   // Home tracker to directory
@@ -437,5 +454,19 @@ module tb_ht_top (
   assign mon_dir_victim_addr = dir_rsp_victim_addr;
   assign mon_dir_victim_owned = dir_rsp_victim_owned;
   assign mon_dir_victim_vec = dir_rsp_victim_vec;
+  assign mon_dir_req_wait = dir_req_valid & !dir_req_ready;
+
+  wire [`GLC_HT_ENTRIES-1:0] dir_held = u_ht.u_sched.g_dir_bank[0].u_dir_pick.held_reg |
+      u_ht.u_sched.g_dir_bank[1].u_dir_pick.held_reg | u_ht.u_sched.g_dir_bank[2].u_dir_pick.held_reg |
+      u_ht.u_sched.g_dir_bank[3].u_dir_pick.held_reg;
+  assign mon_alloc_req = u_ht.net_req_valid & u_ht.net_req_ready;
+  assign mon_alloc_req_src = u_ht.net_req_src;
+  assign mon_alloc_req_tag = u_ht.net_req_tag;
+  assign mon_alloc_wb = u_ht.net_dat_valid & u_ht.net_dat_ready & u_ht.net_dat_op == `GLC_OP_WRITE_BACK;
+  assign mon_alloc_wb_src = u_ht.net_dat_src;
+  assign mon_alloc_wb_tag = u_ht.net_dat_tag;
+  assign mon_demote = u_ht.u_sched.demoting;
+  assign mon_demote_held = |(u_ht.u_sched.dir_drop & dir_held);
+  assign mon_demote_held_free = mon_demote_held & u_ht.u_sched.dir_load_ok;
 
 endmodule

@@ -250,7 +250,8 @@ struct Sender {
     return valid[0] || valid[1];
   }
 
-  // Called once a cycle with the stall seen this cycle; the grant reaches the link two cycles later
+  // Called once a cycle with the stall that the router registered in the cycle
+  // before; the grant reaches the link two cycles later
   void step(bool stall) {
     valid[1] = valid[0];
     flit[1] = flit[0];
@@ -424,6 +425,7 @@ struct Bench {
   std::pair<bool, Flit> rx_in[2];
   bool drove_awake[2] = {true, true};
   bool drove_awake_prev[2] = {true, true};
+  bool drove_awake_prev2[2] = {true, true};
   bool sleep_prev[2] = {false, false};
   bool wake_prev[2] = {false, false};
   bool awake_proof[2] = {false, false};
@@ -434,6 +436,15 @@ struct Bench {
   uint64_t cmd_sent[2][8] = {};
   uint64_t lost_asleep = 0;
   uint64_t first_req_cycle[2] = {0, 0};
+  // Stall as the router model registered it, and the standby probes: from
+  // a side's first STBY_REQ or STBY_ACK to its next payload flit, a single
+  // low stall cycle lets the router pass one flit, and only while the link
+  // holds none and none is on its way
+  bool stall_seen[2] = {true, true};
+  bool stall_seen_prev[2] = {true, true};
+  bool quiet[2] = {false, false};
+  uint64_t probes = 0;
+  uint64_t probe_flits = 0;
   int xnum_sent[2] = {0, 0};
   // Counts that side s owes its partner: frees given by the router model and
   // flits passed to it, against the last values sent on the wire and in how
@@ -473,6 +484,8 @@ struct Bench {
       crd_streak[s][v] = 0;
     }
     taken_count[s] = taken_before[s] = 0;
+    quiet[s] = false;
+    stall_seen[s] = stall_seen_prev[s] = true;
     ack_last[s] = 255;
     ack_streak[s] = 0;
     awake_proof[s] = false;
@@ -565,7 +578,8 @@ struct Bench {
     if (rst[s] && was_rst[s]) CHECK(!valid, "side %d sends while in reset", s);
     was_rst[s] = rst[s];
     if (rst[s]) valid = false;
-    if (valid) CHECK(drove_awake_prev[s], "side %d sent a flit although its PHY was asleep", s);
+    // The link registers phy_awake and its transmit register adds a cycle
+    if (valid) CHECK(drove_awake_prev2[s], "side %d sent a flit although its PHY was asleep", s);
     if (valid && !end[s].out()) {
       CHECK(decode(f).kind != kKindPayload || end[s].fault, "side %d sent a payload flit into its sleeping PHY", s);
       valid = false;
@@ -575,6 +589,7 @@ struct Bench {
       CHECK(crc_good(f), "side %d sent a flit with a bad CRC", s);
       Ctrl c = decode(f);
       if (c.kind == kKindPayload) CHECK(c.cmd == 0, "side %d sent command %d in a payload flit", s, c.cmd);
+      if (c.kind == kKindPayload) quiet[s] = false;
       if (c.kind == kKindIdle) {
         bool zero = (f[8] & ~0xffu) == 0 && f[9] == 0;
         for (int i = 0; i < 8; i++) zero = zero && f[i] == 0;
@@ -582,6 +597,7 @@ struct Bench {
         xnum_sent[s] = static_cast<int>(f[8] & 0xf);
         cmd_sent[s][c.cmd]++;
         if (c.cmd == kCmdStbyReq && first_req_cycle[s] == 0) first_req_cycle[s] = cycle;
+        if (c.cmd == kCmdStbyReq || c.cmd == kCmdStbyAck) quiet[s] = true;
       }
       // Counts carried to the partner
       if (c.crd_cnt == static_cast<int>(crd_last[s][c.crd_vc])) {
@@ -740,8 +756,19 @@ struct Bench {
       observe_tx(s);
     }
     for (int s = 0; s < 2; s++) {
-      bool stall = rst[s] || dut[s]->link_rtr_stall;
-      snd[s].step(stall);
+      bool stall_now = rst[s] || dut[s]->link_rtr_stall;
+      if (quiet[s] && !stall_seen[s] && stall_seen_prev[s] && stall_now) {
+        probes++;
+        CHECK(!snd[s].valid[0] && !snd[s].valid[1] && offered[s].empty(),
+              "side %d probed with %zu flits held and %d on their way", s, offered[s].size(),
+              int(snd[s].valid[0]) + int(snd[s].valid[1]));
+      }
+      uint64_t sent_before = snd[s].flits_sent;
+      snd[s].step(stall_seen[s]);
+      if (quiet[s] && !stall_seen[s] && stall_seen_prev[s] && stall_now)
+        probe_flits += snd[s].flits_sent - sent_before;
+      stall_seen_prev[s] = stall_seen[s];
+      stall_seen[s] = stall_now;
     }
     bool sleep_req[2], wake_pin[2];
     for (int s = 0; s < 2; s++) {
@@ -755,6 +782,7 @@ struct Bench {
       if (acked_past[s].size() > 6) acked_past[s].pop_front();
       end[s].step(sleep_req[s]);
       phy[s].push_wake(wake_pin[s]);
+      drove_awake_prev2[s] = drove_awake_prev[s];
       drove_awake_prev[s] = drove_awake[s];
       phy[s].advance();
     }
@@ -1399,6 +1427,47 @@ int main(int argc, char** argv) {
     phase_done("wake races");
   }
 
+  // The router registers the stall, so up to three granted flits are on
+  // their way when the link raises it. With a grant in every cycle, a
+  // REPLAY from the partner and the first STBY_REQ must still find room for
+  // all three, and every flit leaves once and in order.
+  {
+    b.set_latency(random_latency(), random_latency());
+    b.reset_both(3);
+    CHECK(b.wait_up(4000), "training before the full-load replays did not finish");
+    uint64_t replays_before = b.st.replays;
+    for (int s = 0; s < 2; s++)
+      b.phy[s].force = [](const Ctrl& c, const Flit&) { return c.kind == kKindPayload && chance(0.004); };
+    b.traffic(1.0);
+    b.run(20000);
+    b.drain("full-load replays", 30000);
+    for (int s = 0; s < 2; s++) b.phy[s].force = nullptr;
+    b.check_crc_events("full-load replays");
+    CHECK(b.st.replays > replays_before + 10, "only %" PRIu64 " replays under full load",
+          b.st.replays - replays_before);
+    phase_done("full-load replays");
+
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    for (int offset = 0; offset < 8; offset++) {
+      b.traffic(0.5);
+      b.run(100);
+      b.quiesce("full load at STBY_REQ", 30000);
+      if (!b.wait_request(0, 4 * b.standby_bound())) {
+        CHECK(false, "side a never asked for standby");
+        break;
+      }
+      b.run(offset);
+      b.traffic(1.0);
+      b.run(300);
+      b.quiesce("full load at STBY_REQ", 30000);
+    }
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    std::printf("  %" PRIu64 " standby probes so far, %" PRIu64 " of them passed a flit\n", b.probes,
+                b.probe_flits);
+    phase_done("full load at STBY_REQ");
+  }
+
   // Standby asked for while acks and credits are owed: side b's router frees
   // its buffer slowly, so side a asks while side b still returns credits
   {
@@ -1552,6 +1621,8 @@ int main(int argc, char** argv) {
   std::printf("flits sent %" PRIu64 ", payload flits on the wire %" PRIu64 ", idle %" PRIu64 ", replays %" PRIu64
               "\n",
               total_sent, b.st.payload_tx, b.st.idle_tx, b.st.replays);
+  std::printf("standby probes %" PRIu64 ", flits passed by them %" PRIu64 "\n", b.probes, b.probe_flits);
+  CHECK(b.probes > 0 && b.probe_flits > 0, "no standby probe was seen to pass a flit");
   std::printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
   glc::writeCoverage(ctx.get());
   for (int s = 0; s < 2; s++) b.dut[s]->final();

@@ -123,6 +123,10 @@ struct Bench {
   std::deque<Msg> hrsp, hdat, hsnp;
 
   int stall = 0;          // percent of cycles with ready low on bridge outputs
+  // Data messages offered by the homes, by cycle: the opcode offered, or -1,
+  // and whether the tracker took it
+  bool log_dat = false;
+  std::vector<std::pair<int, bool>> dat_log;
   bool mdat_hold = false;  // m_dat ready low
   bool auto_snoop = true;  // the socket answers m_snp by itself
   std::function<int(int op, uint64_t addr)> snoop_answer;
@@ -306,6 +310,7 @@ struct Bench {
     bool snp_fire = sn && top->msg_rt_snp_ready;
     bool hr_fire = hr && top->msg_rt_rsp_ready;
     bool hd_fire = hd && top->msg_rt_dat_ready;
+    if (log_dat) dat_log.push_back({hd ? hd->op : -1, hd_fire});
 
     std::vector<int> finished;
     if (top->rt_sp_rsp_valid && top->rt_sp_rsp_ready) {
@@ -480,6 +485,78 @@ static int snoop_flags(Bench &b, int op, int htag, uint64_t addr) {
 static void finish(Bench &b) {
   bool ok = b.drain();
   CHECK(ok, "not idle at the end");
+}
+
+// Grant data back to back (finding T4): with a data message offered in every
+// cycle the tracker takes DataS one a cycle, and a PushData costs exactly one
+// more cycle for its line compare
+static void test_data_rate(Bench &b) {
+  test_name = "data intake rate";
+  b.reset();
+  const int reads = 24;
+  const int pushes = 3;
+  std::vector<uint64_t> lines;
+  std::vector<Line> datas;
+  for (int t = 0; t < reads; t++) {
+    uint64_t l;
+    bool fresh;
+    do {
+      l = remote_line();
+      fresh = true;
+      for (uint64_t o : lines) fresh = fresh && o != l;
+    } while (!fresh);
+    lines.push_back(l);
+    datas.push_back(random_line());
+    b.request(SREQ_RD_SHARED, t, l);
+  }
+  bool sent = b.run_until([&] {
+    int n = 0;
+    for (uint64_t l : lines) n += b.find_req(l) != nullptr;
+    return n == reads;
+  });
+  CHECK(sent, "not every read reached its home");
+  b.run(4);
+  b.dat_log.clear();
+  b.log_dat = true;
+  std::vector<uint64_t> push_lines;
+  for (int t = 0; t < reads; t++) {
+    b.home_dat(OP_DATA_S, t, 0x40 + t, home_of(lines[t]), datas[t]);
+    if (t % 8 == 3 && int(push_lines.size()) < pushes) {
+      uint64_t l = remote_line();
+      push_lines.push_back(l);
+      b.push(0x60 + t, l, random_line());
+    }
+  }
+  bool done = b.run_until([&] {
+    int n = 0;
+    for (int t = 0; t < reads; t++) n += b.grants.count(t) && b.grants[t].beats == 2;
+    return n == reads;
+  });
+  b.log_dat = false;
+  CHECK(done, "not every grant was delivered");
+  int first = -1, last = -1, taken = 0, refused_after_push = 0, refused = 0;
+  for (size_t c = 0; c < b.dat_log.size(); c++) {
+    int op = b.dat_log[c].first;
+    if (op < 0) continue;
+    if (first < 0) first = int(c);
+    if (b.dat_log[c].second) {
+      taken++;
+      last = int(c);
+    } else if (c > 0 && b.dat_log[c - 1].first == OP_PUSH_DATA && b.dat_log[c - 1].second) {
+      refused_after_push++;
+    } else {
+      refused++;
+    }
+  }
+  CHECK(taken == reads + pushes, "took %d data messages of %d", taken, reads + pushes);
+  CHECK(refused == 0, "refused %d data messages outside a push's compare cycle", refused);
+  CHECK(refused_after_push == pushes, "%d compare cycles for %d pushes", refused_after_push, pushes);
+  CHECK(last - first + 1 == reads + 2 * pushes, "%d messages took %d cycles", reads + pushes, last - first + 1);
+  for (int t = 0; t < reads; t++)
+    CHECK(b.grants.count(t) && b.grants[t].data == datas[t], "grant data of tag %d", t);
+  std::printf("  %d DataS and %d PushData taken in %d cycles\n", reads, pushes, last - first + 1);
+  for (uint64_t l : push_lines) CHECK(b.find_rsp(OP_PUSH_ACK, l) != nullptr, "no PushAck for a pushed line");
+  finish(b);
 }
 
 static void test_keep_hit(Bench &b) {
@@ -1142,6 +1219,7 @@ int main(int argc, char **argv) {
       {"Upgrade hit (DR3)", [&] { test_upgrade_hit(b); }},
       {"RdOwn on a pushed line", [&] { test_rdown(b); }},
       {"full push buffer", [&] { test_full(b); }},
+      {"data intake rate", [&] { test_data_rate(b); }},
       {"random push traffic", [&] { test_random(b, cycles, 12, 3); }},
       {"random push traffic, many lines", [&] { test_random(b, cycles, 96, 30); }},
   };

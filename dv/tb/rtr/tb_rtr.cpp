@@ -616,8 +616,9 @@ class Bench {
     if (wait > max_wait_) max_wait_ = wait;
     if (probe_) probe_latency_ = (int)latency;
 
-    // Stall, VC hold and whole-packet space
-    if (o < kLinks && stall_history_[departure % kHistory][o]) fail("grant toward a stalled link", buf);
+    // Stall, VC hold and whole-packet space. The router registers the stall,
+    // so a grant follows the stall of the cycle before it.
+    if (o < kLinks && stall_history_[(departure - 1) % kHistory][o]) fail("grant toward a stalled link", buf);
     Downstream& d = down_[o];
     int vc = h_vc(f.hdr());
     int source = r.input * kVcs + r.in_vc;
@@ -700,13 +701,16 @@ class Bench {
       senders_cycle();
       downstream_cycle();
     }
-    t.link_rtr_stall = stall;
+    // The top registers the links' stalls on the free-running clock before
+    // the router sees them, and so does the bench
+    t.link_rtr_stall = stall_copy_;
     for (int k = 0; k < kLinks; k++) stall_history_[cycle_ % kHistory][k] = (stall >> k) & 1;
 
     t.clk = 0;
     t.eval();
     t.clk = 1;
     t.eval();
+    stall_copy_ = in_reset_ ? (1u << kLinks) - 1 : stall;
     if (in_reset_) reset_cycles_seen_++;
     else reset_cycles_seen_ = 0;
     cycle_++;
@@ -812,6 +816,8 @@ class Bench {
       if (first_fill < 0) first_fill = fill_vc;
       forced_stall_[blocked_out] = true;
       directed_ = true;
+      // The router sees the stall a cycle later
+      step();
 
       // Find destinations that leave on the blocked and on a free link
       int set = fill_vc >> 2;
@@ -909,13 +915,13 @@ class Bench {
     uint64_t out_before = flits_out_;
     probe_ = true;
     probe_latency_ = -1;
-    step();
-    step();
-    step();
+    for (int n = 0; n < 5; n++) step();
     probe_ = false;
     uint64_t got = flits_out_ - out_before;
-    // The two flits take different outputs, so both leave two cycles later
-    if (got < 2) fail("transfer after reset did not leave in two cycles", std::to_string(got));
+    // The two flits take different outputs, so both leave two cycles later,
+    // or three toward a link, whose registered stall comes out of reset high
+    if (got < 2 || probe_latency_ > 3)
+      fail("transfer after reset did not leave in three cycles", std::to_string(probe_latency_));
     directed_ = false;
     drain("reset", 2000);
     std::printf("  reset: %d flits discarded by reset, first-cycle transfers at cycle %llu out after %d cycles\n",
@@ -1033,6 +1039,7 @@ class Bench {
   uint64_t expect_seq_[kInputs][kVcs] = {};
   uint64_t last_departure_[kInputs][kVcs] = {};
   uint8_t stall_history_[kHistory][kLinks] = {};
+  uint32_t stall_copy_ = (1u << kLinks) - 1;
   int stall_left_[kLinks] = {};
   bool forced_stall_[kLinks] = {};
   Mode mode_;

@@ -48,6 +48,48 @@ static uint64_t cycle = 0;
     }                                                      \
   } while (0)
 
+// The readies and valids that the port gives the trackers, and the readies
+// that it gives the socket's request side
+static std::vector<uint32_t> tracker_side(Vglc_sp *top) {
+  return {top->ht_sp_req_ready, top->rt_sp_rsp_ready, top->rt_sp_snp_ready, top->rt_sp_dat_ready,
+          top->ht_sp_rsp_ready, top->ht_sp_dat_ready, top->sp_rt_req_valid, top->sp_rt_rsp_valid,
+          top->sp_rt_dat_valid, top->sp_ht_con_valid, top->sp_ht_rsp_valid, top->sp_ht_dat_valid};
+}
+
+// Every ready and valid toward a tracker comes from a register: flipping the
+// socket's readies and every tracker-side ready and valid within the cycle
+// must leave them as they are
+static long registered_probes = 0;
+static void check_registered(Vglc_sp *top) {
+  std::vector<uint32_t> before = tracker_side(top);
+  auto flip = [top]() {
+    top->m_req_ready ^= 1;
+    top->m_snp_ready ^= 1;
+    top->m_rsp_ready ^= 1;
+    top->m_dat0_ready ^= 1;
+    top->m_dat1_ready ^= 1;
+    top->sp_rt_req_ready ^= 1;
+    top->sp_rt_rsp_ready ^= 1;
+    top->sp_rt_dat_ready ^= 3;
+    top->sp_ht_con_ready ^= 1;
+    top->sp_ht_rsp_ready ^= 1;
+    top->sp_ht_dat_ready ^= 3;
+    top->rt_sp_rsp_valid ^= 1;
+    top->rt_sp_snp_valid ^= 1;
+    top->rt_sp_dat_valid ^= 3;
+    top->ht_sp_req_valid ^= 1;
+    top->ht_sp_rsp_valid ^= 1;
+    top->ht_sp_dat_valid ^= 3;
+  };
+  flip();
+  top->eval();
+  std::vector<uint32_t> after = tracker_side(top);
+  flip();
+  top->eval();
+  CHECK(before == after, "a ready or valid toward a tracker follows a port in the same cycle");
+  registered_probes++;
+}
+
 static bool chance(int percent) { return int(rng() % 100) < percent; }
 
 static uint64_t get_bits(const uint32_t *words, int lsb, int width) {
@@ -134,6 +176,111 @@ struct Presented {
   std::string key;
   uint64_t addr;
 };
+
+// Line order across both entries of a skid. With the socket stalled on one
+// channel, a message for a line that waits in the second entry of that
+// channel's skid must hold back a message of another transaction for the same
+// line on every other channel until the socket has taken it.
+struct SkidOffer {
+  int channel;  // 0 m_rsp, 1 m_snp, 2 lane 0 data
+  int op;
+  int tag;
+  int beat;
+  uint64_t addr;
+};
+
+static void skid_order_case(Vglc_sp *top) {
+  uint64_t lines[4];
+  for (uint64_t &line : lines) line = make_line(pick_remote_home(), kHalf);
+  struct Step {
+    int stall;  // channel the socket holds
+    std::vector<SkidOffer> first;
+    SkidOffer late;
+  };
+  std::vector<Step> steps = {
+      // Response in the second entry of m_rsp, snoop for its line
+      {0, {{0, MRSP_UPGRADE_DONE, 1, 0, lines[0]}, {0, MRSP_WB_DONE, 2, 0, lines[1]}}, {1, 0, 3, 0, lines[1]}},
+      // Snoop in the second entry of m_snp, response for its line
+      {1, {{1, 0, 4, 0, lines[2]}, {1, 1, 5, 0, lines[3]}}, {0, MRSP_WB_DONE, 6, 0, lines[3]}},
+      // Both beats of a line on lane 0, response of another transaction
+      {2, {{2, MDAT_RD, 7, 0, lines[0]}, {2, MDAT_RD, 7, 1, lines[0]}}, {0, MRSP_WB_DONE, 8, 0, lines[0]}},
+      // Both beats of a line on lane 0, snoop for it
+      {2, {{2, MDAT_RD, 9, 0, lines[2]}, {2, MDAT_RD, 9, 1, lines[2]}}, {1, 1, 10, 0, lines[2]}},
+  };
+  top->sp_rt_req_ready = top->sp_rt_rsp_ready = top->sp_ht_con_ready = top->sp_ht_rsp_ready = 1;
+  top->sp_rt_dat_ready = top->sp_ht_dat_ready = 3;
+  top->ht_sp_req_valid = top->ht_sp_rsp_valid = 0;
+  top->ht_sp_dat_valid = 0;
+  for (const Step &step : steps) {
+    std::deque<SkidOffer> queue(step.first.begin(), step.first.end());
+    bool late_offered = false;
+    bool late_seen = false;
+    int first_taken = 0;
+    for (int n = 0; n < 80; n++) {
+      bool release = n >= 40;
+      bool offer_late = queue.empty() && n >= 10 && !late_offered;
+      const SkidOffer *offer = !queue.empty() ? &queue.front() : offer_late ? &step.late : nullptr;
+      top->rt_sp_rsp_valid = offer && offer->channel == 0;
+      top->rt_sp_snp_valid = offer && offer->channel == 1;
+      top->rt_sp_dat_valid = offer && offer->channel == 2;
+      if (offer) {
+        top->rt_sp_rsp_op = offer->op;
+        top->rt_sp_rsp_tag = offer->tag;
+        top->rt_sp_rsp_addr = offer->addr;
+        top->rt_sp_snp_op = offer->op;
+        top->rt_sp_snp_tag = offer->tag;
+        top->rt_sp_snp_addr = offer->addr;
+        top->rt_sp_dat_kind = offer->op;
+        top->rt_sp_dat_tag = offer->tag;
+        top->rt_sp_dat_beat = offer->beat;
+        set_bits(top->rt_sp_dat_addr.data(), 0, kAddrBits, offer->addr);
+      }
+      top->m_rsp_ready = step.stall != 0 || release;
+      top->m_snp_ready = step.stall != 1 || release;
+      top->m_dat0_ready = step.stall != 2 || release;
+      top->m_dat1_ready = 1;
+      top->m_req_ready = 1;
+      top->clk = 0;
+      top->eval();
+      check_registered(top);
+
+      // The late message may be presented only after every earlier one is taken
+      bool late_valid = step.late.channel == 0 ? top->m_rsp_valid && top->m_rsp_tag == step.late.tag
+                                               : top->m_snp_valid && top->m_snp_tag == step.late.tag;
+      if (late_valid) {
+        late_seen = true;
+        CHECK(first_taken == int(step.first.size()),
+              "skid case: tag %d presented with %d of %zu earlier messages of its line taken",
+              step.late.tag, first_taken, step.first.size());
+      }
+      bool taken = false;
+      if (step.stall == 0) taken = top->m_rsp_valid && top->m_rsp_ready && top->m_rsp_tag != step.late.tag;
+      if (step.stall == 1) taken = top->m_snp_valid && top->m_snp_ready && top->m_snp_tag != step.late.tag;
+      if (step.stall == 2) taken = top->m_dat0_valid && top->m_dat0_ready;
+      if (taken) first_taken++;
+
+      bool fired = (top->rt_sp_rsp_valid && top->rt_sp_rsp_ready) ||
+                   (top->rt_sp_snp_valid && top->rt_sp_snp_ready) || ((top->rt_sp_dat_valid & top->rt_sp_dat_ready) & 1);
+      if (fired) {
+        if (!queue.empty()) queue.pop_front();
+        else late_offered = true;
+      }
+      top->clk = 1;
+      top->eval();
+    }
+    CHECK(late_offered && late_seen && first_taken == int(step.first.size()),
+          "skid case: tag %d offered %d presented %d, %d earlier messages taken", step.late.tag,
+          late_offered, late_seen, first_taken);
+  }
+  top->rt_sp_rsp_valid = top->rt_sp_snp_valid = top->rt_sp_dat_valid = 0;
+  for (int n = 0; n < 8; n++) {
+    top->clk = 0;
+    top->eval();
+    top->clk = 1;
+    top->eval();
+  }
+  CHECK(top->sp_idle, "sp_idle low after the skid case");
+}
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
@@ -479,6 +626,7 @@ int main(int argc, char **argv) {
 
     top->clk = 0;
     top->eval();
+    check_registered(top);
 
     // Done strobes expected from the previous cycle
     CHECK(top->sp_rt_rsp_done == (expect_rt_rsp_done >= 0), "sp_rt_rsp_done %d", top->sp_rt_rsp_done);
@@ -763,12 +911,14 @@ int main(int argc, char **argv) {
     CHECK(exp_m_dat_rt[k].empty() && exp_m_dat_ht[k].empty(), "m_dat%d beats left", k);
   CHECK(exp_err_log.empty(), "%zu error reports missing", exp_err_log.size());
   CHECK(top->sp_idle, "sp_idle low after drain");
+  if (!errors) skid_order_case(top);
 
   std::printf("sp_smoke seed %llu: %d cycles\n", (unsigned long long)seed, int(cycle));
   std::printf("  inbound: %ld requests, %ld consults, %ld rt rsp, %ld ht rsp, %ld rt beats, %ld ht beats\n",
               counts[0], counts[1], counts[2], counts[3], counts[4], counts[5]);
   std::printf("  outbound: %ld m_rsp, %ld m_snp, %ld m_req, %ld m_dat beats, %ld error reports\n",
               counts[7], counts[8], counts[9], counts[10], counts[6]);
+  std::printf("  %ld cycles with the tracker-side readies and valids probed\n", registered_probes);
   glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;

@@ -157,9 +157,13 @@ module glc_pm_gate_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           !link_en |-> ev_link_standby[k] || !cfg_link_en[k] || cfg_link_failed[k]);
 
-      // A gated link holds the router off
+      // A gated link holds the router off, and has done so long enough for
+      // the last flit granted under a low stall to have arrived
       a_link_gated_stalled :
       assert property (@(posedge clk) disable iff (!rst_n) !link_en |-> link_rtr_stall[k]);
+      a_link_gated_settled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $past(rst_n, 2) && !link_en |-> $past(link_rtr_stall[k]) && $past(link_rtr_stall[k], 2));
     end
   endgenerate
 

@@ -387,6 +387,14 @@ module glc_top (
     end
   end
 
+  // The power manager closes a link's gate only after two high cycles of
+  // the stall it is given. We give it the link's stall and the router's
+  // copy together, which makes that three cycles of the link's stall, so a
+  // flit granted in the last low cycle reaches the link before its clock
+  // stops. With two, the gate could close in the cycle before that flit
+  // arrives, and the link would take it a cycle short of its stall history.
+  wire [NL-1:0] pm_link_stall = link_rtr_stall & rtr_stall_reg;
+
   // Home tracker to directory
   wire                          ht_dir_req_valid;
   wire                          dir_ht_req_ready;
@@ -1237,7 +1245,7 @@ module glc_top (
       .push_idle         (push_idle),
       .push_busy         (push_busy),
       .link_standby      (ev_link_standby),
-      .link_stall        (link_rtr_stall),
+      .link_stall        (pm_link_stall),
       .ht_arrive         (ht_arrive),
       .rt_arrive         (rt_arrive),
       .dir_arrive        (dir_arrive),

@@ -253,7 +253,13 @@ Target                        What it covers
                               (seen through the returned credits). The
                               transaction bound of the specification is
                               checked at the sockets and by the trackers'
-                              own timeout.
+                              own timeout. The fill is a case that the run
+                              must reach, not a rule of the design. Its
+                              peak sits within a place or two of the
+                              112-place pool and moves by one with the
+                              seed and the timing of the socket port and
+                              the trackers, so the all-to-all run takes
+                              1,200 reads a socket to fill with margin.
 ``test-link-cut``             A link cut in traffic: each end with flits to
                               deliver goes down with error 8 and raises the
                               interrupt, and the harness stops with the link

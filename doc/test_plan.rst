@@ -540,7 +540,7 @@ Every proof is unbounded. k-induction closes each one at the depth in the
 table below, and PDR closes the output arbiter. Two properties were added
 for the inductions, and both hold of the design in their own right. In the
 link, ``a_hold_pending`` states that the holding queue and the flits that
-the last three stall values still let the router send never exceed three.
+the last four stall values still let the router send never exceed four.
 Without it the link needed minutes of PDR at the layout size. In the router
 credits, ``a_owed_range`` bounds the flits owed per VC by the VC's reserve
 and the pool, which rules out counts that wrap.
@@ -662,8 +662,8 @@ neighbouring unit or the testbench must keep them.
 Unit              Assumption                  Rule
 ================  ==========================  ===================================
 Link              ``m_router_stall``          The router sends a flit only when
-                                              the link's stall was low two cycles
-                                              earlier.
+                                              the link's stall was low three
+                                              cycles earlier.
 Link              ``m_free_held``             The router frees only flits that
                                               the link gave it.
 Link              ``m_partner_credit``        The partner sends a payload flit

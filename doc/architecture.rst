@@ -1845,7 +1845,7 @@ Unit   Enable of               Gated while
                                ``rtr_link_free_valid``, ``phy_rx_valid``,
                                ``phy_wake_in``) for the hold time, and its
                                stall toward the router was high in this
-                               cycle and the last
+                               cycle and the two before
 8      Push engine             ``push_idle`` and no arm, kill, push report
                                or remote read for the hold time
 9-12   HT entry bank 0 to 3    See "Tracker entry banks" below
@@ -1897,13 +1897,24 @@ partner. A flit waiting in the router for a sleeping link is the exception.
 The link lowers its stall toward the router for one cycle in four while it
 sleeps, so that the router can pass the flit, and that needs the link's
 clock. So a sleeping link is gated only while the router is idle. Its gate
-also closes only after two cycles of high stall. The link then stops with
-the router held off, and its own registered copy of the last stall matches
-the cycles that passed while it was gated. A gate that closed in the probe
-cycle would leave the stall low, so the router could send two flits while
-the link expects one. The gate of a disabled or failed link stays closed
-once the hold time has passed, because such a link is held in its reset
-state.
+also closes only after three cycles of high stall. The link then stops with
+the router held off and nothing on its way, and its own copies of the last
+stall values match the cycles that passed while it was gated. A gate that
+closed in the probe cycle would leave the stall low, so the router could
+send two flits while the link expects one. The gate of a disabled or
+failed link stays closed once the hold time has passed, because such a link
+is held in its reset state.
+
+The power manager itself waits for two high cycles of the stall that it is
+given, so the top gives it each link's stall ANDed with the router's
+registered copy. With only two cycles of the link's stall, a flit granted
+on the probe can arrive in the cycle after the gate closed. For
+example, the link probes in cycle ``p``, the router has a flit arrive in
+``p+1`` and grants it from its copy of the low stall, the gate closes for
+``p+2`` with the router still counted idle, and the flit reaches the link
+in ``p+3``. The arrival opens the gate again, but the link has missed the
+edge at the end of ``p+2``, so in its own cycles the flit comes two after
+the probe instead of three.
 
 During reset, and while ``PM_CFG.GATE_EN`` is 0, every gate is open. Every
 unit is clocked for the hold time after reset and after any APB write, so a

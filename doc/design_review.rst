@@ -344,6 +344,25 @@ that must still be written.
      - ``test-dr13`` rewritten: an armed push after a trained burst issues
        at its deadline once every link is in standby, and every link is back
        in standby within 1,000 cycles of its PushAck.
+   * - T9
+     - With the router's copy of ``link_rtr_stall``, a flit granted in a
+       standby probe reaches the link three cycles after the probe, but the
+       power manager closes a sleeping link's gate after two high stall
+       cycles. The link probes in ``p``, a flit reaches the idle router in
+       ``p+1`` and is granted from the copy of the low stall, the link's
+       gate closes for ``p+2`` because the router still counts as idle, and
+       the flit arrives in ``p+3``. The link missed the edge at the end of
+       ``p+2``, so in its own cycles the flit comes two after the probe
+       instead of three, while the holding queue and the next probe count
+       on three, and its checker's
+       ``m_router_stall`` fires (``test-push-halo-quiet-short`` on seed 7,
+       link 1 of socket 0).
+     - high
+     - The top gives the power manager each link's stall ANDed with the
+       router's copy, so a link's gate closes only after three high cycles
+       of its stall, once every granted flit has arrived.
+     - ``test-push-halo-quiet-short``, and the top checker's
+       ``a_link_gated_settled``, which every plane test runs.
 
 T5 to T8 are now built as their fix column says, and the tests named there
 exist: the gated cases of ``test-push`` (with the home tracker taking no

@@ -360,9 +360,13 @@ that must still be written.
      - high
      - The top gives the power manager each link's stall ANDed with the
        router's copy, so a link's gate closes only after three high cycles
-       of its stall, once every granted flit has arrived.
+       of its stall, once every granted flit has arrived. The link then
+       also stops with all three of its stall values high, as a link kept
+       clocked by ``test_mode`` has them.
      - ``test-push-halo-quiet-short``, and the top checker's
-       ``a_link_gated_settled``, which every plane test runs.
+       ``a_link_gated_settled``, which every plane test runs. On seed 7
+       ``test-test-mode`` passes with the fix and failed without it (ports
+       different from the run with ``test_mode`` low from cycle 6,885).
 
 T5 to T8 are now built as their fix column says, and the tests named there
 exist: the gated cases of ``test-push`` (with the home tracker taking no

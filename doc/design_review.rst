@@ -231,10 +231,10 @@ that must still be written.
      - high
      - The holding queue takes three flits and the free-place count includes
        the third. The probe drops the stall one cycle in four.
-     - A link bench case in which the router grants toward the link in every
-       cycle while a ``REPLAY`` arrives and at the first ``STBY_REQ``, with
-       every flit checked to leave once and in order, and a count of the
-       flits passed per probe in standby.
+     - ``test-link``: the router model grants toward the link in every
+       cycle while a ``REPLAY`` arrives and at the first ``STBY_REQ``, every
+       flit is checked to leave once and in order, and every standby probe
+       is checked against the flits held or on their way.
    * - T2
      - Two-level directory issue pick. A head's ``LOOKUP`` waits in its group
        register when a back-invalidation of its line is placed in front of
@@ -276,9 +276,11 @@ that must still be written.
      - Compare the heads of the three DAT ejection lanes before the merge, or
        hold only PushData for the cycle, because DataS and DataM land in
        their entry's own slot.
-     - ``test-dr11`` and ``test-dr11-8`` for the throughput, and a requester
-       tracker bench case with a data message on every ejection lane in
-       every cycle, taken one a cycle.
+     - ``test-dr11`` and ``test-dr11-8`` for the throughput, and
+       ``test-rt-push``, in which a data message is offered to the requester
+       tracker in every cycle and DataS are taken one a cycle. The three
+       ejection lanes meet in the message layer, so the bench offers their
+       merged stream.
    * - T5
      - The push engine's gate opens only in cycles in which a slot is armed,
        freed or due. Its cycle count stops with its clock, so a slot never
@@ -342,6 +344,29 @@ that must still be written.
      - ``test-dr13`` rewritten: an armed push after a trained burst issues
        at its deadline once every link is in standby, and every link is back
        in standby within 1,000 cycles of its PushAck.
+   * - T9
+     - With the router's copy of ``link_rtr_stall``, a flit granted in a
+       standby probe reaches the link three cycles after the probe, but the
+       power manager closes a sleeping link's gate after two high stall
+       cycles. The link probes in ``p``, a flit reaches the idle router in
+       ``p+1`` and is granted from the copy of the low stall, the link's
+       gate closes for ``p+2`` because the router still counts as idle, and
+       the flit arrives in ``p+3``. The link missed the edge at the end of
+       ``p+2``, so in its own cycles the flit comes two after the probe
+       instead of three, while the holding queue and the next probe count
+       on three, and its checker's
+       ``m_router_stall`` fires (``test-push-halo-quiet-short`` on seed 7,
+       link 1 of socket 0).
+     - high
+     - The top gives the power manager each link's stall ANDed with the
+       router's copy, so a link's gate closes only after three high cycles
+       of its stall, once every granted flit has arrived. The link then
+       also stops with all three of its stall values high, as a link kept
+       clocked by ``test_mode`` has them.
+     - ``test-push-halo-quiet-short``, and the top checker's
+       ``a_link_gated_settled``, which every plane test runs. On seed 7
+       ``test-test-mode`` passes with the fix and failed without it (ports
+       different from the run with ``test_mode`` low from cycle 6,885).
 
 T5 to T8 are now built as their fix column says, and the tests named there
 exist: the gated cases of ``test-push`` (with the home tracker taking no

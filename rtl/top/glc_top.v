@@ -374,6 +374,27 @@ module glc_top (
   wire [      NL*`GLC_VC_W-1:0] link_rtr_crd_vc;
   wire [     NL*`GLC_CRD_W-1:0] link_rtr_crd_num;
 
+  // The router's copy of every link's stall runs on the free-running clock,
+  // because a copy on the router's gated clock goes stale while that clock
+  // stands and the router would then grant into a stalled link
+  reg [NL-1:0] rtr_stall_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rtr_stall_reg <= {NL{1'b1}};
+    end else begin
+      rtr_stall_reg <= link_rtr_stall;
+    end
+  end
+
+  // The power manager closes a link's gate only after two high cycles of
+  // the stall it is given. We give it the link's stall and the router's
+  // copy together, which makes that three cycles of the link's stall, so a
+  // flit granted in the last low cycle reaches the link before its clock
+  // stops. With two, the gate could close in the cycle before that flit
+  // arrives, and the link would take it a cycle short of its stall history.
+  wire [NL-1:0] pm_link_stall = link_rtr_stall & rtr_stall_reg;
+
   // Home tracker to directory
   wire                          ht_dir_req_valid;
   wire                          dir_ht_req_ready;
@@ -935,7 +956,7 @@ module glc_top (
       .rtr_link_free_vc      (rtr_link_free_vc),
       .rtr_link_valid        (rtr_link_valid),
       .rtr_link_flit         (rtr_link_flit),
-      .link_rtr_stall        (link_rtr_stall),
+      .link_rtr_stall        (rtr_stall_reg),
       .link_rtr_crd_valid    (link_rtr_crd_valid),
       .link_rtr_crd_vc       (link_rtr_crd_vc),
       .link_rtr_crd_num      (link_rtr_crd_num),
@@ -1224,7 +1245,7 @@ module glc_top (
       .push_idle         (push_idle),
       .push_busy         (push_busy),
       .link_standby      (ev_link_standby),
-      .link_stall        (link_rtr_stall),
+      .link_stall        (pm_link_stall),
       .ht_arrive         (ht_arrive),
       .rt_arrive         (rt_arrive),
       .dir_arrive        (dir_arrive),

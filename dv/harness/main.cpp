@@ -271,7 +271,11 @@ RunResult runPlane(const RunOptions& options, const PlaneOptions& planeOptions, 
     scenario->tick(plane);
     plane.service();
     if (errors.count() && !firstError) firstError = plane.cycle();
-    uint64_t grace = plane.linkDowns().empty() ? 2000 : 12000;
+    // A cut link loses the snoops on it, so a holder can stay out of its
+    // presence vector long before the link reaches its replay limit. The run
+    // then waits as for a link that went down.
+    bool cutWaiting = planeOptions.cutLink >= 0 && plane.linkCut(planeOptions.cutSocket, planeOptions.cutLink);
+    uint64_t grace = plane.linkDowns().empty() && !cutWaiting ? 2000 : 12000;
     if (firstError && plane.cycle() > firstError + grace) break;
     if (plane.cycle() >= maxCycles) {
       errors.report(plane.cycle(), "watchdog: run passed --max-cycles %llu", (unsigned long long)maxCycles);

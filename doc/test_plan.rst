@@ -259,7 +259,15 @@ Target                        What it covers
                               interrupt, and the harness stops with the link
                               down and the stuck transactions listed. The
                               harness run fails by design and the target
-                              checks that it failed for this reason.
+                              checks that it failed for this reason. Snoops
+                              lost on the cut can leave a holder out of its
+                              presence vector, so the presence check may fire
+                              first. Errors after the cut are allowed, and
+                              the run waits for the link as after a link
+                              down (12,000 cycles past the first error),
+                              because a cut link goes down only after it has
+                              reached its replay limit twice, around a
+                              failed retrain.
 ``test-reset-ports``          Whole-plane reset in mid-traffic, then in the
                               first cycle after it a request, a consult,
                               answers for idle snoop slots on ``s_rsp`` and

@@ -259,7 +259,7 @@ Target                        What it covers
                               interrupt, and the harness stops with the link
                               down and the stuck transactions listed. The
                               harness run fails by design and the target
-                              checks that it failed for this reason. Snoops
+                              checks that it failed for this reason. Messages
                               lost on the cut can leave a holder out of its
                               presence vector, so the presence check may fire
                               first. Errors after the cut are allowed, and

@@ -302,7 +302,23 @@ protocol models in `doc/models.rst`.
   presence check fired; `test-test-mode` saw its ports differ from the run
   with `test_mode` low; and in `test-fail-link8-d0` and `-d1` the input
   buffer behind the detour no longer filled (109 of 112 shared places). The
-  causes were not found in time.
+  causes were not found in time. The `test-link-cut` failure was later
+  traced to the harness: a message lost on the cut left a holder out of
+  its presence vector, and the run stopped 2,000 cycles after that error,
+  before the cut link had gone down. The same run without the cut has no
+  error.
+  The harness now waits as after a link down (Design review, row T9).
+  `test-test-mode` still fails at seed 7. The harness prints its first 20
+  errors, which cover sockets 0 and 1 and part of socket 2. The earliest
+  differences among them are on the PHY ports of sockets 1 and 0 (cycles
+  6,038 and 6,176) and on `m_snp` of socket 1 (cycle 6,120), during the
+  burst and before any port that the home tracker drives (`m_req`, from
+  cycle 6,880). The runs then drift apart, and the run with `test_mode`
+  high reaches its reset in standby 20 cycles earlier. The link's
+  registered `phy_awake` is on the link's gated clock and `phy_awake` is no
+  arrival term of that gate, so it can hold a stale value while the gate is
+  shut that it would not hold with `test_mode` high. This is a likely cause
+  that was not confirmed.
 - The layout (`make pnr`) is made unit by unit, because the whole top at
   the layout size (645,000 cells) did not route in two attempts. Seven
   units are routed with every net, no router DRC violation and no negative

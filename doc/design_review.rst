@@ -347,15 +347,14 @@ that must still be written.
    * - T9
      - With the changes of T1 to T4 in place, ``test-link-cut`` at seed 7
        cuts link 0 of socket 2 in cycle 3,024. Home 3 has left socket 0's
-       copy of line ``0x1800589c4`` out of its vector since cycle 2,998, as a
-       lookup's final state does while its snoops are out. The presence
-       check fires 2,000 cycles later, and the run stops 2,000 cycles after
-       that first error, before the link has reached its replay limit
-       twice, so the target finds no end of the link down. The same run
-       without the cut ends with no error, so the message that would have
-       ended the gap was lost on the cut link. The harness depended on the
-       traffic's timing at the cut, not on a fault of the home tracker or
-       the directory.
+       cached copy of line ``0x1800589c4`` out of its vector since cycle
+       2,998, before the cut. The presence check fires 2,000 cycles later,
+       and the run stops 2,000 cycles after that first error, before the
+       link has reached its replay limit twice, so the target finds no end
+       of the link down. The same run without the cut ends with no error, so
+       the gap is one that the traffic lost on the cut would have closed.
+       The harness depended on the traffic's timing at the cut, not on a
+       fault of the home tracker or the directory.
      - medium
      - The harness waits after the first error as for a link that went down
        once a link has been cut. Errors after the cut were already allowed.

@@ -14,16 +14,17 @@ mutants:
 
 # The layout-size half of each two-size unit test, for the mutant rows that
 # it kills. Each repeats the layout-size lines of its unit test, which must
-# be kept the same, and stays outside make test. The home tracker's bench
-# stops at its first error here, which fails it as the full count would.
+# be kept the same, and stays outside make test. The home tracker, link and
+# router benches stop at their first error here, which fails them as the
+# full count would.
 .PHONY: mutant-ht-pnr mutant-link-pnr mutant-msg-pnr mutant-regs-pnr mutant-rtr-pnr mutant-push
 mutant-ht-pnr: $(HT_TB_DIR)/pnr/Vtb_ht
 	$(HT_TB_DIR)/pnr/Vtb_ht +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) \
 	  +seed=$(SEED) +cycles=$(HT_TB_CYCLES) +maxerr=1
 
 mutant-link-pnr: $(TB_LINK_DIR)/pnr/tb_link
-	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
-	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+1 --seed 1
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) --maxerr 1
+	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+1 --seed 1 --maxerr 1
 
 mutant-msg-pnr: $(BUILD)/tb_msg/pnr/Vglc_msg
 	$(BUILD)/tb_msg/pnr/Vglc_msg +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
@@ -32,20 +33,22 @@ mutant-regs-pnr: $(BUILD)/tb_regs/pnr/Vglc_regs
 	$(BUILD)/tb_regs/pnr/Vglc_regs +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 mutant-rtr-pnr: $(RTR_TB_DIR)/pnr/Vglc_rtr
-	$(RTR_TB_DIR)/pnr/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $$(( $(SEED) + 1000 ))
+	$(RTR_TB_DIR)/pnr/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $$(( $(SEED) + 1000 )) --maxerr 1
 
 # The full-size half of the link and router tests, for the rows that their
 # first run kills, so that these rows skip the layout-size build. Each
-# repeats the first line of its unit test and must be kept the same.
+# repeats the first line of its unit test and must be kept the same, but
+# stops at the first error.
 .PHONY: mutant-link-full mutant-rtr-full
 mutant-link-full: $(TB_LINK_DIR)/full/tb_link
-	$(TB_LINK_DIR)/full/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED)
+	$(TB_LINK_DIR)/full/tb_link +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) --maxerr 1
 
 mutant-rtr-full: $(RTR_TB_DIR)/full/Vglc_rtr
-	$(RTR_TB_DIR)/full/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $(SEED)
+	$(RTR_TB_DIR)/full/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $(SEED) --maxerr 1
 
 # The push engine test with a tenth of its random traffic. Every row on it
-# fails in the directed cases, which run in full before the random traffic.
+# fails in the directed cases, which run before the random traffic, and the
+# bench stops at the first error.
 mutant-push: $(TB_PUSH_DIR)/tb_push
 	$(TB_PUSH_DIR)/tb_push +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) \
-	  --cycles $$(( $(TB_PUSH_CYCLES) / 10 ))
+	  --cycles $$(( $(TB_PUSH_CYCLES) / 10 )) --maxerr 1

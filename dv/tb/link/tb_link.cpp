@@ -48,6 +48,13 @@ using RouterFlit = std::array<uint32_t, kRouterWords>;
 std::mt19937_64 rng;
 uint64_t cycle = 0;
 int failures = 0;
+int max_failures = 0;
+
+void stop_at_limit() {
+  std::printf("FAIL: stopped after %d failures\n", failures);
+  std::fflush(stdout);
+  std::exit(1);
+}
 
 #define CHECK(cond, ...)                                                  \
   do {                                                                    \
@@ -58,6 +65,7 @@ int failures = 0;
         std::printf("\n");                                                \
       }                                                                   \
       failures++;                                                         \
+      if (max_failures && failures >= max_failures) stop_at_limit();      \
     }                                                                     \
   } while (0)
 
@@ -903,6 +911,7 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[i + 1], nullptr, 0);
     if (!std::strcmp(argv[i], "--long")) long_run = true;
+    if (!std::strcmp(argv[i], "--maxerr") && i + 1 < argc) max_failures = std::atoi(argv[i + 1]);
   }
   rng.seed(seed);
   std::printf("link pair test, seed %" PRIu64 ", replay buffer %d flits\n", seed, kBufFlits);

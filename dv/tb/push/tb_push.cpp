@@ -284,6 +284,7 @@ struct Bench {
   std::mt19937_64 rng;
   uint64_t cycle = 0;
   int errors = 0;
+  int max_errors = 0;
   uint64_t offers_seen = 0, drops_seen = 0, lost_seen = 0;
   std::string phase;
 
@@ -338,7 +339,16 @@ struct Bench {
     if (errors < 20)
       std::printf("ERROR cycle %" PRIu64 " (%s): %s expected %" PRIx64 " got %" PRIx64 "\n", cycle, phase.c_str(), what,
                   want, got);
+    count_error();
+  }
+
+  void count_error() {
     errors++;
+    if (max_errors && errors >= max_errors) {
+      std::printf("FAIL: stopped after %d errors\n", errors);
+      std::fflush(stdout);
+      std::exit(1);
+    }
   }
 
   static bool same(const Config& a, const Config& b) {
@@ -474,7 +484,7 @@ struct Bench {
   void expect(bool ok, const char* what) {
     if (!ok) {
       if (errors < 20) std::printf("ERROR cycle %" PRIu64 " (%s): %s\n", cycle, phase.c_str(), what);
-      errors++;
+      count_error();
     }
   }
 };
@@ -1130,11 +1140,14 @@ void random_traffic(Bench& b, uint64_t cycles, bool gated) {
 
 int main(int argc, char** argv) {
   uint64_t seed = 1, cycles = 200000;
+  int max_errors = 0;
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[i + 1], nullptr, 0);
     if (!std::strcmp(argv[i], "--cycles") && i + 1 < argc) cycles = std::strtoull(argv[i + 1], nullptr, 0);
+    if (!std::strcmp(argv[i], "--maxerr") && i + 1 < argc) max_errors = std::atoi(argv[i + 1]);
   }
   Bench b(argc, argv, seed);
+  b.max_errors = max_errors;
   std::printf("Push engine, seed %" PRIu64 "\n", seed);
 
   directed(b);

@@ -266,7 +266,14 @@ class Bench {
   void fail(const char* what, const std::string& detail) {
     errors_++;
     if (errors_ <= 20) std::printf("ERROR cycle %llu: %s %s\n", (unsigned long long)cycle_, what, detail.c_str());
+    if (max_errors_ && errors_ >= max_errors_) {
+      std::printf("FAIL: stopped after %d errors\n", errors_);
+      std::fflush(stdout);
+      std::exit(1);
+    }
   }
+
+  void stop_after(int errors) { max_errors_ = errors; }
 
   void use_tables(bool random) {
     if (random) {
@@ -1046,6 +1053,7 @@ class Bench {
   int probe_latency_ = -1;
   int in_router_ = 0;
   int errors_ = 0;
+  int max_errors_ = 0;
   uint64_t cycle_ = 0;
   uint64_t next_id_ = 1;
   uint64_t flits_in_ = 0;
@@ -1064,15 +1072,18 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   int cycles = 60000;
+  int max_errors = 0;
   for (int a = 1; a < argc; a++) {
     if (!std::strcmp(argv[a], "--seed") && a + 1 < argc) seed = std::strtoull(argv[++a], nullptr, 0);
     if (!std::strcmp(argv[a], "--cycles") && a + 1 < argc) cycles = std::atoi(argv[++a]);
+    if (!std::strcmp(argv[a], "--maxerr") && a + 1 < argc) max_errors = std::atoi(argv[++a]);
   }
   int socket = (int)(seed % 8);
   std::printf("router test: seed %llu, socket %d, input buffer %d flits, %d random cycles a phase\n",
               (unsigned long long)seed, socket, kBuf, cycles);
 
   Bench bench(seed, socket);
+  bench.stop_after(max_errors);
   bench.use_tables(false);
   bench.reset(4);
 

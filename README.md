@@ -160,13 +160,15 @@ machine can take longer than that to build the full-size home tracker
 testbench. A row that the layout-size half of a two-size unit test kills
 names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
 `mutant-regs-pnr` and `mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`),
-so it builds only the small bench. `mutant-ht-pnr` stops the bench at its
-first error, which fails it as the full error count would. The push
+so it builds only the small bench. The push
 engine's rows run `mutant-push`, the push test with a tenth of its random
 traffic, because each of them fails in the directed cases that run first.
 A row that the first, full-size run of `test-link` or `test-rtr` kills
 runs that run alone (`mutant-link-full`, `mutant-rtr-full`) and skips the
-layout-size build. In CI the rows build with coverage
+layout-size build. The home tracker, link, router and push engine benches
+stop at their first error in these targets (`+maxerr=1` or `--maxerr 1`),
+which fails them as the full error count would. A killed link row used to
+run its bench for several minutes after the first error. In CI the rows build with coverage
 counters, as the shared builds do, and share their compiler cache. A
 mutant that changes a model's header changes its precompiled header too, so
 only about half of the rows' compiles came from the cache in the run below.

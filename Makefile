@@ -24,6 +24,12 @@ TESTS :=
 # folder, $(2) the top module
 vl_make = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk
 
+# The unit testbenches build at -O1, except the construction and initial
+# code (the __Slow files), which runs once. It builds at -O0, where the
+# coverage builds' registration code compiles several times faster.
+UNIT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+vl_make_unit = $(call vl_make,$(1),$(2)) $(UNIT_OPT)
+
 # Compiler cache for the verilated models, kept in the build folder. The
 # mutant runner points every copy of the tree at the same cache, so a mutant
 # recompiles only the files that its change touches.

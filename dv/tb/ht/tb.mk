@@ -15,14 +15,14 @@ PREBUILD += $(HT_TB_DIR)/pnr/Vtb_ht $(HT_TB_DIR)/full/Vtb_ht
 
 $(HT_TB_DIR)/pnr/Vtb_ht: $(HT_TB_DEPS)
 	@mkdir -p $(HT_TB_DIR)/pnr
-	{ $(VERILATOR) $(HT_TB_FLAGS) -DGLC_PNR_SIZE -CFLAGS "-O1 -DGLC_PNR_SIZE" --Mdir $(HT_TB_DIR)/pnr \
-	  $(abspath $(HT_TB_SRC)) && $(call vl_make,$(HT_TB_DIR)/pnr,tb_ht_top); } \
+	{ $(VERILATOR) $(HT_TB_FLAGS) -DGLC_PNR_SIZE -CFLAGS "-DGLC_PNR_SIZE" --Mdir $(HT_TB_DIR)/pnr \
+	  $(abspath $(HT_TB_SRC)) && $(call vl_make_unit,$(HT_TB_DIR)/pnr,tb_ht_top); } \
 	  >$(HT_TB_DIR)/pnr.log 2>&1 || { tail -n 40 $(HT_TB_DIR)/pnr.log; exit 1; }
 
 $(HT_TB_DIR)/full/Vtb_ht: $(HT_TB_DEPS)
 	@mkdir -p $(HT_TB_DIR)/full
-	{ $(VERILATOR) $(HT_TB_FLAGS) -CFLAGS -O1 --Mdir $(HT_TB_DIR)/full \
-	  $(abspath $(HT_TB_SRC)) && $(call vl_make,$(HT_TB_DIR)/full,tb_ht_top); } \
+	{ $(VERILATOR) $(HT_TB_FLAGS) --Mdir $(HT_TB_DIR)/full \
+	  $(abspath $(HT_TB_SRC)) && $(call vl_make_unit,$(HT_TB_DIR)/full,tb_ht_top); } \
 	  >$(HT_TB_DIR)/full.log 2>&1 || { tail -n 40 $(HT_TB_DIR)/full.log; exit 1; }
 
 # Both sizes run even when the first fails, and either failure fails the test

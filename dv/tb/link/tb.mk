@@ -12,14 +12,14 @@ PREBUILD += $(TB_LINK_DIR)/full/tb_link $(TB_LINK_DIR)/pnr/tb_link
 
 $(TB_LINK_DIR)/full/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
 	@mkdir -p $(@D)
-	{ $(VERILATOR) $(TB_LINK_FLAGS) -CFLAGS "-O1 -DTB_BUF_FLITS=128" --Mdir $(@D) -o tb_link \
-	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp && $(call vl_make,$(@D),glc_link); } \
+	{ $(VERILATOR) $(TB_LINK_FLAGS) -CFLAGS "-DTB_BUF_FLITS=128" --Mdir $(@D) -o tb_link \
+	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp && $(call vl_make_unit,$(@D),glc_link); } \
 	  >$(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(TB_LINK_DIR)/pnr/tb_link: dv/tb/link/tb_link.cpp $(TB_LINK_LISTS) $(TB_LINK_RTL)
 	@mkdir -p $(@D)
-	{ $(VERILATOR) $(TB_LINK_FLAGS) -DGLC_PNR_SIZE -CFLAGS "-O1 -DTB_BUF_FLITS=32" --Mdir $(@D) -o tb_link \
-	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp && $(call vl_make,$(@D),glc_link); } \
+	{ $(VERILATOR) $(TB_LINK_FLAGS) -DGLC_PNR_SIZE -CFLAGS "-DTB_BUF_FLITS=32" --Mdir $(@D) -o tb_link \
+	  $(addprefix -f ,$(TB_LINK_LISTS)) $(CURDIR)/dv/tb/link/tb_link.cpp && $(call vl_make_unit,$(@D),glc_link); } \
 	  >$(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 .PHONY: test-link

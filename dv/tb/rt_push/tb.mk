@@ -10,8 +10,8 @@ $(RT_PUSH_DIR)/Vtb_rt_push: dv/tb/rt_push/tb_rt_push.cpp dv/tb/rt_push/tb.mk $(R
 	@mkdir -p $(BUILD)
 	{ $(VERILATOR) --cc --exe --threads 1 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Irtl -DGLC_PNR_SIZE --top-module glc_rt --Mdir $(RT_PUSH_DIR) \
-	  -o Vtb_rt_push -CFLAGS -O1 -CFLAGS -DGLC_PNR_SIZE $(addprefix -f ,$(RT_PUSH_SRC)) \
-	  dv/tb/rt_push/tb_rt_push.cpp && $(call vl_make,$(RT_PUSH_DIR),glc_rt); } \
+	  -o Vtb_rt_push -CFLAGS -DGLC_PNR_SIZE $(addprefix -f ,$(RT_PUSH_SRC)) \
+	  dv/tb/rt_push/tb_rt_push.cpp && $(call vl_make_unit,$(RT_PUSH_DIR),glc_rt); } \
 	  >$(RT_PUSH_DIR).log 2>&1 || { cat $(RT_PUSH_DIR).log; exit 1; }
 
 .PHONY: test-rt-push

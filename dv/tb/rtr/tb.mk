@@ -12,13 +12,13 @@ PREBUILD += $(RTR_TB_DIR)/full/Vglc_rtr $(RTR_TB_DIR)/pnr/Vglc_rtr
 
 $(RTR_TB_DIR)/full/Vglc_rtr: $(RTR_TB_DEPS)
 	@mkdir -p $(RTR_TB_DIR)/full
-	$(VERILATOR) $(RTR_TB_FLAGS) -Mdir $(RTR_TB_DIR)/full -CFLAGS "-O1 -DRTR_BUF_FLITS=128" $(RTR_TB_SRC)
-	$(call vl_make,$(RTR_TB_DIR)/full,glc_rtr)
+	$(VERILATOR) $(RTR_TB_FLAGS) -Mdir $(RTR_TB_DIR)/full -CFLAGS "-DRTR_BUF_FLITS=128" $(RTR_TB_SRC)
+	$(call vl_make_unit,$(RTR_TB_DIR)/full,glc_rtr)
 
 $(RTR_TB_DIR)/pnr/Vglc_rtr: $(RTR_TB_DEPS)
 	@mkdir -p $(RTR_TB_DIR)/pnr
-	$(VERILATOR) $(RTR_TB_FLAGS) -DGLC_PNR_SIZE -Mdir $(RTR_TB_DIR)/pnr -CFLAGS "-O1 -DRTR_BUF_FLITS=32" $(RTR_TB_SRC)
-	$(call vl_make,$(RTR_TB_DIR)/pnr,glc_rtr)
+	$(VERILATOR) $(RTR_TB_FLAGS) -DGLC_PNR_SIZE -Mdir $(RTR_TB_DIR)/pnr -CFLAGS "-DRTR_BUF_FLITS=32" $(RTR_TB_SRC)
+	$(call vl_make_unit,$(RTR_TB_DIR)/pnr,glc_rtr)
 
 .PHONY: test-rtr
 test-rtr: $(RTR_TB_DIR)/full/Vglc_rtr $(RTR_TB_DIR)/pnr/Vglc_rtr

@@ -152,10 +152,12 @@ The unit testbenches compile their construction and initial code (the
 `__Slow` files of the verilated model) at -O0 and the rest at -O1, because
 that code runs once and, with coverage, holds the registration of every
 counter. Built one at a time with `COVERAGE=1` and the compiler cache off,
-the layout-size home tracker bench fell from 175 to 110 s of CPU time, the
-link benches from 84 to 79 s at full size and from 85 to 80 s at the layout
-size, and the layout-size router bench from 81 to 77 s. A run of each
-layout-size bench at seed 7 changed by under a second.
+the home tracker bench fell from 393 to 313 s of CPU time at full size and
+from 175 to 110 s at the layout size, the link benches from 84 to 79 s at
+full size and from 85 to 80 s at the layout size, and the router benches
+went from 88 to 91 s at full size and from 81 to 77 s at the layout size,
+906 s in all before and 748 s after. A run of each layout-size bench at
+seed 7 changed by under a second.
 
 The proofs keep normal priority and the mutant rows run at lower priority,
 so the rows mostly use cores that the tests leave idle. Neither is lowered

@@ -148,6 +148,17 @@ counters cost about 40% in build and in run time (`doc/test_plan.rst`,
 "Coverage"). Each model's C++ goes through a compiler cache in
 `build/ccache`, which the mutant rows share.
 
+The unit testbenches compile their construction and initial code (the
+`__Slow` files of the verilated model) at -O0 and the rest at -O1, because
+that code runs once and, with coverage, holds the registration of every
+counter. Built one at a time with `COVERAGE=1` and the compiler cache off,
+the home tracker bench fell from 393 to 313 s of CPU time at full size and
+from 175 to 110 s at the layout size, the link benches from 84 to 79 s at
+full size and from 85 to 80 s at the layout size, and the router benches
+went from 88 to 91 s at full size and from 81 to 77 s at the layout size,
+906 s in all before and 748 s after. A run of each layout-size bench at
+seed 7 changed by under a second.
+
 The proofs keep normal priority and the mutant rows run at lower priority,
 so the rows mostly use cores that the tests leave idle. Neither is lowered
 further, because both have wall-clock limits: 900 s for each proof and for
@@ -160,13 +171,18 @@ machine can take longer than that to build the full-size home tracker
 testbench. A row that the layout-size half of a two-size unit test kills
 names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
 `mutant-regs-pnr` and `mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`),
-so it builds only the small bench. `mutant-ht-pnr` stops the bench at its
-first error, which fails it as the full error count would. The push
+so it builds only the small bench. The push
 engine's rows run `mutant-push`, the push test with a tenth of its random
 traffic, because each of them fails in the directed cases that run first.
 A row that the first, full-size run of `test-link` or `test-rtr` kills
 runs that run alone (`mutant-link-full`, `mutant-rtr-full`) and skips the
-layout-size build. In CI the rows build with coverage
+layout-size build. The home tracker, link, router and push engine benches
+stop at their first error in these targets (`+maxerr=1` or `--maxerr 1`),
+which fails them as the full error count would. Each of the 20 rows on
+these link, router and push engine targets stays killed, and their tests
+took 43 s of CPU time in all at seed 7 (`make mutants` with `MUTANT_IDS`,
+coverage builds), where a killed link row had run its bench on for 97 to
+353 s of wall time after its first error. In CI the rows build with coverage
 counters, as the shared builds do, and share their compiler cache. A
 mutant that changes a model's header changes its precompiled header too, so
 only about half of the rows' compiles came from the cache in the run below.

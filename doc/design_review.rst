@@ -470,7 +470,9 @@ the make target that covers each row.
        harness's end of the run, which failed
        ``test-push-halo-skip-short`` with a snoop at a socket after the
        end, so these workloads now end only once every home's pushes have
-       settled.
+       settled Random sharing with the push threshold at 0
+       (``test-dr12`` at seed 7) then ended with a push still on a link, so
+       random sharing waits in the same way.
      - ``test-push-halo-shift-short``, ``test-push-halo-skip-short`` and
        ``test-push-migratory-short`` against their bounds.
    * - L5

@@ -839,7 +839,7 @@ Option            Default  Reason
                            memory latency 100.
 ================  =======  =====================================================
 
-A halo run, and a run of migratory sharing, ends only once no home holds
+A halo run, a run of migratory sharing and a run of random sharing end only once no home holds
 an armed push or a push that its home tracker has taken and not yet
 reported, because a learned delay can reach past the last step, and a push
 that left during the final drain would find the run already judged.

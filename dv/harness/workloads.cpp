@@ -73,18 +73,22 @@ void enqueueRandomShare(Plane& plane, Rng& rng, uint64_t steps, int linesPerHome
   }
 }
 
+class PushTrace;
+
 class RandomShare : public Scenario {
  public:
   explicit RandomShare(const RunOptions& options) : options_(options), rng_(options.seed, 7) {}
-  void begin(Plane& plane) override {
-    enqueueRandomShare(plane, rng_, options_.steps, plane.sockets() == 2 ? 4 : 3);
-  }
+  void begin(Plane& plane) override;
   void tick(Plane&) override {}
-  bool done(Plane& plane) override { return coresIdle(plane); }
+  bool done(Plane& plane) override;
 
  protected:
   RunOptions options_;
   Rng rng_;
+  // A learned push delay can reach past the last transaction, so the run
+  // ends once the pushes that it armed have left and been reported
+  std::shared_ptr<PushTrace> pushes_;
+  bool engine_ = false;
 };
 
 // DR12: random sharing with the threshold at 0, so that every ownership
@@ -592,6 +596,14 @@ class PushTrace {
   }
   std::vector<Home> homes_;
 };
+
+void RandomShare::begin(Plane& plane) {
+  pushes_ = std::make_shared<PushTrace>();
+  engine_ = pushes_->attach(plane, false);
+  enqueueRandomShare(plane, rng_, options_.steps, plane.sockets() == 2 ? 4 : 3);
+}
+
+bool RandomShare::done(Plane& plane) { return coresIdle(plane) && (!engine_ || pushes_->settled()); }
 
 // Halo exchange. In every step each socket's cores write the halo lines
 // they own for each neighbor, a barrier passes, and each neighbor's cores

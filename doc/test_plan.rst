@@ -1476,6 +1476,14 @@ M62  Output VC set of a queued flit   ``test-rtr``      killed (held output VC) 
 M63  Arrival port from the lookahead  ``test-rtr``      killed (wrong output port)        4 min
 ===  ===============================  ================  ================================  ========
 
+The registered socket port and the two-level picks rewrote the lines of
+M01, M04, M12, M52 and M61, which leave the runs. Two rows were then
+written by hand on the new logic. M64 lets a home tracker bank keep a held
+pick whose entry was dropped in the same cycle, and M65 lets a socket port
+lane load a line while its skid is full. Each ran alone with
+``MUTANT_IDS`` at seed 7 and was killed, M64 by ``mutant-ht-pnr`` and M65
+by ``test-sp-smoke``.
+
 M56 first survived ``test-link``. It holds back a flit from the router
 whenever few flits can still arrive, with or without a command to send, so
 the link sends idle flits with a free replay place, which the Bridge

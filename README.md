@@ -255,8 +255,8 @@ unless the row says otherwise.
 |---|---|---|---|
 | Pass-through hop, link in to link out | 4 cycles or fewer | `make test-latency` | 4 cycles, every hop measured, met |
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles, met |
-| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 100.0% at seeds 7 and 3, 0.250 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
-| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 91.2% to 91.3% at seeds 7 and 3, 0.228 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 95.3% to 95.4% at seed 7, 0.238 to 0.242 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
+| Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 94.4% to 94.7% at seed 7, 0.238 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured on this release (known issues); 98.5% (37,824 of 38,400) on an earlier version of this release, before the throttle change, in the same two runs made with `make run-halo` and `make run-halo-no-push` |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured on this release; 95.2% lower (11.1 against 232.5 cycles) on the same earlier version |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured on this release; 961.0 against 1,150.1 payload flits a step (192,192 against 230,016) on the same earlier version |
@@ -281,8 +281,8 @@ unless the row says otherwise.
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.8% or more of its branches (design 99.3% and 99.1%, 42 waived locations), and 88 of 88 functional bins hit over the 72 tests of `make test` at seed 7, met in `bash .ci/run` |
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 201 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
-| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -181.3 ps worst, -27,700.6 ps total, missed; the 20 worst end points are in the home tracker's pool grant arbiter and memory request pick, and the synthesis estimate of the routed result is +7 ps |
-| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | `glc_ht` missed by 84.4 ps in its directory issue pick on an earlier version of this release, every other unit met, and `glc_rt` was last timed alone with the withdrawn picker (`syn/README.rst`) |
+| Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
+| Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (worst WC setup +97.6 ps, worst BC hold +6.0 ps, on the RTL before the throttle change and the push kills); `glc_rtr` routes with no DRC violation in its second attempt but misses hold at BC by 14.0 ps on 69 outputs; the layouts of `glc_rt` and `glc_ht` have not ended (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
 | Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the seven routed units (6 to 164 s each), for `glc_rtr` (179 s) and for the top's wiring; the trackers have no routed netlist |
@@ -294,54 +294,34 @@ protocol models in `doc/models.rst`.
 
 ### Known issues
 
-- Timing at full size (`make synth`): -181.3 ps worst and -27,700.6 ps total on
-  this release. The four failing paths of the previous version (-30.5 ps)
-  were taken apart in the requester tracker's snoop pick and push buffer and
-  in the home tracker's directory masks, but the three runs of the whole top
-  that followed gave -125.4, -216.9 and -181.3 ps. A one-hot form of the
-  requester tracker's picker made its 256-entry picks the worst paths and
-  was withdrawn. The last run's 20 worst end points are in the home
-  tracker's pool grant arbiter and in the memory request pick from
-  `m_req_ready`, whose RTL did not change, and `make synth-units` has
-  `glc_ht` at -84.4 ps in its directory issue pick. Runs of close RTL move
-  these paths by tens to hundreds of picoseconds, because synthesis relaxes
-  the whole clock once one path misses by far (`syn/README.rst`). Timed
-  alone, `glc_rt` met with +61.1 ps with the withdrawn picker and was not
-  timed alone again.
-- Registered readies and valids at the socket port (two-entry skids), a
-  registered `phy_awake` in the link and registered link stalls in the
-  router, two-level picks of 256 entries in both trackers and a registered
-  directory lock mask were built, reviewed (`doc/design_review.rst`, rows
-  T1 to T4) and timed, and then withdrawn from this version. With them,
-  `make synth` ended at +10.5 ps worst with no failing end point, and `make
-  synth-units` gave `glc_sp` +420.5 ps, `glc_dir` +547.4 ps, `glc_link`
-  +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps and
-  `glc_msg` +82.4 ps, so five units still lacked the 280 ps margin. On the
-  whole plane they failed four tests of `make test`: in
-  `test-push-halo-quiet-short` the link checker's assumption that the
-  router sends nothing that a stall three cycles earlier should have held
-  fired, also with the socket port, requester tracker, link and router
-  changes alone; in `test-link-cut` a cut link never went down and a
-  presence check fired; `test-test-mode` saw its ports differ from the run
-  with `test_mode` low; and in `test-fail-link8-d0` and `-d1` the input
-  buffer behind the detour no longer filled (109 of 112 shared places). The
-  causes were not found in time. The `test-link-cut` failure was later
-  traced to the harness: a message lost on the cut left a holder out of
-  its presence vector, and the run stopped 2,000 cycles after that error,
-  before the cut link had gone down. The same run without the cut has no
-  error.
-  The harness now waits as after a link down (Design review, row T10).
-  `test-test-mode` still fails at seed 7. The harness prints its first 20
-  errors, which cover sockets 0 and 1 and part of socket 2. The earliest
-  differences among them are on the PHY ports of sockets 1 and 0 (cycles
-  6,038 and 6,176) and on `m_snp` of socket 1 (cycle 6,120), during the
-  burst and before any port that the home tracker drives (`m_req`, from
-  cycle 6,880). The runs then drift apart, and the run with `test_mode`
-  high reaches its reset in standby 20 cycles earlier. The link's
-  registered `phy_awake` is on the link's gated clock and `phy_awake` is no
-  arrival term of that gate, so it can hold a stale value while the gate is
-  shut that it would not hold with `test_mode` high. This is a likely cause
-  that was not confirmed.
+- Timing at full size (`make synth`): -88.7 ps worst and -144.0 ps total
+  on this release, with three failing end points, the kind register of the
+  home tracker's directory issue stage (`u_ht.u_sched.dir_kind_reg`), each
+  from the demoted-head register of the allocation stage
+  (`apply_front_onehot_reg`) through the drop check of the directory issue
+  pick's groups, the round robin over the groups and the 256-to-1 field
+  select (38 cells). The synthesis estimate of the routed result is +36 ps.
+  This release registers the readies and valids of the socket port in
+  two-entry skids, registers `phy_awake` in the link and the links' stalls
+  for the router, splits the 256-entry picks of both trackers into
+  registered groups and registers the directory lock mask (Design review,
+  rows T1 to T4, T9 and T10). An earlier run of the same changes, before
+  the fixes of rows T9 and T10 and the learned push delay, ended at +10.5 ps,
+  so runs of close RTL still move by about 100 ps. The previous version,
+  without these changes, ended at -181.3 ps.
+- Timed alone (`make synth-units`, `syn/README.rst`), `glc_sp` (+420.5 ps),
+  `glc_dir` (+547.4 ps), `glc_regs` and `glc_pm` keep the 280 ps margin
+  that the timing work asked for, and `glc_link` (+279.7 ps), `glc_rt`
+  (+240.0 ps), `glc_ht` (+183.9 ps), `glc_rtr` (+94.1 ps), `glc_msg` (+82.4
+  ps) and `glc_push` (+50.1 ps) do not. Every unit meets with no negative
+  slack. The worst path of `glc_ht` alone is the one that fails in the whole
+  top. `glc_push` lost its margin with the learned push delay: its worst
+  path now runs from the report's reader port (`ht_push_rpt_reader`)
+  through the reader's delay select and the learned-delay choice into the
+  delay registers, and a restructure that compares every consumer's age
+  ahead of the report did not help (+25.5 ps). Registering the report at
+  the push engine's input would close it at the cost of a cycle on every
+  delay update, and was not done.
 - The layout (`make pnr`) is made unit by unit, because the whole top at
   the layout size (645,000 cells) did not route in two attempts. Seven
   units are routed with every net, no router DRC violation and no negative
@@ -536,11 +516,11 @@ protocol models in `doc/models.rst`.
   reads its lane room with a route table port of 3, the home's own socket,
   past the end of its three lanes (SV-276). A simulator then reads X and a
   netlist any value.
-- The home tracker testbench at the layout size fails at seed 3 (seeds 1
-  and 7 pass) in the push phase under random traffic, with a resend of a
-  RdOwn after its CreditGrant that got Retry. The withdrawn two-level picks
-  failed there in the same way, at another cycle and request. `make test`
-  runs `test-ht` at seeds 7 and 1007, which pass. The cause was not found.
+- The home tracker testbench at the layout size failed at seed 3 on the
+  previous version, in the push phase under random traffic, with a resend
+  of a RdOwn after its CreditGrant that got Retry. On this release `make
+  test-ht SEED=3` passes (its runs at seeds 3 and 1003). The cause of the
+  earlier failure was not found, so it may only have moved.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
 
 ## Departure from the socket interface

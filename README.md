@@ -300,7 +300,8 @@ protocol models in `doc/models.rst`.
   from the demoted-head register of the allocation stage
   (`apply_front_onehot_reg`) through the drop check of the directory issue
   pick's groups, the round robin over the groups and the 256-to-1 field
-  select (38 cells). The synthesis estimate of the routed result is +36 ps.
+  select (38 cells). The synthesis estimate of the routed result is +36 ps,
+  and two runs of `make synth` on this RTL gave the same figures.
   This release registers the readies and valids of the socket port in
   two-entry skids, registers `phy_awake` in the link and the links' stalls
   for the router, splits the 256-entry picks of both trackers into

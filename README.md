@@ -283,9 +283,9 @@ unless the row says otherwise.
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
-| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (worst WC setup +97.6 ps, worst BC hold +6.0 ps, on the RTL before the throttle change and the push kills); `glc_rtr` routes with no DRC violation in its second attempt but misses hold at BC by 14.0 ps on 69 outputs; the layouts of `glc_rt` and `glc_ht` have not ended (`syn/README.rst`, "Layout results") |
+| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); the layouts of `glc_rt` and `glc_ht` have not ended (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the seven routed units (6 to 164 s each), for `glc_rtr` (179 s) and for the top's wiring; the trackers have no routed netlist |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; the trackers have no routed netlist |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of commit e8701b2: 26,607 cycles of `plane2` with no error (182 s, and 25,443 cycles at seed 7 in 136 s), hops of 4 cycles and requests of 6 (89 s), every control output known for 824 cycles of reset (43 s), met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
@@ -324,27 +324,26 @@ protocol models in `doc/models.rst`.
   the push engine's input would close it at the cost of a cycle on every
   delay update, and was not done.
 - The layout (`make pnr`) is made unit by unit, because the whole top at
-  the layout size (645,000 cells) did not route in two attempts. Seven
+  the layout size (645,000 cells) did not route in two attempts. Eight
   units are routed with every net, no router DRC violation and no negative
-  setup or hold slack at WC and BC: `glc_pm`, `glc_regs`, `glc_link`,
-  `glc_push`, `glc_dir`, `glc_sp` and `glc_msg` (`syn/README.rst`, "Layout
-  results"). `glc_rtr` did not route at 40% utilization, and at 25% with
-  wider halos around its register files it routes with no DRC violation,
-  but 69 of its outputs miss hold at BC by up to 14.0 ps. A run with a
-  larger hold margin for the router had not ended at the time of writing.
-  The layouts of `glc_rt` and `glc_ht` had not ended either, so neither
-  tracker has a routed layout yet. The routed units used the RTL before the throttle change
-  and the push kills, so `glc_push`, `glc_dir` and `glc_pm` must be laid out
-  again. `make pnr-summary` fails
-  over the ten units, because two have no sign-off report and `glc_rtr`
-  misses hold.
+  setup or hold slack at WC and BC (`syn/README.rst`, "Layout results").
+  `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` were laid out from the
+  logic of this release. `glc_rtr` routed in its second layout, at 25%
+  utilization with wider halos around its register files, but missed hold
+  at BC by 14.0 ps on 69 outputs, and its third layout, with a hold margin
+  of 50 ps, meets every check. `glc_link`, `glc_push`, `glc_dir` and
+  `glc_sp` were laid out from earlier RTL and must be laid out again.
+  Neither tracker has a routed layout. Their runs on the earlier RTL were
+  stopped in routing, and their runs on the RTL of this release had not
+  ended at the time of writing. `make pnr-summary` fails over the ten
+  units, because the trackers have no sign-off report.
 - The port budgets take the clock tree's insertion delay as a source
   latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
   trees of the routed units are 70 to 296 ps at WC, so the budget is
   conservative there, and at BC, where the trees are about half as long,
   hold repair adds many buffers on the outputs (24,152 of the 37,258 cells
   of `glc_sp`, 41,541 of the 154,638 of `glc_msg`).
-- Equivalence: the routed netlists of the seven routed units and the top's
+- Equivalence: the routed netlists of the eight routed units and the top's
   wiring are proved equal to their RTL (`make equiv-routed-UNIT`, `make
   equiv-top-wiring`). The synthesized netlists of `glc_rt`, `glc_ht` and the
   whole top were not checked again since they ended undecided after 1,500

@@ -7,7 +7,10 @@
 #include <sstream>
 
 #include "probe.h"
+
+#ifndef GLC_NETLIST
 #include "verilated_syms.h"
+#endif
 
 namespace glc {
 
@@ -496,7 +499,14 @@ void judgeWrongGuesses(Plane& plane, const PushFigures& counters, const char* na
 // signals and printed at the end of each halo step
 class PushTrace {
  public:
+  // A netlist build has no symbol table, so its runs end without waiting
+  // for the push engines and have no trace
   bool attach(Plane& plane, bool report = true) {
+#ifdef GLC_NETLIST
+    if (report) std::fprintf(stderr, "push trace: a netlist build has no symbol table\n");
+    homes_.clear();
+    return false;
+#else
     const VerilatedScopeNameMap* scopes = plane.context().scopeNameMap();
     homes_.assign(plane.sockets(), Home());
     for (int i = 0; i < plane.sockets(); ++i) {
@@ -525,6 +535,7 @@ class PushTrace {
       }
     }
     return true;
+#endif
   }
 
   // No push armed or taken by a home tracker and still unsettled

@@ -277,16 +277,16 @@ unless the row says otherwise.
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 485 cycles on eight sockets, met, measured again with armed pushes kept through idle and the kills on the consumer's read; `make test-idle-power-short` and `make test-idle-read-first` check it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
-| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 63 rows drawn: 50 killed (M56 by `mutant-link-pnr`), 3 proved equivalent (M16, M30, M37), 2 waived (M21, M27), 9 out of the table (M02, M23, M44, M47 to M49 and M58 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
-| Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.7% or more of its lines and 97.8% or more of its branches (design 99.3% and 99.1%, 42 waived locations), and 88 of 88 functional bins hit over the 72 tests of `make test` at seed 7, met in `bash .ci/run` |
-| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 201 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
+| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 65 rows: 47 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 14 out of the table (M01, M02, M04, M12, M23, M44, M47 to M49, M52, M58 and M61 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
+| Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.8% or more of its lines and 98.1% or more of its branches (design 99.4% and 99.2%, 42 waived locations), and 88 of 88 functional bins hit over the 73 tests of `make test` at seed 7, met in `bash .ci/run` |
+| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 165 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); the layouts of `glc_rt` and `glc_ht` have not ended (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
 | Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; the trackers have no routed netlist |
-| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of commit e8701b2: 26,607 cycles of `plane2` with no error (182 s, and 25,443 cycles at seed 7 in 136 s), hops of 4 cycles and requests of 6 (89 s), every control output known for 824 cycles of reset (43 s), met |
+| Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
 `syn/README.rst`, the proofs and coverage in `doc/test_plan.rst`, and the

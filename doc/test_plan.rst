@@ -1453,8 +1453,10 @@ M19, M31 to M36 and M56 (link), M06 and M09 (message layer), M17 and M50
 (registers), and M25, M28, M62 and M63 (router). M52 survived the
 layout-size home tracker bench and M57 the layout-size link bench, whose
 wake check is loose with the small replay buffer, so both keep their tests.
-M52 also survived ``test-ht-smoke`` at seed 7, so its row still rebuilds
-the plane harness, the largest build of any row.
+M52 also survived ``test-ht-smoke`` at seed 7, so its row rebuilt the
+plane harness, the largest build of any row, until the two-level picks
+rewrote its line. M57 now runs the full-size half of ``test-link`` alone
+(``mutant-link-full``), and M30 that of ``test-rtr`` (``mutant-rtr-full``).
 
 The last draw added two rows each on the link's standby lines, the power
 manager, the requester tracker's push buffer and the router's route set

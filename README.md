@@ -205,22 +205,11 @@ CI must end within 30 minutes on 8 cores and within 75 minutes on 2.
 
 | Cores | Commit | lint | elab | prebuild | test | coverage | formal | mutants | Total |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 | an earlier commit, before the throttle change | 7.4 | 0.9 | 23.0 | 87.1, failed | 0.1 | 7.2 | stopped after 92.9, 38 of 63 rows done | stopped at 116.0 |
-| 8 | the commit before the runner change below | 6.3 | 0.8 | 6.9 | 18.7 | 0.1 | 3.4 | 36.8 | 43.7 |
-| 8 | the commit with the runner change, whose later commits change only this file | 6.7 | 0.6 | 8.0 | 15.5 | 0.1 | 3.5 | 23.9 | 31.9 |
+| 2 | the previous release commit, before the first-error stops and the shorter windows | 7.3 | 1.0 | 20.9 | 68.1 | 0.1 | 7.0 | 76.1 | 97.0 |
+| 8 | the final code of this release (later commits change the docs and keep the push engine trace out of the netlist build) | 6.2 | 0.9 | 6.5 | 15.8 | 0.1 | 2.8 | 17.9 | 24.4 |
+| 2 | the same commit | TWO_CORE_ROW |
 
-Both targets are missed, the 8-core one by 1.9 minutes. In both 8-core
-runs every phase passed: the 72 tests, coverage with 88 of 88 functional
-bins, the 21 proofs and the mutant rows. The mutant phase sets the total.
-In the first run M18 and M26, which the design lint refuses, ran their
-tests into the 900 s limit, because each mutant makes a loop that never
-ends. Since that run a row that the design lint refuses runs no test. M52
-still rebuilds the whole coverage harness before `test-plane2` kills it,
-which takes about 16 of the last minutes. On 2 cores the tests alone took 4,542 s of CPU time on the
-coverage builds, the shared builds 2,107 s and the mutant rows about 100 s
-each, so the 75-minute target needs the test and mutant work itself cut by
-about a third, not only better packing. In that run the test phase failed
-on `test-push-halo-quiet-short`, which the throttle change has since fixed.
+TWO_CORE_TEXT
 
 `make sva-sim`, `make model`, `make synth`, `make synth-units`, `make pnr`,
 the equivalence checks (`make equiv-synth`, `make equiv-synth-units`, `make
@@ -240,11 +229,12 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 0x474C4302), and `sw/glc_regs.h` is the header of that map.
 
 The release is not signed off. The full-size design misses 360 MHz in
-synthesis, two of the ten units (`glc_rt` and `glc_ht`) have no finished
-layout and `glc_rtr` misses hold at the fast corner by 14 ps, CI takes far
-longer than its target on two cores, and the quiet halo on eight sockets
-meets its hit target only in short runs, as the table and the known issues
-below say. No test shows data corruption or a hang.
+synthesis by 88.7 ps on three end points, both trackers miss hold at the
+fast corner in layout and four routed units were laid out from earlier
+RTL, CI takes longer than its target on two cores, and the quiet halo on
+eight sockets serves 69.1% of its reads from the push buffer against 70%,
+as the table and the known issues below say. No test shows data corruption
+or a hang.
 
 ### Results
 

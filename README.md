@@ -247,9 +247,9 @@ unless the row says otherwise.
 | Socket request to first link flit, uncontended | 6 cycles or fewer | `make test-latency` | 6 cycles, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | `make test-dr11` | 95.3% to 95.4% at seed 7, 0.238 to 0.242 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
 | Busy flit slots per link direction, all-to-all one-hop reads, 8 sockets | at least 85% | `make test-dr11-8` | 94.4% to 94.7% at seed 7, 0.238 completed reads a cycle per direction, no Retry or CreditGrant flits, met |
-| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | not measured on this release (known issues); 98.5% (37,824 of 38,400) on an earlier version of this release, before the throttle change, in the same two runs made with `make run-halo` and `make run-halo-no-push` |
-| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | not measured on this release; 95.2% lower (11.1 against 232.5 cycles) on the same earlier version |
-| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | not measured on this release; 961.0 against 1,150.1 payload flits a step (192,192 against 230,016) on the same earlier version |
+| Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400) at seed 7, met |
+| Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 94.7% lower (12.4 against 235.4 cycles), met |
+| Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step (192,192 against 230,016), met; the push half took 556,547 plane cycles in 22.7 minutes and the `--no-push` half 823,573 in 26.0 minutes, on 2 host threads beside other jobs |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads); on an earlier version of this release, before the timing and throttle changes |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without; on the same earlier version |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
@@ -362,14 +362,12 @@ protocol models in `doc/models.rst`.
   which nine tenths go to the model's evaluation and a tenth to the
   harness and its checks. The two halo runs were started on the harness
   before its thread count change and took 6 threads.
-- The halo targets (`make test-push-halo`): not measured on this release.
-  The run was started twice on versions of this release and stopped both
-  times before it ended, to free the machine for other runs. Its two runs
-  are the two halo lines above, which passed on an earlier version of this
-  release, before the throttle change, with 98.5% of 38,400 reads served by
-  the push buffer, 11.1 against 232.5 cycles of mean latency and 192,192
-  against 230,016 payload flits. `make test` carries `test-push-halo-short`
-  and `test-halo`, which pass.
+- The halo targets (`make test-push-halo`) were measured once, at seed 7,
+  on the final design, with the harness on 2 host threads and other jobs on
+  the same six cores. Its push half took 22.7 minutes and its `--no-push`
+  half 26.0 minutes, 409 and 528 plane cycles a second, so each half of the
+  customer's halo lines would still take longer than 20 minutes at that
+  rate.
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms

@@ -99,13 +99,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # on differ from the extracted wires of sign-off by a few picoseconds.
 # With this margin, 69 of the router's outputs missed hold at BC by up to
 # 14 ps after detailed routing, some 40 ps below the estimate after global
-# routing, so the router's repair aims further past zero. The trackers
-# missed hold at BC by 39 ps (requester) and 129 ps (home) with 20 ps, on
-# outputs straight from registers, and get margins past those figures.
+# routing, so the router's repair aims further past zero. The requester
+# tracker missed hold at BC by 39 ps with 20 ps and gets 80 ps. The home
+# tracker missed by 129 ps, and with 160 ps its hold buffers congested
+# global routing, so it keeps 20 ps.
 glc_hold_margin = 20
 glc_hold_margin_rtr = 50
 glc_hold_margin_rt = 80
-glc_hold_margin_ht = 160
 export HOLD_SLACK_MARGIN = $(or $(glc_hold_margin_$(GLC_UNIT)),$(glc_hold_margin))
 
 # Hooks

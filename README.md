@@ -207,9 +207,21 @@ CI must end within 30 minutes on 8 cores and within 75 minutes on 2.
 |---|---|---|---|---|---|---|---|---|---|
 | 2 | the previous release commit, before the first-error stops and the shorter windows | 7.3 | 1.0 | 20.9 | 68.1 | 0.1 | 7.0 | 76.1 | 97.0 |
 | 8 | the final code of this release (later commits change the docs and keep the push engine trace out of the netlist build) | 6.2 | 0.9 | 6.5 | 15.8 | 0.1 | 2.8 | 17.9 | 24.4 |
-| 2 | the same commit | TWO_CORE_ROW |
+| 2 | the same commit | 6.5 | 1.6 | 24.4 | stopped after 37.8, 25 of 73 tests done | not run | 11.8 | failed after 25.8, disk full | stopped at 62.2 |
 
-TWO_CORE_TEXT
+The 8-core run meets its target, and every phase passed: the 73 tests,
+coverage with 88 of 88 functional bins, the 21 proofs and the mutant rows.
+Its phases took 10,918 s of CPU time (prebuild 2,697 s, test 4,444 s,
+mutants 3,366 s), so even perfectly packed on 2 cores the run needs about
+91 minutes, and the 75-minute target is missed. The first-error stops and
+the shorter mutant tests took the mutant phase from 4,019 to 3,366 s of CPU
+time, while the shared builds grew from 2,220 s to 2,697 s with the
+registered socket port and the two-level picks. The 2-core run of the
+final code was stopped by hand after 62 minutes, once it was clear that it
+would pass 75. Its mutant phase had already failed, because layout runs
+beside it on the other cores filled the machine's disk and the rows' builds
+and results could not be written, so the run gives no total. The 2-core
+run of the previous commit, on a disk with room, passed in 97.0 minutes.
 
 `make sva-sim`, `make model`, `make synth`, `make synth-units`, `make pnr`,
 the equivalence checks (`make equiv-synth`, `make equiv-synth-units`, `make
@@ -275,7 +287,7 @@ unless the row says otherwise.
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); `glc_rt` meets every check on the RTL of this release with an 80 ps hold margin, and `glc_ht` routes with no DRC violation and meets setup but misses hold at BC by 129.0 ps (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; the trackers have no routed netlist |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; for the first home tracker layout, `glc_ht` and six of its modules proved, `glc_ht_alloc` and `glc_ht_free` rejected (an undriven net in the routed netlist), and the top level of the first `glc_rt` layout rejected for the same reason, missed |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in

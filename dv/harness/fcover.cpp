@@ -6,9 +6,6 @@
 #include <cstdlib>
 
 #include "Vglc_top.h"
-#ifndef GLC_NETLIST
-#include "verilated_syms.h"
-#endif
 
 namespace glc {
 
@@ -105,41 +102,15 @@ int FunctionalCoverage::bin(const std::string& name) {
   return index;
 }
 
-uint64_t FunctionalCoverage::value(const Signal& signal) {
-  if (!signal.data) return 0;
-  if (signal.bits <= 8) return *static_cast<const uint8_t*>(signal.data);
-  if (signal.bits <= 16) return *static_cast<const uint16_t*>(signal.data);
-  if (signal.bits <= 32) return *static_cast<const uint32_t*>(signal.data);
-  return *static_cast<const uint64_t*>(signal.data);
-}
-
 bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::string* error) {
   strobes_.assign(sockets, Strobes());
   armed_.assign(sockets, {});
   up_.assign(sockets, std::vector<bool>(kLinks, false));
   ownLinks_.assign(sockets, 0);
   lastCommand_.assign(sockets, std::vector<int>(kLinks, kCmdNone));
-#ifdef GLC_NETLIST
-  (void)context;
-  *error = "a netlist build has no symbol table";
-  return false;
-#else
-  const VerilatedScopeNameMap* scopes = context.scopeNameMap();
   for (int i = 0; i < sockets; ++i) {
-    std::string prefix = "socket" + std::to_string(i) + ".";
-    auto find = [&](const char* name, Signal* signal) {
-      size_t depth = std::string::npos;
-      for (const auto& scope : *scopes) {
-        const std::string scopeName = scope.first;
-        if (scopeName.compare(0, prefix.size(), prefix) != 0) continue;
-        const VerilatedVar* var = scope.second->varFind(name);
-        if (!var || scopeName.size() >= depth) continue;
-        depth = scopeName.size();
-        signal->data = var->datap();
-        signal->bits = static_cast<int>(var->entBits());
-      }
-      if (!signal->data) *error = std::string(name) + " is not in the symbol table of socket " + std::to_string(i);
-      return signal->data != nullptr;
+    auto find = [&](const char* name, SymbolSignal* signal) {
+      return findSocketSignal(context, i, name, signal, error);
     };
     Strobes& s = strobes_[i];
     if (!find("dir_push_arm_valid", &s.armValid) || !find("dir_push_arm_addr", &s.armAddr) ||
@@ -152,7 +123,6 @@ bool FunctionalCoverage::attach(VerilatedContext& context, int sockets, std::str
     }
   }
   return true;
-#endif
 }
 
 void FunctionalCoverage::reset() {

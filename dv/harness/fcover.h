@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "common.h"
+#include "symbols.h"
 #include "verilated.h"
 
 class Vglc_top;
@@ -38,19 +39,14 @@ class FunctionalCoverage {
   void write() const;
 
  private:
-  struct Signal {
-    const void* data = nullptr;
-    int bits = 0;
-  };
   struct Strobes {
-    Signal armValid, armAddr, issueValid, issueReady, issueAddr, killValid, killAddr, quiesce, instIdle;
-    Signal victimValid, victimAddr;
+    SymbolSignal armValid, armAddr, issueValid, issueReady, issueAddr, killValid, killAddr, quiesce, instIdle;
+    SymbolSignal victimValid, victimAddr;
     bool quiesceBefore = false;
   };
 
   int bin(const std::string& name);
   void hit(int index) { counts_[index]++; }
-  static uint64_t value(const Signal& signal);
 
   std::vector<std::string> names_;
   std::vector<uint64_t> counts_;

@@ -1,44 +1,13 @@
 // Request allocation and snoop intake at each requester tracker's ports
 #include "tracker_ports.h"
 
-#include <cstring>
-
-#ifndef GLC_NETLIST
-#include "verilated_syms.h"
-#endif
-
 namespace glc {
 
-uint64_t TrackerPorts::value(const Signal& signal) {
-  if (signal.bits <= 8) return *static_cast<const uint8_t*>(signal.data);
-  if (signal.bits <= 16) return *static_cast<const uint16_t*>(signal.data);
-  if (signal.bits <= 32) return *static_cast<const uint32_t*>(signal.data);
-  return *static_cast<const uint64_t*>(signal.data);
-}
-
 bool TrackerPorts::attach(VerilatedContext& context, int sockets, std::string* error) {
-#ifdef GLC_NETLIST
-  (void)context;
-  (void)sockets;
-  *error = "a netlist build has no symbol table";
-  return false;
-#else
   std::vector<Ports> found(sockets);
   for (int i = 0; i < sockets; ++i) {
-    std::string prefix = "socket" + std::to_string(i) + ".";
-    auto find = [&](const char* name, Signal* signal) {
-      size_t depth = std::string::npos;
-      for (const auto& scope : *context.scopeNameMap()) {
-        size_t length = std::strlen(scope.first);
-        if (std::strncmp(scope.first, prefix.c_str(), prefix.size()) != 0 || length >= depth) continue;
-        const VerilatedVar* var = scope.second->varFind(name);
-        if (!var) continue;
-        depth = length;
-        signal->data = var->datap();
-        signal->bits = static_cast<int>(var->entBits());
-      }
-      if (!signal->data) *error = std::string(name) + " is not in the symbol table of socket " + std::to_string(i);
-      return signal->data != nullptr;
+    auto find = [&](const char* name, SymbolSignal* signal) {
+      return findSocketSignal(context, i, name, signal, error);
     };
     Ports& p = found[i];
     if (!find("sp_rt_req_valid", &p.reqValid) || !find("sp_rt_req_ready", &p.reqReady) ||
@@ -51,7 +20,6 @@ bool TrackerPorts::attach(VerilatedContext& context, int sockets, std::string* e
   ports_ = found;
   ref_.seeTrackers(true);
   return true;
-#endif
 }
 
 void TrackerPorts::sample(uint64_t cycle) {

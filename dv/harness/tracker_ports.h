@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "../ref/ref_model.h"
+#include "symbols.h"
 #include "verilated.h"
 
 namespace glc {
@@ -31,16 +32,11 @@ class TrackerPorts {
   uint64_t snoopTakenAt(int socket, uint64_t line) const { return last(snoopTaken_, socket, line); }
 
  private:
-  struct Signal {
-    const void* data = nullptr;
-    int bits = 0;
-  };
   struct Ports {
-    Signal reqValid, reqReady, reqOp, reqAddr, snpValid, snpReady, snpOp, snpAddr;
+    SymbolSignal reqValid, reqReady, reqOp, reqAddr, snpValid, snpReady, snpOp, snpAddr;
   };
   using Seen = std::map<std::pair<int, uint64_t>, uint64_t>;
 
-  static uint64_t value(const Signal& signal);
   static uint64_t last(const Seen& seen, int socket, uint64_t line) {
     auto it = seen.find({socket, line});
     return it == seen.end() ? 0 : it->second;

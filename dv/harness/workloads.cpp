@@ -7,10 +7,7 @@
 #include <sstream>
 
 #include "probe.h"
-
-#ifndef GLC_NETLIST
-#include "verilated_syms.h"
-#endif
+#include "symbols.h"
 
 namespace glc {
 
@@ -76,22 +73,111 @@ void enqueueRandomShare(Plane& plane, Rng& rng, uint64_t steps, int linesPerHome
   }
 }
 
-class PushTrace;
+// Push engine figures per home, counted every cycle from the engine's own
+// signals and printed at the end of each halo step, and whether every
+// home's armed and taken pushes have settled
+class PushTrace {
+ public:
+  // Without the engine's signals (a netlist build has no symbol table) the
+  // trace holds no home, so it reads as settled and prints nothing
+  bool attach(Plane& plane, bool report = true) {
+    homes_.assign(plane.sockets(), Home());
+    for (int i = 0; i < plane.sockets(); ++i) {
+      std::string error;
+      auto find = [&](const char* name, SymbolSignal* signal) {
+        return findSocketSignal(plane.context(), i, name, signal, &error);
+      };
+      Home& h = homes_[i];
+      if (!find("arm_take", &h.armTake) || !find("throttle_block", &h.block) || !find("taken", &h.taken) ||
+          !find("kill", &h.kill) || !find("ht_push_kill_late", &h.killLate) || !find("ht_push_rpt_valid", &h.rptValid) ||
+          !find("ht_push_rpt_kind", &h.rptKind) || !find("ht_push_rpt_reader", &h.rptReader) ||
+          !find("push_ht_req_reader", &h.takenReader) || !find("delay_reg", &h.delays) ||
+          !find("bucket_reg", &h.bucket) || !find("committed", &h.committed) ||
+          !find("dir_push_arm_valid", &h.armValid)) {
+        if (report) std::fprintf(stderr, "push trace: %s\n", error.c_str());
+        homes_.clear();
+        return false;
+      }
+    }
+    return true;
+  }
+
+  // No push armed or taken by a home tracker and still unsettled
+  bool settled() const {
+    for (const Home& h : homes_) {
+      if (value(h.committed) != value(h.bucket)) return false;
+    }
+    return true;
+  }
+
+  void sample() {
+    for (Home& h : homes_) {
+      if (value(h.armValid) && !value(h.armTake) && value(h.block)) ++h.holds;
+      if (value(h.armTake)) ++h.arms;
+      if (value(h.taken)) ++h.taken_;
+      if (value(h.kill)) {
+        ++h.kills;
+        if (value(h.killLate)) ++h.lateKills;
+      }
+      if (value(h.rptValid)) {
+        uint64_t kind = value(h.rptKind);
+        if (kind < 6) ++h.reports[kind];
+      }
+      h.maxCommitted = std::max(h.maxCommitted, value(h.committed));
+    }
+  }
+
+  void print(uint64_t step, int sockets) {
+    for (int i = 0; i < static_cast<int>(homes_.size()); ++i) {
+      Home& h = homes_[i];
+      std::printf("push trace: step %llu home %d: arms %llu, throttle holds %llu, taken %llu, kills %llu (late %llu), "
+                  "issued %llu, used %llu, unused %llu, dropped %llu, late %llu, cancelled %llu, bucket %llu, "
+                  "committed at most %llu; delays",
+                  (unsigned long long)step, i, (unsigned long long)h.arms, (unsigned long long)h.holds,
+                  (unsigned long long)h.taken_, (unsigned long long)h.kills, (unsigned long long)h.lateKills,
+                  (unsigned long long)h.reports[0], (unsigned long long)h.reports[1], (unsigned long long)h.reports[2],
+                  (unsigned long long)h.reports[3], (unsigned long long)h.reports[4], (unsigned long long)h.reports[5],
+                  (unsigned long long)value(h.bucket), (unsigned long long)h.maxCommitted);
+      const uint32_t* words = static_cast<const uint32_t*>(h.delays.data);
+      for (int c = 0; c < sockets; ++c) {
+        if ((c ^ i) == 0 || ((c ^ i) & ((c ^ i) - 1))) continue;
+        int bit = c * kDelayBits;
+        uint64_t pair = words[bit / 32] | (static_cast<uint64_t>(words[bit / 32 + 1]) << 32);
+        std::printf(" %d:%llu", c, (unsigned long long)((pair >> (bit % 32)) & ((1u << kDelayBits) - 1)));
+      }
+      std::printf("\n");
+      h.arms = h.holds = h.taken_ = h.kills = h.lateKills = h.maxCommitted = 0;
+      for (auto& r : h.reports) r = 0;
+    }
+  }
+
+ private:
+  static constexpr int kDelayBits = 13;
+  struct Home {
+    SymbolSignal armValid, armTake, block, taken, kill, killLate, rptValid, rptKind, rptReader, takenReader, delays, bucket,
+        committed;
+    uint64_t arms = 0, holds = 0, taken_ = 0, kills = 0, lateKills = 0, maxCommitted = 0;
+    uint64_t reports[6] = {};
+  };
+  std::vector<Home> homes_;
+};
 
 class RandomShare : public Scenario {
  public:
   explicit RandomShare(const RunOptions& options) : options_(options), rng_(options.seed, 7) {}
-  void begin(Plane& plane) override;
+  void begin(Plane& plane) override {
+    pushes_.attach(plane, false);
+    enqueueRandomShare(plane, rng_, options_.steps, plane.sockets() == 2 ? 4 : 3);
+  }
   void tick(Plane&) override {}
-  bool done(Plane& plane) override;
+  bool done(Plane& plane) override { return coresIdle(plane) && pushes_.settled(); }
 
  protected:
   RunOptions options_;
   Rng rng_;
   // A learned push delay can reach past the last transaction, so the run
   // ends once the pushes that it armed have left and been reported
-  std::shared_ptr<PushTrace> pushes_;
-  bool engine_ = false;
+  PushTrace pushes_;
 };
 
 // DR12: random sharing with the threshold at 0, so that every ownership
@@ -495,126 +581,6 @@ void judgeWrongGuesses(Plane& plane, const PushFigures& counters, const char* na
   figures.flitsPerWrongPush = flitsPerPush;
 }
 
-// Push engine figures per home, counted every cycle from the engine's own
-// signals and printed at the end of each halo step
-class PushTrace {
- public:
-  // A netlist build has no symbol table, so its runs end without waiting
-  // for the push engines and have no trace
-  bool attach(Plane& plane, bool report = true) {
-#ifdef GLC_NETLIST
-    if (report) std::fprintf(stderr, "push trace: a netlist build has no symbol table\n");
-    homes_.clear();
-    return false;
-#else
-    const VerilatedScopeNameMap* scopes = plane.context().scopeNameMap();
-    homes_.assign(plane.sockets(), Home());
-    for (int i = 0; i < plane.sockets(); ++i) {
-      std::string prefix = "socket" + std::to_string(i) + ".";
-      auto find = [&](const char* name, Signal* signal) {
-        for (const auto& scope : *scopes) {
-          const std::string scopeName = scope.first;
-          if (scopeName.compare(0, prefix.size(), prefix) != 0) continue;
-          const VerilatedVar* var = scope.second->varFind(name);
-          if (!var) continue;
-          signal->data = var->datap();
-          signal->bits = static_cast<int>(var->entBits());
-          return true;
-        }
-        if (report) std::fprintf(stderr, "push trace: %s is not in the symbol table of socket %d\n", name, i);
-        return false;
-      };
-      Home& h = homes_[i];
-      if (!find("arm_take", &h.armTake) || !find("throttle_block", &h.block) || !find("taken", &h.taken) ||
-          !find("kill", &h.kill) || !find("ht_push_kill_late", &h.killLate) || !find("ht_push_rpt_valid", &h.rptValid) ||
-          !find("ht_push_rpt_kind", &h.rptKind) || !find("ht_push_rpt_reader", &h.rptReader) ||
-          !find("push_ht_req_reader", &h.takenReader) || !find("delay_reg", &h.delays) ||
-          !find("bucket_reg", &h.bucket) || !find("committed", &h.committed) ||
-          !find("dir_push_arm_valid", &h.armValid)) {
-        return false;
-      }
-    }
-    return true;
-#endif
-  }
-
-  // No push armed or taken by a home tracker and still unsettled
-  bool settled() const {
-    for (const Home& h : homes_) {
-      if (value(h.committed) != value(h.bucket)) return false;
-    }
-    return true;
-  }
-
-  void sample() {
-    for (Home& h : homes_) {
-      if (value(h.armValid) && !value(h.armTake) && value(h.block)) ++h.holds;
-      if (value(h.armTake)) ++h.arms;
-      if (value(h.taken)) ++h.taken_;
-      if (value(h.kill)) {
-        ++h.kills;
-        if (value(h.killLate)) ++h.lateKills;
-      }
-      if (value(h.rptValid)) {
-        uint64_t kind = value(h.rptKind);
-        if (kind < 6) ++h.reports[kind];
-      }
-      h.maxCommitted = std::max(h.maxCommitted, value(h.committed));
-    }
-  }
-
-  void print(uint64_t step, int sockets) {
-    for (int i = 0; i < static_cast<int>(homes_.size()); ++i) {
-      Home& h = homes_[i];
-      std::printf("push trace: step %llu home %d: arms %llu, throttle holds %llu, taken %llu, kills %llu (late %llu), "
-                  "issued %llu, used %llu, unused %llu, dropped %llu, late %llu, cancelled %llu, bucket %llu, "
-                  "committed at most %llu; delays",
-                  (unsigned long long)step, i, (unsigned long long)h.arms, (unsigned long long)h.holds,
-                  (unsigned long long)h.taken_, (unsigned long long)h.kills, (unsigned long long)h.lateKills,
-                  (unsigned long long)h.reports[0], (unsigned long long)h.reports[1], (unsigned long long)h.reports[2],
-                  (unsigned long long)h.reports[3], (unsigned long long)h.reports[4], (unsigned long long)h.reports[5],
-                  (unsigned long long)value(h.bucket), (unsigned long long)h.maxCommitted);
-      const uint32_t* words = static_cast<const uint32_t*>(h.delays.data);
-      for (int c = 0; c < sockets; ++c) {
-        if ((c ^ i) == 0 || ((c ^ i) & ((c ^ i) - 1))) continue;
-        int bit = c * kDelayBits;
-        uint64_t pair = words[bit / 32] | (static_cast<uint64_t>(words[bit / 32 + 1]) << 32);
-        std::printf(" %d:%llu", c, (unsigned long long)((pair >> (bit % 32)) & ((1u << kDelayBits) - 1)));
-      }
-      std::printf("\n");
-      h.arms = h.holds = h.taken_ = h.kills = h.lateKills = h.maxCommitted = 0;
-      for (auto& r : h.reports) r = 0;
-    }
-  }
-
- private:
-  static constexpr int kDelayBits = 13;
-  struct Signal {
-    const void* data = nullptr;
-    int bits = 0;
-  };
-  struct Home {
-    Signal armValid, armTake, block, taken, kill, killLate, rptValid, rptKind, rptReader, takenReader, delays, bucket,
-        committed;
-    uint64_t arms = 0, holds = 0, taken_ = 0, kills = 0, lateKills = 0, maxCommitted = 0;
-    uint64_t reports[6] = {};
-  };
-  static uint64_t value(const Signal& signal) {
-    if (signal.bits <= 8) return *static_cast<const uint8_t*>(signal.data);
-    if (signal.bits <= 16) return *static_cast<const uint16_t*>(signal.data);
-    if (signal.bits <= 32) return *static_cast<const uint32_t*>(signal.data);
-    return *static_cast<const uint64_t*>(signal.data);
-  }
-  std::vector<Home> homes_;
-};
-
-void RandomShare::begin(Plane& plane) {
-  pushes_ = std::make_shared<PushTrace>();
-  engine_ = pushes_->attach(plane, false);
-  enqueueRandomShare(plane, rng_, options_.steps, plane.sockets() == 2 ? 4 : 3);
-}
-
-bool RandomShare::done(Plane& plane) { return coresIdle(plane) && (!engine_ || pushes_->settled()); }
 
 // Halo exchange. In every step each socket's cores write the halo lines
 // they own for each neighbor, a barrier passes, and each neighbor's cores
@@ -683,9 +649,9 @@ class Halo : public Scenario {
     figures_.steps = options_.steps;
     // The run ends once the pushes that it armed have left, since a learned
     // delay can reach past the last step
-    engine_ = trace_.attach(plane, options_.pushTrace);
+    bool traced = trace_.attach(plane, options_.pushTrace);
     if (options_.pushTrace) {
-      if (!engine_) {
+      if (!traced) {
         plane.errors().report(plane.cycle(), "halo: --push-trace needs the push engine's signals");
       } else {
         plane.onSample([this] { trace_.sample(); });
@@ -769,7 +735,7 @@ class Halo : public Scenario {
     }
   }
   bool done(Plane& plane) override {
-    return step_ >= options_.steps && coresIdle(plane) && (!engine_ || trace_.settled());
+    return step_ >= options_.steps && coresIdle(plane) && trace_.settled();
   }
   void finish(Plane& plane) override {
     RunFigures f;
@@ -934,7 +900,6 @@ class Halo : public Scenario {
   Phase phase_ = kWrite;
   RunFigures figures_;
   PushTrace trace_;
-  bool engine_ = false;
 };
 
 // Migratory sharing after training. Each home's lines go through cycles
@@ -963,7 +928,7 @@ class Migratory : public Scenario {
       }
     }
     figures_.steps = options_.steps;
-    engine_ = pushes_.attach(plane, false);
+    pushes_.attach(plane, false);
   }
 
   // The writer of a home's lines in a step, and whether the neighbor reads
@@ -1011,7 +976,7 @@ class Migratory : public Scenario {
     }
   }
   bool done(Plane& plane) override {
-    return step_ >= options_.steps && coresIdle(plane) && (!engine_ || pushes_.settled());
+    return step_ >= options_.steps && coresIdle(plane) && pushes_.settled();
   }
 
   // At most two pushes per line and migration, all to the trained reader
@@ -1044,7 +1009,6 @@ class Migratory : public Scenario {
   Phase phase_ = kWrite;
   RunFigures figures_;
   PushTrace pushes_;
-  bool engine_ = false;
 };
 
 // One-hop reads between every neighbor pair, many in flight, no sharing

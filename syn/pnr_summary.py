@@ -254,13 +254,16 @@ def main():
     if trees:
         arguments = arguments[1:]
     if len(arguments) < 3:
-        sys.exit("usage: pnr_summary.py [--trees] WORK_HOME VARIANT UNIT...")
-    work_home, variant, units = arguments[0], arguments[1], arguments[2:]
+        sys.exit("usage: pnr_summary.py [--trees] WORK_HOME VARIANT UNIT[:VARIANT]...")
+    work_home, default_variant, units = arguments[0], arguments[1], arguments[2:]
 
     rows = []
     failed = False
     latest = None
-    for unit in units:
+    for entry in units:
+        # A unit laid out in a run folder of its own is named as rtr:hold
+        unit, _, variant = entry.partition(":")
+        variant = variant or default_variant
         try:
             if trees:
                 row, latency = summarize_tree(work_home, variant, unit)

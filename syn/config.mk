@@ -102,9 +102,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # routing, so the router's repair aims further past zero. The requester
 # tracker missed hold at BC by 39 ps with 20 ps and gets 80 ps. The home
 # tracker missed by 129 ps, and with 160 ps its hold buffers congested
-# global routing, so it keeps 20 ps.
+# global routing, so it keeps 20 ps. The socket port missed by 5 ps on one
+# output with 20 ps, 25 ps below its estimate after global routing, and gets
+# the router's margin.
 glc_hold_margin = 20
 glc_hold_margin_rtr = 50
+glc_hold_margin_sp = 50
 glc_hold_margin_rt = 80
 export HOLD_SLACK_MARGIN = $(or $(glc_hold_margin_$(GLC_UNIT)),$(glc_hold_margin))
 

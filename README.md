@@ -351,7 +351,7 @@ protocol models in `doc/models.rst`.
   unit's reports and fails on the hold of `glc_ht` alone.
 - The port budgets take the clock tree's insertion delay as a source
   latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
-  trees of the routed units are 70 to 296 ps at WC, so the budget is
+  trees of the routed units are 70 to 363 ps at WC, so the budget is
   conservative there, and at BC, where the trees are about half as long,
   hold repair adds many buffers on the outputs (29,447 of the 55,371 cells
   of `glc_sp`, 41,541 of the 154,638 of `glc_msg`).

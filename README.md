@@ -286,7 +286,7 @@ unless the row says otherwise.
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr`, `make pnr-summary` | missed: met by `glc_pm`, `glc_regs`, `glc_link`, `glc_push`, `glc_dir`, `glc_sp`, `glc_msg` and `glc_rtr` on the RTL of this release (worst WC setup +90.5 ps in `glc_push` and worst BC hold +6.0 ps in `glc_link`, with a 50 ps hold margin for `glc_sp` and `glc_rtr`) and by `glc_rt` with an 80 ps hold margin; `glc_ht` routes with no DRC violation and meets setup but misses hold at BC by 129.0 ps, the only miss of `make pnr-summary` over the ten units (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units on the RTL of this release (6 to 127 s each) and for the top's wiring of an earlier version; for the first home tracker layout, `glc_ht` and six of its modules proved, `glc_ht_alloc` and `glc_ht_free` rejected (an undriven net in the routed netlist), and the top level of the first `glc_rt` layout rejected for the same reason, missed |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units on the RTL of this release (6 to 127 s each) and for the top's wiring on the RTL of this release (4 s); for the first home tracker layout, `glc_ht` and six of its modules proved, `glc_ht_alloc` and `glc_ht_free` rejected (an undriven net in the routed netlist), and the top level of the first `glc_rt` layout rejected for the same reason, missed |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in

@@ -102,13 +102,26 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # routing, so the router's repair aims further past zero. The requester
 # tracker missed hold at BC by 39 ps with 20 ps and gets 80 ps. The home
 # tracker missed by 129 ps, and with 160 ps its hold buffers congested
-# global routing, so it keeps 20 ps.
+# global routing, because that margin had the repair pad 53,596 ends, most
+# of them between registers.
 glc_hold_margin = 20
 glc_hold_margin_rtr = 50
 glc_hold_margin_rt = 80
 export HOLD_SLACK_MARGIN = $(or $(glc_hold_margin_$(GLC_UNIT)),$(glc_hold_margin))
 
+# Every end that the home tracker missed at BC was an output. From the
+# estimate after the clock tree to sign-off its outputs lost up to 71 ps of
+# hold, some 30 ps because the extracted tree reaches their registers sooner
+# and the rest because sizing before detailed routing shrank their hold
+# buffers, while its paths between registers kept their slack. Its outputs
+# alone are aimed 80 ps further (output_hold.tcl).
+glc_output_hold_margin = 0
+glc_output_hold_margin_ht = 80
+export GLC_OUTPUT_HOLD_MARGIN = $(or $(glc_output_hold_margin_$(GLC_UNIT)),$(glc_output_hold_margin))
+
 # Hooks
 export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl
 export POST_CTS_TCL = $(GLC_ROOT)/syn/clock_tree.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/global_route_pre.tcl
+export POST_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/global_route_post.tcl
 export POST_FINAL_REPORT_TCL = $(GLC_ROOT)/syn/signoff_report.tcl

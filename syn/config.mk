@@ -122,6 +122,6 @@ export GLC_OUTPUT_HOLD_MARGIN = $(or $(glc_output_hold_margin_$(GLC_UNIT)),$(glc
 # Hooks
 export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl
 export POST_CTS_TCL = $(GLC_ROOT)/syn/clock_tree.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/global_route_pre.tcl
-export POST_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/global_route_post.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/route_hold_on.tcl
+export POST_GLOBAL_ROUTE_TCL = $(GLC_ROOT)/syn/route_hold_off.tcl
 export POST_FINAL_REPORT_TCL = $(GLC_ROOT)/syn/signoff_report.tcl

@@ -241,9 +241,9 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 0x474C4302), and `sw/glc_regs.h` is the header of that map.
 
 The release is not signed off. The full-size design misses 360 MHz in
-synthesis by 88.7 ps on three end points, the home tracker misses hold at the
-fast corner in layout and four routed units were laid out from earlier
-RTL, CI takes longer than its target on two cores, and the quiet halo on
+synthesis by 88.7 ps on three end points, four routed units were laid out
+from earlier RTL and the routed netlists of the two trackers are not proved
+equal to their RTL, CI takes longer than its target on two cores, and the quiet halo on
 eight sockets serves 69.1% of its reads from the push buffer against 70%,
 as the table and the known issues below say. No test shows data corruption
 or a hang.
@@ -285,9 +285,9 @@ unless the row says otherwise.
 | Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
-| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); `glc_rt` meets every check on the RTL of this release with an 80 ps hold margin, and `glc_ht` routes with no DRC violation and meets setup but misses hold at BC by 129.0 ps (`syn/README.rst`, "Layout results") |
+| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); `glc_rt` meets every check on the RTL of this release with an 80 ps hold margin, and so does `glc_ht` with its outputs aimed 80 ps further (WC setup +262.4 ps, BC hold +29.2 ps); the four units on earlier RTL must be laid out again (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; for the first home tracker layout, `glc_ht` and six of its modules proved, `glc_ht_alloc` and `glc_ht_free` rejected (an undriven net in the routed netlist), and the top level of the first `glc_rt` layout rejected for the same reason, missed |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; for the first and the third home tracker layout, `glc_ht` and six of its modules proved, `glc_ht_alloc` and `glc_ht_free` rejected (an undriven net in the routed netlist), and the top level of the first `glc_rt` layout rejected for the same reason, missed |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
@@ -337,14 +337,22 @@ protocol models in `doc/models.rst`.
   `glc_sp` were laid out from earlier RTL and must be laid out again.
   `glc_rt` and `glc_ht`, laid out from the RTL of this release, route every
   net with no DRC violation and meet setup at both corners (+273.7 ps and
-  +433.9 ps at WC), but miss hold at BC on outputs straight from registers,
+  +433.9 ps at WC), but their first layouts miss hold at BC on outputs,
   by 39.2 ps on 140 end points and by 129.0 ps on 155. With a hold margin
   of 80 ps `glc_rt` meets every check (BC hold +22.5 ps, with 173,838
-  repair buffers), while `glc_ht` with 160 ps congested global routing, so
-  its best layout misses hold at BC by 129.0 ps. The routed equivalence
-  rejected `glc_ht_alloc`, `glc_ht_free` and the top level of `glc_rt`
-  because the routed netlist leaves a compared net without a driver; the
-  cause was not found. `make pnr-summary` fails over the ten units.
+  repair buffers). In `glc_ht` five outputs of the scheduler got no hold
+  buffer at all, because their nets also feed the module's own logic and
+  the repair would not pad in front of those loads, and the other 150
+  outputs lost up to 71 ps of hold between the repair's estimate and
+  sign-off. A margin of 160 ps for every end congested global routing. Its
+  third layout gives each output that shares its net a buffer of its own
+  and aims only the outputs 80 ps past the 20 ps margin, and meets every
+  check (WC setup +262.4 ps, BC hold +29.2 ps, 49,243 repair buffers, `make
+  pnr-ht PNR_VARIANT=outhold`). The routed equivalence rejected
+  `glc_ht_alloc`, `glc_ht_free` and the top level of `glc_rt` because the
+  routed netlist leaves a compared net without a driver, in the first and
+  the third layout of `glc_ht` alike, and the cause was not found. `make
+  pnr-summary` fails over the ten units.
 - The port budgets take the clock tree's insertion delay as a source
   latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
   trees of the routed units are 70 to 296 ps at WC, so the budget is

@@ -4,29 +4,31 @@
 # An output whose net also feeds cells inside the unit can only be padded in
 # front of all of its loads. The hold repair counts that as taking setup
 # slack and takes such buffers back, which left five outputs of glc_ht with
-# no hold buffer at all. Each such output gets a buffer of its own first, so
-# that the repair can pad the port alone.
-set port_buffer BUFx2_ASAP7_75t_R
-set block [ord::get_db_block]
-set shared_outputs 0
-foreach port [all_outputs] {
-  set net [[$block findBTerm [get_full_name $port]] getNet]
-  if {$net eq "NULL"} {
-    continue
-  }
-  set inner_loads 0
-  foreach iterm [$net getITerms] {
-    if {[$iterm isInputSignal]} {
-      incr inner_loads
+# no hold buffer at all. In the units that ask for it, each such output gets
+# a buffer of its own first, so that the repair can pad the port alone.
+if {$::env(GLC_OUTPUT_BUFFERS)} {
+  set port_buffer BUFx2_ASAP7_75t_R
+  set block [ord::get_db_block]
+  set shared_outputs 0
+  foreach port [all_outputs] {
+    set net [[$block findBTerm [get_full_name $port]] getNet]
+    if {$net eq "NULL"} {
+      continue
+    }
+    set inner_loads 0
+    foreach iterm [$net getITerms] {
+      if {[$iterm isInputSignal]} {
+        incr inner_loads
+      }
+    }
+    if {$inner_loads > 0} {
+      insert_buffer -buffer_cell $port_buffer -load_pins $port \
+        -buffer_name port_hold -net_name port_hold
+      incr shared_outputs
     }
   }
-  if {$inner_loads > 0} {
-    insert_buffer -buffer_cell $port_buffer -load_pins $port \
-      -buffer_name port_hold -net_name port_hold
-    incr shared_outputs
-  }
+  puts "Gave $shared_outputs outputs that share their net a buffer of their own"
 }
-puts "Gave $shared_outputs outputs that share their net a buffer of their own"
 
 # Hold repair past the flow's cap
 # The port clock keeps its latency at both corners, while the tree takes

@@ -122,6 +122,13 @@ glc_output_hold_margin = 0
 glc_output_hold_margin_ht = 80
 export GLC_OUTPUT_HOLD_MARGIN = $(or $(glc_output_hold_margin_$(GLC_UNIT)),$(glc_output_hold_margin))
 
+# The home tracker's outputs that share their net with its own logic get a
+# buffer of their own before hold repair (clock_tree.tcl). The other units
+# met hold without it and were laid out without it.
+glc_output_buffers = 0
+glc_output_buffers_ht = 1
+export GLC_OUTPUT_BUFFERS = $(or $(glc_output_buffers_$(GLC_UNIT)),$(glc_output_buffers))
+
 # Hooks
 export PRE_CTS_TCL = $(GLC_ROOT)/syn/reset_timing.tcl
 export POST_CTS_TCL = $(GLC_ROOT)/syn/clock_tree.tcl

@@ -267,31 +267,43 @@ Results
 =============================  ==================================  =========  ==========================================
 Run                            Target                              States     Result
 =============================  ==================================  =========  ==========================================
-One line, requesters read      ``make model-msg``                  237,108    No error, 49 s
+One line, requesters read      ``make model-msg``                  237,108    No error, 34 s
 only
-One line, no consults          ``make model-msg-remote-writers``   268,720    No error, 28 s
-One line, no pushes            ``make model-msg-consults``         148,968    No error, 25 s
-Two lines                      ``make model-msg-two-lines``        831,492    No error, 181 s
+One line, no consults          ``make model-msg-remote-writers``   268,720    No error, 37 s
+One line, no pushes            ``make model-msg-consults``         148,968    No error, 18 s
+Two lines                      ``make model-msg-two-lines``        831,492    No error, 87 s
 Fix a off                      ``make model-no-fix-a``             18,674     Data value invariant fails
 Fix b off                      ``make model-no-fix-b``             237,364    No error, 29 s
 Fix c off                      ``make model-no-fix-c``             19,495     One writer or many readers fails
-Pipeline                       ``make model-pipe``                 3,451,369  No error, liveness holds, 832 s,
-                                                                              over the 300 s limit
-Pipeline, 1 bank               ``make model-pipe-one-bank``        2,116,897  No error, liveness holds, 72 s
+Pipeline                       ``make model-pipe``                 about      Out of time after 300 s, in the
+                                                                   3,450,000  liveness check, missed
+Pipeline, 1 bank               ``make model-pipe-one-bank``        about      Out of time after 300 s, in the
+                                                                   2,990,000  liveness check, missed
 Pipeline, no issue hold        ``make model-pipe-no-issue-hold``   under      Victim line has a head that has looked up
                                                                    500,000
 Pipeline, no demoted mask      ``make model-pipe-no-mask``         under      Lookup decides before the
                                                                    500,000    back-invalidation
 =============================  ==================================  =========  ==========================================
 
-The message rows were run one at a time on two threads, while other work
-kept the machine's load average between 46 and 55 on eight cores. The times
-are the verifier's own, which the five-minute limit applies to. Generating
-and compiling each verifier took another 100 to 230 s at that load. At a load
-average of 23 the two-line run took 69 s. The first pipeline row comes from the pipeline model with the directory
-pickers' registered winners, run on two threads on a busy machine. The other
-pipeline rows were run on an earlier version of the model and not again. The failing runs stop at the
-first error, and their state counts vary from run to run with thread timing.
+The rows of ``make model`` were run once each on this release, one at a
+time on the make rule's two threads, while other work kept the machine's
+load average between 15 and 19 on eight cores. The times are the verifier's
+own, which the five-minute limit applies to. Generating and compiling each
+message verifier took another 80 to 110 s, so each of those targets took 120
+to 170 s in all. The four message runs also passed on one thread
+(``MODEL_THREADS=1``) at load averages of 9 to 19, in 26 to 35 s and 207 s
+for the two-line run.
+
+Both pipeline runs miss the limit. Each searched its state space in about
+three minutes (3.45 million states in 181 s with two banks, 2.99 million in
+195 s with one) and was still proving liveness when the limit stopped it,
+so neither run checks liveness to its end. The one-bank run passed in 72 s
+on an earlier version of the model, before the directory pickers' winners
+were registered, with 2,116,897 states. An earlier run of ``make
+model-pipe`` on the current model, on a busy machine, found no error and
+proved liveness in 832 s. The fix-off rows were run on earlier versions
+of the models and not again. The failing runs stop at the first error, and
+their state counts vary from run to run with thread timing.
 ``make model-extra`` runs the fix-off runs and the pipeline with each of the
 tracker's two victim rules switched off (``HoldLookupIssue`` and
 ``MaskDemotedHead``). Fix a is switched off in the run without pushes and

@@ -282,7 +282,8 @@ unless the row says otherwise.
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 65 rows: 47 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 14 out of the table (M01, M02, M04, M12, M23, M44, M47 to M49, M52, M58 and M61 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.8% or more of its lines and 98.1% or more of its branches (design 99.4% and 99.2%, 42 waived locations), and 88 of 88 functional bins hit over the 73 tests of `make test` at seed 7, met in `bash .ci/run` |
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 165 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
-| Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
+| Message protocol model, three sockets | no error, each run within 5 minutes | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 18 to 87 s on two threads at load averages of 15 to 19 on eight cores, met |
+| Directory pipeline model, two banks and one | no error, each run within 5 minutes | `make model-pipe`, `make model-pipe-one-bank` | both out of time after 300 s on two threads at a load average of about 15, each in its liveness check after searching its states (about 3.45 and 2.99 million) in 181 and 195 s, missed |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); `glc_rt` meets every check on the RTL of this release with an 80 ps hold margin, and `glc_ht` routes with no DRC violation and meets setup but misses hold at BC by 129.0 ps (`syn/README.rst`, "Layout results") |
@@ -478,6 +479,12 @@ protocol models in `doc/models.rst`.
   consult and a requester's write on the line at once, and the two-line run
   keeps only what the lines share (`doc/models.rst`). `make model` stays
   outside CI.
+- Both pipeline model runs (`make model-pipe`, `make model-pipe-one-bank`)
+  run out of their 300 s limit on two threads at a load average of about
+  15, while proving liveness, so `make model` fails. The one-bank run
+  passed in 72 s on an earlier version of the model, and the two-bank run
+  proved liveness in 832 s on the current one. The model has not been cut
+  down to fit the limit.
 - In test mode the tracker timeout tick counters and the requester
   tracker's timeout scan also move on the extra clock edges, so with
   `TRK_TIMEOUT` set a timeout can be reported in another cycle than with

@@ -243,10 +243,11 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 The release is not signed off. The full-size design misses 360 MHz in
 synthesis by 88.7 ps on three end points, the home tracker misses hold at the
 fast corner in layout and four routed units were laid out from earlier
-RTL, CI takes longer than its target on two cores, and the quiet halo on
-eight sockets serves 69.1% of its reads from the push buffer against 70%,
-as the table and the known issues below say. No test shows data corruption
-or a hang.
+RTL, CI takes longer than its target on two cores, the quiet halo on eight
+sockets served 69.1% of its reads from the push buffer against 70% in a
+16-step run while its 200-step run has not ended, and the pipeline model
+runs out of its time limit, as the table and the known issues below say. No
+test shows data corruption or a hang.
 
 ### Results
 
@@ -423,9 +424,18 @@ protocol models in `doc/models.rst`.
   cycles (66.9% lower, met) and 1,094.8 against 1,128.0 payload flits a
   step (met). Before the change the push half gave 40.9%, 137.7 cycles
   (40.8% lower) and 1,197.0 flits a step, a rise. The short run on 4 sockets (`make
-  test-push-halo-quiet-short`) serves all 384 reads from step 6 on at seed
-  1. The long run (`make test-push-halo-quiet`, 200 steps) has not been run
+  test-push-halo-quiet-short`) serves all 384 reads from step 6 on at seeds
+  1 and 7. The long run (`make test-push-halo-quiet`, 200 steps) has not been run
   on this version.
+- The hit figure of the push targets is `PUSH_USED` over the halo reads,
+  and `PUSH_USED` also counts a push that serves a read already on its way
+  to the home. Such a read waits for the home like a miss, and the sockets
+  do not count it as a hit. In a 16-step quiet halo on 8 sockets at seed 7,
+  run by hand with `--push-trace`, 32 reads a step in steps 7 to 10 were
+  served this way, all of them reads of the lines that each producer writes
+  last, and the run's `PUSH_USED` was 2,120 against 1,960 hits at the
+  sockets. The target figure can therefore read higher than the hits. The
+  quiet halo's own check from step 6 on counts only the hits at the sockets.
 - A SnpInv of an unread pushed line can meet the consumer's own RdOwn of
   the line. The line leaves the push buffer when the requester tracker
   allocates the RdOwn, and only a snoop that finds it there answers with

@@ -243,10 +243,11 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 The release is not signed off. The full-size design misses 360 MHz in
 synthesis by 88.7 ps on three end points, the routed netlists of the two
 trackers are not proved equal to their RTL, CI takes longer than its target
-on two cores, and the quiet halo on eight sockets serves 69.1% of its reads
-from the push buffer against 70%, as the table and the known issues below
-say. No test shows data corruption
-or a hang.
+on two cores, the quiet halo on eight sockets served 69.1% of its reads
+from the push buffer against 70% in a 16-step run while its 200-step run
+has not ended, and the pipeline model runs out of its time limit, as the
+table and the known issues below say. No test shows data corruption or a
+hang.
 
 ### Results
 
@@ -262,6 +263,9 @@ unless the row says otherwise.
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400) at seed 7, met |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 94.7% lower (12.4 against 235.4 cycles), met |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step (192,192 against 230,016), met; the push half took 556,547 plane cycles in 22.7 minutes and the `--no-push` half 823,573 in 26.0 minutes, on 2 host threads beside other jobs |
+| Quiet halo neighbor reads that hit the push buffer, 8 sockets | at least 70% | `make test-push-halo-quiet` | not measured, the run at seed 7 had not ended; up to step 99 of its push half the sockets saw 12,318 of the 18,048 halo reads from step 6 on hit the push buffer (68.3%), 71.4% in steps 12 to 31 and 59.2% in steps 92 to 99 |
+| Quiet halo read latency against `--no-push` | at least 40% lower | `make test-push-halo-quiet` | not measured, the run had not reached its `--no-push` half |
+| Quiet halo link flits per step against `--no-push` | no rise | `make test-push-halo-quiet` | not measured, the run had not reached its `--no-push` half |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads); on an earlier version of this release, before the timing and throttle changes |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without; on the same earlier version |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
@@ -282,7 +286,8 @@ unless the row says otherwise.
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 65 rows: 47 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 14 out of the table (M01, M02, M04, M12, M23, M44, M47 to M49, M52, M58 and M61 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.8% or more of its lines and 98.1% or more of its branches (design 99.4% and 99.2%, 42 waived locations), and 88 of 88 functional bins hit over the 73 tests of `make test` at seed 7, met in `bash .ci/run` |
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 165 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
-| Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
+| Message protocol model, three sockets | no error, each run within 5 minutes | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 18 to 87 s on two threads at load averages of 15 to 19 on eight cores, met |
+| Directory pipeline model, two banks and one | no error, each run within 5 minutes | `make model-pipe`, `make model-pipe-one-bank` | both out of time after 300 s on two threads at a load average of about 15, each in its liveness check after searching its states (about 3.45 and 2.99 million) in 181 and 195 s, missed |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr`, `make pnr-summary` | met by all ten units on the RTL of this release: worst WC setup +90.5 ps in `glc_push`, worst BC hold +6.0 ps in `glc_link`, with a 50 ps hold margin for `glc_sp` and `glc_rtr`, 80 ps for `glc_rt`, and for `glc_ht` its outputs aimed 80 ps further (WC setup +262.4 ps, BC hold +29.2 ps); `make pnr-summary` over the ten units passes (`syn/README.rst`, "Layout results") |
@@ -431,9 +436,29 @@ protocol models in `doc/models.rst`.
   cycles (66.9% lower, met) and 1,094.8 against 1,128.0 payload flits a
   step (met). Before the change the push half gave 40.9%, 137.7 cycles
   (40.8% lower) and 1,197.0 flits a step, a rise. The short run on 4 sockets (`make
-  test-push-halo-quiet-short`) serves all 384 reads from step 6 on at seed
-  1. The long run (`make test-push-halo-quiet`, 200 steps) has not been run
-  on this version.
+  test-push-halo-quiet-short`) serves all 384 reads from step 6 on at seeds
+  1 and 7.
+- The long quiet halo (`make test-push-halo-quiet`, 200 steps at seed 7)
+  was started on this release on 2 host threads beside other jobs and had
+  not ended when these figures were taken, so its three target figures are
+  not measured. Its push half ran at 150 to 190 plane cycles a second at
+  load averages of 10 to 19, with a stop of 20 minutes while the protocol
+  models ran, and had reached step 99 after 39 minutes of running. From
+  step 6 to step 99 the sockets saw 12,318 of 18,048 halo reads hit the
+  push buffer (68.3%, against 70%). Taken 20 steps at a time from step 12,
+  the hits were 71.4%, 69.7%, 69.6% and 61.1%, and 59.2% in steps 92 to
+  99, so the hit rate was still falling. Up to step 76 most steps served
+  118 to 138 of their 192 reads and two steps in every seven 140 to 160,
+  and from step 77 on the steps served 98 to 134.
+- The hit figure of the push targets is `PUSH_USED` over the halo reads,
+  and `PUSH_USED` also counts a push that serves a read already on its way
+  to the home. Such a read waits for the home like a miss, and the sockets
+  do not count it as a hit. In a 16-step quiet halo on 8 sockets at seed 7,
+  run by hand with `--push-trace`, 32 reads a step in steps 7 to 10 were
+  served this way, all of them reads of the lines that each producer writes
+  last, and the run's `PUSH_USED` was 2,120 against 1,960 hits at the
+  sockets. The target figure can therefore read higher than the hits. The
+  quiet halo's own check from step 6 on counts only the hits at the sockets.
 - A SnpInv of an unread pushed line can meet the consumer's own RdOwn of
   the line. The line leaves the push buffer when the requester tracker
   allocates the RdOwn, and only a snoop that finds it there answers with
@@ -487,6 +512,12 @@ protocol models in `doc/models.rst`.
   consult and a requester's write on the line at once, and the two-line run
   keeps only what the lines share (`doc/models.rst`). `make model` stays
   outside CI.
+- Both pipeline model runs (`make model-pipe`, `make model-pipe-one-bank`)
+  run out of their 300 s limit on two threads at a load average of about
+  15, while proving liveness, so `make model` fails. The one-bank run
+  passed in 72 s on an earlier version of the model, and the two-bank run
+  proved liveness in 832 s on the current one. The model has not been cut
+  down to fit the limit.
 - In test mode the tracker timeout tick counters and the requester
   tracker's timeout scan also move on the extra clock edges, so with
   `TRK_TIMEOUT` set a timeout can be reported in another cycle than with

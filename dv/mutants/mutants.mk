@@ -14,9 +14,8 @@ mutants:
 
 # The layout-size half of each two-size unit test, for the mutant rows that
 # it kills. Each repeats the layout-size lines of its unit test, which must
-# be kept the same, and stays outside make test. The home tracker, link and
-# router benches stop at their first error here, which fails them as the
-# full count would.
+# be kept the same, and stays outside make test. Every bench stops at its
+# first error here, which fails it as the full count would.
 .PHONY: mutant-ht-pnr mutant-link-pnr mutant-msg-pnr mutant-regs-pnr mutant-rtr-pnr mutant-push
 mutant-ht-pnr: $(HT_TB_DIR)/pnr/Vtb_ht
 	$(HT_TB_DIR)/pnr/Vtb_ht +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) \
@@ -27,10 +26,10 @@ mutant-link-pnr: $(TB_LINK_DIR)/pnr/tb_link
 	$(TB_LINK_DIR)/pnr/tb_link +verilator+rand+reset+2 +verilator+seed+1 --seed 1 --maxerr 1
 
 mutant-msg-pnr: $(BUILD)/tb_msg/pnr/Vglc_msg
-	$(BUILD)/tb_msg/pnr/Vglc_msg +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+	$(BUILD)/tb_msg/pnr/Vglc_msg +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +maxerr=1
 
 mutant-regs-pnr: $(BUILD)/tb_regs/pnr/Vglc_regs
-	$(BUILD)/tb_regs/pnr/Vglc_regs +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+	$(BUILD)/tb_regs/pnr/Vglc_regs +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +maxerr=1
 
 mutant-rtr-pnr: $(RTR_TB_DIR)/pnr/Vglc_rtr
 	$(RTR_TB_DIR)/pnr/Vglc_rtr +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) --seed $$(( $(SEED) + 1000 )) --maxerr 1
@@ -52,3 +51,24 @@ mutant-rtr-full: $(RTR_TB_DIR)/full/Vglc_rtr
 mutant-push: $(TB_PUSH_DIR)/tb_push
 	$(TB_PUSH_DIR)/tb_push +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) \
 	  --cycles $$(( $(TB_PUSH_CYCLES) / 10 )) --maxerr 1
+
+# The single-size unit tests with a first-error stop, each the same line as
+# its test otherwise. The RAM row needs only the macro build.
+.PHONY: mutant-ht-smoke mutant-rt-smoke mutant-sp-smoke mutant-rt-push mutant-pm mutant-ram-macros
+mutant-ht-smoke: $(HT_SMOKE_DIR)/tb_ht_smoke
+	$(HT_SMOKE_DIR)/tb_ht_smoke +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) --maxerr 1
+
+mutant-rt-smoke: $(RT_SMOKE_DIR)/Vtb_rt_smoke
+	$(RT_SMOKE_DIR)/Vtb_rt_smoke +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed=$(SEED) --maxerr=1
+
+mutant-sp-smoke: $(SP_SMOKE_DIR)/Vtb_sp_smoke
+	$(SP_SMOKE_DIR)/Vtb_sp_smoke +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed=$(SEED) --maxerr=1
+
+mutant-rt-push: $(RT_PUSH_DIR)/Vtb_rt_push
+	$(RT_PUSH_DIR)/Vtb_rt_push +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed=$(SEED) --maxerr=1
+
+mutant-pm: $(PM_TB_DIR)/Vglc_pm
+	$(PM_TB_DIR)/Vglc_pm +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +maxerr=1
+
+mutant-ram-macros: $(TB_RAM_DIR)/macros/tb_ram
+	$(TB_RAM_DIR)/macros/tb_ram +verilator+rand+reset+2 +verilator+seed+$(SEED) --seed $(SEED) --maxerr 1

@@ -70,6 +70,7 @@ class Bench {
   int errors = 0;
   int checks = 0;
   int backpressure = 0;  // percent of cycles an output is held not ready
+  int max_errors = 0;    // --maxerr, for the mutant runs
 
   std::deque<Msg> in_req, in_rsp, in_dat, in_con, in_sp_rsp;
   std::deque<Beat> in_sp_dat;
@@ -91,6 +92,10 @@ class Bench {
   void fail(const std::string& what) {
     errors++;
     if (errors < 30) printf("MISMATCH at cycle %lu: %s\n", (unsigned long)cycle, what.c_str());
+    if (max_errors && errors >= max_errors) {
+      printf("FAIL: stopped at %d mismatches\n", errors);
+      exit(1);
+    }
   }
   void check(bool ok, const std::string& what) {
     checks++;
@@ -571,6 +576,8 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++)
     if (!strcmp(argv[i], "--seed") && i + 1 < argc) seed = strtoull(argv[i + 1], nullptr, 0);
   Bench b(seed);
+  for (int i = 1; i < argc; i++)
+    if (!strcmp(argv[i], "--maxerr") && i + 1 < argc) b.max_errors = atoi(argv[i + 1]);
   b.backpressure = 25;
   b.reset();
   b.quiet(300);  // directory reset sweep

@@ -121,6 +121,16 @@ struct RouterFlit {
 };
 
 static int errors = 0;
+
+// Stop at the Nth error (--maxerr), for the mutant runs
+static int max_errors = 0;
+static void stop_at_max_errors() {
+  if (max_errors && errors >= max_errors) {
+    std::printf("FAIL: stopped at %d mismatches\n", errors);
+    std::exit(1);
+  }
+}
+
 #define CHECK(cond, ...)                            \
   do {                                              \
     if (!(cond)) {                                  \
@@ -130,6 +140,7 @@ static int errors = 0;
         std::printf(__VA_ARGS__);                   \
         std::printf("\n");                          \
       }                                             \
+      stop_at_max_errors();                         \
     }                                               \
   } while (0)
 
@@ -139,6 +150,7 @@ int main(int argc, char **argv) {
   int per_channel = 1500;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+maxerr=", 8)) max_errors = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+messages=", 10)) per_channel = std::atoi(argv[i] + 10);
   }
   std::mt19937_64 rng(seed);

@@ -57,8 +57,11 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   uint64_t seed = 1;
   uint64_t cycles = 40000;
-  for (int i = 1; i < argc; i++)
+  int max_failures = 0;
+  for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[i + 1], nullptr, 0);
+    if (!std::strcmp(argv[i], "--maxerr") && i + 1 < argc) max_failures = std::atoi(argv[i + 1]);
+  }
   std::mt19937_64 rng(seed);
   auto top = std::make_unique<Vtb_ram_top>(ctx.get());
 
@@ -78,6 +81,10 @@ int main(int argc, char** argv) {
   auto fail = [&](const char* what, int k, uint64_t c) {
     if (failures < 10) std::printf("ERROR cycle %" PRIu64 ": %s instance %d read data differs\n", c, what, k);
     failures++;
+    if (max_failures && failures >= max_failures) {
+      std::printf("FAIL: stopped at %d failures\n", failures);
+      std::exit(1);
+    }
   };
 
   // Mapping

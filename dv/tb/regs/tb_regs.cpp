@@ -16,6 +16,16 @@
 
 static int errors = 0;
 static uint64_t now = 0;
+
+// Stop at the Nth error (--maxerr), for the mutant runs
+static int max_errors = 0;
+static void stop_at_max_errors() {
+  if (max_errors && errors >= max_errors) {
+    std::printf("FAIL: stopped at %d mismatches\n", errors);
+    std::exit(1);
+  }
+}
+
 #define CHECK(cond, ...)                                          \
   do {                                                            \
     if (!(cond)) {                                                \
@@ -25,6 +35,7 @@ static uint64_t now = 0;
         std::printf(__VA_ARGS__);                                 \
         std::printf("\n");                                        \
       }                                                           \
+      stop_at_max_errors();                                       \
     }                                                             \
   } while (0)
 
@@ -369,8 +380,10 @@ static void reset_phase(int cycles) {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
-  for (int i = 1; i < argc; i++)
+  for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (!std::strncmp(argv[i], "+maxerr=", 8)) max_errors = std::atoi(argv[i] + 8);
+  }
   rng.seed(seed);
   top = new Vglc_regs;
 

@@ -40,6 +40,16 @@ enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
 
 static std::mt19937_64 rng;
 static int errors = 0;
+
+// Stop at the Nth error (--maxerr), for the mutant runs
+static int max_errors = 0;
+static void stop_at_max_errors() {
+  if (max_errors && errors >= max_errors) {
+    std::printf("FAIL: stopped at %d mismatches\n", errors);
+    std::exit(1);
+  }
+}
+
 static const char *test_name = "";
 
 #define CHECK(cond, ...)                                          \
@@ -51,6 +61,7 @@ static const char *test_name = "";
         std::printf("\n");                                        \
       }                                                           \
       errors++;                                                   \
+      stop_at_max_errors();                                       \
     }                                                             \
   } while (0)
 
@@ -331,6 +342,7 @@ struct Bench {
       if (bt != lane_beat[k]) {
         std::printf("%s, cycle %llu: lane %d beat order\n", test_name, (unsigned long long)cyc, k);
         errors++;
+        stop_at_max_errors();
       }
       lane_beat[k] = !bt;
       for (int i = 0; i < kBeatWords; i++) g.data.w[bt * kBeatWords + i] = top->rt_sp_dat_data[k * kBeatWords + i];
@@ -373,6 +385,7 @@ struct Bench {
       std::printf("%s, cycle %llu: error report code %d\n", test_name, (unsigned long long)cyc,
                   int(top->rt_err_code));
       errors++;
+      stop_at_max_errors();
     }
 
     top->clk = 1;
@@ -1201,6 +1214,7 @@ int main(int argc, char **argv) {
     std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
     if (arg.rfind("--cycles=", 0) == 0) cycles = std::atoi(arg.c_str() + 9);
+    if (arg.rfind("--maxerr=", 0) == 0) max_errors = std::atoi(arg.c_str() + 9);
   }
   rng.seed(seed);
   Bench b;

@@ -39,6 +39,15 @@ static std::mt19937_64 rng;
 static int errors = 0;
 static uint64_t cycle = 0;
 
+// Stop at the Nth error (--maxerr), for the mutant runs
+static int max_errors = 0;
+static void stop_at_max_errors() {
+  if (max_errors && errors >= max_errors) {
+    std::printf("FAIL: stopped at %d mismatches\n", errors);
+    std::exit(1);
+  }
+}
+
 #define CHECK(cond, ...)                                          \
   do {                                                            \
     if (!(cond)) {                                                \
@@ -48,6 +57,7 @@ static uint64_t cycle = 0;
         std::printf("\n");                                        \
       }                                                           \
       errors++;                                                   \
+      stop_at_max_errors();                                       \
     }                                                             \
   } while (0)
 
@@ -144,6 +154,7 @@ int main(int argc, char **argv) {
     std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 7, nullptr, 0);
     if (arg.rfind("--cycles=", 0) == 0) traffic_cycles = std::atoi(arg.c_str() + 9);
+    if (arg.rfind("--maxerr=", 0) == 0) max_errors = std::atoi(arg.c_str() + 9);
   }
   rng.seed(seed);
   Vglc_rt *top = new Vglc_rt;

@@ -22,6 +22,12 @@ unset GLC_COVERAGE_DIR
 mkdir -p "$build"
 rm -f "$build"/*.result
 
+# CPU seconds of a finished subshell, from the second line of its times
+cpu_seconds() {
+  [ -s "$1" ] || { echo "-"; return; }
+  sed -n '2s/m/ /gp' "$1" | awk '{ print int($1 * 60 + $2 + $3 * 60 + $4 + 0.5) }'
+}
+
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local dir=$build/$id
@@ -40,16 +46,20 @@ run_one() {
   # so it runs beside the row's build, and its verdict comes first. A row
   # that it refuses runs no test, because such a mutant can hang its test
   # until the time limit (a loop that never ends, for example).
-  (cd "$dir/tree" && make --no-print-directory elab SIZES=full >"../lint.log" 2>&1) &
+  # The lint runs at the layout size, which differs from the full size only
+  # in its counts and depths and takes a third of the CPU time.
+  (cd "$dir/tree" && make --no-print-directory elab SIZES=pnr >"../lint.log" 2>&1; rc=$?; times >../lint.times; exit $rc) &
   local lint=$!
   local verdict
   verdict=$(row_build "$id" "$dir" "$test")
   if ! wait $lint; then
-    echo "$id NOBUILD $file:$line" >"$build/$id.result"
+    echo "$id NOBUILD $file:$line (CPU s: lint $(cpu_seconds "$dir/lint.times"), build $(cpu_seconds "$dir/build.times"))" \
+      >"$build/$id.result"
     return
   fi
   [ -n "$verdict" ] || verdict=$(row_test "$id" "$dir" "$test")
-  echo "$verdict" >"$build/$id.result"
+  echo "$verdict (CPU s: lint $(cpu_seconds "$dir/lint.times"), build $(cpu_seconds "$dir/build.times"), test $(cpu_seconds "$dir/test.times"))" \
+    >"$build/$id.result"
   case $verdict in
     *" KILLED "*) rm -rf "$dir/tree" ;;
   esac
@@ -64,7 +74,8 @@ row_build() {
   local builds rc
   builds=$(cd "$dir/tree" && make -pq "$test" BUILD=build 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
   if [ -n "$builds" ]; then
-    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD=build COVERAGE="$coverage" >"../build.log" 2>&1)
+    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD=build COVERAGE="$coverage" >"../build.log" 2>&1
+     rc=$?; times >../build.times; exit $rc)
     rc=$?
     if [ $rc -ne 0 ]; then
       echo "$id $([ $rc -eq 124 ] && echo TIMEOUT || echo BUILDFAIL) $test (build)"
@@ -75,7 +86,8 @@ row_build() {
 row_test() {
   local id=$1 dir=$2 test=$3
   local rc
-  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build COVERAGE="$coverage" >"../test.log" 2>&1)
+  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build COVERAGE="$coverage" >"../test.log" 2>&1
+   rc=$?; times >../test.times; exit $rc)
   rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT $test"
@@ -85,7 +97,7 @@ row_test() {
     echo "$id SURVIVED $test"
   fi
 }
-export -f run_one row_build row_test
+export -f cpu_seconds run_one row_build row_test
 export build build_root limit build_limit coverage
 
 # Rows of the units whose own tests pass, longest test first

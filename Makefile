@@ -30,6 +30,13 @@ vl_make = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk
 UNIT_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 vl_make_unit = $(call vl_make,$(1),$(2)) $(UNIT_OPT)
 
+# Benches whose test runs for a second or two build at -O0 throughout, and
+# so do the mutant rows on them. With coverage and no compiler cache the
+# home tracker smoke bench built in 148 s of CPU time against 191 s at -O1,
+# and its test took 1.4 s against 0.5 s.
+UNIT_OPT_QUICK := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+vl_make_quick = $(call vl_make,$(1),$(2)) $(UNIT_OPT_QUICK)
+
 # Compiler cache for the verilated models, kept in the build folder. The
 # mutant runner points every copy of the tree at the same cache, so a mutant
 # recompiles only the files that its change touches.

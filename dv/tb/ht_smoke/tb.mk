@@ -15,7 +15,7 @@ $(HT_SMOKE_DIR)/tb_ht_smoke: dv/tb/ht_smoke/tb_ht_smoke.cpp dv/tb/ht_smoke/glc_h
 	@mkdir -p $(HT_SMOKE_DIR)
 	{ $(VERILATOR) $(HT_SMOKE_FLAGS) --Mdir $(HT_SMOKE_DIR) -o tb_ht_smoke \
 	  $(addprefix -f ,$(HT_SMOKE_LISTS)) dv/tb/ht_smoke/glc_ht_smoke_top.v \
-	  $(CURDIR)/dv/tb/ht_smoke/tb_ht_smoke.cpp && $(call vl_make_unit,$(HT_SMOKE_DIR),glc_ht_smoke_top); } \
+	  $(CURDIR)/dv/tb/ht_smoke/tb_ht_smoke.cpp && $(call vl_make_quick,$(HT_SMOKE_DIR),glc_ht_smoke_top); } \
 	  >$(HT_SMOKE_DIR)/build.log 2>&1 || { tail -n 30 $(HT_SMOKE_DIR)/build.log; exit 1; }
 
 .PHONY: test-ht-smoke

@@ -12,7 +12,7 @@ PREBUILD += $(PM_TB_DIR)/Vglc_pm
 $(PM_TB_DIR)/Vglc_pm: $(PM_TB_SRC) rtl/pm/glc_pm.v rtl/sva/pm_sva.sv rtl/glc_defines.vh dv/tb/pm/tb.mk
 	@mkdir -p $(PM_TB_DIR)
 	$(VERILATOR) $(PM_TB_FLAGS) -Mdir $(PM_TB_DIR) $(abspath $(PM_TB_SRC))
-	$(call vl_make_unit,$(PM_TB_DIR),glc_pm)
+	$(call vl_make_quick,$(PM_TB_DIR),glc_pm)
 
 .PHONY: test-pm
 test-pm: $(PM_TB_DIR)/Vglc_pm

@@ -11,7 +11,7 @@ $(RT_SMOKE_DIR)/Vtb_rt_smoke: dv/tb/rt_smoke/tb_rt_smoke.cpp dv/tb/rt_smoke/tb.m
 	{ $(VERILATOR) --cc --exe --threads 1 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Irtl -DGLC_PNR_SIZE --top-module glc_rt --Mdir $(RT_SMOKE_DIR) \
 	  -o Vtb_rt_smoke -CFLAGS -DGLC_PNR_SIZE $(addprefix -f ,$(RT_SMOKE_SRC)) \
-	  dv/tb/rt_smoke/tb_rt_smoke.cpp && $(call vl_make_unit,$(RT_SMOKE_DIR),glc_rt); } \
+	  dv/tb/rt_smoke/tb_rt_smoke.cpp && $(call vl_make_quick,$(RT_SMOKE_DIR),glc_rt); } \
 	  >$(RT_SMOKE_DIR).log 2>&1 || { cat $(RT_SMOKE_DIR).log; exit 1; }
 
 .PHONY: test-rt-smoke

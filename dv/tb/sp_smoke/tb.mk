@@ -11,7 +11,7 @@ $(SP_SMOKE_DIR)/Vtb_sp_smoke: dv/tb/sp_smoke/tb_sp_smoke.cpp dv/tb/sp_smoke/tb.m
 	{ $(VERILATOR) --cc --exe --threads 1 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module glc_sp --Mdir $(SP_SMOKE_DIR) \
 	  -o Vtb_sp_smoke $(addprefix -f ,$(SP_SMOKE_SRC)) dv/tb/sp_smoke/tb_sp_smoke.cpp \
-	  && $(call vl_make_unit,$(SP_SMOKE_DIR),glc_sp); } \
+	  && $(call vl_make_quick,$(SP_SMOKE_DIR),glc_sp); } \
 	  >$(SP_SMOKE_DIR).log 2>&1 || { cat $(SP_SMOKE_DIR).log; exit 1; }
 
 .PHONY: test-sp-smoke

@@ -1434,9 +1434,9 @@ Mutants
 -------
 
 ``make mutants`` applies each row of the mutant table to a copy of the tree,
-runs the design lint on it, builds the row's testbench and runs the row's
-test. A row is killed when that test fails on a check, an assertion or the
-cycle watchdog. A build failure or a wall-clock time-out is not a kill. The
+runs the design lint of the whole design on it at the layout size, builds
+the row's testbench and runs the row's test. A row is killed when that test
+fails on a check, an assertion or the cycle watchdog. A build failure or a wall-clock time-out is not a kill. The
 draw script picks the lines with ``shuf`` from a keyed stream, half from
 control logic and half from the datapath, and takes the operator from a
 fixed list. A later draw is limited to the lines of one area by a line list
@@ -1457,6 +1457,24 @@ M52 also survived ``test-ht-smoke`` at seed 7, so its row rebuilt the
 plane harness, the largest build of any row, until the two-level picks
 rewrote its line. M57 now runs the full-size half of ``test-link`` alone
 (``mutant-link-full``), and M30 that of ``test-rtr`` (``mutant-rtr-full``).
+
+The rows of the single-size benches ran the plain unit test until these
+benches took a maximum error count. They now run a mutant target with the
+same line and a stop at the first error: ``mutant-ht-smoke``,
+``mutant-rt-smoke``, ``mutant-sp-smoke``, ``mutant-rt-push`` and
+``mutant-pm``. The RAM row M22 changes a line of the macro tiling, so it
+runs the macro half of ``test-ram`` alone (``mutant-ram-macros``). M18 and
+M26, which the design lint refuses, name ``mutant-regs-pnr`` and build only
+the layout-size register bench. ``mutant-msg-pnr`` and ``mutant-regs-pnr``
+stop at the first error too. A stop can only end a failing run earlier, so
+a killed row stays killed and a surviving row runs as before.
+
+Every row on these targets ran with ``MUTANT_IDS`` at seed 7 (``make
+mutants`` with ``MUTANT_COVERAGE=1``, the equivalence proofs left out) and
+kept its verdict. The 25 killed rows stayed killed, M16, M21, M27 and M37
+survived as before, and the design lint at the layout size refused M18 and
+M26. A row took 9 to 156 s of CPU time, mostly in its build, and no row's
+test took more than 2 s.
 
 The last draw added two rows each on the link's standby lines, the power
 manager, the requester tracker's push buffer and the router's route set

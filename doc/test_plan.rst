@@ -1436,10 +1436,10 @@ Mutants
 ``make mutants`` applies each row of the mutant table to a copy of the tree,
 runs the design lint of the whole design on it at the layout size, builds
 the row's testbench and runs the row's test. A row is killed when that test
-fails on a check, an assertion or the cycle watchdog. A build failure or a wall-clock time-out is not a kill. The
-draw script picks the lines with ``shuf`` from a keyed stream, half from
-control logic and half from the datapath, and takes the operator from a
-fixed list. A later draw is limited to the lines of one area by a line list
+fails on a check, an assertion or the cycle watchdog. A build failure or a
+wall-clock time-out is not a kill. The draw script picks the lines with
+``shuf`` from a keyed stream, half from control logic and half from the
+datapath, and takes the operator from a fixed list. A later draw is limited to the lines of one area by a line list
 beside the table, whose first line says how its lines were chosen, and lines
 that already carry a row are left out.
 

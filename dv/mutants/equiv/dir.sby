@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D GLC_PNR_SIZE glc_clock_gate.v glc_dir_entry.v glc_dir.v glc_dir_mut.v ram_free.sv dir_miter.sv

@@ -168,7 +168,9 @@ Each mutant row copies the tree, builds its test's testbench and runs the
 test within the row's 900 s limit, while the design lint of the mutated
 design runs beside it at the layout size. The layout size differs from the
 full size only in its counts and depths, and its lint takes about a third
-of the CPU time (5 s against 15 s for the whole design). The build stays
+of the CPU time (5 s against 15 s for the whole design). Run on the 53 rows
+whose line is still there, it refused M18 and M26 and took the rest, as the
+full-size lint did. The build stays
 outside that limit, because a busy machine can take longer than that to
 build the full-size home tracker testbench. A row that the layout-size half
 of a two-size unit test kills names that half (`mutant-ht-pnr`,

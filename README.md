@@ -167,38 +167,39 @@ each mutant row's test, and 40 minutes for the whole proof phase.
 Each mutant row copies the tree, builds its test's testbench and runs the
 test within the row's 900 s limit, while the design lint of the mutated
 design runs beside it at the layout size. The layout size differs from the
-full size only in its counts and depths, and its lint takes about a third
-of the CPU time (5 s against 15 s for the whole design). Run on the 53 rows
+full size only in its counts and depths, and its lint takes about a third of
+the CPU time (5 s against 15 s for the whole design). Run on the 53 rows
 whose line is still there, it refused M18 and M26 and took the rest, as the
-full-size lint did. The build stays
-outside that limit, because a busy machine can take longer than that to
-build the full-size home tracker testbench. A row that the layout-size half
-of a two-size unit test kills names that half (`mutant-ht-pnr`,
-`mutant-link-pnr`, `mutant-msg-pnr`, `mutant-regs-pnr` and
-`mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`), so it builds only the
-small bench. The push engine's rows run `mutant-push`, the push test with a
-tenth of its random traffic, because each of them fails in the directed
-cases that run first. A row that the first, full-size run of `test-link`
-or `test-rtr` kills runs that run alone (`mutant-link-full`,
+full-size lint did. The build stays outside that limit, because a busy
+machine can take longer than that to build the full-size home tracker
+testbench. A row that the layout-size half of a two-size unit test kills
+names that half (`mutant-ht-pnr`, `mutant-link-pnr`, `mutant-msg-pnr`,
+`mutant-regs-pnr` and `mutant-rtr-pnr`, kept in `dv/mutants/mutants.mk`), so
+it builds only the small bench. The push engine's rows run `mutant-push`,
+the push test with a tenth of its random traffic, because each of them fails
+in the directed cases that run first. A row that the first, full-size run of
+`test-link` or `test-rtr` kills runs that run alone (`mutant-link-full`,
 `mutant-rtr-full`) and skips the layout-size build. The rows of the
 single-size benches run `mutant-ht-smoke`, `mutant-rt-smoke`,
 `mutant-sp-smoke`, `mutant-rt-push` and `mutant-pm`, each its unit test's
 line, and the RAM row runs the macro half of `test-ram` alone
-(`mutant-ram-macros`). Every bench stops at its first error in these
-targets (`+maxerr=1`, `--maxerr 1` or `--maxerr=1`), which fails it as the
-full error count would. The 20 rows on the link, router and push engine
-targets stayed killed with these stops, and their tests took 43 s of CPU
-time in all at seed 7 (`make mutants` with `MUTANT_IDS`, coverage builds),
-where a killed link row had run its bench on for 97 to 353 s of wall time
-after its first error. In CI the
-rows build with coverage counters, as the shared builds do, and share their
-compiler cache. A mutant that changes a model's header changes its
-precompiled header too, so only about half of the rows' compiles came from
-the cache in the 8-core run below. A row writes no coverage data, and its
-result line gives the CPU time of its lint, build and test. The rows start
-longest first after `dv/test_times.txt`, which weighs each mutant target by
-the CPU time of a row on it, so the phase ends on short rows. A mutant whose
-testbench does not build is reported as not killed and fails the run.
+(`mutant-ram-macros`). Every bench stops at its first error in these targets
+(`+maxerr=1`, `--maxerr 1` or `--maxerr=1`), which fails it as the full
+error count would. The 20 rows on the link, router and push engine targets
+stayed killed with these stops, and their tests took 43 s of CPU time in all
+at seed 7 (`make mutants` with `MUTANT_IDS`, coverage builds), where a
+killed link row had run its bench on for 97 to 353 s of wall time after its
+first error.
+
+In CI the rows build with coverage counters, as the shared builds do, and
+share their compiler cache. A mutant that changes a model's header changes
+its precompiled header too, so only about half of the rows' compiles came
+from the cache in the 8-core run below. A row writes no coverage data, and
+its result line gives the CPU time of its lint, build and test. The rows
+start longest first after `dv/test_times.txt`, which weighs each mutant
+target by the CPU time of a row on it, so the phase ends on short rows. A
+mutant whose testbench does not build is reported as not killed and fails
+the run.
 
 The equivalence proofs of M16, M30 and M37 run one after another beside
 the rows. The directory proof of M16 runs its two solver processes on

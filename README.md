@@ -201,13 +201,13 @@ target by the CPU time of a row on it, so the phase ends on short rows. A
 mutant whose testbench does not build is reported as not killed and fails
 the run.
 
-The equivalence proofs of M16, M30 and M37 run one after another beside
-the rows. The directory proof of M16 runs its two solver processes on
-bitwuzla, which proves it in about 30 s of wall time and 27 s of CPU time.
-On yices it took about 17 minutes of wall time in the 8-core run below,
-and a run stopped after 8.5 minutes had not finished. The same miter with
-the drawn M24 line in place of M16 fails its base case on bitwuzla, so the
-proof still tells a changed directory apart.
+The equivalence proofs of M16, M30 and M37 run one after another beside the
+rows. The directory proof of M16 runs its two solver processes on bitwuzla,
+which proves it in about 30 s of wall time and 27 s of CPU time. On yices
+the same proof took 481 s of CPU time and 467 s of wall time on a busy
+machine, and about 17 minutes of wall time in the 8-core run below. The same
+miter with the drawn M24 line in place of M16 fails its base case on
+bitwuzla, so the proof still tells a changed directory apart.
 
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and it failed the way its entry says: the run printed its FAIL line, and

@@ -290,6 +290,14 @@ unless the row says otherwise.
 | Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; for the first home tracker layout, `glc_ht` and six of its modules proved, `glc_ht_alloc` and `glc_ht_free` rejected (an undriven net in the routed netlist), and the top level of the first `glc_rt` layout rejected for the same reason, missed |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
+Beside the seed 7 of CI, `make test SEED=11` passed all 73 tests on
+builds without coverage counters. `make test SEED=12` had passed the first
+48 tests to finish, the long ones among them, when it was stopped for lack
+of time, and none had failed. The other 25 were not run at seed 12. `test-halo`, `test-halo-no-push` and
+`test-fail-link4` keep the customer's seeds (7 and 3), so they only repeat
+their seed 7 runs, and `test-power-toggle` also runs the two seeds after
+`SEED`.
+
 Per-unit synthesis figures, the layout runs and the netlist checks are in
 `syn/README.rst`, the proofs and coverage in `doc/test_plan.rst`, and the
 protocol models in `doc/models.rst`.

@@ -283,7 +283,7 @@ unless the row says otherwise.
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400) at seed 7, met |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 94.7% lower (12.4 against 235.4 cycles), met |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step (192,192 against 230,016), met; the push half took 556,547 plane cycles in 22.7 minutes and the `--no-push` half 823,573 in 26.0 minutes, on 2 host threads beside other jobs |
-| Quiet halo neighbor reads that hit the push buffer, 8 sockets | at least 70% | `make test-push-halo-quiet` | not measured, the run at seed 7 was stopped in step 117 of its push half; up to step 116 the sockets saw 14,334 of the 21,312 halo reads from step 6 on hit the push buffer (67.3%), 71.4% in steps 12 to 31 and 61.8% in steps 100 to 116, missed |
+| Quiet halo neighbor reads that hit the push buffer, 8 sockets | at least 70% | `make test-push-halo-quiet` | missed over the part that ran: the run at seed 7 was stopped in step 117 of its push half, and up to step 116 the sockets saw 14,334 of the 21,312 halo reads from step 6 on hit the push buffer (67.3%), 71.4% in steps 12 to 31 and 61.8% in steps 100 to 116 |
 | Quiet halo read latency against `--no-push` | at least 40% lower | `make test-push-halo-quiet` | not measured, the run was stopped before its `--no-push` half |
 | Quiet halo link flits per step against `--no-push` | no rise | `make test-push-halo-quiet` | not measured, the run was stopped before its `--no-push` half |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads); on an earlier version of this release, before the timing and throttle changes |

@@ -105,17 +105,17 @@ within 20 minutes on an idle machine of 8 cores. The harness evaluates the
 instances on several host threads, as few as give the shortest cycle on
 the cores it may use, and prints its progress and plane cycles a second.
 The times below were measured with the four targets of `make run-customer`,
-the two halo runs side by side and the other two after each other beside
-them, on 6 cores of a machine shared with other jobs. With load averages of
-12 to 56 on its 8 cores every run got about one core or less, so the times
-show the load and not the harness (see the known issues).
+one after the other, on a machine of 8 cores with nothing else running
+(load average 1.1 at the start), with the harness built at -O2 from commit
+4c6db3e, whose RTL and harness are those of this release. Every line meets
+its 20 minutes.
 
-| Line | Plane cycles | Wall time | Cycles a second | Host threads | Load average at start and end |
-|------|--------------|-----------|-----------------|--------------|-------------------------------|
-| Halo with push | 552,480 | 95.6 minutes | 96 | 6 | 24.9 and 28.8 |
-| Halo with `--no-push` | 817,462 | 107.3 minutes | 127 | 6 | 24.9 and 12.3 |
-| Random sharing, failed link | 55,911 | 14.7 minutes | 63 | 4 | 46.6 and 55.4 |
-| Idle after a burst | 97,437 | 63.0 minutes | 26 | 4 | 55.4 and 30.4 |
+| Line | Make target | Plane cycles | Wall time | Cycles a second | Host threads | Result |
+|------|-------------|--------------|-----------|-----------------|--------------|--------|
+| Halo with push | `make run-halo` | 556,547 | 8.0 minutes | 1,156 | 8 | pass, 98.5% of 38,400 halo reads from the push buffer |
+| Halo with `--no-push` | `make run-halo-no-push` | 823,573 | 7.1 minutes | 1,944 | 8 | pass |
+| Random sharing, failed link | `make run-fail-link` | 57,056 | 0.8 minutes | 1,204 | 4 | pass |
+| Idle after a burst | `make run-idle-power` | 100,487 | 1.5 minutes | 1,106 | 8 | pass, every link in standby 526 cycles after the last transaction, highest duty 0.00% |
 
 The tools used for each step, with their versions, are listed in
 `tools/README.rst`.
@@ -301,7 +301,7 @@ unless the row says otherwise.
 | Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met, on the version before the throttle change |
 | Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met, on the version before the throttle change |
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
-| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 485 cycles on eight sockets, met, measured again with armed pushes kept through idle and the kills on the consumer's read; `make test-idle-power-short` and `make test-idle-read-first` check it in every CI run |
+| Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 526 cycles on eight sockets, met, on the RTL of this release with armed pushes kept through idle; `make test-idle-power-short` and `make test-idle-read-first` check it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 65 rows: 47 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 14 out of the table (M01, M02, M04, M12, M23, M44, M47 to M49, M52, M58 and M61 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.8% or more of its lines and 98.1% or more of its branches (design 99.4% and 99.2%, 42 waived locations), and 88 of 88 functional bins hit over the 73 tests of `make test` at seed 7, met in `bash .ci/run` |
@@ -413,20 +413,13 @@ protocol models in `doc/models.rst`.
   log after their expected errors, but `test-reset-ports` keeps the expected
   code 5 of socket 2 to the end, so a later error on that instance would
   show only as the overflow bit that the test expects anyway.
-- The customer's four lines were not timed on an idle machine, so their
-  20-minute limit is not shown to be met. On the shared machine of the
-  table in "Build and test" the halo run with push took 95.6 minutes and
-  the one with `--no-push` 107.3 minutes. A 4-step halo run on one thread
-  took 309 s there for 42 s of CPU, about 2.6 ms of CPU a plane cycle, of
-  which nine tenths go to the model's evaluation and a tenth to the
-  harness and its checks. The two halo runs were started on the harness
-  before its thread count change and took 6 threads.
 - The halo targets (`make test-push-halo`) were measured once, at seed 7,
   on the final design, with the harness on 2 host threads and other jobs on
   the same six cores. Its push half took 22.7 minutes and its `--no-push`
-  half 26.0 minutes, 409 and 528 plane cycles a second, so each half of the
-  customer's halo lines would still take longer than 20 minutes at that
-  rate.
+  half 26.0 minutes, 409 and 528 plane cycles a second. The customer's two
+  halo lines, the same runs as these halves, took 8.0 and 7.1 minutes on 8
+  host threads of an idle machine (`make run-halo`, `make
+  run-halo-no-push`), with the same three figures.
 - The random-share push runs issue no push on this version (seed 3, with
   and without the failed link), so each is the same run as without push and
   the unread-push figure says nothing about the throttle. `test-dr12` arms

@@ -301,6 +301,7 @@ unless the row says otherwise.
 | Migratory sharing, pushes never read, 8 sockets | at most the derived bound | `make test-push-migratory` | 128 of 320 issued against a bound of 384 at seed 7 (0.222 per remote read against 0.667), met, on the version before the throttle change |
 | Migratory sharing, extra link flits per step against `--no-push`, 8 sockets | at most the derived bound | `make test-push-migratory` | +34.7 against at most 176.0 (546.7 against 512.0), met, on the version before the throttle change |
 | Lost arm requests, 48-line halo on 4 sockets, delay fixed at 4,096 cycles | at least the lines over 32 at each home | `make test-push-overflow-short` | 128 against at least 64 at seed 7 (48 lines at each home, 256 pushes issued), met |
+| Wall time of each of the customer's four harness lines on an idle machine of 8 cores | 20 minutes or less | `make run-customer` | 8.0, 7.1, 0.8 and 1.5 minutes (halo, halo with `--no-push`, failed link, idle after a burst), every line passing, met ("Build and test") |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 526 cycles on eight sockets, met, on the RTL of this release with armed pushes kept through idle; `make test-idle-power-short` and `make test-idle-read-first` check it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 65 rows: 47 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 14 out of the table (M01, M02, M04, M12, M23, M44, M47 to M49, M52, M58 and M61 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |

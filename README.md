@@ -588,6 +588,12 @@ protocol models in `doc/models.rst`.
   of a RdOwn after its CreditGrant that got Retry. On this release `make
   test-ht SEED=3` passes (its runs at seeds 3 and 1003). The cause of the
   earlier failure was not found, so it may only have moved.
+- The test phase accepts a listed failure only from a log with a line that
+  starts with `glc_harness: FAIL`. The unit benches end with their own
+  `FAIL` lines, so a unit bench test (`test-ht`, `test-link`, `test-rtr`,
+  `test-push` and the others) that fails can never be accepted from
+  `dv/known_failures.txt` and always fails the phase. No unit bench test
+  is listed there today.
 - The plane harness builds cubes of 2, 4 or 8 sockets only.
 
 ## Departure from the socket interface

@@ -1,10 +1,12 @@
 -- Home tracker allocation and directory pipeline, cycle by cycle
 
 const
+  -- Full size, which does not finish within the time limit. Each make run
+  -- checks a copy with three requests or with one set.
   NumSets: 2;
   NumBanks: 2;
   LinesPerSet: 2;
-  NumLines: 4;
+  NumLines: NumSets * LinesPerSet;
   QueueMax: 3;
   Requests: 4;
   VictimDepth: 4;

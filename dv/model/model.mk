@@ -39,10 +39,19 @@ MODEL_TWO_LINES_EDIT := -e 's/^  OtherLine: false;/  OtherLine: true;/' \
   -e 's/^  PushOn: true;/  PushOn: false;/' -e 's/^  VictimOn: true;/  VictimOn: false;/' \
   -e 's/^  LocalOn: true;/  LocalOn: false;/'
 
-.PHONY: model model-msg model-msg-remote-writers model-msg-consults model-msg-two-lines
-.PHONY: model-pipe model-pipe-one-bank model-extra $(MODEL_EXTRA)
+# The pipeline model with four requests over two sets does not fit the time
+# limit either. Two runs keep both sets with three requests, with two banks
+# and with one, and the third keeps four requests on the two lines of one set.
+MODEL_PIPE_EDIT := -e 's/^  Requests: 4;/  Requests: 3;/'
+MODEL_PIPE_ONE_BANK_EDIT := $(MODEL_PIPE_EDIT) -e 's/^  NumBanks: 2;/  NumBanks: 1;/'
+MODEL_PIPE_ONE_SET_EDIT := -e 's/^  NumSets: 2;/  NumSets: 1;/' \
+  -e 's/^  NumBanks: 2;/  NumBanks: 1;/'
 
-model: model-msg model-msg-remote-writers model-msg-consults model-msg-two-lines model-pipe model-pipe-one-bank
+.PHONY: model model-msg model-msg-remote-writers model-msg-consults model-msg-two-lines
+.PHONY: model-pipe model-pipe-one-bank model-pipe-one-set model-extra $(MODEL_EXTRA)
+
+model: model-msg model-msg-remote-writers model-msg-consults model-msg-two-lines model-pipe \
+  model-pipe-one-bank model-pipe-one-set
 
 model-msg:
 	$(call model_run,glc_msg,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT),stuck)
@@ -57,15 +66,18 @@ model-msg-two-lines:
 	$(call model_run,glc_msg_two_lines,$(MODEL_DIR)/glc_msg.m,$(MODEL_TWO_LINES_EDIT),stuck)
 
 model-pipe:
-	$(call model_run,glc_pipe,$(MODEL_DIR)/glc_pipe.m,,off)
+	$(call model_run,glc_pipe,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_EDIT),off)
 
 model-pipe-one-bank:
-	$(call model_run,glc_pipe_one_bank,$(MODEL_DIR)/glc_pipe.m,-e 's/^  NumBanks: 2;/  NumBanks: 1;/',off)
+	$(call model_run,glc_pipe_one_bank,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_ONE_BANK_EDIT),off)
+
+model-pipe-one-set:
+	$(call model_run,glc_pipe_one_set,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_ONE_SET_EDIT),off)
 
 # Each settled fix switched off in turn, in the message run that holds its
-# case, and the tracker's two victim rules switched off in the pipeline
-# model. All but fix b are expected to fail, and none is part of the model
-# target.
+# case, and the tracker's two victim rules switched off in the two-bank
+# pipeline run. All but fix b are expected to fail, and none is part of the
+# model target.
 MODEL_EXTRA := model-no-fix-a model-no-fix-b model-no-fix-c model-pipe-no-issue-hold \
   model-pipe-no-mask
 
@@ -86,7 +98,7 @@ model-no-fix-c:
 	$(call model_run,glc_msg_no_fix_c,$(MODEL_DIR)/glc_msg.m,$(MODEL_REMOTE_WRITERS_EDIT) -e 's/^  FixPushDropOnOwnRequest: true;/  FixPushDropOnOwnRequest: false;/',stuck)
 
 model-pipe-no-issue-hold:
-	$(call model_run,glc_pipe_no_issue_hold,$(MODEL_DIR)/glc_pipe.m,-e 's/^  HoldLookupIssue: true;/  HoldLookupIssue: false;/',off)
+	$(call model_run,glc_pipe_no_issue_hold,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_EDIT) -e 's/^  HoldLookupIssue: true;/  HoldLookupIssue: false;/',off)
 
 model-pipe-no-mask:
-	$(call model_run,glc_pipe_no_mask,$(MODEL_DIR)/glc_pipe.m,-e 's/^  MaskDemotedHead: true;/  MaskDemotedHead: false;/',off)
+	$(call model_run,glc_pipe_no_mask,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_EDIT) -e 's/^  MaskDemotedHead: true;/  MaskDemotedHead: false;/',off)

@@ -6,9 +6,10 @@ Two Murphi models check the coherence protocol before and beside the RTL. The
 message model (``dv/model/glc_msg.m``) runs the whole cross-socket protocol
 at the message level with three sockets, in three runs of one line that
 each leave out one part, and in one run of two lines of one home that share
-its tracker. The pipeline model
-(``dv/model/glc_pipe.m``) runs the home tracker's allocation stage and the
-directory pipeline cycle by cycle. ``make model`` generates the verifiers
+its tracker. The pipeline model (``dv/model/glc_pipe.m``) runs the home
+tracker's allocation stage and the directory pipeline cycle by cycle, in two
+runs with three requests over two sets and one with four requests on one
+set. ``make model`` generates the verifiers
 with rumur, compiles them with ``cc -O2 -mcx16 -pthread`` and runs each on
 two threads, each with a five-minute limit. A run that finds an error,
 crashes or runs out of time fails the target, and so does a configuration
@@ -217,16 +218,16 @@ Pipeline model
 
 The pipeline model follows section "Directory pipeline" of the
 microarchitecture document and the home tracker's allocation and directory
-issue as built. It has two sets of one way each, two lines per set and two
-banks (bank is the set index modulo the bank count), and four transactions in
-all. Every stage register is kept: the allocation decision and the cycle in
-which it reaches the entries, the victim FIFO, the registered winner of each
-bank's picker, the tracker's issue register, the operation in D0, D1, D2 and
-D3 with the set data read in D1, and the lock bit of the set's way, taken in
-the cycle in which the operation issues. The issue stall is exactly the
-contract's (an earlier operation on the set in D1, D2 or D3, or an operation
-on the same bank in D2). A head issues a LOOKUP and may later issue one
-UPDATE. A lookup that misses a set whose way is locked gets ``wait`` and
+issue as built. At full size it has two sets of one way each, two lines per
+set and two banks (bank is the set index modulo the bank count), and four
+transactions in all. Every stage register is kept: the allocation decision and
+the cycle in which it reaches the entries, the victim FIFO, the registered
+winner of each bank's picker, the tracker's issue register, the operation in
+D0, D1, D2 and D3 with the set data read in D1, and the lock bit of the set's
+way, taken in the cycle in which the operation issues. The issue stall is
+exactly the contract's (an earlier operation on the set in D1, D2 or D3, or an
+operation on the same bank in D2). A head issues a LOOKUP and may later issue
+one UPDATE. A lookup that misses a set whose way is locked gets ``wait`` and
 issues again.
 
 The lock follows the tracker. A line head locks its way only when it knows the
@@ -258,46 +259,98 @@ cycle, that no lookup decides on a line between its victim choice and the end
 of its back-invalidation, that a victim line has no head that has looked up,
 that a head that knows its way finds its line there, and that two
 transactions never hold one line. A liveness property checks that every
-transaction completes. ``make model`` runs the model with two banks and again
-with both sets in one bank, so that the bank stall is exercised on its own.
+transaction completes.
+
+What was cut
+------------
+
+The full model has 3,451,369 states, and its run with two banks once took
+832 s in all on a busy machine. At a load average of about 15 the two-bank
+run searched 3.45 million states in 181 s and the one-bank run 2.99 million
+in 195 s, and both ran out of the 300 s limit while the verifier was still
+proving liveness. The verifier proves liveness after the search, in passes
+over the states not yet proved, so that proof grows faster than the state
+count.
+
+``make model`` therefore checks the pipeline in three runs, each over its
+whole state space with every property and the liveness check. Two runs keep
+both sets and lower the requests (``Requests``) from four to three, and the
+third keeps four requests on the two lines of one set (``NumSets`` 1).
+
+==============================  ==========================  ===========================  ==============================
+Run                             Sizes                       Leaves out                   Kept by
+==============================  ==========================  ===========================  ==============================
+``make model-pipe``             two sets, two banks,        the fourth request           ``model-pipe-one-set``
+                                three requests
+``make model-pipe-one-bank``    two sets in one bank,       the fourth request and the   ``model-pipe-one-set``,
+                                three requests              second bank                  ``model-pipe``
+``make model-pipe-one-set``     one set of two lines,       the second set, with the     ``model-pipe``,
+                                four requests               bank stall and operations    ``model-pipe-one-bank``
+                                                            on another set
+==============================  ==========================  ===========================  ==============================
+
+Three requests are the fewest that reach the victim cases on one set. The
+first leaves holders in the way, the other line of the set misses and
+chooses the first line as victim, and a third request for the victim's line
+becomes its head around the D3 response and is demoted. Both victim rules of
+the tracker still fail when switched off in the three-request run with two
+banks (see Results), so that run reaches the demotion. The bank stall needs
+only two requests on two sets, and the one-bank run keeps it on its own.
+
+No run has four requests over both sets. A demotion takes all three
+requests of a two-set run to one set, so it never meets an operation on the
+other set, and two victims are never in the FIFO at once, because that needs
+a victim choice on each set. An invariant of one victim at a time, added to
+copies of the three runs, holds in all of them.
 
 Results
 =======
 
-=============================  ==================================  =========  ==========================================
-Run                            Target                              States     Result
-=============================  ==================================  =========  ==========================================
-One line, requesters read      ``make model-msg``                  237,108    No error, 49 s
+=============================  ==================================  =========  ========  =======  ==========================================
+Run                            Target                              States     Verifier  Target   Result
+=============================  ==================================  =========  ========  =======  ==========================================
+One line, requesters read      ``make model-msg``                  237,108    10 s      40 s     No error
 only
-One line, no consults          ``make model-msg-remote-writers``   268,720    No error, 28 s
-One line, no pushes            ``make model-msg-consults``         148,968    No error, 25 s
-Two lines                      ``make model-msg-two-lines``        831,492    No error, 181 s
-Fix a off                      ``make model-no-fix-a``             18,674     Data value invariant fails
-Fix b off                      ``make model-no-fix-b``             237,364    No error, 29 s
-Fix c off                      ``make model-no-fix-c``             19,495     One writer or many readers fails
-Pipeline                       ``make model-pipe``                 3,451,369  No error, liveness holds, 832 s,
-                                                                              over the 300 s limit
-Pipeline, 1 bank               ``make model-pipe-one-bank``        2,116,897  No error, liveness holds, 72 s
-Pipeline, no issue hold        ``make model-pipe-no-issue-hold``   under      Victim line has a head that has looked up
-                                                                   500,000
-Pipeline, no demoted mask      ``make model-pipe-no-mask``         under      Lookup decides before the
-                                                                   500,000    back-invalidation
-=============================  ==================================  =========  ==========================================
+One line, no consults          ``make model-msg-remote-writers``   268,720    10 s      41 s     No error
+One line, no pushes            ``make model-msg-consults``         148,968    6 s       42 s     No error
+Two lines                      ``make model-msg-two-lines``        831,492    32 s      61 s     No error
+Pipeline, three requests       ``make model-pipe``                 217,737    17 s      26 s     No error, liveness holds
+Pipeline, three requests,      ``make model-pipe-one-bank``        199,113    28 s      36 s     No error, liveness holds
+one bank
+Pipeline, one set              ``make model-pipe-one-set``         72,309     4 s       13 s     No error, liveness holds
+=============================  ==================================  =========  ========  =======  ==========================================
 
-The message rows were run one at a time on two threads, while other work
-kept the machine's load average between 46 and 55 on eight cores. The times
-are the verifier's own, which the five-minute limit applies to. Generating
-and compiling each verifier took another 100 to 230 s at that load. At a load
-average of 23 the two-line run took 69 s. The first pipeline row comes from the pipeline model with the directory
-pickers' registered winners, run on two threads on a busy machine. The other
-pipeline rows were run on an earlier version of the model and not again. The failing runs stop at the
-first error, and their state counts vary from run to run with thread timing.
+The rows above were run once each, one at a time, on two threads, while
+other work kept the machine's load average (over one minute) between 4.0
+and 8.8 on eight cores. The verifier column is the verifier's own time, to
+which the five-minute limit applies, and the target column adds generating
+and compiling the verifier. The whole of ``make model`` took 259 s.
+
+=============================  ==================================  =========  ===================================================
+Switched off                   Target                              States     Result
+=============================  ==================================  =========  ===================================================
+Fix a                          ``make model-no-fix-a``             17,434     "Every copy holds the last written value" fails
+Fix b                          ``make model-no-fix-b``             237,364    No error, 9 s
+Fix c                          ``make model-no-fix-c``             18,172     "One writer or many readers" fails
+Issue hold                     ``make model-pipe-no-issue-hold``   94,171     "Victim line has a head that has looked up" fails
+Demoted mask                   ``make model-pipe-no-mask``         48,348     "A picker's winner no longer wants to issue" fails
+=============================  ==================================  =========  ===================================================
+
+These rows come from one run of ``make model-extra`` (125 s in all) after the
+rows above, on the same model sources. Copies of the pipeline model at full
+size fail on the same two checks, after 1,274,277 and 1,537,959 states on
+one thread. Without the mask, the demoted head stays its bank's winner, and
+the check that every winner still wants to issue fires once the line's head
+is the back-invalidation.
+
 ``make model-extra`` runs the fix-off runs and the pipeline with each of the
 tracker's two victim rules switched off (``HoldLookupIssue`` and
-``MaskDemotedHead``). Fix a is switched off in the run without pushes and
-fixes b and c in the run without consults. ``LockAtIssue`` switched off
-takes the lock when the operation enters the issue register instead of when
-it issues. No make target runs that variant.
+``MaskDemotedHead``). Fix a is switched off in the run without pushes,
+fixes b and c in the run without consults, and the victim rules in the
+three-request run with two banks. The failing runs stop at the first error,
+and their state counts vary from run to run with thread timing.
+``LockAtIssue`` switched off takes the lock when the operation enters the
+issue register instead of when it issues. No make target runs that variant.
 
 Counterexamples
 ===============
@@ -393,3 +446,10 @@ the victim's line can then issue its lookup in the cycle of the D3 response,
 before the victim shows in the FIFO and holds it. The D2 same-set term is
 covered by the bank term, since one set lies in one bank. Removing the D1 term
 fails at once, and removing the bank term fails in the one-bank run.
+
+We removed each term again from copies of the three cut runs, which no make
+target runs. Without the D1 term all three fail on a lookup that reads the
+set before an earlier write, and without the D3 term all three fail on a
+head that knows its way but does not find its line there. Without the bank
+term the one-bank run fails on a bank read and written in one cycle, while
+the other two pass. Without the D2 same-set term all three pass.

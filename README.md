@@ -282,7 +282,8 @@ unless the row says otherwise.
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 65 rows: 47 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 14 out of the table (M01, M02, M04, M12, M23, M44, M47 to M49, M52, M58 and M61 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.8% or more of its lines and 98.1% or more of its branches (design 99.4% and 99.2%, 42 waived locations), and 88 of 88 functional bins hit over the 73 tests of `make test` at seed 7, met in `bash .ci/run` |
 | Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 165 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
-| Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states, and two lines of one home, 831,492 states; each verifier took 25 to 181 s on two threads at a load average of about 50 on eight cores |
+| Message protocol model, three sockets | no error | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states in 10, 10 and 6 s of verifier time (40, 41 and 42 s for the whole target), and two lines of one home, 831,492 states in 32 s (61 s); two threads each, one run at a time, at a load average of 4.0 to 8.8 on eight cores |
+| Directory pipeline protocol model | no error, liveness included, each run within 300 s | `make model-pipe`, `make model-pipe-one-bank`, `make model-pipe-one-set` | no error and liveness holds in the whole state space of every run: two sets with three requests on two banks, 217,737 states in 17 s of verifier time (26 s for the whole target), and on one bank, 199,113 states in 28 s (36 s), and one set with four requests, 72,309 states in 4 s (13 s); same conditions as the row above, and the whole of `make model` took 259 s |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr`, `make pnr-summary` | met by all ten units on the RTL of this release: worst WC setup +90.5 ps in `glc_push`, worst BC hold +6.0 ps in `glc_link`, with a 50 ps hold margin for `glc_sp` and `glc_rtr`, 80 ps for `glc_rt`, and for `glc_ht` its outputs aimed 80 ps further (WC setup +262.4 ps, BC hold +29.2 ps); `make pnr-summary` over the ten units passes (`syn/README.rst`, "Layout results") |
@@ -487,6 +488,15 @@ protocol models in `doc/models.rst`.
   consult and a requester's write on the line at once, and the two-line run
   keeps only what the lines share (`doc/models.rst`). `make model` stays
   outside CI.
+- The pipeline model at full size (four requests over two sets, 3,451,369
+  states on two banks) ran out of the 300 s limit at a load average of
+  about 15 while proving liveness, on two banks and on one. `make model-pipe` and
+  `make model-pipe-one-bank` now keep both sets with three requests
+  (217,737 and 199,113 states, 17 s and 28 s of verifier time, 26 s and 36 s
+  for the whole target) and `make model-pipe-one-set` keeps four requests on
+  one set (72,309 states, 4 s, 13 s), measured at a load average of 4.0 to
+  8.8. No run has four requests over both sets, so a demotion never meets an
+  operation on the other set and two victims never wait in the FIFO at once.
 - In test mode the tracker timeout tick counters and the requester
   tracker's timeout scan also move on the extra clock edges, so with
   `TRK_TIMEOUT` set a timeout can be reported in another cycle than with

@@ -71,6 +71,22 @@ ROUTED_IGNORED := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
   DECAPx10_ASAP7_75t_R
 ROUTED_ENV := EQ_IGNORED_CELLS="$(ROUTED_IGNORED)"
 
+# A unit that keeps its submodules is checked on a copy of its routed
+# netlist in which module_pins.py has put back the inputs of kept modules
+# that laypnr left on a net without a driver (only pins that nothing inside
+# the module reads). It compares with 1_2_yosys.v, the netlist that the
+# layout started from, and fails on any such pin that it cannot place.
+EQ_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+EQ_LIBS = $(addprefix $(EQ_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+  $(sort $(wildcard $(EQ_LIB_DIR)/fakeram7_*.lib $(EQ_LIB_DIR)/fakeregfile_*.lib))
+routed_netlist = $(if $(SYN_KEEP_$(1)),$(EQ_BUILD)/routed-glc_$(1).v,$(call ROUTED_DIR,$(1))/6_final.v)
+routed_pins = $(if $(SYN_KEEP_$(1)),mkdir -p $(EQ_BUILD) && \
+  $(PYTHON) tools/module_pins.py $(call ROUTED_DIR,$(1))/6_final.v $(call ROUTED_DIR,$(1))/1_2_yosys.v \
+  glc_$(1) $(EQ_BUILD)/routed-glc_$(1).v $(EQ_LIBS) || \
+  { echo "equiv routed-glc_$(1): error (the module pins of the routed netlist could not be mended)"; exit 1; },true)
+
 define unit_equiv_rule
 .PHONY: equiv-synth-$(1) equiv-routed-$(1)
 equiv-synth-$(1): $(SYN_BUILD)/pnr/glc_$(1)/glc_$(1).v
@@ -80,7 +96,8 @@ equiv-routed-$(1):
 	@if [ ! -f $(call ROUTED_DIR,$(1))/6_final.v ]; then \
 	  echo "equiv routed-glc_$(1): error (no routed netlist at $(call ROUTED_DIR,$(1))/6_final.v, run make pnr)"; \
 	  exit 1; fi
-	@$$(call eq_unit,routed,$(1),$(call ROUTED_DIR,$(1))/6_final.v,$(ROUTED_ENV))
+	@$$(call routed_pins,$(1))
+	@$$(call eq_unit,routed,$(1),$(call routed_netlist,$(1)),$(ROUTED_ENV))
 endef
 $(foreach unit,$(EQ_UNITS),$(eval $(call unit_equiv_rule,$(unit))))
 

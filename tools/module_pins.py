@@ -1,14 +1,9 @@
 #!/usr/bin/env python3
 """Reconnect the kept modules' unused input pins in a routed netlist before its check."""
 
-# The layout's buffering can move a driver onto a new net and leave an
-# input pin of a kept module on the old one when the module reads nothing
-# through that pin. The routed netlist then holds a net with no driver that
-# the check of the unit compares at the module's box. Such a pin is wired
-# again to the net that carries its signal in the synthesized netlist the
-# layout started from. The flat logic does not change, because nothing
-# inside the module reads the pin. Every other undriven pin or net is left
-# as it is, so the check still refuses it.
+# laypnr's buffering can leave the input pin of a kept module on an old net
+# without a driver when the module reads nothing through that pin. Only such
+# pins are moved, so the flat logic stays that of the layout.
 
 import gzip
 import re

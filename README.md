@@ -287,7 +287,7 @@ unless the row says otherwise.
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); `glc_rt` meets every check on the RTL of this release with an 80 ps hold margin, and `glc_ht` routes with no DRC violation and meets setup but misses hold at BC by 129.0 ps (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; on the two 80 ps `glc_rt` layouts the unit and nine modules proved, `glc_rt_table` refused on the first (module outputs whose drivers the layout took out) and without an answer on the second (four bank clocks), and on the first `glc_ht` layout the unit and six modules proved, `glc_ht_alloc` and `glc_ht_free` refused, missed |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; on the two 80 ps `glc_rt` layouts the unit and nine modules proved, `glc_rt_table` refused on the first (module outputs whose drivers the layout took out) and without an answer on the second (four bank clocks), on the first `glc_ht` layout the unit and six modules proved, `glc_ht_alloc` and `glc_ht_free` refused, and on a second `glc_ht` layout with the kept outputs (which misses hold at BC) every module and the unit proved, missed |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in
@@ -355,25 +355,28 @@ protocol models in `doc/models.rst`.
   whole top were not checked again since they ended undecided after 1,500
   s.
 - Routed equivalence of the trackers (`make equiv-routed-rt
-  PNR_VARIANT=...`, `make equiv-routed-ht`): neither tracker is proved as a
-  whole. On the 80 ps layout of `glc_rt` nine modules and the unit with its
-  modules as boxes are proved and `glc_rt_table` is refused, and on the
-  first layout of `glc_ht` six modules and the unit are proved and
-  `glc_ht_alloc` and `glc_ht_free` are refused. The layout took out the
-  drivers of module outputs that only the bound checkers read and the
-  tracker leaves open (`hit_open`, `victim_in_ready`, bits of `used`), so
-  these routed modules do not match their RTL. The layout hook of the kept
-  modules now keeps those drivers, which helps only a layout made after
-  it. A third `glc_rt` layout made with it (`PNR_VARIANT=keep`, every check
-  met, BC hold +4.0 ps) keeps them, and there the nine modules and the unit
-  are proved again, but `glc_rt_table` gets no answer: its registers run on
-  the four bank clocks that the unit hands in, and the module check stops
-  at several clocks unless its guard for pulses on clocks and resets is
-  off, which the target does not do. The layout also left unread input
-  pins of `glc_rt_home_in` on nets without a driver (3 in the 80 ps layout,
-  119 in the third). The check now wires such a pin to its signal first,
-  and only where the module reads nothing through it (`syn/README.rst`,
-  "Routed equivalence of the trackers").
+  PNR_VARIANT=...`, `make equiv-routed-ht PNR_VARIANT=...`): on the 80 ps
+  layout of `glc_rt` nine modules and the unit with its modules as boxes
+  are proved and `glc_rt_table` is refused, and on the first layout of
+  `glc_ht` six modules and the unit are proved and `glc_ht_alloc` and
+  `glc_ht_free` are refused. The layout took out the drivers of module
+  outputs that only the bound checkers read and the tracker leaves open
+  (`hit_open`, `victim_in_ready`, bits of `used`), so these routed modules
+  do not match their RTL. The layout hook of the kept modules now keeps
+  those drivers, which helps only a layout made after it. With it, a
+  `glc_ht` layout with the settings of the first (`PNR_VARIANT=keep`, which
+  also misses hold at BC, by 113.1 ps) is proved in full, every module and
+  the unit. A `glc_rt` layout with the 80 ps settings and the hook
+  (`PNR_VARIANT=keep`, every check met, BC hold +4.0 ps) has the nine
+  modules and the unit proved again, but `glc_rt_table` gets no answer:
+  its registers run on the four bank clocks that the unit hands in, and
+  the module check stops at several clocks unless its guard for pulses on
+  clocks and resets is off, which the target does not do. So no routed
+  `glc_rt` is proved as a whole. The layout also left unread input pins of
+  `glc_rt_home_in` on nets without a driver (3 in the 80 ps layout, 119 in
+  the third). The check now wires such a pin to its signal first, and only
+  where the module reads nothing through it (`syn/README.rst`, "Routed
+  equivalence of the trackers").
 - The gate-level runs were made at seed 1 (`make gate-reset`, `make
   gate-latency`) and at seeds 1 and 7 (`make gate-plane`) only, and the
   plane harness sees only the ports of the netlist, so the clock enable,

@@ -287,7 +287,7 @@ unless the row says otherwise.
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr` | missed: met by `glc_pm`, `glc_regs`, `glc_msg` and `glc_rtr` on the RTL of this release (`glc_rtr` with a 50 ps hold margin: WC setup +725.5 ps, BC hold +6.6 ps), and by `glc_link`, `glc_push`, `glc_dir` and `glc_sp` on earlier RTL (worst WC setup +97.6 ps, worst BC hold +6.0 ps); `glc_rt` meets every check on the RTL of this release with an 80 ps hold margin, and `glc_ht` routes with no DRC violation and meets setup but misses hold at BC by 129.0 ps (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; on the two 80 ps `glc_rt` layouts the unit and nine modules proved, `glc_rt_table` refused on the first (module outputs whose drivers the layout took out) and without an answer on the second (four bank clocks), on the first `glc_ht` layout the unit and six modules proved, `glc_ht_alloc` and `glc_ht_free` refused, and on a second `glc_ht` layout with the kept outputs (which misses hold at BC) every module and the unit proved, missed |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units (6 to 164 s each, `glc_rtr` 35 s) and for the top's wiring of an earlier version; on the two 80 ps `glc_rt` layouts the unit and nine modules proved, `glc_rt_table` refused on the first (module outputs whose drivers the layout took out) and without an answer on the second (four bank clocks), on the first `glc_ht` layout the unit and six modules proved, `glc_ht_alloc` and `glc_ht_free` refused, and on another `glc_ht` layout with the kept outputs (which misses hold at BC) every module and the unit proved, missed |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Per-unit synthesis figures, the layout runs and the netlist checks are in

@@ -372,7 +372,10 @@ protocol models in `doc/models.rst`.
   its registers run on the four bank clocks that the unit hands in, and
   the module check stops at several clocks unless its guard for pulses on
   clocks and resets is off, which the target does not do. So no routed
-  `glc_rt` is proved as a whole. The layout also left unread input pins of
+  `glc_rt` is proved as a whole by the target. A job by hand with the
+  table left inside the unit and the other modules as boxes was proved in
+  18 s, but it does not compare `hit_open`, which nothing in the unit
+  reads. The layout also left unread input pins of
   `glc_rt_home_in` on nets without a driver (3 in the 80 ps layout, 119 in
   the third). The check now wires such a pin to its signal first, and only
   where the module reads nothing through it (`syn/README.rst`, "Routed

@@ -312,7 +312,7 @@ unless the row says otherwise.
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
 | Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr`, `make pnr-summary` | met by all ten units on the RTL of this release: worst WC setup +90.5 ps in `glc_push`, worst BC hold +6.0 ps in `glc_link`, with a 50 ps hold margin for `glc_sp` and `glc_rtr`, 80 ps for `glc_rt`, and for `glc_ht` its outputs aimed 80 ps further (WC setup +262.4 ps, BC hold +29.2 ps); `make pnr-summary` over the ten units passes (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units other than the trackers on the RTL of this release (6 to 127 s each) and for the top's wiring on the RTL of this release (4 s); for the first and the third home tracker layout, `glc_ht` and six of its modules proved, `glc_ht_alloc` and `glc_ht_free` rejected (an undriven net in the routed netlist), and the top level of the first `glc_rt` layout rejected for the same reason, missed |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units other than the trackers on the RTL of this release (6 to 127 s each) and for the top's wiring on the RTL of this release (4 s); on the two 80 ps `glc_rt` layouts the unit and nine modules proved, `glc_rt_table` refused on the first (module outputs whose drivers the layout took out) and without an answer on the second (four bank clocks), on the first `glc_ht` layout the unit and six modules proved, `glc_ht_alloc` and `glc_ht_free` refused, and on another `glc_ht` layout with the kept outputs (which misses hold at BC) every module and the unit proved, missed |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Beside the seed 7 of CI, `make test SEED=11` passed all 73 tests on
@@ -383,10 +383,7 @@ protocol models in `doc/models.rst`.
   and aims only the outputs 80 ps past the 20 ps margin, and meets every
   check (WC setup +262.4 ps, BC hold +29.2 ps, 49,243 repair buffers, `make
   pnr-ht PNR_VARIANT=outhold`). `make pnr-summary` over the ten units,
-  each named with its run folder, passes. The routed equivalence rejected
-  `glc_ht_alloc`, `glc_ht_free` and the top level of `glc_rt` because the
-  routed netlist leaves a compared net without a driver, in the first and
-  the third layout of `glc_ht` alike.
+  each named with its run folder, passes.
 - The port budgets take the clock tree's insertion delay as a source
   latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
   trees of the routed units are 70 to 363 ps at WC, so the budget is
@@ -397,7 +394,33 @@ protocol models in `doc/models.rst`.
   wiring are proved equal to their RTL (`make equiv-routed-UNIT`, `make
   equiv-top-wiring`). The synthesized netlists of `glc_rt`, `glc_ht` and the
   whole top were not checked again since they ended undecided after 1,500
-  s, and the trackers' routed netlists do not exist.
+  s.
+- Routed equivalence of the trackers (`make equiv-routed-rt
+  PNR_VARIANT=...`, `make equiv-routed-ht PNR_VARIANT=...`): on the 80 ps
+  layout of `glc_rt` nine modules and the unit with its modules as boxes
+  are proved and `glc_rt_table` is refused, and on the first layout of
+  `glc_ht` six modules and the unit are proved and `glc_ht_alloc` and
+  `glc_ht_free` are refused. The layout took out the drivers of module
+  outputs that only the bound checkers read and the tracker leaves open
+  (`hit_open`, `victim_in_ready`, bits of `used`), so these routed modules
+  do not match their RTL. The layout hook of the kept modules now keeps
+  those drivers, which helps only a layout made after it. With it, a
+  `glc_ht` layout with the settings of the first (`PNR_VARIANT=keep`, which
+  also misses hold at BC, by 113.1 ps) is proved in full, every module and
+  the unit. A `glc_rt` layout with the 80 ps settings and the hook
+  (`PNR_VARIANT=keep`, every check met, BC hold +4.0 ps) has the nine
+  modules and the unit proved again, but `glc_rt_table` gets no answer:
+  its registers run on the four bank clocks that the unit hands in, and
+  the module check stops at several clocks unless its guard for pulses on
+  clocks and resets is off, which the target does not do. So no routed
+  `glc_rt` is proved as a whole by the target. A job by hand with the
+  table left inside the unit and the other modules as boxes was proved in
+  18 s, but it does not compare `hit_open`, which nothing in the unit
+  reads. The layout also left unread input pins of
+  `glc_rt_home_in` on nets without a driver (3 in the 80 ps layout, 119 in
+  the third). The check now wires such a pin to its signal first, and only
+  where the module reads nothing through it (`syn/README.rst`, "Routed
+  equivalence of the trackers").
 - The gate-level runs were made at seed 1 (`make gate-reset`, `make
   gate-latency`) and at seeds 1 and 7 (`make gate-plane`) only, and the
   plane harness sees only the ports of the netlist, so the clock enable,

@@ -49,7 +49,15 @@ $(GATE_BOXED_DIR)/glc_top.v: $(GATE_RTL)
 # proofs hold together under the same reset. A module built apart has the
 # stages of its own run as hints, while those built in the unit's run are
 # proved without, because the stages of that run are those of the unit.
-eq_modules = $(sort $(SYN_KEEP_$(1)) $(SYN_APART_$(1)))
+eq_modules = $(filter-out $(EQ_INSIDE_$(1)),$(sort $(SYN_KEEP_$(1)) $(SYN_APART_$(1))))
+
+# Kept modules that are checked inside their unit's job instead of alone.
+# The registers of glc_rt_table run on the four bank clocks that the unit
+# gates from clk and passes in, and eqcheck gives no answer on that module
+# alone with free registers. Inside the unit the bank clocks come from their
+# gates, and every output of the unit is compared with the table's logic in
+# place. Its hit_open outputs feed only the checkers and are not compared.
+EQ_INSIDE_rt := glc_rt_table
 eq_unit = status=0; folder=$(SYN_BUILD)/pnr/glc_$(2); \
   for module in $(call eq_modules,$(2)); do \
     stages=-; [ -d $$folder/$$module/stages ] && stages=$$folder/$$module/stages; \

@@ -264,9 +264,8 @@ The release is not signed off. The full-size design misses 360 MHz in
 synthesis by 88.7 ps on three end points, the routed netlists of the two
 trackers are not proved equal to their RTL, CI takes longer than its target
 on two cores, the quiet halo on eight sockets served 69.1% of its reads
-from the push buffer against 70% in a 16-step run and 67.3% in the first
-116 steps of its 200-step run, as the table and the known issues below
-say. No test shows data corruption or a hang.
+from the push buffer against 70% in a 16-step run and 65.9% in its
+200-step run, as the table and the known issues below say. No test shows data corruption or a hang.
 
 ### Results
 
@@ -282,9 +281,9 @@ unless the row says otherwise.
 | Halo neighbor reads that hit the push buffer | at least 70% | `make test-push-halo` | 98.5% (37,824 of 38,400) at seed 7, met |
 | Halo read latency against `--no-push` | at least 40% lower | `make test-push-halo` | 94.7% lower (12.4 against 235.4 cycles), met |
 | Halo link flits per step against `--no-push` | no rise | `make test-push-halo` | 961.0 against 1,150.1 payload flits a step (192,192 against 230,016), met; the push half took 556,547 plane cycles in 22.7 minutes and the `--no-push` half 823,573 in 26.0 minutes, on 2 host threads beside other jobs |
-| Quiet halo neighbor reads that hit the push buffer, 8 sockets | at least 70% | `make test-push-halo-quiet` | missed over the part that ran: the run at seed 7 was stopped in step 117 of its push half, and up to step 116 the sockets saw 14,334 of the 21,312 halo reads from step 6 on hit the push buffer (67.3%), 71.4% in steps 12 to 31 and 61.8% in steps 100 to 116 |
-| Quiet halo read latency against `--no-push` | at least 40% lower | `make test-push-halo-quiet` | not measured, the run was stopped before its `--no-push` half |
-| Quiet halo link flits per step against `--no-push` | no rise | `make test-push-halo-quiet` | not measured, the run was stopped before its `--no-push` half |
+| Quiet halo neighbor reads that hit the push buffer, 8 sockets | at least 70% | `make test-push-halo-quiet` | 65.9% at seed 7 (`PUSH_USED` 25,320 of 38,400; 25,041 hits seen at the sockets, and 24,577 of the 37,248 reads from step 6 on, 66.0%), missed |
+| Quiet halo read latency against `--no-push` | at least 40% lower | `make test-push-halo-quiet` | 64.9% lower (82.7 against 235.4 cycles), met |
+| Quiet halo link flits per step against `--no-push` | no rise | `make test-push-halo-quiet` | 1,033.9 against 1,150.1 payload flits a step, met; the push half took 791,067 plane cycles in 21.5 minutes and the `--no-push` half 925,959 in 16.7 minutes, on 3 host threads beside other jobs |
 | Random-share unread pushes | below 2% of remote reads | `make test-push-share`, `make test-push-share-failed` | 0.00%, and 0.00% with the failed link, met, but no push was issued in either run (619 and 591 remote reads); on an earlier version of this release, before the timing and throttle changes |
 | Random-share link flits against `--no-push` | within 3% | `make test-push-share`, `make test-push-share-failed` | +0.00% (11,005 against 11,005), and +0.00% with the failed link (13,432 against 13,432), met; each run with push was the same as without; on the same earlier version |
 | Shifted halo, pushes never read, 4 sockets | at most the derived bound | `make test-push-halo-shift-short` | 128 against a bound of 128 at seed 7, met |
@@ -483,16 +482,21 @@ protocol models in `doc/models.rst`.
   test-push-halo-quiet-short`) serves all 384 reads from step 6 on at seeds
   1 and 7.
 - The long quiet halo (`make test-push-halo-quiet`, 200 steps at seed 7)
-  was started on this release on 2 host threads beside other jobs and
-  stopped in step 117 of its push half, before its `--no-push` half, so its
-  three target figures are not measured. Its push half ran at 150 to 206
-  plane cycles a second at load averages of 10 to 19. From step 6 to step
-  116 the sockets saw 14,334 of 21,312 halo reads hit the push buffer
-  (67.3%, against 70%). Taken 20 steps at a time from step 12, the hits
-  were 71.4%, 69.7%, 69.6% and 61.1%, and 61.8% in steps 100 to 116, so a
-  run of 200 steps is expected to miss the target. Up to step 76 most steps
-  served 118 to 138 of their 192 reads and two steps in every seven 140 to
-  160, and from step 77 on the steps served 98 to 136.
+  misses the hit target: 65.9% of its halo reads by `PUSH_USED`, and
+  24,577 of the 37,248 reads from step 6 on (66.0%) seen as hits at the
+  sockets. Its latency (64.9% lower) and flit (1,033.9 against 1,150.1 a
+  step) targets are met. Taken 20 steps at a time from step 12, the hits
+  were 71.4%, 69.7%, 69.6% and 61.1%, and 61.8% in steps 100 to 116, so
+  the hit rate falls over the run. Up to step 76 most steps served 118 to
+  138 of their 192 reads and two steps in every seven 140 to 160, and
+  from step 77 on the steps served 98 to 136. Two causes are seen in a
+  16-step trace. Until the throttle bites, a push whose delay falls due
+  after the consumer's read has left serves that read in flight, and
+  neither a late kill nor a report shortens the delay or takes the charge
+  out of the throttle bucket. Once the bucket is full, the throttle holds
+  back the first arms of every step, because the USED reports of the
+  previous step's pushes come only with the next write snoops, and those
+  lines are never pushed.
 - The hit figure of the push targets is `PUSH_USED` over the halo reads,
   and `PUSH_USED` also counts a push that serves a read already on its way
   to the home. Such a read waits for the home like a miss, and the sockets

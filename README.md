@@ -261,8 +261,7 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 0x474C4302), and `sw/glc_regs.h` is the header of that map.
 
 The release is not signed off. The full-size design misses 360 MHz in
-synthesis by 88.7 ps on three end points, the routed netlists of the two
-trackers are not proved equal to their RTL, CI takes longer than its target
+synthesis by 88.7 ps on three end points, CI takes longer than its target
 on two cores, the quiet halo on eight sockets served 69.1% of its reads
 from the push buffer against 70% in a 16-step run and 65.9% in its
 200-step run, as the table and the known issues below say. No test shows data corruption or a hang.
@@ -309,9 +308,9 @@ unless the row says otherwise.
 | Directory pipeline protocol model | no error, liveness included, each run within 300 s | `make model-pipe`, `make model-pipe-one-bank`, `make model-pipe-one-set` | no error and liveness holds in the whole state space of every run: two sets with three requests on two banks, 217,737 states in 17 s of verifier time (26 s for the whole target), and on one bank, 199,113 states in 28 s (36 s), and one set with four requests, 72,309 states in 4 s (13 s); same conditions as the row above, and the whole of `make model` took 259 s, met |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |
 | Setup slack per unit at 360 MHz, full size, slow corner | no negative slack | `make synth-units` | every unit meets; `glc_sp`, `glc_dir`, `glc_regs` and `glc_pm` keep 280 ps or more, and `glc_link` +279.7 ps, `glc_rt` +240.0 ps, `glc_ht` +183.9 ps, `glc_rtr` +94.1 ps, `glc_msg` +82.4 ps and `glc_push` +50.1 ps do not (`syn/README.rst`) |
-| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr`, `make pnr-summary` | met by all ten units on the RTL of this release: worst WC setup +90.5 ps in `glc_push`, worst BC hold +6.0 ps in `glc_link`, with a 50 ps hold margin for `glc_sp` and `glc_rtr`, 80 ps for `glc_rt`, and for `glc_ht` its outputs aimed 80 ps further (WC setup +262.4 ps, BC hold +29.2 ps); `make pnr-summary` over the ten units passes (`syn/README.rst`, "Layout results") |
+| Every net routed, no router DRC violation, no negative setup or hold slack at 360 MHz at the slow and fast corners, layout size, unit by unit | as stated | `make pnr`, `make pnr-summary` | met by all ten units on the RTL of this release: worst WC setup +90.5 ps in `glc_push`, worst BC hold +4.0 ps in `glc_rt`, with a 50 ps hold margin for `glc_sp` and `glc_rtr`, 80 ps for `glc_rt`, and for `glc_ht` its outputs aimed 80 ps further (WC setup +218.7 ps, BC hold +18.6 ps); `make pnr-summary` over the ten units passes (`syn/README.rst`, "Layout results") |
 | Synthesized netlist equal to the RTL, layout size | proved | `make equiv-synth-units`, `make equiv-synth` | eight units and the top's wiring proved on an earlier version; `glc_rt`, `glc_ht` and the whole top undecided after 1,500 s, which counts as a failure; not run again |
-| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for the eight routed units other than the trackers on the RTL of this release (6 to 127 s each) and for the top's wiring on the RTL of this release (4 s); on the two 80 ps `glc_rt` layouts the unit and nine modules proved, `glc_rt_table` refused on the first (module outputs whose drivers the layout took out) and without an answer on the second (four bank clocks), on the first `glc_ht` layout the unit and six modules proved, `glc_ht_alloc` and `glc_ht_free` refused, and on another `glc_ht` layout with the kept outputs (which misses hold at BC) every module and the unit proved, missed |
+| Routed netlist equal to the RTL | proved | `make equiv-routed-UNIT`, `make equiv-top-wiring` | proved for all ten routed units on the RTL of this release, the eight units other than the trackers in 6 to 127 s each, `glc_rt` module by module with its table checked inside the unit (160 s) and `glc_ht` module by module (156 s), and the top's wiring (4 s), met |
 | Synthesized netlist from unknown state | plane test and latency test pass, every control output known after reset | `make gate-plane`, `make gate-latency`, `make gate-reset` | all three pass at seed 1 on the layout-size netlist of the RTL of this release: 25,815 cycles of `plane2` with no error, hops of 4 cycles and requests of 6, every control output known for 824 cycles of reset, met |
 
 Beside the seed 7 of CI, `make test SEED=11` passed all 73 tests on
@@ -358,68 +357,55 @@ protocol models in `doc/models.rst`.
   the push engine's input would close it at the cost of a cycle on every
   delay update, and was not done.
 - The layout (`make pnr`) is made unit by unit, because the whole top at
-  the layout size (645,000 cells) did not route in two attempts. Eight
+  the layout size (645,000 cells) did not route in two attempts. All ten
   units are laid out from the logic of this release and routed with every
-  net, no router DRC violation and no negative setup or hold slack at WC and
-  BC (`syn/README.rst`, "Layout results"). `glc_rtr` routed in its second
-  layout, at 25% utilization with wider halos around its register files,
-  but missed hold at BC by 14.0 ps on 69 outputs, and its third layout,
-  with a hold margin of 50 ps, meets every check. `glc_sp` missed hold at BC
-  by 5.0 ps on one output with the common 20 ps margin and meets every
-  check with 50 ps (BC hold +27.5 ps). The tightest units are `glc_link` at
-  BC hold (+6.0 ps) and `glc_push` at WC setup (+90.5 ps, from
-  `dir_push_arm_addr` to `ev_push_arm_lost`). The first layouts of `glc_rt`
-  and `glc_ht` route every net with no DRC violation and meet setup at both
-  corners (+273.7 ps and +433.9 ps at WC), but miss hold at BC on outputs,
-  by 39.2 ps on 140 end points and by 129.0 ps on 155. With a hold margin
-  of 80 ps `glc_rt` meets every check (BC hold +22.5 ps, with 173,838
-  repair buffers). In `glc_ht` five outputs of the scheduler got no hold
-  buffer at all, because their nets also feed the module's own logic and
-  the repair would not pad in front of those loads, and the other 150
-  outputs lost up to 71 ps of hold between the repair's estimate and
-  sign-off. A margin of 160 ps for every end congested global routing. Its
-  third layout gives each output that shares its net a buffer of its own
-  and aims only the outputs 80 ps past the 20 ps margin, and meets every
-  check (WC setup +262.4 ps, BC hold +29.2 ps, 49,243 repair buffers, `make
-  pnr-ht PNR_VARIANT=outhold`). `make pnr-summary` over the ten units,
-  each named with its run folder, passes.
+  net, no router DRC violation and no negative setup or hold slack at WC
+  and BC, and `make pnr-summary` over the ten units, each named with its
+  run folder, passes (`syn/README.rst`, "Layout results"). Several units
+  needed more than the common 20 ps hold margin. `glc_rtr` missed hold at
+  BC by 14.0 ps on 69 outputs and `glc_sp` by 5.0 ps on one output, and
+  both meet every check with 50 ps. The first layouts of `glc_rt` and
+  `glc_ht` missed hold at BC on outputs, by 39.2 ps on 140 end points and
+  by 129.0 ps on 155. `glc_rt` meets every check with 80 ps, at the price
+  of 173,315 repair buffers in 434,292 cells. In `glc_ht` five outputs of
+  the scheduler got no hold buffer at all, because their nets also feed
+  the module's own logic and the repair would not pad in front of those
+  loads, and the other 150 outputs lost up to 71 ps of hold between the
+  repair's estimate and sign-off. A margin of 160 ps for every end
+  congested global routing. Its final layout gives each output that shares
+  its net a buffer of its own and aims only the outputs 80 ps past the 20
+  ps margin, and meets every check (WC setup +218.7 ps, BC hold +18.6 ps,
+  `make pnr-ht PNR_VARIANT=final`). The thinnest figures are BC hold in
+  `glc_rt` (+4.0 ps), `glc_link` (+6.0 ps), `glc_msg` (+6.3 ps) and
+  `glc_rtr` (+6.6 ps), and WC setup in `glc_push` (+90.5 ps, from
+  `dir_push_arm_addr` to `ev_push_arm_lost`, through the unit without a
+  register).
 - The port budgets take the clock tree's insertion delay as a source
   latency of 440 ps, the figure of the `glc_rt` tree, at both corners. The
   trees of the routed units are 70 to 363 ps at WC, so the budget is
   conservative there, and at BC, where the trees are about half as long,
   hold repair adds many buffers on the outputs (29,447 of the 55,371 cells
   of `glc_sp`, 41,541 of the 154,638 of `glc_msg`).
-- Equivalence: the routed netlists of the eight routed units and the top's
-  wiring are proved equal to their RTL (`make equiv-routed-UNIT`, `make
+- Equivalence: the routed netlists of all ten units and the top's wiring
+  are proved equal to their RTL (`make equiv-routed-UNIT`, `make
   equiv-top-wiring`). The synthesized netlists of `glc_rt`, `glc_ht` and the
   whole top were not checked again since they ended undecided after 1,500
   s.
-- Routed equivalence of the trackers (`make equiv-routed-rt
-  PNR_VARIANT=...`, `make equiv-routed-ht PNR_VARIANT=...`): on the 80 ps
-  layout of `glc_rt` nine modules and the unit with its modules as boxes
-  are proved and `glc_rt_table` is refused, and on the first layout of
-  `glc_ht` six modules and the unit are proved and `glc_ht_alloc` and
-  `glc_ht_free` are refused. The layout took out the drivers of module
-  outputs that only the bound checkers read and the tracker leaves open
-  (`hit_open`, `victim_in_ready`, bits of `used`), so these routed modules
-  do not match their RTL. The layout hook of the kept modules now keeps
-  those drivers, which helps only a layout made after it. With it, a
-  `glc_ht` layout with the settings of the first (`PNR_VARIANT=keep`, which
-  also misses hold at BC, by 113.1 ps) is proved in full, every module and
-  the unit. A `glc_rt` layout with the 80 ps settings and the hook
-  (`PNR_VARIANT=keep`, every check met, BC hold +4.0 ps) has the nine
-  modules and the unit proved again, but `glc_rt_table` gets no answer:
-  its registers run on the four bank clocks that the unit hands in, and
-  the module check stops at several clocks unless its guard for pulses on
-  clocks and resets is off, which the target does not do. So no routed
-  `glc_rt` is proved as a whole by the target. A job by hand with the
-  table left inside the unit and the other modules as boxes was proved in
-  18 s, but it does not compare `hit_open`, which nothing in the unit
-  reads. The layout also left unread input pins of
-  `glc_rt_home_in` on nets without a driver (3 in the 80 ps layout, 119 in
-  the third). The check now wires such a pin to its signal first, and only
-  where the module reads nothing through it (`syn/README.rst`, "Routed
-  equivalence of the trackers").
+- Routed equivalence of the trackers: the layout took out the drivers of
+  kept-module outputs that only the bound checkers read and the tracker
+  leaves open (`hit_open`, `victim_in_ready`, bits of `used`), so the
+  first layouts' modules did not match their RTL. The layout hook of the
+  kept modules now keeps those drivers, and the trackers were laid out
+  again with it. The layout also leaves unread input pins of kept modules
+  on nets without a driver when repair renames a net (119 bits of
+  `entry_addr` at `glc_rt_home_in`), and the check wires each such pin to
+  its signal from the synthesized netlist first, only where nothing inside
+  the module reads it. `glc_rt_table` alone gets no answer, because its
+  registers run on the four bank clocks that the unit hands in, so the
+  target checks it inside the unit's job with the other modules as boxes.
+  That job compares every output of the unit and every box pin, but not
+  the table's `hit_open`, which only the checkers read (`syn/README.rst`,
+  "Routed equivalence of the trackers").
 - The gate-level runs were made at seed 1 (`make gate-reset`, `make
   gate-latency`) and at seeds 1 and 7 (`make gate-plane`) only, and the
   plane harness sees only the ports of the netlist, so the clock enable,

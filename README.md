@@ -218,30 +218,33 @@ prints the wall and CPU time of every test and writes them to
 
 The table gives the wall time of each phase of `bash .ci/run`, in minutes,
 on a clean clone with an empty home folder, so the compiler cache starts
-empty. The 2-core run was pinned with `taskset -c 0,1` while other jobs kept
-the other cores busy, and the 8-core runs had the machine to themselves.
-The phases overlap as described above, so the total is less than their sum.
-CI must end within 30 minutes on 8 cores and within 75 minutes on 2.
+empty. The 2-core runs were pinned with `taskset -c 0,1`. In the run of this
+release, layout, equivalence and plane runs kept the other cores busy for
+its first 50 minutes and left them idle after that. The 8-core runs had the
+machine to themselves. The phases overlap as described above, so the total
+is less than their sum. CI must end within 30 minutes on 8 cores and within
+75 minutes on 2.
 
 | Cores | Commit | lint | elab | prebuild | test | coverage | formal | mutants | Total |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 | the previous release commit, before the first-error stops and the shorter windows | 7.3 | 1.0 | 20.9 | 68.1 | 0.1 | 7.0 | 76.1 | 97.0 |
-| 8 | the final code of this release (later commits change the docs and keep the push engine trace out of the netlist build) | 6.2 | 0.9 | 6.5 | 15.8 | 0.1 | 2.8 | 17.9 | 24.4 |
-| 2 | the same commit | 6.5 | 1.6 | 24.4 | stopped after 37.8, 25 of 73 tests done | not run | 11.8 | failed after 25.8, disk full | stopped at 62.2 |
+| 2 | the release before the row lint at the layout size, the first-error stops of the single-size benches and the M16 proof on bitwuzla | 7.3 | 1.0 | 20.9 | 68.1 | 0.1 | 7.0 | 76.1 | 97.0 |
+| 8 | the same | 6.2 | 0.9 | 6.5 | 15.8 | 0.1 | 2.8 | 17.9 | 24.4 |
+| 2 | c60c2df, whose tests, builds and CI flow are those of this release | 9.6 | 1.1 | 19.4 | 53.7 | 0.1 | 5.6 | 47.2 | 73.1 |
+| 8 | 4ff14af, this release | 6.0 | 0.8 | 5.7 | 13.7 | 0.1 | 1.9 | 13.8 | 19.6 |
 
-The 8-core run meets its target, and every phase passed: the 73 tests,
-coverage with 88 of 88 functional bins, the 21 proofs and the mutant rows.
-Its phases took 10,918 s of CPU time (prebuild 2,697 s, test 4,444 s,
-mutants 3,366 s), so even perfectly packed on 2 cores the run needs about
-91 minutes, and the 75-minute target is missed. The first-error stops and
-the shorter mutant tests took the mutant phase from 4,019 to 3,366 s of CPU
-time, while the shared builds grew from 2,220 s to 2,697 s with the
-registered socket port and the two-level picks. The 2-core run of the
-final code was stopped by hand after 62 minutes, once it was clear that it
-would pass 75. Its mutant phase had already failed, because layout runs
-beside it on the other cores filled the machine's disk and the rows' builds
-and results could not be written, so the run gives no total. The 2-core
-run of the previous commit, on a disk with room, passed in 97.0 minutes.
+Both runs of this release meet their targets, and every phase passed: the
+73 tests, coverage with 88 of 88 functional bins, the 21 proofs and the
+mutant rows. The 2-core run took 4,387 s and its phases 8,705 s of CPU
+time (prebuild 2,104 s, test 4,229 s, mutants 2,035 s), against 10,918 s
+before. The 8-core run took 1,174 s, with 9,080 s of CPU time (prebuild
+2,364 s, test 4,132 s, mutants 2,244 s). The mutant phase fell most: the
+directory proof of M16 went from some 480 s of CPU time on yices to 27 s on
+bitwuzla, the row lint runs at the layout size, and the single-size unit
+benches stop at their first error. The 2-core total is within two minutes
+of its limit, so a slower machine or a busier one can take it past 75
+minutes. Later commits than those in the table change only the docs, the
+layout and equivalence flow and the protocol models, none of which CI
+runs.
 
 `make sva-sim`, `make model`, `make synth`, `make synth-units`, `make pnr`,
 the equivalence checks (`make equiv-synth`, `make equiv-synth-units`, `make
@@ -261,10 +264,10 @@ Software reads register map version 2 in `ID.VERSION` (`ID` reads
 0x474C4302), and `sw/glc_regs.h` is the header of that map.
 
 The release is not signed off. The full-size design misses 360 MHz in
-synthesis by 88.7 ps on three end points, CI takes longer than its target
-on two cores, the quiet halo on eight sockets served 69.1% of its reads
-from the push buffer against 70% in a 16-step run and 65.9% in its
-200-step run, as the table and the known issues below say. No test shows data corruption or a hang.
+synthesis by 88.7 ps on three end points, and the quiet halo on eight
+sockets serves 65.9% of its reads from the push buffer against 70% in its
+200-step run, as the table and the known issues below say. No test shows
+data corruption or a hang.
 
 ### Results
 
@@ -301,9 +304,10 @@ unless the row says otherwise.
 | Wall time of each of the customer's four harness lines on an idle machine of 8 cores | 20 minutes or less | `make run-customer` | 8.0, 7.1, 0.8 and 1.5 minutes (halo, halo with `--no-push`, failed link, idle after a burst), every line passing, met ("Build and test") |
 | Time from last transaction to all links in standby | 1,000 cycles or fewer | `make run-idle-power` | 526 cycles on eight sockets, met, on the RTL of this release with armed pushes kept through idle; `make test-idle-power-short` and `make test-idle-read-first` check it in every CI run |
 | Clock-enable duty when idle | below 5% | `make run-idle-power` | 0.00% on every instance, met (same run) |
+| CI on a clean clone with an empty home folder | within 30 minutes on 8 cores and 75 minutes on 2 | `bash .ci/run` (`make ci`) | 19.6 minutes on 8 cores and 73.1 minutes on 2 (`taskset -c 0,1`), every phase passing, met ("Continuous integration") |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | `make mutants` | 65 rows: 47 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 14 out of the table (M01, M02, M04, M12, M23, M44, M47 to M49, M52, M58 and M61 lost their lines, M18 and M26 are refused by the design lint), met in `bash .ci/run` at seed 7 |
 | Line and branch coverage per unit | at least 90% of lines and of branches | `make coverage` | every unit at 97.8% or more of its lines and 98.1% or more of its branches (design 99.4% and 99.2%, 42 waived locations), and 88 of 88 functional bins hit over the 73 tests of `make test` at seed 7, met in `bash .ci/run` |
-| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 165 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
+| Proofs of the key properties | every proof passes | `make formal` | all 13 proofs and 8 cover tasks pass, every proof unbounded and every cover reached, in 115 s within `bash .ci/run` on 8 cores; the push, router input, router credit and tracker pool proofs run at reduced sizes (`doc/test_plan.rst`, known issues) |
 | Message protocol model, three sockets | no error, each run within 5 minutes | `make model-msg`, `make model-msg-remote-writers`, `make model-msg-consults`, `make model-msg-two-lines` | no error in the whole state space of every run: one line in three runs that each leave out one part (remote writes, consults or pushes) kept by another, 237,108, 268,720 and 148,968 states in 10, 10 and 6 s of verifier time (40, 41 and 42 s for the whole target), and two lines of one home, 831,492 states in 32 s (61 s); two threads each, one run at a time, at a load average of 4.0 to 8.8 on eight cores, met |
 | Directory pipeline protocol model | no error, liveness included, each run within 300 s | `make model-pipe`, `make model-pipe-one-bank`, `make model-pipe-one-set` | no error and liveness holds in the whole state space of every run: two sets with three requests on two banks, 217,737 states in 17 s of verifier time (26 s for the whole target), and on one bank, 199,113 states in 28 s (36 s), and one set with four requests, 72,309 states in 4 s (13 s); same conditions as the row above, and the whole of `make model` took 259 s, met |
 | Setup slack at 360 MHz, full size, slow corner, before layout | no negative slack | `make synth` | -88.7 ps worst, -144.0 ps total on three end points of the home tracker's directory issue stage, missed; the synthesis estimate of the routed result is +36 ps |

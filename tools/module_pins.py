@@ -184,6 +184,17 @@ def connections(module, modules, outputs):
     return drivers, loads
 
 
+def kept_pins(top, modules):
+    """The net on each bit of each pin of the top's kept instances."""
+    pins_of = {}
+    for cell, name, pins in top.instances:
+        if cell in modules:
+            for pin, (bits, _, _) in pins.items():
+                for pin_bit, bit in zip(modules[cell].bits(pin), bits):
+                    pins_of[(name, pin_bit)] = bit
+    return pins_of
+
+
 def main(argv):
     if len(argv) < 6:
         print("usage: module_pins.py ROUTED.v SYNTH.v TOP OUT.v LIBERTY...", file=sys.stderr)
@@ -204,18 +215,8 @@ def main(argv):
     synth_drivers, _ = connections(synth_top, synth, outputs)
 
     # Pin of each kept instance in both netlists
-    routed_pins = {}
-    for cell, name, pins in top.instances:
-        if cell in routed:
-            for pin, (bits, _, _) in pins.items():
-                for pin_bit, bit in zip(routed[cell].bits(pin), bits):
-                    routed_pins[(name, pin_bit)] = bit
-    synth_pins = {}
-    for cell, name, pins in synth_top.instances:
-        if cell in synth:
-            for pin, (bits, _, _) in pins.items():
-                for pin_bit, bit in zip(synth[cell].bits(pin), bits):
-                    synth_pins[(name, pin_bit)] = bit
+    routed_pins = kept_pins(top, routed)
+    synth_pins = kept_pins(synth_top, synth)
 
     # Kept modules: bits that their own logic reads or drives
     inside = {}
@@ -273,7 +274,7 @@ def main(argv):
     edits = []
     for bit, pins in sorted(moves.items()):
         targets = {target for _, _, target, _ in pins}
-        readers = {entry for entry in loads.get(bit, [])}
+        readers = set(loads.get(bit, []))
         if len(targets) != 1 or readers != {(name, pin_bit) for name, pin_bit, _, _ in pins}:
             failures.append(f"{bit}: its pins need different nets or it has other loads")
             continue

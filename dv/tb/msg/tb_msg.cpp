@@ -16,6 +16,7 @@
 
 #include "Vglc_msg.h"
 #include "../../coverage/write_coverage.h"
+#include "../first_error.h"
 
 // Message format and router numbers, from the interface description
 namespace fmt {
@@ -122,15 +123,6 @@ struct RouterFlit {
 
 static int errors = 0;
 
-// Stop at the Nth error (--maxerr), for the mutant runs
-static int max_errors = 0;
-static void stop_at_max_errors() {
-  if (max_errors && errors >= max_errors) {
-    std::printf("FAIL: stopped at %d mismatches\n", errors);
-    std::exit(1);
-  }
-}
-
 #define CHECK(cond, ...)                            \
   do {                                              \
     if (!(cond)) {                                  \
@@ -140,7 +132,7 @@ static void stop_at_max_errors() {
         std::printf(__VA_ARGS__);                   \
         std::printf("\n");                          \
       }                                             \
-      stop_at_max_errors();                         \
+      stop_at_max_errors(errors);                   \
     }                                               \
   } while (0)
 

@@ -10,18 +10,10 @@
 
 #include "Vglc_pm.h"
 #include "../../coverage/write_coverage.h"
+#include "../first_error.h"
 
 static int errors = 0;
 static uint64_t now = 0;
-
-// Stop at the Nth error (--maxerr), for the mutant runs
-static int max_errors = 0;
-static void stop_at_max_errors() {
-  if (max_errors && errors >= max_errors) {
-    std::printf("FAIL: stopped at %d mismatches\n", errors);
-    std::exit(1);
-  }
-}
 
 #define CHECK(cond, ...)                                      \
   do {                                                        \
@@ -32,7 +24,7 @@ static void stop_at_max_errors() {
         std::printf(__VA_ARGS__);                             \
         std::printf("\n");                                    \
       }                                                       \
-      stop_at_max_errors();                                   \
+      stop_at_max_errors(errors);                             \
     }                                                         \
   } while (0)
 

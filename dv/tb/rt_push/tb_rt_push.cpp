@@ -15,6 +15,7 @@
 
 #include "Vglc_rt.h"
 #include "../../coverage/write_coverage.h"
+#include "../first_error.h"
 
 #ifdef GLC_PNR_SIZE
 const int kEntries = 64;
@@ -41,15 +42,6 @@ enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
 static std::mt19937_64 rng;
 static int errors = 0;
 
-// Stop at the Nth error (--maxerr), for the mutant runs
-static int max_errors = 0;
-static void stop_at_max_errors() {
-  if (max_errors && errors >= max_errors) {
-    std::printf("FAIL: stopped at %d mismatches\n", errors);
-    std::exit(1);
-  }
-}
-
 static const char *test_name = "";
 
 #define CHECK(cond, ...)                                          \
@@ -61,7 +53,7 @@ static const char *test_name = "";
         std::printf("\n");                                        \
       }                                                           \
       errors++;                                                   \
-      stop_at_max_errors();                                       \
+      stop_at_max_errors(errors);                                 \
     }                                                             \
   } while (0)
 
@@ -342,7 +334,7 @@ struct Bench {
       if (bt != lane_beat[k]) {
         std::printf("%s, cycle %llu: lane %d beat order\n", test_name, (unsigned long long)cyc, k);
         errors++;
-        stop_at_max_errors();
+        stop_at_max_errors(errors);
       }
       lane_beat[k] = !bt;
       for (int i = 0; i < kBeatWords; i++) g.data.w[bt * kBeatWords + i] = top->rt_sp_dat_data[k * kBeatWords + i];
@@ -385,7 +377,7 @@ struct Bench {
       std::printf("%s, cycle %llu: error report code %d\n", test_name, (unsigned long long)cyc,
                   int(top->rt_err_code));
       errors++;
-      stop_at_max_errors();
+      stop_at_max_errors(errors);
     }
 
     top->clk = 1;

@@ -13,6 +13,7 @@
 
 #include "Vglc_rt.h"
 #include "../../coverage/write_coverage.h"
+#include "../first_error.h"
 
 #ifdef GLC_PNR_SIZE
 const int kEntries = 64;
@@ -39,15 +40,6 @@ static std::mt19937_64 rng;
 static int errors = 0;
 static uint64_t cycle = 0;
 
-// Stop at the Nth error (--maxerr), for the mutant runs
-static int max_errors = 0;
-static void stop_at_max_errors() {
-  if (max_errors && errors >= max_errors) {
-    std::printf("FAIL: stopped at %d mismatches\n", errors);
-    std::exit(1);
-  }
-}
-
 #define CHECK(cond, ...)                                          \
   do {                                                            \
     if (!(cond)) {                                                \
@@ -57,7 +49,7 @@ static void stop_at_max_errors() {
         std::printf("\n");                                        \
       }                                                           \
       errors++;                                                   \
-      stop_at_max_errors();                                       \
+      stop_at_max_errors(errors);                                 \
     }                                                             \
   } while (0)
 

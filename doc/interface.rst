@@ -705,6 +705,8 @@ Bit  Name           Meaning
                     copy of the line, and ``PUSH_USED`` says whether it was
                     read
 0    ``KEPT``       PushAck: the consumer kept the pushed line
+1    ``LATE``       PushAck: the push served the consumer's own outstanding
+                    ``RD_SHARED`` (set with ``KEPT``)
 ===  =============  =========================================================
 
 ``PUSHED`` lets the home tell an unused push (``PUSHED`` without
@@ -721,7 +723,9 @@ PushData carries the home's entry in ``TAG``. The consumer answers every
 PushData with exactly one PushAck, to the home, with the same ``TAG`` and
 ``ADDR``. ``KEPT`` is set when the consumer kept the line in its push buffer
 or served its own outstanding read with it, and clear when it dropped the
-push.
+push. ``LATE`` is set, with ``KEPT``, only when the push served the
+consumer's own outstanding read, which the home takes as a sign that the
+consumer's push delay is too long.
 
 Control field, bit positions within the field:
 

@@ -67,6 +67,7 @@
 `define GLC_PUSH_RPT_DROPPED 3'd3
 `define GLC_PUSH_RPT_LATE 3'd4
 `define GLC_PUSH_RPT_CANCELLED 3'd5
+`define GLC_PUSH_RPT_SERVED_LATE 3'd6
 
 // Directory: set index is line address bits [SET_W:1], bit 0 is implied by
 // the half parity and is never stored
@@ -152,6 +153,7 @@
 `define GLC_FLAG_PUSH_USED 1
 `define GLC_FLAG_PUSHED 2
 `define GLC_FLAG_KEPT 0
+`define GLC_FLAG_LATE 1
 
 // Link control field
 `define GLC_C_KIND 1:0

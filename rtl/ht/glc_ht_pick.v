@@ -3,10 +3,11 @@
 // among the banks whose held pick still asks. A bank picks again when its
 // pick is taken or has gone stale. With LOWEST a bank picks its lowest
 // request instead, which keeps the free entries of the upper clock banks
-// unused under light load. A dropped entry is neither offered nor picked in
-// its cycle, and a bank that holds it picks again. A blocked bank keeps its
-// pick and offers nothing in that cycle. The data of each held pick is read
-// by its registered row, so the winner's data only passes a four-way select.
+// unused under light load. A dropped entry is not picked in its cycle. A bank
+// that holds it still offers it in that cycle and picks again in the next
+// one, so the drop only reaches flops. A blocked bank keeps its pick and
+// offers nothing in that cycle. The data of each held pick is read by its
+// registered row, so the winner's data only passes a four-way select.
 
 module glc_ht_pick #(
     parameter N = 256,
@@ -123,6 +124,7 @@ module glc_ht_pick #(
 
   reg [N-1:0] held_reg;
   reg [BANKS-1:0] held_valid_reg;
+  reg [BANKS-1:0] dropped_reg;
   reg [BANKS*ROW_W-1:0] held_row_reg;
 
   wire [BANKS-1:0] live;
@@ -163,14 +165,22 @@ module glc_ht_pick #(
       // A stable pick stays good until it is taken. A blocked bank keeps its
       // pick for a later cycle.
       wire held_open = STABLE != 0 || |(bank_held & bank_open);
-      // The dropped entry's index, which comes with the drop vector, is
-      // compared with the held row. This is shorter than an AND-OR over the
-      // bank's rows, and the check sits in front of the second level.
+      // A held winner that is dropped is let go in the next cycle, unless the
+      // bank picks again anyway. Checking it in the drop cycle would put the
+      // drop in front of the second level and the field selects behind it.
       localparam [1:0] BANK_ID = bank;
       wire held_drop = drop_valid && drop_index == {held_row_reg[bank*ROW_W+:ROW_W], BANK_ID};
-      wire kept = held_valid_reg[bank] && held_open && !held_drop && !taken_reg[bank];
+      wire kept = held_valid_reg[bank] && held_open && !dropped_reg[bank] && !taken_reg[bank];
       assign live[bank] = kept && !block[bank];
       wire reload = !kept || LATE_TAKE == 0 && taken[bank];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          dropped_reg[bank] <= 1'b0;
+        end else begin
+          dropped_reg[bank] <= held_drop && !reload;
+        end
+      end
 
       // Round robin over the bank: the lowest candidate at or above the
       // pointer, else the lowest. The pointer is the row after the last

@@ -152,20 +152,31 @@ module glc_ht_sched (
   // head can miss on a line whose holders are still to be invalidated
   wire victim_coming = victim_valid || apply_valid && apply_victim;
   wire dir_lookup_held = dir_op_reg == `GLC_DIR_OP_LOOKUP && victim_coming;
-  assign dir_fire = dir_valid_reg && !dir_lookup_held && dir_ht_req_ready;
-  wire dir_load_ok = !dir_valid_reg || dir_fire;
 
-  // The entry in the output register, one-hot, and the head being demoted.
-  // Both come from registers, so that no index decode sits in front of the
-  // pickers. The demoted head is only kept from the second level: a picker
-  // may still hold it, and drops it in the next cycle, when it is no longer a
-  // head.
+  // The entry in the output register, one-hot, and the head being demoted
   reg [N-1:0] dir_hold_reg;
   wire [N-1:0] dir_drop = apply_front_onehot;
-
-  // A head that a back-invalidation is being placed in front of must not look up
   wire demoting = apply_valid && apply_victim_first;
-  wire demote_dir = dir_valid_reg && |(dir_hold_reg & apply_front_onehot);
+
+  // A demoted head's operation leaves the output register in the cycle after
+  // the demotion, without issuing. Its picker may still hand it over in the
+  // demotion cycle, when the victim hold keeps its lookup back, and the check
+  // is then made on registers alone.
+  reg demoted_valid_reg;
+  reg [IDX_W-1:0] demoted_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) demoted_valid_reg <= 1'b0;
+    else demoted_valid_reg <= demoting;
+  end
+
+  always @(posedge clk) begin
+    demoted_entry_reg <= apply_front;
+  end
+
+  wire demote_dir = dir_valid_reg && demoted_valid_reg && dir_entry_reg == demoted_entry_reg;
+  assign dir_fire = dir_valid_reg && !dir_lookup_held && !demote_dir && dir_ht_req_ready;
+  wire dir_load_ok = !dir_valid_reg || dir_fire || demote_dir;
 
   // One picker per directory bank (line address bits 2:1). The output register
   // is loaded from a bank that the directory will not be writing in the next
@@ -197,7 +208,7 @@ module glc_ht_sched (
   wire [DIR_BANKS-1:0] dir_bank_open = dir_bank_valid & ~dir_bank_busy;
   wire [DIR_BANKS-1:0] dir_bank_grant;
   wire dir_pick_valid = |dir_bank_open;
-  wire dir_load = dir_load_ok && dir_pick_valid && !demote_dir;
+  wire dir_load = dir_load_ok && dir_pick_valid;
 
   glc_arb_rr #(
       .N(DIR_BANKS)
@@ -225,8 +236,8 @@ module glc_ht_sched (
       wire [3:0] dir_pick_group_data_unused;
 
       // A head's lookup or update only stops asking when it issues or when
-      // the head is demoted, which the second level drops, so the winners are
-      // not checked against the requests again
+      // the head is demoted, which the picker drops a cycle later, so the
+      // winners are not checked against the requests again
       glc_ht_pick #(
           .N(N),
           .IDX_W(IDX_W),
@@ -281,9 +292,6 @@ module glc_ht_sched (
     if (!rst_n) begin
       dir_valid_reg <= 1'b0;
       dir_hold_reg  <= {N{1'b0}};
-    end else if (demote_dir) begin
-      dir_valid_reg <= 1'b0;
-      dir_hold_reg  <= {N{1'b0}};
     end else if (dir_load_ok) begin
       dir_valid_reg <= dir_pick_valid;
       dir_hold_reg  <= dir_pick_onehot;
@@ -303,7 +311,7 @@ module glc_ht_sched (
     end
   end
 
-  assign ht_dir_req_valid = dir_valid_reg && !dir_lookup_held;
+  assign ht_dir_req_valid = dir_valid_reg && !dir_lookup_held && !demote_dir;
   assign ht_dir_req_op = dir_op_reg;
   assign ht_dir_req_kind = dir_kind_reg;
   assign ht_dir_req_addr = dir_addr_reg;

@@ -9,12 +9,13 @@ module glc_ht_pick_sva #(
     input [N-1:0] held_reg,
     input [3:0] held_valid_reg,
     input [3:0] taken_reg,
+    input [3:0] dropped_reg,
     input [N-1:0] open,
     input [N-1:0] drop
 );
 
   // A stable picker does not check its winners again, so a winner must still
-  // ask, or be dropped at the second level, until its bank's pick is taken
+  // ask until its bank's pick is taken, or until the cycle after its drop
   for (genvar bank = 0; bank < 4; bank++) begin : g_bank
     logic asking;
     always_comb begin
@@ -27,7 +28,7 @@ module glc_ht_pick_sva #(
     if (STABLE != 0) begin : g_stable
       a_winner_asks :
       assert property (@(posedge clk) disable iff (!rst_n)
-          held_valid_reg[bank] && !taken_reg[bank] |-> asking);
+          held_valid_reg[bank] && !taken_reg[bank] && !dropped_reg[bank] |-> asking);
     end
   end
 
@@ -42,6 +43,7 @@ bind glc_ht_pick glc_ht_pick_sva #(
     .held_reg(held_reg),
     .held_valid_reg(held_valid_reg),
     .taken_reg(taken_reg),
+    .dropped_reg(dropped_reg),
     .open(open),
     .drop(drop)
 );

@@ -11,9 +11,8 @@ module glc_ht_sched_sva (
     input demoting,
     input [`GLC_HT_IDX_W-1:0] apply_front,
     input [`GLC_HT_ENTRIES-1:0] apply_front_onehot,
-    input dir_load,
-    input [`GLC_HT_ENTRIES-1:0] dir_pick_onehot,
-    input [`GLC_HT_ENTRIES-1:0] dir_drop,
+    input [`GLC_HT_ENTRIES-1:0] e_head,
+    input dir_lookup,
     input dir_ht_lock_valid,
     input dir_fire
 );
@@ -31,11 +30,16 @@ module glc_ht_sched_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_front_onehot == (demoting ? {{(N - 1) {1'b0}}, 1'b1} << apply_front : {N{1'b0}}));
 
-  // A head being demoted is not loaded into the issue register in that cycle,
-  // even when a picker holds it
-  a_demoted_not_loaded :
+  // A lookup issues only from a line head. A demoted head may be loaded in the
+  // cycle of its demotion, and must then leave without issuing.
+  a_lookup_from_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dir_load |-> (dir_pick_onehot & dir_drop) == '0);
+      dir_fire && dir_lookup |-> e_head[dir_entry_reg]);
+
+  // In the demotion cycle the head is still a head, and the victim hold keeps
+  // every lookup back
+  a_no_lookup_at_demotion :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_fire && dir_lookup |-> !demoting);
 
   // The lock mask is formed in the cycle in which the operation issues
   a_lock_at_issue :
@@ -52,9 +56,8 @@ bind glc_ht_sched glc_ht_sched_sva u_ht_sched_sva (
     .demoting(demoting),
     .apply_front(apply_front),
     .apply_front_onehot(apply_front_onehot),
-    .dir_load(dir_load),
-    .dir_pick_onehot(dir_pick_onehot),
-    .dir_drop(dir_drop),
+    .e_head(e_head),
+    .dir_lookup(dir_lookup),
     .dir_ht_lock_valid(dir_ht_lock_valid),
     .dir_fire(dir_fire)
 );

@@ -148,7 +148,8 @@ struct Stats {
   uint64_t mreq[3] = {};
   uint64_t consult_data = 0;
   uint64_t lookups = 0, victims = 0, victims_dirty = 0, victim_snoops = 0, dir_waits = 0;
-  uint64_t demotes = 0, demote_held = 0, demote_held_free = 0, behind_alloc = 0, behind_alloc_full = 0;
+  uint64_t demotes = 0, demote_held = 0, demote_held_free = 0, demote_loaded = 0, behind_alloc = 0,
+           behind_alloc_full = 0;
   uint64_t errors_seen = 0;
   uint64_t max_latency = 0;
   uint64_t max_consult = 0;
@@ -1146,7 +1147,7 @@ struct Fired {
   int victim_vec = 0;
   bool retry_ev = false, read_ev = false, dir_wait = false;
   bool dir_req = false, dir_rsp = false, dir_req_wait = false;
-  bool demote = false, demote_held = false, demote_held_free = false;
+  bool demote = false, demote_held = false, demote_held_free = false, demote_loaded = false;
   bool alloc[2] = {};
   int alloc_src[2] = {}, alloc_tag[2] = {};
   int dir_req_op = 0, dir_req_kind = 0, dir_req_sock = 0, dir_req_entry = 0;
@@ -1306,6 +1307,7 @@ static Fired sample() {
   f.demote = top->mon_demote;
   f.demote_held = top->mon_demote_held;
   f.demote_held_free = top->mon_demote_held_free;
+  f.demote_loaded = top->mon_demote_loaded;
   f.dir_req_op = top->mon_dir_req_op;
   f.dir_req_kind = top->mon_dir_req_kind;
   f.dir_req_sock = top->mon_dir_req_sock;
@@ -1629,6 +1631,7 @@ static void process_events(const Fired &f) {
   if (f.demote) stats.demotes++;
   if (f.demote_held) stats.demote_held++;
   if (f.demote_held_free) stats.demote_held_free++;
+  if (f.demote_loaded) stats.demote_loaded++;
   if (f.dir_req && f.dir_req_op == 0 && fire_hook.armed && f.dir_req_addr == fire_hook.line) {
     fire_hook.armed = false;
     issue(fire_hook.sock, REQ_RD_SHARED, fire_hook.follow, fire_hook.delay);
@@ -1974,11 +1977,11 @@ static void print_stats(const char *phase, uint64_t start) {
               (unsigned long long)stats.lookups, (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
               (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency,
               (unsigned long long)stats.max_consult);
-  std::printf("  demoted heads %llu (held by a picker %llu, with the issue register free %llu), operations held"
-              " behind an allocation of their set %llu (then missing a full set %llu)\n",
+  std::printf("  demoted heads %llu (held by a picker %llu, with the issue register free %llu, loaded into it %llu),"
+              " operations held behind an allocation of their set %llu (then missing a full set %llu)\n",
               (unsigned long long)stats.demotes, (unsigned long long)stats.demote_held,
-              (unsigned long long)stats.demote_held_free, (unsigned long long)stats.behind_alloc,
-              (unsigned long long)stats.behind_alloc_full);
+              (unsigned long long)stats.demote_held_free, (unsigned long long)stats.demote_loaded,
+              (unsigned long long)stats.behind_alloc, (unsigned long long)stats.behind_alloc_full);
   if (stats.pushes_taken || stats.arms || stats.kills)
     std::printf("  pushes taken %llu, PushData %llu (serving a read %llu), PushAck kept %llu dropped %llu, reports"
                 " ISSUED %llu USED %llu UNUSED %llu DROPPED %llu LATE %llu CANCELLED %llu, arms %llu kills %llu\n",
@@ -2358,6 +2361,7 @@ static void phase_demote_race() {
   }
   CHECK(stats.demote_held_free > 0,
         "demotion race: no head was demoted while its picker held it and the issue register was free");
+  CHECK(stats.demote_loaded > 0, "demotion race: no demoted head was loaded into the issue register in its demotion cycle");
   end_checks("demotion race");
   print_stats("demotion race", start);
 }

@@ -166,12 +166,13 @@ module tb_ht_top (
     output [`GLC_NSOCK-1:0] mon_dir_victim_vec,
 
     // Tracker's issue register held back by the directory, and a demoted head,
-    // one that a directory picker holds, and one held while the issue
-    // register could load
+    // one that a directory picker holds, one held while the issue register
+    // could load, and one loaded into the issue register in that cycle
     output mon_dir_req_wait,
     output mon_demote,
     output mon_demote_held,
     output mon_demote_held_free,
+    output mon_demote_loaded,
 
     // Requests and WriteBacks leaving the tracker's input queues for the
     // allocation stage
@@ -468,5 +469,6 @@ module tb_ht_top (
   assign mon_demote = u_ht.u_sched.demoting;
   assign mon_demote_held = |(u_ht.u_sched.dir_drop & dir_held);
   assign mon_demote_held_free = mon_demote_held & u_ht.u_sched.dir_load_ok;
+  assign mon_demote_loaded = u_ht.u_sched.dir_load & |(u_ht.u_sched.dir_drop & u_ht.u_sched.dir_pick_onehot);
 
 endmodule

@@ -1,6 +1,8 @@
 // CompAck, PushAck and snoop answers without data toward the homes, sharing
 // one output register in round-robin order. A push buffer hit ends here too,
-// without a message.
+// without a message. An entry's PushAck is owed for a push that served the
+// socket's own RdShared, so it carries LATE as well as KEPT, while PushAcks
+// from the push buffer's queue never do.
 `include "glc_defines.vh"
 
 module glc_rt_ack_out (
@@ -78,6 +80,8 @@ module glc_rt_ack_out (
   assign pack_ready = out_free && grant[2];
 
   localparam [FW-1:0] KEPT_FLAGS = {{(FW - 1) {1'b0}}, 1'b1} << `GLC_FLAG_KEPT;
+  localparam [FW-1:0] LATE_FLAGS = {{(FW - 1) {1'b0}}, 1'b1} << `GLC_FLAG_LATE;
+  localparam [FW-1:0] SERVED_FLAGS = KEPT_FLAGS | LATE_FLAGS;
 
   reg [DW*N-1:0] ack_data;
   integer e;
@@ -121,7 +125,7 @@ module glc_rt_ack_out (
       out_op    = ack_pack ? `GLC_OP_PUSH_ACK : `GLC_OP_COMP_ACK;
       out_tag   = entry_aux[T*ack_pick_index+:T];
       out_addr  = ack_addr;
-      out_flags = ack_pack ? KEPT_FLAGS : {FW{1'b0}};
+      out_flags = ack_pack ? SERVED_FLAGS : {FW{1'b0}};
     end else if (grant[2]) begin
       out_dest  = pack_dest;
       out_op    = `GLC_OP_PUSH_ACK;

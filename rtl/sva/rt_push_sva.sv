@@ -21,11 +21,13 @@ module glc_rt_push_sva (
     input push_valid,
     input [`GLC_LADDR_W-1:0] push_addr,
     input [`GLC_TAG_W-1:0] push_tag,
+    input push_serve,
     input rt_msg_rsp_valid,
     input rt_msg_rsp_ready,
     input [`GLC_OP_W-1:0] rt_msg_rsp_op,
     input [`GLC_SOCK_W-1:0] rt_msg_rsp_dest,
     input [`GLC_TAG_W-1:0] rt_msg_rsp_tag,
+    input [`GLC_FLAGS_W-1:0] rt_msg_rsp_flags,
     input rt_idle
 );
 
@@ -96,10 +98,30 @@ module glc_rt_push_sva (
     end
   end
 
+  // Pushes that served the socket's own RdShared, by the same key
+  reg [`GLC_NSOCK*(1<<T)-1:0] served;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      served <= '0;
+    end else if (push_valid) begin
+      served[push_key] <= push_serve;
+    end
+  end
+
   a_push_once :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !owed[push_key]);
   a_pushack_owed :
   assert property (@(posedge clk) disable iff (!rst_n) pushack |-> owed[ack_key]);
+
+  // LATE exactly on the PushAck of a push that served a read, and always with KEPT
+  a_pushack_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pushack && owed[ack_key] |-> rt_msg_rsp_flags[`GLC_FLAG_LATE] == served[ack_key]);
+  a_pushack_late_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pushack && rt_msg_rsp_flags[`GLC_FLAG_LATE] |-> rt_msg_rsp_flags[`GLC_FLAG_KEPT]);
+
   a_pushack_at_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rt_idle |-> owed == '0);
 
@@ -124,10 +146,12 @@ bind glc_rt glc_rt_push_sva u_rt_push_sva (
     .push_valid(push_valid),
     .push_addr(push_addr),
     .push_tag(push_tag),
+    .push_serve(push_serve),
     .rt_msg_rsp_valid(rt_msg_rsp_valid),
     .rt_msg_rsp_ready(rt_msg_rsp_ready),
     .rt_msg_rsp_op(rt_msg_rsp_op),
     .rt_msg_rsp_dest(rt_msg_rsp_dest),
     .rt_msg_rsp_tag(rt_msg_rsp_tag),
+    .rt_msg_rsp_flags(rt_msg_rsp_flags),
     .rt_idle(rt_idle)
 );

@@ -37,7 +37,7 @@ enum { OP_SNP_SHARED = 0, OP_SNP_INV = 1 };
 enum { OP_SNP_RSP = 0, OP_COMP_ACK = 1, OP_PUSH_ACK = 2, OP_COMP_UPGRADE = 3, OP_WB_ACK = 4, OP_RETRY = 5,
        OP_CREDIT_GRANT = 6, OP_ERR_RSP = 7 };
 enum { OP_DATA_S = 0, OP_DATA_M = 1, OP_SNP_RSP_DATA = 2, OP_WRITE_BACK = 3, OP_PUSH_DATA = 4 };
-enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
+enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1, FLAG_LATE = 2 };
 
 static std::mt19937_64 rng;
 static int errors = 0;
@@ -131,6 +131,7 @@ struct Bench {
   bool log_dat = false;
   std::vector<std::pair<int, bool>> dat_log;
   bool mdat_hold = false;  // m_dat ready low
+  bool mreq_hold = false;  // ready low on requests toward the homes
   bool auto_snoop = true;  // the socket answers m_snp by itself
   std::function<int(int op, uint64_t addr)> snoop_answer;
 
@@ -173,6 +174,7 @@ struct Bench {
     ev_used = ev_unread = 0;
     stall = 0;
     mdat_hold = false;
+    mreq_hold = false;
     auto_snoop = true;
     err_seen.clear();
     err_expected = false;
@@ -268,7 +270,7 @@ struct Bench {
     top->sp_rt_snp_done = 0;
     top->sp_rt_snp_done_tag = 0;
 
-    top->rt_msg_req_ready = !chance(stall);
+    top->rt_msg_req_ready = mreq_hold ? 0 : !chance(stall);
     top->rt_msg_rsp_ready = !chance(stall);
     top->rt_msg_dat_ready = !chance(stall);
 
@@ -665,7 +667,8 @@ static void test_push_during_read(Bench &b) {
   b.mdat_hold = false;
   b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, l) != nullptr; });
   const Out *a = b.find_rsp(OP_PUSH_ACK, l);
-  CHECK(a && a->flags == FLAG_KEPT && a->tag == 0x33, "PushAck after the read");
+  CHECK(a && a->flags == (FLAG_KEPT | FLAG_LATE) && a->tag == 0x33, "PushAck after the read, flags %d",
+        a ? a->flags : -1);
   CHECK(b.grants[20].beats == 2 && b.grants[20].data == d, "read served from the push data");
   if (a) CHECK(a->cyc > b.grants[20].last_cyc, "PushAck before the last beat");
   CHECK(b.ev_used == 1, "served push not counted used");
@@ -706,7 +709,8 @@ static void test_push_read_error(Bench &b) {
     }
     b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, l) != nullptr; });
     const Out *a = b.find_rsp(OP_PUSH_ACK, l);
-    CHECK(a && a->flags == FLAG_KEPT && a->tag == 0x35, "PushAck after the read");
+    CHECK(a && a->flags == (FLAG_KEPT | FLAG_LATE) && a->tag == 0x35, "PushAck after the read, flags %d",
+          a ? a->flags : -1);
     CHECK(b.grants.count(21) && b.grants[21].op == MRSP_GRANT_S && b.grants[21].beats == 2 &&
               b.grants[21].data == d,
           "socket not granted from the push");
@@ -733,6 +737,116 @@ static void test_push_read_error(Bench &b) {
     b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l) != nullptr; });
     finish(b);
   }
+}
+
+// LATE goes with KEPT only on the PushAck of a push that served the socket's
+// own RdShared. Each step sets up the line, pushes it, and compares the
+// PushAck flags with the outcome the consumer table gives for that step.
+static void test_late_flag(Bench &b) {
+  test_name = "LATE flag of PushAck";
+  b.reset();
+  const int kept = FLAG_KEPT, served = FLAG_KEPT | FLAG_LATE, dropped = 0;
+  auto ack_flags = [&](uint64_t l) {
+    bool ok = b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, l) != nullptr; });
+    CHECK(ok, "no PushAck for line %llx", (unsigned long long)l);
+    CHECK(b.count_rsp(OP_PUSH_ACK, l) <= 1, "%d PushAcks for one push", b.count_rsp(OP_PUSH_ACK, l));
+    return ok ? b.find_rsp(OP_PUSH_ACK, l)->flags : -1;
+  };
+  // The home answers every RdShared of the line that reaches it with DataS
+  std::set<int> answered;
+  auto answer_reads = [&](uint64_t l, const Line &d, int aux) {
+    answered.clear();
+    b.on_home_req = [&, l, aux](const Out &o) {
+      if (o.addr != l || o.op != OP_RD_SHARED || answered.count(o.tag)) return;
+      answered.insert(o.tag);
+      b.home_dat(OP_DATA_S, o.tag, aux + int(answered.size()), home_of(l), d, 4);
+    };
+    for (const Out &o : b.mreq) b.on_home_req(o);
+  };
+
+  // Nothing of the socket's own on the line: kept in the buffer
+  uint64_t l = remote_line();
+  Line d = random_line();
+  b.push(0x80, l, d);
+  int f = ack_flags(l);
+  CHECK(f == kept, "push to an idle line: flags %d, %d expected", f, kept);
+  finish(b);
+
+  // The socket's RdShared has not left the tracker yet: served, LATE
+  l = remote_line();
+  d = random_line();
+  b.mreq_hold = true;
+  b.request(SREQ_RD_SHARED, 22, l);
+  b.run(10);
+  CHECK(b.find_req(l) == nullptr, "RdShared left with requests held");
+  b.push(0x81, l, d);
+  f = ack_flags(l);
+  CHECK(f == served, "push against an unsent RdShared: flags %d, %d expected", f, served);
+  CHECK(b.grants.count(22) && b.grants[22].beats == 2 && b.grants[22].data == d,
+        "unsent RdShared not served from the push");
+  b.mreq_hold = false;
+  answer_reads(l, d, 0x90);
+  finish(b);
+  b.on_home_req = nullptr;
+  b.grants.clear();
+
+  // Two RdShared of the line, the second queued behind the first: one PushAck, LATE
+  l = remote_line();
+  d = random_line();
+  b.request(SREQ_RD_SHARED, 23, l);
+  b.request(SREQ_RD_SHARED, 24, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  b.run(4);
+  b.push(0x82, l, d);
+  f = ack_flags(l);
+  CHECK(f == served, "push against a RdShared with one queued: flags %d, %d expected", f, served);
+  answer_reads(l, d, 0x98);
+  finish(b);
+  b.on_home_req = nullptr;
+  CHECK(b.count_rsp(OP_PUSH_ACK, l) == 1, "%d PushAcks for one push", b.count_rsp(OP_PUSH_ACK, l));
+  for (int tag = 23; tag <= 24; tag++)
+    CHECK(b.grants.count(tag) && b.grants[tag].beats == 2 && b.grants[tag].data == d, "read of tag %d", tag);
+  b.grants.clear();
+
+  // The home has answered the RdShared but the socket has not taken the
+  // data: the read still counts on the line, so the push is dropped
+  l = remote_line();
+  d = random_line();
+  b.request(SREQ_RD_SHARED, 25, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  b.mdat_hold = true;
+  b.home_dat(OP_DATA_S, 25, 0xa0, home_of(l), d, 2);
+  b.run(20);
+  b.push(0x83, l, random_line());
+  f = ack_flags(l);
+  CHECK(f == dropped, "push against an answered RdShared: flags %d, %d expected", f, dropped);
+  b.mdat_hold = false;
+  finish(b);
+  CHECK(b.grants.count(25) && b.grants[25].data == d, "answered RdShared data");
+  b.grants.clear();
+
+  // The socket's RdShared has ended: kept in the buffer
+  l = remote_line();
+  d = random_line();
+  b.request(SREQ_RD_SHARED, 26, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  b.home_dat(OP_DATA_S, 26, 0xa8, home_of(l), d, 2);
+  b.run_until([&] { return b.find_rsp(OP_COMP_ACK, l) != nullptr; });
+  b.run(10);
+  b.push(0x84, l, d);
+  f = ack_flags(l);
+  CHECK(f == kept, "push after the socket's read ended: flags %d, %d expected", f, kept);
+  finish(b);
+
+  // An own RdOwn on the line: dropped
+  l = remote_line();
+  b.request(SREQ_RD_OWN, 27, l);
+  b.run_until([&] { return b.find_req(l) != nullptr; });
+  b.push(0x85, l, random_line());
+  f = ack_flags(l);
+  CHECK(f == dropped, "push against an own RdOwn: flags %d, %d expected", f, dropped);
+  b.home_dat(OP_DATA_M, 27, 0xb0, home_of(l), random_line(), 2);
+  finish(b);
 }
 
 // DR2: a hit whose data is stalled holds off a SnpInv of its line
@@ -931,6 +1045,8 @@ static void test_random(Bench &b, int cycles, int line_count, int push_percent) 
   std::set<int> tag_sent;        // socket tags whose request reached the home
   std::set<int> tag_upgraded;    // socket tags answered with CompUpgrade
   std::set<uint64_t> push_open;  // lines with a PushData not yet acknowledged
+  std::set<uint64_t> served_lines;  // lines whose open push served a read
+  long late_acks = 0;
 
   auto new_htag = [&] {
     for (;;) {
@@ -1062,10 +1178,18 @@ static void test_random(Bench &b, int cycles, int line_count, int push_percent) 
         push_open.erase(l);
         CHECK(a.op == OP_PUSH_ACK, "home expected PushAck, got op %d", a.op);
         HomeLine &hh = home[l];
+        bool late = a.flags & FLAG_LATE;
+        bool was_served = served_lines.erase(l) > 0;
+        CHECK(late == was_served, "PushAck for line %llx with LATE %d, but the push served a read: %d",
+              (unsigned long long)l, late, was_served);
+        CHECK(!late || (a.flags & FLAG_KEPT), "PushAck for line %llx with LATE and without KEPT",
+              (unsigned long long)l);
         if (a.flags & FLAG_KEPT) {
           kept++;
+          late_acks += late;
           hh.present = true;
-          hh.pushed_live = true;
+          // A push that served a read never enters the push buffer
+          hh.pushed_live = !late;
         } else {
           dropped++;
         }
@@ -1096,8 +1220,14 @@ static void test_random(Bench &b, int cycles, int line_count, int push_percent) 
     CHECK(g.addr == l, "completion address for tag %d", tag);
     if (op == SREQ_RD_SHARED) {
       CHECK(g.op == MRSP_GRANT_S, "RdShared completed with %d", g.op);
-      if (!tag_sent.count(tag)) hits++;
-      if (tag_sent.count(tag) && push_open.count(l)) served++;
+      // While a push of the line is open the home holds the line, so a
+      // read that completes then was served by the push, sent or not
+      if (push_open.count(l)) {
+        served++;
+        served_lines.insert(l);
+      } else if (!tag_sent.count(tag)) {
+        hits++;
+      }
       CHECK(g.data == home[l].value, "read data of line %llx is not the current value", (unsigned long long)l);
       cache[l] = S;
       cache_data[l] = g.data;
@@ -1185,10 +1315,12 @@ static void test_random(Bench &b, int cycles, int line_count, int push_percent) 
   CHECK(b.ev_used + b.ev_unread == pushes, "pushes issued %ld, used %ld + unread %ld", pushes, b.ev_used,
         b.ev_unread);
   CHECK(kept > 0 && dropped > 0 && hits > 0 && served > 0 && pushed_flags > 0, "random run exercised too little");
+  CHECK(late_acks == served, "%ld PushAcks with LATE for %ld reads served by a push", late_acks, served);
   std::printf("  random: %ld pushes, %ld kept, %ld dropped, %ld used, %ld unread, %ld SnpInv, %ld PUSHED answers\n",
               pushes, kept, dropped, b.ev_used, b.ev_unread, snoops, pushed_flags);
-  std::printf("  random: %ld reads from the push buffer, %ld reads served by a push, %ld Upgrades with pushed data\n",
-              hits, served, upgrade_hits);
+  std::printf("  random: %ld reads from the push buffer, %ld reads served by a push (%ld PushAcks with LATE), %ld "
+              "Upgrades with pushed data\n",
+              hits, served, late_acks, upgrade_hits);
   std::printf("  random: at most %ld lines kept since their last SnpInv at once\n", most_live);
   b.on_home_req = nullptr;
   b.on_home_dat = nullptr;
@@ -1220,6 +1352,7 @@ int main(int argc, char **argv) {
       {"drop with own RdOwn, Upgrade, WriteBack", [&] { test_drop(b); }},
       {"push during own RdShared", [&] { test_push_during_read(b); }},
       {"ErrRsp to a read served by a push", [&] { test_push_read_error(b); }},
+      {"LATE only on a push that served a read", [&] { test_late_flag(b); }},
       {"hit against SnpInv (DR2)", [&] { test_hit_snoop(b); }},
       {"hit against SnpInv, swept", [&] { test_hit_snoop_race(b); }},
       {"Upgrade hit (DR3)", [&] { test_upgrade_hit(b); }},

@@ -918,8 +918,18 @@ module glc_ht (
 
   // Push reports
   wire rsp_pushed = snp_rsp_take && net_rsp_flags[`GLC_FLAG_PUSHED] && e_snp_inv[rsp_in_entry];
-  wire rsp_dropped = ack_take && net_rsp_op == `GLC_OP_PUSH_ACK &&
-      !net_rsp_flags[`GLC_FLAG_KEPT];
+  // A PushAck with KEPT alone reports nothing, because the consumer's answer
+  // to a later SnpInv tells whether the kept line was read
+  wire rsp_push_ack = ack_take && net_rsp_op == `GLC_OP_PUSH_ACK;
+  wire rsp_dropped = rsp_push_ack && !net_rsp_flags[`GLC_FLAG_KEPT];
+  wire rsp_served_late = rsp_push_ack && net_rsp_flags[`GLC_FLAG_KEPT] &&
+      net_rsp_flags[`GLC_FLAG_LATE];
+  wire [`GLC_PUSH_RPT_W-1:0] rsp_ack_kind = net_rsp_flags[`GLC_FLAG_KEPT] ?
+      `GLC_PUSH_RPT_SERVED_LATE : `GLC_PUSH_RPT_DROPPED;
+  wire [`GLC_PUSH_RPT_W-1:0] rsp_snoop_kind = net_rsp_flags[`GLC_FLAG_PUSH_USED] ?
+      `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED;
+  wire [`GLC_PUSH_RPT_W-1:0] rsp_kind = net_rsp_op == `GLC_OP_PUSH_ACK ? rsp_ack_kind :
+      rsp_snoop_kind;
   wire dat_pushed = snp_data_take && net_dat_flags[`GLC_FLAG_PUSHED] && e_snp_inv[dat_in_entry];
   wire push_idle;
 
@@ -931,9 +941,8 @@ module glc_ht (
       .cancel_valid(dir_ht_rsp_valid && dir_ht_rsp_cancel),
       .cancel_late(dir_ht_rsp_late),
       .cancel_reader(dir_ht_rsp_sock),
-      .rsp_valid(rsp_pushed || rsp_dropped),
-      .rsp_kind(rsp_dropped ? `GLC_PUSH_RPT_DROPPED :
-                net_rsp_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),
+      .rsp_valid(rsp_pushed || rsp_dropped || rsp_served_late),
+      .rsp_kind(rsp_kind),
       .rsp_reader(net_rsp_src),
       .dat_valid(dat_pushed),
       .dat_kind(net_dat_flags[`GLC_FLAG_PUSH_USED] ? `GLC_PUSH_RPT_USED : `GLC_PUSH_RPT_UNUSED),

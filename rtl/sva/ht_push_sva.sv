@@ -9,6 +9,10 @@ module glc_ht_push_sva (
     input [3:0] queue_in_ready,
     input [1:0] kill_valid_in_reg,
     input [1:0] kill_in_ready,
+    input rsp_valid,
+    input [`GLC_PUSH_RPT_W-1:0] rsp_kind,
+    input dat_valid,
+    input [`GLC_PUSH_RPT_W-1:0] dat_kind,
     input ht_push_rpt_valid,
     input [`GLC_PUSH_RPT_W-1:0] ht_push_rpt_kind
 );
@@ -22,7 +26,16 @@ module glc_ht_push_sva (
   // Only defined report kinds
   a_report_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ht_push_rpt_valid |-> ht_push_rpt_kind <= `GLC_PUSH_RPT_CANCELLED);
+      ht_push_rpt_valid |-> ht_push_rpt_kind <= `GLC_PUSH_RPT_SERVED_LATE);
+
+  // Each channel brings only the kinds its messages can carry
+  a_rsp_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp_kind == `GLC_PUSH_RPT_USED || rsp_kind == `GLC_PUSH_RPT_UNUSED ||
+      rsp_kind == `GLC_PUSH_RPT_DROPPED || rsp_kind == `GLC_PUSH_RPT_SERVED_LATE);
+  a_dat_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_valid |-> dat_kind == `GLC_PUSH_RPT_USED || dat_kind == `GLC_PUSH_RPT_UNUSED);
 
 endmodule
 
@@ -33,6 +46,10 @@ bind glc_ht_push glc_ht_push_sva u_ht_push_sva (
     .queue_in_ready(queue_in_ready),
     .kill_valid_in_reg(kill_valid_in_reg),
     .kill_in_ready(kill_in_ready),
+    .rsp_valid(rsp_valid),
+    .rsp_kind(rsp_kind),
+    .dat_valid(dat_valid),
+    .dat_kind(dat_kind),
     .ht_push_rpt_valid(ht_push_rpt_valid),
     .ht_push_rpt_kind(ht_push_rpt_kind)
 );

@@ -38,9 +38,10 @@ enum { SNP_SHARED = 0, SNP_INV = 1 };
 enum { RSP_SNP_RSP = 0, RSP_COMP_ACK = 1, RSP_PUSH_ACK = 2, RSP_COMP_UPGRADE = 3 };
 enum { RSP_WB_ACK = 4, RSP_RETRY = 5, RSP_CREDIT_GRANT = 6, RSP_ERR_RSP = 7 };
 enum { DAT_DATA_S = 0, DAT_DATA_M = 1, DAT_SNP_RSP_DATA = 2, DAT_WRITE_BACK = 3, DAT_PUSH_DATA = 4 };
-enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1 };
-enum { RPT_ISSUED = 0, RPT_USED = 1, RPT_UNUSED = 2, RPT_DROPPED = 3, RPT_LATE = 4, RPT_CANCELLED = 5 };
-static const char *kRptName[6] = {"ISSUED", "USED", "UNUSED", "DROPPED", "LATE", "CANCELLED"};
+enum { FLAG_SHARED = 1, FLAG_PUSH_USED = 2, FLAG_PUSHED = 4, FLAG_KEPT = 1, FLAG_LATE = 2 };
+enum { RPT_ISSUED = 0, RPT_USED = 1, RPT_UNUSED = 2, RPT_DROPPED = 3, RPT_LATE = 4, RPT_CANCELLED = 5,
+       RPT_SERVED_LATE = 6, RPT_KINDS = 7 };
+static const char *kRptName[RPT_KINDS] = {"ISSUED", "USED", "UNUSED", "DROPPED", "LATE", "CANCELLED", "SERVED_LATE"};
 enum { DIR_UPD_CLEAR = 0, DIR_UPD_CONF_UP = 1, DIR_UPD_CONF_DOWN = 2 };
 enum { KIND_RD_SHARED = 0, KIND_RD_OWN = 1, KIND_UPGRADE = 2, KIND_WRITE_BACK = 3, KIND_CONSULT_OWN = 5, KIND_PUSH = 6 };
 
@@ -152,8 +153,9 @@ struct Stats {
   uint64_t errors_seen = 0;
   uint64_t max_latency = 0;
   uint64_t max_consult = 0;
-  uint64_t pushes_taken = 0, push_data = 0, push_acks_kept = 0, push_acks_dropped = 0;
-  uint64_t rpt[6] = {};
+  uint64_t pushes_taken = 0, push_data = 0, push_acks_kept = 0, push_acks_dropped = 0, push_acks_late = 0;
+  uint64_t rpt[RPT_KINDS] = {};
+  uint64_t served_late_met = 0;  // SERVED_LATE events registered beside another source's event
   uint64_t ev_push_issued = 0, arms = 0, kills = 0, push_served_read = 0;
 };
 static Stats stats;
@@ -365,7 +367,7 @@ static std::deque<PushReq> push_queue;
 static bool push_holding = false;
 static PushReq push_cur;
 static std::deque<int> expect_issued;                 // reader of each PushData, in sending order
-static std::multiset<std::pair<int, int>> expect_rpt;  // DROPPED, USED and UNUSED as kind and reader
+static std::multiset<std::pair<int, int>> expect_rpt;  // DROPPED, SERVED_LATE, USED and UNUSED as kind and reader
 static std::multiset<uint64_t> expect_kill;
 // A RdShared or a WriteBack that hits may kill its line, as its requester may
 // be the line's last reader or writer, which the bench does not track. Only
@@ -379,7 +381,9 @@ struct Report {
 };
 static std::vector<Report> reports;
 static std::vector<uint64_t> victims_seen;
-static int pushes_open = 0;  // taken, and neither cancelled, late, acknowledged as kept nor reported dropped
+// Taken, and neither cancelled, late, acknowledged as kept in the buffer,
+// nor reported dropped or served late
+static int pushes_open = 0;
 
 static bool in_reset = false;
 
@@ -657,7 +661,9 @@ static void send_comp_ack(int sock, int entry, uint64_t line) {
 
 // PushData reaches a consumer. The consumer keeps the line unless its own
 // RdOwn, Upgrade or WriteBack of the line is outstanding, and serves its own
-// outstanding RdShared from the push.
+// outstanding RdShared from the push. A served push is acknowledged with KEPT
+// and LATE and is not in the push buffer, so a later SnpInv finds no pushed
+// copy.
 static void remote_push(int sock, const Msg &msg) {
   Remote &r = remotes[sock];
   uint64_t line = msg.addr;
@@ -675,20 +681,21 @@ static void remote_push(int sock, const Msg &msg) {
         kStateName[copy.state]);
   auto own = r.line_tag.find(line);
   int own_op = own == r.line_tag.end() ? -1 : r.out[own->second].op;
-  bool keep = own_op == REQ_RD_SHARED || (own_op < 0 && chance(knobs.push_keep_percent));
+  bool serve = own_op == REQ_RD_SHARED;
+  bool keep = serve || (own_op < 0 && chance(knobs.push_keep_percent));
   if (keep && copy.state == I) {
     copy.state = S;
     copy.stamp = stamp_of(msg.data);
-    copy.pushed = true;
-    copy.used = own_op == REQ_RD_SHARED;
-    if (copy.used) stats.push_served_read++;
+    copy.pushed = !serve;
+    copy.used = false;
+    if (serve) stats.push_served_read++;
   }
   check_line(line, "PushData");
   Msg ack;
   ack.op = RSP_PUSH_ACK;
   ack.tag = msg.tag;
   ack.addr = line;
-  ack.flags = keep ? FLAG_KEPT : 0;
+  ack.flags = serve ? FLAG_KEPT | FLAG_LATE : keep ? FLAG_KEPT : 0;
   int delay = pick(knobs.push_ack_min, knobs.push_ack_delay);
   uint64_t ack_at = cycle + delay;
   if (!r.acking.count(line) || r.acking[line] < ack_at) r.acking[line] = ack_at;
@@ -1155,6 +1162,7 @@ struct Fired {
   bool dir_rsp_hit = false, dir_rsp_owned = false;
   bool push_taken = false, rpt = false, kill = false, kill_late = false, ev_issued = false, arm = false;
   int rpt_kind = 0, rpt_reader = 0, arm_writer = 0, arm_reader = 0;
+  int rpt_events = 0, rpt_rsp_kind = 0;
   uint64_t kill_addr = 0, arm_addr = 0;
 };
 
@@ -1319,6 +1327,8 @@ static Fired sample() {
   f.rpt = top->ht_push_rpt_valid;
   f.rpt_kind = top->ht_push_rpt_kind;
   f.rpt_reader = top->ht_push_rpt_reader;
+  f.rpt_events = top->mon_rpt_events;
+  f.rpt_rsp_kind = top->mon_rpt_rsp_kind;
   f.kill = top->ht_push_kill_valid;
   f.kill_addr = top->ht_push_kill_addr;
   f.kill_late = top->ht_push_kill_late;
@@ -1355,7 +1365,10 @@ static void process_inbound(const Fired &f) {
     if (c == CLS_RSP && m.op == RSP_PUSH_ACK) {
       auto it = grant_hold.find(m.addr);
       if (it != grant_hold.end() && it->second.sock == m.sock && it->second.entry == m.tag) grant_hold.erase(it);
-      if (m.flags & FLAG_KEPT) {
+      if ((m.flags & FLAG_KEPT) && (m.flags & FLAG_LATE)) {
+        stats.push_acks_late++;
+        expect_rpt.insert({RPT_SERVED_LATE, m.sock});
+      } else if (m.flags & FLAG_KEPT) {
         stats.push_acks_kept++;
         pushes_open--;
       } else {
@@ -1687,8 +1700,8 @@ static void process_events(const Fired &f) {
 
   // Push reports and disarms
   if (f.rpt) {
-    CHECK(f.rpt_kind <= RPT_CANCELLED, "push report of kind %d", f.rpt_kind);
-    int kind = f.rpt_kind <= RPT_CANCELLED ? f.rpt_kind : 0;
+    CHECK(f.rpt_kind < RPT_KINDS, "push report of kind %d", f.rpt_kind);
+    int kind = f.rpt_kind < RPT_KINDS ? f.rpt_kind : 0;
     stats.rpt[kind]++;
     reports.push_back({cycle, kind, f.rpt_reader});
     if (kind == RPT_ISSUED) {
@@ -1698,16 +1711,17 @@ static void process_events(const Fired &f) {
               f.rpt_reader, expect_issued.front());
         expect_issued.pop_front();
       }
-    } else if (kind == RPT_DROPPED || kind == RPT_USED || kind == RPT_UNUSED) {
+    } else if (kind == RPT_DROPPED || kind == RPT_SERVED_LATE || kind == RPT_USED || kind == RPT_UNUSED) {
       auto it = expect_rpt.find({kind, f.rpt_reader});
       CHECK(it != expect_rpt.end(), "%s report for socket %d without a matching PushAck or snoop answer", kRptName[kind],
             f.rpt_reader);
       if (it != expect_rpt.end()) expect_rpt.erase(it);
-      if (kind == RPT_DROPPED) pushes_open--;
+      if (kind == RPT_DROPPED || kind == RPT_SERVED_LATE) pushes_open--;
     } else {
       pushes_open--;
     }
   }
+  if ((f.rpt_events & 4) && f.rpt_rsp_kind == RPT_SERVED_LATE && (f.rpt_events & ~4)) stats.served_late_met++;
   if (f.ev_issued) stats.ev_push_issued++;
   if (f.kill) {
     stats.kills++;
@@ -1945,6 +1959,8 @@ static void end_checks(const char *phase) {
         (unsigned long long)stats.rpt[RPT_ISSUED], (unsigned long long)stats.ev_push_issued);
   CHECK(stats.push_acks_dropped == stats.rpt[RPT_DROPPED], "%s: %llu dropping PushAcks, %llu DROPPED reports", phase,
         (unsigned long long)stats.push_acks_dropped, (unsigned long long)stats.rpt[RPT_DROPPED]);
+  CHECK(stats.push_acks_late == stats.rpt[RPT_SERVED_LATE], "%s: %llu PushAcks with LATE, %llu SERVED_LATE reports",
+        phase, (unsigned long long)stats.push_acks_late, (unsigned long long)stats.rpt[RPT_SERVED_LATE]);
   expected_errs = 0;
   CHECK(top->ht_idle && top->dir_idle, "%s: nothing in flight, but ht_idle %d dir_idle %d", phase, top->ht_idle,
         top->dir_idle);
@@ -1980,14 +1996,16 @@ static void print_stats(const char *phase, uint64_t start) {
               (unsigned long long)stats.demote_held_free, (unsigned long long)stats.behind_alloc,
               (unsigned long long)stats.behind_alloc_full);
   if (stats.pushes_taken || stats.arms || stats.kills)
-    std::printf("  pushes taken %llu, PushData %llu (serving a read %llu), PushAck kept %llu dropped %llu, reports"
-                " ISSUED %llu USED %llu UNUSED %llu DROPPED %llu LATE %llu CANCELLED %llu, arms %llu kills %llu\n",
+    std::printf("  pushes taken %llu, PushData %llu (serving a read %llu), PushAck kept %llu late %llu dropped %llu,"
+                " reports ISSUED %llu USED %llu UNUSED %llu DROPPED %llu LATE %llu CANCELLED %llu SERVED_LATE %llu"
+                " (%llu beside another report), arms %llu kills %llu\n",
                 (unsigned long long)stats.pushes_taken, (unsigned long long)stats.push_data,
                 (unsigned long long)stats.push_served_read, (unsigned long long)stats.push_acks_kept,
-                (unsigned long long)stats.push_acks_dropped, (unsigned long long)stats.rpt[0],
-                (unsigned long long)stats.rpt[1], (unsigned long long)stats.rpt[2], (unsigned long long)stats.rpt[3],
-                (unsigned long long)stats.rpt[4], (unsigned long long)stats.rpt[5], (unsigned long long)stats.arms,
-                (unsigned long long)stats.kills);
+                (unsigned long long)stats.push_acks_late, (unsigned long long)stats.push_acks_dropped,
+                (unsigned long long)stats.rpt[0], (unsigned long long)stats.rpt[1], (unsigned long long)stats.rpt[2],
+                (unsigned long long)stats.rpt[3], (unsigned long long)stats.rpt[4], (unsigned long long)stats.rpt[5],
+                (unsigned long long)stats.rpt[6], (unsigned long long)stats.served_late_met,
+                (unsigned long long)stats.arms, (unsigned long long)stats.kills);
 }
 
 static void set_config(int rsv_sock, int rsv_push, int rsv_evict, int shared) {
@@ -2598,19 +2616,43 @@ static void phase_push_directed() {
   CHECK(reported(mark, RPT_UNUSED, r) && updates(lines[1], DIR_UPD_CONF_DOWN) == 1,
         "unused push: reports%s, %d CONF_DOWN", reports_since(mark).c_str(), updates(lines[1], DIR_UPD_CONF_DOWN));
 
-  // PushData reaches the consumer while its own RdShared travels
-  issue(w, REQ_RD_OWN, lines[7]);
-  wait_quiet("owner before a push against a read");
-  uint64_t served = stats.push_served_read, grants = stats.grants_s;
-  mark = reports.size();
-  issue(r, REQ_RD_SHARED, lines[7], 300);
-  push_now(lines[7], w, r);
-  wait_quiet("push against a read");
-  CHECK(reports.size() == mark + 1 && reported(mark, RPT_ISSUED, r) && stats.push_served_read == served + 1 &&
-            stats.grants_s == grants + 1,
-        "push against a read: reports%s, %llu reads served from the push, %llu DataS",
-        reports_since(mark).c_str(), (unsigned long long)(stats.push_served_read - served),
-        (unsigned long long)(stats.grants_s - grants));
+  // PushData reaches the consumer while its own RdShared travels. Its
+  // PushAck carries KEPT and LATE and gives exactly one SERVED_LATE report
+  // and no directory update, so the confidence moves only by the RdShared,
+  // which the home serves after the PushAck. The second round finds the
+  // consumer already the last reader, where that read raises it.
+  for (int round = 0; round < 2; round++) {
+    size_t owner_mark = reports.size();
+    issue(w, REQ_RD_OWN, lines[7]);
+    wait_quiet("owner before a push against a read");
+    CHECK(reports.size() == owner_mark, "SnpInv of a copy that a push served: reports%s",
+          reports_since(owner_mark).c_str());
+    DirEntry before = dir_entry(lines[7]);
+    std::array<int, 3> updates_before = dir_updates[lines[7]];
+    uint64_t served = stats.push_served_read, grants = stats.grants_s;
+    mark = reports.size();
+    issue(r, REQ_RD_SHARED, lines[7], 300);
+    push_now(lines[7], w, r);
+    wait_quiet("push against a read");
+    int served_late = 0;
+    for (size_t i = mark; i < reports.size(); i++) served_late += reports[i].kind == RPT_SERVED_LATE;
+    CHECK(reports.size() == mark + 2 && reported(mark, RPT_ISSUED, r) && reported(mark, RPT_SERVED_LATE, r) &&
+              served_late == 1 && stats.push_served_read == served + 1 && stats.grants_s == grants + 1,
+          "push against a read, round %d: reports%s, ISSUED(%d) SERVED_LATE(%d) expected, %llu reads served from the"
+          " push, %llu DataS",
+          round, reports_since(mark).c_str(), r, r, (unsigned long long)(stats.push_served_read - served),
+          (unsigned long long)(stats.grants_s - grants));
+    CHECK(dir_updates[lines[7]] == updates_before, "push against a read, round %d: %d CLEAR, %d CONF_UP, %d CONF_DOWN",
+          round, dir_updates[lines[7]][0] - updates_before[0], dir_updates[lines[7]][1] - updates_before[1],
+          dir_updates[lines[7]][2] - updates_before[2]);
+    int expected_conf = before.reader == r ? std::min(3, before.conf + 1) : std::max(0, before.conf - 1);
+    e = dir_entry(lines[7]);
+    CHECK(before.found && before.writer == w && e.found && e.reader == r && ((e.vec >> r) & 1) &&
+              e.conf == expected_conf,
+          "push against a read, round %d: reader %d vector %02x confidence %d, reader %d and confidence %d expected",
+          round, e.reader, e.vec, e.conf, r, expected_conf);
+    if (round == 1) CHECK(before.reader == r, "second push against a read: last reader %d, %d expected", before.reader, r);
+  }
 
   // The producer asks for the line again while its downgrade travels
   issue(w, REQ_RD_OWN, lines[8]);
@@ -2629,6 +2671,59 @@ static void phase_push_directed() {
 
   end_checks("push flows");
   print_stats("push flows", start);
+}
+
+// A SERVED_LATE report registered in the same cycle as a CANCELLED one. The
+// consumer's PushAck comes a fixed time after its PushData, so a second push,
+// cancelled at its re-read, is started one cycle later in each try until the
+// two reports meet. Every try must give exactly its three reports.
+static void phase_push_reports_meet() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+  top->cfg_push_thresh = 3;
+  knobs.valid_percent = 100;
+  knobs.ready_percent = 100;
+  knobs.net_delay = 1;
+  knobs.answer_delay = 1;
+  knobs.push_keep_percent = 100;
+  knobs.push_ack_min = knobs.push_ack_delay = 20;
+  int w = other(0), r = other(1), x = other(2);
+  uint64_t served_line = make_addr(home_id, 0xb00, 0x15 % (1 << kSetBits));
+  uint64_t cancelled_line = make_addr(home_id, 0xb01, 0x2a % (1 << kSetBits));
+  issue(x, REQ_RD_OWN, cancelled_line);
+  wait_quiet("owner of the line whose push is cancelled");
+
+  bool met = false;
+  int tries = 0;
+  for (int offset = 0; offset < 60 && !met; offset++) {
+    tries++;
+    issue(w, REQ_RD_OWN, served_line);
+    wait_quiet("producer before a served push");
+    size_t mark = reports.size();
+    uint64_t met_before = stats.served_late_met;
+    issue(r, REQ_RD_SHARED, served_line, 300);
+    push_now(served_line, w, r);
+    uint64_t pushed = stats.push_data;
+    uint64_t limit = cycle + 2000;
+    while (stats.push_data == pushed && cycle < limit) step();
+    CHECK(stats.push_data == pushed + 1, "reports meeting, offset %d: no PushData to the consumer", offset);
+    run(offset);
+    push_now(cancelled_line, w, r);
+    wait_quiet("served push beside a cancelled one");
+    int counts[RPT_KINDS] = {};
+    for (size_t i = mark; i < reports.size(); i++) counts[reports[i].kind] += reports[i].reader == r;
+    CHECK(reports.size() == mark + 3 && counts[RPT_ISSUED] == 1 && counts[RPT_SERVED_LATE] == 1 &&
+              counts[RPT_CANCELLED] == 1,
+          "reports meeting, offset %d: reports%s, ISSUED(%d) SERVED_LATE(%d) CANCELLED(%d) expected", offset,
+          reports_since(mark).c_str(), r, r, r);
+    met = stats.served_late_met > met_before;
+  }
+  CHECK(met, "SERVED_LATE never registered beside another report in %d tries", tries);
+  if (met) std::printf("  SERVED_LATE met another report at try %d\n", tries);
+  end_checks("push reports meeting");
+  print_stats("push reports meeting", start);
 }
 
 // An armed line is back-invalidated, and a push for it that enters anyway is
@@ -2779,6 +2874,8 @@ int main(int argc, char **argv) {
     phase_push_directed();
     rng.seed(seed * 1000 + 8);
     phase_push_backinv();
+    rng.seed(seed * 1000 + 12);
+    phase_push_reports_meet();
   }
   if (phases & 64) {
     rng.seed(seed * 1000 + 9);

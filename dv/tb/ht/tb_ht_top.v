@@ -173,6 +173,11 @@ module tb_ht_top (
     output mon_demote_held,
     output mon_demote_held_free,
 
+    // Push report events registered in a cycle, a bit for each source
+    // (PushData, cancel, RSP, DAT), and the kind of the RSP channel's event
+    output [3:0] mon_rpt_events,
+    output [`GLC_PUSH_RPT_W-1:0] mon_rpt_rsp_kind,
+
     // Requests and WriteBacks leaving the tracker's input queues for the
     // allocation stage
     output mon_alloc_req,
@@ -468,5 +473,7 @@ module tb_ht_top (
   assign mon_demote = u_ht.u_sched.demoting;
   assign mon_demote_held = |(u_ht.u_sched.dir_drop & dir_held);
   assign mon_demote_held_free = mon_demote_held & u_ht.u_sched.dir_load_ok;
+  assign mon_rpt_events = u_ht.u_push.event_valid_reg;
+  assign mon_rpt_rsp_kind = u_ht.u_push.event_reg[2*`GLC_PUSH_RPT_W+3*`GLC_SOCK_W+:`GLC_PUSH_RPT_W];
 
 endmodule

@@ -104,3 +104,37 @@ report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -digits 1 > $prefix.internal
 report_checks -path_count 20 -format end -digits 1 > $prefix.ends
 report_estimate -path_count 1 > $prefix.estimate
+
+# Paths from an input port to an output port with no register on the way,
+# one line for each pair of port buses with the worst slack of its bits.
+# The reset has no input delay, so its paths are not timed and not listed.
+set buses [dict create]
+foreach port [all_inputs -no_clocks] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+  dict lappend buses $bus $port
+}
+set pairs [dict create]
+set scratch $out_dir/ports.scratch
+dict for {bus bits} $buses {
+  report_checks -from $bits -to [all_outputs] -path_count 1000000 -format end -digits 1 > $scratch
+  set handle [open $scratch]
+  foreach line [split [read $handle] \n] {
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
+      continue
+    }
+    regsub {\[[0-9]+\]$} $end {} end_bus
+    set key [list $bus $end_bus]
+    if {![dict exists $pairs $key] || $slack < [lindex [dict get $pairs $key] 0]} {
+      dict set pairs $key [list $slack $start $end]
+    }
+  }
+  close $handle
+}
+file delete $scratch
+set handle [open $prefix.ports w]
+puts $handle "paths from input to output ports: [dict size $pairs]"
+foreach key [lsort [dict keys $pairs]] {
+  lassign [dict get $pairs $key] slack start end
+  puts $handle [format "%-32s %-32s %8s  %s -> %s" {*}$key $slack $start $end]
+}
+close $handle

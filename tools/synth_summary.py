@@ -69,12 +69,17 @@ def unit_row(folder):
     internal_text = read(folder / f"{top}.internal")
     in_start, in_end, in_slack = path_ends(internal_text, f"{top}.internal")
 
+    port_paths = int(field(read(folder / f"{top}.ports"),
+                           r"^paths from input to output ports: (\d+)$",
+                           f"count in {top}.ports").group(1))
+
     return {
         "top": top, "cells": cells, "registers": registers, "macros": macros,
         "area": area, "wns": worst, "tns": tns, "estimate": estimate_slack,
         "start": start, "end": end,
         "internal_start": in_start, "internal_end": in_end,
         "internal_slack": in_slack, "internal_cells": path_cells(internal_text),
+        "port_paths": port_paths,
     }
 
 
@@ -104,7 +109,8 @@ def main(args):
         details.append(
             f"{row['top']}: worst register to register {row['internal_slack']:.1f} ps, "
             f"{row['internal_start']} -> {row['internal_end']}, "
-            f"{len(row['internal_cells'])} cells")
+            f"{len(row['internal_cells'])} cells; "
+            f"{row['port_paths']} port to port pairs without a register ({row['top']}.ports)")
     text = "\n".join(lines + [""] + details) + "\n"
     summary.write_text(text)
     print(text, end="")

@@ -69,6 +69,16 @@ module glc_msg_inj #(
     end
   endfunction
 
+  // Own route table copy
+  // We load it on every clocked edge, reset included, to keep the register
+  // block's table out of the ready path. The table changes only while the
+  // instance is quiesced, and every unit is clocked after an APB write, so
+  // the copy is current before a message can use it.
+  reg [2*`GLC_NSOCK*3-1:0] route_own_reg;
+  always @(posedge clk) begin
+    route_own_reg <= cfg_route_own;
+  end
+
   // Route lookup and arriving records
   // A record is the first flit's header with the whole line above it, and
   // control channels leave the line zero.
@@ -77,7 +87,7 @@ module glc_msg_inj #(
   integer c;
   always @(*) begin
     for (c = 0; c < NCHAN; c = c + 1) begin
-      route[c*3+:3] = cfg_route_own[ch_dest[c*`GLC_SOCK_W+:`GLC_SOCK_W]*3+:3];
+      route[c*3+:3] = route_own_reg[ch_dest[c*`GLC_SOCK_W+:`GLC_SOCK_W]*3+:3];
       arrive_rec[c*REC_W+:HDR_W] = header(
         ch_dest[c*`GLC_SOCK_W+:`GLC_SOCK_W],
         strap_socket_id,

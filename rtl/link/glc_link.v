@@ -149,6 +149,7 @@ module glc_link (
   reg                       ev_rx_payload_reg;
   reg                       ev_crc_err_reg;
   reg                       ev_replay_reg;
+  reg                       link_idle_reg;
 
   wire                      rx_good;
   wire                      rx_present;
@@ -583,6 +584,14 @@ module glc_link (
     end
   end
 
+  // Idle toward the power manager
+  // Registered, so that the router's valid and free strobes reach the power
+  // manager through a flop and not through this unit. The power manager sees
+  // every change a cycle later, which only shifts its idle counts by one.
+  wire link_idle_next = (unacked == {SEQ_W{1'b0}}) && (hold_count_reg == 2'd0) &&
+      !replay_active_reg && !replay_pending_reg && !initack_pending_reg &&
+      !replay_req_pending_reg && !rtr_link_valid && !link_rtr_valid && !rtr_link_free_valid;
+
   // Control state
   always @(posedge clk) begin
     if (!rst_n || link_clear) begin
@@ -618,6 +627,7 @@ module glc_link (
       ev_rx_payload_reg <= 1'b0;
       ev_crc_err_reg <= 1'b0;
       ev_replay_reg <= 1'b0;
+      link_idle_reg <= 1'b1;
     end else begin
       state_reg <= state_next;
       retrain_reg <= retrain_next;
@@ -651,6 +661,7 @@ module glc_link (
       ev_rx_payload_reg <= link_rtr_valid;
       ev_crc_err_reg <= rx_crc_err;
       ev_replay_reg <= replay_started;
+      link_idle_reg <= link_idle_next;
     end
   end
 
@@ -677,8 +688,6 @@ module glc_link (
   assign link_err_code = err_code_reg;
   assign link_err_addr = {`GLC_LADDR_W{1'b0}};
 
-  assign link_idle = (unacked == {SEQ_W{1'b0}}) && (hold_count_reg == 2'd0) &&
-      !replay_active_reg && !replay_pending_reg && !initack_pending_reg &&
-      !replay_req_pending_reg && !rtr_link_valid && !link_rtr_valid && !rtr_link_free_valid;
+  assign link_idle = link_idle_reg;
 
 endmodule

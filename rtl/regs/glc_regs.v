@@ -190,6 +190,7 @@ module glc_regs (
   reg ready_reg;
   reg [DW-1:0] rdata_reg;
   reg error_reg;
+  reg write_reg;
   reg quiesce_reg;
   reg push_en_reg;
   reg [`GLC_NLINK-1:0] link_en_reg;
@@ -319,9 +320,14 @@ module glc_regs (
     if (!rst_n) begin
       ready_reg <= 1'b0;
       error_reg <= 1'b0;
+      write_reg <= 1'b0;
     end else begin
       ready_reg <= 1'b1;
       if (setup) error_reg <= reject;
+      // The strobe toward the power manager is set up here so that it needs
+      // no path from the bus. An APB access always follows its setup.
+      if (setup) write_reg <= s_apb_pwrite && !reject;
+      else write_reg <= 1'b0;
     end
   end
 
@@ -582,7 +588,7 @@ module glc_regs (
   assign cfg_pm_hold = pm_hold_reg;
   assign cfg_pm_idle = pm_idle_reg;
   assign cfg_pm_link_idle = pm_link_idle_reg;
-  assign cfg_write = write;
+  assign cfg_write = write_reg;
   assign irq = irq_reg;
 
 endmodule

@@ -9,6 +9,7 @@ module glc_regs_apb_sva (
     input s_apb_penable,
     input s_apb_pready,
     input s_apb_pslverr,
+    input cfg_write,
     input pm_quiesced,
     input [2*`GLC_NSOCK*3-1:0] cfg_route_own,
     input s_apb_pwrite,
@@ -17,8 +18,8 @@ module glc_regs_apb_sva (
     input [`GLC_APB_DATA_W/8-1:0] s_apb_pstrb
 );
 
-  // An access phase follows its setup phase, and the transfer holds still
-  // from setup to completion
+  // Setup and access phases come in pairs, and the transfer holds still from
+  // setup to completion
   wire access = s_apb_psel && s_apb_penable;
 
   m_apb_setup_first :
@@ -26,6 +27,8 @@ module glc_regs_apb_sva (
   m_apb_hold :
   assume property (@(posedge clk) access |-> $stable(s_apb_pwrite) && $stable(s_apb_paddr) &&
       $stable(s_apb_pwdata) && $stable(s_apb_pstrb));
+  m_apb_access_next :
+  assume property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> access);
 
   // Offsets that the register map lists
   wire [`GLC_APB_ADDR_W-1:0] addr = s_apb_paddr;
@@ -55,6 +58,15 @@ module glc_regs_apb_sva (
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
 
+  // The write strobe toward the power manager marks exactly the writes that
+  // complete without an error
+  a_write_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && s_apb_pready && $past(rst_n) && s_apb_pwrite && !s_apb_pslverr |-> cfg_write);
+  a_write_strobe_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_write |-> access && s_apb_pready && s_apb_pwrite && !s_apb_pslverr);
+
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);
@@ -80,6 +92,7 @@ bind glc_regs glc_regs_apb_sva u_regs_apb_sva (
     .s_apb_penable(s_apb_penable),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
+    .cfg_write(cfg_write),
     .pm_quiesced(pm_quiesced),
     .cfg_route_own(cfg_route_own),
     .s_apb_pwrite(s_apb_pwrite),

@@ -464,10 +464,10 @@ int main(int argc, char **argv) {
     top->s_apb_paddr = addr;
     top->s_apb_pwdata = uint32_t(rng());
     top->s_apb_pstrb = 15;
-    cycle(false, nullptr);
     top->clk = 0;
     top->eval();
     CHECK(!top->cfg_write, "cfg_write high in a setup cycle");
+    cycle(false, nullptr);
     top->s_apb_penable = 1;
     top->clk = 0;
     top->eval();
@@ -483,6 +483,9 @@ int main(int argc, char **argv) {
     cycle(false, &p);
     top->s_apb_psel = 0;
     top->s_apb_penable = 0;
+    top->clk = 0;
+    top->eval();
+    CHECK(!top->cfg_write, "cfg_write high in the cycle after an access");
     cycle(false, nullptr);
   }
   CHECK(strobes > 0, "no accepted write in the cfg_write check");

@@ -40,7 +40,7 @@ constexpr EnableRow kEnableRows[] = {
     {5, 0x194, "LINK0", "pm_unit_en", 5, 0, true, 'F', -1, ""},
     {6, 0x198, "LINK1", "pm_unit_en", 6, 1, true, 'F', -1, ""},
     {7, 0x19c, "LINK2", "pm_unit_en", 7, 2, true, 'F', -1, ""},
-    {8, 0x1a0, "PUSH", "pm_unit_en", 8, -1, false, 'H', -1, ""},
+    {8, 0x1a0, "PUSH", "pm_unit_en", 8, -1, true, 'H', -1, ""},
     {9, 0x1a4, "HTB0", "ht_bank_en", 0, -1, false, 'H', 0, "e_valid"},
     {10, 0x1a8, "HTB1", "ht_bank_en", 1, -1, false, 'H', 0, "e_valid"},
     {11, 0x1ac, "HTB2", "ht_bank_en", 2, -1, false, 'H', 0, "e_valid"},

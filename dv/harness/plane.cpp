@@ -872,7 +872,8 @@ uint64_t Plane::unitEnables(int i, uint64_t* raw) const {
   return probes_[i].sample(raw);
 }
 
-// The duty figure counts the five unit enables and the links of the plane
+// The duty figure counts the five unit enables, the push engine and the
+// links of the plane
 bool Plane::unitCounted(int unit) const {
   const EnableRow& row = kEnableRows[unit];
   return row.duty && (row.link < 0 || row.link < dim_);

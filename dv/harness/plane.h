@@ -179,7 +179,7 @@ struct PushFigures {
 
 // Clock enables of the power manager, in the order of the UNITn_EN counters
 constexpr int kUnitCounters = kEnableCount;
-constexpr int kGatedUnits = 8;
+constexpr int kGatedUnits = 9;
 constexpr int kUnitLink0 = 5;
 // Tracker entry banks: HT banks 0 to 3, then RT banks 0 to 3
 constexpr int kUnitBank0 = 9;

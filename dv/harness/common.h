@@ -66,7 +66,7 @@ enum LinkOp {
   kOpSnpRspData = 2,
   kOpPushData = 4
 };
-enum LinkFlag { kFlagShared = 1, kFlagPushUsed = 2, kFlagPushed = 4, kFlagKept = 1 };
+enum LinkFlag { kFlagShared = 1, kFlagPushUsed = 2, kFlagPushed = 4, kFlagKept = 1, kFlagLate = 2 };
 
 const char* sreqName(int op);
 const char* mrspName(int op);

@@ -515,7 +515,7 @@ void Plane::noteSent(int i, const Flit& flit) {
   } else if (cls == kClassRsp) {
     if (op == kOpRetry) ++retries_;
     if (op == kOpCreditGrant) ++creditGrants_;
-    if (op == kOpPushAck) ref_.pushAcked(cycle_, i, addr, flit.flags() & kFlagKept);
+    if (op == kOpPushAck) ref_.pushAcked(cycle_, i, addr, flit.flags() & kFlagKept, flit.flags() & kFlagLate);
     if (op == kOpSnpRsp) ref_.snoopAnsweredOnLink(cycle_, i, addr, flit.flags());
   } else if (cls == kClassDat) {
     if (op == kOpSnpRspData) ref_.snoopAnsweredOnLink(cycle_, i, addr, flit.flags());
@@ -1313,8 +1313,8 @@ void Plane::reportPower(bool power) {
     auto u = [](uint64_t v) { return static_cast<unsigned long long>(v); };
     std::printf("  issued       %10llu  (%llu PushData sent by the homes)\n", u(figures_.issued), u(pushesIssued_));
     std::printf("  used         %10llu  (%llu push-buffer hits at the sockets, %llu of them first reads; %llu reads "
-                "that met their push)\n",
-                u(figures_.used), u(seen.hits), u(seen.firstHits), u(seen.racedReads));
+                "that met their push, %llu PushAck with LATE)\n",
+                u(figures_.used), u(seen.hits), u(seen.firstHits), u(seen.racedReads), u(seen.lateAcks));
     std::printf("  unread       %10llu  (%llu PushAck without KEPT, %llu snoop answers with PUSHED and without "
                 "PUSH_USED)\n",
                 u(figures_.unread), u(seen.dropped), u(seen.unusedReports));

@@ -121,7 +121,7 @@ class PushTrace {
       }
       if (value(h.rptValid)) {
         uint64_t kind = value(h.rptKind);
-        if (kind < 6) ++h.reports[kind];
+        if (kind < kReportKinds) ++h.reports[kind];
       }
       h.maxCommitted = std::max(h.maxCommitted, value(h.committed));
     }
@@ -131,13 +131,13 @@ class PushTrace {
     for (int i = 0; i < static_cast<int>(homes_.size()); ++i) {
       Home& h = homes_[i];
       std::printf("push trace: step %llu home %d: arms %llu, throttle holds %llu, taken %llu, kills %llu (late %llu), "
-                  "issued %llu, used %llu, unused %llu, dropped %llu, late %llu, cancelled %llu, bucket %llu, "
-                  "committed at most %llu; delays",
+                  "issued %llu, used %llu, unused %llu, dropped %llu, late %llu, cancelled %llu, served late %llu, "
+                  "bucket %llu, committed at most %llu; delays",
                   (unsigned long long)step, i, (unsigned long long)h.arms, (unsigned long long)h.holds,
                   (unsigned long long)h.taken_, (unsigned long long)h.kills, (unsigned long long)h.lateKills,
                   (unsigned long long)h.reports[0], (unsigned long long)h.reports[1], (unsigned long long)h.reports[2],
                   (unsigned long long)h.reports[3], (unsigned long long)h.reports[4], (unsigned long long)h.reports[5],
-                  (unsigned long long)value(h.bucket), (unsigned long long)h.maxCommitted);
+                  (unsigned long long)h.reports[6], (unsigned long long)value(h.bucket), (unsigned long long)h.maxCommitted);
       const uint32_t* words = static_cast<const uint32_t*>(h.delays.data);
       for (int c = 0; c < sockets; ++c) {
         if ((c ^ i) == 0 || ((c ^ i) & ((c ^ i) - 1))) continue;
@@ -153,11 +153,12 @@ class PushTrace {
 
  private:
   static constexpr int kDelayBits = 13;
+  static constexpr int kReportKinds = 7;
   struct Home {
     SymbolSignal armValid, armTake, block, taken, kill, killLate, rptValid, rptKind, rptReader, takenReader, delays, bucket,
         committed;
     uint64_t arms = 0, holds = 0, taken_ = 0, kills = 0, lateKills = 0, maxCommitted = 0;
-    uint64_t reports[6] = {};
+    uint64_t reports[kReportKinds] = {};
   };
   std::vector<Home> homes_;
 };
@@ -182,9 +183,9 @@ class RandomShare : public Scenario {
 
 // DR12: random sharing with the threshold at 0, so that every ownership
 // grant with another last reader arms a push and most pushes go unread. The
-// throttle bucket of each home (issued, less used reports, less one per 128
-// remote reads) may pass the cap by at most one charge, the 32 armed slots
-// and the push in the issue register.
+// throttle bucket of each home (issued, less used reports and LATE PushAcks,
+// less one per 128 remote reads) may pass the cap by at most one charge, the
+// 32 armed slots and the push in the issue register.
 class ThrottleShare : public RandomShare {
  public:
   using RandomShare::RandomShare;
@@ -196,13 +197,16 @@ class ThrottleShare : public RandomShare {
     const PushFigures& f = plane.figures();
     if (!f.read) return;
     uint64_t used = plane.ref().pushCounts().usedReports;
+    uint64_t late = plane.ref().pushCounts().lateAcks;
     uint64_t drains = f.remoteReads / 128;
-    int64_t bucket = static_cast<int64_t>(f.issued) - static_cast<int64_t>(used) - static_cast<int64_t>(drains);
+    int64_t bucket = static_cast<int64_t>(f.issued) - static_cast<int64_t>(used) - static_cast<int64_t>(late) -
+                     static_cast<int64_t>(drains);
     int64_t limit = static_cast<int64_t>(plane.sockets()) * (0x20 + 1 + 32 + 1);
     uint64_t neverRead = f.issued - std::min(f.issued, f.used);
-    std::printf("DR12: %llu pushes issued, %llu used reports, %llu remote reads; buckets sum to at least %lld, limit %lld; "
-                "pushes never read %.2f%% of remote reads\n",
-                (unsigned long long)f.issued, (unsigned long long)used, (unsigned long long)f.remoteReads,
+    std::printf("DR12: %llu pushes issued, %llu used reports, %llu LATE PushAcks, %llu remote reads; buckets sum to at "
+                "least %lld, limit %lld; pushes never read %.2f%% of remote reads\n",
+                (unsigned long long)f.issued, (unsigned long long)used, (unsigned long long)late,
+                (unsigned long long)f.remoteReads,
                 (long long)bucket, (long long)limit, f.remoteReads ? 100.0 * neverRead / f.remoteReads : 0.0);
     if (!f.issued) plane.errors().report(plane.cycle(), "DR12: no push was issued, case not reached");
     if (bucket > limit) {

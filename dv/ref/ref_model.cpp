@@ -138,6 +138,9 @@ void RefModel::requestCompleted(uint64_t cycle, int socket, int tag, int op, boo
       }
       if (!copy->second.used) pushCounts_.firstHits++;
       copy->second.used = true;
+      // A read taken by the tracker just before PushData may be served by
+      // the push without leaving, so either PushAck is right then
+      if (!copy->second.acked) copy->second.hitBeforeAck = true;
       pushCounts_.hits++;
       lastHit_ = true;
     }
@@ -332,8 +335,8 @@ void RefModel::pushArrived(uint64_t cycle, int consumer, uint64_t addr, uint64_t
   pushed_[{consumer, addr}] = copy;
 }
 
-void RefModel::pushAcked(uint64_t cycle, int consumer, uint64_t addr, bool kept) {
-  TRACE(addr, "trace %llu: socket %d PushAck kept %d\n", (unsigned long long)cycle, consumer, kept);
+void RefModel::pushAcked(uint64_t cycle, int consumer, uint64_t addr, bool kept, bool late) {
+  TRACE(addr, "trace %llu: socket %d PushAck kept %d late %d\n", (unsigned long long)cycle, consumer, kept, late);
   auto it = pushed_.find({consumer, addr});
   if (it == pushed_.end() || it->second.acked) {
     errors_.report(cycle, "socket %d sent PushAck for line 0x%09llx with no PushData waiting for it", consumer,
@@ -352,6 +355,20 @@ void RefModel::pushAcked(uint64_t cycle, int consumer, uint64_t addr, bool kept)
                    "the home",
                    consumer, (unsigned long long)addr);
   }
+  // LATE goes with KEPT, and exactly when the push served a RdShared that
+  // had left for the home
+  const PushedCopy& copy = it->second;
+  if (late && !kept) {
+    errors_.report(cycle, "socket %d sent PushAck for line 0x%09llx with LATE but without KEPT", consumer,
+                   (unsigned long long)addr);
+  } else if (late && !copy.servedRead && !copy.hitBeforeAck) {
+    errors_.report(cycle, "socket %d sent PushAck for line 0x%09llx with LATE, but the push served no read of the "
+                   "socket", consumer, (unsigned long long)addr);
+  } else if (kept && !late && copy.servedRead) {
+    errors_.report(cycle, "socket %d sent PushAck for line 0x%09llx without LATE, although the push served the "
+                   "socket's RdShared that was waiting at the home", consumer, (unsigned long long)addr);
+  }
+  if (late) pushCounts_.lateAcks++;
   it->second.acked = true;
   if (kept) {
     pushCounts_.kept++;

@@ -56,7 +56,7 @@ class RefModel {
   void requestAccepted(uint64_t cycle, int socket, int tag);
   void requestSentOnLink(uint64_t cycle, int socket, int op, uint64_t line);
   void pushArrived(uint64_t cycle, int consumer, uint64_t line, uint64_t stamp, bool dataGood);
-  void pushAcked(uint64_t cycle, int consumer, uint64_t line, bool kept);
+  void pushAcked(uint64_t cycle, int consumer, uint64_t line, bool kept, bool late);
   void snoopAnsweredOnLink(uint64_t cycle, int socket, uint64_t line, int flags);
 
   // The requester tracker's own ports, where the harness can see them: an
@@ -84,6 +84,7 @@ class RefModel {
     uint64_t upgradeTakes = 0;   // Upgrades that took an unread pushed copy
     uint64_t ownDrops = 0;       // unread copies dropped by an own RdOwn, WriteBack or Upgrade
     uint64_t kept = 0, dropped = 0;
+    uint64_t lateAcks = 0;       // PushAck with LATE: the push served a read in flight
     uint64_t usedReports = 0, unusedReports = 0;
     uint64_t mustDrop = 0;       // pushes that met the consumer's own RdOwn, Upgrade or WriteBack
     uint64_t snoopFirst = 0;     // PUSHED answers to a SnpInv taken before an own request took the copy
@@ -113,6 +114,7 @@ class RefModel {
     bool mustKeep = false;
     bool dropOnAck = false;
     bool servedRead = false;
+    bool hitBeforeAck = false;
   };
   struct LineState {
     SocketState holder[kMaxSockets] = {};

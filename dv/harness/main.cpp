@@ -333,10 +333,11 @@ bool compareTargets(const RunOptions& options, const RunResult& with, const RunR
   if (options.workload == "halo" || options.workload == "halo-quiet") {
     const RunFigures& a = with.workload;
     const RunFigures& b = without.workload;
-    double hitRate = a.haloReads ? static_cast<double>(with.push.used) / a.haloReads : 0;
-    snprintf(text, sizeof text, "%.1f%% (PUSH_USED %llu of %llu halo reads; %llu hits seen at the sockets)",
-             100 * hitRate, (unsigned long long)with.push.used, (unsigned long long)a.haloReads,
-             (unsigned long long)a.haloHits);
+    // Hits as the sockets saw them: PUSH_USED also counts pushes that served
+    // a read already sent to the home
+    double hitRate = a.haloReads ? static_cast<double>(a.haloHits) / a.haloReads : 0;
+    snprintf(text, sizeof text, "%.1f%% (%llu of %llu halo reads hit at the sockets; PUSH_USED %llu)", 100 * hitRate,
+             (unsigned long long)a.haloHits, (unsigned long long)a.haloReads, (unsigned long long)with.push.used);
     rows.push_back({"Halo neighbor reads that hit the push buffer", "at least 70%", text, a.haloReads && hitRate >= 0.70});
     double drop = b.haloLatency > 0 ? 1 - a.haloLatency / b.haloLatency : 0;
     snprintf(text, sizeof text, "%.1f%% lower (%.1f against %.1f cycles)", 100 * drop, a.haloLatency, b.haloLatency);

@@ -605,10 +605,12 @@ class Halo : public Scenario {
   static constexpr uint64_t kQuietCycles = 4 * kIdlePeriod;
   static constexpr int kRewriteDelay = 2 * kIdlePeriod;
 
-  // The quiet halo's hit rate is judged from this step on. The predictor
-  // needs three steps to reach the threshold, and the consumer's delay then
-  // climbs from PUSH_DELAY_MIN by one PUSH_DELAY_STEP for every rewritten
-  // line whose push left before the rewrite.
+  // The hit rate is judged from the step in which the predictor first
+  // reaches the threshold, the fourth. The quiet halo waits three steps
+  // more, while the consumer's delay climbs from PUSH_DELAY_MIN by one
+  // PUSH_DELAY_STEP for every rewritten line whose push left before the
+  // rewrite.
+  static constexpr uint64_t kFixedWarmup = 3;
   static constexpr uint64_t kQuietWarmup = 6;
   static constexpr double kHitTarget = 0.70;
 
@@ -637,7 +639,7 @@ class Halo : public Scenario {
         ++figures_.haloReads;
         figures_.haloHits += read.pushHit;
         latencySum_ += read.latency;
-        if (step_ >= kQuietWarmup) {
+        if (step_ >= warmup()) {
           ++judgedReads_;
           judgedHits_ += read.pushHit;
         }
@@ -750,14 +752,16 @@ class Halo : public Scenario {
     }
     std::printf("halo: %zu lines of this half, %d per neighbor of both halves; barrier %llu cycles\n",
                 haloSet_.size(), options_.haloLines, (unsigned long long)options_.barrier);
-    std::printf("halo: %llu neighbor reads of halo lines, %llu served by the push buffer (%.1f%%), mean latency %.1f "
-                "cycles\n",
+    std::printf("halo: %llu neighbor reads of halo lines, %llu served by the push buffer at the sockets (%.1f%%; "
+                "PUSH_USED %llu), mean latency %.1f cycles\n",
                 (unsigned long long)f.haloReads, (unsigned long long)f.haloHits,
-                f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, f.haloLatency);
+                f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, (unsigned long long)counters.used,
+                f.haloLatency);
     if (counters.read) checkArmLost(plane, counters);
     bool wrongGuesses = pattern_ == Pattern::kShift || pattern_ == Pattern::kSkip;
     if (wrongGuesses && counters.read && plane.pushEnabled()) checkWrongGuesses(plane, counters);
-    if (pattern_ == Pattern::kQuiet && counters.read && plane.pushEnabled()) checkQuietHits(plane, counters);
+    bool hitTarget = pattern_ == Pattern::kFixed || pattern_ == Pattern::kQuiet;
+    if (hitTarget && counters.read && plane.pushEnabled()) checkHits(plane, counters);
   }
   void figures(RunFigures& out) const override {
     out = figures_;
@@ -768,6 +772,9 @@ class Halo : public Scenario {
   enum Phase { kWrite, kWaitWrites, kCompute, kBarrier, kWaitReads };
   static constexpr uint64_t kPushSlots = 32;
   static constexpr uint64_t kPushBufferLines = 64;
+
+  uint64_t warmup() const { return pattern_ == Pattern::kQuiet ? kQuietWarmup : kFixedWarmup; }
+  const char* name() const { return pattern_ == Pattern::kQuiet ? "halo-quiet" : "halo"; }
 
   uint64_t linesAt(int home, int dimension) const {
     uint64_t lines = 0;
@@ -839,26 +846,38 @@ class Halo : public Scenario {
     }
   }
 
-  // The hit target on the reads after the warm-up. The error gives
-  // PUSH_DROPPED and PUSH_ISSUED, so that a miss caused by armed pushes
-  // dropped at instance idle reads as such.
-  void checkQuietHits(Plane& plane, const PushFigures& counters) {
-    if (options_.steps <= kQuietWarmup) {
-      plane.errors().report(plane.cycle(), "halo-quiet: %llu steps leave nothing after the warm-up of %llu steps",
-                            (unsigned long long)options_.steps, (unsigned long long)kQuietWarmup);
+  // The hit target on the reads after the warm-up, counted where the
+  // sockets saw them served by the push buffer. PUSH_USED also counts pushes
+  // that met a read already on its way to the home, so it is only printed.
+  // The error gives PUSH_DROPPED and PUSH_ISSUED, so that a miss caused by
+  // armed pushes dropped at instance idle reads as such. A home with more
+  // lines than push slots loses arms (the overflowing halo), and that run
+  // has no hit target.
+  void checkHits(Plane& plane, const PushFigures& counters) {
+    const char* who = name();
+    for (int h = 0; h < plane.sockets(); ++h) {
+      if (linesAt(h, plane.dimension()) > kPushSlots) {
+        std::printf("%s: no hit target, socket %d homes %llu halo lines for %llu push slots\n", who, h,
+                    (unsigned long long)linesAt(h, plane.dimension()), (unsigned long long)kPushSlots);
+        return;
+      }
+    }
+    if (options_.steps <= warmup()) {
+      plane.errors().report(plane.cycle(), "%s: %llu steps leave nothing after the warm-up of %llu steps", who,
+                            (unsigned long long)options_.steps, (unsigned long long)warmup());
       return;
     }
     double rate = judgedReads_ ? static_cast<double>(judgedHits_) / judgedReads_ : 0;
-    std::printf("halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer (%.1f%%, target 70%%); "
-                "PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu; longest write phase %llu cycles\n",
-                (unsigned long long)judgedHits_, (unsigned long long)judgedReads_, (unsigned long long)kQuietWarmup,
+    std::printf("%s: %llu of %llu halo reads from step %llu on hit the push buffer at the sockets (%.1f%%, target "
+                "70%%); PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu; longest write phase %llu cycles\n",
+                who, (unsigned long long)judgedHits_, (unsigned long long)judgedReads_, (unsigned long long)warmup(),
                 100 * rate, (unsigned long long)counters.issued, (unsigned long long)counters.used,
                 (unsigned long long)counters.dropped, (unsigned long long)writeWindow_);
     if (!judgedReads_ || rate < kHitTarget) {
-      plane.errors().report(plane.cycle(), "halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer "
-                            "(%.1f%%), below the 70%% target, with %llu armed pushes dropped and %llu issued",
+      plane.errors().report(plane.cycle(), "%s: %llu of %llu halo reads from step %llu on hit the push buffer "
+                            "(%.1f%%), below the 70%% target, with %llu armed pushes dropped and %llu issued", who,
                             (unsigned long long)judgedHits_, (unsigned long long)judgedReads_,
-                            (unsigned long long)kQuietWarmup, 100 * rate, (unsigned long long)counters.dropped,
+                            (unsigned long long)warmup(), 100 * rate, (unsigned long long)counters.dropped,
                             (unsigned long long)counters.issued);
     }
   }

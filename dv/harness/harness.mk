@@ -158,7 +158,7 @@ test-model-pipeline: $(HARNESS)
 	$(HARNESS) $(call harness_args,model-pipeline) --seed $(SEED)
 
 # Push: directed cases and short random runs on the test seed
-PUSH_TESTS := test-push-read-race test-push-reown test-push-backinv test-push-full test-dr8 test-dr12 \
+PUSH_TESTS := test-push-read-race test-push-late test-push-reown test-push-backinv test-push-full test-dr8 test-dr12 \
   test-dr13 test-r2-push test-r4 test-push-halo-short test-push-share-short \
   test-push-halo-shift-short test-push-halo-skip-short test-push-migratory-short test-push-overflow-short
 TESTS += $(PUSH_TESTS)

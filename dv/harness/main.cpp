@@ -28,7 +28,7 @@ void usage() {
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
       "                   [--probe] [--push-trace] [--test-mode] [--threads N] [--window WARMUP:CYCLES]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
-      "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
+      "           model-fix-a model-fix-b model-pipeline push-read-race push-late push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4 armed-idle armed-read-idle\n"
       "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n"
       "           err-rsp snoop-shared command-crc retrain push-snoop-race\n");

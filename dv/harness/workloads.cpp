@@ -2161,6 +2161,126 @@ class ArmedReadBeforeIdle : public PushScript {
   uint64_t droppedBefore_ = 0, issuedBefore_ = 0;
 };
 
+// Pushes that meet their consumer's read on its way to the home, over
+// several steps. The home's cores write four trained lines and the
+// consumer, two hops away, reads them just before their pushes fall due,
+// so that each read reaches the home behind its push and is served by the
+// PushData. Each such PushAck carries LATE, and the home's report of it
+// shortens the consumer's delay by PUSH_DELAY_STEP, so later pushes leave
+// earlier and the reads of later steps hit the push buffer. A read that
+// reaches the home first shortens the delay too, through the late kill or
+// the LATE cancel. Every read must complete with the latest data.
+class PushLate : public PushScript {
+ public:
+  void tune(PlaneConfig& config) override {
+    config.socket.cores = kLines;
+    config.socket.readyLow = 0;
+  }
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    if (plane.sockets() < 4) {
+      plane.errors().report(plane.cycle(), "push-late: needs a consumer two hops from the home, so at least 4 sockets");
+      return;
+    }
+    for (int n = 0; n < kLines; ++n) lines_.push_back(lineAddress(0, 0x6a00 + n, 0));
+
+    // The training's last reads kill the armed pushes late, which writes
+    // the consumer's delay at the fixed bound. The lower bound then drops,
+    // so that the delay can come down from there.
+    for (int i = 0; i < plane.sockets(); ++i) plane.apb(i, true, kRegPushDelayStep, kStep);
+    holdArmed(plane, kFirstDelay);
+    train(lines_, 0, kConsumer, false);
+    add([this](Plane& p) {
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegPushDelayMin, kMinDelay);
+    });
+
+    for (int step = 0; step < kSteps; ++step) {
+      add([this](Plane& p) {
+        const RefModel::PushCounts& seen = p.ref().pushCounts();
+        hitsBefore_ = seen.hits;
+        racedBefore_ = seen.racedReads;
+        lateBefore_ = seen.lateAcks;
+        for (uint64_t line : lines_) pushed_.erase(line);
+        writeAt_ = p.cycle();
+        for (int n = 0; n < kLines; ++n) access(p, 0, n, OpKind::Write, lines_[n]);
+        waitUntil_ = writeAt_ + kReadAt;
+      });
+      add([this](Plane& p) {
+        for (int n = 0; n < kLines; ++n) access(p, kConsumer, n, OpKind::Read, lines_[n]);
+      });
+      pause(kSettle);
+      add([this](Plane& p) { record(p); });
+    }
+    add([this](Plane& p) { judge(p); });
+  }
+
+ private:
+  struct Step {
+    uint64_t hits = 0, raced = 0, late = 0, pushes = 0;
+    double arrival = 0;  // mean cycles from the writes to PushData at the consumer
+  };
+
+  void record(Plane& plane) {
+    const RefModel::PushCounts& seen = plane.ref().pushCounts();
+    Step step;
+    step.hits = seen.hits - hitsBefore_;
+    step.raced = seen.racedReads - racedBefore_;
+    step.late = seen.lateAcks - lateBefore_;
+    uint64_t sum = 0;
+    for (uint64_t line : lines_) {
+      if (!pushed_[line]) continue;
+      ++step.pushes;
+      sum += lastPush_[line] - writeAt_;
+    }
+    step.arrival = step.pushes ? static_cast<double>(sum) / step.pushes : 0;
+    std::printf("push-late: step %zu: %llu of %d reads hit the push buffer, %llu met their push, %llu PushAck with "
+                "LATE; %llu PushData, %.1f cycles after the writes on average\n",
+                recorded_.size(), (unsigned long long)step.hits, kLines, (unsigned long long)step.raced,
+                (unsigned long long)step.late, (unsigned long long)step.pushes, step.arrival);
+    recorded_.push_back(step);
+  }
+
+  void judge(Plane& plane) {
+    if (recorded_.size() != static_cast<size_t>(kSteps)) {
+      plane.errors().report(plane.cycle(), "push-late: %zu of %d steps recorded", recorded_.size(), kSteps);
+      return;
+    }
+    const Step& first = recorded_.front();
+    const Step& last = recorded_.back();
+    if (!first.raced) {
+      plane.errors().report(plane.cycle(), "push-late: no read of the first step met its push, case not reached");
+    }
+    if (!first.pushes || !last.pushes) {
+      plane.errors().report(plane.cycle(), "push-late: %llu PushData in the first step and %llu in the last",
+                            (unsigned long long)first.pushes, (unsigned long long)last.pushes);
+    } else if (last.arrival + kStep > first.arrival) {
+      plane.errors().report(plane.cycle(), "push-late: pushes of the last step arrive %.1f cycles after the writes, "
+                            "against %.1f in the first, not a PUSH_DELAY_STEP (%u) earlier",
+                            last.arrival, first.arrival, kStep);
+    }
+    if (last.hits != static_cast<uint64_t>(kLines) || last.hits <= first.hits) {
+      plane.errors().report(plane.cycle(), "push-late: %llu of %d reads of the last step hit the push buffer, "
+                            "against %llu in the first", (unsigned long long)last.hits, kLines,
+                            (unsigned long long)first.hits);
+    }
+  }
+
+  // The reads leave 10 cycles before the first deadline would fall, if the
+  // writes armed at once. With the delay at its minimum the pushes arrive
+  // long before that.
+  static constexpr int kLines = 4;
+  static constexpr int kConsumer = 3;
+  static constexpr int kSteps = 8;
+  static constexpr uint32_t kFirstDelay = 800;
+  static constexpr uint32_t kMinDelay = 64;
+  static constexpr uint32_t kStep = 64;
+  static constexpr uint64_t kReadAt = kFirstDelay - 10;
+  static constexpr uint64_t kSettle = 1000;
+  std::vector<uint64_t> lines_;
+  std::vector<Step> recorded_;
+  uint64_t writeAt_ = 0, hitsBefore_ = 0, racedBefore_ = 0, lateBefore_ = 0;
+};
+
 constexpr int kOpErrRsp = 7;
 
 // Firmware's table change: quiesce every instance, wait until each reports
@@ -3487,6 +3607,7 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "r3") return std::unique_ptr<Scenario>(new RaceVictim(options));
   if (name == "regs") return std::unique_ptr<Scenario>(new Registers(options));
   if (name == "push-read-race") return std::unique_ptr<Scenario>(new PushReadRace());
+  if (name == "push-late") return std::unique_ptr<Scenario>(new PushLate());
   if (name == "push-reown") return std::unique_ptr<Scenario>(new ProducerReown());
   if (name == "push-backinv") return std::unique_ptr<Scenario>(new ArmedBackInvalidation());
   if (name == "push-full") return std::unique_ptr<Scenario>(new FullPushBuffer());

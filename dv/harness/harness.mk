@@ -276,6 +276,21 @@ TESTS += test-idle-armed-read
 $(IDLE_PUSH_TESTS): test-%: $(HARNESS)
 	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
 
+# The idle run with pushes still armed when its duty window starts, so that
+# the push engine's enable counts while the lines wait. The pushes then
+# leave at their deadlines, and the standby limit and a second duty window
+# count from their last flit. make test runs it on four sockets after a
+# short burst, and the full run on eight stays out of make test.
+TESTS += test-idle-armed-power-short
+.PHONY: test-idle-armed-power-short run-idle-power-armed
+run-idle-power-armed: GLC_HARNESS_THREADS := 0
+
+test-idle-armed-power-short: $(HARNESS)
+	$(HARNESS) $(call harness_args,idle-armed-power-short) --seed $(SEED)
+
+run-idle-power-armed: $(HARNESS)
+	$(HARNESS) --sockets 8 --workload idle-after-armed --report power
+
 # Clock gates at the top: light load, requests in the first cycle after the
 # gates close, resets while gated and while waking, and heavy traffic with
 # every gate toggling on three seeds

@@ -18,7 +18,7 @@ void usage() {
   std::printf(
       "usage: glc_harness [--sockets 2|4|8]\n"
       "                   [--workload random-share|halo|halo-shift|halo-skip|halo-quiet|migratory|all-to-all|\n"
-      "                              idle-after-burst|idle-after-push|idle-after-read]\n"
+      "                              idle-after-burst|idle-after-push|idle-after-read|idle-after-armed]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power|coverage] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"

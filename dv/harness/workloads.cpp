@@ -228,8 +228,11 @@ class IdleAfterBurst : public RandomShare {
  public:
   // After the burst a trained producer arms pushes: in kArmedAcross their
   // delay outlasts the idle window, and in kReadFirst the consumers read
-  // every armed line before its deadline, which falls in the window
-  enum class Tail { kNone, kArmedAcross, kReadFirst };
+  // every armed line before its deadline, which falls in the window. In
+  // kArmedIdle the delay outlasts the window too, and the pushes then leave
+  // at their deadlines, after which the standby limit and the duty window
+  // are judged again from their last flit. That run ends there.
+  enum class Tail { kNone, kArmedAcross, kReadFirst, kArmedIdle };
 
   IdleAfterBurst(const RunOptions& options, Tail tail = Tail::kNone) : RandomShare(options), tail_(tail) {}
 
@@ -240,7 +243,7 @@ class IdleAfterBurst : public RandomShare {
       tail_ = Tail::kNone;
     }
     if (tail_ != Tail::kNone) {
-      uint32_t delay = tail_ == Tail::kArmedAcross ? kAcrossDelay : kReadFirstDelay;
+      uint32_t delay = tailDelay();
       for (int i = 0; i < plane.sockets(); ++i) {
         plane.apb(i, true, kRegPushDelayMin, delay);
         plane.apb(i, true, kRegPushDelayMax, delay);
@@ -280,12 +283,34 @@ class IdleAfterBurst : public RandomShare {
           windowRead_ = true;
         }
         if (now >= last_ + kStandbyLimit + kWindow) {
-          std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
+          if (pushesOut_) {
+            std::printf("armed pushes out, last transaction at cycle %llu\n", (unsigned long long)last_);
+          } else {
+            std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
+          }
           judgeIdle(plane);
           judgeTail(plane);
+          if (tail_ == Tail::kArmedIdle) {
+            phase_ = pushesOut_ ? Phase::Done : Phase::PushesOut;
+            break;
+          }
           startRead(plane, 0x5001);
           phase_ = Phase::WakeRead;
         }
+        break;
+      case Phase::PushesOut:
+        // The links wake ahead of the first PushData, so the standby limit
+        // is left alone until the pushes are out and then counts from their
+        // last flit
+        if (now < armedAt_ + kArmedIdleDelay + kPushSpan) break;
+        judgePushesOut(plane);
+        pushesOut_ = true;
+        last_ = plane.lastActivity();
+        asleepSince_ = 0;
+        standbyMissed_ = false;
+        windowRead_ = false;
+        plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
+        phase_ = Phase::Idle;
         break;
       case Phase::WakeRead:
         if (readDone(plane)) {
@@ -348,6 +373,7 @@ class IdleAfterBurst : public RandomShare {
     Burst,
     Tail,
     Idle,
+    PushesOut,
     WakeRead,
     AwakeRead,
     SecondBurst,
@@ -367,6 +393,12 @@ class IdleAfterBurst : public RandomShare {
   static constexpr int kTailLines = 9;
   static constexpr uint32_t kAcrossDelay = 4000;
   static constexpr uint32_t kReadFirstDelay = 1600;
+  static constexpr uint32_t kArmedIdleDelay = 3000;
+
+  uint32_t tailDelay() const {
+    if (tail_ == Tail::kArmedAcross) return kAcrossDelay;
+    return tail_ == Tail::kReadFirst ? kReadFirstDelay : kArmedIdleDelay;
+  }
 
   void beginIdle(Plane& plane, uint64_t now) {
     burstEnd_ = now;
@@ -409,7 +441,7 @@ class IdleAfterBurst : public RandomShare {
   // The tail's pushes must still be armed at every home at the end of the
   // window, or every one must have been killed by its consumer's read
   void judgeTail(Plane& plane) {
-    if (tail_ == Tail::kNone) return;
+    if (tail_ == Tail::kNone || pushesOut_) return;
     uint64_t issued = sum(plane, kRegPushIssued) - issuedBefore_;
     uint64_t dropped = sum(plane, kRegPushDropped) - droppedBefore_;
     int armedHomes = 0;
@@ -420,7 +452,8 @@ class IdleAfterBurst : public RandomShare {
                 (unsigned long long)lines, (unsigned long long)armedAt_, (unsigned long long)issued,
                 (unsigned long long)dropped, armedHomes);
     // A producer that writes a line back kills its push, so drops are allowed
-    if (tail_ == Tail::kArmedAcross && (issued || armedHomes != plane.sockets())) {
+    bool across = tail_ == Tail::kArmedAcross || tail_ == Tail::kArmedIdle;
+    if (across && (issued || armedHomes != plane.sockets())) {
       plane.errors().report(plane.cycle(), "idle-after-push: %llu tail pushes issued and %d of %d homes armed at the "
                             "end of the idle window",
                             (unsigned long long)issued, armedHomes, plane.sockets());
@@ -429,6 +462,28 @@ class IdleAfterBurst : public RandomShare {
       plane.errors().report(plane.cycle(), "idle-after-read: %llu of %llu armed lines killed by their consumer's read "
                             "and %llu pushes issued",
                             (unsigned long long)dropped, (unsigned long long)lines, (unsigned long long)issued);
+    }
+  }
+
+  // Every armed line has left at its deadline or was dropped, at least one
+  // push went out, and no home holds an armed line any longer
+  void judgePushesOut(Plane& plane) {
+    uint64_t issued = sum(plane, kRegPushIssued) - issuedBefore_;
+    uint64_t dropped = sum(plane, kRegPushDropped) - droppedBefore_;
+    int armedHomes = 0;
+    for (int h = 0; h < plane.sockets(); ++h) armedHomes += !((plane.apb(h, false, kRegPmStatus, 0).data >> 9) & 1);
+    uint64_t sent = 0;
+    for (uint64_t at : pushSent_) sent += at > armedAt_;
+    uint64_t lines = tailLines_.size();
+    std::printf("idle-after-armed: %llu cycles after the arming writes, %llu pushes issued and %llu dropped of %llu "
+                "armed lines, %llu PushData on the links, %d homes with a line armed\n",
+                (unsigned long long)(plane.cycle() - armedAt_), (unsigned long long)issued,
+                (unsigned long long)dropped, (unsigned long long)lines, (unsigned long long)sent, armedHomes);
+    if (!issued || issued + dropped != lines || armedHomes) {
+      plane.errors().report(plane.cycle(), "idle-after-armed: %llu of %llu armed lines issued and %llu dropped, %d homes "
+                            "still armed, %llu cycles after the arming writes",
+                            (unsigned long long)issued, (unsigned long long)lines, (unsigned long long)dropped,
+                            armedHomes, (unsigned long long)(plane.cycle() - armedAt_));
     }
   }
 
@@ -556,6 +611,7 @@ class IdleAfterBurst : public RandomShare {
   std::vector<uint64_t> tailLines_;
   int tailRound_ = 0;
   uint64_t armedAt_ = 0, issuedBefore_ = 0, droppedBefore_ = 0;
+  bool pushesOut_ = false;
 };
 
 // Pushes never read (issued less PUSH_USED) against the smaller of the
@@ -3585,9 +3641,12 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
     if (options.workload == "idle-after-read") {
       return std::unique_ptr<Scenario>(new IdleAfterBurst(options, IdleAfterBurst::Tail::kReadFirst));
     }
+    if (options.workload == "idle-after-armed") {
+      return std::unique_ptr<Scenario>(new IdleAfterBurst(options, IdleAfterBurst::Tail::kArmedIdle));
+    }
     *error = "unknown workload '" + options.workload +
              "' (random-share, halo, halo-shift, halo-skip, halo-quiet, migratory, all-to-all, idle-after-burst, "
-             "idle-after-push, idle-after-read)";
+             "idle-after-push, idle-after-read, idle-after-armed)";
     return nullptr;
   }
   if (name == "plane2") return std::unique_ptr<Scenario>(new PlaneTwo(options));

@@ -2321,9 +2321,10 @@ class PushLate : public PushScript {
     }
   }
 
-  // The reads leave 10 cycles before the first deadline would fall, if the
-  // writes armed at once. With the delay at its minimum the pushes arrive
-  // long before that.
+  // The reads start 10 cycles before the earliest first deadline, and each
+  // waits for the consumer's link to wake, so it reaches the home after its
+  // push was taken. With the delay at its minimum the pushes arrive long
+  // before the reads start.
   static constexpr int kLines = 4;
   static constexpr int kConsumer = 3;
   static constexpr int kSteps = 8;

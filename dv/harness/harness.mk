@@ -158,7 +158,7 @@ test-model-pipeline: $(HARNESS)
 	$(HARNESS) $(call harness_args,model-pipeline) --seed $(SEED)
 
 # Push: directed cases and short random runs on the test seed
-PUSH_TESTS := test-push-read-race test-push-reown test-push-backinv test-push-full test-dr8 test-dr12 \
+PUSH_TESTS := test-push-read-race test-push-late test-push-reown test-push-backinv test-push-full test-dr8 test-dr12 \
   test-dr13 test-r2-push test-r4 test-push-halo-short test-push-share-short \
   test-push-halo-shift-short test-push-halo-skip-short test-push-migratory-short test-push-overflow-short
 TESTS += $(PUSH_TESTS)
@@ -275,6 +275,21 @@ TESTS += test-idle-armed-read
 .PHONY: $(IDLE_PUSH_TESTS)
 $(IDLE_PUSH_TESTS): test-%: $(HARNESS)
 	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
+
+# The idle run with pushes still armed when its duty window starts, so that
+# the push engine's enable counts while the lines wait. The pushes then
+# leave at their deadlines, and the standby limit and a second duty window
+# count from their last flit. make test runs it on four sockets after a
+# short burst, and the full run on eight stays out of make test.
+TESTS += test-idle-armed-power-short
+.PHONY: test-idle-armed-power-short run-idle-power-armed
+run-idle-power-armed: GLC_HARNESS_THREADS := 0
+
+test-idle-armed-power-short: $(HARNESS)
+	$(HARNESS) $(call harness_args,idle-armed-power-short) --seed $(SEED)
+
+run-idle-power-armed: $(HARNESS)
+	$(HARNESS) --sockets 8 --workload idle-after-armed --report power
 
 # Clock gates at the top: light load, requests in the first cycle after the
 # gates close, resets while gated and while waking, and heavy traffic with

@@ -18,7 +18,7 @@ void usage() {
   std::printf(
       "usage: glc_harness [--sockets 2|4|8]\n"
       "                   [--workload random-share|halo|halo-shift|halo-skip|halo-quiet|migratory|all-to-all|\n"
-      "                              idle-after-burst|idle-after-push|idle-after-read]\n"
+      "                              idle-after-burst|idle-after-push|idle-after-read|idle-after-armed]\n"
       "                   [--steps N] [--phy-lat 8..48] [--seed N] [--no-push] [--fail-link S:L]\n"
       "                   [--ber X] [--report power|coverage] [--max-cycles N] [--txn-bound N]\n"
       "                   [--ready-low P] [--scenario NAME] [--reg-table FILE] [--stand-in]\n"
@@ -28,7 +28,7 @@ void usage() {
       "                   [--min-data-second N] [--force-data-second P] [--tracker-timeout N]\n"
       "                   [--probe] [--push-trace] [--test-mode] [--threads N] [--window WARMUP:CYCLES]\n"
       "scenarios: plane2 reset reset-ports latency dr1 dr2 dr3 dr4 dr5 dr11 regs r1 r2-upgrade r3\n"
-      "           model-fix-a model-fix-b model-pipeline push-read-race push-reown\n"
+      "           model-fix-a model-fix-b model-pipeline push-read-race push-late push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4 armed-idle armed-read-idle\n"
       "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n"
       "           err-rsp snoop-shared command-crc retrain push-snoop-race\n");
@@ -333,10 +333,11 @@ bool compareTargets(const RunOptions& options, const RunResult& with, const RunR
   if (options.workload == "halo" || options.workload == "halo-quiet") {
     const RunFigures& a = with.workload;
     const RunFigures& b = without.workload;
-    double hitRate = a.haloReads ? static_cast<double>(with.push.used) / a.haloReads : 0;
-    snprintf(text, sizeof text, "%.1f%% (PUSH_USED %llu of %llu halo reads; %llu hits seen at the sockets)",
-             100 * hitRate, (unsigned long long)with.push.used, (unsigned long long)a.haloReads,
-             (unsigned long long)a.haloHits);
+    // Hits as the sockets saw them: PUSH_USED also counts pushes that served
+    // a read already sent to the home
+    double hitRate = a.haloReads ? static_cast<double>(a.haloHits) / a.haloReads : 0;
+    snprintf(text, sizeof text, "%.1f%% (%llu of %llu halo reads hit at the sockets; PUSH_USED %llu)", 100 * hitRate,
+             (unsigned long long)a.haloHits, (unsigned long long)a.haloReads, (unsigned long long)with.push.used);
     rows.push_back({"Halo neighbor reads that hit the push buffer", "at least 70%", text, a.haloReads && hitRate >= 0.70});
     double drop = b.haloLatency > 0 ? 1 - a.haloLatency / b.haloLatency : 0;
     snprintf(text, sizeof text, "%.1f%% lower (%.1f against %.1f cycles)", 100 * drop, a.haloLatency, b.haloLatency);

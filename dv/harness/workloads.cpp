@@ -121,7 +121,7 @@ class PushTrace {
       }
       if (value(h.rptValid)) {
         uint64_t kind = value(h.rptKind);
-        if (kind < 6) ++h.reports[kind];
+        if (kind < kReportKinds) ++h.reports[kind];
       }
       h.maxCommitted = std::max(h.maxCommitted, value(h.committed));
     }
@@ -131,13 +131,13 @@ class PushTrace {
     for (int i = 0; i < static_cast<int>(homes_.size()); ++i) {
       Home& h = homes_[i];
       std::printf("push trace: step %llu home %d: arms %llu, throttle holds %llu, taken %llu, kills %llu (late %llu), "
-                  "issued %llu, used %llu, unused %llu, dropped %llu, late %llu, cancelled %llu, bucket %llu, "
-                  "committed at most %llu; delays",
+                  "issued %llu, used %llu, unused %llu, dropped %llu, late %llu, cancelled %llu, served late %llu, "
+                  "bucket %llu, committed at most %llu; delays",
                   (unsigned long long)step, i, (unsigned long long)h.arms, (unsigned long long)h.holds,
                   (unsigned long long)h.taken_, (unsigned long long)h.kills, (unsigned long long)h.lateKills,
                   (unsigned long long)h.reports[0], (unsigned long long)h.reports[1], (unsigned long long)h.reports[2],
                   (unsigned long long)h.reports[3], (unsigned long long)h.reports[4], (unsigned long long)h.reports[5],
-                  (unsigned long long)value(h.bucket), (unsigned long long)h.maxCommitted);
+                  (unsigned long long)h.reports[6], (unsigned long long)value(h.bucket), (unsigned long long)h.maxCommitted);
       const uint32_t* words = static_cast<const uint32_t*>(h.delays.data);
       for (int c = 0; c < sockets; ++c) {
         if ((c ^ i) == 0 || ((c ^ i) & ((c ^ i) - 1))) continue;
@@ -153,11 +153,12 @@ class PushTrace {
 
  private:
   static constexpr int kDelayBits = 13;
+  static constexpr int kReportKinds = 7;
   struct Home {
     SymbolSignal armValid, armTake, block, taken, kill, killLate, rptValid, rptKind, rptReader, takenReader, delays, bucket,
         committed;
     uint64_t arms = 0, holds = 0, taken_ = 0, kills = 0, lateKills = 0, maxCommitted = 0;
-    uint64_t reports[6] = {};
+    uint64_t reports[kReportKinds] = {};
   };
   std::vector<Home> homes_;
 };
@@ -182,9 +183,9 @@ class RandomShare : public Scenario {
 
 // DR12: random sharing with the threshold at 0, so that every ownership
 // grant with another last reader arms a push and most pushes go unread. The
-// throttle bucket of each home (issued, less used reports, less one per 128
-// remote reads) may pass the cap by at most one charge, the 32 armed slots
-// and the push in the issue register.
+// throttle bucket of each home (issued, less used reports and LATE PushAcks,
+// less one per 128 remote reads) may pass the cap by at most one charge, the
+// 32 armed slots and the push in the issue register.
 class ThrottleShare : public RandomShare {
  public:
   using RandomShare::RandomShare;
@@ -196,13 +197,16 @@ class ThrottleShare : public RandomShare {
     const PushFigures& f = plane.figures();
     if (!f.read) return;
     uint64_t used = plane.ref().pushCounts().usedReports;
+    uint64_t late = plane.ref().pushCounts().lateAcks;
     uint64_t drains = f.remoteReads / 128;
-    int64_t bucket = static_cast<int64_t>(f.issued) - static_cast<int64_t>(used) - static_cast<int64_t>(drains);
+    int64_t bucket = static_cast<int64_t>(f.issued) - static_cast<int64_t>(used) - static_cast<int64_t>(late) -
+                     static_cast<int64_t>(drains);
     int64_t limit = static_cast<int64_t>(plane.sockets()) * (0x20 + 1 + 32 + 1);
     uint64_t neverRead = f.issued - std::min(f.issued, f.used);
-    std::printf("DR12: %llu pushes issued, %llu used reports, %llu remote reads; buckets sum to at least %lld, limit %lld; "
-                "pushes never read %.2f%% of remote reads\n",
-                (unsigned long long)f.issued, (unsigned long long)used, (unsigned long long)f.remoteReads,
+    std::printf("DR12: %llu pushes issued, %llu used reports, %llu LATE PushAcks, %llu remote reads; buckets sum to at "
+                "least %lld, limit %lld; pushes never read %.2f%% of remote reads\n",
+                (unsigned long long)f.issued, (unsigned long long)used, (unsigned long long)late,
+                (unsigned long long)f.remoteReads,
                 (long long)bucket, (long long)limit, f.remoteReads ? 100.0 * neverRead / f.remoteReads : 0.0);
     if (!f.issued) plane.errors().report(plane.cycle(), "DR12: no push was issued, case not reached");
     if (bucket > limit) {
@@ -224,8 +228,11 @@ class IdleAfterBurst : public RandomShare {
  public:
   // After the burst a trained producer arms pushes: in kArmedAcross their
   // delay outlasts the idle window, and in kReadFirst the consumers read
-  // every armed line before its deadline, which falls in the window
-  enum class Tail { kNone, kArmedAcross, kReadFirst };
+  // every armed line before its deadline, which falls in the window. In
+  // kArmedIdle the delay outlasts the window too, and the pushes then leave
+  // at their deadlines, after which the standby limit and the duty window
+  // are judged again from their last flit. That run ends there.
+  enum class Tail { kNone, kArmedAcross, kReadFirst, kArmedIdle };
 
   IdleAfterBurst(const RunOptions& options, Tail tail = Tail::kNone) : RandomShare(options), tail_(tail) {}
 
@@ -236,7 +243,7 @@ class IdleAfterBurst : public RandomShare {
       tail_ = Tail::kNone;
     }
     if (tail_ != Tail::kNone) {
-      uint32_t delay = tail_ == Tail::kArmedAcross ? kAcrossDelay : kReadFirstDelay;
+      uint32_t delay = tailDelay();
       for (int i = 0; i < plane.sockets(); ++i) {
         plane.apb(i, true, kRegPushDelayMin, delay);
         plane.apb(i, true, kRegPushDelayMax, delay);
@@ -276,12 +283,34 @@ class IdleAfterBurst : public RandomShare {
           windowRead_ = true;
         }
         if (now >= last_ + kStandbyLimit + kWindow) {
-          std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
+          if (pushesOut_) {
+            std::printf("armed pushes out, last transaction at cycle %llu\n", (unsigned long long)last_);
+          } else {
+            std::printf("burst done, last transaction at cycle %llu\n", (unsigned long long)last_);
+          }
           judgeIdle(plane);
           judgeTail(plane);
+          if (tail_ == Tail::kArmedIdle) {
+            phase_ = pushesOut_ ? Phase::Done : Phase::PushesOut;
+            break;
+          }
           startRead(plane, 0x5001);
           phase_ = Phase::WakeRead;
         }
+        break;
+      case Phase::PushesOut:
+        // The links wake ahead of the first PushData, so the standby limit
+        // is left alone until the pushes are out and then counts from their
+        // last flit
+        if (now < armedAt_ + kArmedIdleDelay + kPushSpan) break;
+        judgePushesOut(plane);
+        pushesOut_ = true;
+        last_ = plane.lastActivity();
+        asleepSince_ = 0;
+        standbyMissed_ = false;
+        windowRead_ = false;
+        plane.powerWindow(last_ + kStandbyLimit, last_ + kStandbyLimit + kWindow);
+        phase_ = Phase::Idle;
         break;
       case Phase::WakeRead:
         if (readDone(plane)) {
@@ -344,6 +373,7 @@ class IdleAfterBurst : public RandomShare {
     Burst,
     Tail,
     Idle,
+    PushesOut,
     WakeRead,
     AwakeRead,
     SecondBurst,
@@ -363,6 +393,12 @@ class IdleAfterBurst : public RandomShare {
   static constexpr int kTailLines = 9;
   static constexpr uint32_t kAcrossDelay = 4000;
   static constexpr uint32_t kReadFirstDelay = 1600;
+  static constexpr uint32_t kArmedIdleDelay = 3000;
+
+  uint32_t tailDelay() const {
+    if (tail_ == Tail::kArmedAcross) return kAcrossDelay;
+    return tail_ == Tail::kReadFirst ? kReadFirstDelay : kArmedIdleDelay;
+  }
 
   void beginIdle(Plane& plane, uint64_t now) {
     burstEnd_ = now;
@@ -405,7 +441,7 @@ class IdleAfterBurst : public RandomShare {
   // The tail's pushes must still be armed at every home at the end of the
   // window, or every one must have been killed by its consumer's read
   void judgeTail(Plane& plane) {
-    if (tail_ == Tail::kNone) return;
+    if (tail_ == Tail::kNone || pushesOut_) return;
     uint64_t issued = sum(plane, kRegPushIssued) - issuedBefore_;
     uint64_t dropped = sum(plane, kRegPushDropped) - droppedBefore_;
     int armedHomes = 0;
@@ -416,7 +452,8 @@ class IdleAfterBurst : public RandomShare {
                 (unsigned long long)lines, (unsigned long long)armedAt_, (unsigned long long)issued,
                 (unsigned long long)dropped, armedHomes);
     // A producer that writes a line back kills its push, so drops are allowed
-    if (tail_ == Tail::kArmedAcross && (issued || armedHomes != plane.sockets())) {
+    bool across = tail_ == Tail::kArmedAcross || tail_ == Tail::kArmedIdle;
+    if (across && (issued || armedHomes != plane.sockets())) {
       plane.errors().report(plane.cycle(), "idle-after-push: %llu tail pushes issued and %d of %d homes armed at the "
                             "end of the idle window",
                             (unsigned long long)issued, armedHomes, plane.sockets());
@@ -425,6 +462,28 @@ class IdleAfterBurst : public RandomShare {
       plane.errors().report(plane.cycle(), "idle-after-read: %llu of %llu armed lines killed by their consumer's read "
                             "and %llu pushes issued",
                             (unsigned long long)dropped, (unsigned long long)lines, (unsigned long long)issued);
+    }
+  }
+
+  // Every armed line has left at its deadline or was dropped, at least one
+  // push went out, and no home holds an armed line any longer
+  void judgePushesOut(Plane& plane) {
+    uint64_t issued = sum(plane, kRegPushIssued) - issuedBefore_;
+    uint64_t dropped = sum(plane, kRegPushDropped) - droppedBefore_;
+    int armedHomes = 0;
+    for (int h = 0; h < plane.sockets(); ++h) armedHomes += !((plane.apb(h, false, kRegPmStatus, 0).data >> 9) & 1);
+    uint64_t sent = 0;
+    for (uint64_t at : pushSent_) sent += at > armedAt_;
+    uint64_t lines = tailLines_.size();
+    std::printf("idle-after-armed: %llu cycles after the arming writes, %llu pushes issued and %llu dropped of %llu "
+                "armed lines, %llu PushData on the links, %d homes with a line armed\n",
+                (unsigned long long)(plane.cycle() - armedAt_), (unsigned long long)issued,
+                (unsigned long long)dropped, (unsigned long long)lines, (unsigned long long)sent, armedHomes);
+    if (!issued || issued + dropped != lines || armedHomes) {
+      plane.errors().report(plane.cycle(), "idle-after-armed: %llu of %llu armed lines issued and %llu dropped, %d homes "
+                            "still armed, %llu cycles after the arming writes",
+                            (unsigned long long)issued, (unsigned long long)lines, (unsigned long long)dropped,
+                            armedHomes, (unsigned long long)(plane.cycle() - armedAt_));
     }
   }
 
@@ -552,6 +611,7 @@ class IdleAfterBurst : public RandomShare {
   std::vector<uint64_t> tailLines_;
   int tailRound_ = 0;
   uint64_t armedAt_ = 0, issuedBefore_ = 0, droppedBefore_ = 0;
+  bool pushesOut_ = false;
 };
 
 // Pushes never read (issued less PUSH_USED) against the smaller of the
@@ -601,10 +661,12 @@ class Halo : public Scenario {
   static constexpr uint64_t kQuietCycles = 4 * kIdlePeriod;
   static constexpr int kRewriteDelay = 2 * kIdlePeriod;
 
-  // The quiet halo's hit rate is judged from this step on. The predictor
-  // needs three steps to reach the threshold, and the consumer's delay then
-  // climbs from PUSH_DELAY_MIN by one PUSH_DELAY_STEP for every rewritten
-  // line whose push left before the rewrite.
+  // The hit rate is judged from the step in which the predictor first
+  // reaches the threshold, the fourth. The quiet halo waits three steps
+  // more, while the consumer's delay climbs from PUSH_DELAY_MIN by one
+  // PUSH_DELAY_STEP for every rewritten line whose push left before the
+  // rewrite.
+  static constexpr uint64_t kFixedWarmup = 3;
   static constexpr uint64_t kQuietWarmup = 6;
   static constexpr double kHitTarget = 0.70;
 
@@ -633,7 +695,7 @@ class Halo : public Scenario {
         ++figures_.haloReads;
         figures_.haloHits += read.pushHit;
         latencySum_ += read.latency;
-        if (step_ >= kQuietWarmup) {
+        if (step_ >= warmup()) {
           ++judgedReads_;
           judgedHits_ += read.pushHit;
         }
@@ -746,14 +808,16 @@ class Halo : public Scenario {
     }
     std::printf("halo: %zu lines of this half, %d per neighbor of both halves; barrier %llu cycles\n",
                 haloSet_.size(), options_.haloLines, (unsigned long long)options_.barrier);
-    std::printf("halo: %llu neighbor reads of halo lines, %llu served by the push buffer (%.1f%%), mean latency %.1f "
-                "cycles\n",
+    std::printf("halo: %llu neighbor reads of halo lines, %llu served by the push buffer at the sockets (%.1f%%; "
+                "PUSH_USED %llu), mean latency %.1f cycles\n",
                 (unsigned long long)f.haloReads, (unsigned long long)f.haloHits,
-                f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, f.haloLatency);
+                f.haloReads ? 100.0 * f.haloHits / f.haloReads : 0.0, (unsigned long long)counters.used,
+                f.haloLatency);
     if (counters.read) checkArmLost(plane, counters);
     bool wrongGuesses = pattern_ == Pattern::kShift || pattern_ == Pattern::kSkip;
     if (wrongGuesses && counters.read && plane.pushEnabled()) checkWrongGuesses(plane, counters);
-    if (pattern_ == Pattern::kQuiet && counters.read && plane.pushEnabled()) checkQuietHits(plane, counters);
+    bool hitTarget = pattern_ == Pattern::kFixed || pattern_ == Pattern::kQuiet;
+    if (hitTarget && counters.read && plane.pushEnabled()) checkHits(plane, counters);
   }
   void figures(RunFigures& out) const override {
     out = figures_;
@@ -764,6 +828,9 @@ class Halo : public Scenario {
   enum Phase { kWrite, kWaitWrites, kCompute, kBarrier, kWaitReads };
   static constexpr uint64_t kPushSlots = 32;
   static constexpr uint64_t kPushBufferLines = 64;
+
+  uint64_t warmup() const { return pattern_ == Pattern::kQuiet ? kQuietWarmup : kFixedWarmup; }
+  const char* name() const { return pattern_ == Pattern::kQuiet ? "halo-quiet" : "halo"; }
 
   uint64_t linesAt(int home, int dimension) const {
     uint64_t lines = 0;
@@ -835,26 +902,38 @@ class Halo : public Scenario {
     }
   }
 
-  // The hit target on the reads after the warm-up. The error gives
-  // PUSH_DROPPED and PUSH_ISSUED, so that a miss caused by armed pushes
-  // dropped at instance idle reads as such.
-  void checkQuietHits(Plane& plane, const PushFigures& counters) {
-    if (options_.steps <= kQuietWarmup) {
-      plane.errors().report(plane.cycle(), "halo-quiet: %llu steps leave nothing after the warm-up of %llu steps",
-                            (unsigned long long)options_.steps, (unsigned long long)kQuietWarmup);
+  // The hit target on the reads after the warm-up, counted where the
+  // sockets saw them served by the push buffer. PUSH_USED also counts pushes
+  // that met a read already on its way to the home, so it is only printed.
+  // The error gives PUSH_DROPPED and PUSH_ISSUED, so that a miss caused by
+  // armed pushes dropped at instance idle reads as such. A home with more
+  // lines than push slots loses arms (the overflowing halo), and that run
+  // has no hit target.
+  void checkHits(Plane& plane, const PushFigures& counters) {
+    const char* who = name();
+    for (int h = 0; h < plane.sockets(); ++h) {
+      if (linesAt(h, plane.dimension()) > kPushSlots) {
+        std::printf("%s: no hit target, socket %d homes %llu halo lines for %llu push slots\n", who, h,
+                    (unsigned long long)linesAt(h, plane.dimension()), (unsigned long long)kPushSlots);
+        return;
+      }
+    }
+    if (options_.steps <= warmup()) {
+      plane.errors().report(plane.cycle(), "%s: %llu steps leave nothing after the warm-up of %llu steps", who,
+                            (unsigned long long)options_.steps, (unsigned long long)warmup());
       return;
     }
     double rate = judgedReads_ ? static_cast<double>(judgedHits_) / judgedReads_ : 0;
-    std::printf("halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer (%.1f%%, target 70%%); "
-                "PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu; longest write phase %llu cycles\n",
-                (unsigned long long)judgedHits_, (unsigned long long)judgedReads_, (unsigned long long)kQuietWarmup,
+    std::printf("%s: %llu of %llu halo reads from step %llu on hit the push buffer at the sockets (%.1f%%, target "
+                "70%%); PUSH_ISSUED %llu, PUSH_USED %llu, PUSH_DROPPED %llu; longest write phase %llu cycles\n",
+                who, (unsigned long long)judgedHits_, (unsigned long long)judgedReads_, (unsigned long long)warmup(),
                 100 * rate, (unsigned long long)counters.issued, (unsigned long long)counters.used,
                 (unsigned long long)counters.dropped, (unsigned long long)writeWindow_);
     if (!judgedReads_ || rate < kHitTarget) {
-      plane.errors().report(plane.cycle(), "halo-quiet: %llu of %llu halo reads from step %llu on hit the push buffer "
-                            "(%.1f%%), below the 70%% target, with %llu armed pushes dropped and %llu issued",
+      plane.errors().report(plane.cycle(), "%s: %llu of %llu halo reads from step %llu on hit the push buffer "
+                            "(%.1f%%), below the 70%% target, with %llu armed pushes dropped and %llu issued", who,
                             (unsigned long long)judgedHits_, (unsigned long long)judgedReads_,
-                            (unsigned long long)kQuietWarmup, 100 * rate, (unsigned long long)counters.dropped,
+                            (unsigned long long)warmup(), 100 * rate, (unsigned long long)counters.dropped,
                             (unsigned long long)counters.issued);
     }
   }
@@ -1895,9 +1974,9 @@ class ArmedAcrossIdle : public PushScript {
       if (status & kPushEngineIdle) {
         p.errors().report(p.cycle(), "armed-idle: the home's push engine holds no armed line while the instance is idle");
       }
-      if (status & kPushEngineGated) {
-        p.errors().report(p.cycle(), "armed-idle: the home's push engine is gated with lines armed");
-      }
+      // The engine's gate may close with lines armed, since only its cycle
+      // count and deadline compares must keep running
+      std::printf("armed-idle: the home's push engine is %s\n", status & kPushEngineGated ? "gated" : "clocked");
       waitUntil_ = writeAt_ + kDelay + kLateLimit + 1500;
     });
 
@@ -2136,6 +2215,127 @@ class ArmedReadBeforeIdle : public PushScript {
   bool watching_ = false, moved_ = false, standbyMissed_ = false;
   uint64_t writeAt_ = 0, readAt_ = 0, last_ = 0, asleepSince_ = 0;
   uint64_t droppedBefore_ = 0, issuedBefore_ = 0;
+};
+
+// Pushes that meet their consumer's read on its way to the home, over
+// several steps. The home's cores write four trained lines and the
+// consumer, two hops away, reads them just before their pushes fall due,
+// so that each read reaches the home behind its push and is served by the
+// PushData. Each such PushAck carries LATE, and the home's report of it
+// shortens the consumer's delay by PUSH_DELAY_STEP, so later pushes leave
+// earlier and the reads of later steps hit the push buffer. A read that
+// reaches the home first shortens the delay too, through the late kill or
+// the LATE cancel. Every read must complete with the latest data.
+class PushLate : public PushScript {
+ public:
+  void tune(PlaneConfig& config) override {
+    config.socket.cores = kLines;
+    config.socket.readyLow = 0;
+  }
+  void begin(Plane& plane) override {
+    PushScript::begin(plane);
+    if (plane.sockets() < 4) {
+      plane.errors().report(plane.cycle(), "push-late: needs a consumer two hops from the home, so at least 4 sockets");
+      return;
+    }
+    for (int n = 0; n < kLines; ++n) lines_.push_back(lineAddress(0, 0x6a00 + n, 0));
+
+    // The training's last reads kill the armed pushes late, which writes
+    // the consumer's delay at the fixed bound. The lower bound then drops,
+    // so that the delay can come down from there.
+    for (int i = 0; i < plane.sockets(); ++i) plane.apb(i, true, kRegPushDelayStep, kStep);
+    holdArmed(plane, kFirstDelay);
+    train(lines_, 0, kConsumer, false);
+    add([this](Plane& p) {
+      for (int i = 0; i < p.sockets(); ++i) p.apb(i, true, kRegPushDelayMin, kMinDelay);
+    });
+
+    for (int step = 0; step < kSteps; ++step) {
+      add([this](Plane& p) {
+        const RefModel::PushCounts& seen = p.ref().pushCounts();
+        hitsBefore_ = seen.hits;
+        racedBefore_ = seen.racedReads;
+        lateBefore_ = seen.lateAcks;
+        for (uint64_t line : lines_) pushed_.erase(line);
+        writeAt_ = p.cycle();
+        for (int n = 0; n < kLines; ++n) access(p, 0, n, OpKind::Write, lines_[n]);
+        waitUntil_ = writeAt_ + kReadAt;
+      });
+      add([this](Plane& p) {
+        for (int n = 0; n < kLines; ++n) access(p, kConsumer, n, OpKind::Read, lines_[n]);
+      });
+      pause(kSettle);
+      add([this](Plane& p) { record(p); });
+    }
+    add([this](Plane& p) { judge(p); });
+  }
+
+ private:
+  struct Step {
+    uint64_t hits = 0, raced = 0, late = 0, pushes = 0;
+    double arrival = 0;  // mean cycles from the writes to PushData at the consumer
+  };
+
+  void record(Plane& plane) {
+    const RefModel::PushCounts& seen = plane.ref().pushCounts();
+    Step step;
+    step.hits = seen.hits - hitsBefore_;
+    step.raced = seen.racedReads - racedBefore_;
+    step.late = seen.lateAcks - lateBefore_;
+    uint64_t sum = 0;
+    for (uint64_t line : lines_) {
+      if (!pushed_[line]) continue;
+      ++step.pushes;
+      sum += lastPush_[line] - writeAt_;
+    }
+    step.arrival = step.pushes ? static_cast<double>(sum) / step.pushes : 0;
+    std::printf("push-late: step %zu: %llu of %d reads hit the push buffer, %llu met their push, %llu PushAck with "
+                "LATE; %llu PushData, %.1f cycles after the writes on average\n",
+                recorded_.size(), (unsigned long long)step.hits, kLines, (unsigned long long)step.raced,
+                (unsigned long long)step.late, (unsigned long long)step.pushes, step.arrival);
+    recorded_.push_back(step);
+  }
+
+  void judge(Plane& plane) {
+    if (recorded_.size() != static_cast<size_t>(kSteps)) {
+      plane.errors().report(plane.cycle(), "push-late: %zu of %d steps recorded", recorded_.size(), kSteps);
+      return;
+    }
+    const Step& first = recorded_.front();
+    const Step& last = recorded_.back();
+    if (!first.raced) {
+      plane.errors().report(plane.cycle(), "push-late: no read of the first step met its push, case not reached");
+    }
+    if (!first.pushes || !last.pushes) {
+      plane.errors().report(plane.cycle(), "push-late: %llu PushData in the first step and %llu in the last",
+                            (unsigned long long)first.pushes, (unsigned long long)last.pushes);
+    } else if (last.arrival + kStep > first.arrival) {
+      plane.errors().report(plane.cycle(), "push-late: pushes of the last step arrive %.1f cycles after the writes, "
+                            "against %.1f in the first, not a PUSH_DELAY_STEP (%u) earlier",
+                            last.arrival, first.arrival, kStep);
+    }
+    if (last.hits != static_cast<uint64_t>(kLines) || last.hits <= first.hits) {
+      plane.errors().report(plane.cycle(), "push-late: %llu of %d reads of the last step hit the push buffer, "
+                            "against %llu in the first", (unsigned long long)last.hits, kLines,
+                            (unsigned long long)first.hits);
+    }
+  }
+
+  // The reads start 10 cycles before the earliest first deadline, and each
+  // waits for the consumer's link to wake, so it reaches the home after its
+  // push was taken. With the delay at its minimum the pushes arrive long
+  // before the reads start.
+  static constexpr int kLines = 4;
+  static constexpr int kConsumer = 3;
+  static constexpr int kSteps = 8;
+  static constexpr uint32_t kFirstDelay = 800;
+  static constexpr uint32_t kMinDelay = 64;
+  static constexpr uint32_t kStep = 64;
+  static constexpr uint64_t kReadAt = kFirstDelay - 10;
+  static constexpr uint64_t kSettle = 1000;
+  std::vector<uint64_t> lines_;
+  std::vector<Step> recorded_;
+  uint64_t writeAt_ = 0, hitsBefore_ = 0, racedBefore_ = 0, lateBefore_ = 0;
 };
 
 constexpr int kOpErrRsp = 7;
@@ -3442,9 +3642,12 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
     if (options.workload == "idle-after-read") {
       return std::unique_ptr<Scenario>(new IdleAfterBurst(options, IdleAfterBurst::Tail::kReadFirst));
     }
+    if (options.workload == "idle-after-armed") {
+      return std::unique_ptr<Scenario>(new IdleAfterBurst(options, IdleAfterBurst::Tail::kArmedIdle));
+    }
     *error = "unknown workload '" + options.workload +
              "' (random-share, halo, halo-shift, halo-skip, halo-quiet, migratory, all-to-all, idle-after-burst, "
-             "idle-after-push, idle-after-read)";
+             "idle-after-push, idle-after-read, idle-after-armed)";
     return nullptr;
   }
   if (name == "plane2") return std::unique_ptr<Scenario>(new PlaneTwo(options));
@@ -3464,6 +3667,7 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "r3") return std::unique_ptr<Scenario>(new RaceVictim(options));
   if (name == "regs") return std::unique_ptr<Scenario>(new Registers(options));
   if (name == "push-read-race") return std::unique_ptr<Scenario>(new PushReadRace());
+  if (name == "push-late") return std::unique_ptr<Scenario>(new PushLate());
   if (name == "push-reown") return std::unique_ptr<Scenario>(new ProducerReown());
   if (name == "push-backinv") return std::unique_ptr<Scenario>(new ArmedBackInvalidation());
   if (name == "push-full") return std::unique_ptr<Scenario>(new FullPushBuffer());

@@ -27,7 +27,6 @@ module glc_rtr_age #(
   reg               took_reg;
   reg     [  N-1:0] arrived;
   reg     [N*N-1:0] older;
-  reg     [  N-1:0] oldest;
   integer           i;
   integer           j;
 
@@ -41,16 +40,6 @@ module glc_rtr_age #(
           older[i*N+j] = 1'b0;
           if (!arrived[j]) older[j*N+i] = 1'b1;
         end
-      end
-    end
-  end
-
-  // Requesters with no older competitor
-  always @(*) begin
-    for (i = 0; i < N; i = i + 1) begin
-      oldest[i] = req[i];
-      for (j = 0; j < N; j = j + 1) begin
-        if (j != i && req[j] && older[j*N+i]) oldest[i] = 1'b0;
       end
     end
   end
@@ -69,23 +58,30 @@ module glc_rtr_age #(
     end
   end
 
-  // Round-robin among the oldest, from the mask of requesters past the last winner
+  // Round-robin order among equals, from the mask of requesters past the last winner
+  wire [N*N-1:0] first;
+
   generate
     if (ROUND_ROBIN != 0) begin : g_rr
-      reg  [N-1:0] mask_reg;
-      reg  [N-1:0] mask;
-      reg          advance_reg;
-      reg  [N-1:0] winner_reg;
-      wire [N-1:0] masked = oldest & mask;
-      wire [N-1:0] first_masked = masked & ~(masked - 1'b1);
-      wire [N-1:0] first_plain = oldest & ~(oldest - 1'b1);
+      reg [  N-1:0] mask_reg;
+      reg [  N-1:0] mask;
+      reg           advance_reg;
+      reg [  N-1:0] winner_reg;
+      reg [N*N-1:0] ahead;
 
       always @(*) begin
         if (advance_reg) mask = ~((winner_reg << 1) - 1'b1);
         else mask = mask_reg;
+
+        for (i = 0; i < N; i = i + 1) begin
+          for (j = 0; j < N; j = j + 1) begin
+            if (i < j) ahead[i*N+j] = mask[i] | ~mask[j];
+            else ahead[i*N+j] = mask[i] & ~mask[j];
+          end
+        end
       end
 
-      assign grant = (|masked) ? first_masked : first_plain;
+      assign first = ahead;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -94,13 +90,38 @@ module glc_rtr_age #(
           winner_reg  <= {N{1'b0}};
         end else begin
           mask_reg    <= mask;
-          advance_reg <= advance & (|oldest);
+          advance_reg <= advance & (|grant);
           winner_reg  <= grant;
         end
       end
     end else begin : g_oldest
-      assign grant = oldest;
+      assign first = {N * N{1'b0}};
     end
   endgenerate
+
+  // Precedence
+  // The order is a ranking with ties, so the oldest requester that comes
+  // first in the round-robin is also the one that no other requester beats
+  // pairwise. The pairs are formed from registers and the requests only
+  // meet them in the last two gates, which keeps the late requests short.
+  reg [N*N-1:0] beats;
+  reg [  N-1:0] granted;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      for (j = 0; j < N; j = j + 1) begin
+        beats[i*N+j] = older[i*N+j] | (~older[j*N+i] & first[i*N+j]);
+      end
+    end
+
+    for (i = 0; i < N; i = i + 1) begin
+      granted[i] = req[i];
+      for (j = 0; j < N; j = j + 1) begin
+        if (j != i && req[j] && beats[j*N+i]) granted[i] = 1'b0;
+      end
+    end
+  end
+
+  assign grant = granted;
 
 endmodule

@@ -11,9 +11,8 @@ module glc_rtr_credit_fv #(
 ) (
     input clk,
     input rst_n,
-    input charge_valid,
-    input [`GLC_VC_W-1:0] charge_vc,
-    input charge_two,
+    input [`GLC_NVC-1:0] charge_one,
+    input [`GLC_NVC-1:0] charge_two,
     input [`GLC_NVC-1:0] fits_one,
     input [`GLC_NVC-1:0] fits_two,
     input ret_in_valid,
@@ -34,6 +33,16 @@ module glc_rtr_credit_fv #(
   localparam NVC = `GLC_NVC;
   localparam SUM_W = CNT_W + 4;
   localparam G_W = CNT_W + 1;
+
+  // The charge as VC and size
+  wire charge_valid = |{charge_two, charge_one};
+  wire charge_wide = |charge_two;
+  reg [`GLC_VC_W-1:0] charge_vc;
+  integer c;
+  always @(*) begin
+    charge_vc = '0;
+    for (c = 0; c < NVC; c = c + 1) if (charge_one[c] || charge_two[c]) charge_vc = c;
+  end
 
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
@@ -67,7 +76,7 @@ module glc_rtr_credit_fv #(
       wire returned = ret_in_valid && ret_in_vc == g;
       always @(posedge clk) begin
         if (!rst_n) owed_reg <= '0;
-        else owed_reg <= owed_reg + (charged ? (charge_two ? 2 : 1) : 0) - (returned ? ret_in_num : 0);
+        else owed_reg <= owed_reg + (charged ? (charge_wide ? 2 : 1) : 0) - (returned ? ret_in_num : 0);
       end
       assign owed[g*G_W+:G_W] = owed_reg;
       localparam LIMIT = reserve_of(g) + POOL;
@@ -97,7 +106,8 @@ module glc_rtr_credit_fv #(
   wire [G_W-1:0] ret_owed = owed[ret_in_vc*G_W+:G_W];
   always @(posedge clk) begin
     if (rst_n) begin
-      m_charge_fits : assume (!charge_valid || (charge_two ? fits_two[charge_vc] : fits_one[charge_vc]));
+      m_charge_one : assume ((({charge_two, charge_one}) & ({charge_two, charge_one} - 1'b1)) == '0);
+      m_charge_fits : assume (!charge_valid || (charge_wide ? fits_two[charge_vc] : fits_one[charge_vc]));
       m_return_sent : assume (!ret_in_valid || {1'b0, ret_in_num} <= ret_owed);
     end
   end
@@ -133,8 +143,7 @@ bind glc_rtr_credit glc_rtr_credit_fv #(
 ) u_rtr_credit_fv (
     .clk         (clk),
     .rst_n       (rst_n),
-    .charge_valid(charge_valid),
-    .charge_vc   (charge_vc),
+    .charge_one  (charge_one),
     .charge_two  (charge_two),
     .fits_one    (fits_one),
     .fits_two    (fits_two),

@@ -123,38 +123,61 @@ module glc_rtr (
     end
   endgenerate
 
+  // Request effects by output VC
+  // Each request's effect at its output (a packet of one or two flits
+  // starting, a VC taken or dropped) is decoded before the grant, so the
+  // grant at an output only selects among the decoded flags of its inputs.
+  wire [NIN*NVC-1:0] req_start_one;
+  wire [NIN*NVC-1:0] req_start_two;
+  wire [NIN*NVC-1:0] req_take;
+  wire [NIN*NVC-1:0] req_drop;
+
+  generate
+    for (i = 0; i < NIN; i = i + 1) begin : g_req
+      wire [NVC-1:0] vc_hit = {{(NVC - 1) {1'b0}}, 1'b1} << req_out_vc[i*VC_W+:VC_W];
+
+      assign req_start_one[i*NVC+:NVC] = vc_hit & {NVC{req_head[i] & ~req_two[i]}};
+      assign req_start_two[i*NVC+:NVC] = vc_hit & {NVC{req_head[i] & req_two[i]}};
+      assign req_take[i*NVC+:NVC] = vc_hit & {NVC{req_head[i] & ~req_tail[i]}};
+      assign req_drop[i*NVC+:NVC] = vc_hit & {NVC{req_tail[i] & ~req_head[i]}};
+    end
+  endgenerate
+
   // Output arbitration
   // Link output j hears the three link inputs and injection lane j, in that
   // order. Ejection lane k hears link input k alone.
   wire [NLINK*NPORT-1:0] link_gnt;
   wire [      NLINK-1:0] ej_gnt;
   wire [       NOUT-1:0] win_valid;
-  wire [  NOUT*VC_W-1:0] win_out_vc;
-  wire [       NOUT-1:0] win_head;
-  wire [       NOUT-1:0] win_tail;
-  wire [       NOUT-1:0] win_two;
+  wire [   NOUT*NVC-1:0] win_start_one;
+  wire [   NOUT*NVC-1:0] win_start_two;
+  wire [   NOUT*NVC-1:0] win_take;
+  wire [   NOUT*NVC-1:0] win_drop;
 
   generate
     for (j = 0; j < NLINK; j = j + 1) begin : g_link_arb
       wire [NPORT-1:0] want;
       wire [NPORT-1:0] gnt;
       wire [NPORT-1:0] tail;
-      wire [NPORT*VC_W-1:0] vc;
-      wire [NPORT-1:0] head;
-      wire [NPORT-1:0] two;
+      wire [NPORT*NVC-1:0] start_one;
+      wire [NPORT*NVC-1:0] start_two;
+      wire [NPORT*NVC-1:0] take;
+      wire [NPORT*NVC-1:0] drop;
 
       for (i = 0; i < NLINK; i = i + 1) begin : g_src
         assign want[i] = req_to[i*NPORT+j];
         assign tail[i] = req_tail[i];
-        assign head[i] = req_head[i];
-        assign two[i] = req_two[i];
-        assign vc[i*VC_W+:VC_W] = req_out_vc[i*VC_W+:VC_W];
+        assign start_one[i*NVC+:NVC] = req_start_one[i*NVC+:NVC];
+        assign start_two[i*NVC+:NVC] = req_start_two[i*NVC+:NVC];
+        assign take[i*NVC+:NVC] = req_take[i*NVC+:NVC];
+        assign drop[i*NVC+:NVC] = req_drop[i*NVC+:NVC];
       end
       assign want[NLINK] = req_valid[NLINK+j];
       assign tail[NLINK] = req_tail[NLINK+j];
-      assign head[NLINK] = req_head[NLINK+j];
-      assign two[NLINK] = req_two[NLINK+j];
-      assign vc[NLINK*VC_W+:VC_W] = req_out_vc[(NLINK+j)*VC_W+:VC_W];
+      assign start_one[NLINK*NVC+:NVC] = req_start_one[(NLINK+j)*NVC+:NVC];
+      assign start_two[NLINK*NVC+:NVC] = req_start_two[(NLINK+j)*NVC+:NVC];
+      assign take[NLINK*NVC+:NVC] = req_take[(NLINK+j)*NVC+:NVC];
+      assign drop[NLINK*NVC+:NVC] = req_drop[(NLINK+j)*NVC+:NVC];
 
       // An input goes to the back of this output's order once its tail has gone
       glc_rtr_age #(
@@ -171,23 +194,35 @@ module glc_rtr (
 
       assign link_gnt[j*NPORT+:NPORT] = gnt;
       assign win_valid[j] = |gnt;
-      assign win_head[j] = |(gnt & head);
-      assign win_tail[j] = |(gnt & tail);
-      assign win_two[j] = |(gnt & two);
-      assign win_out_vc[j*VC_W+:VC_W] =
-          ({VC_W{gnt[0]}} & vc[0+:VC_W]) |
-          ({VC_W{gnt[1]}} & vc[VC_W+:VC_W]) |
-          ({VC_W{gnt[2]}} & vc[2*VC_W+:VC_W]) |
-          ({VC_W{gnt[3]}} & vc[3*VC_W+:VC_W]);
+      assign win_start_one[j*NVC+:NVC] =
+          ({NVC{gnt[0]}} & start_one[0+:NVC]) |
+          ({NVC{gnt[1]}} & start_one[NVC+:NVC]) |
+          ({NVC{gnt[2]}} & start_one[2*NVC+:NVC]) |
+          ({NVC{gnt[3]}} & start_one[3*NVC+:NVC]);
+      assign win_start_two[j*NVC+:NVC] =
+          ({NVC{gnt[0]}} & start_two[0+:NVC]) |
+          ({NVC{gnt[1]}} & start_two[NVC+:NVC]) |
+          ({NVC{gnt[2]}} & start_two[2*NVC+:NVC]) |
+          ({NVC{gnt[3]}} & start_two[3*NVC+:NVC]);
+      assign win_take[j*NVC+:NVC] =
+          ({NVC{gnt[0]}} & take[0+:NVC]) |
+          ({NVC{gnt[1]}} & take[NVC+:NVC]) |
+          ({NVC{gnt[2]}} & take[2*NVC+:NVC]) |
+          ({NVC{gnt[3]}} & take[3*NVC+:NVC]);
+      assign win_drop[j*NVC+:NVC] =
+          ({NVC{gnt[0]}} & drop[0+:NVC]) |
+          ({NVC{gnt[1]}} & drop[NVC+:NVC]) |
+          ({NVC{gnt[2]}} & drop[2*NVC+:NVC]) |
+          ({NVC{gnt[3]}} & drop[3*NVC+:NVC]);
     end
 
     for (j = 0; j < NLINK; j = j + 1) begin : g_ej_arb
       assign ej_gnt[j] = req_to[j*NPORT+NLINK];
       assign win_valid[NLINK+j] = ej_gnt[j];
-      assign win_head[NLINK+j] = req_head[j];
-      assign win_tail[NLINK+j] = req_tail[j];
-      assign win_two[NLINK+j] = req_two[j];
-      assign win_out_vc[(NLINK+j)*VC_W+:VC_W] = req_out_vc[j*VC_W+:VC_W];
+      assign win_start_one[(NLINK+j)*NVC+:NVC] = {NVC{ej_gnt[j]}} & req_start_one[j*NVC+:NVC];
+      assign win_start_two[(NLINK+j)*NVC+:NVC] = {NVC{ej_gnt[j]}} & req_start_two[j*NVC+:NVC];
+      assign win_take[(NLINK+j)*NVC+:NVC] = {NVC{ej_gnt[j]}} & req_take[j*NVC+:NVC];
+      assign win_drop[(NLINK+j)*NVC+:NVC] = {NVC{ej_gnt[j]}} & req_drop[j*NVC+:NVC];
     end
 
     for (i = 0; i < NLINK; i = i + 1) begin : g_in_gnt
@@ -199,15 +234,13 @@ module glc_rtr (
   // Output VC hold and downstream space
   generate
     for (j = 0; j < NOUT; j = j + 1) begin : g_out
-      reg  [ NVC-1:0] held_reg;
-      wire [ NVC-1:0] held;
-      reg  [ NVC-1:0] take_reg;
-      reg  [ NVC-1:0] drop_reg;
-      wire [VC_W-1:0] vc = win_out_vc[j*VC_W+:VC_W];
-      wire [ NVC-1:0] vc_hit = {{(NVC - 1) {1'b0}}, 1'b1} << vc;
+      reg  [NVC-1:0] held_reg;
+      wire [NVC-1:0] held;
+      reg  [NVC-1:0] take_reg;
+      reg  [NVC-1:0] drop_reg;
 
-      // The winner of a cycle is registered, decoded by VC, and marks its VC
-      // at the start of the next one, to keep the grant off the hold flops
+      // The winner's take and drop flags are registered and mark its VC at
+      // the start of the next cycle, to keep the grant off the hold flops
       assign held = (held_reg | take_reg) & ~drop_reg;
 
       always @(posedge clk) begin
@@ -217,8 +250,8 @@ module glc_rtr (
           drop_reg <= {NVC{1'b0}};
         end else begin
           held_reg <= held;
-          take_reg <= vc_hit & {NVC{win_valid[j] & win_head[j] & ~win_tail[j]}};
-          drop_reg <= vc_hit & {NVC{win_valid[j] & win_tail[j] & ~win_head[j]}};
+          take_reg <= win_take[j*NVC+:NVC];
+          drop_reg <= win_drop[j*NVC+:NVC];
         end
       end
 
@@ -233,9 +266,8 @@ module glc_rtr (
         ) u_crd (
             .clk         (clk),
             .rst_n       (rst_n),
-            .charge_valid(win_valid[j] & win_head[j]),
-            .charge_vc   (vc),
-            .charge_two  (win_two[j]),
+            .charge_one  (win_start_one[j*NVC+:NVC]),
+            .charge_two  (win_start_two[j*NVC+:NVC]),
             .ret_in_valid(link_rtr_crd_valid[j]),
             .ret_in_vc   (link_rtr_crd_vc[j*VC_W+:VC_W]),
             .ret_in_num  (link_rtr_crd_num[j*`GLC_CRD_W+:`GLC_CRD_W]),
@@ -253,9 +285,8 @@ module glc_rtr (
         ) u_crd (
             .clk         (clk),
             .rst_n       (rst_n),
-            .charge_valid(win_valid[j] & win_head[j]),
-            .charge_vc   (vc),
-            .charge_two  (win_two[j]),
+            .charge_one  (win_start_one[j*NVC+:NVC]),
+            .charge_two  (win_start_two[j*NVC+:NVC]),
             .ret_in_valid(msg_rtr_ej_free_valid[j-NLINK]),
             .ret_in_vc   (msg_rtr_ej_free_vc[(j-NLINK)*VC_W+:VC_W]),
             .ret_in_num  ({{(EJ_CNT_W - 1) {1'b0}}, 1'b1}),

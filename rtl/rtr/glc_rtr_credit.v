@@ -10,10 +10,9 @@ module glc_rtr_credit #(
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
-    // a packet starts, charged whole
-    input  wire                 charge_valid,
-    input  wire [`GLC_VC_W-1:0] charge_vc,
-    input  wire                 charge_two,
+    // a packet of one or two flits starts on a VC, charged whole
+    input  wire [ `GLC_NVC-1:0] charge_one,
+    input  wire [ `GLC_NVC-1:0] charge_two,
     // flits freed downstream
     input  wire                 ret_in_valid,
     input  wire [`GLC_VC_W-1:0] ret_in_vc,
@@ -73,8 +72,9 @@ module glc_rtr_credit #(
   // registered in the cycle before, where bit m-1 of reserve_room_reg[v] tells
   // that VC v has m more flits of reserve and bit k-1 of pool_room_reg that
   // the pool takes k more flits. A charge moves the flags by at most two.
-  // The charge is registered decoded, one flag per VC and size, so that no
-  // register fans out to every VC's space test.
+  // The charge comes decoded, one flag per VC and size, and is registered as
+  // it is, so that no register fans out to every VC's space test and the
+  // grant meets no VC compare on its way in.
   reg [NVC-1:0] charge_one_reg;
   reg [NVC-1:0] charge_two_reg;
   reg [CNT_W-1:0] occ_reg[0:NVC-1];
@@ -180,10 +180,8 @@ module glc_rtr_credit #(
         end
       end
     end else begin
-      for (v = 0; v < NVC; v = v + 1) begin
-        charge_one_reg[v] <= charge_valid & ~charge_two & (charge_vc == v[`GLC_VC_W-1:0]);
-        charge_two_reg[v] <= charge_valid & charge_two & (charge_vc == v[`GLC_VC_W-1:0]);
-      end
+      charge_one_reg <= charge_one;
+      charge_two_reg <= charge_two;
       shared_reg <= shared_next;
       pool_room_reg <= pool_room_next;
       for (v = 0; v < NVC; v = v + 1) begin

@@ -11,9 +11,8 @@ module glc_rtr_credit_sva #(
 ) (
     input clk,
     input rst_n,
-    input charge_valid,
-    input [`GLC_VC_W-1:0] charge_vc,
-    input charge_two,
+    input [`GLC_NVC-1:0] charge_one,
+    input [`GLC_NVC-1:0] charge_two,
     input [`GLC_NVC-1:0] fits_one,
     input [`GLC_NVC-1:0] fits_two,
     input ret_in_valid,
@@ -33,6 +32,15 @@ module glc_rtr_credit_sva #(
 
   localparam SUM_W = CNT_W + 4;
   localparam G_W = CNT_W + 1;
+
+  // The charge as VC and size
+  wire charge_valid = |{charge_two, charge_one};
+  wire charge_wide = |charge_two;
+  logic [`GLC_VC_W-1:0] charge_vc;
+  always_comb begin
+    charge_vc = '0;
+    for (int v = 0; v < `GLC_NVC; v++) if (charge_one[v] || charge_two[v]) charge_vc = `GLC_VC_W'(v);
+  end
 
   logic [SUM_W-1:0] total;
   logic [SUM_W-1:0] shared;
@@ -65,7 +73,7 @@ module glc_rtr_credit_sva #(
   always_ff @(posedge clk) begin
     for (int v = 0; v < `GLC_NVC; v++) begin
       if (!rst_n) owed_reg[v] <= '0;
-      else owed_reg[v] <= owed_reg[v] + G_W'((charge_valid && charge_vc == v) ? (charge_two ? 2 : 1) : 0) -
+      else owed_reg[v] <= owed_reg[v] + G_W'((charge_valid && charge_vc == v) ? (charge_wide ? 2 : 1) : 0) -
           G_W'((ret_in_valid && ret_in_vc == v) ? ret_in_num : 0);
     end
   end
@@ -76,9 +84,11 @@ module glc_rtr_credit_sva #(
 
   // A packet starts only where it fits, and a return carries only flits
   // that were sent
+  m_charge_one :
+  assume property (@(posedge clk) disable iff (!rst_n) $onehot0({charge_two, charge_one}));
   m_charge_fits :
   assume property (@(posedge clk) disable iff (!rst_n)
-      charge_valid |-> (charge_two ? fits_two[charge_vc] : fits_one[charge_vc]));
+      charge_valid |-> (charge_wide ? fits_two[charge_vc] : fits_one[charge_vc]));
   m_return_sent :
   assume property (@(posedge clk) disable iff (!rst_n)
       ret_in_valid |-> G_W'(ret_in_num) <= owed_reg[ret_in_vc]);
@@ -123,8 +133,7 @@ bind glc_rtr_credit glc_rtr_credit_sva #(
 ) u_rtr_credit_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .charge_valid(charge_valid),
-    .charge_vc(charge_vc),
+    .charge_one(charge_one),
     .charge_two(charge_two),
     .fits_one(fits_one),
     .fits_two(fits_two),

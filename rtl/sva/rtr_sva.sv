@@ -9,13 +9,13 @@ module glc_rtr_sva (
     input [`GLC_NLINK-1:0] ej_gnt,
     input [2*`GLC_NLINK-1:0] in_grant,
     input [2*`GLC_NLINK-1:0] win_valid,
-    input [2*`GLC_NLINK-1:0] win_head,
-    input [2*`GLC_NLINK-1:0] win_tail,
-    input [2*`GLC_NLINK*`GLC_VC_W-1:0] win_out_vc,
+    input [2*`GLC_NLINK-1:0] req_head,
+    input [2*`GLC_NLINK-1:0] req_tail,
+    input [2*`GLC_NLINK-1:0] req_two,
+    input [2*`GLC_NLINK*`GLC_VC_W-1:0] req_out_vc,
     input [2*`GLC_NLINK*`GLC_NVC-1:0] out_held,
     input [2*`GLC_NLINK*`GLC_NVC-1:0] out_fits_one,
     input [2*`GLC_NLINK*`GLC_NVC-1:0] out_fits_two,
-    input [2*`GLC_NLINK-1:0] win_two,
     input [`GLC_NLINK-1:0] link_rtr_stall,
     input [`GLC_NLINK-1:0] rtr_link_valid,
     input [`GLC_NLINK-1:0] rtr_msg_ej_valid,
@@ -26,6 +26,35 @@ module glc_rtr_sva (
   localparam NLINK = `GLC_NLINK;
   localparam NVC = `GLC_NVC;
   localparam VC_W = `GLC_VC_W;
+  localparam NPORT = `GLC_NPORT;
+
+  // Winner fields, selected from the requests by the grants
+  logic [2*NLINK-1:0] win_head;
+  logic [2*NLINK-1:0] win_tail;
+  logic [2*NLINK-1:0] win_two;
+  logic [2*NLINK*VC_W-1:0] win_out_vc;
+
+  always_comb begin
+    win_head = '0;
+    win_tail = '0;
+    win_two = '0;
+    win_out_vc = '0;
+    for (int o = 0; o < NLINK; o++) begin
+      for (int s = 0; s < NPORT; s++) begin
+        automatic int src = s < NLINK ? s : NLINK + o;
+        if (link_gnt[o*NPORT+s]) begin
+          win_head[o] |= req_head[src];
+          win_tail[o] |= req_tail[src];
+          win_two[o] |= req_two[src];
+          win_out_vc[o*VC_W+:VC_W] |= req_out_vc[src*VC_W+:VC_W];
+        end
+      end
+      win_head[NLINK+o] = req_head[o];
+      win_tail[NLINK+o] = req_tail[o];
+      win_two[NLINK+o] = req_two[o];
+      win_out_vc[(NLINK+o)*VC_W+:VC_W] = req_out_vc[o*VC_W+:VC_W];
+    end
+  end
 
   genvar j;
   generate
@@ -93,13 +122,13 @@ bind glc_rtr glc_rtr_sva u_rtr_sva (
     .ej_gnt(ej_gnt),
     .in_grant(in_grant),
     .win_valid(win_valid),
-    .win_head(win_head),
-    .win_tail(win_tail),
-    .win_out_vc(win_out_vc),
+    .req_head(req_head),
+    .req_tail(req_tail),
+    .req_two(req_two),
+    .req_out_vc(req_out_vc),
     .out_held(out_held),
     .out_fits_one(out_fits_one),
     .out_fits_two(out_fits_two),
-    .win_two(win_two),
     .link_rtr_stall(link_rtr_stall),
     .rtr_link_valid(rtr_link_valid),
     .rtr_msg_ej_valid(rtr_msg_ej_valid),

@@ -136,8 +136,8 @@ bind glc_push glc_push_fv u_push_fv (
     .committed        (committed),
     .flight           (flight),
     .taken            (taken),
-    .ht_push_rpt_valid(ht_push_rpt_valid),
-    .ht_push_rpt_kind (ht_push_rpt_kind),
+    .ht_push_rpt_valid(rpt_valid_reg),
+    .ht_push_rpt_kind (rpt_kind_reg),
     .cfg_throttle_cap (cfg_throttle_cap),
     .push_ht_req_valid(push_ht_req_valid),
     .push_ht_req_ready(push_ht_req_ready)

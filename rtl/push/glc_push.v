@@ -88,13 +88,36 @@ module glc_push (
   wire [BW+1:0] committed;
   wire [4:0] flight;
 
+  // Reports and remote reads
+  reg rpt_valid_reg;
+  reg [`GLC_PUSH_RPT_W-1:0] rpt_kind_reg;
+  reg [KW-1:0] rpt_reader_reg;
+  reg remote_read_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rpt_valid_reg   <= 1'b0;
+      remote_read_reg <= 1'b0;
+    end else begin
+      rpt_valid_reg   <= ht_push_rpt_valid;
+      remote_read_reg <= ev_ht_remote_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ht_push_rpt_valid) begin
+      rpt_kind_reg   <= ht_push_rpt_kind;
+      rpt_reader_reg <= ht_push_rpt_reader;
+    end
+  end
+
   glc_push_adapt u_adapt (
       .clk                (clk),
       .rst_n              (rst_n),
-      .rpt_valid          (ht_push_rpt_valid),
-      .rpt_kind           (ht_push_rpt_kind),
-      .rpt_reader         (ht_push_rpt_reader),
-      .remote_read        (ev_ht_remote_read),
+      .rpt_valid          (rpt_valid_reg),
+      .rpt_kind           (rpt_kind_reg),
+      .rpt_reader         (rpt_reader_reg),
+      .remote_read        (remote_read_reg),
       .taken              (taken),
       .taken_reader       (issue_reader_reg),
       .now                (now_reg),
@@ -125,7 +148,6 @@ module glc_push (
   wire [S-1:0] expire_hit;
   genvar i;
   genvar j;
-  genvar c;
   generate
     for (i = 0; i < S; i = i + 1) begin : g_cmp
       localparam [SW-1:0] SLOT = i;
@@ -147,25 +169,8 @@ module glc_push (
   wire [S-1:0] kill = {S{ht_push_kill_valid && !drop_all}} & kill_hit & ~issuing & ~rearm;
   wire arm_lost = arm_take && !arm_match && !(|free_slots);
 
-  // Deadline of an arm for each consumer, registered a cycle ahead so that
-  // the reader of an arm request only picks a register. Arms therefore see
-  // a report or a new bound one cycle after reports do. The count is 0 in
-  // the first cycle after reset, and the delay reads as the minimum.
-  reg [`GLC_NSOCK*TW-1:0] deadline_ahead_reg;
-  wire [TW-1:0] first_delay = (cfg_push_delay_min == {TW{1'b0}}) ? {{(TW - 1) {1'b0}}, 1'b1} :
-      cfg_push_delay_min;
-  generate
-    for (c = 0; c < `GLC_NSOCK; c = c + 1) begin : g_deadline
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          deadline_ahead_reg[c*TW+:TW] <= first_delay;
-        end else begin
-          deadline_ahead_reg[c*TW+:TW] <= now_reg + arm_delays[c*TW+:TW] + 1'b1;
-        end
-      end
-    end
-  endgenerate
-  wire [TW-1:0] deadline_new = deadline_ahead_reg[dir_push_arm_reader*TW+:TW];
+  // Deadline of an arm, the count plus its consumer's delay as read now
+  wire [TW-1:0] deadline_new = now_reg + arm_delays[dir_push_arm_reader*TW+:TW];
 
   // Oldest due slot, from registered state only
   wire [ S-1:0] oldest;
@@ -339,8 +344,18 @@ module glc_push (
     end
   end
 
+  reg arm_lost_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_lost_reg <= 1'b0;
+    end else begin
+      arm_lost_reg <= arm_lost;
+    end
+  end
+
   assign ev_push_dropped = report_drop;
-  assign ev_push_arm_lost = arm_lost;
+  assign ev_push_arm_lost = arm_lost_reg;
   assign push_idle = !(|valid_reg) && !report_drop;
   assign push_busy = (|due_reg) || issue_valid_reg;
 

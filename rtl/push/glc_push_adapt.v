@@ -154,9 +154,15 @@ module glc_push_adapt (
   // An UNUSED push of an open record was written again by its producer, or
   // left unread, that long after its arm. A delay as long as that age would
   // have kept it armed, so the delay takes the age at once.
+  // The age is compared with the step's sum as the age less the step
+  // against the delay, beside the saturation compare rather than after it.
   wire rpt_unused = rpt_valid && (rpt_kind == `GLC_PUSH_RPT_UNUSED);
   wire [DW-1:0] rpt_age = age[rpt_reader*DW+:DW];
-  wire learn = rpt_unused && open_reg[rpt_reader] && !crossed_reg && (rpt_age > up_clamped);
+  wire [DW:0] age_less_step = {1'b0, rpt_age} - {1'b0, step_reg};
+  wire age_past_sum = !age_less_step[DW] && (age_less_step[DW-1:0] > rpt_delay);
+  wire age_past_bound = rpt_age > bound_max_reg;
+  wire learn = rpt_unused && open_reg[rpt_reader] && !crossed_reg &&
+      (up_over ? age_past_bound : age_past_sum);
   wire [DW-1:0] learned = (rpt_age > bound_max_reg) ? bound_max_reg : rpt_age;
 
   wire [DW-1:0] delay_new = !rpt_longer ? down_clamped : learn ? learned : up_clamped;

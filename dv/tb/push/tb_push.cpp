@@ -69,9 +69,6 @@ struct Model {
   uint64_t issue_addr = 0;
   int issue_writer = 0, issue_reader = 0;
   int delay[kSockets] = {};
-  // The delay that an arm sees, each consumer's delay as read one cycle
-  // before, with zero read as one
-  int arm_delay[kSockets] = {};
   // The engine's copy of the delay bounds and step, one cycle behind
   Config bounds;
   int bucket = 0, leak_count = 0, pending = 0;
@@ -90,6 +87,10 @@ struct Model {
   bool open[kSockets] = {};
   int armed_at[kSockets] = {};
   uint64_t learned = 0;
+  // The report and remote read of the cycle before, and the registered
+  // lost-arm event
+  Inputs report_in;
+  bool lost = false;
 
   // Coverage of the interesting events
   uint64_t arms = 0, rearms = 0, kills = 0, full = 0, blocked = 0, issued = 0, mass = 0, late_pick = 0;
@@ -100,7 +101,6 @@ struct Model {
   void reset(const Config& cfg) {
     *this = Model();
     bounds = cfg;
-    for (int c = 0; c < kSockets; c++) arm_delay[c] = std::max(read_delay(c), 1);
   }
 
   // Maximum first, so the minimum wins when the bounds cross
@@ -151,6 +151,10 @@ struct Model {
   }
 
   void step(const Inputs& in, const Config& cfg) {
+    // Reports and remote reads act a cycle after they reach the engine
+    const Inputs rin = report_in;
+    report_in = in;
+    bool lost_next = arm_lost(in, cfg);
     bool drop_all = in.quiesce;
     bool taken = issue_valid && !in.quiesce && in.ready;
 
@@ -172,7 +176,7 @@ struct Model {
       int h = holder(in.kill_addr);
       if (h >= 0 && !issuing(h) && h != rearm) kill = h;
     }
-    int d = arm_delay[in.arm_reader];
+    int d = std::max(read_delay(in.arm_reader), 1);
 
     // Oldest due slot
     int pick = -1;
@@ -240,27 +244,26 @@ struct Model {
 
     // Delay adaptation. A late kill takes effect a cycle after the kill,
     // unless a report changes the same consumer's delay.
-    for (int c = 0; c < kSockets; c++) arm_delay[c] = std::max(read_delay(c), 1);
-    bool changed = in.rpt && (in.rpt_kind == kUnused || in.rpt_kind == kDropped || in.rpt_kind == kLate);
+    bool changed = rin.rpt && (rin.rpt_kind == kUnused || rin.rpt_kind == kDropped || rin.rpt_kind == kLate);
     int read[kSockets];
     for (int c = 0; c < kSockets; c++) read[c] = read_delay(c);
-    if (late_kill && !(changed && in.rpt_reader == late_reader)) {
+    if (late_kill && !(changed && rin.rpt_reader == late_reader)) {
       delay[late_reader] = clamp(std::max(read[late_reader] - bounds.delay_step, 0), bounds.delay_min,
                                  bounds.delay_max);
     }
     if (changed) {
-      int r = read[in.rpt_reader];
-      int v = in.rpt_kind == kLate ? std::max(r - bounds.delay_step, 0) : r + bounds.delay_step;
+      int r = read[rin.rpt_reader];
+      int v = rin.rpt_kind == kLate ? std::max(r - bounds.delay_step, 0) : r + bounds.delay_step;
       int next = clamp(v, bounds.delay_min, bounds.delay_max);
 
       // An UNUSED report with an open record takes the age if it is longer
-      int age = (now - armed_at[in.rpt_reader]) & kCountMask;
+      int age = (now - armed_at[rin.rpt_reader]) & kCountMask;
       bool crossed = bounds.delay_min > bounds.delay_max;
-      if (in.rpt_kind == kUnused && open[in.rpt_reader] && !crossed && age > next) {
+      if (rin.rpt_kind == kUnused && open[rin.rpt_reader] && !crossed && age > next) {
         next = std::min(age, bounds.delay_max);
         learned++;
       }
-      delay[in.rpt_reader] = next;
+      delay[rin.rpt_reader] = next;
     }
 
     // Records open on a take and close on any other report than ISSUED or
@@ -268,7 +271,7 @@ struct Model {
     if (clocked) {
       for (int c = 0; c < kSockets; c++) {
         bool opens = taken && issue_reader_before == c && !open[c];
-        bool reported = in.rpt && in.rpt_reader == c && in.rpt_kind != kIssued && in.rpt_kind != kUnused;
+        bool reported = rin.rpt && rin.rpt_reader == c && rin.rpt_kind != kIssued && rin.rpt_kind != kUnused;
         bool late = late_kill && late_reader == c;
         bool wraps = open[c] && armed_at[c] == ((now + 1) & kCountMask);
         if (opens) armed_at[c] = (now - read[c]) & kCountMask;
@@ -289,7 +292,7 @@ struct Model {
 
     // Throttle
     bool drain = false;
-    if (in.remote_read) {
+    if (rin.remote_read) {
       if (cfg.leak != 0 && leak_count + 1 >= cfg.leak) {
         drain = true;
         leak_count = 0;
@@ -297,19 +300,20 @@ struct Model {
         leak_count = (leak_count + 1) & 0xff;
       }
     }
-    bool charge = in.rpt && in.rpt_kind == kIssued;
-    bool refund = in.rpt && in.rpt_kind == kUsed;
+    bool charge = rin.rpt && rin.rpt_kind == kIssued;
+    bool refund = rin.rpt && rin.rpt_kind == kUsed;
     if (charge) {
       if (!drain) bucket = std::min(bucket + 1, kBucketMax);
     } else {
       bucket = std::max(bucket - (refund ? 1 : 0) - (drain ? 1 : 0), 0);
     }
 
-    bool settled = in.rpt && (in.rpt_kind == kIssued || in.rpt_kind == kLate || in.rpt_kind == kCancelled);
+    bool settled = rin.rpt && (rin.rpt_kind == kIssued || rin.rpt_kind == kLate || rin.rpt_kind == kCancelled);
     if (taken && !settled) flight = std::min(flight + 1, kFlightMax);
     if (settled && !taken) flight = std::max(flight - 1, 0);
 
     pending = pending - (pending > 0 ? 1 : 0) + dropped_now;
+    lost = lost_next;
     cycle++;
   }
 };
@@ -423,7 +427,7 @@ struct Bench {
     if (got.dropped != want.dropped) error("ev_push_dropped", want.dropped, got.dropped);
     if (got.idle != want.idle) error("push_idle", want.idle, got.idle);
     if (got.busy != want.busy) error("push_busy", want.busy, got.busy);
-    bool lost = model.arm_lost(in, cfg);
+    bool lost = model.lost;
     if (dut->ev_push_arm_lost != lost) error("ev_push_arm_lost", lost, dut->ev_push_arm_lost);
     if (lost) lost_seen++;
     if (got.valid && in.ready) offers_seen++;
@@ -628,13 +632,14 @@ void directed(Bench& b) {
   int report_now = b.model.now;
   b.tick(b.report(kUnused, 4));
   b.idle(2);
-  int age = report_now - take_now + 64;
+  // The report acts a cycle after it reaches the engine
+  int age = report_now + 1 - take_now + 64;
   b.expect(b.time_to_offer(0x701, 4) == age + 2, "an unused report sets the delay to the age of the earliest push");
   b.idle(100);
   report_now = b.model.now;
   b.tick(b.report(kUnused, 4));
   b.idle(2);
-  age = report_now - take_now + 64;
+  age = report_now + 1 - take_now + 64;
   b.expect(b.time_to_offer(0x702, 4) == age + 2, "a later unused report measures from the same push");
   b.tick(b.report(kUsed, 4));
   b.tick(b.report(kUnused, 4));
@@ -684,6 +689,7 @@ void directed(Bench& b) {
   for (int i = 0; i < kSlots; i++) b.tick(b.arm(0x1000 + 7 * i, i % 8, (i + 3) % 8));
   uint64_t lost_before = b.lost_seen;
   b.tick(b.arm(0x9999, 1, 2));
+  b.idle(1, false);
   b.expect(b.model.full == 1, "arm lost on a full table");
   b.expect(b.lost_seen == lost_before + 1, "lost arm reported on ev_push_arm_lost");
   b.idle(120, false);
@@ -745,11 +751,11 @@ void directed(Bench& b) {
   b.expect(b.time_to_offer(0x607, 2) == 384 + 2, "the stored delay reads again under the higher maximum");
 
   // The same holds for the step
+  b.tick(b.report(kLate, 2));
   b.cfg.delay_step = 10;
   b.tick(b.report(kLate, 2));
-  b.tick(b.report(kLate, 2));
   b.idle(2);
-  b.expect(b.time_to_offer(0x608, 2) == 384 - 64 - 10 + 2, "a report in the cycle of the write uses the old step");
+  b.expect(b.time_to_offer(0x608, 2) == 384 - 64 - 10 + 2, "a report uses the step of the cycle in which it reached the engine");
 
   // Saturation at the top of the range and steps past the bounds
   b.cfg.delay_min = 8000;
@@ -782,9 +788,11 @@ void directed(Bench& b) {
   b.cfg.cap = 3;
   b.cfg.leak = 4;
   for (int i = 0; i < 3 + kSlots; i++) b.tick(b.report(kIssued, 1));
+  b.idle(1);
   b.tick(b.arm(0x700, 0, 1));
   b.expect(b.model.arms == 0, "no arming at the cap plus the slot count");
   b.tick(b.report(kUsed, 1));
+  b.idle(1);
   b.tick(b.arm(0x701, 0, 1));
   b.expect(b.model.arms == 1, "arming again after a refund");
   b.tick(b.arm(0x702, 0, 1));
@@ -794,6 +802,7 @@ void directed(Bench& b) {
   b.tick(b.arm(0x703, 0, 1));
   b.expect(b.model.arms == 1, "a taken push counts until its report");
   b.tick(b.report(kCancelled, 1));
+  b.idle(1);
   b.tick(b.arm(0x704, 0, 1));
   b.expect(b.model.arms == 2, "a cancelled push no longer counts");
   for (int i = 0; i < 3; i++) {
@@ -801,6 +810,7 @@ void directed(Bench& b) {
     in.remote_read = true;
     b.tick(in);
   }
+  b.idle(1);
   b.tick(b.arm(0x705, 0, 1));
   b.expect(b.model.arms == 2, "three reads do not drain with a leak of four");
   {
@@ -808,9 +818,11 @@ void directed(Bench& b) {
     in.remote_read = true;
     b.tick(in);
   }
+  b.idle(1);
   b.tick(b.arm(0x706, 0, 1));
   b.expect(b.model.arms == 3, "the fourth read drains");
   for (int i = 0; i < 600; i++) b.tick(b.report(kIssued, 1));
+  b.idle(1);
   b.expect(b.model.bucket == kBucketMax, "bucket saturates");
   b.cfg.en = false;
   b.cfg.cap = 255;
@@ -820,6 +832,7 @@ void directed(Bench& b) {
     in.remote_read = true;
     b.tick(in);
   }
+  b.idle(1);
   b.tick(b.arm(0x704, 0, 1));
   b.expect(b.model.bucket == 0 && b.model.arms == 3, "bucket empties, and push disable blocks arming");
   b.cfg = Config();
@@ -1034,6 +1047,7 @@ void directed_gate_and_wrap(Bench& b) {
   for (int i = 0; i < kSlots; i++) b.tick(b.arm(0xe10 + i, 1, 5));
   uint64_t lost_before = b.lost_seen;
   b.tick(b.arm(0xe40, 1, 5));
+  b.idle(1);
   b.expect(b.lost_seen == lost_before + 1, "an arm on a full table passes the throttle after the quiet reports");
   {
     Inputs q;
@@ -1068,6 +1082,7 @@ void directed_gate_and_wrap(Bench& b) {
   for (int i = 0; i < kSlots; i++) b.tick(b.arm(0xe90 + i, 1, 5));
   lost_before = b.lost_seen;
   b.tick(b.arm(0xec0, 1, 5));
+  b.idle(1);
   b.expect(b.lost_seen == lost_before + 1, "an arm on a full table passes the throttle after the quiet drain");
   {
     Inputs q;

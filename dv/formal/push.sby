@@ -26,10 +26,10 @@ timeout 600
 smtbmc yices
 
 [script]
-issue: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_ISSUE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
-bucket: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_BUCKET -D GLC_FV_ISSUE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
-prove: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
-cover: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v push_fv.sv
+issue: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_ISSUE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v stubs.sv push_fv.sv
+bucket: read_slang --single-unit -D GLC_PNR_SIZE -D GLC_FV_BUCKET -D GLC_FV_ISSUE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v stubs.sv push_fv.sv
+prove: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v stubs.sv push_fv.sv
+cover: read_slang --single-unit -D GLC_PNR_SIZE --top glc_push fv_size.vh glc_push.v glc_push_adapt.v glc_push_count.v stubs.sv push_fv.sv
 setundef -undriven -anyseq
 prep -top glc_push
 flatten
@@ -44,4 +44,5 @@ rtl/push/glc_push.v
 rtl/push/glc_push_adapt.v
 rtl/push/glc_push_count.v
 dv/formal/fv_size.vh
+dv/formal/stubs.sv
 dv/formal/push_fv.sv

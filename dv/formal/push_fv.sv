@@ -1,5 +1,6 @@
 // Push engine proof: one slot per line, a valid slot under issue, the issue
-// order and the throttle bucket
+// order and the throttle bucket. The clock gate stand-in passes the clock,
+// so the engine's gated registers see every edge here.
 
 `include "glc_defines.vh"
 
@@ -13,10 +14,17 @@ module glc_push_fv (
     input [`GLC_PUSH_SLOTS-1:0] oldest,
     input [`GLC_PUSH_SLOTS-1:0] issuing,
     input issue_valid_reg,
+    input [`GLC_PUSH_SLOTS-1:0] match_reg,
+    input [`GLC_PUSH_SLOTS*`GLC_PUSH_DELAY_W-1:0] deadline_reg,
+    input [`GLC_PUSH_DELAY_W-1:0] now_reg,
     input [`GLC_PUSH_SLOTS-1:0] arm_new,
     input [`GLC_PUSH_SLOTS-1:0] rearm,
+    input load,
+    input throttle_drop,
     input [`GLC_PUSH_BUCKET_W-1:0] bucket,
     input [`GLC_PUSH_BUCKET_W+1:0] committed,
+    input [`GLC_PUSH_BUCKET_W+1:0] charged,
+    input [`GLC_PUSH_BUCKET_W+1:0] limit_reg,
     input [4:0] flight,
     input taken,
     input ht_push_rpt_valid,
@@ -35,6 +43,16 @@ module glc_push_fv (
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) m_reset_first : assume (!rst_n);
+
+  // Slots whose match bit does not come from a compare one cycle back
+  localparam TW = `GLC_PUSH_DELAY_W;
+  wire [S-1:0] match_stale;
+  genvar m;
+  generate
+    for (m = 0; m < S; m = m + 1) begin : g_match
+      assign match_stale[m] = match_reg[m] && (deadline_reg[m*TW+:TW] + 1'b1 != now_reg);
+    end
+  endgenerate
 
   // Pairs of valid slots on one line, and due pairs without an order
   wire [S*S-1:0] same_line;
@@ -55,15 +73,15 @@ module glc_push_fv (
     end
   endgenerate
 
-  // Bucket, committed count and arm one cycle back
+  // Bucket, charged count and load one cycle back
   reg [BW-1:0] bucket_last_reg;
-  reg [BW+1:0] committed_last_reg;
-  reg armed_last_reg;
+  reg [BW+1:0] charged_last_reg;
+  reg load_last_reg;
   reg checked_reg;
   always @(posedge clk) begin
     bucket_last_reg <= bucket;
-    committed_last_reg <= committed;
-    armed_last_reg <= arm_new != '0;
+    charged_last_reg <= charged;
+    load_last_reg <= load;
     checked_reg <= rst_n;
   end
 
@@ -77,6 +95,12 @@ module glc_push_fv (
   assert property (@(posedge clk) disable iff (!rst_n) same_line == '0);
   a_due_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (due_reg & ~valid_reg) == '0);
+  // A deadline compare marks only a slot that is armed, not due and not
+  // under issue, so the due mark of the next cycle keeps the slot states
+  a_match_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) (match_reg & (~valid_reg | due_reg)) == '0);
+  a_match_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) match_stale == '0);
   // The issue order runs as a proof of its own
 `ifdef GLC_FV_ISSUE
   a_issuing_valid :
@@ -88,19 +112,20 @@ module glc_push_fv (
       (oldest & (oldest - 1'b1)) == '0 && (due_reg != '0) == (oldest != '0));
   a_expiry_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0);
+  a_match_not_issuing :
+  assert property (@(posedge clk) disable iff (!rst_n) (match_reg & issuing) == '0);
 `endif
   // The throttle runs as a proof of its own
 `ifdef GLC_FV_BUCKET
-  a_arm_under_limit :
+  a_load_under_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !load || charged < limit_reg);
+  // Only a load raises the charged count, by one, so it stays within the
+  // cap plus the slot count while the cap holds, and the bucket with it
+  a_charged_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (arm_new | rearm) == '0 || committed < {3'b000, cfg_throttle_cap} + S);
-  // Only a new slot raises the committed count, by one, so it stays within
-  // the cap plus the slot count while the cap holds, and the bucket with it
-  a_committed_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !checked_reg || committed <= committed_last_reg || (armed_last_reg && committed == committed_last_reg + 1'b1));
-  a_bucket_in_committed :
-  assert property (@(posedge clk) disable iff (!rst_n) {2'b00, bucket} <= committed);
+      !checked_reg || charged <= charged_last_reg || (load_last_reg && charged == charged_last_reg + 1'b1));
+  a_bucket_in_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) {2'b00, bucket} <= charged && charged <= committed);
   a_bucket_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       !checked_reg || (bucket >= bucket_last_reg ? bucket - bucket_last_reg <= 1 : bucket_last_reg - bucket <= 2));
@@ -114,7 +139,7 @@ module glc_push_fv (
       c_rearm : cover (rearm != '0 && issue_valid_reg);
       c_two_due : cover ((due_reg & (due_reg - 1'b1)) != '0);
       c_issue_taken : cover (push_ht_req_valid && push_ht_req_ready);
-      c_cap_block : cover (committed >= {3'b000, cfg_throttle_cap} + S && valid_reg != '0 && flight != 5'd0);
+      c_cap_block : cover (throttle_drop && flight != 5'd0);
     end
   end
 
@@ -130,10 +155,17 @@ bind glc_push glc_push_fv u_push_fv (
     .oldest           (oldest),
     .issuing          (issuing),
     .issue_valid_reg  (issue_valid_reg),
+    .match_reg        (match_reg),
+    .deadline_reg     (deadline_reg),
+    .now_reg          (now_reg),
     .arm_new          (arm_new),
     .rearm            (rearm),
+    .load             (load),
+    .throttle_drop    (throttle_drop),
     .bucket           (bucket),
     .committed        (committed),
+    .charged          (charged),
+    .limit_reg        (u_adapt.limit_reg),
     .flight           (flight),
     .taken            (taken),
     .ht_push_rpt_valid(rpt_valid_reg),

@@ -161,10 +161,11 @@ module glc_pm (
   assign arrive[`GLC_PM_DIR] = |dir_arrive;
   assign arrive[`GLC_PM_MSG] = |msg_arrive;
   assign arrive[`GLC_PM_RTR] = |rtr_arrive;
-  // An armed line keeps the push engine clocked, so that its cycle count
-  // and deadline compares run while the rest of the instance sleeps
-  assign busy[`GLC_PM_PUSH] = !push_idle;
-  assign arrive[`GLC_PM_PUSH] = |push_arrive;
+  // The push engine's count and deadline compares run on the free clock, so
+  // an armed line alone leaves its gate closed. Its arrivals are its own
+  // input and compare registers, and quiesce, which drops its armed lines.
+  assign busy[`GLC_PM_PUSH] = push_busy;
+  assign arrive[`GLC_PM_PUSH] = (|push_arrive) || (quiesce_reg && !push_idle);
 
   // A link runs unless it sleeps with the router idle, or is held off
   genvar g;
@@ -187,13 +188,17 @@ module glc_pm (
   // A counter reloads while its unit is busy or has an arrival, and the
   // enable stays up until it runs out. The reload is at least 1, so a unit
   // that took an arrival is clocked again in the next cycle even with a
-  // hold time of 0.
+  // hold time of 0. The push engine always gets the reload of 1, because
+  // its busy output covers every longer tail, and a longer hold after each
+  // deadline would be counted in the idle duty.
   wire [HOLD_W-1:0] hold_reload = {1'b0, cfg_pm_hold} + 1'b1;
+  localparam [HOLD_W-1:0] HOLD_ONE = 1;
   reg [GATES*HOLD_W-1:0] hold_next;
   integer u;
   always @(*) begin
     for (u = 0; u < GATES; u = u + 1) begin
-      if (busy_reg[u] || arrive[u] || wake_all_reg) hold_next[u*HOLD_W+:HOLD_W] = hold_reload;
+      if (busy_reg[u] || arrive[u] || wake_all_reg)
+        hold_next[u*HOLD_W+:HOLD_W] = (u == `GLC_PM_PUSH) ? HOLD_ONE : hold_reload;
       else if (hold_reg[u*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}})
         hold_next[u*HOLD_W+:HOLD_W] = hold_reg[u*HOLD_W+:HOLD_W] - 1'b1;
       else hold_next[u*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};

@@ -2,15 +2,18 @@
 // it enters a push into the home tracker. Slots are matched on their
 // registered line tags, timed against a free-running cycle count with one
 // registered deadline each, and issued oldest expiry first through an
-// age matrix. A slot under issue stays valid until the tracker takes it and
-// ignores kills and re-arms meanwhile, because the tracker re-reads the
-// directory before it pushes.
+// age matrix. The slots sit behind the engine's own clock gate, while the
+// input registers, the count and the deadline compares run on the free
+// clock, so an armed line needs the gate only for the cycle in which it
+// falls due.
 
 `include "glc_defines.vh"
 
 module glc_push (
     input clk,
     input rst_n,
+    input test_mode,
+    input pm_push_en,
 
     // Arm requests from the directory, D3
     input                    dir_push_arm_valid,
@@ -45,10 +48,11 @@ module glc_push (
     input [                  7:0] cfg_throttle_cap,
     input [                  7:0] cfg_throttle_leak,
 
-    output ev_push_dropped,
-    output ev_push_arm_lost,
-    output push_idle,
-    output push_busy
+    output                         ev_push_dropped,
+    output                         ev_push_arm_lost,
+    output                         push_idle,
+    output                         push_busy,
+    output [`GLC_PM_PUSH_IN_W-1:0] push_wake
 );
 
   localparam S = `GLC_PUSH_SLOTS;
@@ -59,7 +63,25 @@ module glc_push (
   localparam BW = `GLC_PUSH_BUCKET_W;
   localparam PW = SW + 2;
 
-  // Slot state
+  // Input registers, on the free clock
+  reg arm_valid_reg;
+  reg [AW-1:0] arm_addr_reg;
+  reg [KW-1:0] arm_writer_reg;
+  reg [KW-1:0] arm_reader_reg;
+  reg kill_valid_reg;
+  reg [AW-1:0] kill_addr_reg;
+  reg kill_late_reg;
+  reg rpt_valid_reg;
+  reg [`GLC_PUSH_RPT_W-1:0] rpt_kind_reg;
+  reg [KW-1:0] rpt_reader_reg;
+  reg remote_read_reg;
+
+  // Count, deadline compares and lost event, on the free clock
+  reg [TW-1:0] now_reg;
+  reg [S-1:0] match_reg;
+  reg arm_lost_reg;
+
+  // Slot state, behind the gate
   reg [S-1:0] valid_reg;
   reg [S-1:0] due_reg;
   reg [S*AW-1:0] addr_reg;
@@ -67,7 +89,6 @@ module glc_push (
   reg [S*KW-1:0] reader_reg;
   reg [S*TW-1:0] deadline_reg;
   reg [S*S-1:0] older_reg;
-  reg [TW-1:0] now_reg;
 
   // Issue register
   reg issue_valid_reg;
@@ -77,34 +98,53 @@ module glc_push (
   reg [KW-1:0] issue_reader_reg;
 
   reg [PW-1:0] drop_pending_reg;
-
-  wire [`GLC_NSOCK*TW-1:0] arm_delays;
   reg late_kill_valid_reg;
   reg [KW-1:0] late_kill_reader_reg;
+
+  wire [`GLC_NSOCK*TW-1:0] arm_delays;
   wire [PW-1:0] valid_count;
   wire taken;
   wire throttle_block;
   wire [BW-1:0] bucket;
   wire [BW+1:0] committed;
+  wire [BW+1:0] charged;
   wire [4:0] flight;
 
-  // Reports and remote reads
-  reg rpt_valid_reg;
-  reg [`GLC_PUSH_RPT_W-1:0] rpt_kind_reg;
-  reg [KW-1:0] rpt_reader_reg;
-  reg remote_read_reg;
+  // Gate
+  wire gated_clk;
 
+  glc_clock_gate u_gate (
+      .clk    (clk),
+      .en     (pm_push_en),
+      .test_en(test_mode),
+      .gclk   (gated_clk)
+  );
+
+  // Input registers
   always @(posedge clk) begin
     if (!rst_n) begin
+      arm_valid_reg   <= 1'b0;
+      kill_valid_reg  <= 1'b0;
       rpt_valid_reg   <= 1'b0;
       remote_read_reg <= 1'b0;
     end else begin
+      arm_valid_reg   <= dir_push_arm_valid;
+      kill_valid_reg  <= ht_push_kill_valid;
       rpt_valid_reg   <= ht_push_rpt_valid;
       remote_read_reg <= ev_ht_remote_read;
     end
   end
 
   always @(posedge clk) begin
+    if (dir_push_arm_valid) begin
+      arm_addr_reg   <= dir_push_arm_addr;
+      arm_writer_reg <= dir_push_arm_writer;
+      arm_reader_reg <= dir_push_arm_reader;
+    end
+    if (ht_push_kill_valid) begin
+      kill_addr_reg <= ht_push_kill_addr;
+      kill_late_reg <= ht_push_kill_late;
+    end
     if (ht_push_rpt_valid) begin
       rpt_kind_reg   <= ht_push_rpt_kind;
       rpt_reader_reg <= ht_push_rpt_reader;
@@ -113,6 +153,7 @@ module glc_push (
 
   glc_push_adapt u_adapt (
       .clk                (clk),
+      .gated_clk          (gated_clk),
       .rst_n              (rst_n),
       .rpt_valid          (rpt_valid_reg),
       .rpt_kind           (rpt_kind_reg),
@@ -124,6 +165,7 @@ module glc_push (
       .late_kill_valid    (late_kill_valid_reg),
       .late_kill_reader   (late_kill_reader_reg),
       .armed_count        (valid_count),
+      .issue_valid        (issue_valid_reg),
       .cfg_push_delay_min (cfg_push_delay_min),
       .cfg_push_delay_max (cfg_push_delay_max),
       .cfg_push_delay_step(cfg_push_delay_step),
@@ -133,6 +175,7 @@ module glc_push (
       .throttle_block     (throttle_block),
       .bucket             (bucket),
       .committed          (committed),
+      .charged            (charged),
       .flight             (flight)
   );
 
@@ -141,36 +184,34 @@ module glc_push (
   assign push_ht_req_valid = issue_valid_reg && !pm_quiesce;
   assign taken = push_ht_req_valid && push_ht_req_ready;
 
-  // Tag compares and the slot under issue
+  // Tag and deadline compares, and the slot under issue
   wire [S-1:0] issuing;
   wire [S-1:0] arm_hit;
   wire [S-1:0] kill_hit;
-  wire [S-1:0] expire_hit;
+  wire [S-1:0] deadline_hit;
   genvar i;
   genvar j;
   generate
     for (i = 0; i < S; i = i + 1) begin : g_cmp
       localparam [SW-1:0] SLOT = i;
       assign issuing[i] = issue_valid_reg && (issue_slot_reg == SLOT);
-      assign arm_hit[i] = valid_reg[i] && (addr_reg[i*AW+:AW] == dir_push_arm_addr);
-      assign kill_hit[i] = valid_reg[i] && (addr_reg[i*AW+:AW] == ht_push_kill_addr);
-      assign expire_hit[i] = valid_reg[i] && !due_reg[i] && !issuing[i] &&
+      assign arm_hit[i] = valid_reg[i] && (addr_reg[i*AW+:AW] == arm_addr_reg);
+      assign kill_hit[i] = valid_reg[i] && (addr_reg[i*AW+:AW] == kill_addr_reg);
+      assign deadline_hit[i] = valid_reg[i] && !due_reg[i] && !issuing[i] &&
           (deadline_reg[i*TW+:TW] == now_reg);
     end
   endgenerate
 
   // Arm: re-arm the slot holding the line, else take the lowest free slot
-  wire arm_take = dir_push_arm_valid && cfg_push_en && !drop_all && !throttle_block;
+  wire arm_take = arm_valid_reg && cfg_push_en && !drop_all;
   wire arm_match = |arm_hit;
   wire [S-1:0] free_slots = ~valid_reg;
   wire [S-1:0] free_first = free_slots & ~(free_slots - 1'b1);
   wire [S-1:0] rearm = {S{arm_take}} & arm_hit & ~issuing;
   wire [S-1:0] arm_new = {S{arm_take && !arm_match}} & free_first;
-  wire [S-1:0] kill = {S{ht_push_kill_valid && !drop_all}} & kill_hit & ~issuing & ~rearm;
+  wire [S-1:0] kill = {S{kill_valid_reg && !drop_all}} & kill_hit & ~issuing & ~rearm;
   wire arm_lost = arm_take && !arm_match && !(|free_slots);
-
-  // Deadline of an arm, the count plus its consumer's delay as read now
-  wire [TW-1:0] deadline_new = now_reg + arm_delays[dir_push_arm_reader*TW+:TW];
+  wire [TW-1:0] deadline_new = now_reg + arm_delays[arm_reader_reg*TW+:TW];
 
   // Oldest due slot, from registered state only
   wire [ S-1:0] oldest;
@@ -188,10 +229,20 @@ module glc_push (
     end
   endgenerate
 
-  // A picked slot that is killed or re-armed in the same cycle waits
+  // Issue decision. The oldest due slot goes into the issue register while
+  // the throttle has room and is dropped otherwise. A pick that is killed
+  // or re-armed in the same cycle waits.
   wire issue_free = !issue_valid_reg || taken;
-  wire load = (|oldest) && issue_free && !drop_all && !(|(oldest & (rearm | kill)));
-  wire [S-1:0] new_due = expire_hit & ~rearm & ~kill & {S{!drop_all}};
+  wire decide = (|oldest) && issue_free && !drop_all && !(|(oldest & (rearm | kill)));
+  wire load = decide && !throttle_block;
+  wire throttle_drop = decide && throttle_block;
+
+  // A slot falls due in the cycle after its compare, unless it is re-armed,
+  // killed or dropped in that cycle
+  wire [S-1:0] new_due = match_reg & ~rearm & ~kill & {S{!drop_all}};
+
+  // Compares of this cycle, for slots that nothing writes or frees now
+  wire [S-1:0] match_next = deadline_hit & ~rearm & ~arm_new & ~kill & {S{!drop_all}};
 
   reg [SW-1:0] pick_slot;
   reg [AW-1:0] pick_addr;
@@ -211,29 +262,33 @@ module glc_push (
     end
   end
 
-  // A late kill shortens its consumer's delay as a LATE report would
+  // A late kill shortens its consumer's delay as a LATE report would. A slot
+  // that has already fallen due met its deadline before the read, so its
+  // kill leaves the delay alone.
+  wire [S-1:0] late_kill = kill & ~due_reg & {S{kill_late_reg}};
+
   reg [KW-1:0] kill_reader;
   always @(*) begin
     kill_reader = {KW{1'b0}};
     for (k = 0; k < S; k = k + 1) kill_reader = kill_reader | ({KW{kill[k]}} & reader_reg[k*KW+:KW]);
   end
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       late_kill_valid_reg <= 1'b0;
     end else begin
-      late_kill_valid_reg <= ht_push_kill_late && (|kill);
+      late_kill_valid_reg <= |late_kill;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     late_kill_reader_reg <= kill_reader;
   end
 
   // Slots
   generate
     for (i = 0; i < S; i = i + 1) begin : g_slot
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (!rst_n) begin
           valid_reg[i] <= 1'b0;
           due_reg[i]   <= 1'b0;
@@ -245,7 +300,7 @@ module glc_push (
           due_reg[i]   <= 1'b0;
         end else if (rearm[i]) begin
           due_reg[i] <= 1'b0;
-        end else if (kill[i] || (issuing[i] && taken)) begin
+        end else if (kill[i] || (issuing[i] && taken) || (throttle_drop && oldest[i])) begin
           valid_reg[i] <= 1'b0;
           due_reg[i]   <= 1'b0;
         end else if (load && oldest[i]) begin
@@ -256,13 +311,13 @@ module glc_push (
       end
 
       // Payload needs no reset, valid_reg guards it
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (arm_new[i]) begin
-          addr_reg[i*AW+:AW] <= dir_push_arm_addr;
+          addr_reg[i*AW+:AW] <= arm_addr_reg;
         end
         if (arm_new[i] || rearm[i]) begin
-          writer_reg[i*KW+:KW]   <= dir_push_arm_writer;
-          reader_reg[i*KW+:KW]   <= dir_push_arm_reader;
+          writer_reg[i*KW+:KW]   <= arm_writer_reg;
+          reader_reg[i*KW+:KW]   <= arm_reader_reg;
           deadline_reg[i*TW+:TW] <= deadline_new;
         end
       end
@@ -271,7 +326,7 @@ module glc_push (
       // due, and ahead of higher-numbered slots due in the same cycle
       for (j = 0; j < S; j = j + 1) begin : g_age
         if (j != i) begin : g_pair
-          always @(posedge clk) begin
+          always @(posedge gated_clk) begin
             if (!rst_n) begin
               older_reg[i*S+j] <= 1'b0;
             end else if (new_due[j]) begin
@@ -281,7 +336,7 @@ module glc_push (
             end
           end
         end else begin : g_diag
-          always @(posedge clk) begin
+          always @(posedge gated_clk) begin
             older_reg[i*S+j] <= 1'b0;
           end
         end
@@ -289,16 +344,22 @@ module glc_push (
     end
   endgenerate
 
+  // Count and compares run while the gate is closed. A compare result
+  // opens the gate in the next cycle, in which its slot falls due.
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg <= {TW{1'b0}};
+      now_reg      <= {TW{1'b0}};
+      match_reg    <= {S{1'b0}};
+      arm_lost_reg <= 1'b0;
     end else begin
-      now_reg <= now_reg + 1'b1;
+      now_reg      <= now_reg + 1'b1;
+      match_reg    <= match_next;
+      arm_lost_reg <= arm_lost;
     end
   end
 
   // Issue register
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       issue_valid_reg <= 1'b0;
     end else if (drop_all) begin
@@ -310,7 +371,7 @@ module glc_push (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (load) begin
       issue_slot_reg   <= pick_slot;
       issue_addr_reg   <= pick_addr;
@@ -333,10 +394,11 @@ module glc_push (
       .count(valid_count)
   );
 
-  wire [PW-1:0] dropped_now = drop_all ? valid_count : {{(PW - 1) {1'b0}}, |kill};
+  wire [PW-1:0] dropped_now = drop_all ? valid_count :
+      {{(PW - 1) {1'b0}}, |kill} + {{(PW - 1) {1'b0}}, throttle_drop};
   wire report_drop = drop_pending_reg != {PW{1'b0}};
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       drop_pending_reg <= {PW{1'b0}};
     end else begin
@@ -344,19 +406,10 @@ module glc_push (
     end
   end
 
-  reg arm_lost_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      arm_lost_reg <= 1'b0;
-    end else begin
-      arm_lost_reg <= arm_lost;
-    end
-  end
-
   assign ev_push_dropped = report_drop;
   assign ev_push_arm_lost = arm_lost_reg;
   assign push_idle = !(|valid_reg) && !report_drop;
-  assign push_busy = (|due_reg) || issue_valid_reg;
+  assign push_busy = (|due_reg) || issue_valid_reg || report_drop;
+  assign push_wake = {arm_valid_reg, kill_valid_reg, rpt_valid_reg || remote_read_reg, |match_reg};
 
 endmodule

@@ -5,15 +5,16 @@
 // its value clamped to the copied bounds. An UNUSED report lengthens the
 // delay by the step, or to the time from the arm of the consumer's earliest
 // unreported push to the report if that is longer. The bucket is charged by
-// ISSUED reports, refunded by USED reports and drained once every
-// cfg_throttle_leak remote reads. Arms are held back once the bucket, the
-// armed slots and the pushes taken by the HT but not yet reported reach the
-// cap plus the slot count, since each of those may still be charged.
+// ISSUED reports, refunded by USED and SERVED_LATE reports and drained once
+// every cfg_throttle_leak remote reads. A due push may enter the issue
+// register only while the bucket, the pushes taken by the HT but not yet
+// reported and the issue register stay below the cap plus the slot count.
 
 `include "glc_defines.vh"
 
 module glc_push_adapt (
     input clk,
+    input gated_clk,
     input rst_n,
 
     input                       rpt_valid,
@@ -26,6 +27,7 @@ module glc_push_adapt (
     input                       late_kill_valid,
     input [    `GLC_SOCK_W-1:0] late_kill_reader,
     input [  `GLC_PUSH_SLOT_W+1:0] armed_count,
+    input                       issue_valid,
 
     input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_min,
     input [`GLC_PUSH_DELAY_W-1:0] cfg_push_delay_max,
@@ -37,6 +39,7 @@ module glc_push_adapt (
     output                                    throttle_block,
     output [          `GLC_PUSH_BUCKET_W-1:0] bucket,
     output [        `GLC_PUSH_BUCKET_W+1:0] committed,
+    output [        `GLC_PUSH_BUCKET_W+1:0] charged,
     output [                             4:0] flight
 );
 
@@ -62,8 +65,12 @@ module glc_push_adapt (
   reg [DW-1:0] up_limit_reg;
   reg [DW:0] down_limit_reg;
 
-  // These follow the register block every cycle and need no reset
-  always @(posedge clk) begin
+  // These follow the register block in every clocked cycle and need no
+  // reset. A configuration write opens the gate, so they are current a
+  // cycle after it.
+  reg [CW-1:0] limit_reg;
+
+  always @(posedge gated_clk) begin
     bound_min_reg <= cfg_push_delay_min;
     bound_max_reg <= cfg_push_delay_max;
     step_reg <= cfg_push_delay_step;
@@ -71,6 +78,7 @@ module glc_push_adapt (
     up_over_always_reg <= cfg_push_delay_step > cfg_push_delay_max;
     up_limit_reg <= cfg_push_delay_max - cfg_push_delay_step;
     down_limit_reg <= {1'b0, cfg_push_delay_min} + {1'b0, cfg_push_delay_step};
+    limit_reg <= {{(CW - 8) {1'b0}}, cfg_throttle_cap} + SLOTS;
   end
 
   // Delays as read. The maximum is applied first, so the minimum wins when
@@ -98,9 +106,11 @@ module glc_push_adapt (
   // Report decode
   wire rpt_longer = rpt_valid && ((rpt_kind == `GLC_PUSH_RPT_UNUSED) ||
                                   (rpt_kind == `GLC_PUSH_RPT_DROPPED));
-  wire rpt_shorter = rpt_valid && (rpt_kind == `GLC_PUSH_RPT_LATE);
+  wire rpt_shorter = rpt_valid && ((rpt_kind == `GLC_PUSH_RPT_LATE) ||
+                                   (rpt_kind == `GLC_PUSH_RPT_SERVED_LATE));
   wire charge = rpt_valid && (rpt_kind == `GLC_PUSH_RPT_ISSUED);
-  wire refund = rpt_valid && (rpt_kind == `GLC_PUSH_RPT_USED);
+  wire refund = rpt_valid && ((rpt_kind == `GLC_PUSH_RPT_USED) ||
+                              (rpt_kind == `GLC_PUSH_RPT_SERVED_LATE));
 
   // Step add and subtract, each beside the compare that decides its clamp.
   // The delay as read is already inside the copied bounds, so a longer delay
@@ -120,7 +130,8 @@ module glc_push_adapt (
   // Each consumer's earliest push taken since its last report, kept as the
   // estimated arm time, the count at the take less the delay as read. The
   // record closes on a report other than ISSUED or UNUSED, on a late kill,
-  // and before the count wraps onto it.
+  // and before the count wraps onto it. The open flags run on the free
+  // clock with the count, so a record also closes while the gate is shut.
   reg [NSOCK-1:0] open_reg;
   reg [NSOCK*DW-1:0] armed_at_reg;
   wire [NSOCK*DW-1:0] age;
@@ -145,7 +156,7 @@ module glc_push_adapt (
         end
       end
 
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (opens) armed_at_reg[c*DW+:DW] <= now - delay_read[c*DW+:DW];
       end
     end
@@ -176,7 +187,7 @@ module glc_push_adapt (
   generate
     for (c = 0; c < NSOCK; c = c + 1) begin : g_delay
       localparam [`GLC_SOCK_W-1:0] SOCK = c;
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (!rst_n) begin
           delay_reg[c*DW+:DW] <= {DW{1'b0}};
         end else if ((rpt_longer || rpt_shorter) && rpt_reader == SOCK) begin
@@ -193,7 +204,7 @@ module glc_push_adapt (
   wire leak_due = (cfg_throttle_leak != 8'd0) && (leak_count_inc >= {1'b0, cfg_throttle_leak});
   wire drain = remote_read && leak_due;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       leak_count_reg <= 8'd0;
     end else if (remote_read) begin
@@ -215,7 +226,7 @@ module glc_push_adapt (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       bucket_reg <= {BW{1'b0}};
     end else begin
@@ -229,7 +240,7 @@ module glc_push_adapt (
   wire settled = rpt_valid && ((rpt_kind == `GLC_PUSH_RPT_ISSUED) || (rpt_kind == `GLC_PUSH_RPT_LATE) ||
                                (rpt_kind == `GLC_PUSH_RPT_CANCELLED));
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       flight_reg <= {FW{1'b0}};
     end else if (taken && !settled) begin
@@ -239,11 +250,14 @@ module glc_push_adapt (
     end
   end
 
-  // Throttle on every push that may still be charged
+  // Throttle at issue, on the pushes that are charged or will be once the
+  // HT sends them. The committed count adds the armed slots, every push
+  // that may still be charged, and is kept for the checkers.
+  assign charged = {2'b00, bucket_reg} + {{(CW - FW) {1'b0}}, flight_reg} +
+      {{(CW - 1) {1'b0}}, issue_valid};
   assign committed = {2'b00, bucket_reg} + {{(CW - FW) {1'b0}}, flight_reg} +
       {{(CW - `GLC_PUSH_SLOT_W - 2) {1'b0}}, armed_count};
-  wire [CW-1:0] commit_limit = {{(CW - 8) {1'b0}}, cfg_throttle_cap} + SLOTS;
-  assign throttle_block = committed >= commit_limit;
+  assign throttle_block = charged >= limit_reg;
   assign bucket = bucket_reg;
   assign flight = flight_reg;
 

@@ -52,11 +52,9 @@ module glc_pm_gate_sva (
     input [   `GLC_NLINK-1:0] rtr_link_free_valid,
     input [   `GLC_NLINK-1:0] phy_rx_valid,
     input [   `GLC_NLINK-1:0] phy_wake_in,
-    // Push engine inputs
-    input                     dir_push_arm_valid,
-    input                     ht_push_kill_valid,
-    input                     ht_push_rpt_valid,
-    input                     ev_ht_remote_read,
+    // Push engine wake terms, from its own registers on the free clock
+    input [`GLC_PM_PUSH_IN_W-1:0] push_wake,
+    input                     pm_quiesce,
     // Unit state
     input                     push_idle,
     input                     push_busy,
@@ -118,10 +116,13 @@ module glc_pm_gate_sva (
       (|link_rtr_valid || |link_rtr_crd_valid || |msg_rtr_inj_valid || |msg_rtr_ej_free_valid)
       |-> rtr_en);
 
+  // The push engine takes its inputs into registers on the free clock, so
+  // its gate opens for those registers, for its deadline compares and for
+  // quiesce while lines are armed
   a_push_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dir_push_arm_valid || ht_push_kill_valid || ht_push_rpt_valid || ev_ht_remote_read)
-      |-> push_en);
+  assert property (@(posedge clk) disable iff (!rst_n) |push_wake |-> push_en);
+  a_push_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce && !push_idle |-> push_en);
 
   // Busy units
   a_ht_busy :
@@ -135,10 +136,9 @@ module glc_pm_gate_sva (
   a_rtr_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !rtr_idle |-> rtr_en);
   a_push_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) !push_idle |-> push_en);
+  assert property (@(posedge clk) disable iff (!rst_n) push_busy |-> push_en);
 
-  // An armed line keeps its engine clocked, but a push that falls due ends
-  // the instance's idle two cycles later
+  // A push that falls due ends the instance's idle two cycles later
   a_push_due_not_idle :
   assert property (@(posedge clk) disable iff (!rst_n) push_busy |-> ##2 !pm_inst_idle);
 

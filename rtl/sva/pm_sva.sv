@@ -45,10 +45,14 @@ module glc_pm_sva (
   a_idle_no_push_due :
   assert property (@(posedge clk) disable iff (!rst_n) all_idle_reg |-> !$past(push_busy));
 
-  // An armed line keeps the push engine's gate open from the next cycle
-  a_push_armed_open :
+  // Quiesce drops the push engine's armed lines, so it opens the engine's
+  // gate, and an armed line alone does not
+  a_push_quiesce_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !$past(push_idle) |-> gate_en[`GLC_PM_PUSH]);
+      pm_quiesce && !push_idle |-> gate_en[`GLC_PM_PUSH]);
+  a_push_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(push_busy) |-> gate_en[`GLC_PM_PUSH]);
 
   // Quiesced needs the request and idle units. Only its set waits for the
   // links, and it then holds until the release or a busy unit.

@@ -2,7 +2,9 @@
 
 `include "glc_defines.vh"
 
-module glc_push_sva (
+module glc_push_sva #(
+    parameter GATED_W = 1
+) (
     input clk,
     input rst_n,
     input pm_quiesce,
@@ -22,11 +24,21 @@ module glc_push_sva (
     input [`GLC_PUSH_SLOTS-1:0] rearm,
     input [`GLC_PUSH_SLOTS-1:0] kill,
     input taken,
+    input load,
+    input throttle_drop,
     input [`GLC_PUSH_SLOT_W+1:0] drop_pending_reg,
     input [`GLC_PUSH_BUCKET_W-1:0] bucket,
     input [`GLC_PUSH_BUCKET_W+1:0] committed,
+    input [`GLC_PUSH_BUCKET_W+1:0] charged,
     input push_idle,
     input push_busy,
+    input [`GLC_PM_PUSH_IN_W-1:0] push_wake,
+    input [`GLC_PUSH_SLOTS-1:0] match_reg,
+    input late_kill_valid_reg,
+    input orphan_issued,
+    input pm_push_en,
+    input test_mode,
+    input [GATED_W-1:0] gated_state,
     input [7:0] cfg_throttle_cap
 );
 
@@ -108,8 +120,9 @@ module glc_push_sva (
   assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce |=> valid_reg == {S{1'b0}});
 
   // An armed line leaves its slot only by a kill, by the tracker taking its
-  // push, or by quiesce
-  wire [S-1:0] kept = valid_reg & ~kill & ~(issuing & {S{taken}}) & {S{!pm_quiesce}};
+  // push, by the throttle at its deadline, or by quiesce
+  wire [S-1:0] kept = valid_reg & ~kill & ~(issuing & {S{taken}}) & ~(oldest & {S{throttle_drop}}) &
+      {S{!pm_quiesce}};
 
   a_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,11 +137,22 @@ module glc_push_sva (
       issuing
   ) && (issuing & ~valid_reg) == {S{1'b0}} && (issuing & due_reg) == {S{1'b0}});
 
-  // Nothing is armed once the bucket, the armed slots and the pushes in the
-  // tracker reach the cap plus the slot count
-  a_arm_under_limit :
+  // A push enters the issue register only while the bucket, the pushes in
+  // the tracker and the issue register stay below the copied cap plus the
+  // slot count, and only a load raises that sum, by one
+  a_load_under_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (arm_new | rearm) != '0 |-> committed < {3'b000, cfg_throttle_cap} + S);
+      $past(rst_n) && load |-> charged < {3'b000, $past(cfg_throttle_cap)} + S);
+
+  // The HT reports ISSUED only for a push it took, but a bench may send one
+  // with nothing in flight, which then charges the bucket from nothing
+  a_charged_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(orphan_issued) |->
+      charged <= $past(charged) || ($past(load) && charged == $past(charged) + 1'b1));
+
+  a_bucket_in_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) {2'b00, bucket} <= charged && charged <= committed);
 
   a_arm_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arm_new | rearm));
@@ -165,9 +189,35 @@ module glc_push_sva (
   a_busy_armed :
   assert property (@(posedge clk) disable iff (!rst_n) push_busy |-> !push_idle);
 
+  // A deadline compare marks a slot that stays armed and not yet due, and
+  // an armed or re-armed slot starts timing again
+  a_match_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) (match_reg & ~(valid_reg & ~due_reg)) == '0);
+
+  a_armed_not_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> (due_reg & $past(arm_new | rearm)) == '0);
+
+  // The gate is open whenever the engine needs it: a wake term, busy, or
+  // quiesce with armed lines. The power manager gives that.
+  wire needs_clock = (|push_wake) || push_busy || (pm_quiesce && !push_idle);
+
+  a_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n) needs_clock |-> pm_push_en || test_mode);
+
+  // Without a wake term, busy, quiesce or the late-kill tail nothing behind
+  // the gate changes, so closing it is invisible at the ports
+  a_quiet_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !needs_clock && !late_kill_valid_reg |=> $stable(gated_state));
+
 endmodule
 
-bind glc_push glc_push_sva u_push_sva (
+bind glc_push glc_push_sva #(
+    .GATED_W(`GLC_PUSH_SLOTS * (2 + `GLC_LADDR_W + 2 * `GLC_SOCK_W + `GLC_PUSH_DELAY_W + `GLC_PUSH_SLOTS) +
+             1 + `GLC_PUSH_SLOT_W + `GLC_LADDR_W + 2 * `GLC_SOCK_W + `GLC_PUSH_SLOT_W + 2 +
+             `GLC_NSOCK * 2 * `GLC_PUSH_DELAY_W + `GLC_PUSH_BUCKET_W + 8 + 5)
+) u_push_sva (
     .clk(clk),
     .rst_n(rst_n),
     .pm_quiesce(pm_quiesce),
@@ -187,10 +237,39 @@ bind glc_push glc_push_sva u_push_sva (
     .rearm(rearm),
     .kill(kill),
     .taken(taken),
+    .load(load),
+    .throttle_drop(throttle_drop),
     .drop_pending_reg(drop_pending_reg),
     .bucket(bucket),
     .committed(committed),
+    .charged(charged),
     .push_idle(push_idle),
     .push_busy(push_busy),
+    .push_wake(push_wake),
+    .match_reg(match_reg),
+    .late_kill_valid_reg(late_kill_valid_reg),
+    .orphan_issued(u_adapt.charge && u_adapt.flight_reg == 5'd0),
+    .pm_push_en(pm_push_en),
+    .test_mode(test_mode),
+    .gated_state({
+      valid_reg,
+      due_reg,
+      addr_reg,
+      writer_reg,
+      reader_reg,
+      deadline_reg,
+      older_reg,
+      issue_valid_reg,
+      issue_slot_reg,
+      issue_addr_reg,
+      issue_writer_reg,
+      issue_reader_reg,
+      drop_pending_reg,
+      u_adapt.delay_reg,
+      u_adapt.armed_at_reg,
+      u_adapt.bucket_reg,
+      u_adapt.leak_count_reg,
+      u_adapt.flight_reg
+    }),
     .cfg_throttle_cap(cfg_throttle_cap)
 );

@@ -120,7 +120,6 @@ module glc_top (
   wire                          dir_clk;
   wire                          msg_clk;
   wire                          rtr_clk;
-  wire                          push_clk;
   wire [                NL-1:0] link_clk;
   wire [    `GLC_TRK_BANKS-1:0] ht_bank_en;
   wire [    `GLC_TRK_BANKS-1:0] rt_bank_en;
@@ -445,6 +444,7 @@ module glc_top (
   wire [       `GLC_SOCK_W-1:0] ht_push_rpt_reader;
   wire                          push_idle;
   wire                          push_busy;
+  wire [ `GLC_PM_PUSH_IN_W-1:0] push_wake;
   wire                          ev_push_issued;
   wire                          ev_push_dropped;
   wire                          ev_push_arm_lost;
@@ -1063,10 +1063,12 @@ module glc_top (
       .dir_idle               (dir_idle)
   );
 
-  // Push engine
+  // Push engine, on the free clock with its own gate inside
   glc_push u_push (
-      .clk                (push_clk),
+      .clk                (clk),
       .rst_n              (rst_n),
+      .test_mode          (test_mode),
+      .pm_push_en         (pm_unit_en[`GLC_PM_PUSH]),
       .dir_push_arm_valid (dir_push_arm_valid),
       .dir_push_arm_addr  (dir_push_arm_addr),
       .dir_push_arm_writer(dir_push_arm_writer),
@@ -1093,7 +1095,8 @@ module glc_top (
       .ev_push_dropped    (ev_push_dropped),
       .ev_push_arm_lost   (ev_push_arm_lost),
       .push_idle          (push_idle),
-      .push_busy          (push_busy)
+      .push_busy          (push_busy),
+      .push_wake          (push_wake)
   );
 
   // Registers
@@ -1215,14 +1218,8 @@ module glc_top (
   // A link also wakes on its partner's wake pin and on a flit from its PHY
   wire [NL*`GLC_PM_LINK_IN_W-1:0] link_arrive;
 
-  // The push engine's slots are empty while it is idle, so besides an arm
-  // only a kill, a report or a remote read (its delay and throttle state)
-  // change it
-  wire [`GLC_PM_PUSH_IN_W-1:0] push_arrive = {
-    dir_push_arm_valid, ht_push_kill_valid, ht_push_rpt_valid, ev_ht_remote_read
-  };
-
-  // Power manager
+  // Power manager. The push engine's arrivals are its own input registers
+  // and deadline compares, which run on the free clock.
   glc_pm u_pm (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -1252,7 +1249,7 @@ module glc_top (
       .msg_arrive        (msg_arrive),
       .rtr_arrive        (rtr_arrive),
       .link_arrive       (link_arrive),
-      .push_arrive       (push_arrive),
+      .push_arrive       (push_wake),
       .ht_bank_en        (ht_bank_en),
       .rt_bank_en        (rt_bank_en),
       .pm_unit_en        (pm_unit_en),
@@ -1263,12 +1260,13 @@ module glc_top (
       .pm_unit_idle      (pm_unit_idle)
   );
 
-  // Clock gates
-  wire [`GLC_PM_GATES-1:0] unit_clk;
+  // Clock gates. The push engine, the last gate, holds its own, because its
+  // count and deadline compares stay on the free clock.
+  wire [`GLC_PM_PUSH-1:0] unit_clk;
 
   genvar gate;
   generate
-    for (gate = 0; gate < `GLC_PM_GATES; gate = gate + 1) begin : g_gate
+    for (gate = 0; gate < `GLC_PM_PUSH; gate = gate + 1) begin : g_gate
       glc_clock_gate u_gate (
           .clk    (clk),
           .en     (pm_unit_en[gate]),
@@ -1283,7 +1281,6 @@ module glc_top (
   assign dir_clk  = unit_clk[`GLC_PM_DIR];
   assign msg_clk  = unit_clk[`GLC_PM_MSG];
   assign rtr_clk  = unit_clk[`GLC_PM_RTR];
-  assign push_clk = unit_clk[`GLC_PM_PUSH];
   assign link_clk = unit_clk[`GLC_PM_LINK0+:NL];
 
   genvar link_gate;

@@ -47,8 +47,8 @@ struct Inputs {
   unsigned hold = 16, idleTime = 128, linkIdleTime = 512;
   unsigned linkEn = 7, linkFailed = 0;
   bool sp = true, rt = true, ht = true, dir = true, msg = true, rtr = true, push = true;
-  // A push due or under issue; push stays the engine's idle output, low
-  // while any line is armed
+  // A push due or under issue, or a drop to count; push stays the engine's
+  // idle output, low while any line is armed
   bool pushBusy = false;
   unsigned linkIdle = 7, standby = 0, stall = 7;
   unsigned htArrive = 0, rtArrive = 0, dirArrive = 0, msgArrive = 0, rtrArrive = 0, linkArrive = 0;
@@ -88,7 +88,8 @@ unsigned busyOf(const Inputs& in) {
   b |= (!in.dir) << kDir;
   b |= (!in.msg) << kMsg;
   b |= (!in.rtr) << kRtr;
-  b |= (!in.push) << kPush;
+  // An armed line alone leaves the push engine gated
+  b |= unsigned(in.pushBusy) << kPush;
   for (int k = 0; k < kLinks; ++k) {
     // A sleeping link needs its clock while the router may hold a flit for it
     bool on = ((present(in) >> k) & 1) && (!((in.standby >> k) & 1) || !in.rtr);
@@ -104,7 +105,8 @@ unsigned arriveOf(const Inputs& in) {
   a |= unsigned(in.dirArrive != 0) << kDir;
   a |= unsigned(in.msgArrive != 0) << kMsg;
   a |= unsigned(in.rtrArrive != 0) << kRtr;
-  a |= unsigned(in.pushArrive != 0) << kPush;
+  // Quiesce drops the armed lines, which needs the engine's clock
+  a |= unsigned(in.pushArrive != 0 || (model.quiesce && !in.push)) << kPush;
   for (int k = 0; k < kLinks; ++k) a |= unsigned(((in.linkArrive >> (4 * k)) & 15) != 0) << (kLink0 + k);
   return a;
 }
@@ -160,7 +162,8 @@ void modelEdge(const Inputs& in) {
   }
   unsigned a = arriveOf(in);
   for (int u = 0; u < kGates; ++u) {
-    if (((model.busy >> u) & 1) || ((a >> u) & 1) || model.wakeAll) next.hold[u] = in.hold + 1;
+    // The push engine's hold is one cycle whatever the hold setting
+    if (((model.busy >> u) & 1) || ((a >> u) & 1) || model.wakeAll) next.hold[u] = u == kPush ? 1 : in.hold + 1;
     else if (model.hold[u]) next.hold[u] = model.hold[u] - 1;
   }
   next.busy = busyOf(in);
@@ -218,9 +221,10 @@ void check(const Vglc_pm& top, const Inputs& in) {
 Vglc_pm* top;
 Inputs in;
 uint64_t gatedCycles = 0, allowed = 0, idleCycles = 0;
-// The instance idle with a line armed, the push engine's gate open then,
-// and a due push holding the instance awake
-uint64_t idleArmed = 0, idleArmedOpen = 0, dueSpells = 0;
+// The instance idle with a line armed, the push engine's gate closed then,
+// a due push holding the instance awake, and quiesce alone opening the
+// push engine's gate
+uint64_t idleArmed = 0, idleArmedClosed = 0, dueSpells = 0, quiesceOpens = 0;
 bool armedLast = false;
 
 // Tracker load of a spell: the banks that hold entries follow it, as the
@@ -269,7 +273,9 @@ void cycle() {
     // A line armed since the cycle before, as the gate sees it
     bool armed = !in.push && armedLast;
     idleArmed += top->pm_inst_idle && armed;
-    idleArmedOpen += top->pm_inst_idle && armed && ((top->pm_unit_en >> kPush) & 1);
+    idleArmedClosed += top->pm_inst_idle && armed && !((top->pm_unit_en >> kPush) & 1);
+    bool pushHeld = ((model.busy >> kPush) & 1) || model.hold[kPush] || model.wakeAll || in.pushArrive;
+    quiesceOpens += model.quiesce && !in.push && !pushHeld && ((top->pm_unit_en >> kPush) & 1);
     allowed += top->pm_link_stby_allow != 0;
     idleCycles += top->pm_inst_idle;
   }
@@ -453,14 +459,17 @@ int main(int argc, char** argv) {
               (unsigned long long)seed, (unsigned long long)now, (unsigned long long)gatedCycles,
               (unsigned long long)idleCycles, (unsigned long long)allowed);
   CHECK(idleCycles > 0 && allowed > 0, "the instance never went idle or allowed standby");
-  // Armed lines let the instance go idle and keep the push engine clocked,
-  // and a push that falls due ends the idle
-  std::printf("%llu cycles idle with a line armed, %llu of them with the push engine's gate open, %llu pushes due "
-              "in an idle instance\n",
-              (unsigned long long)idleArmed, (unsigned long long)idleArmedOpen, (unsigned long long)dueSpells);
+  // Armed lines let the instance go idle with the push engine gated, a push
+  // that falls due ends the idle, and quiesce opens the engine's gate while
+  // lines are armed
+  std::printf("%llu cycles idle with a line armed, %llu of them with the push engine's gate closed, %llu pushes "
+              "due in an idle instance, %llu cycles in which quiesce alone opened the push engine's gate\n",
+              (unsigned long long)idleArmed, (unsigned long long)idleArmedClosed, (unsigned long long)dueSpells,
+              (unsigned long long)quiesceOpens);
   CHECK(idleArmed > 0, "the instance never went idle with a line armed");
-  CHECK(idleArmedOpen == idleArmed, "the push engine's gate closed with a line armed");
+  CHECK(idleArmedClosed > 0, "the push engine's gate never closed with a line armed");
   CHECK(dueSpells > 0, "no push fell due in an idle instance");
+  CHECK(quiesceOpens > 0, "quiesce never opened the push engine's gate alone");
   std::printf("tracker banks: %llu cycles with every bank counted under heavy load, %llu with an upper bank under "
               "light load, %llu with a bank open while idle\n",
               (unsigned long long)openInHeavy, (unsigned long long)upperInLight, (unsigned long long)openInIdle);

@@ -76,8 +76,9 @@ module glc_push (
   reg [KW-1:0] rpt_reader_reg;
   reg remote_read_reg;
 
-  // Count, deadline compares and lost event, on the free clock
+  // Count, deadline compares, lost event and quiesce, on the free clock
   reg [TW-1:0] now_reg;
+  reg quiesce_seen_reg;
   reg [S-1:0] match_reg;
   reg arm_lost_reg;
 
@@ -120,7 +121,8 @@ module glc_push (
       .gclk   (gated_clk)
   );
 
-  // Input registers
+  // Input registers. An arm is taken only if push is enabled and quiesce is
+  // low in the cycle in which it arrives.
   always @(posedge clk) begin
     if (!rst_n) begin
       arm_valid_reg   <= 1'b0;
@@ -128,7 +130,7 @@ module glc_push (
       rpt_valid_reg   <= 1'b0;
       remote_read_reg <= 1'b0;
     end else begin
-      arm_valid_reg   <= dir_push_arm_valid;
+      arm_valid_reg   <= dir_push_arm_valid && cfg_push_en && !pm_quiesce;
       kill_valid_reg  <= ht_push_kill_valid;
       rpt_valid_reg   <= ht_push_rpt_valid;
       remote_read_reg <= ev_ht_remote_read;
@@ -179,9 +181,11 @@ module glc_push (
       .flight             (flight)
   );
 
-  // Handshake, and quiesce drops every slot
-  wire drop_all = pm_quiesce;
-  assign push_ht_req_valid = issue_valid_reg && !pm_quiesce;
+  // Handshake. Quiesce arrives late from the power manager, so it only
+  // holds the offer off at once and drops every slot at the end of the
+  // next cycle, which also clears whatever the issue register took meanwhile.
+  wire drop_all = quiesce_seen_reg;
+  assign push_ht_req_valid = issue_valid_reg && !pm_quiesce && !drop_all;
   assign taken = push_ht_req_valid && push_ht_req_ready;
 
   // Tag and deadline compares, and the slot under issue
@@ -203,13 +207,17 @@ module glc_push (
   endgenerate
 
   // Arm: re-arm the slot holding the line, else take the lowest free slot
-  wire arm_take = arm_valid_reg && cfg_push_en && !drop_all;
+  wire arm_request = arm_valid_reg;
+  wire arm_take = arm_request && !drop_all;
   wire arm_match = |arm_hit;
   wire [S-1:0] free_slots = ~valid_reg;
   wire [S-1:0] free_first = free_slots & ~(free_slots - 1'b1);
-  wire [S-1:0] rearm = {S{arm_take}} & arm_hit & ~issuing;
-  wire [S-1:0] arm_new = {S{arm_take && !arm_match}} & free_first;
-  wire [S-1:0] kill = {S{kill_valid_reg && !drop_all}} & kill_hit & ~issuing & ~rearm;
+  wire [S-1:0] rearm_slot = {S{arm_request}} & arm_hit & ~issuing;
+  wire [S-1:0] kill_slot = {S{kill_valid_reg}} & kill_hit & ~issuing & ~rearm_slot;
+  wire [S-1:0] arm_slot = {S{arm_request && !arm_match}} & free_first;
+  wire [S-1:0] rearm = rearm_slot & {S{!drop_all}};
+  wire [S-1:0] arm_new = arm_slot & {S{!drop_all}};
+  wire [S-1:0] kill = kill_slot & {S{!drop_all}};
   wire arm_lost = arm_take && !arm_match && !(|free_slots);
   wire [TW-1:0] deadline_new = now_reg + arm_delays[arm_reader_reg*TW+:TW];
 
@@ -230,19 +238,24 @@ module glc_push (
   endgenerate
 
   // Issue decision. The oldest due slot goes into the issue register while
-  // the throttle has room and is dropped otherwise. A pick that is killed
-  // or re-armed in the same cycle waits.
-  wire issue_free = !issue_valid_reg || taken;
-  wire decide = (|oldest) && issue_free && !drop_all && !(|(oldest & (rearm | kill)));
-  wire load = decide && !throttle_block;
-  wire throttle_drop = decide && throttle_block;
+  // the throttle has room, and is dropped otherwise once the issue register
+  // is empty, so that the tracker's ready does not reach the drop count. A
+  // pick that is killed or re-armed in the same cycle waits. The register
+  // counts as free on the tracker's ready alone: under quiesce a load can
+  // then replace an offer that was held off, and both slots are dropped in
+  // the next cycle.
+  wire issue_free = !issue_valid_reg || push_ht_req_ready;
+  wire pick_free = (|oldest) && !(|(oldest & (rearm_slot | kill_slot)));
+  wire load = pick_free && issue_free && !drop_all && !throttle_block;
+  wire throttle_slot = pick_free && !issue_valid_reg && throttle_block;
+  wire throttle_drop = throttle_slot && !drop_all;
 
   // A slot falls due in the cycle after its compare, unless it is re-armed,
   // killed or dropped in that cycle
   wire [S-1:0] new_due = match_reg & ~rearm & ~kill & {S{!drop_all}};
 
   // Compares of this cycle, for slots that nothing writes or frees now
-  wire [S-1:0] match_next = deadline_hit & ~rearm & ~arm_new & ~kill & {S{!drop_all}};
+  wire [S-1:0] match_next = deadline_hit & ~rearm & ~arm_new & ~kill_slot & {S{!drop_all}};
 
   reg [SW-1:0] pick_slot;
   reg [AW-1:0] pick_addr;
@@ -348,13 +361,15 @@ module glc_push (
   // opens the gate in the next cycle, in which its slot falls due.
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg      <= {TW{1'b0}};
-      match_reg    <= {S{1'b0}};
-      arm_lost_reg <= 1'b0;
+      now_reg          <= {TW{1'b0}};
+      match_reg        <= {S{1'b0}};
+      arm_lost_reg     <= 1'b0;
+      quiesce_seen_reg <= 1'b0;
     end else begin
-      now_reg      <= now_reg + 1'b1;
-      match_reg    <= match_next;
-      arm_lost_reg <= arm_lost;
+      now_reg          <= now_reg + 1'b1;
+      match_reg        <= match_next;
+      arm_lost_reg     <= arm_lost;
+      quiesce_seen_reg <= pm_quiesce;
     end
   end
 
@@ -394,15 +409,21 @@ module glc_push (
       .count(valid_count)
   );
 
-  wire [PW-1:0] dropped_now = drop_all ? valid_count :
-      {{(PW - 1) {1'b0}}, |kill} + {{(PW - 1) {1'b0}}, throttle_drop};
+  // Both sums are formed before quiesce picks one, so that quiesce only
+  // drives the last multiplexer
   wire report_drop = drop_pending_reg != {PW{1'b0}};
+  wire [PW-1:0] pending_left = drop_pending_reg - {{(PW - 1) {1'b0}}, report_drop};
+  wire [PW-1:0] pending_quiesce = pending_left + valid_count;
+  wire [PW-1:0] pending_run = pending_left + {{(PW - 1) {1'b0}}, |kill_slot} +
+      {{(PW - 1) {1'b0}}, throttle_slot};
 
   always @(posedge gated_clk) begin
     if (!rst_n) begin
       drop_pending_reg <= {PW{1'b0}};
+    end else if (drop_all) begin
+      drop_pending_reg <= pending_quiesce;
     end else begin
-      drop_pending_reg <= drop_pending_reg - {{(PW - 1) {1'b0}}, report_drop} + dropped_now;
+      drop_pending_reg <= pending_run;
     end
   end
 
@@ -410,6 +431,13 @@ module glc_push (
   assign ev_push_arm_lost = arm_lost_reg;
   assign push_idle = !(|valid_reg) && !report_drop;
   assign push_busy = (|due_reg) || issue_valid_reg || report_drop;
-  assign push_wake = {arm_valid_reg, kill_valid_reg, rpt_valid_reg || remote_read_reg, |match_reg};
+  // The quiesce drop comes a cycle after pm_quiesce, so the engine asks for
+  // that cycle itself when a one-cycle quiesce has already ended
+  assign push_wake = {
+    arm_valid_reg,
+    kill_valid_reg,
+    rpt_valid_reg || remote_read_reg,
+    (|match_reg) || (drop_all && !push_idle)
+  };
 
 endmodule

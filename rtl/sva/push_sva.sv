@@ -8,6 +8,7 @@ module glc_push_sva #(
     input clk,
     input rst_n,
     input pm_quiesce,
+    input quiesce_seen_reg,
     input push_ht_req_valid,
     input push_ht_req_ready,
     input [`GLC_LADDR_W-1:0] push_ht_req_addr,
@@ -111,18 +112,22 @@ module glc_push_sva #(
   a_no_issue_quiesce :
   assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce |-> !push_ht_req_valid);
 
+  // An arm that arrives while quiesce is high is never taken
   a_no_arm_quiesce :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pm_quiesce |-> arm_new == {S{1'b0}} && rearm == {S{1'b0}});
+      quiesce_seen_reg |-> arm_new == {S{1'b0}} && rearm == {S{1'b0}});
 
-  // Quiesce leaves no slot behind
+  // Quiesce leaves no slot behind from the end of the cycle after it, and
+  // holds the offer off in that cycle too
   a_drop_all :
-  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce |=> valid_reg == {S{1'b0}});
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce_seen_reg |=> valid_reg == {S{1'b0}});
+  a_no_issue_after_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce_seen_reg |-> !push_ht_req_valid);
 
   // An armed line leaves its slot only by a kill, by the tracker taking its
   // push, by the throttle at its deadline, or by quiesce
   wire [S-1:0] kept = valid_reg & ~kill & ~(issuing & {S{taken}}) & ~(oldest & {S{throttle_drop}}) &
-      {S{!pm_quiesce}};
+      {S{!quiesce_seen_reg}};
 
   a_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,7 +205,7 @@ module glc_push_sva #(
 
   // The gate is open whenever the engine needs it: a wake term, busy, or
   // quiesce with armed lines. The power manager gives that.
-  wire needs_clock = (|push_wake) || push_busy || (pm_quiesce && !push_idle);
+  wire needs_clock = (|push_wake) || push_busy || ((pm_quiesce || quiesce_seen_reg) && !push_idle);
 
   a_gate_open :
   assert property (@(posedge clk) disable iff (!rst_n) needs_clock |-> pm_push_en || test_mode);
@@ -221,6 +226,7 @@ bind glc_push glc_push_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .pm_quiesce(pm_quiesce),
+    .quiesce_seen_reg(quiesce_seen_reg),
     .push_ht_req_valid(push_ht_req_valid),
     .push_ht_req_ready(push_ht_req_ready),
     .push_ht_req_addr(push_ht_req_addr),

@@ -96,10 +96,11 @@ struct Model {
   bool open[kSockets] = {};
   int armed_at[kSockets] = {};
   uint64_t learned = 0;
-  // The inputs of the cycle before, as the input registers hold them, and
-  // the registered lost-arm event
+  // The inputs of the cycle before, as the input registers hold them, the
+  // registered lost-arm event and quiesce of the cycle before
   Inputs held;
   bool lost = false;
+  bool quiesce_seen = false;
 
   // Coverage of the interesting events
   uint64_t arms = 0, rearms = 0, kills = 0, full = 0, issued = 0, mass = 0, late_pick = 0;
@@ -130,7 +131,7 @@ struct Model {
 
   Outputs outputs(const Inputs& in) const {
     Outputs o;
-    o.valid = issue_valid && !in.quiesce;
+    o.valid = issue_valid && !in.quiesce && !quiesce_seen;
     o.addr = issue_addr;
     o.writer = issue_writer;
     o.reader = issue_reader;
@@ -142,7 +143,9 @@ struct Model {
     o.lost = lost;
     bool due_soon = false;
     for (bool m : match) due_soon |= m;
-    o.wake = (held.arm ? 8 : 0) | (held.kill ? 4 : 0) | (held.rpt || held.remote_read ? 2 : 0) | (due_soon ? 1 : 0);
+    bool drop_soon = quiesce_seen && !o.idle;
+    o.wake = (held.arm ? 8 : 0) | (held.kill ? 4 : 0) | (held.rpt || held.remote_read ? 2 : 0) |
+             (due_soon || drop_soon ? 1 : 0);
     return o;
   }
 
@@ -157,17 +160,27 @@ struct Model {
   void step(const Inputs& in, const Config& cfg) {
     const Inputs a = held;
     held = in;
-    bool drop_all = in.quiesce;
-    bool taken = issue_valid && !in.quiesce && in.ready;
+    held.arm = in.arm && cfg.en && !in.quiesce;
+    // Quiesce holds the offer off in its own cycle and drops every slot at
+    // the end of the next one
+    bool drop_all = quiesce_seen;
+    quiesce_seen = in.quiesce;
+    bool taken = issue_valid && !in.quiesce && !drop_all && in.ready;
 
-    // Arm and kill from the input registers
-    bool arm_take = a.arm && cfg.en && !drop_all;
-    int rearm = -1, arm_new = -1, kill = -1;
+    // Arm and kill from the input registers. An arm counts only if push was
+    // enabled and quiesce low when it arrived. A kill of the line that an
+    // arm request re-arms in the same cycle is ignored.
+    bool arm_take = a.arm && !drop_all;
+    int rearm = -1, arm_new = -1, kill = -1, rearm_request = -1;
     bool lost_next = false;
+    if (a.arm) {
+      int h = holder(a.arm_addr);
+      if (h >= 0 && !issuing(h)) rearm_request = h;
+    }
     if (arm_take) {
       int h = holder(a.arm_addr);
       if (h >= 0) {
-        if (!issuing(h)) rearm = h;
+        rearm = rearm_request;
       } else {
         for (int i = 0; i < kSlots && arm_new < 0; i++)
           if (!slot[i].valid) arm_new = i;
@@ -179,7 +192,7 @@ struct Model {
     }
     if (a.kill && !drop_all) {
       int h = holder(a.kill_addr);
-      if (h >= 0 && !issuing(h) && h != rearm) kill = h;
+      if (h >= 0 && !issuing(h) && h != rearm_request) kill = h;
     }
     // A slot that fell due met its deadline before the read, so its late
     // kill leaves the delay alone
@@ -193,11 +206,14 @@ struct Model {
       if (!slot[i].due) continue;
       if (pick < 0 || slot[i].due_cycle < slot[pick].due_cycle) pick = i;
     }
-    bool free = !issue_valid || taken;
-    bool decide = pick >= 0 && free && !drop_all && pick != rearm && pick != kill;
+    // The issue register counts as free on ready alone, so under quiesce a
+    // load can replace the held-off offer
+    bool free = !issue_valid || in.ready;
+    bool pick_free = pick >= 0 && !drop_all && pick != rearm && pick != kill;
     if (pick >= 0 && (pick == rearm || pick == kill) && free && !drop_all) late_pick++;
-    bool load = decide && throttle_open();
-    bool throttle_drop = decide && !throttle_open();
+    bool load = pick_free && free && throttle_open();
+    // A drop waits until the issue register is empty
+    bool throttle_drop = pick_free && !issue_valid && !throttle_open();
     if (throttle_drop) throttled++;
 
     // Drops

@@ -120,6 +120,9 @@ dict for {bus bits} $buses {
   set handle [open $scratch]
   foreach line [split [read $handle] \n] {
     if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
+      if {[string match Endpoint* $line]} {
+        error "port report line not understood: $line"
+      }
       continue
     }
     regsub {\[[0-9]+\]$} $end {} end_bus

@@ -23,6 +23,8 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/rt/glc_rt_*.v" -match "*held*"
 // Only the CompAck queue toward the homes has its second entry compared
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rt/glc_rt_*.v" -match "*spare_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt_ack_out.v" -match "*'spare'*"
+// The second entry of a data input register is read for its WriteBack bank only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rt/glc_rt.v" -match "*'spare'*"
 // The acknowledgement pick needs no check of its held winners, and the
 // others read the bank bits of a held index only
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rt/glc_rt_*.v" -match "*group_*"

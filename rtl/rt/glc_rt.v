@@ -479,7 +479,6 @@ module glc_rt (
   );
 
   // Snoop slots
-  wire [1:0] snp_beat_ready;
   wire [1:0] snp_line_valid;
   wire [1:0] snp_line_ready;
   wire [2*HW-1:0] snp_line_dest;
@@ -506,12 +505,79 @@ module glc_rt (
   wire [A-1:0] snp_err_addr;
   wire snp_idle;
 
+  // Socket data lanes
+  // Each lane first enters a two-entry input register, so its ready is a
+  // register and the kind, slot and bank checks see a registered beat.
+  localparam BW = `GLC_BEAT_W;
+  localparam BANK_W = `GLC_TRK_BANK_W;
+  localparam DAT_W = KW + T + 1 + BW;
+
+  wire [1:0] lane_valid;
+  wire [1:0] lane_ready;
+  wire [2*KW-1:0] lane_kind;
+  wire [2*T-1:0] lane_tag;
+  wire [1:0] lane_beat;
+  wire [2*BW-1:0] lane_data;
+  wire [1:0] lane_spare_valid;
   wire [1:0] lane_is_wb;
   wire [1:0] lane_is_snp;
-  assign lane_is_wb[0]  = sp_rt_dat_kind[0+:KW] == `GLC_SDAT_WB;
-  assign lane_is_wb[1]  = sp_rt_dat_kind[KW+:KW] == `GLC_SDAT_WB;
-  assign lane_is_snp[0] = sp_rt_dat_kind[0+:KW] == `GLC_SDAT_SNP;
-  assign lane_is_snp[1] = sp_rt_dat_kind[KW+:KW] == `GLC_SDAT_SNP;
+  wire [1:0] snp_beat_ready;
+  wire [1:0] beat_wr_ok;
+  wire [2*BANKS-1:0] lane_wb_bank;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_dat_in
+      wire [DAT_W-1:0] spare;
+      wire [KW-1:0] kind = lane_kind[lane*KW+:KW];
+      wire [T-1:0] tag = lane_tag[lane*T+:T];
+      wire [KW-1:0] spare_kind = spare[DAT_W-1-:KW];
+      wire [T-1:0] spare_tag = spare[BW+1+:T];
+      wire head_wb = lane_valid[lane] && lane_is_wb[lane];
+      wire spare_wb = lane_spare_valid[lane] && (spare_kind == `GLC_SDAT_WB);
+
+      glc_rt_skid #(
+          .WIDTH(DAT_W)
+      ) u_skid (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(sp_rt_dat_valid[lane]),
+          .in_ready(sp_rt_dat_ready[lane]),
+          .in_data({
+            sp_rt_dat_kind[lane*KW+:KW],
+            sp_rt_dat_tag[lane*T+:T],
+            sp_rt_dat_beat[lane],
+            sp_rt_dat_data[lane*BW+:BW]
+          }),
+          .out_valid(lane_valid[lane]),
+          .out_ready(lane_ready[lane]),
+          .out_data({
+            lane_kind[lane*KW+:KW], lane_tag[lane*T+:T], lane_beat[lane], lane_data[lane*BW+:BW]
+          }),
+          .spare_valid(lane_spare_valid[lane]),
+          .spare_data(spare)
+      );
+
+      assign lane_is_wb[lane] = kind == `GLC_SDAT_WB;
+      assign lane_is_snp[lane] = kind == `GLC_SDAT_SNP;
+
+      // Beats of any other kind are dropped
+      assign lane_ready[lane] = lane_is_wb[lane] ? beat_wr_ok[lane] :
+          lane_is_snp[lane] ? snp_beat_ready[lane] : 1'b1;
+
+      // Line buffer banks that still wait for a WriteBack beat of this lane
+      assign lane_wb_bank[lane*BANKS+:BANKS] =
+          ({{(BANKS - 1) {1'b0}}, head_wb} << tag[BANK_W-1:0]) |
+          ({{(BANKS - 1) {1'b0}}, spare_wb} << spare_tag[BANK_W-1:0]);
+    end
+  endgenerate
+
+  // The socket port passes a WriteBack on once its last beat is taken here,
+  // which may be before the beat reaches the line buffer. The WriteBack and
+  // held-copy reads therefore wait while a bank has such a beat in an input
+  // register. A beat in the line buffer's own stage already blocks its bank.
+  wire [BANKS-1:0] wb_bank_wait = lane_wb_bank[0+:BANKS] | lane_wb_bank[BANKS+:BANKS];
+  wire dat_in_idle = !(|lane_valid);
 
   glc_rt_snoop u_snoop (
       .clk(clk),
@@ -539,11 +605,11 @@ module glc_rt (
       .sp_rt_rsp_ready(sp_rt_rsp_ready),
       .sp_rt_rsp_op(sp_rt_rsp_op),
       .sp_rt_rsp_tag(sp_rt_rsp_tag),
-      .beat_valid(sp_rt_dat_valid & lane_is_snp),
+      .beat_valid(lane_valid & lane_is_snp),
       .beat_ready(snp_beat_ready),
-      .beat_tag(sp_rt_dat_tag),
-      .beat_beat(sp_rt_dat_beat),
-      .beat_data(sp_rt_dat_data),
+      .beat_tag(lane_tag),
+      .beat_beat(lane_beat),
+      .beat_data(lane_data),
       .line_valid(snp_line_valid),
       .line_ready(snp_line_ready),
       .line_dest(snp_line_dest),
@@ -572,7 +638,6 @@ module glc_rt (
   );
 
   // Line buffer
-  wire [1:0] beat_wr_ok;
   wire [`GLC_TRK_BANKS-1:0] bank_busy;
   wire rd_issue;
   wire [W-1:0] rd_index;
@@ -588,10 +653,10 @@ module glc_rt (
       .line_wr_index(push_serve_slot ? push_serve_index : dat_index),
       .line_wr_bank(line_bank),
       .line_wr_data(grant_data),
-      .beat_wr_valid(sp_rt_dat_valid & lane_is_wb),
-      .beat_wr_index({sp_rt_dat_tag[T+:W], sp_rt_dat_tag[0+:W]}),
-      .beat_wr_beat(sp_rt_dat_beat),
-      .beat_wr_data(sp_rt_dat_data),
+      .beat_wr_valid(lane_valid & lane_is_wb),
+      .beat_wr_index({lane_tag[T+:W], lane_tag[0+:W]}),
+      .beat_wr_beat(lane_beat),
+      .beat_wr_data(lane_data),
       .beat_wr_ok(beat_wr_ok),
       .bank_busy(bank_busy),
       .rd_valid(rd_issue),
@@ -599,10 +664,6 @@ module glc_rt (
       .rd_data(rd_data),
       .idle(linebuf_idle)
   );
-
-  // Beats of any other kind are dropped
-  assign sp_rt_dat_ready = (lane_is_wb & beat_wr_ok) | (lane_is_snp & snp_beat_ready) |
-      ~(lane_is_wb | lane_is_snp);
 
   // Completions, grant data and line buffer reads
   wire dat_read_ok;
@@ -633,6 +694,7 @@ module glc_rt (
       .rsp_out_load(rsp_out_load),
       .rsp_out_index(rsp_out_index),
       .bank_busy(bank_busy),
+      .wb_bank_wait(wb_bank_wait),
       .snp_read_valid(snp_read_valid),
       .snp_read_index(snp_read_index),
       .dat_read_ok(dat_read_ok),
@@ -796,7 +858,7 @@ module glc_rt (
       .idle(errlog_idle)
   );
 
-  assign rt_idle = !(|active) && snp_idle && home_in_idle && sock_out_idle &&
+  assign rt_idle = !(|active) && dat_in_idle && snp_idle && home_in_idle && sock_out_idle &&
       linebuf_idle && !rt_msg_req_valid && dat_out_idle && !rt_msg_rsp_valid && errlog_idle &&
       push_idle;
 

@@ -33,6 +33,7 @@ module glc_rt_sock_out (
     output wire [`GLC_RT_IDX_W-1:0] rsp_out_index,
 
     input  wire [`GLC_TRK_BANKS-1:0] bank_busy,
+    input  wire [`GLC_TRK_BANKS-1:0] wb_bank_wait,
     input  wire                      snp_read_valid,
     input  wire [ `GLC_RT_IDX_W-1:0] snp_read_index,
     input  wire                      dat_read_ok,
@@ -181,6 +182,9 @@ module glc_rt_sock_out (
   wire [2:0] rd_req;
   wire [2:0] rd_grant;
 
+  // WriteBack data and held copies also wait for their banks' input beats
+  wire [`GLC_TRK_BANKS-1:0] wb_read_busy = bank_busy | wb_bank_wait;
+
   // The held winner of every group is checked before the second level's
   // choice, so the pick's data select stays off these compares. A push buffer
   // hit reads the push buffer instead, unless a push is written.
@@ -197,14 +201,14 @@ module glc_rt_sock_out (
       assign rsp_group_held[g] = line_at_socket(rsp_group_addr[g*A+:A], slot_at_socket, slot_addr);
       assign dlv_group_held[g] = line_at_socket(dlv_group_addr, slot_at_socket, slot_addr);
       assign dlv_group_ok[g] = !dlv_group_held[g] && (dlv_group_pb ? !pb_busy : !bank_busy[dlv_bank]);
-      assign wb_group_ok[g] = !bank_busy[wb_bank] &&
+      assign wb_group_ok[g] = !wb_read_busy[wb_bank] &&
           !(ack_wait_valid && (ack_wait_addr == wb_addr_held));
     end
   endgenerate
 
   assign rd_req[0] = dlv_any && (|(dlv_choice & dlv_group_ok)) && (|lane_ok);
   assign rd_req[1] = wb_any && dat_read_ok && (|(wb_choice & wb_group_ok));
-  assign rd_req[2] = snp_read_valid && dat_read_ok && !bank_busy[snp_read_index[BKW-1:0]];
+  assign rd_req[2] = snp_read_valid && dat_read_ok && !wb_read_busy[snp_read_index[BKW-1:0]];
   wire read_any = |rd_req;
   assign rd_index = rd_grant[0] ? dlv_pick_index : rd_grant[1] ? wb_pick_index : snp_read_index;
 

@@ -38,7 +38,17 @@ module glc_rt_sva (
     input push_serve_slot,
     input [`GLC_TRK_BANKS-1:0] line_bank,
     input [`GLC_RT_IDX_W-1:0] push_serve_index,
-    input served_error
+    input served_error,
+    input snp_read_grant,
+    input [1:0] lane_valid,
+    input [1:0] lane_is_wb,
+    input [2*`GLC_TAG_W-1:0] lane_tag,
+    input [1:0] spare_wb,
+    input [2*`GLC_TAG_W-1:0] spare_tag,
+    input [1:0] stage_valid,
+    input [`GLC_RT_IDX_W-1:0] stage_index0,
+    input [`GLC_RT_IDX_W-1:0] stage_index1,
+    input rt_idle
 );
 
   localparam N = `GLC_RT_ENTRIES;
@@ -148,6 +158,29 @@ module glc_rt_sva (
   a_one_line_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_in && push_serve_slot));
 
+  // A WriteBack beat that the socket port counts as delivered may still wait
+  // in a data input register or the line buffer's stage. No WriteBack or
+  // held-copy read of its slot may pass it.
+  function automatic bit beat_waits(input [W-1:0] index);
+    beat_waits = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (lane_valid[k] && lane_is_wb[k] && lane_tag[k*T+:W] == index) beat_waits = 1'b1;
+      if (spare_wb[k] && spare_tag[k*T+:W] == index) beat_waits = 1'b1;
+    end
+    if (stage_valid[0] && stage_index0 == index) beat_waits = 1'b1;
+    if (stage_valid[1] && stage_index1 == index) beat_waits = 1'b1;
+  endfunction
+
+  a_wb_read_after_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_issue && (wb_issue || snp_read_grant) |-> !beat_waits(
+      rd_index
+  ));
+
+  // A beat held at the input keeps the tracker busy
+  a_dat_in_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) |lane_valid |-> !rt_idle);
+
 endmodule
 
 bind glc_rt glc_rt_sva u_rt_sva (
@@ -186,5 +219,15 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .push_serve_slot(push_serve_slot),
     .line_bank(line_bank),
     .push_serve_index(push_serve_index),
-    .served_error(served_error)
+    .served_error(served_error),
+    .snp_read_grant(snp_read_grant),
+    .lane_valid(lane_valid),
+    .lane_is_wb(lane_is_wb),
+    .lane_tag(lane_tag),
+    .spare_wb({g_dat_in[1].spare_wb, g_dat_in[0].spare_wb}),
+    .spare_tag({g_dat_in[1].spare_tag, g_dat_in[0].spare_tag}),
+    .stage_valid(u_linebuf.stage_valid_reg),
+    .stage_index0(u_linebuf.stage_index_reg[0]),
+    .stage_index1(u_linebuf.stage_index_reg[1]),
+    .rt_idle(rt_idle)
 );

@@ -104,6 +104,7 @@ struct Request {
   int beats_taken = 0;
   uint64_t presented = 0;
   long serial = 0;
+  bool burst = false;  // grant held for a directed burst
 };
 
 struct AuxInfo {
@@ -136,6 +137,7 @@ struct EntryView {
 struct Beat {
   int kind, tag, beat;
   uint32_t w[kBeatWords];
+  uint64_t due = 0;
 };
 
 int main(int argc, char **argv) {
@@ -184,6 +186,59 @@ int main(int argc, char **argv) {
   std::vector<EntryView> view(kEntries);
   std::vector<int> acks_owed(kEntries, 0);
   long stat_bank_low = 0;
+
+  // Directed rounds after the random traffic: a burst of grants into line
+  // buffer bank 0 holds the last beat of WriteBack A in the line buffer's
+  // stage, while both beats of WriteBack B, for bank 1, wait behind it on
+  // the same lane. The socket port sends B on as soon as its last beat is
+  // taken. The last beat of A comes a cycle later in every round.
+  const int kRounds = 12;
+  const int kBurst = 12;
+  int round = 0;
+  uint64_t burst_release = 0;
+  long stat_round_wb = 0;
+  auto start_round = [&]() {
+    burst_release = cycle + 60;
+    auto fresh_line = [&]() {
+      int home;
+      do home = int(rng() % 4); while (home == kSocket);
+      return make_line(home);
+    };
+    for (int i = 0; i < kBurst; i++) {
+      int tag = 4 * (i + 1);
+      Request &r = req[tag];
+      r = Request();
+      r.live = true;
+      r.serial = next_serial++;
+      r.op = SREQ_RD_SHARED;
+      r.addr = fresh_line();
+      r.burst = true;
+      req_queue.push_back(tag);
+      stat_req++;
+    }
+    const int wb_tag[2] = {4 * (kBurst + 1), 1};
+    for (int w = 0; w < 2; w++) {
+      int tag = wb_tag[w];
+      Request &r = req[tag];
+      r = Request();
+      r.live = true;
+      r.serial = next_serial++;
+      r.op = SREQ_WRITE_BACK;
+      r.addr = fresh_line();
+      r.wb_data = random_line();
+      line_wb_live.insert(r.addr);
+      for (int b = 0; b < 2; b++) {
+        Beat beat = {SDAT_WB, tag, b, {}};
+        for (int i = 0; i < kBeatWords; i++) beat.w[i] = r.wb_data.w[b * kBeatWords + i];
+        beat.due = w == 0 && b == 0 ? burst_release - 10 : burst_release + uint64_t(round) - 4;
+        wb_lane[0].push_back(beat);
+      }
+      wb_beats_left[tag] = 2;
+      stat_req++;
+      stat_round_wb++;
+    }
+    round++;
+  };
 
   top->strap_socket_id = kSocket;
   top->cfg_trk_timeout = 0;
@@ -288,7 +343,7 @@ int main(int argc, char **argv) {
     {
       uint32_t valid = 0, kind = 0, tag = 0, beat = 0;
       for (int k = 0; k < 2; k++) {
-        if (wb_lane[k].empty()) continue;
+        if (wb_lane[k].empty() || wb_lane[k].front().due > cycle) continue;
         const Beat &b = wb_lane[k].front();
         valid |= 1u << k;
         kind |= uint32_t(b.kind) << (2 * k);
@@ -467,9 +522,17 @@ int main(int argc, char **argv) {
       line_home_busy[addr] = tag;
       uint64_t latency = cycle - r.presented;
       if (latency < min_latency) min_latency = latency;
-      uint64_t due = cycle + 5 + rng() % 30;
+      uint64_t due = r.burst ? burst_release : cycle + 5 + rng() % 30;
       int home = home_of(addr);
-      if (chance(10)) {
+      if (r.burst) {
+        r.answer = MRSP_GRANT_S;
+        r.grant_data = random_line();
+        r.aux = next_home_tag++ & 0xff;
+        aux_to_tag[r.aux] = {tag, r.serial, addr};
+        acks_owed[tag]++;
+        home_dat_q.push_back({home, OP_DATA_S, tag, uint64_t(r.aux), 0, r.grant_data, due});
+        stat_grant++;
+      } else if (chance(10)) {
         home_rsp_q.push_back({home, OP_RETRY, tag, addr, 0, Line(), due});
         home_rsp_q.push_back({home, OP_CREDIT_GRANT, 0, 0, 0, Line(), due + 10 + rng() % 20});
         line_home_busy.erase(addr);
@@ -630,7 +693,11 @@ int main(int argc, char **argv) {
 
     if (top->rt_err_valid) CHECK(false, "error report code %d", top->rt_err_code);
     if (errors >= 20) break;
-    if (drain && cycle > uint64_t(traffic_cycles) + 200 && top->rt_idle) break;
+    if (drain && cycle > uint64_t(traffic_cycles) + 200 && top->rt_idle && req_queue.empty() &&
+        wb_lane[0].empty() && wb_lane[1].empty() && home_dat_q.empty() && home_rsp_q.empty()) {
+      if (round == kRounds) break;
+      start_round();
+    }
   }
 
   int live = 0;
@@ -638,6 +705,7 @@ int main(int argc, char **argv) {
   int snoops_live = 0;
   for (auto &it : snoops) snoops_live += it.second.live;
   CHECK(live == 0, "%d requests never completed", live);
+  CHECK(round == kRounds, "%d of %d directed rounds run", round, kRounds);
   CHECK(snoops_live == 0, "%d snoops never answered", snoops_live);
   CHECK(top->rt_idle, "rt_idle low after drain");
   CHECK(stat_error > 0, "no request was answered with ErrRsp");
@@ -649,6 +717,7 @@ int main(int argc, char **argv) {
               stat_req, stat_grant, stat_retry, stat_error, stat_convert);
   std::printf("  %ld snoops sent to the socket, %ld answered from a WriteBack copy, %ld from a later WriteBack\n", stat_snoop,
               stat_copy, stat_late);
+  std::printf("  %d directed rounds with %ld WriteBacks behind a grant burst\n", round, stat_round_wb);
   std::printf("  bank enables low in %ld bank cycles\n", stat_bank_low);
   std::printf("  shortest request path: %llu cycle from the socket port to the request register\n",
               (unsigned long long)min_latency);

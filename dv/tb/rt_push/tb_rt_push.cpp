@@ -244,6 +244,8 @@ struct Bench {
       top->sp_rt_rsp_op = srsp.front().first;
       top->sp_rt_rsp_tag = srsp.front().second;
     }
+    // The lane readies must not move with the beats offered in this cycle
+    const uint32_t dat_ready_before = top->sp_rt_dat_ready;
     uint32_t valid = 0, kind = 0, tag = 0, beat = 0;
     for (int k = 0; k < 2; k++) {
       if (sdat[k].empty()) continue;
@@ -305,6 +307,12 @@ struct Bench {
 
     top->clk = 0;
     top->eval();
+    if (top->sp_rt_dat_ready != dat_ready_before) {
+      std::printf("%s, cycle %llu: s_dat lane readies %x moved to %x with the offered beats\n", test_name,
+                  (unsigned long long)cyc, dat_ready_before, unsigned(top->sp_rt_dat_ready));
+      errors++;
+      stop_at_max_errors(errors);
+    }
 
     rsp_done_tag = -1;
     dat_done_tag[0] = dat_done_tag[1] = -1;

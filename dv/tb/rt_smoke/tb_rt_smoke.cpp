@@ -324,7 +324,9 @@ int main(int argc, char **argv) {
       to_rsp.push_back({0, answer, slot, 0, 0, Line(), 0});
     }
 
-    // Drive the socket side
+    // Drive the socket side. The lane readies must not move with the beats
+    // offered in this cycle.
+    const uint32_t dat_ready_before = top->sp_rt_dat_ready;
     int stall = drain ? 0 : 25;
     top->sp_rt_req_valid = !req_queue.empty();
     if (!req_queue.empty()) {
@@ -343,7 +345,13 @@ int main(int argc, char **argv) {
     {
       uint32_t valid = 0, kind = 0, tag = 0, beat = 0;
       for (int k = 0; k < 2; k++) {
-        if (wb_lane[k].empty() || wb_lane[k].front().due > cycle) continue;
+        // An idle lane carries any payload
+        if (wb_lane[k].empty() || wb_lane[k].front().due > cycle) {
+          kind |= uint32_t(rng() % 4) << (2 * k);
+          tag |= uint32_t(rng() % 256) << (8 * k);
+          beat |= uint32_t(rng() % 2) << k;
+          continue;
+        }
         const Beat &b = wb_lane[k].front();
         valid |= 1u << k;
         kind |= uint32_t(b.kind) << (2 * k);
@@ -413,6 +421,8 @@ int main(int argc, char **argv) {
 
     top->clk = 0;
     top->eval();
+    CHECK(top->sp_rt_dat_ready == dat_ready_before, "s_dat lane readies %x moved to %x with the offered beats",
+          dat_ready_before, top->sp_rt_dat_ready);
 
     // Entry bank enables
     // An entry may still be active for two cycles after the socket and the

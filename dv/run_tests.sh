@@ -4,10 +4,10 @@
 # Shared builds (the plane harness, the unit testbenches) are made once first
 # with every core; the tests then run side by side, longest first after
 # dv/test_times.txt, so the run ends on short tests. A target missing from
-# that file is started first. A target listed in dv/known_failures.txt is
-# reported as a known failure only when it fails the way its entry says: the
-# run finished with its FAIL line, and every ERROR line it printed matches the
-# entry's pattern. Any other failure of a listed target fails the run.
+# that file is started first. A failing target listed in
+# dv/known_failures.txt is a known failure only when it failed the way its
+# entry says (expected_failure below), and any other failure of it fails the
+# run.
 : "${JOBS:=2}"
 : "${BUILD:=build}"
 : "${BUILD_JOBS:=$JOBS}"
@@ -42,15 +42,82 @@ done | sort -k1,1nr -k2 | cut -d' ' -f2 | xargs -P "$JOBS" -I{} sh -c '
   echo $cpu >$BUILD/logs/{}.cpu
   echo $rc >$BUILD/logs/{}.rc'
 
-# A listed failure counts only with the run's FAIL line and at least one
-# ERROR line, every one of which matches the entry's pattern
+# What a failing check prints, by bench. The plane harness and most unit
+# benches start the line with ERROR, the others with the cycle or the case.
+error_lines() {
+  case $1 in
+    test-ht-smoke) echo '^MISMATCH at cycle [0-9]+: ' ;;
+    test-rt-smoke | test-sp-smoke) echo '^cycle [0-9]+: ' ;;
+    test-rt-push) echo '^[^ ].*, cycle [0-9]+: ' ;;
+    *) echo '^ERROR ' ;;
+  esac
+}
+
+# A listed failure is taken only when the target stopped on its own checks.
+# Every program the target ran must have ended with its verdict line, the
+# failing verdicts must count exactly as many errors as the log prints, and
+# every one of those lines must match the entry's pattern. A crash, a
+# simulator or assertion error, a build or make error, a time-out or
+# watchdog, a missed push target that was not measured, or a harness message
+# outside its usual lines refuses the entry whatever the pattern says. So
+# does a run that counts more errors than it printed, because the rest could
+# be anything.
 expected_failure() {
-  pattern=$(echo "$1" | cut -d'|' -f2 | sed 's/^ //; s/ $//')
+  test=$1 pattern=$2 log=$3
   [ -n "$pattern" ] || return 1
-  grep -q '^glc_harness: FAIL' "$2" || return 1
-  errors=$(grep '^ERROR ' "$2" | grep -v '^ERROR further errors are counted')
-  [ -n "$errors" ] || return 1
-  ! echo "$errors" | grep -v -E -q -- "$pattern"
+  if printf '\n' | grep -E -q -- "$pattern"; then
+    echo "    the pattern of $test matches an empty line, so it would take any error"
+    return 1
+  fi
+  awk -v test="$test" -v errors="$(error_lines "$test")" -v pattern="$pattern" '
+    function refuse(why) { if (!reason) reason = why " (line " FNR ": " $0 ")" }
+    function counted(text) { match(text, /[0-9]+/); return substr(text, RSTART, RLENGTH) + 0 }
+
+    # Crashes, simulator errors, assertions and failed builds
+    /Segmentation fault|Aborted|Killed|Terminated|Bus error|Floating point exception|Illegal instruction|core dumped/ { refuse("crash") }
+    /terminate called|std::bad_alloc|Assertion .* failed/ { refuse("crash") }
+    /%Error|%Fatal|%Warning/ { refuse("simulator error") }
+    /^make(\[[0-9]+\])?: \*\*\* / && $0 !~ ("^make: \\*\\*\\* \\[[^]]*: " test "\\] Error 1$") { refuse("make error") }
+
+    # Plane harness: each run opens with its configuration and ends with its verdict
+    /^glc_harness: / {
+      if ($0 ~ /^glc_harness: [0-9]+ sockets, /) starts++
+      else if ($0 ~ /^glc_harness: (PASS|FAIL) .* errors=[0-9]+/) {
+        ends++; verdicts++
+        if ($0 ~ /^glc_harness: FAIL /) { failed++; t = $0; sub(/.* errors=/, "", t); expected += counted(t) }
+      }
+      else if ($0 !~ /^glc_harness: ([0-9]+ plane cycles in |test mode |targets (met|missed), )/) refuse("harness message")
+      next
+    }
+    /^Targets: not measured/ { refuse("push targets not measured") }
+    /^  .* MISSED / { missed++; expected++; lines++; if ($0 !~ pattern) refuse("missed target outside the pattern"); next }
+
+    # Unit bench verdicts
+    /^FAIL: ([0-9]+) (errors|failures|mismatches)( |$)/ || /^FAIL: stopped (after|at) [0-9]+ / ||
+    /^FAIL after [0-9]+ cycles, [0-9]+ errors$/ {
+      verdicts++; failed++; t = $0; sub(/^FAIL( after [0-9]+ cycles,|: stopped (after|at)|:) */, "", t); expected += counted(t); next
+    }
+    /^seed [0-9]+, [0-9]+ cycles, .*, [0-9]+ mismatches$/ {
+      verdicts++; t = $0; sub(/.*, /, "", t); n = counted(t); if (n) { failed++; expected += n }; next
+    }
+    /^PASS( |:|$)/ { verdicts++; next }
+
+    # Error lines
+    /^ERROR further errors are counted but not printed/ { refuse("errors left unprinted"); next }
+    $0 ~ errors {
+      lines++
+      if (tolower($0) ~ /time-?out|timed out|watchdog/) refuse("time-out")
+      else if ($0 !~ pattern) refuse("error outside the pattern")
+    }
+
+    END {
+      if (!reason && starts != ends) reason = starts " harness runs started and " ends " ended"
+      if (!reason && !failed && !missed) reason = "no failing verdict"
+      if (!reason && !lines) reason = "no error line"
+      if (!reason && lines != expected) reason = "the verdicts count " expected " errors and the log prints " lines
+      if (reason) { print "    not taken as the known failure: " reason; exit 1 }
+    }
+  ' "$log"
 }
 
 # Summary in the order given
@@ -65,15 +132,23 @@ for t in "$@"; do
   seconds=$(cat "$BUILD/logs/$t.seconds" 2>/dev/null || echo "?")
   cpu=$(cat "$BUILD/logs/$t.cpu" 2>/dev/null || echo "?")
   echo "$t $cpu $seconds" >>$BUILD/logs/test_times.txt
+  entry=$(awk -F' [|] ' -v t="$t" '$1 == t { print; exit }' dv/known_failures.txt 2>/dev/null)
+  pattern=$(echo "$entry" | awk -F' [|] ' '{ print $2 }')
+  reason=$(echo "$entry" | awk -F' [|] ' '{ print $3 }')
+  why=
   if [ "$rc" -eq 0 ]; then
     echo "PASS $t ($seconds s, CPU $cpu s)"
+    [ -n "$entry" ] && echo "    $t passed, so its entry in dv/known_failures.txt can go"
     pass=$((pass + 1))
-  elif entry=$(grep "^$t |" dv/known_failures.txt 2>/dev/null) && expected_failure "$entry" "$log"; then
-    echo "KNOWN-FAIL $t ($seconds s, CPU $cpu s): $(echo "$entry" | cut -d'|' -f3- | sed 's/^ //')"
+  elif [ -n "$entry" ] && why=$(expected_failure "$t" "$pattern" "$log"); then
+    echo "KNOWN-FAIL $t ($seconds s, CPU $cpu s): $reason"
     tail -n 3 "$log" | sed 's/^/    /'
     known=$((known + 1))
   else
-    [ -n "$entry" ] && echo "    $t is a known failure, but did not fail the way its entry says"
+    if [ -n "$entry" ]; then
+      echo "    $t is a known failure, but did not fail the way its entry says"
+      [ -n "$why" ] && echo "$why"
+    fi
     echo "FAIL $t ($seconds s, CPU $cpu s)"
     tail -n 30 "$log" | sed 's/^/    /'
     fail=$((fail + 1))

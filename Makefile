@@ -22,7 +22,8 @@ TESTS :=
 
 # Compile a verilated model under this make's job server: $(1) is the
 # folder, $(2) the top module
-vl_make = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk
+vl_make = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VL_RUNTIME_MK)
+VL_RUNTIME_MK = $(if $(filter 1,$(COVERAGE)),-f $(CURDIR)/dv/vl_runtime.mk)
 
 # The unit testbenches build at -O1, except the construction and initial
 # code (the __Slow files), which runs once. It builds at -O0, where the

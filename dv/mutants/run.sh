@@ -19,6 +19,13 @@ table=dv/mutants/mutants.tsv
 # comes from the compiler cache. A row never writes coverage data.
 coverage=${MUTANT_COVERAGE:-0}
 unset GLC_COVERAGE_DIR
+
+# With counters a row builds in the folder that the coverage builds use,
+# build/coverage, because the compiler cache keys a file on its paths
+# relative to the tree. Built in build/, a home tracker smoke row missed on
+# 28 of its 63 compiles where the mutant had changed one file.
+row_build_dir=build
+[ "$coverage" = 1 ] && row_build_dir=build/coverage
 mkdir -p "$build"
 rm -f "$build"/*.result
 
@@ -72,9 +79,9 @@ run_one() {
 row_build() {
   local id=$1 dir=$2 test=$3
   local builds rc
-  builds=$(cd "$dir/tree" && make -pq "$test" BUILD=build 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
+  builds=$(cd "$dir/tree" && make -pq "$test" BUILD="$row_build_dir" 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
   if [ -n "$builds" ]; then
-    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD=build COVERAGE="$coverage" >"../build.log" 2>&1
+    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD="$row_build_dir" COVERAGE="$coverage" >"../build.log" 2>&1
      rc=$?; times >../build.times; exit $rc)
     rc=$?
     if [ $rc -ne 0 ]; then
@@ -86,7 +93,7 @@ row_build() {
 row_test() {
   local id=$1 dir=$2 test=$3
   local rc
-  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD=build COVERAGE="$coverage" >"../test.log" 2>&1
+  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD="$row_build_dir" COVERAGE="$coverage" >"../test.log" 2>&1
    rc=$?; times >../test.times; exit $rc)
   rc=$?
   if [ $rc -eq 124 ]; then
@@ -98,7 +105,7 @@ row_test() {
   fi
 }
 export -f cpu_seconds run_one row_build row_test
-export build build_root limit build_limit coverage
+export build build_root limit build_limit coverage row_build_dir
 
 # Rows of the units whose own tests pass, longest test first
 grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do

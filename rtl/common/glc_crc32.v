@@ -13,10 +13,12 @@ module glc_crc32 (
   localparam N = `GLC_CRC_DATA_W;
   localparam [31:0] POLY = 32'hEDB88320;
 
-  // Mask of the data bits that reach output bit `out`, found by running
-  // the bit-serial register on masks instead of values
-  function [N-1:0] crc_mask;
-    input [4:0] out;
+  // Masks of the data bits that reach each output bit, found by running
+  // the bit-serial register on masks instead of values. One call gives all
+  // 32 masks, because Verilator took about 25 s of CPU time to evaluate a
+  // call per output bit in every build and lint that holds the link.
+  function [32*N-1:0] crc_masks;
+    input unused;
     reg [N-1:0] state[0:31];
     reg [N-1:0] feedback;
     integer k;
@@ -29,7 +31,7 @@ module glc_crc32 (
         for (i = 0; i < 31; i = i + 1) state[i] = state[i+1] ^ (POLY[i] ? feedback : {N{1'b0}});
         state[31] = POLY[31] ? feedback : {N{1'b0}};
       end
-      crc_mask = state[out];
+      for (i = 0; i < 32; i = i + 1) crc_masks[i*N+:N] = state[i];
     end
   endfunction
 
@@ -49,12 +51,12 @@ module glc_crc32 (
   endfunction
 
   localparam [31:0] ZERO = crc_zero(1'b0);
+  localparam [32*N-1:0] MASKS = crc_masks(1'b0);
 
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin : g_bit
-      localparam [N-1:0] MASK = crc_mask(bit_index[4:0]);
-      assign crc[bit_index] = (^(data & MASK)) ^ ZERO[bit_index];
+      assign crc[bit_index] = (^(data & MASKS[bit_index*N+:N])) ^ ZERO[bit_index];
     end
   endgenerate
 

@@ -63,20 +63,22 @@ error_lines() {
 # does a run that counts more errors than it printed, because the rest could
 # be anything.
 expected_failure() {
-  test=$1 pattern=$2 log=$3
-  [ -n "$pattern" ] || return 1
-  if printf '\n' | grep -E -q -- "$pattern"; then
-    echo "    the pattern of $test matches an empty line, so it would take any error"
+  test=$1 log=$3
+  # The pattern goes through the environment, where awk keeps its backslashes
+  export PATTERN="$2"
+  if [ -z "$PATTERN" ] || awk 'BEGIN { exit !("" ~ ENVIRON["PATTERN"]) }'; then
+    echo "    the entry of $test has no pattern or one that matches an empty line, so it would take any error"
     return 1
   fi
-  awk -v test="$test" -v errors="$(error_lines "$test")" -v pattern="$pattern" '
+  awk -v test="$test" -v errors="$(error_lines "$test")" '
+    BEGIN { pattern = ENVIRON["PATTERN"] }
     function refuse(why) { if (!reason) reason = why " (line " FNR ": " $0 ")" }
     function counted(text) { match(text, /[0-9]+/); return substr(text, RSTART, RLENGTH) + 0 }
 
     # Crashes, simulator errors, assertions and failed builds
     /Segmentation fault|Aborted|Killed|Terminated|Bus error|Floating point exception|Illegal instruction|core dumped/ { refuse("crash") }
     /terminate called|std::bad_alloc|Assertion .* failed/ { refuse("crash") }
-    /%Error|%Fatal|%Warning/ { refuse("simulator error") }
+    /%Error|%Fatal|%Warning/ { refuse("Verilator or assertion error") }
     /^make(\[[0-9]+\])?: \*\*\* / && $0 !~ ("^make: \\*\\*\\* \\[[^]]*: " test "\\] Error 1$") { refuse("make error") }
 
     # Plane harness: each run opens with its configuration and ends with its verdict

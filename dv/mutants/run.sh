@@ -26,6 +26,14 @@ unset GLC_COVERAGE_DIR
 # 28 of its 63 compiles where the mutant had changed one file.
 row_build_dir=build
 [ "$coverage" = 1 ] && row_build_dir=build/coverage
+
+# A mutant that changes its model's header makes every file of the model
+# compile again, so the cache does not help its row. The rows of
+# dv/mutants/header_rows.txt build at -O0, which compiles faster, and their
+# tests still stop at the first error within seconds.
+header_rows=dv/mutants/header_rows.txt
+quick_opt="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 mkdir -p "$build"
 rm -f "$build"/*.result
 
@@ -72,16 +80,22 @@ run_one() {
   esac
 }
 
+# Optimization of a header row
+row_opt() {
+  if grep -qx "$1" "$header_rows" 2>/dev/null; then echo "UNIT_OPT=$quick_opt"; fi
+}
+
 # The test's builds come first, outside the test's time limit, so that a slow
 # build on a busy machine is not taken for a hang. They compile through the
 # shared compiler cache. A mutant that does not build is not a kill. Only a
 # failed build prints a verdict.
 row_build() {
   local id=$1 dir=$2 test=$3
-  local builds rc
+  local builds rc opt
+  opt=$(row_opt "$id")
   builds=$(cd "$dir/tree" && make -pq "$test" BUILD="$row_build_dir" 2>/dev/null | sed -n "s/^$test: *//p" | head -n 1)
   if [ -n "$builds" ]; then
-    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD="$row_build_dir" COVERAGE="$coverage" >"../build.log" 2>&1
+    (cd "$dir/tree" && timeout "$build_limit" make --no-print-directory -j 2 $builds BUILD="$row_build_dir" COVERAGE="$coverage" ${opt:+"$opt"} >"../build.log" 2>&1
      rc=$?; times >../build.times; exit $rc)
     rc=$?
     if [ $rc -ne 0 ]; then
@@ -92,8 +106,9 @@ row_build() {
 
 row_test() {
   local id=$1 dir=$2 test=$3
-  local rc
-  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD="$row_build_dir" COVERAGE="$coverage" >"../test.log" 2>&1
+  local rc opt
+  opt=$(row_opt "$id")
+  (cd "$dir/tree" && timeout "$limit" make --no-print-directory "$test" SEED="${SEED:-1}" BUILD="$row_build_dir" COVERAGE="$coverage" ${opt:+"$opt"} >"../test.log" 2>&1
    rc=$?; times >../test.times; exit $rc)
   rc=$?
   if [ $rc -eq 124 ]; then
@@ -104,8 +119,8 @@ row_test() {
     echo "$id SURVIVED $test"
   fi
 }
-export -f cpu_seconds run_one row_build row_test
-export build build_root limit build_limit coverage row_build_dir
+export -f cpu_seconds run_one row_opt row_build row_test
+export build build_root limit build_limit coverage row_build_dir header_rows quick_opt
 
 # Rows of the units whose own tests pass, longest test first
 grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do

@@ -11,13 +11,13 @@ const
   Requests: 4;
   VictimDepth: 4;
 
-  -- All on as built, and each must fail when switched off. MaskDemotedHead
-  -- keeps the head that a back-invalidation goes in front of out of the issue
-  -- register in that cycle. HoldLookupIssue keeps every lookup in the issue
-  -- register while a victim waits or is being placed. LockAtIssue takes the
-  -- lock in the cycle in which the operation moves to D1; off, it is taken
-  -- when the operation is loaded into the issue register.
-  MaskDemotedHead: true;
+  -- All on as built, and each must fail when switched off. DropDemotedIssue
+  -- drops the operation of a demoted head from the issue register in the
+  -- cycle after the demotion, without issuing it. HoldLookupIssue keeps every
+  -- lookup in the issue register while a victim waits or is being placed.
+  -- LockAtIssue takes the lock in the cycle in which the operation moves to
+  -- D1; off, it is taken when the operation is loaded into the issue register.
+  DropDemotedIssue: true;
   HoldLookupIssue: true;
   LockAtIssue: true;
 
@@ -56,7 +56,8 @@ type
     demoted: boolean;
   end;
 
-  -- demoted marks a lookup whose entry lost the line head after it was loaded
+  -- demoted marks an operation whose head was demoted at the last edge, in
+  -- place of the tracker's register of the demoted entry
   Issue: record
     valid: boolean;
     kind: OpKind;
@@ -190,32 +191,35 @@ begin
   return apply.valid & apply.backInv & apply.behind & apply.line = line;
 end;
 
+function Dropped(): boolean;
+begin
+  return DropDemotedIssue & issue.valid & issue.demoted;
+end;
+
 function Fires(): boolean;
 begin
   if !issue.valid then return false; endif;
+  if Dropped() then return false; endif;
   if HoldLookupIssue & issue.kind = OpLookup & VictimComing() then
     return false;
   endif;
   return !IssueStall(issue.line);
 end;
 
--- a winner still offered to the issue register: it is not being demoted. The
--- tracker does not check the winner's request again, because a head only
--- stops wanting to issue when its operation is loaded or it is demoted.
+-- a winner still offered to the issue register. A winner being demoted is
+-- still offered in its demotion cycle. The tracker does not check the
+-- winner's request again, because a head only stops wanting to issue when its
+-- operation is loaded or it is demoted.
 function Live(bank: BankIndex): boolean;
 begin
-  if !groups[bank].valid then return false; endif;
-  if MaskDemotedHead & Demoting(groups[bank].line) then return false; endif;
-  return true;
+  return groups[bank].valid;
 end;
 
--- a winner that the issue register may take: the register is empty or fires
--- and is not being dropped for a demotion, and the winner's bank is not the
--- bank of the operation in D1
+-- a winner that the issue register may take: the register is empty, fires or
+-- is dropped, and the winner's bank is not the bank of the operation in D1
 function Eligible(bank: BankIndex): boolean;
 begin
-  if issue.valid & !Fires() then return false; endif;
-  if issue.valid & Demoting(issue.line) then return false; endif;
+  if issue.valid & !Fires() & !Dropped() then return false; endif;
   if d1.valid & BankOf(SetOf(d1.line)) = bank then return false; endif;
   return Live(bank);
 end;
@@ -237,7 +241,7 @@ function Candidate(bank: BankIndex; line: LineIndex): boolean;
 begin
   if BankOf(SetOf(line)) != bank then return false; endif;
   if !WantsIssue(line) then return false; endif;
-  if MaskDemotedHead & Demoting(line) then return false; endif;
+  if Demoting(line) then return false; endif;
   if issue.valid & issue.line = line then return false; endif;
   if groups[bank].valid & groups[bank].line = line then return false; endif;
   return true;
@@ -413,9 +417,15 @@ ruleset take: 0..NumBanks; chooseLow: FillChoice; chooseHigh: FillChoice; room: 
     else
       load := groups[take].line;
     endif;
+    -- A kept winner that is being demoted is let go at this edge without a
+    -- new pick, so its bank offers nothing in the next cycle and picks then.
+    -- The tracker keeps a dropped flag instead, to the same effect.
     for b: BankIndex do
       nextGroups[b] := groups[b];
-      if !Live(b) | take = b then
+      if Live(b) & take != b & Demoting(groups[b].line) then
+        undefine nextGroups[b];
+        nextGroups[b].valid := false;
+      elsif !Live(b) | take = b then
         undefine nextGroups[b];
         nextGroups[b].valid := false;
         if b = 0 & fillLow != NumLines then
@@ -428,7 +438,7 @@ ruleset take: 0..NumBanks; chooseLow: FillChoice; chooseHigh: FillChoice; room: 
       endif;
     endfor;
     nextIssue := issue;
-    if fire then
+    if fire | Dropped() then
       undefine nextIssue;
       nextIssue.valid := false;
     endif;
@@ -485,10 +495,9 @@ ruleset take: 0..NumBanks; chooseLow: FillChoice; chooseHigh: FillChoice; room: 
         "victim line has a head that has looked up";
       assert lines[apply.line].queued < QueueMax "line queue overflow";
       lines[apply.line].queued := lines[apply.line].queued + 1;
-      if issue.valid & issue.line = apply.line then
-        undefine nextIssue;
-        nextIssue.valid := false;
-      elsif load = apply.line then
+      -- the head may have been in the issue register already or loaded in
+      -- this cycle
+      if nextIssue.valid & nextIssue.line = apply.line then
         nextIssue.demoted := true;
       endif;
     elsif apply.valid & apply.behind then

@@ -79,14 +79,14 @@ model-pipe-one-set:
 # pipeline run. All but fix b are expected to fail, and none is part of the
 # model target.
 MODEL_EXTRA := model-no-fix-a model-no-fix-b model-no-fix-c model-pipe-no-issue-hold \
-  model-pipe-no-mask
+  model-pipe-no-drop
 
 model-extra:
 	-@$(MAKE) --no-print-directory model-no-fix-a
 	-@$(MAKE) --no-print-directory model-no-fix-b
 	-@$(MAKE) --no-print-directory model-no-fix-c
 	-@$(MAKE) --no-print-directory model-pipe-no-issue-hold
-	-@$(MAKE) --no-print-directory model-pipe-no-mask
+	-@$(MAKE) --no-print-directory model-pipe-no-drop
 
 model-no-fix-a:
 	$(call model_run,glc_msg_no_fix_a,$(MODEL_DIR)/glc_msg.m,$(MODEL_CONSULTS_EDIT) -e 's/^  FixSnoopFromWriteBack: true;/  FixSnoopFromWriteBack: false;/',stuck)
@@ -100,5 +100,5 @@ model-no-fix-c:
 model-pipe-no-issue-hold:
 	$(call model_run,glc_pipe_no_issue_hold,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_EDIT) -e 's/^  HoldLookupIssue: true;/  HoldLookupIssue: false;/',off)
 
-model-pipe-no-mask:
-	$(call model_run,glc_pipe_no_mask,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_EDIT) -e 's/^  MaskDemotedHead: true;/  MaskDemotedHead: false;/',off)
+model-pipe-no-drop:
+	$(call model_run,glc_pipe_no_drop,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_EDIT) -e 's/^  DropDemotedIssue: true;/  DropDemotedIssue: false;/',off)

@@ -23,10 +23,12 @@ module glc_pm_fv (
 
   // Arrivals and stall one cycle back
   reg [GATES-1:0] arrive_last_reg;
+  reg [GATES-1:0] gate_last_reg;
   reg [`GLC_NLINK-1:0] stall_last_reg;
   reg checked_reg;
   always @(posedge clk) begin
     arrive_last_reg <= arrive;
+    gate_last_reg <= gate_en;
     stall_last_reg <= link_stall;
     checked_reg <= rst_n;
   end
@@ -50,10 +52,11 @@ module glc_pm_fv (
   assert property (@(posedge clk) disable iff (!rst_n) !checked_reg || (link_mask & ~gate_en & ~link_settled) == '0);
   a_unit_gates :
   assert property (@(posedge clk) pm_unit_en[GATES-1:0] == gate_en);
+  // Bank bits follow their tracker's gate a cycle late
   a_ht_banks :
-  assert property (@(posedge clk) gate_en[`GLC_PM_HT] || ht_banks == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !checked_reg || gate_last_reg[`GLC_PM_HT] || ht_banks == '0);
   a_rt_banks :
-  assert property (@(posedge clk) gate_en[`GLC_PM_RT] || rt_banks == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !checked_reg || gate_last_reg[`GLC_PM_RT] || rt_banks == '0);
   a_reset_open :
   assert property (@(posedge clk) rst_n || gate_en == {GATES{1'b1}});
 

@@ -74,7 +74,9 @@ module glc_pm (
   reg [GATES-1:0] busy_reg;
   reg [GATES*HOLD_W-1:0] hold_reg;
   reg wake_all_reg;
+  reg gate_en_reg;
   reg [NL-1:0] stall_prev_reg;
+  reg [2*`GLC_TRK_BANKS-1:0] bank_en_reg;
 
   wire [NL-1:0] link_present = cfg_link_en & ~cfg_link_failed;
   wire [NL-1:0] link_idle_or_off = link_idle | ~link_present;
@@ -211,11 +213,13 @@ module glc_pm (
       busy_reg <= {GATES{1'b1}};
       hold_reg <= {GATES * HOLD_W{1'b1}};
       wake_all_reg <= 1'b1;
+      gate_en_reg <= 1'b1;
       stall_prev_reg <= {NL{1'b1}};
     end else begin
       busy_reg <= busy;
       hold_reg <= hold_next;
       wake_all_reg <= cfg_write;
+      gate_en_reg <= cfg_pm_gate_en;
       stall_prev_reg <= link_stall;
     end
   end
@@ -223,21 +227,33 @@ module glc_pm (
   // Enables
   // The arrival term is combinational from the registers that hold the
   // valids outside the unit's gate, so the gate opens for the edge that
-  // takes the arrival. Reset and a cleared gate enable open every gate.
+  // takes the arrival. Reset and a cleared gate enable open every gate. The
+  // gate enable is taken a cycle late, which closes no gate early, because
+  // the write that sets it raises wake_all_reg in the same cycle.
   reg [GATES-1:0] gate_en;
   always @(*) begin
     for (u = 0; u < GATES; u = u + 1) begin
-      gate_en[u] = !rst_n || !cfg_pm_gate_en || arrive[u] || busy_reg[u] || wake_all_reg ||
+      gate_en[u] = !rst_n || !gate_en_reg || arrive[u] || busy_reg[u] || wake_all_reg ||
           unsettled[u] || (hold_reg[u*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}});
     end
   end
 
-  // A bank's clock runs only while its tracker's gate is open too
-  assign pm_unit_en = {
-    rt_bank_en & {`GLC_TRK_BANKS{gate_en[`GLC_PM_RT]}},
-    ht_bank_en & {`GLC_TRK_BANKS{gate_en[`GLC_PM_HT]}},
-    gate_en
-  };
+  // Bank clocks for the counters
+  // A bank's clock runs only while its tracker's gate is open too. Only the
+  // UNITn_EN counters read these bits, so they are registered and the
+  // counts of the banks lag the gates by a cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_en_reg <= {2 * `GLC_TRK_BANKS{1'b1}};
+    end else begin
+      bank_en_reg <= {
+        rt_bank_en & {`GLC_TRK_BANKS{gate_en[`GLC_PM_RT]}},
+        ht_bank_en & {`GLC_TRK_BANKS{gate_en[`GLC_PM_HT]}}
+      };
+    end
+  end
+
+  assign pm_unit_en = {bank_en_reg, gate_en};
   assign pm_link_stby_allow = allow_reg;
   assign pm_quiesce = quiesce_reg;
   assign pm_quiesced = quiesced_reg;

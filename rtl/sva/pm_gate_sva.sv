@@ -81,11 +81,13 @@ module glc_pm_gate_sva (
   a_open_in_reset :
   assert property (@(posedge clk) !rst_n |-> &pm_unit_en[`GLC_PM_GATES-1:0]);
 
-  // A tracker bank counts only under its tracker's gate
+  // A tracker bank counts only under its tracker's gate of the cycle before
   a_ht_bank_under_unit :
-  assert property (@(posedge clk) |pm_unit_en[`GLC_PM_HT_BANK0+:`GLC_TRK_BANKS] |-> ht_en);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && |pm_unit_en[`GLC_PM_HT_BANK0+:`GLC_TRK_BANKS] |-> $past(ht_en));
   a_rt_bank_under_unit :
-  assert property (@(posedge clk) |pm_unit_en[`GLC_PM_RT_BANK0+:`GLC_TRK_BANKS] |-> rt_en);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && |pm_unit_en[`GLC_PM_RT_BANK0+:`GLC_TRK_BANKS] |-> $past(rt_en));
 
   // Arrivals
   a_ht_arrival :

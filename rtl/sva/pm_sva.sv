@@ -8,6 +8,7 @@ module glc_pm_sva (
     input                     cfg_pm_stby_en,
     input                     cfg_pm_gate_en,
     input                     cfg_quiesce,
+    input                     cfg_write,
     input                     inst_idle_reg,
     input                     all_idle_reg,
     input                     push_idle,
@@ -25,6 +26,8 @@ module glc_pm_sva (
     input [`GLC_PM_GATES-1:0] arrive,
     input [`GLC_PM_GATES-1:0] busy_reg,
     input [`GLC_PM_UNITS-1:0] pm_unit_en,
+    input [`GLC_TRK_BANKS-1:0] ht_bank_en,
+    input [`GLC_TRK_BANKS-1:0] rt_bank_en,
     input [`GLC_NLINK-1:0] link_stall
 );
 
@@ -72,9 +75,13 @@ module glc_pm_sva (
       pm_quiesced && cfg_quiesce && units_idle
   ) |-> pm_quiesced);
 
-  // With gating off every gate is open
+  // With gating off every gate is open from the next cycle, and a write
+  // opens every gate in the cycle after it
   a_gating_off :
-  assert property (@(posedge clk) !cfg_pm_gate_en |-> &gate_en);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(cfg_pm_gate_en) |-> &gate_en);
+  a_write_opens :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(cfg_write) |-> &gate_en);
 
   // No valid reaches a gated unit: the gate is open in the cycle of an
   // arrival and in the next one, and while the unit was busy
@@ -95,13 +102,16 @@ module glc_pm_sva (
     end
   endgenerate
 
-  // Bank clocks run only under their tracker's gate, and reset opens every gate
+  // Bank clocks are counted a cycle late and only under their tracker's
+  // gate, and reset opens every gate
   a_unit_gates :
   assert property (@(posedge clk) pm_unit_en[GATES-1:0] == gate_en);
   a_ht_banks :
-  assert property (@(posedge clk) !gate_en[`GLC_PM_HT] |-> pm_unit_en[GATES+:BANKS] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> pm_unit_en[GATES+:BANKS] == $past(ht_bank_en & {BANKS{gate_en[`GLC_PM_HT]}}));
   a_rt_banks :
-  assert property (@(posedge clk) !gate_en[`GLC_PM_RT] |-> pm_unit_en[GATES+BANKS+:BANKS] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> pm_unit_en[GATES+BANKS+:BANKS] == $past(rt_bank_en & {BANKS{gate_en[`GLC_PM_RT]}}));
   a_reset_open :
   assert property (@(posedge clk) !rst_n |-> &gate_en);
 
@@ -121,6 +131,7 @@ bind glc_pm glc_pm_sva u_pm_sva (
     .cfg_pm_stby_en    (cfg_pm_stby_en),
     .cfg_pm_gate_en    (cfg_pm_gate_en),
     .cfg_quiesce       (cfg_quiesce),
+    .cfg_write         (cfg_write),
     .inst_idle_reg     (inst_idle_reg),
     .all_idle_reg      (all_idle_reg),
     .push_idle         (push_idle),
@@ -138,5 +149,7 @@ bind glc_pm glc_pm_sva u_pm_sva (
     .arrive            (arrive),
     .busy_reg          (busy_reg),
     .pm_unit_en        (pm_unit_en),
+    .ht_bank_en        (ht_bank_en),
+    .rt_bank_en        (rt_bank_en),
     .link_stall        (link_stall)
 );

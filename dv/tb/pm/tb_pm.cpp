@@ -68,7 +68,10 @@ struct Model {
   unsigned busy = 0;
   unsigned hold[kGates] = {};
   bool wakeAll = false;
+  bool gateEn = true;
   unsigned stallPrev = 7;
+  // Bank enables as counted, a cycle behind the gates
+  unsigned banks = 0;
 };
 
 Model model;
@@ -119,9 +122,9 @@ unsigned bankEnables(const Inputs& in, unsigned units) {
   return en;
 }
 
-// Enables of this cycle, before the edge
-unsigned expectedEnables(const Inputs& in) {
-  if (in.reset || !in.gateEn) return ((1u << kGates) - 1) | bankEnables(in, 3);
+// Gate enables of this cycle, before the edge
+unsigned expectedGates(const Inputs& in) {
+  if (in.reset || !model.gateEn) return (1u << kGates) - 1;
   unsigned a = arriveOf(in), en = 0;
   for (int u = 0; u < kGates; ++u) {
     bool on = ((a >> u) & 1) || ((model.busy >> u) & 1) || model.wakeAll || model.hold[u] != 0;
@@ -132,7 +135,7 @@ unsigned expectedEnables(const Inputs& in) {
     }
     en |= unsigned(on) << u;
   }
-  return en | bankEnables(in, en);
+  return en;
 }
 
 void modelEdge(const Inputs& in) {
@@ -141,6 +144,7 @@ void modelEdge(const Inputs& in) {
     model.busy = (1u << kGates) - 1;
     for (unsigned& h : model.hold) h = kHoldAfterReset;
     model.wakeAll = true;
+    model.banks = (15u << kHtBank0) | (15u << kRtBank0);
     return;
   }
   Model next = model;
@@ -168,6 +172,8 @@ void modelEdge(const Inputs& in) {
   }
   next.busy = busyOf(in);
   next.wakeAll = in.write;
+  next.gateEn = in.gateEn;
+  next.banks = bankEnables(in, expectedGates(in));
   next.stallPrev = in.stall & 7;
   model = next;
 }
@@ -206,8 +212,11 @@ void drive(Vglc_pm& top, const Inputs& in) {
 }
 
 void check(const Vglc_pm& top, const Inputs& in) {
-  unsigned en = expectedEnables(in);
-  CHECK((top.pm_unit_en & kAllEnables) == en, "enables 0x%05x, expected 0x%05x", top.pm_unit_en, en);
+  // Bank bits are checked outside reset only
+  unsigned en = expectedGates(in) | model.banks;
+  unsigned mask = in.reset ? (1u << kGates) - 1 : kAllEnables;
+  CHECK((top.pm_unit_en & mask) == (en & mask), "enables 0x%05x, expected 0x%05x", top.pm_unit_en & mask,
+        en & mask);
   if (in.reset) return;
   CHECK(top.pm_quiesce == model.quiesce, "pm_quiesce %d, expected %d", top.pm_quiesce, model.quiesce);
   CHECK(top.pm_quiesced == model.quiesced, "pm_quiesced %d, expected %d", top.pm_quiesced, model.quiesced);
@@ -226,6 +235,8 @@ uint64_t gatedCycles = 0, allowed = 0, idleCycles = 0;
 // push engine's gate
 uint64_t idleArmed = 0, idleArmedClosed = 0, dueSpells = 0, quiesceOpens = 0;
 bool armedLast = false;
+// Gate enables of the last cycle, before its edge
+unsigned gatesSeen = 0;
 
 // Tracker load of a spell: the banks that hold entries follow it, as the
 // trackers fill bank 0 first
@@ -251,14 +262,23 @@ void bankInputs(bool reset, bool gateEn) {
   if (in.rtBank && !reset && gateEn) in.rt = false;
 }
 
-// Counted bank enables against the load of the spell
+// Counted bank enables against the load of the spell. They show the banks
+// of the cycle before, so they are judged by that cycle's load.
+Load loadBefore = Load::Idle;
+bool judgedBefore = false;
+
 void bankCount(const Vglc_pm& top) {
   unsigned banks = (top.pm_unit_en >> kHtBank0) & 0xff;
-  for (int b = 0; b < 8; ++b) bankCycles[b] += (banks >> b) & 1;
-  if (in.reset || !in.gateEn) return;
-  if (load == Load::Light) upperInLight += (banks & 0xee) != 0;
-  if (load == Load::Heavy) openInHeavy += banks == 0xff;
-  if (load == Load::Idle) openInIdle += banks != 0;
+  if (!in.reset) {
+    for (int b = 0; b < 8; ++b) bankCycles[b] += (banks >> b) & 1;
+  }
+  if (!in.reset && judgedBefore) {
+    if (loadBefore == Load::Light) upperInLight += (banks & 0xee) != 0;
+    if (loadBefore == Load::Heavy) openInHeavy += banks == 0xff;
+    if (loadBefore == Load::Idle) openInIdle += banks != 0;
+  }
+  loadBefore = load;
+  judgedBefore = !in.reset && in.gateEn;
 }
 
 void cycle() {
@@ -267,6 +287,7 @@ void cycle() {
   top->clk = 0;
   top->eval();
   check(*top, in);
+  gatesSeen = top->pm_unit_en & 0x1ff;
   bankCount(*top);
   if (!in.reset) {
     gatedCycles += ((top->pm_unit_en & 0x1ff) != 0x1ff);
@@ -367,6 +388,38 @@ void quiesceAtInit() {
               waited);
 }
 
+// Gating turned off and on again with the register block's timing: the
+// write strobe in the access cycle and the new value from the next cycle.
+// The gate enable is taken a cycle late, and every gate must still be open
+// from the cycle after each write and for the hold time after the second
+// (a cycle for the push engine).
+void gateEnableWrite() {
+  quietInputs();
+  in.gateEn = true;
+  in.standby = 7;
+  in.stall = 7;
+  for (unsigned i = 0; i < in.hold + 8; ++i) cycle();
+  CHECK(gatesSeen == 0, "gates 0x%03x open before the gating writes", gatesSeen);
+
+  int shut = 0;
+  for (int value = 0; value < 2; ++value) {
+    in.write = true;
+    cycle();
+    in.write = false;
+    in.gateEn = value != 0;
+    for (unsigned i = 0; i < in.hold + 2; ++i) {
+      cycle();
+      // The push engine's hold is one cycle whatever the setting
+      unsigned open = i < 2 ? 0x1ffu : 0x0ffu;
+      shut += (gatesSeen & open) != open;
+    }
+  }
+  CHECK(shut == 0, "a gate closed in %d cycles within the hold after a gating write", shut);
+  cycle();
+  CHECK(gatesSeen == 0, "gates 0x%03x still open after the hold", gatesSeen);
+  std::printf("gating writes: every gate open for the hold of %u cycles after each write\n", in.hold);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -452,6 +505,7 @@ int main(int argc, char** argv) {
   CHECK(model.idleCount == 0xffff && model.quiet[0] == 0xffff && model.instIdle,
         "the long quiet spell did not hold the idle counts at 0xFFFF with the instance idle");
 
+  gateEnableWrite();
   quiesceAtInit();
 
   std::printf("seed %llu: %llu cycles, %llu with a gate closed, %llu with the instance idle, %llu with a link "

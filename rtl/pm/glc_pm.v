@@ -60,6 +60,7 @@ module glc_pm (
 
   // Quiesce
   reg quiesce_reg;
+  reg quiesce_seen_reg;
   reg quiesced_reg;
 
   // Idle detection
@@ -85,19 +86,22 @@ module glc_pm (
   wire all_idle = sp_idle && rt_idle && ht_idle && dir_idle && msg_idle && rtr_idle &&
       (&link_idle_or_off) && !push_busy;
 
-  // Idle is sampled one cycle after the request reaches the socket port, so
-  // a request accepted in the same cycle is already counted as busy. Once
-  // set, quiesced no longer waits for the links, because init, acks,
-  // credits and standby commands carry no messages. Table writes after the
-  // poll are then not refused while a link finishes its init.
+  // The SP registers quiesce into its readies, so it can still take a
+  // request or consult in the first cycle of pm_quiesce. Idle is therefore
+  // sampled from the second cycle on, when that request is already in the
+  // SP. Once set, quiesced no longer waits for the links, because init,
+  // acks, credits and standby commands carry no messages. Table writes after
+  // the poll are then not refused while a link finishes its init.
   always @(posedge clk) begin
     if (!rst_n) begin
-      quiesce_reg  <= 1'b0;
-      quiesced_reg <= 1'b0;
+      quiesce_reg      <= 1'b0;
+      quiesce_seen_reg <= 1'b0;
+      quiesced_reg     <= 1'b0;
     end else begin
       quiesce_reg <= cfg_quiesce;
-      quiesced_reg <= quiesce_reg && cfg_quiesce && sp_idle && rt_idle && ht_idle && msg_idle &&
-          rtr_idle && (quiesced_reg || (&link_idle_or_off)) && push_idle;
+      quiesce_seen_reg <= quiesce_reg;
+      quiesced_reg <= quiesce_seen_reg && quiesce_reg && cfg_quiesce && sp_idle && rt_idle &&
+          ht_idle && msg_idle && rtr_idle && (quiesced_reg || (&link_idle_or_off)) && push_idle;
     end
   end
 

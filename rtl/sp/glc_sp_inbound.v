@@ -166,15 +166,28 @@ module glc_sp_inbound (
   wire [DAT_W-1:0] dat_head[0:1];
 
   // Quiesce holds back new requests and consults only
-  assign s_req_ready = req_skid_ready && !pm_quiesce;
-  assign s_snp_ready = snp_skid_ready && !pm_quiesce;
+  // It is registered here, so a request or consult can still be taken in
+  // the first cycle of pm_quiesce. The power manager samples sp_idle from
+  // the second cycle on to cover it.
+  reg quiesce_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiesce_reg <= 1'b0;
+    end else begin
+      quiesce_reg <= pm_quiesce;
+    end
+  end
+
+  assign s_req_ready = req_skid_ready && !quiesce_reg;
+  assign s_snp_ready = snp_skid_ready && !quiesce_reg;
 
   glc_sp_skid #(
       .WIDTH(REQ_W)
   ) req_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(s_req_valid && !pm_quiesce),
+      .in_valid(s_req_valid && !quiesce_reg),
       .in_ready(req_skid_ready),
       .in_data({s_req_op, s_req_addr, s_req_tag, req_code}),
       .out_valid(req_head_valid),
@@ -187,7 +200,7 @@ module glc_sp_inbound (
   ) snp_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(s_snp_valid && !pm_quiesce),
+      .in_valid(s_snp_valid && !quiesce_reg),
       .in_ready(snp_skid_ready),
       .in_data({s_snp_op, s_snp_addr, s_snp_tag, snp_code}),
       .out_valid(snp_head_valid),

@@ -64,6 +64,11 @@ module glc_pm_sva (
   assert property (@(posedge clk) disable iff (!rst_n) pm_quiesced |-> $past(
       cfg_quiesce && units_idle
   ));
+
+  // The socket port can take one request in the first cycle of quiesce, so
+  // its idle output counts only from the second
+  a_quiesced_after_sp :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesced |-> $past(pm_quiesce, 2));
   a_quiesced_links :
   assert property (@(posedge clk) disable iff (!rst_n) pm_quiesced && !$past(
       pm_quiesced

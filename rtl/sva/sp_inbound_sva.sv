@@ -43,9 +43,10 @@ module glc_sp_inbound_sva (
   assert property (@(posedge clk) !rst_n && reset_edge_seen |->
       !s_req_ready && !s_snp_ready && !s_rsp_ready && !s_dat0_ready && !s_dat1_ready);
 
-  // Quiesce stops requests and consults
+  // Quiesce stops requests and consults from its second cycle on
   a_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) pm_quiesce |-> !s_req_ready && !s_snp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(pm_quiesce) |-> !s_req_ready && !s_snp_ready);
 
   // Only checked requests and consults reach the trackers
   a_req_checked :

@@ -58,7 +58,7 @@ struct Inputs {
 
 // State of the model
 struct Model {
-  bool quiesce = false, quiesced = false;
+  bool quiesce = false, quiesceSeen = false, quiesced = false;
   unsigned unitIdle = 0;
   bool allIdle = false;
   unsigned idleCount = 0;
@@ -149,10 +149,13 @@ void modelEdge(const Inputs& in) {
   }
   Model next = model;
   next.quiesce = in.quiesce;
+  next.quiesceSeen = model.quiesce;
   unsigned links = (in.linkIdle | ~present(in)) & 7;
-  // Once set, quiesced no longer waits for the links
-  next.quiesced = model.quiesce && in.quiesce && in.sp && in.rt && in.ht && in.msg && in.rtr &&
-                  (model.quiesced || links == 7) && in.push;
+  // Idle counts from the second cycle of quiesce, because the socket port
+  // can take a request in the first. Once set, quiesced no longer waits for
+  // the links.
+  next.quiesced = model.quiesceSeen && model.quiesce && in.quiesce && in.sp && in.rt && in.ht && in.msg &&
+                  in.rtr && (model.quiesced || links == 7) && in.push;
   next.unitIdle = unsigned(in.sp) | unsigned(in.rt) << 1 | unsigned(in.ht) << 2 | unsigned(in.dir) << 3 |
                   unsigned(in.msg) << 4 | unsigned(in.rtr) << 5 | (in.linkIdle & 7) << 6 | unsigned(in.push) << 9;
   next.allIdle = allIdle(in);

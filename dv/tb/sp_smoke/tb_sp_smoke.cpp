@@ -337,6 +337,8 @@ int main(int argc, char **argv) {
   long counts[16] = {0};
   const int total_cycles = traffic_cycles + 3000;
   bool drained = false;
+  bool quiesce_before = false;
+  long quiesce_first_taken = 0;
 
   top->strap_socket_id = kSocket;
   top->strap_dim = kDim;
@@ -820,7 +822,10 @@ int main(int argc, char **argv) {
     bool s_snp_fire = top->s_snp_valid && top->s_snp_ready;
     bool s_rsp_fire = top->s_rsp_valid && top->s_rsp_ready;
     bool s_dat_fire[2] = {top->s_dat0_valid && top->s_dat0_ready, top->s_dat1_valid && top->s_dat1_ready};
-    if (top->pm_quiesce) CHECK(!top->s_req_ready && !top->s_snp_ready, "ready under quiesce");
+    // Quiesce may let one request or consult in, in its first cycle only
+    if (quiesce_before) CHECK(!top->s_req_ready && !top->s_snp_ready, "ready under quiesce");
+    if (top->pm_quiesce && !quiesce_before) quiesce_first_taken += s_req_fire + s_snp_fire;
+    quiesce_before = top->pm_quiesce;
     bool m_rsp_fire = top->m_rsp_valid && top->m_rsp_ready;
     bool m_snp_fire = top->m_snp_valid && top->m_snp_ready;
     bool m_req_fire = top->m_req_valid && top->m_req_ready;
@@ -922,6 +927,7 @@ int main(int argc, char **argv) {
   std::printf("  outbound: %ld m_rsp, %ld m_snp, %ld m_req, %ld m_dat beats, %ld error reports\n",
               counts[7], counts[8], counts[9], counts[10], counts[6]);
   std::printf("  %ld cycles with the tracker-side readies and valids probed\n", registered_probes);
+  std::printf("  %ld requests and consults taken in the first cycle of quiesce\n", quiesce_first_taken);
   glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;

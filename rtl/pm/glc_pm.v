@@ -245,10 +245,12 @@ module glc_pm (
   // Bank clocks for the counters
   // A bank's clock runs only while its tracker's gate is open too. Only the
   // UNITn_EN counters read these bits, so they are registered and the
-  // counts of the banks lag the gates by a cycle.
+  // counts of the banks lag the gates by a cycle. The register resets to 0,
+  // so that the counters, which count from the first cycle after reset, do
+  // not count the last reset cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
-      bank_en_reg <= {2 * `GLC_TRK_BANKS{1'b1}};
+      bank_en_reg <= {2 * `GLC_TRK_BANKS{1'b0}};
     end else begin
       bank_en_reg <= {
         rt_bank_en & {`GLC_TRK_BANKS{gate_en[`GLC_PM_RT]}},

@@ -144,7 +144,7 @@ void modelEdge(const Inputs& in) {
     model.busy = (1u << kGates) - 1;
     for (unsigned& h : model.hold) h = kHoldAfterReset;
     model.wakeAll = true;
-    model.banks = (15u << kHtBank0) | (15u << kRtBank0);
+    model.banks = 0;
     return;
   }
   Model next = model;

@@ -54,6 +54,16 @@ constexpr int kEnableCount = sizeof(kEnableRows) / sizeof(kEnableRows[0]);
 static_assert(kEnableCount <= 64, "the enables of one cycle are kept in 64 bits");
 
 inline bool enableAssigned(int row) { return kEnableRows[row].signal[0] != 0; }
+
+// Rows of the tracker entry banks
+constexpr uint64_t bankRows() {
+  uint64_t rows = 0;
+  for (int row = 0; row < kEnableCount; ++row) {
+    if (kEnableRows[row].under >= 0) rows |= uint64_t{1} << row;
+  }
+  return rows;
+}
+constexpr uint64_t kBankRows = bankRows();
 constexpr int kBanksPerTracker = 4;
 
 // The enable signals of one instance, found by name in the symbol table

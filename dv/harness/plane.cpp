@@ -66,6 +66,7 @@ Plane::Plane(const PlaneConfig& config, Errors& errors)
   apb_.resize(config_.sockets);
   enSeen_.assign(config_.sockets, {});
   enRing_.assign(config_.sockets, {});
+  bankBefore_.assign(config_.sockets, 0);
   enWindow_.assign(config_.sockets, {});
   enTotal_.assign(config_.sockets, {});
   lastEnables_.assign(config_.sockets, 0);
@@ -410,10 +411,14 @@ void Plane::tick() {
       }
     }
     bool inWindow = cycle_ >= windowStart_ && cycle_ < windowEnd_;
+    // The power manager registers the tracker bank bits before their
+    // counters, so those counters see each cycle one cycle late
+    uint64_t counted = (enables & ~kBankRows) | bankBefore_[i];
+    bankBefore_[i] = inReset ? 0 : enables & kBankRows;
     for (int u = 0; u < kUnitCounters; ++u) {
       bool on = (enables >> u) & 1;
       if (inReset) enSeen_[i][u] = 0;
-      else enSeen_[i][u] += on;
+      else enSeen_[i][u] += (counted >> u) & 1;
       if (!inReset) enTotal_[i][u] += on;
       if (inWindow) enWindow_[i][u] += on;
     }

@@ -388,6 +388,7 @@ class Plane {
   // Enabled cycles per unit since the end of the last reset, kept for the
   // last four cycles so that a counter read can be matched to its cycle
   std::vector<std::array<uint64_t, kUnitCounters>> enSeen_;
+  std::vector<uint64_t> bankBefore_;
   std::vector<std::array<std::array<uint64_t, kUnitCounters>, 4>> enRing_;
   std::vector<std::array<uint64_t, kUnitCounters>> enWindow_;
   std::vector<int> htBusyMost_;  // most HT entries valid at once since reset

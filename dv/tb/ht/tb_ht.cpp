@@ -62,6 +62,8 @@ static int errors = 0;
 static uint64_t run_seed = 1;
 static int max_errors = 40;
 static uint64_t trace_line = ~0ull;
+static uint64_t taken_before_retry_message = 0;
+static bool need_taken_before_retry = false;
 
 // Message log, printed for one line as it happens and kept for every line
 // in a ring that is dumped when a phase does not drain
@@ -145,6 +147,7 @@ struct Stats {
   uint64_t grants_s = 0, grants_m = 0, comp_upgrades = 0, wb_acks = 0, stale_wbs = 0;
   uint64_t upgrade_lost = 0, upgrade_datam_with_copy = 0;
   uint64_t retries = 0, retries_sent = 0, credit_grants = 0, retry_events = 0, remote_read_events = 0;
+  uint64_t grants_taken_by_other = 0;  // resends retried because a later request of the socket took the entry
   uint64_t snoops[2] = {}, snoop_data = 0;
   uint64_t mreq[3] = {};
   uint64_t consult_data = 0;
@@ -224,6 +227,7 @@ struct Request {
   bool retried = false;
   bool resend = false;
   uint64_t grant_sent = 0;
+  uint64_t retry_taken = 0;
   uint64_t retry_sent = 0;
   uint64_t wb_stamp = 0;
   bool wb_snooped = false;
@@ -744,17 +748,33 @@ static void remote_response(int sock, int cls, const Msg &msg) {
           msg.tag, (unsigned long long)msg.addr, (unsigned long long)line);
     // The entry held for a CreditGrant may go to another request of the same
     // socket that was already on its way, so only a resend with no such
-    // request since its last Retry must allocate
+    // request since its last Retry must allocate. The Retry is timed from
+    // the cycle in which the allocation stage took the request, because the
+    // message can leave a few cycles later, and a request taken in between
+    // was sent before the socket could know of the Retry.
     if (req.resend) {
       bool excused = false;
-      for (auto &acc : r.accepted)
-        if (acc.first >= req.retry_sent && acc.second != msg.tag) excused = true;
+      bool before_message = true;
+      for (auto &acc : r.accepted) {
+        if (acc.first < req.retry_taken || acc.second == msg.tag) continue;
+        excused = true;
+        if (acc.first >= req.retry_sent) before_message = false;
+      }
+      if (excused) stats.grants_taken_by_other++;
+      if (excused && before_message) taken_before_retry_message++;
       CHECK(excused, "resend of %s tag %d from socket %d for line %09llx after its CreditGrant (sent cycle %llu) got Retry",
             kReqName[req.op], msg.tag, sock, (unsigned long long)line, (unsigned long long)req.grant_sent);
     }
     req.retried = true;
     req.resend = false;
     req.retry_sent = msg.sent;
+    req.retry_taken = msg.sent;
+    for (auto acc = r.accepted.rbegin(); acc != r.accepted.rend(); ++acc) {
+      if (acc->second == msg.tag && acc->first <= msg.sent) {
+        req.retry_taken = acc->first;
+        break;
+      }
+    }
     r.retried.push_back(msg.tag);
     return;
   }
@@ -1986,9 +2006,11 @@ static void print_stats(const char *phase, uint64_t start) {
               (unsigned long long)stats.snoops[1], (unsigned long long)stats.snoop_data);
   std::printf("  m_req RD_SHARED %llu RD_OWN %llu WR %llu\n", (unsigned long long)stats.mreq[0],
               (unsigned long long)stats.mreq[1], (unsigned long long)stats.mreq[2]);
-  std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu\n",
+  std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu, resends retried behind"
+              " another request of their socket %llu\n",
               (unsigned long long)stats.retries, (unsigned long long)stats.credit_grants,
-              (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events);
+              (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events,
+              (unsigned long long)stats.grants_taken_by_other);
   std::printf("  lookups %llu, back-invalidations %llu (dirty %llu, victim snoops %llu), directory waits %llu, longest request %llu, longest consult %llu cycles\n",
               (unsigned long long)stats.lookups, (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
               (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency,
@@ -2836,6 +2858,7 @@ int main(int argc, char **argv) {
     if (!std::strncmp(argv[i], "+phases=", 8)) phases = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoull(argv[i] + 7, nullptr, 16);
     if (!std::strncmp(argv[i], "+cycles=", 8)) length = std::strtoull(argv[i] + 8, nullptr, 0);
+    if (!std::strcmp(argv[i], "+need_taken_before_retry")) need_taken_before_retry = true;
   }
   top = new Vtb_ht_top;
 
@@ -2892,6 +2915,14 @@ int main(int argc, char **argv) {
   if (phases & 256) {
     rng.seed(seed * 1000 + 11);
     phase_demote_race();
+  }
+
+  // A seeded run kept for one race must still meet it
+  std::printf("resends retried behind a request taken before their Retry left: %llu\n",
+              (unsigned long long)taken_before_retry_message);
+  if (need_taken_before_retry && taken_before_retry_message == 0) {
+    std::printf("ERROR: no resend was retried behind a request taken before its Retry left\n");
+    errors++;
   }
 
   glc::writeCoverage(Verilated::threadContextp());

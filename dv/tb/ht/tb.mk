@@ -25,9 +25,7 @@ $(HT_TB_DIR)/full/Vtb_ht: $(HT_TB_DEPS)
 	  $(abspath $(HT_TB_SRC)) && $(call vl_make_unit,$(HT_TB_DIR)/full,tb_ht_top); } \
 	  >$(HT_TB_DIR)/full.log 2>&1 || { tail -n 40 $(HT_TB_DIR)/full.log; exit 1; }
 
-# Both sizes run even when the first fails, and either failure fails the test.
-# The third run keeps a seed whose resend after CreditGrant meets a request
-# of its socket that was taken between the Retry and its message.
+# Both sizes run even when the first fails, and either failure fails the test
 .PHONY: test-ht
 test-ht: $(HT_TB_DIR)/pnr/Vtb_ht $(HT_TB_DIR)/full/Vtb_ht
 	@status=0; \
@@ -35,6 +33,4 @@ test-ht: $(HT_TB_DIR)/pnr/Vtb_ht $(HT_TB_DIR)/full/Vtb_ht
 	  +seed=$(SEED) +cycles=$(HT_TB_CYCLES) || status=1; \
 	$(HT_TB_DIR)/full/Vtb_ht +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 2 )) \
 	  +seed=$$(( $(SEED) + 1000 )) +cycles=$(HT_TB_CYCLES) || status=1; \
-	$(HT_TB_DIR)/pnr/Vtb_ht +verilator+rand+reset+2 +verilator+seed+4 \
-	  +seed=3 +phases=96 +cycles=$(HT_TB_CYCLES) +need_taken_before_retry || status=1; \
 	exit $$status

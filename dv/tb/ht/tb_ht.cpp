@@ -63,7 +63,6 @@ static uint64_t run_seed = 1;
 static int max_errors = 40;
 static uint64_t trace_line = ~0ull;
 static uint64_t taken_before_retry_message = 0;
-static bool need_taken_before_retry = false;
 
 // Message log, printed for one line as it happens and kept for every line
 // in a ring that is dumped when a phase does not drain
@@ -359,6 +358,7 @@ static LaneTrack out_lane[2];
 
 // Forced stalls for directed cases
 static bool hold_sp_rsp = false;
+static bool hold_net_rsp = false;
 
 // The push engine's side: armed lines, pushes waiting for the tracker, and
 // what the tracker must report
@@ -1082,7 +1082,7 @@ static void drive() {
 
   // Readiness of the network and the socket
   top->ht_msg_snp_ready = chance(knobs.ready_percent);
-  top->ht_msg_rsp_ready = chance(knobs.ready_percent);
+  top->ht_msg_rsp_ready = !hold_net_rsp && chance(knobs.ready_percent);
   top->ht_msg_dat_ready = chance(knobs.ready_percent);
   bool blocked[4];
   socket_order(blocked);
@@ -2311,6 +2311,41 @@ static void phase_full_pool_writeback() {
   set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
 }
 
+// A Retry that cannot leave because the RSP channel is held. Meanwhile the
+// socket's only reserved entry frees and is held for it, and its next
+// request, queued behind the retried one, takes that entry. The resend after
+// the CreditGrant then finds no entry and must get Retry once more.
+static bool accepted_tag(int sock, int tag) {
+  for (auto &acc : remotes[sock].accepted)
+    if (acc.second == tag) return true;
+  return false;
+}
+
+static void phase_grant_before_retry() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  knobs.mem_min = knobs.mem_max = 150;
+  set_config(1, 1, 2, 0);
+  run(10);
+  int a = other(0);
+  uint64_t met = taken_before_retry_message;
+  remotes[a].accepted.clear();
+  int first = issue(a, REQ_RD_SHARED, make_addr(home_id, 0x520, 92), 1);
+  for (int i = 0; i < 100 && !accepted_tag(a, first); i++) step();
+  hold_net_rsp = true;
+  issue(a, REQ_RD_SHARED, make_addr(home_id, 0x521, 93), 1);
+  int third = issue(a, REQ_RD_SHARED, make_addr(home_id, 0x522, 94), 2);
+  for (int i = 0; i < 1000 && !accepted_tag(a, third); i++) step();
+  CHECK(accepted_tag(a, third), "request queued behind a Retry was not taken while the Retry was held");
+  hold_net_rsp = false;
+  drain("CreditGrant before its Retry left", 8000);
+  CHECK(taken_before_retry_message > met, "the resend after CreditGrant did not meet the entry taken behind its Retry");
+  end_checks("CreditGrant before its Retry left");
+  print_stats("CreditGrant before its Retry left", start);
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+}
+
 // Phase 2: random traffic on a few lines with a tiny shared pool
 static int random_lines = 0, random_sources = 0, random_consults = 4;
 
@@ -2858,7 +2893,6 @@ int main(int argc, char **argv) {
     if (!std::strncmp(argv[i], "+phases=", 8)) phases = std::atoi(argv[i] + 8);
     if (!std::strncmp(argv[i], "+trace=", 7)) trace_line = std::strtoull(argv[i] + 7, nullptr, 16);
     if (!std::strncmp(argv[i], "+cycles=", 8)) length = std::strtoull(argv[i] + 8, nullptr, 0);
-    if (!std::strcmp(argv[i], "+need_taken_before_retry")) need_taken_before_retry = true;
   }
   top = new Vtb_ht_top;
 
@@ -2895,6 +2929,8 @@ int main(int argc, char **argv) {
   if (phases & 16) {
     rng.seed(seed * 1000 + 6);
     phase_full_pool_writeback();
+    rng.seed(seed * 1000 + 13);
+    phase_grant_before_retry();
   }
   if (phases & 32) {
     rng.seed(seed * 1000 + 7);
@@ -2915,14 +2951,6 @@ int main(int argc, char **argv) {
   if (phases & 256) {
     rng.seed(seed * 1000 + 11);
     phase_demote_race();
-  }
-
-  // A seeded run kept for one race must still meet it
-  std::printf("resends retried behind a request taken before their Retry left: %llu\n",
-              (unsigned long long)taken_before_retry_message);
-  if (need_taken_before_retry && taken_before_retry_message == 0) {
-    std::printf("ERROR: no resend was retried behind a request taken before its Retry left\n");
-    errors++;
   }
 
   glc::writeCoverage(Verilated::threadContextp());

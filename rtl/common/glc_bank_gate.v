@@ -13,15 +13,24 @@ module glc_bank_gate #(
 );
 
   reg [BANKS-1:0] busy_reg;
+  reg gate_en_reg;
 
+  // The gate enable is registered to keep the register block off the bank
+  // enables. It can only open banks, so a change seen a cycle late never
+  // gates a busy one.
   always @(posedge clk) begin
-    if (!rst_n) busy_reg <= {BANKS{1'b0}};
-    else busy_reg <= busy_next;
+    if (!rst_n) begin
+      busy_reg <= {BANKS{1'b0}};
+      gate_en_reg <= 1'b0;
+    end else begin
+      busy_reg <= busy_next;
+      gate_en_reg <= gate_en;
+    end
   end
 
   // An arrival is known only in the cycle of its write, so it bypasses the
   // register. Reset and a cleared gate enable open every bank.
-  assign bank_en = {BANKS{!rst_n || !gate_en}} | busy_reg | arrive;
+  assign bank_en = {BANKS{!rst_n || !gate_en_reg}} | busy_reg | arrive;
 
   genvar bank;
   generate

@@ -261,6 +261,57 @@ module glc_ht (
       .count(net_dat_count)
   );
 
+  // Consults and pushes wait a cycle in two-entry queues as well, so that
+  // their readies come from the queue counts and not from the allocation
+  // stage's choice. A push taken into its queue always allocates later,
+  // because nothing but its own reserve holds it back.
+  localparam CON_W = 1 + LADDR_W + TAG_W;
+  localparam PUSH_W = LADDR_W + 2 * SOCK_W;
+
+  wire con_valid;
+  wire con_ready;
+  wire con_op;
+  wire [LADDR_W-1:0] con_addr;
+  wire [TAG_W-1:0] con_tag;
+  wire [1:0] con_count;
+
+  wire push_valid;
+  wire push_ready;
+  wire [LADDR_W-1:0] push_addr;
+  wire [SOCK_W-1:0] push_writer;
+  wire [SOCK_W-1:0] push_reader;
+  wire [1:0] push_count;
+
+  glc_fifo #(
+      .DEPTH(2),
+      .WIDTH(CON_W)
+  ) u_con_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sp_ht_con_valid),
+      .in_ready(sp_ht_con_ready),
+      .in_data({sp_ht_con_op, sp_ht_con_addr, sp_ht_con_tag}),
+      .out_valid(con_valid),
+      .out_ready(con_ready),
+      .out_data({con_op, con_addr, con_tag}),
+      .count(con_count)
+  );
+
+  glc_fifo #(
+      .DEPTH(2),
+      .WIDTH(PUSH_W)
+  ) u_push_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push_ht_req_valid),
+      .in_ready(push_ht_req_ready),
+      .in_data({push_ht_req_addr, push_ht_req_writer, push_ht_req_reader}),
+      .out_valid(push_valid),
+      .out_ready(push_ready),
+      .out_data({push_addr, push_writer, push_reader}),
+      .count(push_count)
+  );
+
   // The socket strap is static, so a copy in a register keeps it off the
   // allocation paths. It is loaded in every cycle, reset included.
   reg [SOCK_W-1:0] home_sock_reg;
@@ -419,11 +470,11 @@ module glc_ht (
       .clk(clk),
       .rst_n(rst_n),
       .strap_socket_id(home_sock_reg),
-      .sp_ht_con_valid(sp_ht_con_valid),
-      .sp_ht_con_ready(sp_ht_con_ready),
-      .sp_ht_con_op(sp_ht_con_op),
-      .sp_ht_con_addr(sp_ht_con_addr),
-      .sp_ht_con_tag(sp_ht_con_tag),
+      .con_valid(con_valid),
+      .con_ready(con_ready),
+      .con_op(con_op),
+      .con_addr(con_addr),
+      .con_tag(con_tag),
       .msg_ht_req_valid(net_req_valid),
       .msg_ht_req_ready(net_req_ready),
       .msg_ht_req_src(net_req_src),
@@ -435,11 +486,11 @@ module glc_ht (
       .msg_ht_dat_op(net_dat_op),
       .msg_ht_dat_tag(net_dat_tag),
       .msg_ht_dat_addr(net_dat_addr),
-      .push_ht_req_valid(push_ht_req_valid),
-      .push_ht_req_ready(push_ht_req_ready),
-      .push_ht_req_addr(push_ht_req_addr),
-      .push_ht_req_writer(push_ht_req_writer),
-      .push_ht_req_reader(push_ht_req_reader),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_addr(push_addr),
+      .push_writer(push_writer),
+      .push_reader(push_reader),
       .dir_ht_rsp_victim_valid(dir_ht_rsp_victim_valid),
       .dir_ht_rsp_victim_addr(dir_ht_rsp_victim_addr),
       .dir_ht_rsp_victim_owned(dir_ht_rsp_victim_owned),
@@ -963,6 +1014,7 @@ module glc_ht (
   );
 
   assign ht_idle = !(|e_valid) && !apply_valid && !free_valid && !victim_valid && sched_idle &&
-      data_idle && push_idle && !net_req_valid && !net_rsp_valid && !net_dat_valid;
+      data_idle && push_idle && !net_req_valid && !net_rsp_valid && !net_dat_valid &&
+      con_count == 2'd0 && push_count == 2'd0;
 
 endmodule

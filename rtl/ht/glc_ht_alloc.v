@@ -12,11 +12,11 @@ module glc_ht_alloc (
     input rst_n,
     input [`GLC_SOCK_W-1:0] strap_socket_id,
 
-    input sp_ht_con_valid,
-    output sp_ht_con_ready,
-    input sp_ht_con_op,
-    input [`GLC_LADDR_W-1:0] sp_ht_con_addr,
-    input [`GLC_TAG_W-1:0] sp_ht_con_tag,
+    input con_valid,
+    output con_ready,
+    input con_op,
+    input [`GLC_LADDR_W-1:0] con_addr,
+    input [`GLC_TAG_W-1:0] con_tag,
 
     input msg_ht_req_valid,
     output msg_ht_req_ready,
@@ -31,11 +31,11 @@ module glc_ht_alloc (
     input [`GLC_TAG_W-1:0] msg_ht_dat_tag,
     input [`GLC_LADDR_W-1:0] msg_ht_dat_addr,
 
-    input push_ht_req_valid,
-    output push_ht_req_ready,
-    input [`GLC_LADDR_W-1:0] push_ht_req_addr,
-    input [`GLC_SOCK_W-1:0] push_ht_req_writer,
-    input [`GLC_SOCK_W-1:0] push_ht_req_reader,
+    input push_valid,
+    output push_ready,
+    input [`GLC_LADDR_W-1:0] push_addr,
+    input [`GLC_SOCK_W-1:0] push_writer,
+    input [`GLC_SOCK_W-1:0] push_reader,
 
     input dir_ht_rsp_victim_valid,
     input [`GLC_LADDR_W-1:0] dir_ht_rsp_victim_addr,
@@ -281,8 +281,8 @@ module glc_ht_alloc (
 
   // Pushes take only their own reserve. They share the consult input and
   // alternate with consults, so that the input choice stays three wide.
-  wire con_cand = sp_ht_con_valid && con_room;
-  wire push_cand = push_ht_req_valid && free_slot_valid && room[`GLC_SRC_PUSH];
+  wire con_cand = con_valid && con_room;
+  wire push_cand = push_valid && free_slot_valid && room[`GLC_SRC_PUSH];
   reg push_turn_reg;
   wire pick_push = push_cand && (!con_cand || push_turn_reg);
 
@@ -332,17 +332,17 @@ module glc_ht_alloc (
       src = {1'b0, msg_ht_req_src};
     end
     if (sel_con) begin
-      kind = sp_ht_con_op ? `GLC_DIR_KIND_CONSULT_OWN : `GLC_DIR_KIND_CONSULT_SHARED;
+      kind = con_op ? `GLC_DIR_KIND_CONSULT_OWN : `GLC_DIR_KIND_CONSULT_SHARED;
       sock_sel = strap_socket_id;
-      tag = sp_ht_con_tag;
-      addr = sp_ht_con_addr;
+      tag = con_tag;
+      addr = con_addr;
       src = {1'b0, strap_socket_id};
     end
     if (sel_push) begin
       kind = `GLC_DIR_KIND_PUSH;
-      sock_sel = push_ht_req_reader;
-      tag = {{(TAG_W - SOCK_W) {1'b0}}, push_ht_req_writer};
-      addr = push_ht_req_addr;
+      sock_sel = push_reader;
+      tag = {{(TAG_W - SOCK_W) {1'b0}}, push_writer};
+      addr = push_addr;
       src = `GLC_SRC_PUSH;
     end
   end
@@ -425,7 +425,7 @@ module glc_ht_alloc (
   always @(posedge clk) begin
     if (!rst_n) con_wait_reg <= 1'b0;
     else
-      con_wait_reg <= sp_ht_con_valid && !sp_ht_con_ready && !home_held && !home_from_free &&
+      con_wait_reg <= con_valid && !con_ready && !home_held && !home_from_free &&
           !home_turn;
   end
   assign con_wait = con_wait_reg;
@@ -434,8 +434,8 @@ module glc_ht_alloc (
   assign alloc_entry = use_grant ? grant_entry : free_slot_entry;
 
   // Outcome of each input as if it were selected, formed beside the input
-  // choice, so that a consult's or a push's valid only passes the choice on
-  // its way to the ready
+  // choice, so that a queue head's valid only passes the choice on its way
+  // to the allocation registers
   wire [NSOCK-1:0] from_free = {NSOCK{free_pending && free_pending_grant}} &
       ({{(NSOCK - 1) {1'b0}}, 1'b1} << free_pending_sock);
   wire [NSOCK-1:0] from_recent = {NSOCK{recent_valid_reg}} &
@@ -447,8 +447,8 @@ module glc_ht_alloc (
   // elsewhere can only come from wrong route tables.
   wire wb_wait = free_pending && free_pending_addr == msg_ht_dat_addr;
   wire req_wait = free_pending && free_pending_addr == msg_ht_req_addr;
-  wire con_line_wait = free_pending && free_pending_addr == sp_ht_con_addr;
-  wire push_wait = free_pending && free_pending_addr == push_ht_req_addr;
+  wire con_line_wait = free_pending && free_pending_addr == con_addr;
+  wire push_wait = free_pending && free_pending_addr == push_addr;
   wire vic_wait = free_pending && free_pending_addr == victim_data[NSOCK+1+:LADDR_W];
 
   wire wb_astray = msg_ht_dat_addr[`GLC_HOME_MSB:`GLC_HOME_LSB] != strap_socket_id;
@@ -513,8 +513,8 @@ module glc_ht_alloc (
   // Inputs
   assign msg_ht_req_ready = sel_req && (alloc_fire || retry_fire || error_fire) ||
       msg_ht_req_valid && !req_op_ok;
-  assign sp_ht_con_ready = sel_con && alloc_fire;
-  assign push_ht_req_ready = sel_push && alloc_fire;
+  assign con_ready = sel_con && alloc_fire;
+  assign push_ready = sel_push && alloc_fire;
   assign wb_taken = sel_wb && (alloc_fire || retry_fire || error_fire);
 
   // Registered outcome

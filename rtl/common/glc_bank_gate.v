@@ -17,11 +17,12 @@ module glc_bank_gate #(
 
   // The gate enable is registered to keep the register block off the bank
   // enables. It can only open banks, so a change seen a cycle late never
-  // gates a busy one.
+  // gates a busy one. It resets to the register block's reset value, so the
+  // enables after reset are the same as without the register.
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= {BANKS{1'b0}};
-      gate_en_reg <= 1'b0;
+      gate_en_reg <= 1'b1;
     end else begin
       busy_reg <= busy_next;
       gate_en_reg <= gate_en;

@@ -62,6 +62,7 @@ static int errors = 0;
 static uint64_t run_seed = 1;
 static int max_errors = 40;
 static uint64_t trace_line = ~0ull;
+static uint64_t taken_before_retry_message = 0;
 
 // Message log, printed for one line as it happens and kept for every line
 // in a ring that is dumped when a phase does not drain
@@ -145,6 +146,7 @@ struct Stats {
   uint64_t grants_s = 0, grants_m = 0, comp_upgrades = 0, wb_acks = 0, stale_wbs = 0;
   uint64_t upgrade_lost = 0, upgrade_datam_with_copy = 0;
   uint64_t retries = 0, retries_sent = 0, credit_grants = 0, retry_events = 0, remote_read_events = 0;
+  uint64_t grants_taken_by_other = 0;  // resends retried because a later request of the socket took the entry
   uint64_t snoops[2] = {}, snoop_data = 0;
   uint64_t mreq[3] = {};
   uint64_t consult_data = 0;
@@ -224,6 +226,7 @@ struct Request {
   bool retried = false;
   bool resend = false;
   uint64_t grant_sent = 0;
+  uint64_t retry_taken = 0;
   uint64_t retry_sent = 0;
   uint64_t wb_stamp = 0;
   bool wb_snooped = false;
@@ -355,6 +358,7 @@ static LaneTrack out_lane[2];
 
 // Forced stalls for directed cases
 static bool hold_sp_rsp = false;
+static bool hold_net_rsp = false;
 
 // The push engine's side: armed lines, pushes waiting for the tracker, and
 // what the tracker must report
@@ -744,17 +748,33 @@ static void remote_response(int sock, int cls, const Msg &msg) {
           msg.tag, (unsigned long long)msg.addr, (unsigned long long)line);
     // The entry held for a CreditGrant may go to another request of the same
     // socket that was already on its way, so only a resend with no such
-    // request since its last Retry must allocate
+    // request since its last Retry must allocate. The Retry is timed from
+    // the cycle in which the allocation stage took the request, because the
+    // message can leave a few cycles later, and a request taken in between
+    // was sent before the socket could know of the Retry.
     if (req.resend) {
       bool excused = false;
-      for (auto &acc : r.accepted)
-        if (acc.first >= req.retry_sent && acc.second != msg.tag) excused = true;
+      bool before_message = true;
+      for (auto &acc : r.accepted) {
+        if (acc.first < req.retry_taken || acc.second == msg.tag) continue;
+        excused = true;
+        if (acc.first >= req.retry_sent) before_message = false;
+      }
+      if (excused) stats.grants_taken_by_other++;
+      if (excused && before_message) taken_before_retry_message++;
       CHECK(excused, "resend of %s tag %d from socket %d for line %09llx after its CreditGrant (sent cycle %llu) got Retry",
             kReqName[req.op], msg.tag, sock, (unsigned long long)line, (unsigned long long)req.grant_sent);
     }
     req.retried = true;
     req.resend = false;
     req.retry_sent = msg.sent;
+    req.retry_taken = msg.sent;
+    for (auto acc = r.accepted.rbegin(); acc != r.accepted.rend(); ++acc) {
+      if (acc->second == msg.tag && acc->first <= msg.sent) {
+        req.retry_taken = acc->first;
+        break;
+      }
+    }
     r.retried.push_back(msg.tag);
     return;
   }
@@ -1062,7 +1082,7 @@ static void drive() {
 
   // Readiness of the network and the socket
   top->ht_msg_snp_ready = chance(knobs.ready_percent);
-  top->ht_msg_rsp_ready = chance(knobs.ready_percent);
+  top->ht_msg_rsp_ready = !hold_net_rsp && chance(knobs.ready_percent);
   top->ht_msg_dat_ready = chance(knobs.ready_percent);
   bool blocked[4];
   socket_order(blocked);
@@ -1986,9 +2006,11 @@ static void print_stats(const char *phase, uint64_t start) {
               (unsigned long long)stats.snoops[1], (unsigned long long)stats.snoop_data);
   std::printf("  m_req RD_SHARED %llu RD_OWN %llu WR %llu\n", (unsigned long long)stats.mreq[0],
               (unsigned long long)stats.mreq[1], (unsigned long long)stats.mreq[2]);
-  std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu\n",
+  std::printf("  Retry %llu CreditGrant %llu retry events %llu remote read events %llu, resends retried behind"
+              " another request of their socket %llu\n",
               (unsigned long long)stats.retries, (unsigned long long)stats.credit_grants,
-              (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events);
+              (unsigned long long)stats.retry_events, (unsigned long long)stats.remote_read_events,
+              (unsigned long long)stats.grants_taken_by_other);
   std::printf("  lookups %llu, back-invalidations %llu (dirty %llu, victim snoops %llu), directory waits %llu, longest request %llu, longest consult %llu cycles\n",
               (unsigned long long)stats.lookups, (unsigned long long)stats.victims, (unsigned long long)stats.victims_dirty, (unsigned long long)stats.victim_snoops,
               (unsigned long long)stats.dir_waits, (unsigned long long)stats.max_latency,
@@ -2286,6 +2308,41 @@ static void phase_full_pool_writeback() {
   CHECK(stats.retries >= 1, "WriteBack against a full pool was not retried");
   end_checks("WriteBack against a full pool");
   print_stats("WriteBack against a full pool", start);
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+}
+
+// A Retry that cannot leave because the RSP channel is held. Meanwhile the
+// socket's only reserved entry frees and is held for it, and its next
+// request, queued behind the retried one, takes that entry. The resend after
+// the CreditGrant then finds no entry and must get Retry once more.
+static bool accepted_tag(int sock, int tag) {
+  for (auto &acc : remotes[sock].accepted)
+    if (acc.second == tag) return true;
+  return false;
+}
+
+static void phase_grant_before_retry() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  knobs.mem_min = knobs.mem_max = 150;
+  set_config(1, 1, 2, 0);
+  run(10);
+  int a = other(0);
+  uint64_t met = taken_before_retry_message;
+  remotes[a].accepted.clear();
+  int first = issue(a, REQ_RD_SHARED, make_addr(home_id, 0x520, 92), 1);
+  for (int i = 0; i < 100 && !accepted_tag(a, first); i++) step();
+  hold_net_rsp = true;
+  issue(a, REQ_RD_SHARED, make_addr(home_id, 0x521, 93), 1);
+  int third = issue(a, REQ_RD_SHARED, make_addr(home_id, 0x522, 94), 2);
+  for (int i = 0; i < 1000 && !accepted_tag(a, third); i++) step();
+  CHECK(accepted_tag(a, third), "request queued behind a Retry was not taken while the Retry was held");
+  hold_net_rsp = false;
+  drain("CreditGrant before its Retry left", 8000);
+  CHECK(taken_before_retry_message > met, "the resend after CreditGrant did not meet the entry taken behind its Retry");
+  end_checks("CreditGrant before its Retry left");
+  print_stats("CreditGrant before its Retry left", start);
   set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
 }
 
@@ -2872,6 +2929,8 @@ int main(int argc, char **argv) {
   if (phases & 16) {
     rng.seed(seed * 1000 + 6);
     phase_full_pool_writeback();
+    rng.seed(seed * 1000 + 13);
+    phase_grant_before_retry();
   }
   if (phases & 32) {
     rng.seed(seed * 1000 + 7);

@@ -2228,6 +2228,7 @@ class ArmedReadBeforeIdle : public PushScript {
 // the LATE cancel. Every read must complete with the latest data.
 class PushLate : public PushScript {
  public:
+  explicit PushLate(const RunOptions& options) : options_(options) {}
   void tune(PlaneConfig& config) override {
     config.socket.cores = kLines;
     config.socket.readyLow = 0;
@@ -2239,6 +2240,13 @@ class PushLate : public PushScript {
       return;
     }
     for (int n = 0; n < kLines; ++n) lines_.push_back(lineAddress(0, 0x6a00 + n, 0));
+    if (options_.pushTrace) {
+      if (trace_.attach(plane)) {
+        plane.onSample([this] { trace_.sample(); });
+      } else {
+        plane.errors().report(plane.cycle(), "push-late: --push-trace needs the push engine's signals");
+      }
+    }
 
     // The training's last reads kill the armed pushes late, which writes
     // the consumer's delay at the fixed bound. The lower bound then drops,
@@ -2294,6 +2302,7 @@ class PushLate : public PushScript {
                 recorded_.size(), (unsigned long long)step.hits, kLines, (unsigned long long)step.raced,
                 (unsigned long long)step.late, (unsigned long long)step.pushes, step.arrival);
     recorded_.push_back(step);
+    if (options_.pushTrace) trace_.print(recorded_.size() - 1, plane.sockets());
   }
 
   void judge(Plane& plane) {
@@ -2333,6 +2342,8 @@ class PushLate : public PushScript {
   static constexpr uint32_t kStep = 64;
   static constexpr uint64_t kReadAt = kFirstDelay - 10;
   static constexpr uint64_t kSettle = 1000;
+  RunOptions options_;
+  PushTrace trace_;
   std::vector<uint64_t> lines_;
   std::vector<Step> recorded_;
   uint64_t writeAt_ = 0, hitsBefore_ = 0, racedBefore_ = 0, lateBefore_ = 0;
@@ -3667,7 +3678,7 @@ std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* e
   if (name == "r3") return std::unique_ptr<Scenario>(new RaceVictim(options));
   if (name == "regs") return std::unique_ptr<Scenario>(new Registers(options));
   if (name == "push-read-race") return std::unique_ptr<Scenario>(new PushReadRace());
-  if (name == "push-late") return std::unique_ptr<Scenario>(new PushLate());
+  if (name == "push-late") return std::unique_ptr<Scenario>(new PushLate(options));
   if (name == "push-reown") return std::unique_ptr<Scenario>(new ProducerReown());
   if (name == "push-backinv") return std::unique_ptr<Scenario>(new ArmedBackInvalidation());
   if (name == "push-full") return std::unique_ptr<Scenario>(new FullPushBuffer());

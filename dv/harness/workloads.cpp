@@ -2332,12 +2332,15 @@ class PushLate : public PushScript {
 
   // The reads start 10 cycles before the earliest first deadline, and each
   // waits for the consumer's link to wake, so it reaches the home after its
-  // push was taken. With the delay at its minimum the pushes arrive long
-  // before the reads start.
+  // push was taken. However short the delay, a push waits in its line's queue
+  // behind the write's own SnpInv to the consumer, which wakes two sleeping
+  // links, so PushData reaches the consumer 710 to 790 cycles after the
+  // writes at the earliest. The first delay puts the reads about 200 cycles
+  // after that.
   static constexpr int kLines = 4;
   static constexpr int kConsumer = 3;
   static constexpr int kSteps = 8;
-  static constexpr uint32_t kFirstDelay = 800;
+  static constexpr uint32_t kFirstDelay = 1000;
   static constexpr uint32_t kMinDelay = 64;
   static constexpr uint32_t kStep = 64;
   static constexpr uint64_t kReadAt = kFirstDelay - 10;

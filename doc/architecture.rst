@@ -9,17 +9,15 @@ two instances, one per address half, and each is cabled into its own plane.
 The whole instance runs on one clock at 360 MHz (2,778 ps) with one
 synchronous reset, so there is no clock crossing inside it.
 
-The units are:
-
 =====================  ============  ==========================================
-Unit                   Prefix        Job
+Unit                   Module        Job
 =====================  ============  ==========================================
-Socket port            ``glc_sp``    Skid registers, address checks, steering,
+Socket port (SP)       ``glc_sp``    Skid registers, address checks, steering,
                                      ordered merge toward the socket
 Requester tracker      ``glc_rt``    This socket's requests to remote homes,
-                                     home snoops and their races, the push
+(RT)                                 home snoops and their races, the push
                                      buffer
-Home tracker           ``glc_ht``    Transactions on local lines that involve
+Home tracker (HT)      ``glc_ht``    Transactions on local lines that involve
                                      remote sockets
 Directory              ``glc_dir``   Remote caching of local lines
 Push engine            ``glc_push``  Armed lines, delay timers, push issue
@@ -34,158 +32,129 @@ Registers              ``glc_regs``  APB4 slave, configuration, counters
 Common blocks          ``glc_``      RAM wrappers, FIFOs, arbiters, CRC
 =====================  ============  ==========================================
 
-The port-level behaviour, the socket rules and the link format are in the
-Bridge interface specification.
+Submodules carry their unit's prefix. What the ports show, the socket rules
+and the link format are in the Bridge interface specification, and the
+section "Unit interfaces" below fixes the signals between the units.
 
 How a remote read flows
 -----------------------
 
-A short example ties the units together. Socket 2 reads a line homed at
-socket 3, in a plane of four sockets.
+Socket 2 reads a line homed at socket 3, in a plane of four sockets.
 
-1. The socket port takes the RdShared on ``s_req``, checks the half and the
-   home, and passes it to the requester tracker (RT).
+1. The SP takes the RdShared on ``s_req``, checks the half and the home, and
+   passes it to the RT.
 2. The RT allocates the entry named by the tag, checks that no other
-   transaction of its own is on the line, and hands the request to the message
-   layer, which looks up the first hop (link 0) and packs a one-flit REQ.
+   transaction of its own is on the line, and hands the request to the
+   message layer, which looks up the first hop (link 0) and packs a one-flit
+   REQ.
 3. The router of socket 2 sends it on link 0, where the link layer adds the
    control field and CRC.
 4. At socket 3 the link checks CRC and sequence, and the router ejects the
-   flit to the message layer, which gives it to the home tracker (HT).
+   flit to the message layer, which gives it to the HT.
 5. The HT allocates an entry, compares the line against all active entries,
    looks the line up in the directory, and sends ``m_req RD_SHARED`` to the
    on-die home. The directory entry gains socket 2 in its vector.
 6. Memory data comes back on ``s_dat``, goes into the HT's line buffer, and
    leaves as a two-flit DataS.
 7. At socket 2 the RT puts the line into its line buffer and delivers it on
-   ``m_rsp`` and ``m_dat``. When the socket has accepted the last beat, the RT
-   sends CompAck, and the HT frees the entry and the line.
+   ``m_rsp`` and ``m_dat``. When the socket has accepted the last beat, the
+   RT sends CompAck, and the HT frees the entry and the line.
 
 Every remote transaction has this shape. Snoops go out from step 5 when the
 directory shows remote copies that must change, and consults enter the HT
-from the socket port instead of from the link.
+from the SP instead of from the link.
 
 Socket port
 -----------
 
-The socket port (SP) holds every socket channel in a skid register, so the
-socket sees a registered ready and the trackers see a registered request. It
-checks the half and the home socket of every ``s_req`` and ``s_snp`` and
-answers a failed check itself with an error completion, logging the code and
-address. WriteBack beats go to the RT as they arrive, and the WriteBack
-request itself follows only when both beats are in.
+The SP holds every socket channel in a skid register, so the socket sees a
+registered ready and the trackers see a registered request. It checks the
+half and the home socket of every ``s_req`` and ``s_snp`` and answers a
+failed check itself with an error completion, logging the code and address.
+WriteBack beats go to the RT as they arrive, and the WriteBack request
+follows when both beats are in.
 
-Outbound, the SP merges the RT's and HT's messages onto the socket's
-channels. Each channel and data lane ends in a two-entry skid: the output
-register that the socket sees and one spare entry behind it. The merge loads
-a skid only while at most one entry is taken at the start of the cycle, so
-a message loaded now always finds a place, and the socket's ready only moves
-the skid. A message that enters an empty skid is in the output register in
-the next cycle, as with a plain output register.
-
-Every tracker channel but the HT's memory requests first passes a two-entry
-input stage whose ready is a register, so the ready that a tracker sees never
-depends on a socket ready or on the merge. The memory requests go straight
-into the ``m_req`` skid, whose ready is a register too. The stages add a cycle
-to the way of a grant, its data or a consult result to the socket, which is
-not on the request path.
+Outbound, each socket channel and data lane ends in a two-entry skid: the
+output register that the socket sees and one spare entry behind it. The merge
+loads a skid only while at most one entry is taken at the start of the cycle,
+so a message loaded now always finds a place and the socket's ready only
+moves the skid. Every tracker channel but the HT's memory requests first
+passes a two-entry input stage whose ready is a register, so the ready that a
+tracker sees never depends on a socket ready or on the merge. The memory
+requests go straight into the ``m_req`` skid. The stages add a cycle to
+grants, their data and consult results, which are not on the request path.
 
 The SP keeps the bridge's side of socket rule 6 by comparing the line of each
 candidate against the lines still waiting for acceptance on the other
 channels: both entries of every skid and the line still open on a data lane
 (its first beat taken, its second not yet loaded). A message whose line is
 pending elsewhere waits, and others go past it. A snoop from the RT also
-yields to an RT response or data beat for its line that waits in the RT's
-stages. A snoop is taken into its stage only while the RT's response and data
-stages have room, so a snoop never gets ahead of a response or beat offered
-before or with it. Because the trackers must act on the socket's acceptance
-rather than the SP's (CompAck, a consult's release, a snoop's wait), the SP
-returns a ``done`` strobe with the tag when the socket takes the transfer from
-the output register. An error completion of the SP's own is loaded only into
-an empty register.
+yields to an RT response or data beat for its line in the RT's stages, and it
+is taken into its stage only while those stages have room, so it never gets
+ahead of a response or beat offered before or with it. An error completion
+of the SP's own is loaded only into an empty register.
 
 Requester tracker
 -----------------
 
-The RT has 256 entries, indexed directly by the socket's ``s_req`` tag, in
-four clock banks of 64 (see "Tracker entry banks"). An entry follows one
-request from the socket to its home and back, holding the line slot that its
-data will land in. Since every entry owns its slot, RSP and DAT messages
-from the network can always be taken without waiting, which is what the class
-order needs.
+The RT has 256 entries, indexed directly by the ``s_req`` tag, in four clock
+banks of 64 (see "Tracker entry banks"). An entry follows one request to its
+home and back and owns the line slot that its data lands in, so RSP and DAT
+messages from the network can always be taken without waiting, which the
+class order needs.
 
 A new request compares its line against all active entries in the allocation
-stage. The RT keeps at most one transaction per line, so a second request
-for the same line is parked until the first completes. The request register
-and the link from the line's last entry to the new one are written in the
-allocation cycle. The new entry's fields that follow from the compares (its
-state, its use of the push buffer and its slot, an Upgrade's conversion) wait
-a cycle in pending registers that are laid over the entry, and the entry
-takes them at the end of the next cycle. The late compare result therefore
-reaches a few registers instead of all 256 entries, and the request path
-keeps its six stages. The send picks of requests and WriteBacks read the
-entry's own state only, so a request queued in SEND becomes a candidate a
-cycle after its allocation.
+stage. The RT keeps at most one transaction per line, so a second request for
+the line is parked until the first completes. The request register and the
+link from the line's last entry to the new one are written in the allocation
+cycle. The fields that follow from the compares (the state, the use of the
+push buffer, an Upgrade's conversion) wait a cycle in pending registers laid
+over the entry, so the late compare result reaches a few registers instead of
+all 256 entries. The send picks read the entry's own state, so a request
+becomes a candidate a cycle after its allocation.
 
 Home snoops arrive in one of 32 snoop slots, which are also the ``m_snp``
-tags. The rule is to answer a snoop without waiting for the RT's own request
-on that line, because the home has ordered the snoop ahead of it. The only
-wait is for data that the RT is still delivering to the socket for that line,
-so that the snoop finds the line installed. Three races need care:
+tags. A snoop is answered without waiting for the RT's own request on the
+line, because the home has ordered the snoop ahead of it. The only wait is
+for data that the RT is still delivering to the socket for that line. Three
+races need care:
 
 * A WriteBack whose data the RT still holds. The RT answers SnpRspData from
-  that copy and does not snoop the socket. The same holds when the socket
-  answers a snoop without data because it wrote the line back meanwhile, so
-  dirty data is never lost between the two.
-* An Upgrade not yet sent when a SnpInv for its line is handled. It is sent
-  as RdOwn instead, because the socket no longer has the copy it meant to
-  upgrade.
-* A request that got Retry. The RT keeps retried requests in age order and
-  resends the oldest one on every CreditGrant, so every Retry is matched by
-  exactly one resend.
-
-WriteBack data stays in the RT until WbAck, so that a crossing snoop can be
-answered from it.
+  that copy and does not snoop the socket, and it does the same when the
+  socket answers without data because it wrote the line back meanwhile.
+  WriteBack data stays in the RT until WbAck for this reason.
+* An Upgrade not yet sent when a SnpInv for its line is handled is sent as
+  RdOwn, because the socket no longer has the copy it meant to upgrade.
+* The RT keeps retried requests in age order and resends the oldest one on
+  every CreditGrant, so every Retry is matched by one resend.
 
 The picks over all 256 entries (responses and grant data toward the socket,
-WriteBacks, and CompAck and PushAck toward the homes) work in two levels.
-Each group of 64 entries, which is one clock bank, holds its own round-robin
-winner in registers, and a second round-robin over the four held winners
-gives one winner a cycle, so each pick still sends one message a cycle. The
-checks on a winner (a snoop at the socket for its line, a line buffer bank in
-use, a CompAck still queued for its line) are made on all four held winners
-before the second level chooses. A held winner whose request has dropped is
-not given out, and its group picks again. The delivery and WriteBack picks
-read the line buffer, and the read arbitration there comes late in the
-cycle. Their groups therefore pick again only through that check, in the
-cycle after a take, when the taken entry has stopped requesting. A group of
-these two picks gives at most one winner every two cycles, and a winner
-skipped for a snoop at the socket is replaced a cycle later. The order is
-round-robin within a group and then across the groups. No stated order
-depends on it, because the RT keeps one transaction per line and resends
-retried requests from their own age-ordered queue.
+WriteBacks, CompAck and PushAck toward the homes) work in two levels. Each
+group of 64 entries, which is one clock bank, holds its own round-robin
+winner in registers, and a second round robin over the four held winners
+gives one winner a cycle. The checks on a winner (a snoop at the socket for
+its line, a line buffer bank in use, a CompAck still queued for its line) are
+made on all four held winners before the second level chooses, and a held
+winner whose request has dropped is not given out. The delivery and WriteBack
+picks read the line buffer, whose read arbitration comes late in the cycle,
+so their groups pick again only in the cycle after a take and give at most
+one winner every two cycles. No stated order depends on the pick order.
 
-Every channel toward the message layer and the socket port ends in an output
-register with a second entry behind it, so its ready toward the RT's picks
-is a register of the RT's own. Data messages toward the homes are the
-exception: a line is loaded only into an empty output register, which suits
-their rate. A request waits while the CompAck that ended the last
-transaction on its line still waits behind another message toward the homes,
-so the CompAck leaves first.
+Every channel toward the message layer and the SP ends in an output register
+with a second entry behind it, except data toward the homes, which is loaded
+only into an empty output register. A request waits while the CompAck that
+ended the last transaction on its line still waits toward the homes, so the
+CompAck leaves first.
 
 Push buffer
 ~~~~~~~~~~~
 
 The push buffer (``glc_rt_push``) holds up to 64 lines that homes have pushed
 to this socket. Each slot has its line address, a valid bit, a used bit (the
-socket has read it) and a pin bit in flops. The data sits in one 64 by 512
-single-port RAM behind the RAM wrapper, on a macro in the shipped build.
-
-The tags are compared in parallel against the request in the allocation
-stage, next to the compare against the RT entries, so a hit costs no extra
-stage and the request path stays at six register stages. What a request does
-with a hit depends on its opcode and on whether its line already has an RT
-entry:
+socket has read it) and a pin bit in flops, and the data sits in one 64 by
+512 single-port RAM. The tags are compared against the request in the
+allocation stage, beside the compare against the RT entries, so a hit costs
+no extra stage.
 
 ==============  ========================================  ======================
 Request         Line has no RT entry                      Line has an RT entry
@@ -202,66 +171,51 @@ Request         Line has no RT entry                      Line has an RT entry
 ``WRITE_BACK``  Slot invalidated, sent as usual           The same
 ==============  ========================================  ======================
 
-A read served from the buffer is an ordinary RT entry from the socket's
-point of view. It owns its line until the socket has accepted the completion
-and both beats, so a later request for the line queues behind it and a
-SnpInv for the line waits in its snoop slot as it does for a grant that is
-still being delivered. The delivery read goes to the push RAM instead of the
-line buffer, picked by the same round-robin as grant data. A pinned slot is
-never reused, and the pin is released when the entry that holds it frees.
-A hit is not taken in the cycle in which a SnpInv for the same line is
-handled, so the socket never installs a line that the snoop has just
-invalidated.
+A read served from the buffer is an ordinary RT entry to the socket. It owns
+its line until the socket has accepted the completion and both beats, so a
+later request for the line queues behind it and a SnpInv waits in its snoop
+slot. A pinned slot is never reused, and the pin is released when the entry
+that holds it frees. A hit is not taken in the cycle in which a SnpInv for
+the same line is handled, so the socket never installs a line that the snoop
+has just invalidated. The pin, used mark and invalidation that follow from a
+hit reach the slot flags a cycle after the allocation, and until then wait in
+pending registers that every compare and the victim choice read.
 
-The slot's pin, used mark and invalidation that follow from a request's hit
-are written to the slot flags a cycle after the allocation. Until then they
-wait in pending registers that every compare and the victim choice read
-together with the flags, so the request's tag compare reaches only those
-registers.
-
-PushData arrives on the data path like a grant, but it names the home's
-entry, so its line is compared against the RT entries and the buffer's slots
-in the cycle after arrival, and the push is decided from the registered
-results in the cycle after that. Allocation is held in both cycles so that
-the decision sees every entry. The intake of data messages pauses for the
-compare cycle, so a PushData takes two intake cycles and DataS and DataM one,
-and no grant writes the line buffer beside a served push. The outcome is one
-of three:
+PushData names the home's entry, not an RT entry, so its line is compared
+against the RT entries and the slots in the cycle after arrival, and the push
+is decided from the registered results in the cycle after that. Allocation is
+held in both cycles, and the intake of data messages pauses for the compare
+cycle, so a PushData takes two intake cycles and DataS and DataM one. The
+outcome is one of three:
 
 * Kept, when no RT entry has the line. The slot is chosen among the unpinned
-  ones in the order that the specification gives, by priority encoders over
-  the valid and used bits. PushAck with ``KEPT`` goes into a four-place
-  queue.
+  ones in the order that the specification gives. PushAck with ``KEPT`` goes
+  into a four-place queue.
 * Served, when the line's first entry is the RT's own RdShared that has not
   been granted yet (SEND, SENT or RETRY) and every other entry on the line is
-  a queued RdShared. An entry that leaves that state in the compare cycle (an
-  ErrRsp) turns the serve into a drop. The data goes into that entry's line
-  buffer slot and is delivered as ``GRANT_S``. PushAck with ``KEPT`` leaves
-  once the socket has accepted everything, with the home's entry kept in the
-  entry's AUX field.
-  The RdShared then completes at the home as usual, and its DataS is
-  acknowledged with CompAck without a second delivery. The socket's tag stays
-  busy until then. An ErrRsp in its place leaves the delivery from the push
-  untouched, raises error 5 with the line address, and frees the entry
-  without CompAck once the socket has everything and PushAck has left.
-* Dropped otherwise, which covers an own RdOwn, Upgrade or WriteBack on the
-  line and a buffer with every slot pinned. PushAck goes out without ``KEPT``.
+  a queued RdShared. The data goes into that entry's line slot and is
+  delivered as ``GRANT_S``, and PushAck with ``KEPT`` leaves once the socket
+  has accepted everything, with the home's entry kept in the entry's AUX
+  field. The RdShared's own DataS is later acknowledged with CompAck without
+  a second delivery. An ErrRsp in its place raises error 5 and frees the
+  entry without CompAck once the socket has everything and PushAck has left.
+  An entry that leaves the waiting state in the compare cycle turns the serve
+  into a drop.
+* Dropped otherwise (an own RdOwn, Upgrade or WriteBack on the line, or every
+  slot pinned). PushAck goes out without ``KEPT``.
 
 The intake of data messages stops while the PushAck queue has fewer than two
-free places. This is safe because PushAck travels in the RSP class, which the
-homes always accept.
+free places, which is safe because the homes always accept RSP.
 
 A snoop checks the buffer when it checks the RT entries. A SnpInv invalidates
 the slot and answers with ``PUSHED``, and with ``PUSH_USED`` if the socket
 read the line. An unread line is answered at once, because the socket cannot
 hold it, and a read one goes to the socket on ``m_snp`` as usual. A SnpShared
 leaves the slot and answers with ``SHARED``, again without ``m_snp`` if the
-line was never read.
-
-The RT drives ``ev_push_used`` and ``ev_push_unread`` toward the registers,
-one pulse per counted push as the specification defines them. Up to three
-events can fall in one cycle (a push decided, a snoop and a request), so
-each kind is queued in a small counter and pulsed out one a cycle.
+line was never read. The RT pulses ``ev_push_used`` and ``ev_push_unread``
+once per counted push as the specification defines them. Up to three events
+can fall in one cycle, so each kind is queued in a small counter and pulsed
+out one a cycle.
 
 Home tracker
 ------------
@@ -269,16 +223,10 @@ Home tracker
 The HT has 256 entries for transactions on local lines that involve a remote
 socket: remote requests, consults, pushes and back-invalidations. The entries
 sit in four clock banks of 64 (see "Tracker entry banks"), and their line
-buffer slots in four RAM banks.
-
-Requests, responses and data from the message layer (``msg_ht_req``,
-``msg_ht_rsp`` and ``msg_ht_dat``) first wait a cycle in a two-entry queue
-each. The readies toward the message layer come from the queue counts, and
-no field of an arriving message reaches further than a queue register in its
-own cycle. The allocation stage, the inbound checks and the data path all
-read the queue heads. A queue passes one message a cycle, so the only cost is
-the cycle of latency at the home. The HT is not idle while a queue holds a
-message.
+slots in four RAM banks. Requests, responses and data from the message layer
+first wait a cycle in a two-entry queue each, whose counts give the readies,
+so no field of an arriving message reaches past a queue register in its own
+cycle. The HT is not idle while a queue holds a message.
 
 Allocation
 ~~~~~~~~~~
@@ -286,36 +234,30 @@ Allocation
 Entries are split by source. Each of the eight sockets, the push engine and
 directory eviction has a reserve, and the rest form a shared pool, with the
 split in registers (by default 4 per socket, 8 for push, 8 for eviction and
-208 shared). A reserve only has to keep its source moving, and the pool
-carries the bandwidth. With 12 a socket, a home serving two or three busy
-neighbours ran out of entries while the reserves of the other sockets sat
-idle, and from then on nearly every new request was answered with Retry,
-because each freed entry went to an owed CreditGrant. A remote request that finds neither a reserved nor a shared
-entry gets Retry, and the HT adds one to its source's owed count. When an
-entry frees while some count is above zero, the HT holds it for the next owed
-source in round-robin order, sends CreditGrant and lowers the count. Consults
-are not retried. The SP holds ``s_snp`` back while no entry is free. The home
+208 shared). A reserve only keeps its source moving, and the pool carries the
+bandwidth, so a home serving a few busy neighbours does not run short while
+the reserves of quiet sockets sit unused.
+
+A remote request that finds neither a reserved nor a shared entry gets Retry,
+and the HT adds one to its source's owed count. When an entry frees while
+some count is above zero, the HT holds it for the next owed source in
+round-robin order, sends CreditGrant and lowers the count. A CreditGrant
+waits a cycle in a register of its own and then leaves ahead of every other
+reply, and Retry only needs that register to be empty. Consults are not
+retried, and the SP holds ``s_snp`` back while no entry is free. The home
 socket's own reserve is kept for consults, and a waiting consult counts as
-the home socket in the round-robin, so remote traffic cannot starve it.
+the home socket in the round robin, so remote traffic cannot starve it.
 
 An entry held for a socket is offered to that socket's requests by a picker
 over the held entries, and for the first two cycles after the grant by the
 free stage's registered outcome. The picker reloads a cycle after each take,
 so for a cycle a held entry can exist without being offered. A request never
-gets Retry in that case. The allocation stage keeps a registered flag per
-socket, the OR of its held entries, and a request that finds no offered entry
-while its flag is set waits at the input instead, for at most a few cycles.
-
-The free stage picks one finished line head a cycle. The entry returns to
-its pool's count in the cycle after the pick, together with the entry
-itself, so the pool looks one entry fuller for that cycle.
-
-A CreditGrant waits a cycle in a register of its own and then leaves ahead of
-every other reply. Retry only needs that register to be empty, so the free
-pick of the same cycle stays off the allocation stage's paths. The pool
-counters also take the allocations, Retries and grants of a cycle through
-registers, and the room flags and owed counts that the stages read add the
-ones still in flight.
+gets Retry then: a registered flag per socket, the OR of its held entries,
+makes a request that finds no offered entry wait at the input, for at most a
+few cycles. The free stage picks one finished line head a cycle, and the
+entry returns to its pool's count in the cycle after the pick. The pool
+counters take the allocations, Retries and grants of a cycle through
+registers, and the room flags and owed counts add the ones still in flight.
 
 Per-line order
 ~~~~~~~~~~~~~~
@@ -327,8 +269,8 @@ Only the head of a queue talks to the directory, the socket and the network.
 A transaction holds its line until its CompAck or PushAck, until the last
 snoop answer and memory write of a write-back or back-invalidation, or until
 the socket has accepted a consult's result and its data. Holding a consult
-until acceptance is what keeps a stale "no remote copies" answer from being
-applied after a later remote RdOwn (socket rule 6 does the rest).
+until acceptance keeps a stale "no remote copies" answer from being applied
+after a later remote RdOwn.
 
 Serving a transaction
 ~~~~~~~~~~~~~~~~~~~~~
@@ -336,15 +278,14 @@ Serving a transaction
 The head issues one directory lookup, which returns the current holders and
 already writes the state that the transaction will leave. The HT then sends
 the snoops the directory asks for, collects their answers, and reads or
-writes memory through ``m_req``. Some cases worth knowing:
+writes memory through ``m_req``.
 
-* RdShared with a remote owner snoops the owner to S. Dirty data is written to
-  memory through ``m_req WR`` and also forwarded in DataS. An owner that
+* RdShared with a remote owner snoops the owner to S. Dirty data is written
+  to memory through ``m_req WR`` and forwarded in DataS. An owner that
   answers without data means ``m_req`` reads memory.
 * RdOwn with a remote dirty owner forwards that data in DataM and makes no
-  memory read, because the memory read could land in the same line slot
-  after the snoop data and overwrite it. A remote owner means no local cache
-  holds the line, so memory is not needed.
+  memory read, because a memory read could land in the line slot after the
+  snoop data and overwrite it.
 * Upgrade gets CompUpgrade if the requester is still in the vector, and DataM
   otherwise, since its copy was invalidated while the Upgrade travelled.
 * WriteBack from the owner goes to memory. A WriteBack from a socket that is
@@ -353,102 +294,79 @@ writes memory through ``m_req``. Some cases worth knowing:
   snoops the remote copies and answers on ``m_rsp`` when the last answer is
   in, with ``m_dat`` if a remote owner had dirty data.
 
-``ev_ht_remote_read`` pulses once for every DataS that the HT sends, that is
-for every RdShared served. DataM, CompUpgrade and PushData do not count.
+``ev_ht_remote_read`` pulses once for every DataS, that is for every RdShared
+served. DataM, CompUpgrade and PushData do not count. An entry older than the
+tracker timeout is logged and raises the interrupt, but it is not freed,
+because freeing it could hand out a line that is still in use.
 
-Every entry has a 512-bit slot in the HT line buffer. At full throughput the
-buffer sees 1.28 accesses a cycle, so it is split into the four banks, each
-two 64 by 256 single-port macros (one per beat). A beat that finds its bank
-busy waits in a staging register. The RT line buffer is organised the same
-way.
+Each line buffer (HT and RT) is four banks, each two 64 by 256 single-port
+macros (one per beat), because a buffer sees 1.28 accesses a cycle at full
+throughput. A beat that finds its bank busy waits in a staging register.
 
-Grant data (DataS, DataM and PushData) leaves through one output queue
-toward the message layer, which stages every message on the injection lane
-of its first hop. The data pick only takes an entry whose destination's lane
-has room. The HT looks the lane up in the own route table (set 0), as the
-message layer does, and counts per lane the lines between its pick and the
-moment the message layer moves them out of that lane's staging queue
-(``msg_ht_dat_sent``). A lane takes no further line while its count equals
-the staging queue's depth, two. A line that reaches the head of the output
-queue therefore always finds room and never holds back lines for the other
-lanes, where a head waiting for a full lane would leave the other two lanes
-idle while their data sat behind it.
-
-An entry older than the tracker timeout is logged and raises the interrupt,
-but it is not freed, because freeing it could hand out a line that is still
-in use.
+Grant data (DataS, DataM and PushData) leaves through one output queue toward
+the message layer, which stages every message on the injection lane of its
+first hop. The data pick takes only an entry whose destination's lane has
+room. The HT looks the lane up in the own route table (set 0) and counts per
+lane the lines between its pick and the moment the message layer moves them
+out of that lane's staging queue (``msg_ht_dat_sent``). A lane takes no
+further line while its count equals the staging depth, two, so a line at the
+head of the output queue always finds room and a full lane never holds back
+the other two.
 
 Picks over the entries
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every choice of one entry out of 256 (the directory issue, snoops, replies,
 memory requests, consult results, grant data, memory write data, free
-entries, the free stage and the CreditGrant holds) is made in two levels, so
-that no pick searches all entries in the cycle in which its result is used.
-The entries form four groups of 64 by the low two bits of their index, the
-same split as the line buffer banks. In the first level each group picks one
-requesting entry by its own round robin and registers it as the group's
-winner (the free entry pick takes the lowest instead, see "Tracker entry
-banks", and the snoop pick may take an entry with snoops left again at
-once). In the second level a round robin over the four groups takes one
-winner a cycle. The message fields of the winner are then read from the
-entries by its index. A group whose winner was taken picks again in the same
-cycle, with the taken entry left out, so a pick still sends one message a
-cycle even when every requesting entry is in one group.
+entries, the free stage and the CreditGrant holds) is made in two levels. The
+entries form four groups of 64 by the low two bits of their index, the split
+of the line buffer banks. Each group picks one requesting entry by its own
+round robin and registers it as its winner (the free entry pick takes the
+lowest, see "Tracker entry banks", and the snoop pick may take an entry with
+snoops left again at once). A round robin over the four groups takes one
+winner a cycle, and a group whose winner was taken picks again in the same
+cycle without it, so a pick sends one message a cycle even when every
+requesting entry is in one group.
 
-The message picks (snoops, replies, memory requests, consult results, grant
-data and memory write data) check a winner again in the cycle in which it is
-offered. It is offered only while its entry still asks, and a group whose
-winner no longer asks drops it without sending anything and picks again.
-The grant data pick also offers no winner from a group whose line buffer
-bank is written in that cycle, so its read is always granted, and the
-winner waits in its group for a later cycle.
+The message picks check a winner again in the cycle in which it is offered,
+and a group whose winner no longer asks drops it and picks again. The grant
+data pick also offers no winner from a group whose line buffer bank is
+written in that cycle. The other picks keep their winners unchecked, because
+a winner there can only stop asking by being taken:
 
-The other picks keep their winners without a check, because a winner there
-can only stop asking by being taken:
-
-* The directory issue. A head's lookup or update stops asking only when it
-  is loaded into the issue register or when the head is demoted. Its request
-  bit only falls at the end of the demotion cycle, so neither level may take
-  it in that cycle. The second level refuses it, and a group that holds it
-  drops it and picks again without it (see "Directory pipeline").
-* The free stage and the free entry pick. An entry that is done stays done,
-  and a free entry stays free, until the pick takes it.
-* The CreditGrant holds. An entry held for a socket is offered for its first
-  two cycles by the free stage's registered outcome, and the socket's picker
-  skips it in those cycles, so once the picker holds it only the picker can
-  hand it out.
+* The directory issue. A head's operation stops asking only when it is loaded
+  into the issue register or when the head is demoted. Its request bit falls
+  only at the end of the demotion cycle, so the second level refuses it in
+  that cycle, and a group that holds it drops it (see "Directory pipeline").
+* The free stage and the free entry pick. A done entry stays done, and a free
+  entry stays free, until the pick takes it.
+* The CreditGrant holds. The socket's picker skips a held entry for its first
+  two cycles, so once the picker holds it only the picker hands it out.
 
 A bound checker asserts for each of these picks that a winner still asks
-until it is taken or dropped. Each pick is round robin inside its group and
-then across the groups, and no ordering rule depends on it. Per-line order
-comes from the line queues, because only a line head asks for any pick. A
-message whose entry becomes ready waits one cycle in its group before it can
-be sent.
+until it is taken or dropped. No ordering rule depends on the round robins,
+because only a line head asks for any pick. A message whose entry becomes
+ready waits one cycle in its group before it can be sent.
 
 Pushes
 ~~~~~~
 
 A push from the push engine is allocated like a consult. It shares the
-consult input of the allocation stage, and the two take turns when both
-wait, which keeps the input choice three wide. A push uses only the push
-reserve, never the shared pool, and ``push_ht_req_ready`` is high only in the
-cycle in which the push is allocated, so a push is never refused. The entry
-keeps the consumer as its socket and the producer in the low bits of its tag
-field, since PushData carries the entry itself in ``TAG``.
+consult input of the allocation stage, and the two take turns. A push uses
+only the push reserve, and ``push_ht_req_ready`` is high only in the cycle in
+which the push is allocated, so a push is never refused. The entry keeps the
+consumer as its socket and the producer in the low bits of its tag field,
+since PushData carries the entry itself in ``TAG``.
 
-The push then joins its line's queue. At the head it issues a Push lookup,
-which is the re-read of the directory. If the directory cancels it, the entry
-ends at once and reports LATE or CANCELLED. Otherwise it is served like a
-RdShared whose requester is the consumer:
-
-* A remote producer owns the line. The HT sends it SnpShared, writes its
-  data to memory with ``m_req WR`` if it answers with SnpRspData, and sends
-  that data in PushData. A producer that answers without data means a memory
-  read.
-* The home socket is the producer. The HT reads the line with ``m_req
-  RD_SHARED``, so the on-die home downgrades its local owner and returns the
-  data, and sends it in PushData.
+The push joins its line's queue, and at the head it issues a Push lookup,
+which re-reads the directory. If the directory cancels it, the entry ends at
+once and reports LATE or CANCELLED. Otherwise it is served like a RdShared
+whose requester is the consumer. A remote producer that owns the line gets
+SnpShared, its data goes to memory with ``m_req WR`` if it answers with
+SnpRspData, and that data goes out in PushData (a producer that answers
+without data means a memory read). When the home socket is the producer, the
+HT reads the line with ``m_req RD_SHARED``, so the on-die home downgrades its
+local owner.
 
 PushData goes to the consumer with the entry in ``TAG`` and the plain line
 address. When it leaves the tracker, the HT reports ISSUED and pulses
@@ -460,22 +378,22 @@ both have issued. The same-set stall orders the next lookup of the line after
 them.
 
 A request of the consumer (RdShared, RdOwn, Upgrade or WriteBack) that joins
-the line's queue while the push has not yet loaded its lookup marks the push
-late. The allocation stage registers its line compare against every entry
-with the decision, and the push entry checks the requester against its
-consumer a cycle later. The mark travels with the lookup (``ht_dir_req_late``)
-and makes the directory cancel the push, which then reports LATE. A request
-that joins after the lookup was loaded waits behind the push and is served
-after PushAck. The consumer serves its socket from the push and later
-acknowledges its own DataS, as the specification describes for a push
-against a demand read.
+the line's queue before the push has loaded its lookup marks the push late.
+The allocation stage registers its line compare against every entry, and the
+push entry checks the requester against its consumer a cycle later. The mark
+travels with the lookup (``ht_dir_req_late``) and makes the directory cancel
+the push, which then reports LATE. A request that joins later waits behind
+the push and is served after PushAck. In the same way a producer that asks
+for the line again while the push's SnpShared or memory read is in flight
+queues behind the push. Its Upgrade then finds the producer in the vector as
+a sharer and gets CompUpgrade, or DataM if its copy was invalidated
+meanwhile.
 
 A snoop answer to a SnpInv that carries ``PUSHED`` reports USED or UNUSED for
 the answering socket, and the entry that sent the SnpInv issues ``CONF_UP`` or
 ``CONF_DOWN`` on its line as an UPDATE of its own before it frees. An entry
-keeps one pending update of each kind, so two answers of the same kind in one
-transaction move the confidence once. ``PUSHED`` in an answer to SnpShared is
-ignored.
+keeps one pending update of each kind, so two answers of one kind move the
+confidence once. ``PUSHED`` in an answer to SnpShared is ignored.
 
 Reports come from four places: PushData leaving the HT, the directory's
 cancel, the RSP channel (PushAck and SnpRsp) and the DAT channel
@@ -483,29 +401,19 @@ cancel, the RSP channel (PushAck and SnpRsp) and the DAT channel
 a cycle leaves by round robin on ``ht_push_rpt_*``. A bound checker asserts
 that no queue overflows.
 
-``ht_push_kill_*`` is raised for two reasons. The first is a back-invalidation:
-the directory's victim output with holders starts one, and the victim line is
-killed from it. The second is a lookup after which an armed push of the line
-would be wrong or cancelled at its re-read, which the directory reports on
-``dir_ht_disarm_*`` in the same D3 cycle as its response: an ownership grant
+``ht_push_kill_*`` disarms a line in the push engine for two reasons. The
+first is a back-invalidation, started from the directory's victim output with
+holders. The second is a lookup after which an armed push of the line would
+be wrong or cancelled at its re-read, which the directory reports on
+``dir_ht_disarm_*`` in the D3 cycle of its response: an ownership grant
 (RdOwn, Upgrade or ConsultOwn) that wrote the line without arming it, a
 RdShared of the line's last reader, and a WriteBack of its last writer. The
 kill of the reader's RdShared carries ``ht_push_kill_late``, because the
-re-read would have reported that push LATE. We kill from the directory outputs rather than from the HT's own
-decisions because both are already registered there and carry the address.
-One lookup can produce both (an allocating grant that replaced a victim), so
-the two kinds are queued apart and merged one a cycle like the reports. A
-push that was already taken when its line is back-invalidated is cancelled at
-its re-read. If it was allocated before the back-invalidation, the
-back-invalidation is placed in front of it as described in "Directory
-pipeline", and its lookup then misses.
-
-Two cases from the specification come out of the per-line queue. A producer
-that asks for the line again (RdOwn or Upgrade) while its SnpShared or
-memory read for the push is in flight queues behind the push. An Upgrade then
-finds the producer in the vector as a sharer and gets CompUpgrade, or DataM
-if its copy was invalidated meanwhile. A consumer whose RdShared reaches the
-home after PushData queues behind the push and gets DataS after PushAck.
+re-read would have reported that push LATE. One lookup can produce both
+kinds, so they are queued apart and merged one a cycle. A push already taken
+when its line is back-invalidated is cancelled at its re-read, or, if it was
+allocated before, has the back-invalidation placed in front of it (see
+"Directory pipeline") and then misses.
 
 Directory
 ---------
@@ -525,52 +433,29 @@ Bits     Field       Meaning
 38:17    tag         Line address bits above the set index
 =======  ==========  =====================================================
 
-A row holds the 16 ways of a set side by side, way ``w`` in bits
-``39w+38`` to ``39w``.
+A row holds the 16 ways of a set side by side, way ``w`` in bits ``39w+38``
+to ``39w``. The set index is line address bits [11:1]. Bit 0 is not stored,
+because the half strap fixes the parity of the whole address, so the tag fits
+in 22 bits. An entry whose vector is empty is kept, because its writer,
+reader and confidence still train the push predictor.
 
-The set index is line address bits [11:1]. Bit 0 is not stored, because the
-half strap fixes the parity of the whole address, so bit 0 follows from the
-other bits. This is why the tag fits in 22 bits. An entry whose vector is
-empty is kept, because its writer, reader and confidence still train the
-push predictor.
+The banks are single-port without a write mask, so every operation reads a
+whole set (624 bits), decides, and writes it back, in the four stages of
+"Directory pipeline". Two operations on one set never overlap, and there is
+no bypass. Four banks give four accesses a cycle against the 1.28 needed.
 
-The banks are single-port and have no write mask, so every operation reads a
-whole set (16 ways, 624 bits), decides, and writes the whole set back. The
-four stages D0 to D3 are in the section "Directory pipeline" below. Two
-operations on one set never overlap: the second waits at issue until the
-first has written back. There is no bypass, and the stall costs little
-because four banks give four accesses a cycle against the 1.28 needed. After
-reset the
-directory writes every set empty, which takes 512 cycles, one per set of a
-bank, and it refuses operations until it is done.
+A transaction writes its final directory state in its own lookup, because the
+HT holds the line until the transaction ends and the vector may be a superset
+of the real holders. Later corrections (a dropped push clearing a bit,
+confidence moving after a push report) are separate UPDATE operations.
 
-A transaction writes its final directory state in its own lookup, because
-the HT holds the line until the transaction ends and the vector may be a
-superset of the real holders. Later corrections (a dropped push clearing a
-bit, confidence moving after a push report) are separate UPDATE operations.
-
-Victim choice
-~~~~~~~~~~~~~
-
-When a lookup misses in a full set, a victim way is chosen in D2:
-
-1. the first way whose vector is empty, else
-2. an LFSR pick among the remaining ways.
-
-Every way whose line has an active HT entry is excluded from both choices,
-whether or not its vector is empty. The HT supplies this as a lock mask in D1,
-built from the set-index compare of its line-head entries. The exclusion
-covers empty vectors too, because a line with an active transaction can have
-an empty vector for a while, and its entry must not be reused under it. This
-happens after a dropped push has cleared the consumer's bit, or when a
-ConsultOwn has removed every remote copy while its snoops are still out. If every way of the
-set is locked, the lookup returns ``wait`` and the HT issues it again later.
-
-A victim with holders starts a back-invalidation from the eviction reserve.
-The new line takes the way at once, and the victim's address stays locked
-by the back-invalidation entry until its snoops and any memory write are
-done. The HT disarms the victim line in the push engine when the
-back-invalidation starts (see "Pushes" above).
+A way whose line has an active HT entry is never chosen as a victim, even
+with an empty vector, because such a line can have an empty vector for a
+while (after a dropped push cleared the consumer's bit, or while a
+ConsultOwn's snoops are out). A victim with holders starts a
+back-invalidation from the eviction reserve. The new line takes the way at
+once, and the victim's address stays locked by the back-invalidation entry
+until its snoops and any memory write are done.
 
 Push engine
 -----------
@@ -584,76 +469,63 @@ entry names another socket as last reader with confidence at or above
 ``cfg_push_thresh``, the directory raises ``dir_push_arm_*`` in D3 and the
 engine arms the line.
 
+Slots and issue
+~~~~~~~~~~~~~~~
+
 The engine has 32 slots, each with a line address, producer, consumer and
 deadline. An arm request is taken when ``cfg_push_en`` is high,
-``pm_quiesce`` is low and the throttle lets it through (see below). A taken request for a line that a slot already
-holds re-arms that slot with the new producer, consumer and deadline, and a
-slot that had already fallen due starts timing again. Otherwise the request
-takes the lowest-numbered free slot. When every slot is busy the request is
-lost. It is not counted as a drop but in ``PUSH_ARM_LOST``, so software can
-see how often the table overflows. Matching is a parallel compare of
-the 32 registered line tags, and the free slot is a priority pick over the
-registered valid vector, so a slot freed in a cycle can be armed from the
-next one.
+``pm_quiesce`` is low and the throttle lets it through. A taken request for a
+line that a slot already holds re-arms that slot with the new producer,
+consumer and deadline, and a slot that had already fallen due starts timing
+again. Otherwise the request takes the lowest-numbered free slot, and when
+every slot is busy it is lost and counted in ``PUSH_ARM_LOST``, not as a
+drop. A slot freed in a cycle can be armed from the next one.
 
-Time is kept by a free-running 13-bit cycle count. Arming stores the
-deadline, the count plus the consumer's delay, and every slot compares its
-deadline with the count each cycle. We chose this over a down counter per
-slot because only one counter toggles, the deadlines are written only when a
-line is armed, and the 13-bit equality compare is a few gates deep, far
-inside the 360 MHz cycle at full size. Since delays stay below 8,192 cycles,
-the compare never matches early. Every input except ``push_ht_req_ready``
-leaves a register of its source unit (the directory's D3 register, the HT's
-kill and report registers, the register block). The engine keeps, for every
-consumer, the deadline that an arm in the next cycle would get, the count
-plus that consumer's delay as read now. An arm request's consumer then only
-picks one of eight registers, and the clamp and the 13-bit add run a cycle
-ahead, away from the arm request's inputs. A slot armed in cycle ``t`` with
-delay ``d`` falls due at the end of cycle ``t + d``.
+A free-running 13-bit cycle count keeps time. Arming stores the deadline, the
+count plus the consumer's delay, and every slot compares its deadline with
+the count each cycle. Delays stay below 8,192 cycles, so the compare never
+matches early. Every input except ``push_ht_req_ready`` leaves a register of
+its source unit. The engine keeps, for every consumer, the deadline that an arm
+in the next cycle would get, so the clamp and the add run a cycle ahead of
+the arm request. A slot armed in cycle ``t`` with delay ``d`` falls due at
+the end of cycle ``t + d``.
 
-Due slots wait for the issue register, which holds one push toward the HT. In
-a cycle in which that register is empty or handing its push over, it loads
-the slot that fell due first, and among slots that fell due in the same
-cycle the lowest-numbered one. An age matrix of 32 by 32 bits records the
-order, so the pick is a parallel AND over registered bits. The loaded push
-is offered on ``push_ht_req_*`` from the next cycle, so a push armed in cycle
-``t`` is offered in cycle ``t + d + 2`` at the earliest, and one push can
-enter the HT a cycle. The slot stays valid, and still holds its line, until
-the HT takes the push. Kills and re-arms of a line whose push is in the
-issue register are ignored, because the HT re-reads the directory before it
-pushes and cancels a push that is no longer right. If the slot that would
-be loaded is killed or re-armed in the same cycle, nothing is loaded in that
-cycle.
+Due slots wait for the issue register, which holds one push toward the HT.
+When that register is empty or handing its push over, it loads the slot that
+fell due first, and among slots that fell due in the same cycle the
+lowest-numbered one, from a 32 by 32 age matrix. The push is offered on
+``push_ht_req_*`` from the next cycle, so a push armed in cycle ``t`` is
+offered in cycle ``t + d + 2`` at the earliest, and one push can enter the HT
+a cycle. The slot keeps its line until the HT takes the push. Kills and
+re-arms of a line whose push is in the issue register are ignored, because
+the HT re-reads the directory before it pushes. If the slot that would be
+loaded is killed or re-armed in the same cycle, nothing is loaded.
 
-``ht_push_kill_*`` frees the slot that holds the line, unless that slot is in
-the issue register or is re-armed in the same cycle. The HT raises it when a
-back-invalidation of the line starts, when an ownership grant for the line
-did not re-arm it, and when the home serves a RdShared of the line's last
-reader or a WriteBack of its last writer. A kill with ``ht_push_kill_late``
-that frees a slot shortens the slot's consumer delay by the step in the next
+A kill frees the slot that holds the line, unless that slot is in the issue
+register or is re-armed in the same cycle. A kill with ``ht_push_kill_late``
+that frees a slot shortens the consumer's delay by the step in the next
 cycle, as a LATE report does, unless a report changes that consumer's delay
 in the same cycle, which then wins. Without it a consumer that reads before
-the deadline would never see its delay come down, since its push is killed
-before any re-read. Quiesce frees every slot, including the one in the
-issue register, and ``push_ht_req_valid`` is low in every cycle in which
-``pm_quiesce`` is high. This is the only case in which an offered push is
-withdrawn before it is taken. Every freed slot that was not taken by the HT
-counts as a drop. Quiesce can free 32 slots at once, while
-``ev_push_dropped`` counts one a cycle, so drops wait in a counter and are
-reported one a cycle from the cycle after the drop. ``push_idle`` is high
-when no slot is valid and no drop is left to report, and ``push_busy`` is
-high when a slot has fallen due or a push waits in the issue register.
+the deadline would never see its delay come down.
 
-An armed line stays armed while the rest of the instance is idle. Take a
-producer that writes its halo lines and then computes for several thousand
-cycles before its barrier, rewriting lines that it already owns. Its
-rewrites cause no bridge traffic, so its instance goes idle and its links
-sleep, but every armed push still leaves at its deadline. The engine keeps
-its clock while any slot is valid (see "Power manager" under "Unit
-interfaces"), so the cycle count and the deadline compares run through the
-quiet period. A due push reaches the HT as an arrival, and every unit on its
-way wakes by its own arrivals, the links included. Nothing but quiesce and a
-kill removes an armed line.
+Quiesce frees every slot, the one in the issue register included, and
+``push_ht_req_valid`` is low in every cycle in which ``pm_quiesce`` is high,
+the only case in which an offered push is withdrawn. Every freed slot that
+the HT did not take counts as a drop. Quiesce can free 32 slots at once, so
+drops wait in a counter and pulse ``ev_push_dropped`` one a cycle from the
+cycle after the drop. ``push_idle`` is high when no slot is valid and no drop
+is left to report, and ``push_busy`` is high when a slot has fallen due or a
+push waits in the issue register.
+
+An armed line stays armed while the rest of the instance is idle, and nothing
+but quiesce and a kill removes it. Take a producer that writes its halo lines
+and then computes for several thousand cycles, rewriting lines that it
+already owns. Its instance goes idle and its links sleep, but every armed
+push still leaves at its deadline, because the engine keeps its clock while
+any slot is valid and a due push wakes every unit on its way by its arrivals.
+
+Delays
+~~~~~~
 
 Each consumer socket has its own delay register, which reads as its value
 clamped to the engine's copies of ``cfg_push_delay_min`` and
@@ -663,82 +535,67 @@ maximum is raised again. It resets to zero, so it reads as the minimum until
 the first report. An UNUSED or DROPPED report sets the consumer's delay to
 the clamp of the read value plus the copied ``cfg_push_delay_step``, and a
 LATE report to the clamp of the read value minus the step (zero if the step
-is larger). A report changes the delay from the next cycle. An arm request
-reads the delay as it stood at the start of the cycle before, because of the
-deadline registers, so a report reaches arms one cycle later than it reaches
-reports. A delay that reads as zero acts as one cycle.
+is larger). CANCELLED changes nothing. A report changes the delay from the
+next cycle, and an arm reads the delay as it stood at the start of the cycle
+before, so a report reaches arms one cycle later than it reaches reports. A
+delay that reads as zero acts as one cycle.
 
 The step alone learns slowly when a producer writes a line again soon after
-its push left. The invalidated push is reported UNUSED, and the consumer's
-delay grows by one step for each such push. In the quiet halo (Test plan,
-"Quiet halo") a producer rewrites half of its lines 256 cycles after its
-last halo write, so the delay must grow from 64 cycles to more than the
-write phase plus 256, and at a step of 64 that took about 19 wrong pushes
-for each consumer, 59 a home on 8 sockets, which the throttle then kept in
-the bucket. The engine therefore also measures how long a wrong push had
-been armed. For each consumer it keeps a record of the earliest push that
-the HT took since the consumer's last report, which stores the cycle count
-at the take less the consumer's delay as read in that cycle. That is the
-arm cycle, or later if the push waited for the HT. An UNUSED report while
-the record is open sets the delay to the record's age (the count less the
-stored value) when that is longer than the step would make it, held at the
-maximum. A delay that long would have kept the push armed until the write
-that invalidated it. For example, a consumer at 64 cycles whose first push
-of a step was taken at count 1,000 stores 936, and an UNUSED report at count
-2,300 sets its delay to 1,364.
+its push left, because each such push adds only one step. The engine
+therefore also measures how long a wrong push had been armed. For each
+consumer it keeps a record of the earliest push that the HT took since the
+consumer's last report, storing the count at the take less the consumer's
+delay as read in that cycle, which is the arm cycle or later. An UNUSED
+report while the record is open sets the delay to the record's age (the count
+less the stored value) when that is longer than the step would make it, held
+at the maximum. For example, a consumer at 64 cycles whose first push of a
+step was taken at count 1,000 stores 936, and an UNUSED report at count 2,300
+sets its delay to 1,364.
 
-The record opens on a take for a consumer that has none, and it closes on a
-USED, DROPPED, LATE or CANCELLED report of the consumer, on a late kill of
-one of its slots, and in the cycle before the count would come round to the
-stored value, so an age never wraps. ISSUED and UNUSED reports leave it
-open, so that every UNUSED report of a step measures from the step's first
-push. The count stops while the engine's gate is closed, so an age leaves
-out the gated cycles and can only come out short. An UNUSED report also
-comes when the consumer never reads the line, as in the skipping halo. The
-record is then about a step old, and the consumer's later pushes from this
-home wait about a step, until late kills shorten the delay again. This
-costs hits in the shifted and skipping halo and in migratory sharing, but
-no wrong push, because neither bound of "Wrong guesses" below depends on the
-delay.
+The record opens on a take for a consumer that has none, and closes on a
+USED, DROPPED, LATE or CANCELLED report of the consumer, on a late kill of one
+of its slots, and in the cycle before the count would come round to the
+stored value, so an age never wraps. ISSUED and UNUSED reports leave it open,
+so every UNUSED report of a step measures from the step's first push. The
+count stops while the engine's gate is closed, so an age can only come out
+short. A consumer that never reads a step's lines (the skipping halo) gets a
+delay of about a step, which late kills then shorten again. This costs hits
+but no wrong push, because neither bound of "Wrong guesses" below depends on
+the delay.
 
-The engine copies the two bounds and the step into registers of its own
-every cycle, so it works with the values that ``cfg_push_delay_*`` had in
-the previous cycle. A new bound or step therefore takes effect for reports
-one cycle after it reaches the engine's inputs, and for arms two cycles
-after. In the first cycle after reset an arm gets the minimum delay that
-``cfg_push_delay_min`` held during reset. With the copies the engine also
-registers the points at which the step saturates (the maximum less the
-step, and the minimum plus the step), so the step add and the compare that
-picks its clamp run side by side. For example, with bounds of 64 and 400
-and a step of 100, an UNUSED report against a delay of 350 finds 350 above
-300 and writes 400 without waiting for the sum.
+The engine copies the two bounds and the step into registers of its own every
+cycle, so a new value takes effect for reports one cycle after it reaches the
+engine and for arms two cycles after. In the first cycle after reset an arm
+gets the minimum that ``cfg_push_delay_min`` held during reset. With the
+copies the engine registers the points at which the step saturates (the
+maximum less the step, the minimum plus the step), so the clamp is decided
+beside the add. For example, with bounds of 64 and 400 and a step of 100, an
+UNUSED report against a delay of 350 finds 350 above 300 and writes 400.
+
+Throttle
+~~~~~~~~
 
 The throttle bucket is 9 bits wide. An ISSUED report adds one, and a USED
 report and a drain each take one. The charge is applied first, so a charge
 and a drain in one cycle leave the bucket unchanged. The bucket stays at 0
 when there is nothing to take and at 511 when it is full. A counter of
-``ev_ht_remote_read`` drains the bucket on the read that brings it to or
-past ``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the
-drain off. CANCELLED reports change nothing in the delays.
+``ev_ht_remote_read`` drains the bucket on the read that brings it to or past
+``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the drain
+off.
 
-The throttle does not compare the bucket alone with the cap. It adds every
-push that may still be charged: the valid slots, and the pushes that the HT
-has taken but not yet reported ISSUED, LATE or CANCELLED, which a 5-bit
-count in the engine follows (up on a taken push, down on those three
-reports). An arm request is taken only while this committed count, as it
-stands at the start of the cycle, is below ``cfg_throttle_cap`` plus the 32
-slots. We count this way because a push stays in the bucket until its USED
-report, which comes only with the snoop of the next write of the line. A
-trained step of pushes therefore sits in the bucket until the next step, on
-top of the wrong pushes that trained the delays, and with the bucket alone
-against the cap the room kept for armed lines was never used. On the quiet
-halo (Test plan, "Quiet halo") this held back every other step
-of pushes once the delays had been trained, although few lines were armed. Confidence is kept by the HT,
-which sends the directory ``CONF_UP`` on USED, ``CONF_DOWN`` on UNUSED and
-DROPPED, and ``CLEAR`` of the consumer's bit on DROPPED.
+An arm request is taken only while the committed count, as it stands at the
+start of the cycle, is below ``cfg_throttle_cap`` plus the 32 slots. The
+committed count is the bucket, the valid slots, and the pushes that the HT
+has taken but not yet reported ISSUED, LATE or CANCELLED (a 5-bit count, up
+on a take, down on those three reports). A push stays in the bucket until its
+USED report, which comes only with the snoop of the next write of the line,
+so a trained step of pushes sits in the bucket until the next step, and the
+32 slots of room keep it from holding back the next step's arms.
 
-The engine is joined to the other units by the signals below. The report
-kinds are the ``GLC_PUSH_RPT_*`` macros of ``rtl/glc_defines.vh``.
+Confidence is kept by the HT, which sends the directory ``CONF_UP`` on USED,
+``CONF_DOWN`` on UNUSED and DROPPED, and ``CLEAR`` of the consumer's bit on
+DROPPED. The engine's signals are below, with the report kinds of the
+``GLC_PUSH_RPT_*`` macros.
 
 ============================  ==========  =====================================
 Signal                        Direction   Meaning
@@ -895,41 +752,40 @@ SNP or RSP message is one flit, and a DAT message two flits with the same
 header.
 
 Outbound, the lane of a message is decided once, where the message layer
-takes it. Each tracker channel looks its registered destination up in the
-own route table, which names the first hop and so the lane, and the message
-goes into a staging queue of that channel on that lane. There are eighteen
-queues (six channels on three lanes), each two messages deep and held in
-flops, with the whole line in the queues of the two DAT channels. A channel
-is ready whenever the queue of its message's lane has room, so it waits only
-while its own lane already holds two of its messages, and never behind a
-message for another lane. We added the queues because a single channel head
-that serves two or three lanes was the limit on throughput: a DAT message
-holds its lane for two cycles, and the next message on that channel waited
-even when its own lane was free.
+takes it. Each tracker channel looks its registered destination up in the own
+route table, which names the first hop and so the lane, and the message goes
+into a staging queue of that channel on that lane. There are eighteen queues
+(six channels on three lanes), each two messages deep and held in flops, with
+the whole line in the queues of the two DAT channels. A channel is ready
+whenever the queue of its message's lane has room, so it waits only while its
+own lane already holds two of its messages, and never behind a message for
+another lane. A single head per channel would let a DAT message, which holds
+its lane for two cycles, hold back the next message of the channel when that
+message's own lane was free.
 
 Each lane picks round-robin among the heads of its six queues that fit the
-credit rule and loads the winner into its injection register. An empty
-queue passes an arriving message straight to the pick, so a message for an
-idle lane reaches the injection register in the cycle after it is taken and
-a socket request still reaches its first link flit in six cycles. A DAT
-packet locks its lane for the cycle after its first flit, which carries
-beat 0, and the second flit with beat 1 follows at once. Every class keeps
-its own VC on every lane, so the class order is kept. Each lane has its own
-credit counters for its input buffer in the router.
+credit rule and loads the winner into its injection register. An empty queue
+passes an arriving message straight to the pick, so a message for an idle
+lane reaches the injection register in the cycle after it is taken, and a
+socket request still reaches its first link flit in six cycles. A DAT packet
+locks its lane for the cycle after its first flit, which carries beat 0, and
+the second flit with beat 1 follows at once. Every class keeps its own VC on
+every lane, so the class order is kept. Each lane has its own credit counters
+for its input buffer in the router.
 
 Inbound, each ejection lane fills per-VC queues in flops, four flits deep for
-REQ, SNP and RSP and eight for DAT, and the DAT queues release a message
-only when both its flits are in. The queues merge round-robin onto the
-tracker channels, with RSP and DAT steered to the RT or the HT by opcode.
-A data packet holds its two ejection credits for about eight cycles, from
-the router's grant until the message layer has merged it and returned both
-frees, so a DAT queue of four flits carried at most one packet every four
-cycles, barely above the 0.21 a cycle that a lane brings at 85%. The eight
-flits double that.
+REQ, SNP and RSP and eight for DAT, and the DAT queues release a message only
+when both its flits are in. The queues merge round-robin onto the tracker
+channels, with RSP and DAT steered to the RT or the HT by opcode. A data
+packet holds its two ejection credits for about eight cycles, from the
+router's grant until the message layer has merged it and returned both frees.
+A DAT queue of four flits would carry at most one packet every four cycles,
+barely above the 0.21 a cycle that a lane brings at 85%, and eight flits
+double that.
 
 The local port is three lanes wide each way because one-hop traffic at 85%
 needs 2.55 flits a cycle in and out of the socket. Lane ``k`` serves link
-``k`` only, so the message layer already knows its lane from the first hop.
+``k`` only, so the message layer knows its lane from the first hop.
 
 Router
 ------
@@ -952,31 +808,21 @@ comparator tree would not fit in the allocation stage. A head flit holds its
 output VC until its tail has gone.
 
 An input marks at most one VC a cycle as its newest, and a VC gets its mark
-before it can queue anything, so the queued VCs of an input are always in a
-strict order. The input's pick is therefore the oldest queued VC with no
-round-robin stage behind it. The outputs keep theirs, because inputs that
-have not yet sent a packet through an output are tied there after reset.
+before it can queue anything, so the queued VCs of an input are in a strict
+age order and the input's pick needs no round robin. The outputs keep theirs,
+because inputs that have not yet sent through an output are tied there after
+reset. A flit that arrives on a VC with nothing queued is the newest packet
+of its input, so the input offers it only when none of its queued VCs can go,
+and the arriving header reaches only its own check and the final select of
+the offer. The grant's effects at the outputs (the output VC it holds and the
+packet's charge against the downstream credits) are registered one flag per
+VC and applied at the start of the next cycle.
 
-The grant settles at the end of the allocation stage, so its effects at the
-outputs (the output VC it holds and the charge of the packet against the
-downstream credits) are registered one flag per VC and applied at the start
-of the next cycle. The space test of each VC then starts from its own flags,
-and no register fans out to the tests of all eight VCs.
-
-A flit that arrives on a VC with nothing queued is the newest packet of its
-input, so the input offers it only when none of its queued VCs can go. The
-age pick among queued VCs then works on registers alone, and the arriving
-header reaches only its own check against the output state and the final
-select of the offer. This keeps the arrival's path from the link's receive
-register to the grant short enough for the allocation stage.
-
-Each link's stall is registered at the router's input, so the allocation
-starts from a register there too. The link leaves room for the cycle that
-this adds, see "Link layer". The router's clock can stop, so the copy of
-each link's stall is kept at the top on the free-running clock rather than
-in the router. A copy on the router's gated clock would go stale while the
-clock stands, and the router would grant toward a stalled link in its first
-clocked cycle.
+Each link's stall is registered again at the router's input, and the link
+leaves room for the cycle that this adds (see "Link layer"). That copy is
+kept at the top on the free-running clock, because a copy on the router's
+gated clock would go stale while the clock stands, and the router would grant
+toward a stalled link in its first clocked cycle.
 
 The pass-through pipeline has four stages:
 
@@ -1020,43 +866,39 @@ flit until the expected one arrives, and asks for replay once per gap. The
 transmitter also replays when no ack has advanced for the replay timeout. The
 replay count clears on every ack progress, so only a link that stops making
 progress reaches the limit. It then retrains with its state kept, and goes
-down if that does not help. The link raises a registered stall toward the
-router while it has fewer than four free places, while it replays or trains,
-and while it owes a command, so the router never sends a flit that the link
-cannot hold. The router registers the stall again, so up to three flits that
-it granted may still arrive after the link raises it. The holding queue has
-three places, and a replay, a command or training takes the transmitter from
-the router only when the queue can take every flit still on its way.
+down if that does not help.
 
-The link registers ``phy_awake`` on the way in and sees the PHY wake and fall
-asleep a cycle late. The port then reaches only that register, not the send
-decision and the stall and replay registers behind it.
+The link raises a registered stall toward the router while it has fewer than
+four free places, while it replays or trains, and while it owes a command, so
+the router never sends a flit that the link cannot hold. The router registers
+the stall again, so up to three flits that it granted may still arrive after
+the link raises it. The holding queue has three places, and a replay, a
+command or training takes the transmitter from the router only when the
+queue can take every flit still on its way.
 
-The receiver checks the CRC as the PHY flit enters its receive register and
-keeps the result in a flop beside the flit. The CRC tree takes about a third
-of a cycle and fits in the PHY input's port budget, so the router's
-allocation starts from a registered good flag and only the 8-bit sequence
-compare sits in front of it.
+The link registers ``phy_awake`` on the way in, so it sees the PHY wake and
+fall asleep a cycle late. The receiver checks the CRC as the PHY flit enters
+its receive register and keeps the result in a flop beside the flit, so the
+router's allocation starts from a registered good flag behind only the 8-bit
+sequence compare.
 
 Standby and wake are run by ``glc_link_stby``, one per link, with the
 handshake of the Bridge interface specification, section "Standby and wake".
-It holds the standby state (run, request, agreed, standby, waking, rising),
-the idle timer, the count of flits sent since the ack or a credit count last
-changed, the sampled ``phy_wake_in``, the exchange numbers and the
+It holds the standby state, the idle timer, the count of flits sent since the
+ack or a credit count last changed, the exchange numbers and the
 ``phy_sleep`` and ``phy_wake_out`` flops. The link tells it whether anything
-is owed (holding queue, router flit, replay buffer, pending replay or
-command), and takes from it the command for idle flits and whether payload
-may be sent. A forced ``AWAKE`` or ``STBY_NAK`` holds back new payload and
+is owed, and takes from it the command for idle flits and whether payload may
+be sent. A forced ``AWAKE`` or ``STBY_NAK`` holds back new payload and
 replay reads for one cycle like the other owed commands.
 
 While a standby exchange runs or the link sleeps, the link's stall register
-drops for one cycle in four when the holding queue is empty and no flit is
-on its way, so the router can hand over a single flit, which wakes the link.
-A flit granted in such a cycle reaches the link three cycles later, so the
-next probe already sees it.
+drops for one cycle in four when the holding queue is empty and no flit is on
+its way, so the router can hand over a single flit, which wakes the link. A
+flit granted in such a cycle reaches the link three cycles later, so the next
+probe already sees it. The probe waits for ``pm_link_en`` as well, so a link
+that ``test_mode`` keeps clocked holds its stall high like a stopped one.
 
-The power manager allows standby per link on ``pm_link_stby_allow`` (tied
-high in ``glc_top`` until the power manager drives it), and reads
+The power manager allows standby per link on ``pm_link_stby_allow`` and reads
 ``ev_link_standby``, which is high in exactly the cycles in which
 ``phy_sleep`` is high. In standby these parts of a link must stay clocked,
 because they decide when to wake or must catch what arrives:
@@ -1074,52 +916,26 @@ latency to come up after ``ev_link_standby`` falls, and the link neither
 sends nor receives before then, so an enable that follows
 ``ev_link_standby`` is early enough.
 
-Power manager
--------------
+Power, quiesce and registers
+----------------------------
 
 The power manager gates the clocks of the home tracker, the requester
-tracker, the directory, the message layer, the router and each link, one
-enable per unit, from the units' idle outputs and the valids that arrive at
-them. It counts the instance as idle once every unit has been idle for a
-register-set time, and then allows every link into standby. Lines armed in
-the push engine do not count as work and stay armed. A link may also sleep
-alone once it has carried nothing for a longer time. The enables, the policy
-and their registers are in "Power manager" under "Unit interfaces" below.
-The directory banks, the buffer RAMs and the push engine have gates of their
-own, and the entries of each tracker are gated in four banks under their
-unit's gate.
-
-Quiesce stops ``s_req`` and ``s_snp`` at the SP, keeps serving remote
-requests and snoops, and reports quiesced when the SP, the trackers, the
-message layer, the router and the links are idle. Firmware sets quiesce on
-every instance of the plane before it polls any of them, so no new message
-starts, and the state holds until firmware releases it. Link init, acks,
-credits and standby commands carry no messages and do not clear it, so a
-link that finishes its init after the poll leaves the instance quiesced.
-Route tables can be written only while quiesced.
-
-Registers
----------
+tracker, the directory, the message layer, the router, each link and the
+push engine, one enable per unit, from the units' idle outputs and the valids
+that arrive at them. The directory banks and the buffer RAMs have gates of
+their own, and the entries of each tracker are gated in four banks under
+their unit's gate. The power manager counts the instance as idle once every
+unit has been idle for a register-set time, and then allows every link into
+standby. Lines armed in the push engine do not count as work and stay armed.
+A link may also sleep alone once it has carried nothing for a longer time.
+The enables, the policy and quiesce are specified under "Power manager" and
+"Tracker entry banks" in "Unit interfaces" below.
 
 The register block is an APB4 slave that drives the configuration of every
-unit and counts the events that the harness reports: payload and idle flits
-per link, CRC errors, replays, pushes issued, used, unread and dropped,
-retries, standby cycles and enabled cycles per unit. It also holds the power
-manager's settings and its status (units idle, instance idle, links in
-standby, gates closed). Errors from the units
-land in one error log with a code and a line address, and raise the
-interrupt. The map is generated from one register description, which also
-produces the register header that software includes.
-
-Common blocks
--------------
-
-RAMs sit behind two wrappers, one single-port and one 1R1W, each with a
-behavioral model and a mapping onto the ASAP7 macros. The flow refuses a
-memory over 4,096 bits, so the wrappers map every larger array onto the
-``fakeram7`` and ``fakeregfile`` macros, tiled by depth and width. The other
-common blocks are the clock-gate wrapper, a FIFO, a round-robin arbiter, an
-age-matrix arbiter and the CRC-32 block.
+unit, counts the events that the units report, and holds the power manager's
+settings and status. Errors from the units land in one error log with a code
+and a line address, and raise the interrupt. The map and the C header are
+generated from one register description (``sw/glc_regs.csv``).
 
 Budgets
 -------
@@ -1157,10 +973,10 @@ HT inbound messages        1.28             3 (one channel per class)
 =========================  ===============  ==================================
 
 From request to CompAck a read takes about 190 cycles at PHY latency 24 and
-memory latency 100, so by Little's law each tracker holds about
-0.64 x 190, or 122 entries, against 256. The ack round trip at PHY latency 48
-is about 105 flits, under the 128-flit replay buffer, and the credit loop
-needs about the same share of the 128-flit input buffer.
+memory latency 100, so by Little's law each tracker holds about 0.64 x 190,
+or 122 entries, against 256. The ack round trip at PHY latency 48 is about
+105 flits, under the 128-flit replay buffer, and the credit loop needs about
+the same share of the 128-flit input buffer.
 
 On the halo workload a line costs SnpInv, SnpRsp, RdShared, two data flits
 and CompAck without push, 6 flits a step, and SnpInv, SnpRsp, two PushData
@@ -1172,17 +988,17 @@ Idle
 The default standby idle timer of 256 cycles plus a handshake of about two
 PHY latencies stays under the 1,000-cycle limit. Armed pushes are kept
 through an idle period. The push engine stays clocked while it holds one,
-but its enable is not part of the idle duty. A push that goes out later
-sends PushData, a payload flit, so it is a transaction, and the limit and
-the duty window count again from its last flit. A push that the directory
-re-read cancels sends nothing on a port or a link. It moves neither the
-limit nor the window, so the HT and directory cycles that it takes, each
-followed by the hold time, would count in the duty. Nine such pushes in one
-window take an instance past 5%, so the directory kills an armed line when
-the home serves the RdShared of its consumer or the WriteBack of its
-producer, the two accesses after which the re-read would cancel the push.
-A push that is still cancelled is one whose producer lost the line to a
-third socket, which is traffic of its own.
+but its enable is not part of the idle duty. A push that goes out later sends
+PushData, a payload flit, so it is a transaction, and the limit and the duty
+window count again from its last flit. A push that the directory re-read
+cancels sends nothing on a port or a link, so it moves neither the limit nor
+the window, while the HT and directory cycles that it takes, each followed by
+the hold time, count in the duty. Nine such pushes in one window would take
+an instance past 5%, so the directory kills an armed line when the home
+serves the RdShared of its consumer or the WriteBack of its producer, the two
+accesses after which the re-read would cancel the push. A push that is still
+cancelled is one whose producer lost the line to a third socket, which is
+traffic of its own.
 
 Memories
 ~~~~~~~~
@@ -1218,28 +1034,11 @@ high and ready is low, and valid never waits for ready. Signals are named
 Per-lane and per-link signals are packed vectors, element ``k`` in bits
 ``[k*W +: W]``.
 
-Module names
-~~~~~~~~~~~~
-
-============================  =============================================
-Unit                          Top module (submodules carry the same prefix)
-============================  =============================================
-Socket port                   ``glc_sp``
-Requester tracker             ``glc_rt``
-Home tracker                  ``glc_ht``
-Directory                     ``glc_dir``
-Message layer                 ``glc_msg``
-Router                        ``glc_rtr``
-Link layer                    ``glc_link`` (three instances)
-Registers                     ``glc_regs``
-Power manager                 ``glc_pm``
-Push engine                   ``glc_push``
-Top                           ``glc_top``
-============================  =============================================
-
 Every unit has the ports ``clk`` and ``rst_n`` (synchronous, active low).
 Size-dependent widths come from ``GLC_PNR_SIZE``, which is defined for the
-layout build and left undefined for the full-size build.
+layout build and left undefined for the full-size build. ``glc_top`` has the
+ports of the Bridge interface specification, section "Ports", and no
+parameters. ``glc_link`` has three instances, and every other unit one.
 
 Common blocks
 ~~~~~~~~~~~~~
@@ -1285,94 +1084,11 @@ RAMs over 4,096 bits are mapped onto the ASAP7 ``fakeram7`` and
 ``fakeregfile`` macros inside the wrappers, tiled by depth and width. The
 macros' simulation models live in ``rtl/common/macros/``.
 
-Top-level ports
-~~~~~~~~~~~~~~~
-
-``glc_top`` has these ports and no parameters (the size comes from
-``GLC_PNR_SIZE``). ``T`` is ``GLC_TAG_W``, ``A`` is ``GLC_LADDR_W``.
-
-=====================================  ======  =====  =================================
-Port                                   Dir     Width  Meaning
-=====================================  ======  =====  =================================
-``clk``                                in      1      The only clock
-``rst_n``                              in      1      Synchronous reset, active low
-``strap_socket_id``                    in      3      This socket's cube coordinate
-``strap_dim``                          in      2      Cube dimension, 1 to 3
-``strap_half``                         in      1      Address half owned (line parity)
-``test_mode``                          in      1      Every clock gate open, for scan test
-``s_req_valid/ready``                  in/out  1
-``s_req_op``                           in      2      ``GLC_SREQ_*``
-``s_req_addr``                         in      A      Line address
-``s_req_tag``                          in      T      Below ``GLC_RT_ENTRIES``
-``s_snp_valid/ready``                  in/out  1      Consults
-``s_snp_op``                           in      1      ``GLC_SSNP_*``
-``s_snp_addr``                         in      A
-``s_snp_tag``                          in      T
-``s_rsp_valid/ready``                  in/out  1
-``s_rsp_op``                           in      3      ``GLC_SRSP_*``
-``s_rsp_tag``                          in      T      ``m_snp`` or ``m_req`` tag
-``s_dat0_*``, ``s_dat1_*``             in      --     Two lanes: ``valid``, ``ready``
-                                                      (out), ``kind`` (2), ``tag`` (T),
-                                                      ``beat`` (1), ``data`` (256)
-``m_req_valid/ready``                  out/in  1
-``m_req_op``                           out     2      ``GLC_MREQ_*``
-``m_req_addr``                         out     A
-``m_req_tag``                          out     T
-``m_snp_valid/ready``                  out/in  1
-``m_snp_op``                           out     1      ``GLC_MSNP_*``
-``m_snp_addr``                         out     A
-``m_snp_tag``                          out     T
-``m_rsp_valid/ready``                  out/in  1
-``m_rsp_op``                           out     3      ``GLC_MRSP_*``
-``m_rsp_tag``                          out     T
-``m_dat0_*``, ``m_dat1_*``             out     --     Two lanes: ``valid``, ``ready`` (in),
-                                                      ``kind`` (2), ``tag`` (T), ``beat``
-                                                      (1), ``data`` (256)
-``phy_tx_valid``                       out     3      Per link, high every cycle the link
-                                                      is up and awake
-``phy_tx_flit``                        out     1152   Link ``k`` at ``[k*384 +: 384]``
-``phy_rx_valid``                       in      3
-``phy_rx_flit``                        in      1152
-``phy_sleep``                          out     3      Asks the PHY to sleep
-``phy_awake``                          in      3      The PHY is awake
-``phy_wake_out``                       out     3      Out-of-band wake to the partner
-``phy_wake_in``                        in      3      Out-of-band wake from the partner
-``s_apb_psel/penable/pwrite``          in      1      APB4 slave
-``s_apb_paddr``                        in      12
-``s_apb_pwdata``                       in      32
-``s_apb_pstrb``                        in      4
-``s_apb_pprot``                        in      3
-``s_apb_prdata``                       out     32
-``s_apb_pready``                       out     1
-``s_apb_pslverr``                      out     1
-``irq``                                out     1      Level interrupt
-=====================================  ======  =====  =================================
-
-Socket-side transaction rules, in short (``doc/interface.rst`` has them in
-full): ``s_req`` tags are RT entry indices and are not reused until the
-completion on ``m_rsp`` and all its data beats are accepted. Every ``s_req``
-gets exactly one ``m_rsp``; ``GRANT_S`` and ``GRANT_M`` also bring two
-``m_dat`` beats of kind ``RD`` with the same tag, and a WriteBack brings two
-``s_dat`` beats of kind ``WB`` with its tag. The order between a completion
-and its data beats is free; the transaction takes effect at the socket when
-all of them are accepted. Every ``m_snp`` gets exactly one ``s_rsp``
-(``SNP_*``; the ``_DATA`` forms add two ``s_dat`` beats of kind ``SNP``).
-Every ``m_req`` gets exactly one ``s_rsp`` (``MEM_RD_DONE`` with two
-``s_dat`` beats of kind ``MEM``, or ``MEM_WR_DONE``); ``MEM_WR`` sends its
-two beats on ``m_dat`` with kind ``MEM_WR``. Every ``s_snp`` consult gets
-exactly one ``m_rsp`` (``CONSULT_DONE``, ``CONSULT_DATA`` with two ``m_dat``
-beats of kind ``CONSULT``, or ``CONSULT_ERROR``). Remote grants are S or M,
-never E.
-
 Socket port and trackers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The socket port (SP) registers every socket channel in a skid register,
-checks the address half and home socket of ``s_req`` and ``s_snp``, steers
-inbound traffic by kind, and merges outbound traffic onto the socket's
-channels. Each outbound socket channel and data lane has a two-entry skid in
-the SP, and every ready and valid that the SP gives a tracker comes from a
-register. The SP reports the socket's acceptance of an outbound message back
+Every ready and valid that the SP gives a tracker comes from a register. The
+SP reports the socket's acceptance of an outbound message back
 to the unit that sent it with a ``done`` strobe, because the trackers must
 act on acceptance by the socket (CompAck, a consult's release, a snoop's
 wait), not on acceptance by the SP.
@@ -1463,15 +1179,15 @@ Channel            Dir   Messages
 Each channel moves at most one message a cycle. An outbound channel is ready
 exactly when the staging queue of that channel on the lane of the offered
 message's destination holds fewer than two messages, whatever the other lanes
-hold. Bit ``k`` of ``msg_ht_dat_sent`` is asserted for one cycle, a cycle after
-an ``ht_msg_dat`` message has left the staging queue of lane ``k`` (or passed it)
-for the injection register. The HT counts its lines in flight per lane with
-it, so ``ht_msg_dat`` is always ready when it is valid. Inbound RSP and DAT
-channels may deassert ready only for a bounded time that does not depend on
-any other message arriving, because RSP and DAT must drain for the class order
-to stay deadlock free. The message layer never delivers a message to a tracker
-for the tracker's own socket; a request whose home is the own socket never
-reaches the network.
+hold. Bit ``k`` of ``msg_ht_dat_sent`` is asserted for one cycle, a cycle
+after an ``ht_msg_dat`` message has left the staging queue of lane ``k`` (or
+passed it) for the injection register. The HT counts its lines in flight per
+lane with it, so ``ht_msg_dat`` is always ready when it is valid. Inbound RSP
+and DAT channels may deassert ready only for a bounded time that does not
+depend on any other message arriving, because RSP and DAT must drain for the
+class order to stay deadlock free. The message layer never delivers a message
+to a tracker for the tracker's own socket; a request whose home is the own
+socket never reaches the network.
 
 Message layer to router
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1556,12 +1272,6 @@ return comes from the link's receive stage and the pool update behind it is
 long. A credit counted a cycle late only holds a flit back, and the loop has
 room for it in the 128-flit buffer.
 
-The pass-through hop is four register stages: (1) CRC check into the link
-receive register, (2) sequence check, buffer write and allocation, with the bypass
-when the VC queue is empty, (3) switch traversal and lookahead route into
-the router output register, (4) control field, CRC and replay write into the
-link's transmit register.
-
 Routing tables
 ~~~~~~~~~~~~~~
 
@@ -1583,18 +1293,18 @@ The HT issues at most one directory operation a cycle. An operation is a
 read-modify-write of a whole set and passes four stages.
 
 The HT keeps one issue register in front of D0 and one entry picker per
-directory bank, each a two-level pick (see "Picks over the entries") over
-the line heads that want a lookup or an update in that bank. When the issue
+directory bank, each a two-level pick (see "Picks over the entries") over the
+line heads that want a lookup or an update in that bank. When the issue
 register is loaded, the bank of the operation now in D1 is skipped, because
-that operation is in D2 in the next cycle and its bank would refuse the
-issue. A round robin over the remaining banks with a waiting head chooses
-the picker. A run of lines in one bank therefore no longer holds the issue
-register for a cycle out of two while heads in other banks wait. The HT
-knows the skipped bank from a register of its own, the bank of the
-operation that issued in the last cycle, and a same-set stall still holds
-the issue register until the earlier operation has written back. Each
-line's operations stay in one picker, so a line is served in allocation
-order and only heads of different lines are reordered.
+that operation is in D2 in the next cycle and its bank would refuse the issue.
+A round robin over the remaining banks with a waiting head chooses the picker,
+so a run of lines in one bank does not hold the issue register for a cycle out
+of two while heads in other banks wait. The HT knows the skipped bank from a
+register of its own, the bank of the operation that issued in the last cycle,
+and a same-set stall still holds the issue register until the earlier
+operation has written back. Each line's operations stay in one picker, so a
+line is served in allocation order and only heads of different lines are
+reordered.
 
 ======  =====================================================================
 Stage   Work
@@ -1621,9 +1331,7 @@ transaction kind given in ``dir_req_kind`` (RdShared, RdOwn, Upgrade,
 WriteBack, ConsultShared, ConsultOwn, Push, with the requester socket) and
 allocates a way on a miss; ``UPDATE`` changes an existing entry (clear one
 presence bit after a dropped push, confidence up or down after a push-used
-report). Because the HT holds a line until its transaction ends and the
-presence vector may be a superset of the holders, the final state of a
-transaction is written in its own lookup.
+report).
 
 The HT and the directory are joined by the signals below. The operation and
 kind encodings are the ``GLC_DIR_*`` macros of ``rtl/dir/glc_dir_defines.vh``.
@@ -1826,43 +1534,37 @@ Signal                          Width  Use
                                        table below
 ==============================  =====  ==========================================
 
-Error codes (``<unit>_err_code``): 1 request for the other half, 2 home
-socket outside the plane, 3 consult for the other half, 4 unexpected message
-at the HT, 5 unexpected message at the RT, 6 HT entry timeout, 7 RT entry
-timeout, 8 link replay limit reached, 9 link init failure, 10 link down, 11 request for a line homed at the own
-socket, 12 consult for a line homed elsewhere.
+Error codes (``<unit>_err_code``) are those of the Bridge interface
+specification, section "Errors".
 
 Power manager
 ~~~~~~~~~~~~~
 
-The power manager decides from the units' own idle outputs when each unit
-may lose its clock, when the instance is idle, and when each link may go to
-standby. Every gated unit gets its clock from a ``glc_clock_gate`` in
-``glc_top``, and the power manager drives the gate's enable. The socket
-port, the registers and the power manager itself are never gated, so the
-socket side and APB are always seen.
+Every gated unit gets its clock from a ``glc_clock_gate`` in ``glc_top``,
+and the power manager drives the gate's enable from the units' own idle
+outputs. The socket port, the registers and the power manager itself are
+never gated, so the socket side and APB are always seen.
 
 The enable of a unit is high while the unit is busy, while a valid or done
 strobe arrives at one of its inputs, and for a hold time after both
 (``PM_CFG.HOLD``, 16 cycles by default). Busy is the unit's ``<unit>_idle``
 output, low, registered once. The arrival term is not registered. It is the
 OR of the valids that enter the unit, and every one of them comes from a
-register outside the unit's gate: the socket port's skid and output
+register outside the unit's gate (the socket port's skid and output
 registers, or the output register of another unit, which holds its valid
-while it waits. So the gate is open for the very edge that takes the
-transfer, and the unit is busy from the next cycle on, which keeps it
-clocked. A new request from the socket therefore pays no wake latency in the
-trackers, the message layer or the router. The hold time keeps the units'
-own event strobes and pipeline tails clocked out before the gate closes.
+while it waits). The gate is therefore open for the very edge that takes the
+transfer, the unit is busy from the next cycle on, and a new request pays no
+wake latency in the trackers, the message layer or the router. The hold time
+lets the units' own event strobes and pipeline tails finish before the gate
+closes.
 
-Say the instance has been idle for a while and the socket sends a RdShared.
-The SP takes it into its skid register. In the next cycle ``sp_rt_req_valid``
-is high, so the RT's enable is high and the RT allocates the entry at the end
-of that cycle. From then on ``rt_idle`` is low and the RT stays clocked. The
-request reaches the message layer, whose enable rises with
-``rt_msg_req_valid``, then the router with ``msg_rtr_inj_valid``. If the
-link is in standby it wakes as its own specification says, and its enable
-rises with ``rtr_link_valid``.
+For example, the socket sends a RdShared to an instance that has been idle
+for a while. The SP takes it into its skid register, and in the next cycle
+``sp_rt_req_valid`` is high, so the RT's enable is high and the RT allocates
+the entry at the end of that cycle. From then on ``rt_idle`` is low and the
+RT stays clocked. The message layer's enable rises with ``rt_msg_req_valid``,
+the router's with ``msg_rtr_inj_valid``, and a sleeping link wakes and opens
+with ``rtr_link_valid``.
 
 =====  ======================  ==============================================
 Unit   Enable of               Gated while
@@ -1886,19 +1588,18 @@ Unit   Enable of               Gated while
 =====  ======================  ==============================================
 
 An armed line keeps ``push_idle`` low, and with it the push engine's gate
-open, for as long as it waits. The engine's cycle count and its deadline
-compares therefore run while the rest of the instance is gated, and a push
-falls due on time however quiet the plane is. We keep the engine clocked
+open, so the cycle count and the deadline compares run while the rest of the
+instance is gated and a push falls due on time. We keep the engine clocked
 rather than wake it for each deadline because it also takes kills, reports
-and remote reads in any cycle, and its enable is not part of the idle duty.
-While ``push_idle`` is high the slots are empty, so only the arrivals in the
-table can change the engine. Its cycle count then stops with its clock,
-which is harmless because every deadline is taken from that count when the
-line is armed, with the engine clocked.
+and remote reads in any cycle. While ``push_idle`` is high the slots are
+empty, and the count stops with the clock, which is harmless because every
+deadline is taken from the count while the engine is clocked. A due push
+opens the HT by its offer, and the directory, message layer, router and link
+by their own arrivals. The power manager opens nothing else for it.
 
-Inside the units, the buffer RAMs have gates of their own, each enabled only
-in a cycle in which the RAM is written or read. The RAM sees no clock edge
-otherwise, so its read register holds, just as with its enable low.
+The buffer RAMs have gates of their own under their unit's gate, each enabled
+only in a cycle in which the RAM is written or read, so a gated RAM's read
+register holds as with its enable low. They add no counter.
 
 ==========================  ====================  ==========================
 RAM                         Unit                  Enable
@@ -1914,86 +1615,57 @@ Replay buffer (per link)    ``glc_link``          New flit sent or a replay
                                                   read
 ==========================  ====================  ==========================
 
-These gates sit under the unit's own gate, so they add no counter and leave
-the duty of the idle target as the Bridge interface specification defines
-it, over the enables 0 to 7. The push engine's enable (8) is counted but is
-not part of that duty. The RAM gates save the RAMs' clock power while the
-unit is clocked but its buffers are not in use, for example a router that
-forwards on one port only.
+The duty of the idle target is taken over the enables 0 to 7, as the Bridge
+interface specification defines it. The push engine's enable (8) and the
+bank enables (9 to 16) are counted but are not part of that duty.
 
-A link that is up and awake sends a flit every cycle, so its gate closes
-only in standby, and then the whole link is gated, its standby controller
+A link that is up and awake sends a flit every cycle, so its gate closes only
+in standby, and then the whole link is gated, its standby controller
 included. Everything that can wake a sleeping link reaches it as an arrival:
 a flit that the router passes into its empty holding queue, a freed input
 buffer place whose credit it then owes, and a flit or the wake pin from its
-partner. A flit waiting in the router for a sleeping link is the exception.
-The link lowers its stall toward the router for one cycle in four while it
-sleeps, so that the router can pass the flit, and that needs the link's
-clock. So a sleeping link is gated only while the router is idle. Its gate
-also closes only after three cycles of high stall. The link then stops with
-the router held off and nothing on its way, and its own copies of the last
-stall values match the cycles that passed while it was gated. A gate that
-closed in the probe cycle would leave the stall low, so the router could
-send two flits while the link expects one. The gate of a disabled or
-failed link stays closed once the hold time has passed, because such a link
-is held in its reset state.
+partner. A flit waiting in the router is the exception, because the link's
+probe that lets it through needs the link's clock, so a sleeping link is
+gated only while the router is idle. Its gate also closes only after three
+cycles of high stall, so that the link stops with the router held off and
+nothing on its way. The gate of a disabled or failed link stays closed once
+the hold time has passed, because such a link is held in its reset state.
 
-The power manager itself waits for two high cycles of the stall that it is
-given, so the top gives it each link's stall ANDed with the router's
-registered copy. With only two cycles of the link's stall, a flit granted
-on the probe can arrive in the cycle after the gate closed. For
-example, the link probes in cycle ``p``, the router has a flit arrive in
-``p+1`` and grants it from its copy of the low stall, the gate closes for
-``p+2`` with the router still counted idle, and the flit reaches the link
-in ``p+3``. The arrival opens the gate again, but the link has missed the
-edge at the end of ``p+2``, so in its own cycles the flit comes two after
-the probe instead of three.
+The power manager waits for two high cycles of the stall that it is given, so
+the top gives it each link's stall ANDed with the router's registered copy.
+With the link's stall alone, a flit granted on the probe could arrive in the
+cycle after the gate closed. For example, the link probes in cycle ``p``, the
+router has a flit arrive in ``p+1`` and grants it from its copy of the low
+stall, the gate closes for ``p+2`` with the router still counted idle, and
+the flit reaches the link in ``p+3``. The link misses the edge at the end of
+``p+2``, so in its own cycles the flit comes two after the probe instead of
+three.
 
 During reset, and while ``PM_CFG.GATE_EN`` is 0, every gate is open. Every
 unit is clocked for the hold time after reset and after any APB write, so a
 unit that registers part of its configuration sees the new value.
 
-The input ``test_mode`` opens every gate of the instance for scan test. It
-drives the ``test_en`` input of every ``glc_clock_gate``: the nine unit
-gates in ``glc_top``, the four entry bank gates of each tracker, the four
-directory bank gates and the gates of the line buffers, the push buffer, the
-router input buffers and the replay buffers. It reaches nothing else. The
-enables, and so the ``UNITn_EN`` counters and ``PM_STATUS``, are the same as
-with the input low.
-
-The ports are meant to be the same cycle for cycle as well, so a register
-must not rely on its gate to hold. A gated unit is idle and has no arrival
-while its gate is closed, and most registers then keep their value on an
-extra edge. A gated RAM sees its own enables low, so its read register
-holds, and a tracker entry that is not busy is rewritten in full when it is
-allocated. The push engine's free-running cycle count does move, but every
-deadline is taken from it while the engine is clocked anyway. Two registers
-would move and be read later, so they take their unit's enable from the
-power manager. The link's standby probe, which lowers the stall toward the
-router one cycle in four, also waits for ``pm_link_en``, so that a link
-clocked by ``test_mode`` keeps its stall high like a stopped one. The
-directory's victim LFSR steps only with ``pm_dir_en``. The tracker timeouts'
-tick counters, and the requester tracker's timeout scan, still run on an
-extra edge, so with ``TRK_TIMEOUT`` set an entry timeout can be reported at
-a different cycle with the input high.
-
-``make test-test-mode`` runs the idle workload on eight sockets once with the
-input low and once with it high. In the second run every gate must be open
-in every cycle, each gate must have had its enable low for at least 200
-cycles, and every port must show the same value as in the first run in
-every cycle after reset. At seed 7 all 47 gates of every instance were open
-in every cycle (each had its enable low for at least 3,542 cycles), and the
-ports of all eight instances were equal in all 16,113 cycles of the
-comparison. Before the link's probe took ``pm_link_en``, the same run
-differed from cycle 820 on, when a sleeping link woke one cycle early, and
-the clock-enable duty of the idle window rose to 25% on every instance.
+The input ``test_mode`` drives the ``test_en`` input of every
+``glc_clock_gate``: the nine unit gates in ``glc_top``, the four entry bank
+gates of each tracker, the four directory bank gates and the gates of the
+line buffers, the push buffer, the router input buffers and the replay
+buffers. It reaches nothing else, so the enables, the ``UNITn_EN`` counters
+and ``PM_STATUS`` are the same as with the input low. The ports must be the
+same cycle for cycle as well, so no register may rely on its gate to hold. A
+gated unit is idle and has no arrival, so most registers keep their value on
+an extra edge, a gated RAM sees its own enables low, and a tracker entry that
+is not busy is rewritten in full when it is allocated. Two registers would
+move and be read later, so they take their unit's enable: the link's standby
+probe waits for ``pm_link_en``, and the directory's victim LFSR steps only
+with ``pm_dir_en``. The tracker timeouts' tick counters and the requester
+tracker's timeout scan still move on an extra edge, so with ``TRK_TIMEOUT``
+set an entry timeout can be reported in another cycle with the input high.
 
 The instance is idle once the SP, RT, HT, directory, message layer, router
 and every enabled link have reported idle, and the push engine has had no
 push due (``push_busy`` low), for ``PM_IDLE`` cycles (128 by default). Lines
-that wait in the push engine for their deadline do not count, because armed
-pushes must not keep the instance awake. So every link can go to standby
-with pushes still armed.
+that wait in the push engine for their deadline do not count, so every link
+can go to standby with pushes still armed.
 
 The standby policy is a level per link, ``pm_link_stby_allow``. It is high
 for every link while the instance is idle, and for one link once that link
@@ -2001,48 +1673,26 @@ alone has been idle (``link_idle``) for ``PM_LINK_IDLE`` cycles (512 by
 default, 0 turns it off), so a link that carries nothing can sleep while the
 rest of the instance works. ``PM_CFG.STBY_EN`` = 0 holds every allow low.
 The link decides itself when to send its standby request, after its own
-standby idle timer (``STBY_IDLE``). While its allow is low it neither asks
-for standby nor agrees to its partner's request. A link already in standby
-is woken by traffic, not by its allow falling.
+standby idle timer (``STBY_IDLE``), which runs whatever its allow. While its
+allow is low it neither asks for standby nor agrees to its partner's request.
+A link already in standby is woken by traffic, not by its allow falling. With
+the defaults a link asks for standby once both its 256 idle cycles and the
+instance's 128 have passed, and sleeps a handshake of about two PHY latencies
+later. The other gates close 16 cycles after their unit went idle.
 
-The link's standby idle timer runs whatever its allow, so with the defaults
-a link asks for standby once both the link's 256 idle cycles and the
-instance's 128 have passed, the latter counted from the last completion or
-ack, and sleeps a handshake of about two PHY latencies later. The other
-gates close 16 cycles after their unit went idle. At PHY latency 24 every
-link of an 8-socket plane was asleep 477 cycles after the last transaction,
-and every counted enable stayed low through the following 1,000 cycles
-(``make test-idle-power-short`` at seed 7). After the full 200-step burst
-of ``make test-idle-power`` the figures were 476 cycles and 0.00%, and the
-first 3-hop read after idle took 860 cycles from ``s_req`` to completion,
-because the links on its path wake one after another.
-
-A push that falls due in an idle instance is handled as at any other time.
-For example, a core of socket 0 writes a line homed at socket 0, which arms
-a push to socket 1 with a delay of 2,000 cycles, and then leaves the bridge
-alone. Its instance is idle 128 cycles after the write completes, and its
-links sleep soon after. At the deadline the push engine loads the push, its
-offer opens the HT's gate, and the HT's lookup, its ``m_req`` and its
-PushData open the directory, the message layer and the router in turn. The
-link toward socket 1 wakes for the PushData as for any flit. The power
-manager opens no gate for the push beyond these arrivals. The push ends with
-PushAck, the units go idle again, and the instance is idle ``PM_IDLE``
-cycles after that.
-
-Quiesce drops every armed push and holds push issue until it is released,
-so that no push starts traffic during a table change. It reaches the SP
-(stop ``s_req`` and ``s_snp``) and the push engine as ``pm_quiesce``.
+Quiesce stops ``s_req`` and ``s_snp`` at the SP and keeps serving remote
+requests and snoops. It reaches the SP and the push engine as
+``pm_quiesce``, and the push engine drops every armed push and holds push
+issue until release, so that no push starts traffic during a table change.
 ``pm_quiesced`` is set once the SP, both trackers, the message layer, the
 router, every enabled link and the push engine are idle. From then on the
 links are not watched, and the flag stays set until quiesce is released or
-one of the other units goes busy, which only a message still in flight
-toward the instance can cause. We let it rise while the links are
-still training after reset, because a training link carries no messages and
-reads no route table, and a broken link would otherwise hold it low until
-its init failed. With quiesce set in the first cycles after reset on four
-sockets, every instance read quiesced by cycle 41 and still read it in
-every poll while all 24 route tables were written
-(``make test-quiesce-init`` at seed 7).
+one of the other units goes busy, which only a message still in flight toward
+the instance can cause. Link init, acks, credits and standby commands carry
+no messages, so the flag may rise while the links still train after reset,
+and a broken link does not hold it low until its init fails. Firmware sets
+quiesce on every instance of the plane before it polls any of them. Route
+tables can be written only while quiesced.
 
 The registers ``UNITn_EN`` count the cycles in which enable ``n`` is high,
 ``LINKn_STANDBY`` the cycles in which link ``n`` reports standby, and
@@ -2091,14 +1741,13 @@ allocations.
 
 Both trackers drive their bank gates through ``glc_bank_gate``, which holds
 the busy register, forms the enables and instances the gates. The HT
-registers, in every cycle,
-whether the bank will need the next edge: an entry of the bank is valid, or
-an allocation into the bank is written in this cycle or was chosen in this
-cycle. The allocation stage chooses an entry in one cycle and writes it in
-the next, so the register is already high when the entry is written. The RT
-writes a new entry in the cycle in which the socket port's request register
-offers it, so its enable adds that arrival, decoded from the tag in that
-register. For bank ``b`` in cycle ``t``:
+registers, in every cycle, whether the bank will need the next edge: an entry
+of the bank is valid, or an allocation into the bank is written in this cycle
+or was chosen in this cycle. The allocation stage chooses an entry in one
+cycle and writes it in the next, so the register is already high when the
+entry is written. The RT writes a new entry in the cycle in which the socket
+port's request register offers it, so its enable adds that arrival, decoded
+from the tag in that register. For bank ``b`` in cycle ``t``:
 
 ======  ================================================================
 Unit    Bank enable
@@ -2119,8 +1768,7 @@ that waits at the RT's input (its tag's entry still busy, a push decision,
 quiesce) keeps its bank open while it waits. Both enables come from a
 register, or for the RT from a two-bit decode of the socket port's request
 register, so they reach the gate in a few gates at 360 MHz and add no cycle
-to any path. Their effect on the trackers' own synthesis is given in the
-synthesis notes (Synthesis and layout settings, "Measured figures").
+to any path.
 
 The HT's free entries come from four pickers, one for each group of entries
 that share the index's low two bits, and allocation takes the picks of the
@@ -2130,8 +1778,8 @@ when its last pick was taken. The HT therefore fills bank 0 first and moves
 up a bank only once a group has no free entry left below. While fewer than
 15 entries (3 at layout size) are busy or held for a CreditGrant, every
 allocation goes into bank 0, because the entry being written is the only
-other one that a picker skips. The reservations and the shared pool are counts
-per source, not sets of entries, so any free entry serves any source and the
+other one that a picker skips. The reservations and the shared pool are
+counts per source, not sets of entries, so any free entry serves any source and the
 bank choice does not depend on them. An entry held for a CreditGrant is not
 busy, and its bank can stay gated until the socket's request is allocated
 into it, which opens the bank like any other allocation.
@@ -2142,17 +1790,12 @@ than 64 requests (16 at layout size) are outstanding. The harness's socket
 model hands out 64 tags in turn unless a scenario sets more, so at full size
 its RT uses bank 0 only, while DR11 with 224 tags uses all four.
 
-As an example at seed 7, ``make test-plane4`` clocked only bank 0 of each
-tracker, and in ``make test-dr11`` the HTs reached 194 busy entries and every
-bank of both trackers was clocked for 90% to 95% of the run.
-
 The power manager counts the bank enables as units 9 to 16. A counted enable
 is high in the cycles in which the bank's clock runs, that is with both the
 unit's enable and the bank's enable high. ``UNIT9_EN`` to ``UNIT12_EN``
 count HT banks 0 to 3 and ``UNIT13_EN`` to ``UNIT16_EN`` RT banks 0 to 3.
 The bank enables run only under the enables of their trackers (0 and 1), so
-they stay out of the duty of the idle target, which keeps the enables 0 to 7
-as the Bridge interface specification defines it. ``PM_STATUS.GATED`` keeps
+they stay out of the duty of the idle target. ``PM_STATUS.GATED`` keeps
 its nine bits for the unit gates.
 
 The harness may read these signals of each instance:

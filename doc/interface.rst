@@ -357,14 +357,13 @@ Tag                Chosen by    Range             Free for reuse when
 =================  ===========  ================  ==============================
 
 An ``s_req`` tag is the index of a requester tracker entry, so the socket must
-keep every tag of its outstanding requests distinct and inside the range.
-The tracker's entries are clocked in banks by the tag's top two bits, so a
-socket that hands out its lowest free tag keeps the upper banks gated under
-light load. Any order of tags is correct. A
-tag in use or out of range is a protocol violation of the socket and its
-outcome is not defined. The same holds for a consult tag in use. Data beats
-are told apart by kind first, so an ``RD`` beat and a ``MEM_WR`` beat may carry
-the same tag value.
+keep every tag of its outstanding requests distinct and inside the range. The
+tracker's entries are clocked in banks by the tag's top two bits, so a socket
+that hands out its lowest free tag keeps the upper banks gated under light
+load. Any order of tags is correct. A tag in use or out of range is a protocol
+violation of the socket and its outcome is not defined. The same holds for a
+consult tag in use. Data beats are told apart by kind first, so an ``RD`` beat
+and a ``MEM_WR`` beat may carry the same tag value.
 
 Transaction rules
 -----------------
@@ -565,9 +564,9 @@ Retry and CreditGrant
    cycle or two in which a held entry is not yet offered to the allocation
    stage, the request waits at the home instead. Consults are never retried.
    They are held back on ``s_snp`` instead, and the home socket's own reserve
-   serves only its consults, so it is never handed out with CreditGrant. A consult that finds no room takes part in
-   the round-robin of freed entries as the home socket's turn, and the entry
-   is held for it without a message.
+   serves only its consults, so it is never handed out with CreditGrant. A
+   consult that finds no room takes part in the round-robin of freed entries
+   as the home socket's turn, and the entry is held for it without a message.
 
 A full directory set
    A request whose directory set has every way held by an active home tracker
@@ -1224,6 +1223,8 @@ Performance targets
 ===================
 
 These are the specification's figures, measured by the harness at 360 MHz.
+The measured results, each with the make target that measured it, are in the
+README, section "Results".
 
 * A pass-through hop takes 4 cycles or fewer from ``phy_rx_flit`` to
   ``phy_tx_flit``, uncontended.
@@ -1235,7 +1236,7 @@ These are the specification's figures, measured by the harness at 360 MHz.
   hit the push buffer, their mean latency drops by at least 40% against a run
   without push, and link flits per step do not rise. On random-share, unread
   pushes stay below 2% of remote reads and link flits stay within 3% of a run
-  without push. These push figures have not been measured yet.
+  without push.
 * Within 1,000 cycles of the last transaction every link is in standby and
   the clock-enable duty is below 5%. The last transaction is the last cycle
   in which a socket port of the plane transfers anything or a link carries

@@ -414,9 +414,7 @@ Target                        What it covers
                               within 3,000 cycles and log nothing. The reset
                               tables then go back under quiesce, and the line
                               is read and random sharing runs with no ErrRsp
-                              and no error logged. At seed 7 socket 1 got
-                              ``REQ_ERROR`` from the one ErrRsp, with its
-                              error log empty.
+                              and no error logged.
 ``test-quiesce-init``         The quiesce of the failed-link procedure at
                               plane init on four sockets: quiesce on every
                               instance right after reset, a poll of each
@@ -424,10 +422,7 @@ Target                        What it covers
                               of every instance written with its reset value
                               while each status is read again. Quiesced must
                               hold until the release and no write may be
-                              refused. At seed 7 every instance read
-                              quiesced by cycle 41, while its links were
-                              still training, and none of the later reads
-                              gave 0.
+                              refused.
 ``test-snoop-shared``         ``SNP_S`` at the socket port. Socket 1 reads a
                               line homed at socket 0 and takes it in M with
                               an Upgrade that no core follows with a write,
@@ -483,31 +478,29 @@ tracker in ``test-err-rsp`` and code 5 at the requester tracker in
 it. ``test-plane2`` and ``test-err-rsp`` clear it after their expected
 errors, but ``test-reset-ports`` does not, so a later error on its socket 2
 would show only as the overflow bit.
-Every plane test of ``make test`` (60 targets) passed with this check at
-seed 7, and ``test-plane2`` also at seed 1.
 
 Clock-enable checks
 -------------------
 
-The harness reads every clock enable of every instance in every cycle,
-through the symbol table under the signal names that the specification
-gives, and counts the cycles in which each is high. A table in the harness
-lists one row per ``UNITn_EN`` counter with its register, its signal and
-bit, and, for a tracker entry bank, the tracker enable under which the bank
-is counted and the entry busy bits of the bank. In every cycle a bank that
-held a busy entry in the cycle before must have its enable high. In the
-light-load, wake-burst and toggle tests, which neither quiesce nor turn
-gating off, a bank enable that is high must also find a busy entry in its
-bank from the cycle before to 8 cycles after. The specification lets the
-enable stay high one cycle after the last entry is freed and while an
-allocation is on its way, and the 8 cycles are the harness's bound for the
-requester tracker's wait at its input. A counter without an enable must read 0. Every counter read is
-checked against the count up to two cycles before the read's setup cycle,
-as the register description gives it. An enable window reads every counter
-of every instance at its start and at its end, and the rise of each counter
-must equal the cycles in which its enable was seen high between the two
-reads. ``test-idle-power-short`` and the four power tests above use enable
-windows, and every run checks each counter once more at the end.
+The harness reads every clock enable of every instance in every cycle, through
+the symbol table under the signal names that the specification gives, and
+counts the cycles in which each is high. A table in the harness lists one row
+per ``UNITn_EN`` counter with its register, its signal and bit, and, for a
+tracker entry bank, the tracker enable under which the bank is counted and the
+entry busy bits of the bank. In every cycle a bank that held a busy entry in
+the cycle before must have its enable high. In the light-load, wake-burst and
+toggle tests, which neither quiesce nor turn gating off, a bank enable that is
+high must also find a busy entry in its bank from the cycle before to 8 cycles
+after. The specification lets the enable stay high one cycle after the last
+entry is freed and while an allocation is on its way, and the 8 cycles are the
+harness's bound for the requester tracker's wait at its input. A counter
+without an enable must read 0. Every counter read is checked against the count
+up to two cycles before the read's setup cycle, as the register description
+gives it. An enable window reads every counter of every instance at its start
+and at its end, and the rise of each counter must equal the cycles in which
+its enable was seen high between the two reads. ``test-idle-power-short`` and
+the four power tests above use enable windows, and every run checks each
+counter once more at the end.
 
 Runs outside ``make test``
 --------------------------
@@ -581,13 +574,12 @@ Proof                  Size                         Why it is enough
 =====================  ===========================  =====================================
 
 Every proof is unbounded. k-induction closes each one at the depth in the
-table below, and PDR closes the output arbiter. Two properties were added
-for the inductions, and both hold of the design in their own right. In the
-link, ``a_hold_pending`` states that the holding queue and the flits that
-the last four stall values still let the router send never exceed four.
-Without it the link needed minutes of PDR at the layout size. In the router
-credits, ``a_owed_range`` bounds the flits owed per VC by the VC's reserve
-and the pool, which rules out counts that wrap.
+table below, and PDR closes the output arbiter. Two properties were added for
+the inductions, and both hold of the design in their own right. In the link,
+``a_hold_pending`` states that the holding queue and the flits that the last
+four stall values still let the router send never exceed four. In the router
+credits, ``a_owed_range`` bounds the flits owed per VC by the VC's reserve and
+the pool, which rules out counts that wrap.
 
 The proofs run two at a time, each with a limit of 300 seconds, and print
 one line each. A failure, an undecided result, an error or the limit fails
@@ -672,31 +664,21 @@ Cover task             Covers                                               Dept
                        access right out of reset
 =====================  ===================================================  =====  =======
 
-The times are from ``make formal FORMAL_JOBS=2`` under ``taskset`` on two
-cores of the shared machine, while other jobs kept its load average on its 8
-cores between 28 and 65, so they are longer than on idle cores. The whole
-run took 222 seconds. Most of each register task's time is Yosys reading
-the register block. The times of ``push:bucket`` and ``push:cover`` are
-from a later run of the four push tasks alone, one at a time, after the
-throttle change.
+The times are from ``make formal FORMAL_JOBS=2`` on two cores of a machine
+that other jobs kept at a load average of 28 to 65 on its 8 cores, so they
+are longer than on idle cores. Those of ``push:bucket`` and ``push:cover``
+come from a later run of the push tasks alone. Most of each register task's
+time is Yosys reading the register block.
 
 A proof at a reduced size says nothing of a fault that shows only past the
-fourth push slot, the eighth buffer slot, the 16th tracker entry or a pool
-of four flits. The simulation checkers hold the same properties at every
-size. The push proofs and checks were written with an instance idle drop of
-armed pushes, which has since been removed, and no property depended on
-it.
+fourth push slot, the eighth buffer slot, the 16th tracker entry or a pool of
+four flits. The simulation checkers hold the same properties at every size.
+The link proof also holds with the link's ``quiet`` test forced true on a
+copy of the RTL, so none of the link's properties depends on that test.
 
-The link proof also holds with the link's ``quiet`` test forced true, which
-was tried on a copy of the RTL: k-induction proved every link property, and
-a 30-cycle bounded run at 8 flits found no failure. So none of the link's
-properties depends on that test. Either the stall toward the router already
-covers what it guards, or it guards something that no property states.
-
-``make ci`` runs
-``make formal`` as a phase beside the tests, one proof at a time for every
-four cores, and stops it after 40 minutes, which fails CI as any failed
-proof does.
+``make ci`` runs ``make formal`` as a phase beside the tests, one proof at a
+time for every four cores, and stops it after 40 minutes, which fails CI as
+any failed proof does.
 
 Each proof assumes only the interface rules below. In simulation the same
 rules are checked as assumptions in the unit's checker, where the
@@ -820,7 +802,7 @@ Halo workload
 In every step each socket's cores write the halo lines that they own for
 each neighbor, a barrier passes, and each neighbor's cores read them. The
 next step starts when the reads are done. The two options below set the
-size, and their defaults were fixed before any push figure was measured.
+size.
 
 ================  =======  =====================================================
 Option            Default  Reason
@@ -839,10 +821,10 @@ Option            Default  Reason
                            memory latency 100.
 ================  =======  =====================================================
 
-A halo run, a run of migratory sharing and a run of random sharing end only once no home holds
-an armed push or a push that its home tracker has taken and not yet
-reported, because a learned delay can reach past the last step, and a push
-that left during the final drain would find the run already judged.
+A halo run, a run of migratory sharing and a run of random sharing end only
+once no home holds an armed push or a push that its home tracker has taken and
+not yet reported, because a learned delay can reach past the last step, and a
+push that left during the final drain would find the run already judged.
 
 ``--halo-lines 48`` overflows the slots. On 4 sockets a home then arms about
 48 lines a step for its two neighbors. It runs as ``make
@@ -878,15 +860,12 @@ The delays adapt as follows. A push that leaves before the rewrite of its
 line is invalidated by it and reported UNUSED, which sets its consumer's
 delay to the age of the consumer's first push of the step, measured at the
 report (Bridge microarchitecture, "Push engine"). One step of early pushes
-therefore brings the delays past the rewrites, which takes the longest
-write phase plus 256 cycles of delay. The reads of the last lines written
-come about 1,712 cycles after the write phase ends, so a delay that
-overshoots is brought back by late kills. Rewrites of lines that no other socket reads leave
-the delays at ``PUSH_DELAY_MIN``, every push leaves during the write phase,
-and the compute phase acts as a longer barrier. A probe run of the short
-form that rewrote such lines instead, by a change to the workload that was
-not kept, served all 384 reads from step 6 on at seed 7 with no push
-dropped, on this version. Its longest write phase was 965 cycles.
+therefore brings the delays past the rewrites, which takes the longest write
+phase plus 256 cycles of delay. The reads of the last lines written come
+about 1,712 cycles after the write phase ends, so a delay that overshoots is
+brought back by late kills. Rewrites of lines that no other socket reads
+would leave the delays at ``PUSH_DELAY_MIN``, every push would leave during
+the write phase, and the compute phase would act as a longer barrier.
 
 The push targets apply to the quiet halo as to the halo:
 
@@ -906,64 +885,16 @@ With no run without push beside it, it checks the hit rate alone: at least
 three steps train the predictor, and the delays climb from then on. The
 error gives ``PUSH_DROPPED`` and ``PUSH_ISSUED`` beside the figure. The long
 run checks the three targets against ``--no-push`` as ``test-push-halo``
-does, and the hit rate from step 6 on as well. It has not been run to its
-end.
-
-Two earlier versions failed the short run. With the instance idle drop,
-which took every armed push once the plane had been quiet for ``PM_IDLE``
-cycles, it served 96 of the 384 reads from step 6 on at seed 7 (25.0%).
-Without the drop it served 208 (54.2%), with whole steps served and missed
-in turn. The wrong pushes of the delays' training stayed in the throttle
-bucket together with the pushes of the step before, whose USED reports come
-only with the next writes, and the bucket alone was held against the cap.
-The throttle now holds the bucket, the armed slots and the pushes in the
-home tracker against the cap plus 32 (Bridge microarchitecture, "Push
-engine").
-With that change the short run served all 384 reads from step 6 on at seed
-7, with 704 pushes issued and 160 of them never read, 40 a home. With the
-learned delay it serves all 384 at seed 1, with 608 pushes issued and 64
-never read.
-
-On 8 sockets the training costs more. A run with the arguments of
-``test-push-halo-quiet`` cut to 16 steps, by hand at seed 7, served 776 of
-the 1,920 reads from step 6 on (40.4%), against 5.8% before the throttle
-change, with 472 of its 1,728 pushes never read (59 a home, against a
-throttle bound of 72 a home and one per 128 remote reads). The committed
-count then stays near the limit with a step of pushes in flight, and part
-of each step is held back. This run was made before the kills of
-``test-idle-read-first`` were added. Before the throttle change no read hit
-the push buffer from step 9 on, and a probe with ``THROTTLE_CAP`` at 255
-served 1,872 of the 1,920 reads (97.5%).
-
-With the learned delay the same 16-step run, with ``--push-trace``, served
-1,502 of the 1,920 reads from step 6 on (78.2%), with 192 of its 2,316
-pushes never read (24 a home) and 16 dropped. Every home behaves alike. The
-first pushes leave in step 3, and the rewrites teach the three delays of a
-home 842 to 1,364 cycles from 12 wrong pushes. That is short of the
-rewrites, because the engine's gate closes between the last push of the
-write phase and the first rewrite, so step 5 teaches them again with 12
-more, now to 1,843 to 2,005 cycles. Those delays overshoot the reads of
-the last lines written, about 1,712 cycles after the write phase. Each
-home misses about 4 reads a step from step 6 on with no kill and no LATE,
-UNUSED or DROPPED report, and gets 4 USED reports fewer than the pushes it
-sent, which fits pushes that leave while their consumer's read is on its
-way. No report then shortens the delay, up to 4 charges a step stay in the
-bucket, and from step 11 or 12 the committed count reaches the
-cap plus 32 and the throttle holds back 3 to 8 arms a home in each step. Steps
-12 to 15 served 131 to 136 of their 192 reads, so a longer run is
-expected to fall below the target. No longer run was made. With
-``--against-no-push`` the same 16 steps gave 69.1% of all 3,072 halo reads
-served by the push buffer, a mean latency 66.9% lower (76.9 against 232.5
-cycles) and 1,094.8 against 1,128.0 payload flits a step, where the run
-before the change gave 40.9%, 40.8% lower and 1,197.0 flits a step.
+does, and the hit rate from step 6 on as well. Its results, and the reasons
+for its missed hit target, are in the README, sections "Results" and "Known
+issues".
 
 Wrong-guess workloads
 ---------------------
 
 These workloads train the predictor and then make it wrong. Their bounds
-are derived in the push engine section of the microarchitecture ("Wrong
-guesses") from the confidence rule and the throttle, and were fixed, with
-the parameters below, before any of them was run. Each target runs the
+are derived in the Bridge microarchitecture, section "Wrong guesses", from
+the confidence rule and the throttle. Each target runs the
 workload with push and again with ``--no-push`` and checks two rows:
 
 * pushes never read (``PUSH_ISSUED`` less ``PUSH_USED``) are at most the
@@ -1024,51 +955,35 @@ These are the specification's push targets. Each make target runs the
 customer's command with push and again with ``--no-push``
 (``--against-no-push``), prints both reports and a target table, and fails
 on a missed target. They take minutes and stay outside ``make test``, which
-runs ``test-push-halo-short`` and ``test-push-share-short`` instead.
+runs ``test-push-halo-short`` and ``test-push-share-short`` instead. The
+results are in the README, section "Results".
 
-=============================================  ============  ===========================  =========================
-Figure                                         Target        Make target                  Result
-=============================================  ============  ===========================  =========================
-Halo neighbor reads that hit the push buffer   at least 70%  ``test-push-halo``           98.5%, met
+=============================================  ============  ===========================
+Figure                                         Target        Make target
+=============================================  ============  ===========================
+Halo neighbor reads that hit the push buffer   at least 70%  ``test-push-halo``
 (``PUSH_USED`` over halo reads)
-Mean latency of those reads against            at least 40%  ``test-push-halo``           95.2% lower (11.1 against
-``--no-push``                                  lower                                      232.8 cycles), met
-Link flits per step against ``--no-push``      no rise       ``test-push-halo``           961.0 against 1,150.1,
-                                                                                          met
-Quiet halo reads that hit the push buffer      at least 70%  ``test-push-halo-quiet``     not measured, see "Quiet
-                                                                                          halo"
-Mean latency of those reads against            at least 40%  ``test-push-halo-quiet``     not measured
+Mean latency of those reads against            at least 40%  ``test-push-halo``
 ``--no-push``                                  lower
-Quiet halo link flits per step against         no rise       ``test-push-halo-quiet``     not measured
+Link flits per step against ``--no-push``      no rise       ``test-push-halo``
+Quiet halo reads that hit the push buffer      at least 70%  ``test-push-halo-quiet``
+Mean latency of those reads against            at least 40%  ``test-push-halo-quiet``
+``--no-push``                                  lower
+Quiet halo link flits per step against         no rise       ``test-push-halo-quiet``
 ``--no-push``
-Random-share pushes never read against remote  below 2%      ``test-push-share``,         0.00%, and 0.00% with the
-reads                                                        ``test-push-share-failed``   failed link, met, with no
-                                                                                          push issued
-Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,         +0.00%, and +0.00% with
-                                                             ``test-push-share-failed``   the failed link, met
-=============================================  ============  ===========================  =========================
+Random-share pushes never read against remote  below 2%      ``test-push-share``,
+reads                                                        ``test-push-share-failed``
+Random-share link flits against ``--no-push``  within 3%     ``test-push-share``,
+                                                             ``test-push-share-failed``
+=============================================  ============  ===========================
 
 ``test-push-halo`` runs ``--sockets 8 --workload halo --steps 200 --phy-lat
 24 --seed 7``. ``test-push-share`` runs ``--sockets 4 --workload
 random-share --seed 3``, and ``test-push-share-failed`` adds ``--fail-link
-2:0 --ber 1e-6``.
-
-The random-share results were measured again with both make targets on
-this version. On random-share the predictor rarely reaches the threshold,
-and no push was issued with push on (619 remote reads, and 591 with the
-failed link), so each run with push was the same as the run without it. An
-earlier version issued 2 pushes against 599 remote reads. The unread-push
-figure therefore says nothing about the throttle, which ``test-dr12`` and
-the wrong-guess workloads cover. The two runs of
-``test-push-halo`` were started side by side by hand on an earlier version
-(552,141 cycles with push, 817,939 without); 37,824 of the 38,400 neighbor
-reads were served by the push buffer. The halo figures have not been
-measured on this version.
-
-With its earlier arguments (the push delay and ``PM_IDLE`` at their reset
-values, barrier 1,200 cycles), ``test-push-halo-overflow`` served 2,367 of
-3,840 neighbor reads from the push buffer (61.6%) with a mean latency of
-80.1 cycles. This is information without a target.
+2:0 --ber 1e-6``. On random-share the predictor rarely reaches the
+threshold, so the unread-push figure says little about the throttle, which
+``test-dr12`` and the wrong-guess workloads cover. ``test-push-halo-overflow``
+gives its hit rate as information, without a target.
 
 Throughput workload
 -------------------
@@ -1082,40 +997,13 @@ on four sockets and 3,700 on eight, which keeps every link busy past the end
 of the window. The workload makes no random choice, so every seed gives the
 same figures.
 
-The window was 5,000 cycles from cycle 3,000 before, with 6,000 reads a
-socket. To find how long the figure takes to settle, a run of the old
-arguments at seed 7 counted the payload flits of every link direction in
-each 250 cycles. On eight sockets every link passes 85% within 1,250 cycles
-of the first request, and every window of 2,000 to 5,000 cycles that starts
-at cycle 2,000, 2,500 or 3,000 gives 91.2% to 92.3%. On four sockets every
-link is 100% busy from cycle 750 until the reads run out. The shorter runs
-give figures within a point of the old ones, at about half the CPU time on
-eight sockets and a third on four (the old and new arguments of
-``test-dr11-8`` and ``test-dr11`` run by hand on the harness without
-coverage counters):
-
-==========================  ===================  ===================  ===========
-Run at seed 7               Busy, every          Completed reads a    CPU time
-                            direction            cycle, each
-                                                 direction
-==========================  ===================  ===================  ===========
-8 sockets, old window       91.2% to 91.3%       0.228                747 s
-8 sockets, new window       91.7% to 92.0%       0.228 to 0.230       351 s
-4 sockets, old window       100.0%               0.250                261 s
-4 sockets, new window       100.0%               0.250                87 s
-==========================  ===================  ===================  ===========
-
 A read costs four flits on the two directions of its link, so at 85% a pair
 of sockets completes 0.2125 reads a cycle each way, and a full link carries
 0.25. An uncontended read takes 195 cycles from ``s_req`` to completion, so
-a pair needs about 41 reads in flight for 85% and 49 for a full link. This
-holds on eight sockets with three links as on four: each pair has 64 reads,
-1.3 times what a full link needs. The margin is spent by any queue on the
-read's path, though. With 64 reads a pair keeps 85% only while a read takes
-at most 301 cycles.
-
-Where the slots go
-~~~~~~~~~~~~~~~~~~
+a pair needs about 41 reads in flight for 85% and 49 for a full link. Each
+pair has 64 reads, on eight sockets with three links as on four, so a pair
+keeps 85% only while a read takes at most 301 cycles, and any queue on the
+read's path spends that margin.
 
 ``make probe-dr11-8 SEED=7`` runs DR11 on eight sockets in the probe build
 and classifies every slot of every link direction at the router's output
@@ -1126,91 +1014,7 @@ message queued for the lane but no local-port credit, or nothing is queued
 for the lane, in which case the partner's reads at this home are looked up
 by phase. The probe also follows a read's data through every stage of its
 path and gives each stage's rate, mean occupancy and share of stalled
-cycles. The figures below were taken on the design before the two changes
-described at the end of this section, when ``make test-dr11-8 SEED=7`` gave
-84.7% to 84.9% (0.210 to 0.211 reads a cycle a direction), the same as the
-probe build.
-
-==============================================  ========  =================
-Slot                                            ``0->2``  Mean of the 24
-                                                          directions
-==============================================  ========  =================
-Busy                                            84.7%     84.9%
-Nothing queued, the read data in the home       15.2%     15.1%
-tracker
-Nothing queued, the reads before their memory   0.1%      0.1%
-request (allocation, directory)
-Queued in the message layer, no local-port      0.0%      0.0%
-credit
-Flit at the router's local input, no grant      0.0%      0.0%
-Link holds the router off                       0.0%      0.0%
-==============================================  ========  =================
-
-Every idle slot is the same case: the lane had nothing queued while the
-partner's read data was inside the home tracker, between memory and the
-message layer. The directory issued in 63.3% of cycles with no same-set,
-bank-write or victim stall. The reads spent their time as follows (mean
-cycles of the reads completed in the window, all pairs):
-
-========================================  ======
-Phase of a read                           Cycles
-========================================  ======
-Socket port and RT to the link            7.4
-Request on the link                       24.0
-Home, arrival to memory request           17.7
-Memory                                    101.0
-Home, memory data to the link             26.1
-Data on the link                          24.0
-Requester, link input to completion       94.3
-Total                                     294.5
-========================================  ======
-
-The read data path, stage by stage, per instance. Rates are items a cycle,
-the time held follows from Little's law, and a stall is a cycle in which an
-item was held and could not move, given per lane for the stages with
-lanes.
-
-==========================================  ======  =====  ======  =======
-Stage                                       Rate    Held   Cycles  Stalled
-==========================================  ======  =====  ======  =======
-Socket data in, ``s_dat0/1`` (beats)        1.266   1.27   1.0     0.0%
-HT line buffer, lane writes (beats)         1.266   1.27   1.0     0.0%
-HT lines ready, waiting for the data pick   0.640   9.04   14.1    29.2%
-HT line buffer, line reads                  0.640   0.78   1.2     14.2%
-HT data output queue                        0.640   0.70   1.1     2.6%
-Message layer, HT DAT staging queues        0.641   0.88   1.4     13.5%
-Injection lanes and links (flits)           2.546                  0.0%
-Link input to the ejection queue (lines)    0.632   53.85  85.2    78.7%
-Ejection DAT queues (lines)                 0.632   1.07   1.7     4.0%
-``msg_rt_dat`` channel register             0.632   0.63   1.0     0.0%
-RT delivery registers (lines)                       1.26
-Socket data out, ``m_dat0/1`` (beats)       1.265   1.26   1.0     0.0%
-==========================================  ======  =====  ======  =======
-
-The stage that sets 0.63 lines a cycle is the DAT VC's ejection credit
-loop. Each requester held 54 lines for 85 cycles between its link inputs and
-its ejection queues, and at every link input a DAT packet waited for
-ejection credits in 78.7% of cycles. A packet holds two of the VC's four
-credits from the router's grant until the message layer has merged it and
-returned both frees, about eight cycles, so the loop carries at most one
-packet every four cycles a lane against the 0.21 that 85% needs. The
-ejection frees were owed on a lane in 84% of cycles, because the one free a
-cycle that a lane returns also carries the REQ and RSP frees.
-
-The second queue is in the home tracker. Its lines waited 14.1 cycles for
-the data pick, with lines ready and no line read in 29.2% of cycles: in
-14.2% the line read was refused because a memory beat was written into the
-same bank, in 13.5% no bank of the picker held a pick, and in 1.5% the
-output queue was full. The output queue itself waited on a full lane in
-only 2.6% of cycles. Eight-flit ejection queues had been tried before and
-took ``make test-dr11`` to 99.3% to 99.4% busy but left ``make
-test-dr11-8`` at 83.9% to 84.0%. With the ejection wait gone, more of the
-192 reads a socket keeps in flight sit at the homes, where every home must
-then read 0.64 lines a cycle from its line buffer through these refusals.
-
-The workload's concurrency is not what sets the figure. A pair holds 64
-reads, 1.5 times the 41 that 85% needs at the uncontended latency, and the
-reads beyond that sit in the two queues above, inside the design.
+cycles. It has not been run on the design of this release.
 
 Coverage
 --------
@@ -1220,44 +1024,40 @@ functional cover points of the plane over the tests of ``make test``. It
 builds the plane harness and every unit testbench again with Verilator's
 ``--coverage-line``, in the ``coverage`` folder of the build folder so that
 the normal builds are left alone, and runs the test targets of ``make test``
-with their own arguments through the same test runner, shared builds first
-and tests side by side. It takes ``SEED`` and ``JOBS`` as ``make test`` does.
-Every program of a coverage build writes its counts when it ends, and
-``verilator_coverage`` merges them. ``make coverage-report`` prints the
-figures again from the last run's data.
+with their own arguments through the same test runner. It takes ``SEED`` and
+``JOBS`` as ``make test`` does. Every program of a coverage build writes its
+counts when it ends, and ``verilator_coverage`` merges them. ``make
+coverage-report`` prints the figures again from the last run's data.
 
 The report fails when there is no data, when a line of the merged data
 can't be parsed, when an RTL file belongs to no unit, when a unit is under
 90% of its lines or of its branches after waivers, when a waiver matches no
 coverage point or its line was reached, and when a functional bin was never
 hit. A failing test fails the target as well, and its data is still counted
-when its program ended normally. ``test-link-cut``, whose harness run fails
-by design, ends that way. A test that stops on a crash or a fatal checker
-error leaves no data.
+when its program ended normally, as ``test-link-cut``'s does. A test that
+stops on a crash or a fatal checker error leaves no data.
 
 CI runs its tests this way, so there is no second test run. The shared
 builds of ``make ci`` are the coverage builds, its test phase is ``make
-coverage-tests`` and its coverage phase is ``make coverage-report``, which
-runs once the tests have ended. A unit under 90%, a waiver without a reason
-and a functional bin that no test of the run hit each fail CI.
-
-The counters cost about 40% more in both build and run time. Built cold
-(without the compiler cache), the layout-size home tracker and link
-testbenches took 281 s of CPU time with counters against 202 s without. Their
-runs at seed 7 took 10.6 s and 10.7 s against 7.5 s and 7.9 s. The plane
-harness was not built cold both ways. The generated function that registers
-the coverage points of a model is split into pieces
+coverage-tests`` and its coverage phase is ``make coverage-report``. The
+counters cost about 40% more in both build and run time. The generated
+function that registers the coverage points of a model is split into pieces
 (``--output-split-cfuncs 500``), because in one piece it had not compiled
 after half an hour for the home tracker's testbench.
+
+In ``bash .ci/run`` at seed 7 every unit reached 97.8% or more of its lines
+and 98.1% or more of its branches (the design 99.4% and 99.2%, with 42
+waived locations), and all 88 functional bins were hit over the 73 tests of
+``make test``.
 
 Lines and branches
 ~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 puts a line point on every statement block and on every arm
-of an if/else chain or case statement, each with the source lines that it
-spans. An ``if`` without an ``else`` and every ``?:`` operator get a pair of
-branch points instead, one for each outcome. The report counts these, per
-unit and over the whole design:
+Verilator puts a line point on every statement block and on every arm of an
+if/else chain or case statement, each with the source lines that it spans.
+An ``if`` without an ``else`` and every ``?:`` operator get a pair of branch
+points instead, one for each outcome. The report counts these, per unit and
+over the whole design:
 
 * Lines. Every source line spanned by a line point or a branch point. A line
   is covered when a point that spans it was reached at least once.
@@ -1277,34 +1077,6 @@ and ``top``.
 A point that no test can reach is waived in ``dv/coverage/waivers.tsv``, one
 source line a row with its file, line and reason. The waiver takes every
 point on that line out of both figures.
-
-The figures below were printed by ``make coverage-report`` with ``SEED=1``
-over the coverage runs of 41 of the 59 targets of ``make test``. The other
-18 did not run under coverage: ``test-dr11``, ``test-dr11-8``,
-``test-plane4``, ``test-plane8``, ``test-plane-reset``, ``test-reset-ports``,
-``test-halo``, ``test-halo-no-push``, ``test-dr12``, ``test-fail-link8-d0``,
-``test-fail-link8-d1``, ``test-r2-upgrade`` and the six power tests from
-``test-power-light`` to ``test-power-toggle``. A complete ``make coverage``
-has not been run yet. Every coverage build ran at least one target, so the
-missing targets could only raise these figures.
-
-
-Unit      Lines                    Branches
-
-sp        184 of 185      99.5%    86 of 87        98.9%
-rt        657 of 668      98.4%    319 of 327      97.6%
-ht        682 of 683      99.9%    318 of 319      99.7%
-dir       154 of 154      100.0%   72 of 72        100.0%
-push      111 of 111      100.0%   60 of 60        100.0%
-msg       199 of 199      100.0%   59 of 59        100.0%
-rtr       292 of 292      100.0%   118 of 118      100.0%
-link      304 of 311      97.7%    149 of 152      98.0%
-regs      227 of 227      100.0%   95 of 95        100.0%
-pm        60 of 60        100.0%   19 of 19        100.0%
-common    49 of 49        100.0%   32 of 32        100.0%
-top       no points                no points
-design    2919 of 2939    99.3%    1327 of 1340    99.0%
-========  ==============  =======  ==============  =======
 
 Functional cover points
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1380,174 +1152,91 @@ Bin                                                Counted when
 
 DR10 (line-buffer banks), DR12 (the throttle) and R3 (victims with an active
 entry) happen inside a unit, and the harness has no bin for them. Their
-directed tests in the design review stand for them.
-
-Over the same runs 82 of the 88 bins were hit. These were not:
-
-* ``ht.sends.ErrRsp`` and ``rt.takes.ErrRsp``. A home answers ErrRsp only
-  to a request for a line that it does not own, which takes wrong route
-  tables, and no test writes them.
-* ``sp.s_rsp.SnpS``. The socket model answers SnpS only to a SnpShared of a
-  line that it holds in S, and the homes send SnpShared only to an owner.
-* ``race.quiesce_with_armed_push``. In ``test-dr8`` the instance idle timer
-  (``PM_IDLE``, 128 cycles after reset) dropped the push in the 200 cycles
-  before quiesce was requested. The instance no longer drops armed pushes,
-  ``test-dr8`` fails if the push is dropped before quiesce, and a run of it
-  with ``--report coverage`` at seed 7 hits the bin. The coverage run was not
-  repeated.
-* ``link.crc_error_standby_or_wake_command``. No plane test injects errors
-  on standby or wake commands, and ``test-link`` does, outside the harness.
-* ``link.retrain``. ``test-link-cut`` retrains a link on a cut cable, but the
-  harness passes the flits sent into a cut cable to no monitor.
-
-Five of these six now have tests of their own, and the retrain bin is taken
-from the transmit pins of every instance, where a flit sent into a cut
-cable is seen too. A run of each new test with ``--report coverage`` at seed
-7 hit its bins: ``test-err-rsp`` both ErrRsp bins once, ``test-snoop-shared``
-``sp.s_rsp.SnpS`` six times, ``test-command-crc``
-``link.crc_error_standby_or_wake_command`` nine times and ``test-retrain``
-``link.retrain`` once. ``make coverage`` was not run again.
-
-Changes against the two queues
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The DAT VCs now have eight flits of ejection queue on every lane, and the
-home tracker picks grant data only for a lane whose staging queue can take
-it (see the Bridge microarchitecture, "Message layer" and "Serving a
-transaction"). The refusals of the data pick by bank writes and the picker's
-empty cycles are not changed. With both changes:
-
-=====================  ====  ==============  ================  ==============
-Make target            Seed  Busy, every     Completed reads   Retry and
-                             direction       a cycle, each     CreditGrant
-                                             direction         flits
-=====================  ====  ==============  ================  ==============
-``test-dr11-8``        7     91.2% to 91.3%  0.228             none
-``test-dr11-8``        3     91.2% to 91.3%  0.228             none
-``test-dr11``          7     100.0%          0.250             none
-``test-dr11``          3     100.0%          0.250             none
-=====================  ====  ==============  ================  ==============
-
-The probe was not run again after the changes.
+directed tests in the design review stand for them. Some bins are reached
+only by their own tests: both ErrRsp bins by ``test-err-rsp``,
+``sp.s_rsp.SnpS`` by ``test-snoop-shared``,
+``link.crc_error_standby_or_wake_command`` by ``test-command-crc``,
+``link.retrain`` by ``test-retrain`` and ``race.quiesce_with_armed_push`` by
+``test-dr8``.
 
 Mutants
 -------
 
-``make mutants`` applies each row of the mutant table to a copy of the tree,
-runs the design lint of the whole design on it at the layout size, builds
-the row's testbench and runs the row's test. A row is killed when that test
-fails on a check, an assertion or the cycle watchdog. A build failure or a
-wall-clock time-out is not a kill. The draw script picks the lines with
-``shuf`` from a keyed stream, half from control logic and half from the
-datapath, and takes the operator from a fixed list. A later draw is limited to the lines of one area by a line list
+``make mutants`` applies each row of the mutant table
+(``dv/mutants/mutants.tsv``) to a copy of the tree, runs the design lint of
+the whole design on it at the layout size, builds the row's testbench and
+runs the row's test. A row is killed when that test fails on a check, an
+assertion or the cycle watchdog. A build failure or a wall-clock time-out is
+not a kill, and a mutant whose testbench does not build is reported as not
+killed. A row that the design lint refuses leaves the runs (M18 and M26). A
+row is waived only with its reason in ``dv/mutants/waivers.tsv``, and a row
+whose line was rewritten stays in the table but leaves the runs.
+
+The draw script picks the lines with ``shuf`` from a keyed stream, half from
+control logic and half from the datapath, and takes the operator from a
+fixed list. A later draw is limited to the lines of one area by a line list
 beside the table, whose first line says how its lines were chosen, and lines
-that already carry a row are left out.
+that already carry a row are left out. A row may also be written by hand on
+new logic, as M64 (a home tracker bank keeps a held pick whose entry was
+dropped in the same cycle) and M65 (a socket port lane loads a line while
+its skid is full) were.
 
-A row runs against the shortest test that kills it. For a two-size unit
-test that is often its layout-size half alone, which the mutant make file
-gives as ``mutant-ht-pnr``, ``mutant-link-pnr``, ``mutant-msg-pnr``,
-``mutant-regs-pnr`` and ``mutant-rtr-pnr``, outside ``make test``. A row was
-moved to one of these only after ``make mutants`` had run it there at seed 7
-and the test had killed it. That holds for M01 and M15 (home tracker), M05,
-M19, M31 to M36 and M56 (link), M06 and M09 (message layer), M17 and M50
-(registers), and M25, M28, M62 and M63 (router). M52 survived the
-layout-size home tracker bench and M57 the layout-size link bench, whose
-wake check is loose with the small replay buffer, so both keep their tests.
-M52 also survived ``test-ht-smoke`` at seed 7, so its row rebuilt the
-plane harness, the largest build of any row, until the two-level picks
-rewrote its line. M57 now runs the full-size half of ``test-link`` alone
-(``mutant-link-full``), and M30 that of ``test-rtr`` (``mutant-rtr-full``).
+A row runs against the shortest test that kills it, and a row moves to a
+shorter target only after ``make mutants`` has run it there and the test has
+killed it. The targets, kept in ``dv/mutants/mutants.mk`` outside ``make
+test``, are these:
 
-The rows of the single-size benches ran the plain unit test until these
-benches took a maximum error count. They now run a mutant target with the
-same line and a stop at the first error: ``mutant-ht-smoke``,
-``mutant-rt-smoke``, ``mutant-sp-smoke``, ``mutant-rt-push`` and
-``mutant-pm``. The RAM row M22 changes a line of the macro tiling, so it
-runs the macro half of ``test-ram`` alone (``mutant-ram-macros``). M18 and
-M26, which the design lint refuses, name ``mutant-regs-pnr`` and build only
-the layout-size register bench. ``mutant-msg-pnr`` and ``mutant-regs-pnr``
-stop at the first error too. A stop can only end a failing run earlier, so
-a killed row stays killed and a surviving row runs as before.
+=============================  ==============================================
+Target                         Runs
+=============================  ==============================================
+``mutant-ht-pnr``,             The layout-size half of a two-size unit test
+``mutant-link-pnr``,           alone
+``mutant-msg-pnr``,
+``mutant-regs-pnr``,
+``mutant-rtr-pnr``
+``mutant-link-full``,          The full-size half of ``test-link`` or
+``mutant-rtr-full``            ``test-rtr`` alone
+``mutant-ht-smoke``,           The unit test of a single-size bench, with a
+``mutant-rt-smoke``,           stop at the first error
+``mutant-sp-smoke``,
+``mutant-rt-push``,
+``mutant-pm``
+``mutant-push``                The push test with a tenth of its random
+                               traffic, because every push engine row fails
+                               in the directed cases that run first
+``mutant-ram-macros``          The macro half of ``test-ram`` alone
+=============================  ==============================================
 
-Every row on these targets ran with ``MUTANT_IDS`` at seed 7 (``make
-mutants`` with ``MUTANT_COVERAGE=1``, the equivalence proofs left out) and
-kept its verdict. The 25 killed rows stayed killed, M16, M21, M27 and M37
-survived as before, and the design lint at the layout size refused M18 and
-M26. A row took 9 to 156 s of CPU time, mostly in its build, and no row's
-test took more than 2 s.
+Every bench stops at its first error in these targets, which fails it as the
+full error count would, so a killed row stays killed and a surviving row
+runs as before. The push buffer's rows run against ``test-rt-push``, the
+push buffer's own bench, because ``test-rt-smoke`` sends no push, and the
+unit test table maps the push buffer's file to it.
 
-The last draw added two rows each on the link's standby lines, the power
-manager, the requester tracker's push buffer and the router's route set
-lines. The message layer's first-hop lookup was left out while its staging
-is rewritten. Each row ran alone with ``MUTANT_IDS``, at seed 1, two rows at
-a time, on a machine that other jobs kept at a load of about 20 on 8 cores,
-so the row times below are upper figures.
+Some rows needed a check of their own to be killed, and those checks stay in
+the benches:
 
-===  ===============================  ================  ================================  ========
-Row  Line                             Test              Result                            Row time
-===  ===============================  ================  ================================  ========
-M56  Payload held for a command       ``test-link``     killed by the held-flit check     6 min
-M57  AWAKE tick while wake is in      ``test-link``     killed (wake hold-back count)     6 min
-M58  Reset of the push drop strobe    ``test-pm``       killed (drop strobe after reset)  1 min
-M59  Links present                    ``test-pm``       killed (clock enables)            1 min
-M60  Push buffer RAM clock enable     ``test-rt-push``  killed (read hit data)            2 min
-M61  Push used event count            ``test-rt-push``  killed (push used counts)         2 min
-M62  Output VC set of a queued flit   ``test-rtr``      killed (held output VC)           4 min
-M63  Arrival port from the lookahead  ``test-rtr``      killed (wrong output port)        4 min
-===  ===============================  ================  ================================  ========
+* The full replay buffer phase of ``test-link`` counts idle flits sent with
+  a free replay place, which the Bridge interface specification forbids
+  (section "Normal operation"). M56 sends them only at seed 1, so
+  ``test-link`` runs the layout-size bench once more at seed 1.
+* A phase of ``test-link`` holds side a's wake pin high for 1,600 cycles
+  under full load and counts the ``AWAKE`` flits sent while a payload flit
+  waits. It expects one in 8 (section "Wake", item 5), plus at most twice the
+  idle flits seen in the 1,600 cycles before with the wake pin low, because
+  idle flits for want of credit carry ``AWAKE`` as well. This kills M57.
+* ``test-rt-smoke`` checks ``rt_bank_en`` in every cycle against its own
+  record of the entries. An entry counts as busy from the cycle after the
+  socket port hands it over until the socket takes its response, and may
+  stay busy until its CompAck has gone and two cycles more, because the
+  tracker frees it from a registered done. The enable must be high for a
+  busy entry or an arrival and low when no entry of the bank can be busy and
+  nothing arrives. This kills M54 and M55.
 
-The registered socket port and the two-level picks rewrote the lines of
-M01, M04, M12, M52 and M61, which leave the runs. Two rows were then
-written by hand on the new logic. M64 lets a home tracker bank keep a held
-pick whose entry was dropped in the same cycle, and M65 lets a socket port
-lane load a line while its skid is full. Each ran alone with
-``MUTANT_IDS`` at seed 7 and was killed, M64 by ``mutant-ht-pnr`` and M65
-by ``test-sp-smoke``.
-
-M56 first survived ``test-link``. It holds back a flit from the router
-whenever few flits can still arrive, with or without a command to send, so
-the link sends idle flits with a free replay place, which the Bridge
-interface specification forbids (section "Normal operation"). The full
-replay buffer phase of ``test-link`` now counts such idle flits, and M56
-sends 19 of them with the 32-flit buffer at seed 1. At seed 7, the seed of
-CI, it sends none, so ``test-link`` runs the layout-size bench once more at
-seed 1. ``make mutants`` at seed 7 then killed M56 through that run, in
-``mutant-link-pnr``.
-
-M60 and M61 were drawn with ``test-rt-smoke``, which sends no push, and
-survived it. Both now run against ``test-rt-push``, the push buffer's own
-testbench, and the unit test table maps the push buffer's file to it.
-
-M57 first survived ``test-link``. It keeps the AWAKE tick at zero, so a
-side that sees its partner's wake holds back payload for an ``AWAKE`` in
-every quiet cycle instead of once in 8. The Bridge interface specification
-asked only for a held-back flit at least once in every 8 cycles, which the
-mutant still met. The design holds back exactly one flit in every 8 cycles,
-and the specification now says so (section "Wake", item 5). A new phase of
-``test-link`` holds side a's wake pin high for 1,600 cycles under full load
-and counts the ``AWAKE`` flits sent while a payload flit waits. It expects
-one in 8, plus at most twice the idle flits seen in the 1,600 cycles before
-with the wake pin low, because idle flits for want of credit carry
-``AWAKE`` as well. The unmutated link sends 221 to 224 against a bound of
-about 270 with the full-size buffer, and M57 sends 783.
-
-M54 and M55, drawn on the shared bank gate lines, first survived
-``test-rt-smoke``, which checked only that the tracker worked with its
-entries behind the gates. Both only open a gate that could stay shut. The
-architecture specification gives the RT bank enable exactly (section
-"Tracker entry banks"), so ``test-rt-smoke`` now checks ``rt_bank_en`` in
-every cycle against its own record of the entries. An entry counts as busy
-from the cycle after the socket port hands it over until the socket takes
-its response, and may stay busy until its CompAck has gone and two cycles
-more, because the tracker frees it from a registered done. The enable must
-be high for a busy entry or an arrival and low when no entry of the bank
-can be busy and nothing arrives. M54 fails in the first cycle after reset
-with every bank open, and M55 fails in the same cycle for the bank of the
-idle request port's tag.
-
-With these checks the three rows ran together at seed 7
-(``MUTANT_IDS="M54 M55 M57" make mutants``), beside the equivalence
-proofs, and all three were killed.
+In CI the equivalence proofs of M16, M30 and M37 run one after another beside
+the rows. The directory proof of M16 runs on bitwuzla, and the same miter
+with the drawn M24 line in place of M16 fails its base case, so the proof
+still tells a changed directory apart.
 
 Planned
 -------
@@ -1557,3 +1246,4 @@ plane test when its feature lands.
 
 * Push: a push to a consumer with its own Upgrade outstanding (R4 covers
   RdOwn and WriteBack), and model fix c.
+

@@ -2,35 +2,29 @@
 Protocol models
 ===============
 
-Two Murphi models check the coherence protocol before and beside the RTL. The
-message model (``dv/model/glc_msg.m``) runs the whole cross-socket protocol
-at the message level with three sockets, in three runs of one line that
-each leave out one part, and in one run of two lines of one home that share
-its tracker. The pipeline model (``dv/model/glc_pipe.m``) runs the home
-tracker's allocation stage and the directory pipeline cycle by cycle, in two
-runs with three requests over two sets and one with four requests on one
-set. ``make model`` generates the verifiers
-with rumur, compiles them with ``cc -O2 -mcx16 -pthread`` and runs each on
-two threads, each with a five-minute limit. A run that finds an error,
-crashes or runs out of time fails the target, and so does a configuration
-edit of the model source that does not apply. ``make model`` stays outside
-CI for its run time.
+Two Murphi models check the coherence protocol beside the RTL. The message
+model (``dv/model/glc_msg.m``) runs the cross-socket protocol at the message
+level with three sockets, in three runs of one line that each leave out one
+part and one run of two lines of one home that share its tracker. The
+pipeline model (``dv/model/glc_pipe.m``) runs the home tracker's allocation
+stage and the directory pipeline cycle by cycle, in three runs of reduced
+size. ``make model`` generates the verifiers with rumur, compiles them with
+``cc -O2 -mcx16 -pthread`` and runs each on two threads with a five-minute
+limit. A run that finds an error, crashes or runs out of time fails the
+target, and so does a configuration edit of the model source that does not
+apply. ``make model`` stays outside CI for its run time.
 
 Message model
 =============
 
 Every line is homed on the same socket, and the other two are only ever
-requesters. Each socket has one cache per line, kept as MESI. At the home
-socket this is the local cache behind the on-die home, and at the other two
-it is the socket's cache behind its requester tracker (RT). Remote sockets only
-hold S or M, since the home grants only DataS and DataM. Data is a write
-counter kept modulo 2. A write needs M or E and flips the value, and every
-valid copy must hold the last written value. Because writes can always be
-left out of a trace, any stale read that needs more writes to show also shows
-with one, so two values are enough.
-
-What is modelled
-----------------
+requesters. Each socket has one cache per line, kept as MESI: the local
+cache behind the on-die home at the home socket, and the socket's cache
+behind its requester tracker (RT) at the other two. Remote sockets only hold
+S or M, since the home grants only DataS and DataM. Data is a write counter
+kept modulo 2. A write needs M or E and flips the value, and every valid copy
+must hold the last written value. Any stale read that needs more writes to
+show also shows with one, so two values are enough.
 
 =====================  ==========================================================
 Part                   Behaviour in the model
@@ -73,18 +67,9 @@ Other line             Only in the two-line run. A second line of the home whose
                        path, and give their entries back at any time.
 =====================  ==========================================================
 
-The other line of the two-line run is kept only as a user of what the lines
-share. Its transactions need no further entry to finish, so every entry it
-holds comes back, as in the tracker, and freeing it at any time covers every
-order in which the real line could finish. Its consults, pushes and
-back-invalidations are left out. They only take entries for a while, which
-its requests already do, and line 0's push expiry and victim choice fire at
-free times anyway, so a busy push or eviction reserve adds no order that the
-run does not already have.
-
-The settled fixes are all in. Fixes a, b and c can be switched off with the
-constants ``FixSnoopFromWriteBack``, ``FixUpgradeToRdOwn`` and
-``FixPushDropOnOwnRequest``, while d and e are fixed.
+Fixes a, b and c can be switched off with the constants
+``FixSnoopFromWriteBack``, ``FixUpgradeToRdOwn`` and
+``FixPushDropOnOwnRequest``, while d and e are always in.
 
 Properties
 ----------
@@ -105,37 +90,33 @@ Properties
 Decisions
 ---------
 
-These are the choices that the model makes where the plan leaves room. Each
-one holds for the RTL unless noted.
+Where the design leaves room, the model chooses as follows. Each choice holds
+for the RTL.
 
 1. The network delivers messages in any order, across classes and within a
    class, with one exception. Retry and CreditGrant from the home to each
    socket travel in one queue in the order sent, because both are RSP from
    the home to that socket. This is the only place where the protocol relies
-   on per-class order. Without it, a grant can arrive before its Retry and
-   the RT would see a grant with nothing to resend, and with two lines a
-   grant could resend a request that is not yet the oldest. Any-order
-   delivery of the other messages covers the class order that the router
-   keeps, for safety. For progress it adds nothing that the order could
+   on per-class order. Without it a grant could arrive before its Retry, and
+   with two lines a grant could resend a request that is not yet the oldest.
+   For progress any-order delivery adds nothing that the class order could
    block, because every receiver consumes RSP and DAT without waiting.
 2. Transfers across the socket port are atomic. A grant, a push-buffer hit
    and a consult result are applied to the socket in one step, and ``m_req``
-   is served in one step (socket rules 2, 4 and 6). The only split transfer is
-   ``m_snp``, which the socket may answer after it has issued other requests
-   on ``s_req``, because that is where the write-back race lives.
+   is served in one step (socket rules 2, 4 and 6). The only split transfer
+   is ``m_snp``, which the socket may answer after it has issued other
+   requests on ``s_req``, because that is where the write-back race lives.
 3. The bridge sends no grant, CompUpgrade or PushData toward a socket while a
    snoop for that line is unanswered there.
 4. A remote M copy is always dirty, so every snoop of an M holder returns
    SnpRspData.
 5. The home's local cache may take E after ConsultShared when no remote copy
    is left, and E to M is silent.
-6. The predictor is replaced by a free choice. When the home starts an
-   ownership grant (RdOwn, Upgrade or ConsultOwn), the line may be armed with
-   any remote reader other than the new writer, and otherwise its armed push
-   is killed, as the directory does. This covers every arm that the real
-   predictor can make. An earlier version let a line be armed at any time
-   while its writer owned it, which found nothing more and took 3.9 million
-   states against 2.7 million.
+6. The predictor is a free choice. When the home starts an ownership grant
+   (RdOwn, Upgrade or ConsultOwn), the line may be armed with any remote
+   reader other than the new writer, and otherwise its armed push is killed,
+   as the directory does. This covers every arm that the real predictor can
+   make.
 7. A back-invalidation is started by a victim choice made for some other line
    of the set. That other line is not modelled, so when the real line comes
    back, the other line leaves the way with no holders of its own.
@@ -146,38 +127,22 @@ one holds for the RTL unless noted.
 9. A socket does not silently drop an S copy while its own Upgrade for that
    line is outstanding.
 
-What was cut
-------------
+Runs and what they leave out
+----------------------------
 
-The two requesters are alike, so the model declares the sockets as a
-symmetric type and keeps the home in a variable set by the start state.
-The verifier then stores one state for each pair of states that differ only
-by swapping the requesters, which took the one-line run from 10.7 million
-states to 3.9 million. The tracker's round-robin among owed sources would
-break that symmetry, so the model hands a freed entry to any owed source.
-That covers every order the round-robin can produce, and fairness between
-owed sources is not a property the model checks.
+The two requesters are alike, so the sockets are a symmetric type and the
+verifier stores one state for each pair of states that differ only by
+swapping them. The tracker's round robin among owed sources would break that
+symmetry, so the model hands a freed entry to any owed source, which covers
+every order the round robin can produce. Fairness between owed sources is not
+checked.
 
-Two lines of one home share the tracker's pool, its reserves, the Retry and
-CreditGrant path and the order of the RT's retried requests. With the first
-line's whole protocol beside the second line, the run did not fit: with the
-second line kept as a user of the pool it passed 4 million states in 17
-minutes with 790,000 states still queued. ``make model-msg-two-lines``
-therefore keeps only what the lines share. The first line keeps its remote
-requests, write-backs, snoops, Retry and CreditGrant, and leaves out its
-pushes, its back-invalidations and the on-die home's consults. Pushes and
-back-invalidations take the push and eviction reserves, which are not shared
-with remote requests, and a consult waits for a shared entry and only holds
-it for a while, which the second line's requests already do. All three are
-checked in the one-line runs. With these cuts the two-line run covers its
-whole state space.
-
-One line with every part in took 2,707,820 states. That run needed 245 s of
-its 300 s limit at a load average of 23 on eight cores, and ran out of time
-at a load average of 38 to 45, so the one line is checked in three runs
-instead, each over its whole state space. Each leaves out one part that
-another run keeps. The constant ``RemoteWriteOn`` switches off the
-requesters' RdOwn and Upgrade, and with them their M copies and WriteBacks.
+One line with every part in (2,707,820 states) took 245 s of the 300 s limit
+at a load average of 23 on eight cores and ran out of time at 38 to 45, so
+one line is checked in three runs, each over its whole state
+space, and each leaves out one part that another run keeps. ``RemoteWriteOn``
+switches off the requesters' RdOwn and Upgrade, and with them their M copies
+and WriteBacks, and ``PushOn`` switches off pushes.
 
 ==================================  ===============================  ==============================
 Run                                 Leaves out                       Kept by
@@ -193,67 +158,70 @@ Run                                 Leaves out                       Kept by
 ==================================  ===============================  ==============================
 
 Every two of the four parts (remote writes, consults, pushes and
-back-invalidations) meet in at least one run. Pushes meet consults in the
-first, remote writers in the second, and consults meet remote writers in the
-third. Back-invalidations are in all three. No run has a push, a consult and
-a remote write on the line at once, for example a push from the home's own
-core that meets a requester's RdOwn while the home's local cache holds the
-line. The fix c case below has that shape, and the run without consults finds
-the same fault with a remote producer.
+back-invalidations) meet in at least one run, and back-invalidations are in
+all three. No run has a push, a consult and a remote write on the line at
+once, for example a push from the home's own core that meets a requester's
+RdOwn while the home's local cache holds the line. The fix c case has that
+shape, and the run without consults finds the same fault with a remote
+producer.
 
-The other shared parts are argued, not run. The push engine has 32 slots
-and the push buffer 64 lines, so two lines never compete for one, and a full
-table or buffer only loses a push, which the free arm and drop rules already
-cover. The throttle only withholds arming, which is a free choice here.
+``make model-msg-two-lines`` keeps only what two lines of one home share: the
+tracker's pool and reserves, the Retry and CreditGrant path and the order of
+the RT's retried requests. The first line keeps its remote requests,
+write-backs, snoops, Retry and CreditGrant, and leaves out its pushes, its
+back-invalidations and the on-die home's consults, which take reserves that
+remote requests do not share or hold a shared entry only for a while, as the
+second line's requests already do. The second line is kept only as a user of
+the pool. Its transactions need no further entry to finish, so freeing its
+entries at any time covers every order in which it could finish.
 
-Also left out are more than one push-buffer entry per line, the predictor's
-confidence and delay, and livelock other than a draining state with nothing
-enabled. In particular, a consult that keeps losing its entry to owed remote
-sources is not detected, because the model's consults wait for a free shared
-entry and the tracker's rule that a waiting consult takes the home socket's
-turn in the round-robin is not modelled.
+The other shared parts are argued, not run. The push engine has 32 slots and
+the push buffer 64 lines, so two lines never compete for one, and a full
+table or buffer only loses a push, which the free arm and drop rules cover.
+The throttle only withholds arming, which is a free choice here. Also left
+out are more than one push-buffer entry per line, the predictor's confidence
+and delay, and livelock other than a draining state with nothing enabled. A
+consult that keeps losing its entry to owed remote sources is not detected,
+because the model's consults wait for a free shared entry and the tracker's
+rule that a waiting consult takes the home socket's turn is not modelled.
 
 Pipeline model
 ==============
 
-The pipeline model follows section "Directory pipeline" of the
-microarchitecture document and the home tracker's allocation and directory
-issue as built. At full size it has two sets of one way each, two lines per
-set and two banks (bank is the set index modulo the bank count), and four
-transactions in all. Every stage register is kept: the allocation decision and
-the cycle in which it reaches the entries, the victim FIFO, the registered
-winner of each bank's picker, the tracker's issue register, the operation in
-D0, D1, D2 and D3 with the set data read in D1, and the lock bit of the set's
-way, taken in the cycle in which the operation issues. The issue stall is
-exactly the contract's (an earlier operation on the set in D1, D2 or D3, or an
-operation on the same bank in D2). A head issues a LOOKUP and may later issue
-one UPDATE. A lookup that misses a set whose way is locked gets ``wait`` and
-issues again.
+The pipeline model follows section "Directory pipeline" of the Bridge
+microarchitecture and the home tracker's allocation and directory issue as
+built. At full size it has two sets of one way each, two lines per set and
+two banks (bank is the set index modulo the bank count), and four
+transactions in all. Every stage register is kept: the allocation decision
+and the cycle in which it reaches the entries, the victim FIFO, the
+registered winner of each bank's picker, the tracker's issue register, the
+operation in D0, D1, D2 and D3 with the set data read in D1, and the lock
+bit of the set's way, taken in the cycle in which the operation issues. The
+issue stall is exactly the contract's (an earlier operation on the set in D1,
+D2 or D3, or an operation on the same bank in D2). A head issues a LOOKUP and
+may later issue one UPDATE. A lookup that misses a set whose way is locked
+gets ``wait`` and issues again.
 
-The lock follows the tracker. A line head locks its way only when it knows the
-way, from its own lookup or handed on by the entry ahead of it. A miss that
-replaces a way with holders sends the victim to the FIFO at the D3 response. A
-victim is chosen for allocation ahead of a new arrival whenever the eviction
-reserve has room, which the model picks freely each cycle. When the victim's
-line already has entries, the back-invalidation is placed in front of the
-line's head, which is demoted. Lookups are held in the issue register while a
-victim waits in the FIFO or is being placed. A demoted head's lookup is
-dropped from the issue register, and the head cannot be loaded in the cycle in
-which it is demoted. Each bank's picker holds one winner. A bank whose winner
-was taken or is the head being demoted picks again, freely among its heads
-that want to issue except the head in the issue register, the winner it held
-and the head being demoted, and it picks one whenever there is one. The issue
-register takes a winner that is not being demoted, from a bank other than the
-bank of the operation in D1, whenever there is one. Like the tracker, the
-model does not check a winner's request again, and it asserts instead that
-every winner still wants to issue. The tracker's round robins only narrow
-these choices, so the model covers them. The demoted head can thus sit in its
-bank's winner register in the cycle of its demotion, which is the case the
-second-level check exists for.
+A line head locks its way only when it knows the way, from its own lookup or
+handed on by the entry ahead of it. A miss that replaces a way with holders
+sends the victim to the FIFO at the D3 response. A victim is chosen for
+allocation ahead of a new arrival whenever the eviction reserve has room,
+which the model picks freely each cycle. When the victim's line already has
+entries, the back-invalidation is placed in front of the line's head, which
+is demoted. Lookups are held in the issue register while a victim waits in
+the FIFO or is being placed. A demoted head's lookup is dropped from the
+issue register, and the head cannot be loaded in the cycle in which it is
+demoted. Each bank's picker holds one winner. A bank whose winner was taken
+or is the head being demoted picks again, freely among its heads that want to
+issue except the head in the issue register, the winner it held and the head
+being demoted. The issue register takes a winner that is not being demoted,
+from a bank other than the bank of the operation in D1, whenever there is
+one. The model asserts that every winner still wants to issue. The tracker's
+round robins only narrow these choices, so the model covers them.
 
 A reference copy of each set is updated when an operation decides in D2. The
 model checks that the set read in D1 equals the reference when the operation
-decides, so every lookup reads the set after every earlier write to it and no
+decides, so every lookup reads the set after every earlier write and no
 update is lost. It also checks that a bank is never read and written in one
 cycle, that no lookup decides on a line between its victim choice and the end
 of its back-invalidation, that a victim line has no head that has looked up,
@@ -261,21 +229,13 @@ that a head that knows its way finds its line there, and that two
 transactions never hold one line. A liveness property checks that every
 transaction completes.
 
-What was cut
-------------
-
-The full model has 3,451,369 states, and its run with two banks once took
-832 s in all on a busy machine. At a load average of about 15 the two-bank
-run searched 3.45 million states in 181 s and the one-bank run 2.99 million
-in 195 s, and both ran out of the 300 s limit while the verifier was still
-proving liveness. The verifier proves liveness after the search, in passes
-over the states not yet proved, so that proof grows faster than the state
-count.
-
-``make model`` therefore checks the pipeline in three runs, each over its
-whole state space with every property and the liveness check. Two runs keep
-both sets and lower the requests (``Requests``) from four to three, and the
-third keeps four requests on the two lines of one set (``NumSets`` 1).
+The full model (3,451,369 states) ran out of the 300 s limit at a load average
+of about 15 while the verifier proved liveness, which it does after the search
+in passes that grow faster than the state count. ``make model`` therefore
+checks the pipeline in three runs, each over its whole state space with every
+property and the liveness check. Two keep both sets and lower ``Requests``
+from four to three, and the third keeps four requests on the two lines of one
+set (``NumSets`` 1).
 
 ==============================  ==========================  ===========================  ==============================
 Run                             Sizes                       Leaves out                   Kept by
@@ -289,19 +249,14 @@ Run                             Sizes                       Leaves out          
                                                             on another set
 ==============================  ==========================  ===========================  ==============================
 
-Three requests are the fewest that reach the victim cases on one set. The
-first leaves holders in the way, the other line of the set misses and
-chooses the first line as victim, and a third request for the victim's line
-becomes its head around the D3 response and is demoted. Both victim rules of
-the tracker still fail when switched off in the three-request run with two
-banks (see Results), so that run reaches the demotion. The bank stall needs
-only two requests on two sets, and the one-bank run keeps it on its own.
-
-No run has four requests over both sets. A demotion takes all three
-requests of a two-set run to one set, so it never meets an operation on the
-other set, and two victims are never in the FIFO at once, because that needs
-a victim choice on each set. An invariant of one victim at a time, added to
-copies of the three runs, holds in all of them.
+Three requests are the fewest that reach the victim cases on one set: the
+first leaves holders in the way, the other line of the set misses and chooses
+the first line as victim, and a third request for the victim's line becomes
+its head around the D3 response and is demoted. The bank stall needs only two
+requests on two sets. No run has four requests over both sets, so a demotion
+never meets an operation on the other set and two victims are never in the
+FIFO at once. An invariant of one victim at a time, added to copies of the
+three runs, holds in all of them.
 
 Results
 =======
@@ -320,11 +275,19 @@ one bank
 Pipeline, one set              ``make model-pipe-one-set``         72,309     4 s       13 s     No error, liveness holds
 =============================  ==================================  =========  ========  =======  ==========================================
 
-The rows above were run once each, one at a time, on two threads, while
-other work kept the machine's load average (over one minute) between 4.0
-and 8.8 on eight cores. The verifier column is the verifier's own time, to
-which the five-minute limit applies, and the target column adds generating
-and compiling the verifier. The whole of ``make model`` took 259 s.
+Each row was run once, one at a time, on two threads, while other work kept
+the machine's load average between 4.0 and 8.8 on eight cores. The verifier
+column is the verifier's own time, to which the five-minute limit applies,
+and the target column adds generating and compiling the verifier. The whole
+of ``make model`` took 259 s.
+
+``make model-extra`` runs the model with a fix or a victim rule switched off,
+to show that the check still finds the fault. Fix a is switched off in the
+run without pushes, fixes b and c in the run without consults, and the
+victim rules (``HoldLookupIssue`` and ``MaskDemotedHead``) in the
+three-request run with two banks. The failing runs stop at the first error,
+and their state counts vary with thread timing. One run of ``make
+model-extra`` (125 s in all) gave:
 
 =============================  ==================================  =========  ===================================================
 Switched off                   Target                              States     Result
@@ -336,120 +299,70 @@ Issue hold                     ``make model-pipe-no-issue-hold``   94,171     "V
 Demoted mask                   ``make model-pipe-no-mask``         48,348     "A picker's winner no longer wants to issue" fails
 =============================  ==================================  =========  ===================================================
 
-These rows come from one run of ``make model-extra`` (125 s in all) after the
-rows above, on the same model sources. Copies of the pipeline model at full
-size fail on the same two checks, after 1,274,277 and 1,537,959 states on
-one thread. Without the mask, the demoted head stays its bank's winner, and
-the check that every winner still wants to issue fires once the line's head
-is the back-invalidation.
-
-``make model-extra`` runs the fix-off runs and the pipeline with each of the
-tracker's two victim rules switched off (``HoldLookupIssue`` and
-``MaskDemotedHead``). Fix a is switched off in the run without pushes,
-fixes b and c in the run without consults, and the victim rules in the
-three-request run with two banks. The failing runs stop at the first error,
-and their state counts vary from run to run with thread timing.
 ``LockAtIssue`` switched off takes the lock when the operation enters the
 issue register instead of when it issues. No make target runs that variant.
 
 Counterexamples
 ===============
 
+The faults below are driven from the socket ports by ``test-model-fix-a``,
+``test-model-fix-b`` and ``test-model-pipeline``. The push case of fix c is
+covered by ``test-r4`` for RdOwn and WriteBack, and its Upgrade case is
+planned (Test plan, "Planned").
+
 Fix a off (write-back against snoop)
-------------------------------------
-
-Socket 1 takes line 0 in M with RdOwn and writes it. The on-die home of
-socket 0 misses and sends ConsultShared, and the HT sends SnpShared to
-socket 1. Before socket 1 accepts the snoop it writes the line back, and the
-RT accepts the WriteBack. The socket then answers the snoop with no data, the
-RT passes on a SnpRsp without data, and the HT answers the consult from
-memory, which is stale. The WriteBack arrives later and is dropped as stale,
-so the write is lost.
-
-Directed test: hold ``m_snp`` not ready at the requester socket while it
-issues a WriteBack of the same M line, then release it. The consult result
-must carry the written data.
+   Socket 1 takes line 0 in M with RdOwn and writes it. The on-die home of
+   socket 0 sends ConsultShared, and the HT sends SnpShared to socket 1.
+   Before socket 1 accepts the snoop it writes the line back, and the RT
+   accepts the WriteBack. The socket answers the snoop with no data, the RT
+   passes on a SnpRsp without data, and the HT answers the consult from
+   memory, which is stale. The WriteBack arrives later and is dropped as
+   stale, so the write is lost. The test holds ``m_snp`` at the requester
+   while it writes the line back, and the consult result must carry the
+   written data.
 
 Fix b off (Upgrade after SnpInv)
---------------------------------
-
-The model finds no failure. A retried Upgrade that is resent after a SnpInv
-reaches a home where the requester is no longer in the vector, so fix e
-answers it with DataM. A push cannot put the requester back in the vector
-meanwhile, because fix c drops it. Fix b still saves the RT from relying on
-the home for this, and the test below checks that it is built.
-
-Directed test: an Upgrade gets Retry, a SnpInv for the line is handled, then
-the CreditGrant arrives. The RT must send RdOwn and the socket must get M with
-the current data.
+   The model finds no failure. A retried Upgrade resent after a SnpInv
+   reaches a home where the requester is no longer in the vector, so fix e
+   answers it with DataM, and a push cannot put the requester back meanwhile
+   because fix c drops it. Fix b still saves the RT from relying on the home,
+   and its test checks that it is built: an Upgrade gets Retry, a SnpInv for
+   the line is handled, then the CreditGrant arrives, and the RT must send
+   RdOwn.
 
 Fix c off (push during own request)
------------------------------------
+   The other requester W takes the line with RdOwn, which arms a push to R,
+   while R's own RdOwn gets Retry. The push expires before the resent RdOwn
+   reaches the home, the home snoops W with SnpShared and sends the data to R
+   in PushData, R keeps it, and R's RdOwn then brings M while its push buffer
+   still holds a shared copy. A later write at R leaves that copy stale. The
+   test pushes to a consumer whose RdOwn or Upgrade for the line is in
+   flight, and PushAck must report the drop.
 
-A remote socket R (1 or 2, the two are alike for line 0) sends RdOwn for
-line 0. Before it arrives, the home's local cache takes
-the line in E, a push with socket 0 as writer and R as reader is armed
-and expires, and it passes its cancel check because the RdOwn is not queued
-yet. The push downgrades the local copy, sends PushData to R and adds R to the
-vector. R keeps the push. The RdOwn is then served without snooping R (it is
-the requester), and R gets M while its push buffer still holds a shared copy
-of the line. A later write at R leaves that copy stale.
+Victim chosen while its line gets a new head
+   Lines 0 and 1 share set 0. A transaction on line 1 allocates the way and
+   leaves holders. A lookup for line 0 reads the set in D1 while line 1 has no
+   entry, a new transaction on line 1 becomes line head in the next cycle,
+   and in D2 the lookup picks line 1 as victim, so line 1 has a live
+   transaction that would miss in its own lookup while the old holders are
+   still to be invalidated. The tracker therefore places the
+   back-invalidation in front of the line's head and holds lookups while a
+   victim is on its way. If the demoted head could still be loaded into the
+   issue register in the cycle of its demotion, it would issue once the FIFO
+   is empty, while the back-invalidation runs, which ``MaskDemotedHead``
+   prevents. The test fills a set, frees the last entry of one of its lines
+   while a missing lookup to the set is in D1 and the LFSR points at that
+   line's way, and lets a new request for that line arrive around the D3
+   response. The back-invalidation must finish before the new request looks
+   up, and the request must then miss.
 
-That trace came from the one-line run with every part in. ``make
-model-no-fix-c`` now runs without consults and finds the same fault with a
-remote producer. The other requester W takes the line with RdOwn, which arms
-a push to R, while R's own RdOwn gets Retry. The push expires before the
-resent RdOwn reaches the home, the home snoops W with SnpShared and sends the
-data to R in PushData, R keeps it, and R's RdOwn then brings M.
-
-Directed test: a push to a consumer whose RdOwn or Upgrade for the line is in
-flight. PushAck must report the drop, the home must clear the consumer's bit,
-and no push-buffer hit may follow the grant.
-
-Pipeline (victim chosen while its line gets a new head)
--------------------------------------------------------
-
-The first pipeline model found a window in the contract. Lines 0 and 1 share
-set 0. A transaction on line 1 allocates the way and leaves holders. A lookup
-for line 0 reads the set in D1 while line 1 has no entry, a new transaction
-on line 1 becomes line head in the next cycle, and in D2 the lookup picks
-line 1 as victim. The back-invalidation entry only exists after the D3
-response, so line 1 has a live transaction that would miss in its own lookup
-while the old holders are still to be invalidated.
-
-We considered taking the lock in D2 and holding such a transaction in the
-allocation stage. The tracker instead lets the victim be chosen and orders
-the line afterwards. The back-invalidation is placed in front of the line's
-head, which has not looked up, and lookups wait while a victim is on its way.
-This is what the model now checks.
-
-Modelling the tracker's first version of this rule found a second window. It
-dropped a demoted head's lookup only when the lookup was already in the issue
-register. A head allocated in the cycle of the D3 response could instead be
-loaded into the issue register in the very cycle in which it was demoted. The
-FIFO was empty again in the next cycle, so the lookup issued, missed and
-allocated line 1 while the back-invalidation of the old holders was still
-running. The tracker now keeps the demoted head out of the issue register in
-that cycle (``MaskDemotedHead``), and the model fails at once without it.
-
-Directed test: fill a set, then free the last entry of one of its lines while
-a missing lookup to the set is in D1 and the LFSR points at that line's way,
-and let a new request for that line arrive around the D3 response.
-The back-invalidation must finish before the new request looks up, and the
-request must then miss.
-
-Notes for the designers
------------------------
-
-Removing the D3 term of the same-set stall makes the model fail. A head of
-the victim's line can then issue its lookup in the cycle of the D3 response,
-before the victim shows in the FIFO and holds it. The D2 same-set term is
-covered by the bank term, since one set lies in one bank. Removing the D1 term
-fails at once, and removing the bank term fails in the one-bank run.
-
-We removed each term again from copies of the three cut runs, which no make
-target runs. Without the D1 term all three fail on a lookup that reads the
-set before an earlier write, and without the D3 term all three fail on a
-head that knows its way but does not find its line there. Without the bank
-term the one-bank run fails on a bank read and written in one cycle, while
-the other two pass. Without the D2 same-set term all three pass.
+Terms of the same-set stall
+   Each term was removed from copies of the three pipeline runs, which no
+   make target runs. Without the D1 term all three fail on a lookup that
+   reads the set before an earlier write, and without the D3 term all three
+   fail on a head that knows its way but does not find its line there,
+   because a head of the victim's line can issue in the cycle of the D3
+   response, before the victim reaches the FIFO. Without the bank term the
+   one-bank run fails on a bank read and written in one cycle, while the
+   other two pass. Without the D2 same-set term all three pass, because one
+   set lies in one bank.

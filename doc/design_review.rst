@@ -1,12 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had no part in it.
-They worked concrete cases through it, recomputed its budgets and reported
-only faults that they could show with a failing case. Every finding below
-changed the plan. A second review of the changed plan found R1 to R5, which
-were settled as shown. The last column names the make target that covers
-each row, or the planned test where none runs yet.
+Each row below is a fault shown by a concrete failing case worked through
+the plan, with the fix that the design carries and the make target that
+covers it, or the planned test where none runs yet. DR1 to DR13 were found
+in the first plan and R1 to R5 in the plan as changed by them.
 
 .. list-table::
    :header-rows: 1
@@ -195,19 +193,16 @@ each row, or the planned test where none runs yet.
 Timing and quiet-plane changes
 ------------------------------
 
-A later change registers the readies and valids at the socket port and the
-link's stall toward the router, splits the trackers' 256-entry picks into
-two levels, registers the directory lock mask and the push buffer compare,
-and keeps armed pushes armed while the instance is idle. The review also
-took in the eight-flit DAT ejection queues and the home tracker's per-lane
-data pick, which were built before it. It was done in the same way, and the
-rows below are the faults it found. No fault was found in the two-entry
-socket skids with socket rule 6, reset and quiesce, in the registered
-``phy_awake``, in the per-lane room counts across a route-table change or
-quiesce, in the push buffer compare against a slot written or invalidated
-in the same cycle, or in the credits and order of the DAT ejection queues.
-The last column names the make target that covers each row, or the test
-that must still be written.
+These rows come from working the same kind of cases through the registered
+socket port readies and valids, the link's registered stall toward the
+router, the two-level tracker picks, the registered directory lock mask and
+push buffer compare, the armed pushes kept through idle, the eight-flit DAT
+ejection queues and the home tracker's per-lane data pick. No fault was found
+in the two-entry socket skids with socket rule 6, reset and quiesce, in the
+registered ``phy_awake``, in the per-lane room counts across a route-table
+change or quiesce, in the push buffer compare against a slot written or
+invalidated in the same cycle, or in the credits and order of the DAT
+ejection queues.
 
 .. list-table::
    :header-rows: 1
@@ -383,25 +378,20 @@ that must still be written.
        once a link has been cut. Errors after the cut were already allowed.
      - ``test-link-cut``
 
-T5 to T8 are now built as their fix column says, and the tests named there
-exist: the gated cases of ``test-push`` (with the home tracker taking no
-push at the first deadline while two more slots fall due, a kill while a
-push waits, and reports and remote reads in quiet cycles) and its cases
-across the wrap of the count,
-``test-test-mode`` on ``--workload idle-after-push``, ``test-idle-read-first``
-for the kills of T7, and ``test-dr13``. The kill of T7 carries a late mark
-for the reader's RdShared, so that the killed push still shortens its
-consumer's delay as the LATE report of its re-read would have. T1 to T4
-keep the status given above.
+T5 to T8 are built as their fix column says. The planned push engine cases
+of T5 and T6 run as the gated cases of ``test-push`` and its cases across the
+wrap of the count, beside ``test-test-mode`` on ``--workload
+idle-after-push`` and ``test-idle-read-first`` for the kills of T7. The kill of T7 carries a late
+mark for the reader's RdShared, so that the killed push still shortens its
+consumer's delay as the LATE report of its re-read would have.
 
 Learned push delay
 ------------------
 
-A later change lets an UNUSED report set its consumer's delay to the age of
-the consumer's earliest push since its last report (Bridge
-microarchitecture, "Push engine"). The change was checked by working the
-cases below through the engine and the harness runs. The last column names
-the make target that covers each row.
+These rows come from working cases through the learned push delay, in which
+an UNUSED report sets its consumer's delay to the age of the consumer's
+earliest push since its last report (Bridge microarchitecture, "Push
+engine").
 
 .. list-table::
    :header-rows: 1
@@ -430,8 +420,8 @@ the make target that covers each row.
        that are never read, 24 a home, from two steps of training (L3), and
        serves 1,502 of the 1,920 reads from step 6 on (78.2%).
      - The ``learned delay`` cases of ``test-push`` and
-       ``test-push-halo-quiet-short``. The eight-socket runs are described
-       under "Quiet halo" in the test plan and in the README's known issues.
+       ``test-push-halo-quiet-short``. The eight-socket figures are in the
+       README, sections "Results" and "Known issues".
    * - L2
      - The record stores a 13-bit count. A consumer whose push was taken
        8,200 cycles before its UNUSED report would read an age of 8 cycles
@@ -470,7 +460,7 @@ the make target that covers each row.
        harness's end of the run, which failed
        ``test-push-halo-skip-short`` with a snoop at a socket after the
        end, so these workloads now end only once every home's pushes have
-       settled Random sharing with the push threshold at 0
+       settled. Random sharing with the push threshold at 0
        (``test-dr12`` at seed 7) then ended with a push still on a link, so
        random sharing waits in the same way.
      - ``test-push-halo-shift-short``, ``test-push-halo-skip-short`` and
@@ -494,5 +484,5 @@ the make target that covers each row.
      - None yet. A push that meets its consumer's read at the home would
        need to shorten that consumer's delay, as a late kill does, which
        needs the consumer with the kill of a line that no slot holds.
-     - The eight-socket quiet halo runs under "Quiet halo" in the test
-       plan. ``test-push-halo-quiet`` has not been run to its end.
+     - ``test-push-halo-quiet``, whose hit target is missed (README,
+       section "Known issues").

@@ -372,10 +372,13 @@ PushData goes to the consumer with the entry in ``TAG`` and the plain line
 address. When it leaves the tracker, the HT reports ISSUED and pulses
 ``ev_push_issued``. The lookup has already added the consumer to the vector,
 so the entry only holds the line until PushAck. With ``KEPT`` the push is
-done. Without it the entry issues a directory ``UPDATE CLEAR`` of the
-consumer's bit and then ``CONF_DOWN``, reports DROPPED, and frees only after
-both have issued. The same-set stall orders the next lookup of the line after
-them.
+done. If ``LATE`` is set as well, the push served the consumer's own
+outstanding RdShared, and the HT reports SERVED_LATE for the consumer. That
+read is still answered by the home after the PushAck, as a RdShared of the
+last reader. Without ``KEPT`` the entry issues a directory ``UPDATE CLEAR`` of
+the consumer's bit and then ``CONF_DOWN``, reports DROPPED, and frees only
+after both have issued. The same-set stall orders the next lookup of the line
+after them.
 
 A request of the consumer (RdShared, RdOwn, Upgrade or WriteBack) that joins
 the line's queue before the push has loaded its lookup marks the push late.
@@ -396,10 +399,12 @@ keeps one pending update of each kind, so two answers of one kind move the
 confidence once. ``PUSHED`` in an answer to SnpShared is ignored.
 
 Reports come from four places: PushData leaving the HT, the directory's
-cancel, the RSP channel (PushAck and SnpRsp) and the DAT channel
-(SnpRspData). Each is registered into its own two-entry queue, and one report
-a cycle leaves by round robin on ``ht_push_rpt_*``. A bound checker asserts
-that no queue overflows.
+cancel, the RSP channel (DROPPED and SERVED_LATE from PushAck, USED and UNUSED
+from SnpRsp) and the DAT channel (SnpRspData). The RSP channel takes one
+message a cycle, so each place has at most one report a cycle. Each is
+registered into its own two-entry queue, and one report a cycle leaves by
+round robin on ``ht_push_rpt_*``. A bound checker asserts that no queue
+overflows.
 
 ``ht_push_kill_*`` disarms a line in the push engine for two reasons. The
 first is a back-invalidation, started from the directory's victim output with
@@ -594,8 +599,10 @@ so a trained step of pushes sits in the bucket until the next step, and the
 
 Confidence is kept by the HT, which sends the directory ``CONF_UP`` on USED,
 ``CONF_DOWN`` on UNUSED and DROPPED, and ``CLEAR`` of the consumer's bit on
-DROPPED. The engine's signals are below, with the report kinds of the
-``GLC_PUSH_RPT_*`` macros.
+DROPPED. SERVED_LATE sends nothing, because the consumer's RdShared that the
+push served reaches the home after the PushAck and raises confidence there as
+a read by the last reader. The engine's signals are below, with the report
+kinds of the ``GLC_PUSH_RPT_*`` macros.
 
 ============================  ==========  =====================================
 Signal                        Direction   Meaning
@@ -622,8 +629,8 @@ Signal                        Direction   Meaning
 ``ht_push_rpt_valid``         ht to push  One push outcome, at most one a
                                           cycle
 ``ht_push_rpt_kind``          ht to push  ``ISSUED``, ``USED``, ``UNUSED``,
-                                          ``DROPPED``, ``LATE`` or
-                                          ``CANCELLED``
+                                          ``DROPPED``, ``LATE``, ``CANCELLED``
+                                          or ``SERVED_LATE``
 ``ht_push_rpt_reader``        ht to push  Consumer of the push
 ``ev_ht_remote_read``         ht to push  Remote read served by the home
 ``pm_quiesce``                pm to push  No arming, no issue, drop every slot
@@ -636,10 +643,14 @@ Signal                        Direction   Meaning
 
 The reports mean the following. ISSUED is sent when the HT sends PushData.
 USED comes from a SnpRsp or SnpRspData with ``PUSHED`` and ``PUSH_USED``, and
-UNUSED from one with ``PUSHED`` but without ``PUSH_USED``. DROPPED comes from a
-PushAck without ``KEPT``. LATE means that at the directory re-read the
-consumer already held the line or was queued on it, and CANCELLED that the
-producer no longer owns the line.
+UNUSED from one with ``PUSHED`` but without ``PUSH_USED``. DROPPED comes from
+a PushAck without ``KEPT``, and SERVED_LATE from one with ``KEPT`` and
+``LATE``, which the consumer sends when the push served its own outstanding
+RdShared. A PushAck with ``KEPT`` alone gives no report, and no USED or UNUSED
+report follows a SERVED_LATE one, because a push that served a read never
+enters the push buffer. LATE means that at the directory re-read the consumer
+already held the line or was queued on it, and CANCELLED that the producer no
+longer owns the line.
 
 Wrong guesses
 ~~~~~~~~~~~~~
@@ -655,7 +666,8 @@ directory and the HT:
   changes it. A RdShared from a new reader also lowers confidence by one.
 * A grant to a new writer lowers confidence by one, an UNUSED or DROPPED
   report lowers it by one, and a USED report or a RdShared from the last
-  reader raises it by one. It stays between 0 and 3.
+  reader raises it by one. A SERVED_LATE report leaves it unchanged. It stays
+  between 0 and 3.
 * A grant decides its arm on the confidence that its own lookup writes. The
   reports of the snoops that the grant sends come later.
 

@@ -69,15 +69,20 @@ Target              What it covers
                     tiny pool, a filled set that forces back-invalidation
                     (which must also demote a head that a directory picker
                     holds, and hold an operation in D0 behind an allocating
-                    lookup of its set that then misses in the full set),
-                    a demotion race in which a new head is demoted while
-                    its directory picker holds it and the issue register is
-                    free, and reset in traffic. A push kill must follow a
-                    back-invalidation, an unarmed grant, a hit WriteBack or
-                    a hit RdShared of its line, and only the last may be
-                    late. The bench does not track the last reader and
-                    writer, so it does not check that every such RdShared
-                    and WriteBack kills.
+                    lookup of its set that then misses in the full set), a
+                    demotion race in which a new head is demoted while its
+                    directory picker holds it and the issue register is free,
+                    and reset in traffic. A push kill must follow a
+                    back-invalidation, an unarmed grant, a hit WriteBack or a
+                    hit RdShared of its line, and only the last may be late.
+                    The bench does not track the last reader and writer, so it
+                    does not check that every such RdShared and WriteBack
+                    kills. Its consumer model answers a push that serves its
+                    own RdShared with ``KEPT`` and ``LATE``, which must give
+                    exactly one SERVED_LATE report for that consumer and no
+                    directory update, the confidence then moving only by the
+                    RdShared. ``KEPT`` alone gives no report and a PushAck
+                    without ``KEPT`` gives DROPPED.
 ``test-msg``        Message layer with its lanes looped back through a router
                     model: every message intact on the right channel, order
                     per class, the credit rule, the one-cycle packing stage.
@@ -131,7 +136,15 @@ Target              What it covers
                     Upgrade hit (DR3), a full buffer, an ErrRsp to a read
                     served by a push, a data message offered in every cycle
                     (DataS taken one a cycle, one more cycle for each
-                    PushData), and random push traffic.
+                    PushData), and random push traffic. PushAck carries
+                    ``KEPT`` and ``LATE`` for a push that served the own
+                    RdShared (unsent, sent, or with a second RdShared queued
+                    behind it) and ``LATE`` clear otherwise: kept on an idle
+                    line or after the read ended, dropped against an own RdOwn
+                    or a RdShared whose answer the socket has not yet taken.
+                    The random home model expects ``LATE`` exactly on the
+                    pushes that served a read and no ``PUSHED`` in a later
+                    snoop answer for them.
 ``test-ht-smoke``,  Short directed bring-up benches of the home tracker, the
 ``test-rt-smoke``,  requester tracker and the socket port. The socket port's
 ``test-sp-smoke``   bench checks in every cycle that no socket ready and no

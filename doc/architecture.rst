@@ -336,17 +336,21 @@ a winner there can only stop asking by being taken:
 
 * The directory issue. A head's operation stops asking only when it is loaded
   into the issue register or when the head is demoted. Its request bit falls
-  only at the end of the demotion cycle, so the second level refuses it in
-  that cycle, and a group that holds it drops it (see "Directory pipeline").
+  only at the end of the demotion cycle. A group that picks again in that
+  cycle leaves the head out. A group that holds it as its winner still offers
+  it in that cycle and drops it in the next one, so the demotion only reaches
+  registers in its own cycle. If the issue register takes the head in the
+  demotion cycle, it drops the operation in the next cycle without issuing it
+  (see "Directory pipeline").
 * The free stage and the free entry pick. A done entry stays done, and a free
   entry stays free, until the pick takes it.
 * The CreditGrant holds. The socket's picker skips a held entry for its first
   two cycles, so once the picker holds it only the picker hands it out.
 
-A bound checker asserts for each of these picks that a winner still asks
-until it is taken or dropped. No ordering rule depends on the round robins,
-because only a line head asks for any pick. A message whose entry becomes
-ready waits one cycle in its group before it can be sent.
+A bound checker asserts for each of these picks that a winner still asks until
+it is taken, or until the cycle after it is dropped. No ordering rule depends
+on the round robins, because only a line head asks for any pick. A message
+whose entry becomes ready waits one cycle in its group before it can be sent.
 
 Pushes
 ~~~~~~
@@ -1467,13 +1471,17 @@ them together with the stages above:
 
 * Every ``LOOKUP`` waits in the HT's issue register while a victim is in the
   victim FIFO or is being placed.
-* A demoted entry's ``LOOKUP`` is dropped from the issue register.
-* The demoted entry is not loaded into the issue register in the cycle in
-  which it is demoted. Without this, a head that became head just before the
-  victim was placed can be loaded in that cycle and issue once the FIFO is
-  empty, while the back-invalidation is still running. The rule sits at the
-  second level of the picker, because a group can hold the head as its
-  winner in that cycle.
+* A demoted entry's operation is dropped from the issue register in the
+  cycle after the demotion, and it does not issue in that cycle. The issue
+  register compares its entry with a register of the demoted entry, so the
+  check only reads registers, and it loads another pick in the same cycle.
+* The demoted entry can still be loaded into the issue register in the cycle
+  in which it is demoted, because a group can hold the head as its winner in
+  that cycle and the pick does not check it again. The first rule holds its
+  lookup in that cycle, and the second rule drops it in the next one. Without
+  the second rule, a head that became head just before the victim was placed
+  could be loaded in the demotion cycle and issue once the FIFO is empty,
+  while the back-invalidation is still running.
 
 The D3 term of the same-set stall is needed here too. It keeps a head of the
 victim's line from issuing in the cycle of the D3 response, before the victim

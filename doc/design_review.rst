@@ -385,6 +385,12 @@ idle-after-push`` and ``test-idle-read-first`` for the kills of T7. The kill of 
 mark for the reader's RdShared, so that the killed push still shortens its
 consumer's delay as the LATE report of its re-read would have.
 
+The fix of T2 has since changed. A group that holds the demoted head as its
+winner still offers it in the demotion cycle and drops it in the next one,
+and the issue register drops the head's operation in the cycle after the
+demotion, by a compare with a register of the demoted entry. The victim hold
+keeps the lookup back in the demotion cycle itself.
+
 Learned push delay
 ------------------
 

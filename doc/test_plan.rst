@@ -72,17 +72,19 @@ Target              What it covers
                     lookup of its set that then misses in the full set), a
                     demotion race in which a new head is demoted while its
                     directory picker holds it and the issue register is free,
-                    and reset in traffic. A push kill must follow a
-                    back-invalidation, an unarmed grant, a hit WriteBack or a
-                    hit RdShared of its line, and only the last may be late.
-                    The bench does not track the last reader and writer, so it
-                    does not check that every such RdShared and WriteBack
-                    kills. Its consumer model answers a push that serves its
-                    own RdShared with ``KEPT`` and ``LATE``, which must give
-                    exactly one SERVED_LATE report for that consumer and no
-                    directory update, the confidence then moving only by the
-                    RdShared. ``KEPT`` alone gives no report and a PushAck
-                    without ``KEPT`` gives DROPPED.
+                    which must also see a demoted head loaded into the issue
+                    register in its demotion cycle, and reset in traffic. A
+                    push kill must follow a back-invalidation, an unarmed
+                    grant, a hit WriteBack or a hit RdShared of its line, and
+                    only the last may be late. The bench does not track the
+                    last reader and writer, so it does not check that every
+                    such RdShared and WriteBack kills. Its consumer model
+                    answers a push that serves its own RdShared with ``KEPT``
+                    and ``LATE``, which must give exactly one SERVED_LATE
+                    report for that consumer and no directory update, the
+                    confidence then moving only by the RdShared. ``KEPT``
+                    alone gives no report and a PushAck without ``KEPT`` gives
+                    DROPPED.
 ``test-msg``        Message layer with its lanes looped back through a router
                     model: every message intact on the right channel, order
                     per class, the credit rule, the one-cycle packing stage.

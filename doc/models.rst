@@ -207,17 +207,29 @@ handed on by the entry ahead of it. A miss that replaces a way with holders
 sends the victim to the FIFO at the D3 response. A victim is chosen for
 allocation ahead of a new arrival whenever the eviction reserve has room,
 which the model picks freely each cycle. When the victim's line already has
-entries, the back-invalidation is placed in front of the line's head, which
-is demoted. Lookups are held in the issue register while a victim waits in
-the FIFO or is being placed. A demoted head's lookup is dropped from the
-issue register, and the head cannot be loaded in the cycle in which it is
-demoted. Each bank's picker holds one winner. A bank whose winner was taken
-or is the head being demoted picks again, freely among its heads that want to
-issue except the head in the issue register, the winner it held and the head
-being demoted. The issue register takes a winner that is not being demoted,
-from a bank other than the bank of the operation in D1, whenever there is
-one. The model asserts that every winner still wants to issue. The tracker's
-round robins only narrow these choices, so the model covers them.
+entries, the back-invalidation is placed in front of the line's head, which is
+demoted. Lookups are held in the issue register while a victim waits in the
+FIFO or is being placed. Each bank's picker holds one winner. A bank whose
+winner was taken picks again, freely among its heads that want to issue except
+the head in the issue register, the winner it held and the head being demoted,
+and it picks one whenever there is one. A bank whose winner is being demoted
+still offers it in the demotion cycle. The model empties that bank's winner
+register at the end of the cycle without a new pick, which has the effect of
+the tracker's dropped flag, and the bank picks again in the next cycle. The
+issue register takes a winner from a bank other than the bank of the operation
+in D1 whenever there is one, so it can take the demoted head in its demotion
+cycle, when the victim hold keeps the lookup back.
+
+A demoted head's operation is dropped from the issue register in the cycle
+after the demotion. At the end of the demotion cycle the model marks the
+operation in the issue register if its head is the one demoted, whether it was
+loaded in that cycle or earlier. In the next cycle a marked operation does not
+issue and leaves the register, and another winner can be loaded in the same
+cycle. The mark stands for the tracker's compare of the issue register's entry
+with its register of the demoted entry. Like the tracker, the model does not
+check a winner's request again, and it asserts instead that every winner still
+wants to issue. The tracker's round robins only narrow these choices, so the
+model covers them.
 
 A reference copy of each set is updated when an operation decides in D2. The
 model checks that the set read in D1 equals the reference when the operation
@@ -229,13 +241,16 @@ that a head that knows its way finds its line there, and that two
 transactions never hold one line. A liveness property checks that every
 transaction completes.
 
-The full model (3,451,369 states) ran out of the 300 s limit at a load average
-of about 15 while the verifier proved liveness, which it does after the search
-in passes that grow faster than the state count. ``make model`` therefore
-checks the pipeline in three runs, each over its whole state space with every
-property and the liveness check. Two keep both sets and lower ``Requests``
-from four to three, and the third keeps four requests on the two lines of one
-set (``NumSets`` 1).
+The full model has 3,459,961 states. Without the liveness property, in a copy
+that no make target runs, its search took 127 s on two threads at a load
+average of 14 to 17. With liveness, an earlier version of the model with
+3,451,369 states ran out of the 300 s limit at a load average of about 15
+while the verifier proved liveness, which it does after the search in passes
+that grow faster than the state count. ``make model`` therefore checks the
+pipeline in three runs, each over its whole state space with every property
+and the liveness check. Two keep both sets and lower ``Requests`` from four to
+three, and the third keeps four requests on the two lines of one set
+(``NumSets`` 1).
 
 ==============================  ==========================  ===========================  ==============================
 Run                             Sizes                       Leaves out                   Kept by
@@ -252,11 +267,15 @@ Run                             Sizes                       Leaves out          
 Three requests are the fewest that reach the victim cases on one set: the
 first leaves holders in the way, the other line of the set misses and chooses
 the first line as victim, and a third request for the victim's line becomes
-its head around the D3 response and is demoted. The bank stall needs only two
-requests on two sets. No run has four requests over both sets, so a demotion
-never meets an operation on the other set and two victims are never in the
-FIFO at once. An invariant of one victim at a time, added to copies of the
-three runs, holds in all of them.
+its head around the D3 response and is demoted. Both victim rules of the
+tracker still fail when switched off in the three-request run with two banks
+(see Results), so that run reaches the demotion. It also reaches a demoted
+head that is loaded into the issue register in its demotion cycle, and an
+issue register that drops a demoted head and loads another winner in the same
+cycle. The bank stall needs only two requests on two sets. No run has four
+requests over both sets, so a demotion never meets an operation on the other
+set and two victims are never in the FIFO at once. An invariant of one victim
+at a time, added to copies of the three runs, holds in all of them.
 
 Results
 =======
@@ -269,35 +288,39 @@ only
 One line, no consults          ``make model-msg-remote-writers``   268,720    10 s      41 s     No error
 One line, no pushes            ``make model-msg-consults``         148,968    6 s       42 s     No error
 Two lines                      ``make model-msg-two-lines``        831,492    32 s      61 s     No error
-Pipeline, three requests       ``make model-pipe``                 217,737    17 s      26 s     No error, liveness holds
-Pipeline, three requests,      ``make model-pipe-one-bank``        199,113    28 s      36 s     No error, liveness holds
+Pipeline, three requests       ``make model-pipe``                 217,881    21 s      31 s     No error, liveness holds
+Pipeline, three requests,      ``make model-pipe-one-bank``        199,257    40 s      47 s     No error, liveness holds
 one bank
-Pipeline, one set              ``make model-pipe-one-set``         72,309     4 s       13 s     No error, liveness holds
+Pipeline, one set              ``make model-pipe-one-set``         73,149     7 s       17 s     No error, liveness holds
 =============================  ==================================  =========  ========  =======  ==========================================
 
-Each row was run once, one at a time, on two threads, while other work kept
-the machine's load average between 4.0 and 8.8 on eight cores. The verifier
-column is the verifier's own time, to which the five-minute limit applies,
-and the target column adds generating and compiling the verifier. The whole
-of ``make model`` took 259 s.
+Each row was run once, one at a time, on two threads. Other work kept the
+machine's load average (over one minute) between 4.0 and 8.8 on eight cores
+for the message rows, and between 11.6 and 12.1 for the pipeline rows. The
+verifier column is the verifier's own time, to which the five-minute limit
+applies, and the target column adds generating and compiling the verifier. The
+whole of ``make model`` took 391 s at a load average of 12 to 17.
 
 ``make model-extra`` runs the model with a fix or a victim rule switched off,
-to show that the check still finds the fault. Fix a is switched off in the
-run without pushes, fixes b and c in the run without consults, and the
-victim rules (``HoldLookupIssue`` and ``MaskDemotedHead``) in the
-three-request run with two banks. The failing runs stop at the first error,
-and their state counts vary with thread timing. One run of ``make
-model-extra`` (125 s in all) gave:
+to show that the check still finds the fault. Fix a is switched off in the run
+without pushes, fixes b and c in the run without consults, and the victim
+rules (``HoldLookupIssue`` and ``DropDemotedIssue``) in the three-request run
+with two banks. The failing runs stop at the first error, and their state
+counts vary with thread timing. The fix rows come from one run of ``make
+model-extra`` (125 s in all), and the two pipeline rows from runs of their own
+targets after the pipeline rows above (12 s and 11 s). Copies of the pipeline
+model at full size fail on the same two checks, after 157,963 and 1,344,043
+states on two threads.
 
-=============================  ==================================  =========  ===================================================
+=============================  ==================================  =========  ===========================================================================
 Switched off                   Target                              States     Result
-=============================  ==================================  =========  ===================================================
+=============================  ==================================  =========  ===========================================================================
 Fix a                          ``make model-no-fix-a``             17,434     "Every copy holds the last written value" fails
 Fix b                          ``make model-no-fix-b``             237,364    No error, 9 s
 Fix c                          ``make model-no-fix-c``             18,172     "One writer or many readers" fails
-Issue hold                     ``make model-pipe-no-issue-hold``   94,171     "Victim line has a head that has looked up" fails
-Demoted mask                   ``make model-pipe-no-mask``         48,348     "A picker's winner no longer wants to issue" fails
-=============================  ==================================  =========  ===================================================
+Issue hold                     ``make model-pipe-no-issue-hold``   5,487      "Victim line has a head that has looked up" fails
+Late drop                      ``make model-pipe-no-drop``         69,625     "Lookup decides while the line's old holders are not invalidated" fails
+=============================  ==================================  =========  ===========================================================================
 
 ``LockAtIssue`` switched off takes the lock when the operation enters the
 issue register instead of when it issues. No make target runs that variant.
@@ -342,19 +365,28 @@ Fix c off (push during own request)
 Victim chosen while its line gets a new head
    Lines 0 and 1 share set 0. A transaction on line 1 allocates the way and
    leaves holders. A lookup for line 0 reads the set in D1 while line 1 has no
-   entry, a new transaction on line 1 becomes line head in the next cycle,
-   and in D2 the lookup picks line 1 as victim, so line 1 has a live
-   transaction that would miss in its own lookup while the old holders are
-   still to be invalidated. The tracker therefore places the
-   back-invalidation in front of the line's head and holds lookups while a
-   victim is on its way. If the demoted head could still be loaded into the
-   issue register in the cycle of its demotion, it would issue once the FIFO
-   is empty, while the back-invalidation runs, which ``MaskDemotedHead``
-   prevents. The test fills a set, frees the last entry of one of its lines
-   while a missing lookup to the set is in D1 and the LFSR points at that
-   line's way, and lets a new request for that line arrive around the D3
-   response. The back-invalidation must finish before the new request looks
-   up, and the request must then miss.
+   entry, a new transaction on line 1 becomes line head in the next cycle, and
+   in D2 the lookup picks line 1 as victim, so line 1 has a live transaction
+   that would miss in its own lookup while the old holders are still to be
+   invalidated. The tracker therefore places the back-invalidation in front of
+   the line's head and holds lookups while a victim is on its way. The issue
+   register may take the demoted head in its demotion cycle, where the victim
+   hold keeps its lookup back, and it drops the operation in the next cycle
+   without issuing it (``DropDemotedIssue``). The same late drop handles a
+   head whose lookup was in the issue register before the demotion. With the
+   late drop switched off the model fails on that case. Line 0's head is
+   loaded into the issue register at the D3 response that sends line 0 to the
+   FIFO as a victim, and the lookup is held. The back-invalidation is chosen
+   in the next cycle and placed in front of the head at the end of the cycle
+   after. One cycle later no victim is left to hold the lookup, so it issues
+   and decides a miss on line 0 in D2 while the back-invalidation of the old
+   holders is still running. The test fills a set, frees the last entry of one
+   of its lines while a missing lookup to the set is in D1 and the LFSR points
+   at that line's way, and lets a new request for that line arrive around the
+   D3 response, and again with the arrival moved by a cycle either way, so
+   that the new head is loaded into the issue register both before and in its
+   demotion cycle. The back-invalidation must finish before the new request
+   looks up, and the request must then miss.
 
 Terms of the same-set stall
    Each term was removed from copies of the three pipeline runs, which no

@@ -827,12 +827,22 @@ An input marks at most one VC a cycle as its newest, and a VC gets its mark
 before it can queue anything, so the queued VCs of an input are in a strict
 age order and the input's pick needs no round robin. The outputs keep theirs,
 because inputs that have not yet sent through an output are tied there after
-reset. A flit that arrives on a VC with nothing queued is the newest packet
-of its input, so the input offers it only when none of its queued VCs can go,
-and the arriving header reaches only its own check and the final select of
-the offer. The grant's effects at the outputs (the output VC it holds and the
-packet's charge against the downstream credits) are registered one flag per
-VC and applied at the start of the next cycle.
+reset. A flit that arrives on a VC with nothing queued is the newest packet of
+its input, so the input offers it only when none of its queued VCs can go, and
+the arriving header reaches only its own check and the final select of the
+offer. The grant's effects at the outputs (the output VC it holds and the
+packet's charge against the downstream credits) are registered one flag per VC
+and applied at the start of the next cycle. The space test of each VC then
+starts from its own flags, and no register fans out to the tests of all eight
+VCs. The flags are decoded from each input's request before the grant, so an
+output's grant only selects among the flags of its four inputs.
+
+An output's oldest-first and round-robin choice is formed as one pairwise
+precedence from its age matrix and round-robin mask, which are registers.
+Because the age order is a ranking with ties, the input that no other
+requesting input precedes is the same one that the two steps would choose,
+and the late requests meet the precedence only in the last two gates of the
+grant.
 
 Each link's stall is registered again at the router's input, and the link
 leaves room for the cycle that this adds (see "Link layer"). That copy is

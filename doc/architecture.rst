@@ -224,9 +224,14 @@ The HT has 256 entries for transactions on local lines that involve a remote
 socket: remote requests, consults, pushes and back-invalidations. The entries
 sit in four clock banks of 64 (see "Tracker entry banks"), and their line
 slots in four RAM banks. Requests, responses and data from the message layer
-first wait a cycle in a two-entry queue each, whose counts give the readies,
-so no field of an arriving message reaches past a queue register in its own
-cycle. The HT is not idle while a queue holds a message.
+(``msg_ht_req``, ``msg_ht_rsp`` and ``msg_ht_dat``), consults from the SP
+(``sp_ht_con``) and pushes from the push engine (``push_ht_req``) first wait a
+cycle in a two-entry queue each. The readies toward the message layer, the SP
+and the push engine come from the queue counts, so no field of an arriving
+message reaches past a queue register in its own cycle, and the allocation
+stage, the inbound checks and the data path read the queue heads. The cost is
+a cycle of latency at the home, and consults and pushes are not on the latency
+targets. The HT is not idle while a queue holds a message.
 
 Allocation
 ~~~~~~~~~~
@@ -239,14 +244,18 @@ bandwidth, so a home serving a few busy neighbours does not run short while
 the reserves of quiet sockets sit unused.
 
 A remote request that finds neither a reserved nor a shared entry gets Retry,
-and the HT adds one to its source's owed count. When an entry frees while
-some count is above zero, the HT holds it for the next owed source in
-round-robin order, sends CreditGrant and lowers the count. A CreditGrant
-waits a cycle in a register of its own and then leaves ahead of every other
-reply, and Retry only needs that register to be empty. Consults are not
-retried, and the SP holds ``s_snp`` back while no entry is free. The home
-socket's own reserve is kept for consults, and a waiting consult counts as
-the home socket in the round robin, so remote traffic cannot starve it.
+and the HT adds one to its source's owed count. When an entry frees while some
+count is above zero, the HT holds it for the next owed source in round-robin
+order, sends CreditGrant and lowers the count. The held entry goes to the next
+request of that source that the allocation stage takes, so a request of the
+source that reaches the stage ahead of the resend uses it, and the resend is
+then retried once more. A CreditGrant waits a cycle in a register of its own
+and then leaves ahead of every other reply, and Retry only needs that register
+to be empty. Consults are not retried. A consult that finds no entry waits at
+the head of the consult queue, and once the queue is full the SP holds
+``s_snp`` back. The home socket's own reserve is kept for consults, and a
+waiting consult counts as the home socket in the round robin, so remote
+traffic cannot starve it.
 
 An entry held for a socket is offered to that socket's requests by a picker
 over the held entries, and for the first two cycles after the grant by the
@@ -355,12 +364,15 @@ whose entry becomes ready waits one cycle in its group before it can be sent.
 Pushes
 ~~~~~~
 
-A push from the push engine is allocated like a consult. It shares the
-consult input of the allocation stage, and the two take turns. A push uses
-only the push reserve, and ``push_ht_req_ready`` is high only in the cycle in
-which the push is allocated, so a push is never refused. The entry keeps the
-consumer as its socket and the producer in the low bits of its tag field,
-since PushData carries the entry itself in ``TAG``.
+A push from the push engine is allocated like a consult. It shares the consult
+input of the allocation stage, and the two take turns. A push uses only the
+push reserve, never the shared pool. ``push_ht_req_ready`` is high when the
+push queue has room, and a push that the queue takes is sure to be allocated,
+because only the push reserve can hold it back and every push entry ends on
+its own. A push is never refused. It waits at the queue head while the reserve
+is in use, and the HT is not idle meanwhile. The entry keeps the consumer as
+its socket and the producer in the low bits of its tag field, since PushData
+carries the entry itself in ``TAG``.
 
 The push joins its line's queue, and at the head it issues a Push lookup,
 which re-reads the directory. If the directory cancels it, the entry ends at
@@ -624,9 +636,10 @@ Signal                        Direction   Meaning
 ``ht_push_kill_late``         ht to push  The kill comes from a RdShared of
                                           the consumer
 ``push_ht_req_valid``         push to ht  Push from the push reserve
-``push_ht_req_ready``         ht to push  High only when the HT can take the
-                                          push into an entry now, so a push
-                                          never gets Retry
+``push_ht_req_ready``         ht to push  High when the HT's push queue has
+                                          room. A push taken into the queue is
+                                          always allocated, so a push never
+                                          gets Retry
 ``push_ht_req_addr``          push to ht  Line address of the push
 ``push_ht_req_writer``        push to ht  Producer
 ``push_ht_req_reader``        push to ht  Consumer
@@ -1086,9 +1099,9 @@ Module                     Ports and behaviour
 ``glc_bank_gate``          Parameter ``BANKS``. Ports ``clk``, ``rst_n``,
                            ``gate_en``, ``test_mode``, ``busy_next``,
                            ``arrive``, ``bank_en``, ``bank_clk``. Bank ``b``
-                           is enabled in reset, with ``gate_en`` low, with
-                           ``busy_next[b]`` in the cycle before or with
-                           ``arrive[b]``.
+                           is enabled in reset, with ``gate_en`` low in the
+                           cycle before, with ``busy_next[b]`` in the cycle
+                           before or with ``arrive[b]``.
 ``glc_fifo``               Parameters ``DEPTH``, ``WIDTH``. Ports ``clk``,
                            ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
                            ``out_valid``, ``out_ready``, ``out_data``,
@@ -1782,12 +1795,12 @@ from the tag in that register. For bank ``b`` in cycle ``t``:
 ======  ================================================================
 Unit    Bank enable
 ======  ================================================================
-HT      ``!rst_n`` or ``!PM_CFG.GATE_EN`` or, in ``t-1``, an entry of the
-        bank valid, an allocation into the bank written, or an allocation
-        into the bank chosen
-RT      ``!rst_n`` or ``!PM_CFG.GATE_EN`` or, in ``t-1``, an entry of the
-        bank active or a request written into the bank, or, in ``t``,
-        ``sp_rt_req_valid`` with ``sp_rt_req_tag`` in the bank
+HT      ``!rst_n`` or, in ``t-1``, ``!PM_CFG.GATE_EN`` out of reset, an
+        entry of the bank valid, an allocation into the bank written, or an
+        allocation into the bank chosen
+RT      ``!rst_n`` or, in ``t-1``, ``!PM_CFG.GATE_EN`` out of reset, an
+        entry of the bank active or a request written into the bank, or,
+        in ``t``, ``sp_rt_req_valid`` with ``sp_rt_req_tag`` in the bank
 ======  ================================================================
 
 So a bank enable rises at the latest in the cycle in which the first
@@ -1799,6 +1812,11 @@ quiesce) keeps its bank open while it waits. Both enables come from a
 register, or for the RT from a two-bit decode of the socket port's request
 register, so they reach the gate in a few gates at 360 MHz and add no cycle
 to any path.
+
+The gate enable is registered in ``glc_bank_gate``, so a write of
+``PM_CFG.GATE_EN`` reaches the bank enables one cycle later. It can only open
+banks, and a bank that is busy is open whatever its value, so the delay never
+gates a bank that is needed.
 
 The HT's free entries come from four pickers, one for each group of entries
 that share the index's low two bits, and allocation takes the picks of the

@@ -559,14 +559,19 @@ Retry and CreditGrant
    home reserves it for one owed source, chosen round-robin among the sources
    with a count above zero, sends that source CreditGrant and lowers its
    count. Each CreditGrant makes the requester resend its oldest retried
-   request, which then allocates. The socket sees only a longer wait.
-   A request never gets Retry while an entry is held for its source. In the
-   cycle or two in which a held entry is not yet offered to the allocation
-   stage, the request waits at the home instead. Consults are never retried.
-   They are held back on ``s_snp`` instead, and the home socket's own reserve
-   serves only its consults, so it is never handed out with CreditGrant. A
-   consult that finds no room takes part in the round-robin of freed entries
-   as the home socket's turn, and the entry is held for it without a message.
+   request. The held entry goes to the next request of that source that the
+   home takes, whatever its line. This is normally the resend, which then
+   allocates. If the home takes another request of the same source first (one
+   that was already on its way when the Retry was decided), that request takes
+   the entry, and the resend gets Retry again and is owed a new CreditGrant.
+   The socket sees only a longer wait. A request never gets Retry while an
+   entry is held for its source. In the cycle or two in which a held entry is
+   not yet offered to the allocation stage, the request waits at the home
+   instead. Consults are never retried. They are held back on ``s_snp``
+   instead, and the home socket's own reserve serves only its consults, so it
+   is never handed out with CreditGrant. A consult that finds no room takes
+   part in the round-robin of freed entries as the home socket's turn, and the
+   entry is held for it without a message.
 
 A full directory set
    A request whose directory set has every way held by an active home tracker

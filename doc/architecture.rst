@@ -68,11 +68,11 @@ Socket port
 -----------
 
 The SP holds every socket channel in a skid register, so the socket sees a
-registered ready and the trackers see a registered request. It checks the
-half and the home socket of every ``s_req`` and ``s_snp`` and answers a
-failed check itself with an error completion, logging the code and address.
-WriteBack beats go to the RT as they arrive, and the WriteBack request
-follows when both beats are in.
+registered ready and the trackers see a registered request. It checks the half
+and the home socket of every ``s_req`` and ``s_snp`` and answers a failed
+check itself with an error completion, logging the code and address. WriteBack
+beats go to the RT as they arrive, and the WriteBack request follows only when
+the RT has taken both beats.
 
 Outbound, each socket channel and data lane ends in a two-entry skid: the
 output register that the socket sees and one spare entry behind it. The merge
@@ -127,6 +127,18 @@ races need care:
   RdOwn, because the socket no longer has the copy it meant to upgrade.
 * The RT keeps retried requests in age order and resends the oldest one on
   every CreditGrant, so every Retry is matched by one resend.
+
+Each data lane from the SP first enters a two-entry input register, and the
+lane's ready is high while the register's second entry is free. The ready
+therefore depends on no field of the offered beat, and a lane still takes one
+beat a cycle. The kind, the snoop slot and the line buffer bank are checked
+on the registered beat, which costs WriteBack and snoop data one cycle.
+Because the SP sends a WriteBack on once the RT has taken its last beat, that
+beat may still wait in the input register, for example behind a beat that a
+burst of grants keeps out of its line buffer bank. The WriteBack's own read
+and the read of a held copy for a snoop therefore wait while an input
+register holds a WriteBack beat for their bank. The RT is not idle while an
+input register holds a beat.
 
 The picks over all 256 entries (responses and grant data toward the socket,
 WriteBacks, CompAck and PushAck toward the homes) work in two levels. Each
@@ -1155,6 +1167,9 @@ Channel                To        Fields
 
 The two beats of a line arrive back to back on one lane, beat 0 first. The SP
 never splits a line across lanes or interleaves two lines on one lane.
+``sp_rt_dat_ready`` comes from a register in the RT for each lane and does not
+depend on the lane's valid, kind, tag or beat. Beats of a kind other than
+``WB`` or ``SNP`` are taken and dropped.
 
 Outbound, RT and HT to SP. Each carries ``addr`` (the line address) in
 addition to the socket-visible fields, so that the SP can keep socket rule 6.

@@ -506,56 +506,72 @@ Slots and issue
 ~~~~~~~~~~~~~~~
 
 The engine has 32 slots, each with a line address, producer, consumer and
-deadline. An arm request is taken when ``cfg_push_en`` is high,
-``pm_quiesce`` is low and the throttle lets it through. A taken request for a
-line that a slot already holds re-arms that slot with the new producer,
-consumer and deadline, and a slot that had already fallen due starts timing
-again. Otherwise the request takes the lowest-numbered free slot, and when
-every slot is busy it is lost and counted in ``PUSH_ARM_LOST``, not as a
-drop. A slot freed in a cycle can be armed from the next one.
+deadline. An arm request is taken when ``cfg_push_en`` was high and
+``pm_quiesce`` low in the cycle in which it arrived. The throttle does not
+hold arms back, it acts when a push is due (see "Throttle"). A taken request
+for a line that a slot already holds re-arms that slot with the new
+producer, consumer and deadline, and a slot that had already fallen due
+starts timing again. Otherwise the request takes the lowest-numbered free
+slot, and when every slot is busy it is lost and counted in
+``PUSH_ARM_LOST``, not as a drop. A slot freed in a cycle can be armed from
+the next one.
 
-A free-running 13-bit cycle count keeps time. Arming stores the deadline, the
-count plus the consumer's delay, and every slot compares its deadline with
-the count each cycle. Delays stay below 8,192 cycles, so the compare never
-matches early. Every input except ``push_ht_req_ready`` leaves a register of
-its source unit. The engine keeps, for every consumer, the deadline that an arm
-in the next cycle would get, so the clamp and the add run a cycle ahead of
-the arm request. A slot armed in cycle ``t`` with delay ``d`` falls due at
-the end of cycle ``t + d``.
+A free-running 13-bit cycle count keeps time, and every slot compares its
+deadline with the count each cycle. Delays stay below 8,192 cycles, so the
+compare never matches early. The engine takes the arm requests, kills,
+reports and remote reads into input registers, and they act in the cycle
+after they arrive. Only ``push_ht_req_ready`` is used in the cycle in which
+it arrives. An arm that arrives in cycle ``t`` writes its slot at the end of
+cycle ``t + 1`` with the deadline of the count in that cycle plus its
+consumer's delay as read in that cycle. The compare matches in cycle
+``t + 1 + d``, its result is registered, and the slot falls due at the end
+of cycle ``t + d + 2``. In that cycle a kill, a re-arm or quiesce of the slot
+wins over the due mark.
 
 Due slots wait for the issue register, which holds one push toward the HT.
-When that register is empty or handing its push over, it loads the slot that
-fell due first, and among slots that fell due in the same cycle the
-lowest-numbered one, from a 32 by 32 age matrix. The push is offered on
-``push_ht_req_*`` from the next cycle, so a push armed in cycle ``t`` is
-offered in cycle ``t + d + 2`` at the earliest, and one push can enter the HT
-a cycle. The slot keeps its line until the HT takes the push. Kills and
-re-arms of a line whose push is in the issue register are ignored, because
-the HT re-reads the directory before it pushes. If the slot that would be
-loaded is killed or re-armed in the same cycle, nothing is loaded.
+In a cycle in which that register is empty or the HT is ready, it loads the
+slot that fell due first, and among slots that fell due in the same cycle
+the lowest-numbered one, from a 32 by 32 age matrix, if the throttle has
+room (see "Throttle"). The push is offered on ``push_ht_req_*`` from the
+next cycle, so a push whose arm arrived in cycle ``t`` is offered in cycle
+``t + d + 4`` at the earliest, and one push can enter the HT a cycle. The
+slot keeps its line until the HT takes the push. Kills and re-arms of a line
+whose push is in the issue register are ignored, because the HT re-reads the
+directory before it pushes. If the slot that would be loaded is killed or
+re-armed in the same cycle, nothing is loaded.
 
 A kill frees the slot that holds the line, unless that slot is in the issue
 register or is re-armed in the same cycle. A kill with ``ht_push_kill_late``
-that frees a slot shortens the consumer's delay by the step in the next
-cycle, as a LATE report does, unless a report changes that consumer's delay
-in the same cycle, which then wins. Without it a consumer that reads before
-the deadline would never see its delay come down.
+that frees a slot that has not yet fallen due shortens the consumer's delay
+by the step in the next cycle, as a LATE report does, unless a report
+changes that consumer's delay in the same cycle, which then wins. Without it
+a consumer that reads before the deadline would never see its delay come
+down. A slot that had fallen due met its deadline before the read, so its
+late kill leaves the delay alone.
 
-Quiesce frees every slot, the one in the issue register included, and
-``push_ht_req_valid`` is low in every cycle in which ``pm_quiesce`` is high,
-the only case in which an offered push is withdrawn. Every freed slot that
-the HT did not take counts as a drop. Quiesce can free 32 slots at once, so
-drops wait in a counter and pulse ``ev_push_dropped`` one a cycle from the
-cycle after the drop. ``push_idle`` is high when no slot is valid and no drop
-is left to report, and ``push_busy`` is high when a slot has fallen due or a
-push waits in the issue register.
+Quiesce frees every slot, the one in the issue register included, at the end
+of the cycle after ``pm_quiesce`` is high, and ``push_ht_req_valid`` is low
+in every cycle in which ``pm_quiesce`` is high and in the cycle after. The
+drop waits a cycle because ``pm_quiesce`` reaches every slot and arrives
+late in the cycle. This is the only case in which an offered push is
+withdrawn before it is taken. Every freed slot that the HT did not take
+counts as a drop. Quiesce can free 32 slots at once, so drops wait in a
+counter and pulse ``ev_push_dropped`` one a cycle from the cycle after the
+drop. ``push_idle`` is high when no slot is valid and no drop is left to
+report, and ``push_busy`` is high when a slot has fallen due, a push waits
+in the issue register or a drop is left to report.
 
-An armed line stays armed while the rest of the instance is idle, and nothing
-but quiesce and a kill removes it. Take a producer that writes its halo lines
-and then computes for several thousand cycles, rewriting lines that it
-already owns. Its instance goes idle and its links sleep, but every armed
-push still leaves at its deadline, because the engine keeps its clock while
-any slot is valid and a due push wakes every unit on its way by its arrivals.
+An armed line stays armed while the rest of the instance is idle, and only
+quiesce, a kill or the throttle at its deadline removes it. Take a producer
+that writes its halo lines and then computes for several thousand cycles,
+rewriting lines that it already owns. Its instance goes idle and its links
+sleep, but every armed push still leaves at its deadline. The cycle count,
+the input registers and the deadline compares run on the free clock, while
+the slots, delays and throttle sit behind the engine's own clock gate (see
+"Power manager" under "Unit interfaces"). An armed line therefore needs the
+gate only in the cycle after its compare matches, when it falls due. A due
+push reaches the HT as an arrival, and every unit on its way wakes by its
+own arrivals, the links included.
 
 Delays
 ~~~~~~
@@ -565,13 +581,14 @@ clamped to the engine's copies of ``cfg_push_delay_min`` and
 ``cfg_push_delay_max`` (the minimum wins if the bounds cross). The register
 keeps its own value, so a delay cut by a lower maximum comes back when the
 maximum is raised again. It resets to zero, so it reads as the minimum until
-the first report. An UNUSED or DROPPED report sets the consumer's delay to
-the clamp of the read value plus the copied ``cfg_push_delay_step``, and a
-LATE report to the clamp of the read value minus the step (zero if the step
-is larger). CANCELLED changes nothing. A report changes the delay from the
-next cycle, and an arm reads the delay as it stood at the start of the cycle
-before, so a report reaches arms one cycle later than it reaches reports. A
-delay that reads as zero acts as one cycle.
+the first report. An UNUSED or DROPPED report sets the consumer's delay to the
+clamp of the read value plus the copied ``cfg_push_delay_step``, and a LATE or
+SERVED_LATE report to the clamp of the read value minus the step (zero if the
+step is larger). Both use one datapath. CANCELLED changes nothing. A report
+changes the delay at the end of the cycle after it arrives, so an arm that
+arrives one cycle after the report reads the new delay, and an arm that
+arrives with it reads the old one. A delay that reads as zero acts as one
+cycle.
 
 The step alone learns slowly when a producer writes a line again soon after
 its push left, because each such push adds only one step. The engine
@@ -585,45 +602,56 @@ at the maximum. For example, a consumer at 64 cycles whose first push of a
 step was taken at count 1,000 stores 936, and an UNUSED report at count 2,300
 sets its delay to 1,364.
 
-The record opens on a take for a consumer that has none, and closes on a
-USED, DROPPED, LATE or CANCELLED report of the consumer, on a late kill of one
-of its slots, and in the cycle before the count would come round to the
+The record opens on a take for a consumer that has none, and closes on a USED,
+DROPPED, LATE, SERVED_LATE or CANCELLED report of the consumer, on a late kill
+of one of its slots, and in the cycle before the count would come round to the
 stored value, so an age never wraps. ISSUED and UNUSED reports leave it open,
 so every UNUSED report of a step measures from the step's first push. The
-count stops while the engine's gate is closed, so an age can only come out
-short. A consumer that never reads a step's lines (the skipping halo) gets a
-delay of about a step, which late kills then shorten again. This costs hits
-but no wrong push, because neither bound of "Wrong guesses" below depends on
-the delay.
+count and the records' open flags run on the free clock, so an age is exact
+and a record closes before it wraps also while the engine's gate is closed. A
+consumer that never reads a step's lines (the skipping halo) gets a delay of
+about a step, which late kills then shorten again. This costs hits but no
+wrong push, because neither bound of "Wrong guesses" below depends on the
+delay.
 
-The engine copies the two bounds and the step into registers of its own every
-cycle, so a new value takes effect for reports one cycle after it reaches the
-engine and for arms two cycles after. In the first cycle after reset an arm
-gets the minimum that ``cfg_push_delay_min`` held during reset. With the
-copies the engine registers the points at which the step saturates (the
-maximum less the step, the minimum plus the step), so the clamp is decided
-beside the add. For example, with bounds of 64 and 400 and a step of 100, an
-UNUSED report against a delay of 350 finds 350 above 300 and writes 400.
+The engine copies the two bounds, the step and ``cfg_throttle_cap`` into
+registers of its own in every cycle in which its gate is open. A configuration
+write opens the gate (see "Power manager"), so the copies always hold the
+values of the cycle before. A new bound, step or cap therefore applies to
+reports and arms that arrive in the cycle in which it reaches the engine's
+inputs or later. With the copies the engine registers the points at which the
+step saturates (the maximum less the step, the minimum plus the step), so the
+clamp is decided beside the add. For example, with bounds of 64 and 400 and a
+step of 100, an UNUSED report against a delay of 350 finds 350 above 300 and
+writes 400.
 
 Throttle
 ~~~~~~~~
 
-The throttle bucket is 9 bits wide. An ISSUED report adds one, and a USED
-report and a drain each take one. The charge is applied first, so a charge
-and a drain in one cycle leave the bucket unchanged. The bucket stays at 0
-when there is nothing to take and at 511 when it is full. A counter of
+The throttle bucket is 9 bits wide. An ISSUED report adds one, and a USED or
+SERVED_LATE report and a drain each take one. The charge is applied first, so
+a charge and a drain in one cycle leave the bucket unchanged. The bucket stays
+at 0 when there is nothing to take and at 511 when it is full. A counter of
 ``ev_ht_remote_read`` drains the bucket on the read that brings it to or past
 ``cfg_throttle_leak`` and starts again from zero. A leak of 0 turns the drain
 off.
 
-An arm request is taken only while the committed count, as it stands at the
-start of the cycle, is below ``cfg_throttle_cap`` plus the 32 slots. The
-committed count is the bucket, the valid slots, and the pushes that the HT
-has taken but not yet reported ISSUED, LATE or CANCELLED (a 5-bit count, up
-on a take, down on those three reports). A push stays in the bucket until its
-USED report, which comes only with the snoop of the next write of the line,
-so a trained step of pushes sits in the bucket until the next step, and the
-32 slots of room keep it from holding back the next step's arms.
+The throttle acts when a push is due, not when a line is armed. When the
+issue register can take the oldest due slot, the slot is loaded only while
+the charged count, as it stands at the start of the cycle, is below the
+copied ``cfg_throttle_cap`` plus 32. The charged count is the bucket, the
+pushes that the HT has taken but not yet reported ISSUED, LATE or CANCELLED
+(a 5-bit count, up on a taken push, down on those three reports) and the push
+in the issue register. Otherwise the slot is dropped once the issue register
+is empty, one slot a cycle, and counted in ``ev_push_dropped``. It makes no
+report and changes no delay. We throttle at the deadline because a push
+stays in the bucket until its USED report, which comes only with the snoop
+of the next write of the line, that is after the grant that arms the line
+again. A throttle at the arm would meet the previous step's read pushes at
+the start of every step and refuse those arms for good, while at the
+deadline, at least the minimum delay later, most of those reports are in. A
+due push is dropped rather than held so that no slot waits for a report that
+may never come, for example at the end of a workload.
 
 Confidence is kept by the HT, which sends the directory ``CONF_UP`` on USED,
 ``CONF_DOWN`` on UNUSED and DROPPED, and ``CLEAR`` of the consumer's bit on
@@ -664,8 +692,14 @@ Signal                        Direction   Meaning
 ``ev_ht_remote_read``         ht to push  Remote read served by the home
 ``pm_quiesce``                pm to push  No arming, no issue, drop every slot
 ``push_idle``                 push to pm  No slot valid, no drop to report
-``push_busy``                 push to pm  A slot due, or a push in the issue
-                                          register
+``push_busy``                 push to pm  A slot due, a push in the issue
+                                          register, or a drop to report
+``push_wake``                 push to pm  The engine's arm, kill, and report
+                                          or remote read input registers, and
+                                          a deadline compare of the cycle
+                                          before or a quiesce drop, one bit
+                                          each
+``pm_push_en``                pm to push  Enable of the engine's clock gate
 ``ev_push_dropped``           push to     One dropped slot
                               regs
 ============================  ==========  =====================================
@@ -700,20 +734,21 @@ directory and the HT:
 * A grant decides its arm on the confidence that its own lookup writes. The
   reports of the snoops that the grant sends come later.
 
-The throttle gives a bound at every home. Only a new slot raises the
-committed count, by one. A taken push moves from the slots to the pushes in
-the HT, and its ISSUED report moves it into the bucket, so neither changes
-the sum, while kills, quiesce, LATE, CANCELLED, USED and drains only lower
-it. A new slot is taken only while the sum is below ``THROTTLE_CAP`` + 32,
-so the sum never exceeds ``THROTTLE_CAP`` + 32 while the cap is unchanged.
-The bucket is part of the sum, so issued pushes less USED reports less
-drains never exceed the cap plus 32, which is within the cap plus 32 plus
-the push entries (``HT_RSV.PUSH``) at a home that the test plan checks.
-Every USED report is a push that was read, so the pushes
-never read in a plane (``PUSH_ISSUED`` less ``PUSH_USED``) are at most the
-sum over the homes of ``THROTTLE_CAP`` + 32 + ``HT_RSV.PUSH`` + one for every
-``THROTTLE_LEAK`` remote reads that the home served. With the reset values
-that is 72 a home and one more per 128 remote reads.
+The throttle gives a bound at every home. Only a load into the issue
+register raises the charged count, by one. A take moves the push from the
+issue register to the pushes in the HT, and its ISSUED report moves it into
+the bucket, so neither changes the count, while quiesce, LATE, CANCELLED,
+USED, SERVED_LATE and drains only lower it. A push is loaded only while the
+count is below ``THROTTLE_CAP`` + 32, so the count never exceeds
+``THROTTLE_CAP`` + 32 while the cap is unchanged, and the bucket with it.
+The bucket stops at 0, so issued pushes less USED and SERVED_LATE reports
+less drains never exceed the cap plus 32. Every USED or SERVED_LATE report
+is a push that was read, so the pushes never read in a plane
+(``PUSH_ISSUED`` less ``PUSH_USED``) are at most the sum over the homes of
+``THROTTLE_CAP`` + 32 + one for every ``THROTTLE_LEAK`` remote reads that the
+home served. With the reset values that is 64 a home and one more per 128
+remote reads. A push that the throttle drops at its deadline was never
+issued.
 
 A push also costs link flits, counted on every hop:
 
@@ -1036,20 +1071,24 @@ flits and PushAck with push, 5 flits, so push must not add link traffic.
 Idle
 ~~~~
 
-The default standby idle timer of 256 cycles plus a handshake of about two
-PHY latencies stays under the 1,000-cycle limit. Armed pushes are kept
-through an idle period. The push engine stays clocked while it holds one,
-but its enable is not part of the idle duty. A push that goes out later sends
-PushData, a payload flit, so it is a transaction, and the limit and the duty
-window count again from its last flit. A push that the directory re-read
-cancels sends nothing on a port or a link, so it moves neither the limit nor
-the window, while the HT and directory cycles that it takes, each followed by
-the hold time, count in the duty. Nine such pushes in one window would take
-an instance past 5%, so the directory kills an armed line when the home
-serves the RdShared of its consumer or the WriteBack of its producer, the two
-accesses after which the re-read would cancel the push. A push that is still
-cancelled is one whose producer lost the line to a third socket, which is
-traffic of its own.
+The default standby idle timer of 256 cycles plus a handshake of about two PHY
+latencies stays under the 1,000-cycle limit. Armed pushes are kept through an
+idle period. The push engine is gated while it holds one, and its enable is
+part of the idle duty. A push that goes out later sends PushData, a payload
+flit, so it is a transaction, and the limit and the duty window count again
+from its last flit. A push that the directory re-read cancels sends nothing on
+a port or a link, so it moves neither the limit nor the window, while the HT
+and directory cycles that it takes, each followed by the hold time, and the
+push engine's cycles count in the duty. A deadline costs the engine about 5
+enable cycles (the compare's wake, the due slot, the load, the busy copy and
+the hold of one cycle) and a cancelled push about 2 more for its report, so a
+cancelled push costs about 54 enable cycles (HT 26, directory 21, engine 7)
+against 450 for nine enables. Nine such pushes in one window take an instance
+past 5%, so the directory kills an armed line when the home serves the
+RdShared of its consumer or the WriteBack of its producer, the two accesses
+after which the re-read would cancel the push. A push that is still cancelled
+is one whose producer lost the line to a third socket, which is traffic of its
+own.
 
 Memories
 ~~~~~~~~
@@ -1605,16 +1644,18 @@ never gated, so the socket side and APB are always seen.
 
 The enable of a unit is high while the unit is busy, while a valid or done
 strobe arrives at one of its inputs, and for a hold time after both
-(``PM_CFG.HOLD``, 16 cycles by default). Busy is the unit's ``<unit>_idle``
-output, low, registered once. The arrival term is not registered. It is the
-OR of the valids that enter the unit, and every one of them comes from a
-register outside the unit's gate (the socket port's skid and output
-registers, or the output register of another unit, which holds its valid
-while it waits). The gate is therefore open for the very edge that takes the
-transfer, the unit is busy from the next cycle on, and a new request pays no
-wake latency in the trackers, the message layer or the router. The hold time
-lets the units' own event strobes and pipeline tails finish before the gate
-closes.
+(``PM_CFG.HOLD``, 16 cycles by default). The push engine's hold is always one
+cycle, because its busy output covers every longer tail, and each deadline
+would otherwise add the hold time to the idle duty. Busy is the unit's
+``<unit>_idle`` output, low, registered once. The arrival term is not
+registered. It is the OR of the valids that enter the unit, and every one of
+them comes from a register outside the unit's gate (the socket port's skid and
+output registers, or the output register of another unit, which holds its
+valid while it waits). The gate is therefore open for the very edge that takes
+the transfer, the unit is busy from the next cycle on, and a new request pays
+no wake latency in the trackers, the message layer or the router. The hold
+time lets the units' own event strobes and pipeline tails finish before the
+gate closes.
 
 For example, the socket sends a RdShared to an instance that has been idle
 for a while. The SP takes it into its skid register, and in the next cycle
@@ -1639,21 +1680,25 @@ Unit   Enable of               Gated while
                                ``phy_wake_in``) for the hold time, and its
                                stall toward the router was high in this
                                cycle and the two before
-8      Push engine             ``push_idle`` and no arm, kill, push report
-                               or remote read for the hold time
+8      Push engine             ``push_busy`` low, no ``push_wake`` term,
+                               and no quiesce while ``push_idle`` is low,
+                               for one cycle
 9-12   HT entry bank 0 to 3    See "Tracker entry banks" below
 13-16  RT entry bank 0 to 3    See "Tracker entry banks" below
 =====  ======================  ==============================================
 
-An armed line keeps ``push_idle`` low, and with it the push engine's gate
-open, so the cycle count and the deadline compares run while the rest of the
-instance is gated and a push falls due on time. We keep the engine clocked
-rather than wake it for each deadline because it also takes kills, reports
-and remote reads in any cycle. While ``push_idle`` is high the slots are
-empty, and the count stops with the clock, which is harmless because every
-deadline is taken from the count while the engine is clocked. A due push
-opens the HT by its offer, and the directory, message layer, router and link
-by their own arrivals. The power manager opens nothing else for it.
+The push engine takes its arms, kills, reports and remote reads into input
+registers on the free clock, and its cycle count and deadline compares run
+there too, while its slots, delays and throttle sit behind its own
+``glc_clock_gate``, which ``pm_unit_en[8]`` drives. Those input registers and
+the registered compare results are the engine's arrivals (``push_wake``), so
+the gate opens in the cycle in which they act, one cycle after the request
+or the compare, as for every other unit. Quiesce while ``push_idle`` is low
+is an arrival as well, because it drops the armed lines. An armed line alone
+therefore leaves the gate closed, and a push still falls due at its deadline
+however quiet the plane is. A due push opens the HT by its offer, and the
+directory, message layer, router and link by their own arrivals. The power
+manager opens nothing else for it.
 
 The buffer RAMs have gates of their own under their unit's gate, each enabled
 only in a cycle in which the RAM is written or read, so a gated RAM's read
@@ -1673,9 +1718,9 @@ Replay buffer (per link)    ``glc_link``          New flit sent or a replay
                                                   read
 ==========================  ====================  ==========================
 
-The duty of the idle target is taken over the enables 0 to 7, as the Bridge
-interface specification defines it. The push engine's enable (8) and the
-bank enables (9 to 16) are counted but are not part of that duty.
+The duty of the idle target is taken over the enables 0 to 8, as the Bridge
+interface specification defines it. The bank enables (9 to 16) are counted but
+are not part of that duty.
 
 A link that is up and awake sends a flit every cycle, so its gate closes only
 in standby, and then the whole link is gated, its standby controller
@@ -1704,18 +1749,20 @@ unit is clocked for the hold time after reset and after any APB write, so a
 unit that registers part of its configuration sees the new value.
 
 The input ``test_mode`` drives the ``test_en`` input of every
-``glc_clock_gate``: the nine unit gates in ``glc_top``, the four entry bank
-gates of each tracker, the four directory bank gates and the gates of the
-line buffers, the push buffer, the router input buffers and the replay
-buffers. It reaches nothing else, so the enables, the ``UNITn_EN`` counters
-and ``PM_STATUS`` are the same as with the input low. The ports must be the
-same cycle for cycle as well, so no register may rely on its gate to hold. A
-gated unit is idle and has no arrival, so most registers keep their value on
-an extra edge, a gated RAM sees its own enables low, and a tracker entry that
-is not busy is rewritten in full when it is allocated. Two registers would
-move and be read later, so they take their unit's enable: the link's standby
-probe waits for ``pm_link_en``, and the directory's victim LFSR steps only
-with ``pm_dir_en``. The tracker timeouts' tick counters and the requester
+``glc_clock_gate``: the eight unit gates in ``glc_top``, the push engine's
+gate in ``glc_push``, the four entry bank gates of each tracker, the four
+directory bank gates and the gates of the line buffers, the push buffer, the
+router input buffers and the replay buffers. It reaches nothing else, so the
+enables, the ``UNITn_EN`` counters and ``PM_STATUS`` are the same as with the
+input low. The ports must be the same cycle for cycle as well, so no register
+may rely on its gate to hold. A gated unit is idle and has no arrival, so most
+registers keep their value on an extra edge, a gated RAM sees its own enables
+low, and a tracker entry that is not busy is rewritten in full when it is
+allocated. The push engine's cycle count, input registers and deadline
+compares run on the free clock, so they are the same either way. Two registers
+would move and be read later, so they take their unit's enable: the link's
+standby probe waits for ``pm_link_en``, and the directory's victim LFSR steps
+only with ``pm_dir_en``. The tracker timeouts' tick counters and the requester
 tracker's timeout scan still move on an extra edge, so with ``TRK_TIMEOUT``
 set an entry timeout can be reported in another cycle with the input high.
 

@@ -385,6 +385,12 @@ idle-after-push`` and ``test-idle-read-first`` for the kills of T7. The kill of 
 mark for the reader's RdShared, so that the killed push still shortens its
 consumer's delay as the LATE report of its re-read would have.
 
+The push engine is now gated while lines are only armed. Its count, input
+registers and deadline compares run on the free clock, and a compare's
+registered result opens the gate for the cycle in which its slot falls due.
+This replaces the fix of T5 (keep the engine clocked while a slot is valid),
+and the engine's enable is counted in the idle duty.
+
 The fix of T2 has since changed. A group that holds the demoted head as its
 winner still offers it in the demotion cycle and drops it in the next one,
 and the issue register drops the head's operation in the cycle after the
@@ -444,12 +450,7 @@ engine").
        to 842 to 1,364 cycles, short of the rewrites, and a second step of 12
        wrong pushes a home was needed.
      - medium
-     - None yet. A short age lengthens the delay less, never more, and the
-       next wrong push measures again. Keeping the engine clocked while a
-       record is open would remove it, at the cost of the engine's clock for
-       up to 8,192 cycles after a push. The gated half of the random
-       traffic of ``test-push`` checks the engine against a model whose
-       count stops with the gate.
+     - The engine's count now runs on the free clock, so an age is exact.
      - ``test-push``
    * - L4
      - A consumer that does not read a step's lines, as in the skipping
@@ -487,8 +488,9 @@ engine").
        each step. How the requester tracker ends such a push was not
        traced.
      - high
-     - None yet. A push that meets its consumer's read at the home would
-       need to shorten that consumer's delay, as a late kill does, which
-       needs the consumer with the kill of a line that no slot holds.
+     - The consumer marks the PushAck of a push that served its own
+       outstanding read with ``LATE``, the home reports SERVED_LATE, and the
+       engine shortens the consumer's delay by the step and returns the charge
+       to the bucket.
      - ``test-push-halo-quiet``, whose hit target is missed (README,
        section "Known issues").

@@ -1242,21 +1242,21 @@ README, section "Results".
   without push, and link flits per step do not rise. On random-share, unread
   pushes stay below 2% of remote reads and link flits stay within 3% of a run
   without push.
-* Within 1,000 cycles of the last transaction every link is in standby and
-  the clock-enable duty is below 5%. The last transaction is the last cycle
-  in which a socket port of the plane transfers anything or a link carries
-  a payload flit. A push that leaves after the plane went quiet is
-  therefore a transaction, because its PushData is a payload flit, while a
-  push that its home cancels at the directory re-read moves nothing and is
-  not. A link is in standby while both of its ends drive
-  ``phy_sleep`` high and both PHYs are asleep. The duty of one clock enable
-  is the fraction of cycles in which it is high, over the 1,000 cycles that
-  start 1,000 cycles after the last transaction. An instance's duty is the
-  mean over its counted enables: the home tracker, requester tracker,
-  directory, message layer and router (``UNIT0_EN`` to ``UNIT4_EN``) and the
-  links below the dimension strap (``UNIT5_EN`` to ``UNIT7_EN``). The target
-  holds for every instance of the plane. The tracker entry bank enables
+* Within 1,000 cycles of the last transaction every link is in standby and the
+  clock-enable duty is below 5%. The last transaction is the last cycle in
+  which a socket port of the plane transfers anything or a link carries a
+  payload flit. A push that leaves after the plane went quiet is therefore a
+  transaction, because its PushData is a payload flit, while a push that its
+  home cancels at the directory re-read moves nothing and is not. A link is in
+  standby while both of its ends drive ``phy_sleep`` high and both PHYs are
+  asleep. The duty of one clock enable is the fraction of cycles in which it
+  is high, over the 1,000 cycles that start 1,000 cycles after the last
+  transaction. An instance's duty is the mean over its counted enables: the
+  home tracker, requester tracker, directory, message layer and router
+  (``UNIT0_EN`` to ``UNIT4_EN``), the links below the dimension strap
+  (``UNIT5_EN`` to ``UNIT7_EN``) and the push engine (``UNIT8_EN``). The
+  target holds for every instance of the plane. The tracker entry bank enables
   (``UNIT9_EN`` to ``UNIT16_EN``) are not part of the duty, because each runs
-  only under its tracker's enable. They are defined in section "Tracker
-  entry banks" of the Bridge microarchitecture, with the signals that a
-  testbench may read.
+  only under its tracker's enable. They are defined in section "Tracker entry
+  banks" of the Bridge microarchitecture, with the signals that a testbench
+  may read.

@@ -109,28 +109,33 @@ Target              What it covers
                     quiet counts at their top value.
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
-                    request held, delay adaptation at both bounds, a late
-                    kill shortening its consumer's delay, the throttle's
-                    charge, refund, drain and limit (the bucket, the armed
-                    slots and the pushes taken but not yet reported against
-                    the cap plus 32), quiesce drops,
-                    deadlines across the wrap of the cycle count (on both
-                    sides of it and on its last and first values, with the
-                    earliest slot killed first or taken first, each push
-                    offered exactly d + 2 cycles after its arm), random
-                    traffic and reset in traffic. The engine also runs
-                    behind a model of the power manager's gate, with hold
-                    times down to 0: 32 lines armed before a quiet spell
-                    must all leave at their deadlines, and the home tracker
-                    takes no push at a deadline while two more slots fall
-                    due, which must follow the first push one a cycle in
-                    deadline order. ISSUED, USED, UNUSED, DROPPED and LATE
-                    reports and remote reads arrive in cycles in which only
-                    they open the gate, and each must reach the throttle or
-                    the delay (a full table shows through the lost arm
-                    strobe whether the throttle let an arm through). Half
-                    of the random traffic runs gated, in busy and quiet
-                    spells.
+                    request held, delay adaptation at both bounds, a late kill
+                    shortening its consumer's delay, the throttle's charge,
+                    refund (USED and SERVED_LATE), drain and limit (the
+                    bucket, the pushes taken but not yet reported and the
+                    issue register against the cap plus 32, a due push dropped
+                    at the limit, and a step's first arms taken with the
+                    bucket full), quiesce drops, deadlines across the wrap of
+                    the cycle count (on both sides of it and on its last and
+                    first values, with the earliest slot killed first or taken
+                    first, each push offered exactly d + 4 cycles after its
+                    arm), random traffic and reset in traffic. The engine also
+                    runs behind a model of the power manager's gate, driven by
+                    its own wake and busy outputs: the gate stays closed while
+                    lines are only armed and opens for each arm, report,
+                    remote read, kill, deadline and quiesce in the cycle after
+                    it (quiesce in its own cycle), and a kill, a re-arm and
+                    quiesce in the cycle after a deadline compare win over it.
+                    32 lines armed before a quiet spell must all leave at
+                    their deadlines, and the home tracker takes no push at a
+                    deadline while two more slots fall due, which must follow
+                    the first push one a cycle in deadline order. ISSUED,
+                    USED, UNUSED, DROPPED and LATE reports and remote reads
+                    arrive in cycles in which only they open the gate, and
+                    each must reach the throttle or the delay (a due push's
+                    fate at the limit shows whether the throttle saw the
+                    report). Half of the random traffic runs gated, in busy
+                    and quiet spells.
 ``test-rt-push``    Requester tracker with its push buffer against home and
                     socket models: keep and hit, drops against own RdOwn,
                     Upgrade and WriteBack, a push during the own RdShared, a

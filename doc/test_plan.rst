@@ -163,322 +163,384 @@ Target              What it covers
 Plane tests
 -----------
 
-============================  ==================================================
-Target                        What it covers
-============================  ==================================================
-``test-plane2``               Two sockets end to end: five refused requests
-                              and consults (codes 1, 2, 11, 3 and 12), whose
-                              first refusal must stay in each error log with
-                              the overflow bit set until firmware clears it,
-                              then reads, ownership, upgrades, write-backs
-                              and consults. On an instance that never had 15
-                              HT entries busy and sent no Retry, no HT entry
-                              bank above bank 0 was clocked.
-``test-plane4``,              Random sharing on four and eight sockets with
-``test-plane8``               multi-hop routing and backpressure on every
-                              socket channel, four sockets at a bit error rate
-                              of 1e-6.
-``test-plane-reset``          Whole-plane reset in mid-traffic, then requests
-                              in the first cycle after reset.
-``test-latency``              Pass-through hop (4 cycles or fewer) and socket
-                              request to first link flit (6 cycles or fewer),
-                              with only bank 0 of each tracker clocked.
-``test-top-regs``             Register reset values and PSLVERR at the top.
-``test-dr1`` to               Directed cases of the design review (see the
-``test-dr5``                  design review document).
-``test-dr11``,                All-to-all one-hop reads on four and on eight
-``test-dr11-8``               sockets (DR11), PHY latency 24, memory latency
-                              100: every link direction at least 85% busy.
-                              Completed reads per cycle and the share of Retry
-                              and CreditGrant flits are printed per direction
-                              beside the figure. Every RT bank that holds
-                              socket tags is clocked, and an HT that had more
-                              than 64b entries busy at once clocked a bank of
-                              b or above.
-``test-r1``, ``test-r3``,     Directed cases of the second review.
+===============================  ==================================================
+Target                           What it covers
+===============================  ==================================================
+``test-plane2``                  Two sockets end to end: five refused requests
+                                 and consults (codes 1, 2, 11, 3 and 12), whose
+                                 first refusal must stay in each error log with
+                                 the overflow bit set until firmware clears it,
+                                 then reads, ownership, upgrades, write-backs
+                                 and consults. On an instance that never had 15
+                                 HT entries busy and sent no Retry, no HT entry
+                                 bank above bank 0 was clocked.
+``test-plane4``,                 Random sharing on four and eight sockets with
+``test-plane8``                  multi-hop routing and backpressure on every
+                                 socket channel, four sockets at a bit error rate
+                                 of 1e-6.
+``test-plane-reset``             Whole-plane reset in mid-traffic, then requests
+                                 in the first cycle after reset.
+``test-latency``                 Pass-through hop (4 cycles or fewer) and socket
+                                 request to first link flit (6 cycles or fewer),
+                                 with only bank 0 of each tracker clocked.
+``test-top-regs``                Register reset values and PSLVERR at the top.
+``test-dr1`` to                  Directed cases of the design review (see the
+``test-dr5``                     design review document).
+``test-dr11``,                   All-to-all one-hop reads on four and on eight
+``test-dr11-8``                  sockets (DR11), PHY latency 24, memory latency
+                                 100: every link direction at least 85% busy.
+                                 Completed reads per cycle and the share of Retry
+                                 and CreditGrant flits are printed per direction
+                                 beside the figure. Every RT bank that holds
+                                 socket tags is clocked, and an HT that had more
+                                 than 64b entries busy at once clocked a bank of
+                                 b or above.
+``test-r1``, ``test-r3``,        Directed cases of the second review.
 ``test-r2-upgrade``
-``test-model-fix-a``,         Counterexamples of the protocol models, driven
-``test-model-fix-b``,         from the socket ports.
+``test-model-fix-a``,            Counterexamples of the protocol models, driven
+``test-model-fix-b``,            from the socket ports.
 ``test-model-pipeline``
-``test-harness-standin``      The harness against a transaction-level stand-in
-                              bridge, to show that its checks work without RTL.
-``test-idle-power-short``     The idle target on eight sockets after a random
-                              burst: every link in standby within 1,000 cycles
-                              of the last transaction, clock-enable duty below
-                              5% per instance over the next 1,000 cycles, every
-                              tracker entry bank enable low in that window,
-                              each ``UNITn_EN`` counter read at the start and
-                              at the end of the window against the enables
-                              seen by the harness, the wake latency of the
-                              first read, a second burst, and plane resets with
-                              the links in standby and while they wake, each
-                              followed by requests in the first cycle after
-                              reset, with a burst of 10 steps. A push armed in
-                              the burst may leave after it, and then moves the
-                              last transaction. Any traffic more than 500
-                              cycles after the sockets went quiet must lie
-                              within 1,000 cycles of a PushData. The
-                              customer's full run is ``run-idle-power``.
-``test-idle-read-first``      The idle target on eight sockets with pushes
-                              whose consumers read them first
-                              (``--workload idle-after-read``). After the
-                              burst, socket h^1 writes nine lines homed at h,
-                              and socket h^2 reads them, four times to train,
-                              and then writes them again 30 cycles apart,
-                              which arms 72 pushes with a delay of 1,600
-                              cycles. The consumers read every line at once,
-                              so the deadlines fall in the idle window. Every
-                              armed line must be killed by its consumer's read
-                              (72 more in ``PUSH_DROPPED``), no push may be
-                              issued, and every check of
-                              ``test-idle-power-short`` applies.
-``test-dr2``                  A push-buffer hit held on ``m_dat`` and ``m_rsp``
-                              while the home's write snoops the line.
-``test-dr3``                  RdOwn after a push, an Upgrade that hits the push
-                              buffer, and Upgrades that cross the writer's
-                              SnpInv on trained lines.
-``test-push-read-race``       A push that meets the consumer's own read, sent
-                              as the push takes its copy from the home socket.
-``test-push-reown``           A remote producer writes again while the answer
-                              to the push's SnpShared is on the link.
-``test-push-backinv``         Back-invalidation of an armed line in a full
-                              directory set. No PushData may follow it.
-``test-push-full``            72 pushes to one consumer, more than its push
-                              buffer holds, then reads of every line.
-``test-dr8``                  Quiesce with an armed push, route-table rewrite
-                              and release. No payload flit while quiesced,
-                              the push still armed at quiesce, counted dropped
-                              by it and never issued.
-``test-dr12``                 Random sharing with the push threshold at 0. The
-                              throttle keeps issued less used less drained pushes
-                              within its cap.
-``test-dr13``                 An armed push after a trained burst, with a
-                              delay of 2,000 cycles. Every link must sleep
-                              while it waits, its PushData must arrive 2,000
-                              to 3,000 cycles after the write, nothing may be
-                              dropped, and every link must be back in standby
-                              within 1,000 cycles of the push's last flit.
-``test-r2-push``              A push serves a read, then the reader's Upgrade
-                              crosses a third socket's RdOwn.
-``test-r4``                   A push that meets the consumer's own RdOwn, or its
-                              WriteBack held at ``WB_DONE``, must be dropped.
-``test-push-snoop-race``      The home's SnpInv of 30 unread pushed lines on 2
-                              sockets, each against the consumer's own RdOwn
-                              of the line. The RdOwn starts 8 to 33 cycles
-                              after the snoop leaves the home, one cycle later
-                              on every line, so that the requester tracker
-                              takes the snoop before, in and after the cycle
-                              in which it allocates the RdOwn, and 42 to 66
-                              cycles after on four more lines, whose answers
-                              leave before the allocation. An answer that leaves
-                              before the allocation must carry ``PUSHED``, a
-                              snoop taken after it must not, ``PUSH_USED`` is
-                              never set, and ``PUSH_UNREAD`` rises by exactly
-                              one for every line.
-``test-push-halo-short``      8 halo steps on 4 sockets with every check on.
-``test-push-share-short``     Random sharing with push on 4 sockets with a
-                              failed link at a bit error rate of 1e-6.
-``test-push-overflow-short``  The overflowing halo for 5 steps: lost arm
-                              requests at every home with more than 32
-                              lines (see "Halo workload"). The short
-                              wrong-guess runs are listed under
-                              "Wrong-guess workloads".
-``test-halo``,                The customer's runs, shortened, on the customer's
-``test-halo-no-push``,        seeds: halo with and without push on eight
-``test-fail-link4``           sockets, and random sharing on four sockets with
-                              link 2:0 failed at a bit error rate of 1e-6.
-                              Every report line reads the bridge's counters
-                              over APB.
-``test-fail-link8-d0`` to     A failed link in each dimension of the 8-socket
-``test-fail-link8-d2``        cube, declared by the firmware procedure of the
-                              interface specification, once under random
-                              sharing and once under all-to-all reads that
-                              fill the input buffer behind each detour hop
-                              (seen through the returned credits). The
-                              transaction bound of the specification is
-                              checked at the sockets and by the trackers'
-                              own timeout. The fill is a case that the run
-                              must reach, not a rule of the design. Its
-                              peak sits within a place or two of the
-                              112-place pool and moves by one with the
-                              seed and the timing of the socket port and
-                              the trackers, so the all-to-all run takes
-                              1,200 reads a socket to fill with margin.
-``test-link-cut``             A link cut in traffic: each end with flits to
-                              deliver goes down with error 8 and raises the
-                              interrupt, and the harness stops with the link
-                              down and the stuck transactions listed. The
-                              harness run fails by design and the target
-                              checks that it failed for this reason. Messages
-                              lost on the cut can leave a holder out of its
-                              presence vector, so the presence check may fire
-                              first. Errors after the cut are allowed, and
-                              the run waits for the link as after a link
-                              down (12,000 cycles past the first error),
-                              because a cut link goes down only after it has
-                              reached its replay limit twice, around a
-                              failed retrain.
-``test-reset-ports``          Whole-plane reset in mid-traffic, then in the
-                              first cycle after it a request, a consult,
-                              answers for idle snoop slots on ``s_rsp`` and
-                              both ``s_dat`` lanes, every ``m_*`` ready high
-                              and an APB read. The answers must be dropped
-                              and logged as error 5.
-``test-ber-short``            Bit errors at 1e-6 with errors forced on the
-                              second flit of data packets, every link
-                              replaying, the bridge's CRC and payload
-                              counters against the PHY model.
-``test-power-light``,         One core of socket 0 reads lines of socket 1
-``test-power-light-fanin``,   one at a time on four sockets, or two cores of
-``test-power-light-2hop``     each other socket read lines of socket 0, each
-                              one at a time, which keeps at most 12 home
-                              tracker entries busy, or on eight sockets one
-                              core of socket 0 reads lines of socket 7, three
-                              hops away. Over a window of the run, every
-                              enable of the sockets off the path, every
-                              enable but the router's and the links' of a
-                              socket that only forwards, the home tracker
-                              and directory of a requester, the requester
-                              tracker of the home, the disabled link and
-                              every tracker entry bank above bank 0 stay
-                              low, and the counters agree. The push engine
-                              is clocked at the home only, since nothing is
-                              armed.
-``test-wake-burst``           A request and a consult on every socket in the
-                              first cycle after the unit enables of every
-                              instance have fallen, and again after every
-                              enable, links included, has fallen, each
-                              followed by a random burst with every check
-                              on. Unit enables that have already fallen when
-                              the cores run out of work are raised for the
-                              hold time by a write of ``PM_CFG`` with its own
-                              value.
-``test-gated-reset``          Plane resets with every gate closed, in the
-                              cycle after a gate opens for a request, while a
-                              link wakes, and with ``PM_CFG.GATE_EN`` at 0.
-                              Every enable is high from the first reset edge
-                              to the end of reset, the unit enables for the
-                              hold time after it, and every enable all the
-                              time while gating is off. A request and a
-                              consult wait on every socket in the first cycle
-                              after each reset, and ``PM_CFG`` returns to its
-                              reset value.
-``test-test-mode``            The idle workload on eight sockets (a burst,
-                              the idle window, a wake and resets in
-                              standby), with 72 lines armed after the burst
-                              with a delay of 4,000 cycles
-                              (``--workload idle-after-push``). None may be
-                              issued by the end of the idle window, and every
-                              home must still hold an armed line then (a
-                              producer's WriteBack may kill some). It runs
-                              once with ``test_mode`` low and once with it
-                              high. The harness finds every
-                              clock gate of every instance in the symbol
-                              table (47 each) and reads its enable and
-                              latch before every clock edge. With the input
-                              low every latch follows its enable. With it
-                              high every latch must be open, every gate must
-                              have had its enable low for at least 200
-                              cycles, and every output port must show the
-                              same value as in the first run in every cycle
-                              after reset. Every other check of the workload
-                              runs in both.
-``test-test-mode-push``       Pushes armed across the idle window on eight
-                              sockets, compared with ``test_mode`` high as
-                              above. It takes minutes, so it is run by hand
-                              and stays outside ``make test``. Trained lines of socket 0 are written by
-                              socket 0 for consumers 1, 3 and 7 and by socket
-                              6 for consumer 5, with the push delay at 3,000
-                              cycles. Before the deadline ``PM_STATUS`` of the
-                              home must show the instance idle, the push
-                              engine busy and its gate open. Each PushData
-                              must reach its consumer 3,000 to 5,000 cycles
-                              after the write, after every link has slept,
-                              with ``PUSH_ISSUED`` up by 4 and
-                              ``PUSH_DROPPED`` unchanged. Every link must be
-                              in standby within 1,000 cycles of the last
-                              flit, and each consumer's read must then hit
-                              its push buffer.
-``test-idle-armed-read``      Armed lines read before their deadline on eight
-                              sockets. Socket 0 writes nine trained lines of
-                              its own, 30 cycles apart with the push delay at
-                              2,000 cycles, and consumer 5 reads them at once,
-                              so that every deadline would fall in the duty
-                              window. Each read kills its line at the home.
-                              The idle target must hold as in
-                              ``test-idle-power-short``, nothing may move on a
-                              port or link after the consumer's last CompAck,
-                              ``PM_STATUS`` of the home must show the instance
-                              and the push engine idle, ``PUSH_ISSUED`` must
-                              not change and ``PUSH_DROPPED`` must rise by
-                              nine.
-``test-power-toggle``         Heavy all-to-all reads on four sockets (384 a
-                              socket to every other socket, 192 in flight)
-                              with writes on shared lines, in three rounds
-                              separated by long gaps, in which the links
-                              sleep, and a short one, in which only the unit
-                              gates close, at three seeds (``SEED`` and the
-                              next two). Every enable of a used unit, each
-                              tracker entry bank included, must rise and
-                              fall at least twice, and each round is an
-                              enable window.
-``test-err-rsp``              A wrong route-table entry on four sockets. Under
-                              quiesce, the table of socket 0 (its own copy and
-                              the copies at its neighbors) sends destination
-                              2 to the local port, so socket 1's RdShared of
-                              a line homed at socket 2 ends at socket 0.
-                              Socket 0 must log code 4 with the line at the
-                              home tracker, raise the interrupt, send one
-                              ErrRsp and pass nothing on to socket 2. Socket 1
-                              must complete the request with ``REQ_ERROR``
-                              within 3,000 cycles and log nothing. The reset
-                              tables then go back under quiesce, and the line
-                              is read and random sharing runs with no ErrRsp
-                              and no error logged.
-``test-quiesce-init``         The quiesce of the failed-link procedure at
-                              plane init on four sockets: quiesce on every
-                              instance right after reset, a poll of each
-                              until it reads quiesced, then every route table
-                              of every instance written with its reset value
-                              while each status is read again. Quiesced must
-                              hold until the release and no write may be
-                              refused.
-``test-snoop-shared``         ``SNP_S`` at the socket port. Socket 1 reads a
-                              line homed at socket 0 and takes it in M with
-                              an Upgrade that no core follows with a write,
-                              so its copy stays clean. The home's next
-                              SnpShared, for socket 2's read or for a local
-                              read at the home, is answered ``SNP_S``. The
-                              bridge must send SnpRsp with ``SHARED`` and no
-                              data, and the home must read memory once for
-                              socket 2 or end the consult with
-                              ``CONSULT_DONE``. A later write by socket 3
-                              must send socket 1 a SnpInv. Six lines, the two
-                              readers in turn.
-``test-command-crc``          Bit errors on link commands in a plane of two
-                              sockets. After a random burst the first three
-                              ``STBY_REQ`` and the first three ``STBY_ACK``
-                              flits are hit, and after every link sleeps, a
-                              read wakes the link and the first three
-                              ``AWAKE`` flits are hit. Every link must sleep
-                              within 1,000 cycles of the last transaction,
-                              the read must complete, each receiver must
-                              count exactly the hits that reached it in
-                              ``LINKk_CRC_ERR``, and no link may replay,
-                              retrain, go down or log an error (DR6).
-``test-retrain``              A retrain in traffic on four sockets, with the
-                              replay limit at 4. From 3,000 cycles into a
-                              random run every payload flit of socket 0 on
-                              link 0 is hit until the link starts to
-                              retrain. The sender must retrain after at
-                              least 4 replays and within the bound of its
-                              replay timers, the partner must answer
-                              ``INIT_ACK`` and send no ``INIT``, and the
-                              first payload flit after the retrain must be
-                              the oldest unacknowledged one. The run must
-                              finish with nothing lost, no link down and no
-                              error logged.
-============================  ==================================================
+``test-harness-standin``         The harness against a transaction-level stand-in
+                                 bridge, to show that its checks work without RTL.
+``test-idle-power-short``        The idle target on eight sockets after a
+                                 random burst: every link in standby within
+                                 1,000 cycles of the last transaction,
+                                 clock-enable duty below 5% per instance over
+                                 the next 1,000 cycles, every tracker entry
+                                 bank enable low in that window, each
+                                 ``UNITn_EN`` counter read at the start and at
+                                 the end of the window against the enables
+                                 seen by the harness, the wake latency of the
+                                 first read, a second burst, and plane resets
+                                 with the links in standby and while they
+                                 wake, each followed by requests in the first
+                                 cycle after reset, with a burst of 10 steps.
+                                 A push armed in the burst may leave after it,
+                                 and then moves the last transaction. Any
+                                 traffic more than 500 cycles after the
+                                 sockets went quiet must lie within 1,000
+                                 cycles of a PushData. The customer's full run
+                                 is ``run-idle-power``. The duty of an
+                                 instance is the mean over the enables 0 to 8,
+                                 the push engine's enable (``UNIT8_EN``)
+                                 included, because the push engine's gate can
+                                 close while lines are armed. The duty tables
+                                 of the power report print the push engine's
+                                 column.
+``test-idle-read-first``         The idle target on eight sockets with pushes
+                                 whose consumers read them first
+                                 (``--workload idle-after-read``). After the
+                                 burst, socket h^1 writes nine lines homed at h,
+                                 and socket h^2 reads them, four times to train,
+                                 and then writes them again 30 cycles apart,
+                                 which arms 72 pushes with a delay of 1,600
+                                 cycles. The consumers read every line at once,
+                                 so the deadlines fall in the idle window. Every
+                                 armed line must be killed by its consumer's read
+                                 (72 more in ``PUSH_DROPPED``), no push may be
+                                 issued, and every check of
+                                 ``test-idle-power-short`` applies.
+``test-idle-armed-power-short``  The idle target with pushes still armed when
+                                 the duty window starts (``--workload
+                                 idle-after-armed``), on four sockets after a
+                                 burst of 2 steps. After the burst, socket h^1
+                                 writes nine lines homed at h and socket h^2
+                                 reads them, four times to train, and socket
+                                 h^1 then writes them again 30 cycles apart
+                                 with the push delay at 3,000 cycles, which
+                                 arms 36 pushes. The deadlines fall after the
+                                 first duty window, so the lines stay armed
+                                 through it, and at its end no tail push may
+                                 have been issued and every home must still
+                                 hold an armed line. The pushes then leave at
+                                 their deadlines. 4,000 cycles after the
+                                 arming writes every armed line must have been
+                                 issued or dropped, at least one must have
+                                 been issued, and no home may hold an armed
+                                 line. The standby limit and a second duty
+                                 window then count from the pushes' last flit.
+                                 Both windows have every check of
+                                 ``test-idle-power-short``. The run ends after
+                                 the second window. The full run on eight
+                                 sockets is ``run-idle-power-armed``.
+``test-dr2``                     A push-buffer hit held on ``m_dat`` and ``m_rsp``
+                                 while the home's write snoops the line.
+``test-dr3``                     RdOwn after a push, an Upgrade that hits the push
+                                 buffer, and Upgrades that cross the writer's
+                                 SnpInv on trained lines.
+``test-push-read-race``          A push that meets the consumer's own read,
+                                 sent as the push takes its copy from the home
+                                 socket. The consumer's PushAck must carry
+                                 ``KEPT`` and ``LATE``.
+``test-push-late``               Pushes that meet their consumer's read on its
+                                 way to the home, over 8 steps on four
+                                 sockets. Socket 0's cores write four trained
+                                 lines of their own, and consumer 3, two hops
+                                 away, reads them 790 cycles after the writes.
+                                 The training runs with the push delay fixed
+                                 at 800 cycles, so that its last reads kill
+                                 the armed pushes late and leave the
+                                 consumer's delay at 800, and
+                                 ``PUSH_DELAY_MIN`` then drops to 64 with
+                                 ``PUSH_DELAY_STEP`` at 64. In the first step
+                                 at least one read must be served by its
+                                 PushData (the case is not reached otherwise),
+                                 and every PushAck of such a push must carry
+                                 ``LATE``. Each served read makes the home
+                                 shorten the consumer's delay by the step, so
+                                 the pushes of the last step must reach the
+                                 consumer at least one step earlier after the
+                                 writes than those of the first, and every
+                                 read of the last step must hit the push
+                                 buffer. Every read must return the latest
+                                 data.
+``test-push-reown``              A remote producer writes again while the answer
+                                 to the push's SnpShared is on the link.
+``test-push-backinv``            Back-invalidation of an armed line in a full
+                                 directory set. No PushData may follow it.
+``test-push-full``               72 pushes to one consumer, more than its push
+                                 buffer holds, then reads of every line.
+``test-dr8``                     Quiesce with an armed push, route-table rewrite
+                                 and release. No payload flit while quiesced,
+                                 the push still armed at quiesce, counted dropped
+                                 by it and never issued.
+``test-dr12``                    Random sharing with the push threshold at 0.
+                                 The throttle keeps issued pushes, less used
+                                 reports, less PushAcks with ``LATE`` and less
+                                 drains, within its cap.
+``test-dr13``                    An armed push after a trained burst, with a
+                                 delay of 2,000 cycles. Every link must sleep
+                                 while it waits, its PushData must arrive 2,000
+                                 to 3,000 cycles after the write, nothing may be
+                                 dropped, and every link must be back in standby
+                                 within 1,000 cycles of the push's last flit.
+``test-r2-push``                 A push serves a read, then the reader's Upgrade
+                                 crosses a third socket's RdOwn.
+``test-r4``                      A push that meets the consumer's own RdOwn, or its
+                                 WriteBack held at ``WB_DONE``, must be dropped.
+``test-push-snoop-race``         The home's SnpInv of 30 unread pushed lines on 2
+                                 sockets, each against the consumer's own RdOwn
+                                 of the line. The RdOwn starts 8 to 33 cycles
+                                 after the snoop leaves the home, one cycle later
+                                 on every line, so that the requester tracker
+                                 takes the snoop before, in and after the cycle
+                                 in which it allocates the RdOwn, and 42 to 66
+                                 cycles after on four more lines, whose answers
+                                 leave before the allocation. An answer that leaves
+                                 before the allocation must carry ``PUSHED``, a
+                                 snoop taken after it must not, ``PUSH_USED`` is
+                                 never set, and ``PUSH_UNREAD`` rises by exactly
+                                 one for every line.
+``test-push-halo-short``         8 halo steps on 4 sockets with every check
+                                 on. At least 70% of the halo reads from step
+                                 3 on must hit the push buffer, as the socket
+                                 models saw them served (see "Halo workload").
+``test-push-share-short``        Random sharing with push on 4 sockets with a
+                                 failed link at a bit error rate of 1e-6.
+``test-push-overflow-short``     The overflowing halo for 5 steps: lost arm
+                                 requests at every home with more than 32
+                                 lines (see "Halo workload"). The short
+                                 wrong-guess runs are listed under
+                                 "Wrong-guess workloads".
+``test-halo``,                   The customer's runs, shortened, on the customer's
+``test-halo-no-push``,           seeds: halo with and without push on eight
+``test-fail-link4``              sockets, and random sharing on four sockets with
+                                 link 2:0 failed at a bit error rate of 1e-6.
+                                 Every report line reads the bridge's counters
+                                 over APB.
+``test-fail-link8-d0`` to        A failed link in each dimension of the 8-socket
+``test-fail-link8-d2``           cube, declared by the firmware procedure of the
+                                 interface specification, once under random
+                                 sharing and once under all-to-all reads that
+                                 fill the input buffer behind each detour hop
+                                 (seen through the returned credits). The
+                                 transaction bound of the specification is
+                                 checked at the sockets and by the trackers'
+                                 own timeout. The fill is a case that the run
+                                 must reach, not a rule of the design. Its
+                                 peak sits within a place or two of the
+                                 112-place pool and moves by one with the
+                                 seed and the timing of the socket port and
+                                 the trackers, so the all-to-all run takes
+                                 1,200 reads a socket to fill with margin.
+``test-link-cut``                A link cut in traffic: each end with flits to
+                                 deliver goes down with error 8 and raises the
+                                 interrupt, and the harness stops with the link
+                                 down and the stuck transactions listed. The
+                                 harness run fails by design and the target
+                                 checks that it failed for this reason. Messages
+                                 lost on the cut can leave a holder out of its
+                                 presence vector, so the presence check may fire
+                                 first. Errors after the cut are allowed, and
+                                 the run waits for the link as after a link
+                                 down (12,000 cycles past the first error),
+                                 because a cut link goes down only after it has
+                                 reached its replay limit twice, around a
+                                 failed retrain.
+``test-reset-ports``             Whole-plane reset in mid-traffic, then in the
+                                 first cycle after it a request, a consult,
+                                 answers for idle snoop slots on ``s_rsp`` and
+                                 both ``s_dat`` lanes, every ``m_*`` ready high
+                                 and an APB read. The answers must be dropped
+                                 and logged as error 5.
+``test-ber-short``               Bit errors at 1e-6 with errors forced on the
+                                 second flit of data packets, every link
+                                 replaying, the bridge's CRC and payload
+                                 counters against the PHY model.
+``test-power-light``,            One core of socket 0 reads lines of socket 1
+``test-power-light-fanin``,      one at a time on four sockets, or two cores of
+``test-power-light-2hop``        each other socket read lines of socket 0, each
+                                 one at a time, which keeps at most 12 home
+                                 tracker entries busy, or on eight sockets one
+                                 core of socket 0 reads lines of socket 7, three
+                                 hops away. Over a window of the run, every
+                                 enable of the sockets off the path, every
+                                 enable but the router's and the links' of a
+                                 socket that only forwards, the home tracker
+                                 and directory of a requester, the requester
+                                 tracker of the home, the disabled link and
+                                 every tracker entry bank above bank 0 stay
+                                 low, and the counters agree. The push engine
+                                 is clocked at the home only, since nothing is
+                                 armed.
+``test-wake-burst``              A request and a consult on every socket in the
+                                 first cycle after the unit enables of every
+                                 instance have fallen, and again after every
+                                 enable, links included, has fallen, each
+                                 followed by a random burst with every check
+                                 on. Unit enables that have already fallen when
+                                 the cores run out of work are raised for the
+                                 hold time by a write of ``PM_CFG`` with its own
+                                 value.
+``test-gated-reset``             Plane resets with every gate closed, in the
+                                 cycle after a gate opens for a request, while a
+                                 link wakes, and with ``PM_CFG.GATE_EN`` at 0.
+                                 Every enable is high from the first reset edge
+                                 to the end of reset, the unit enables for the
+                                 hold time after it, and every enable all the
+                                 time while gating is off. A request and a
+                                 consult wait on every socket in the first cycle
+                                 after each reset, and ``PM_CFG`` returns to its
+                                 reset value.
+``test-test-mode``               The idle workload on eight sockets (a burst,
+                                 the idle window, a wake and resets in
+                                 standby), with 72 lines armed after the burst
+                                 with a delay of 4,000 cycles
+                                 (``--workload idle-after-push``). None may be
+                                 issued by the end of the idle window, and every
+                                 home must still hold an armed line then (a
+                                 producer's WriteBack may kill some). It runs
+                                 once with ``test_mode`` low and once with it
+                                 high. The harness finds every
+                                 clock gate of every instance in the symbol
+                                 table (47 each) and reads its enable and
+                                 latch before every clock edge. With the input
+                                 low every latch follows its enable. With it
+                                 high every latch must be open, every gate must
+                                 have had its enable low for at least 200
+                                 cycles, and every output port must show the
+                                 same value as in the first run in every cycle
+                                 after reset. Every other check of the workload
+                                 runs in both.
+``test-test-mode-push``          Pushes armed across the idle window on eight
+                                 sockets, compared with ``test_mode`` high as
+                                 above. It takes minutes, so it is run by hand
+                                 and stays outside ``make test``. Trained
+                                 lines of socket 0 are written by socket 0 for
+                                 consumers 1, 3 and 7 and by socket 6 for
+                                 consumer 5, with the push delay at 3,000
+                                 cycles. Before the deadline ``PM_STATUS`` of
+                                 the home must show the instance idle and the
+                                 push engine busy. The state of the engine's
+                                 gate is printed, because it can close while
+                                 lines are armed. Each PushData must reach its
+                                 consumer 3,000 to 5,000 cycles after the
+                                 write, after every link has slept, with
+                                 ``PUSH_ISSUED`` up by 4 and ``PUSH_DROPPED``
+                                 unchanged. Every link must be in standby
+                                 within 1,000 cycles of the last flit, and
+                                 each consumer's read must then hit its push
+                                 buffer.
+``test-idle-armed-read``         Armed lines read before their deadline on eight
+                                 sockets. Socket 0 writes nine trained lines of
+                                 its own, 30 cycles apart with the push delay at
+                                 2,000 cycles, and consumer 5 reads them at once,
+                                 so that every deadline would fall in the duty
+                                 window. Each read kills its line at the home.
+                                 The idle target must hold as in
+                                 ``test-idle-power-short``, nothing may move on a
+                                 port or link after the consumer's last CompAck,
+                                 ``PM_STATUS`` of the home must show the instance
+                                 and the push engine idle, ``PUSH_ISSUED`` must
+                                 not change and ``PUSH_DROPPED`` must rise by
+                                 nine.
+``test-power-toggle``            Heavy all-to-all reads on four sockets (384 a
+                                 socket to every other socket, 192 in flight)
+                                 with writes on shared lines, in three rounds
+                                 separated by long gaps, in which the links
+                                 sleep, and a short one, in which only the unit
+                                 gates close, at three seeds (``SEED`` and the
+                                 next two). Every enable of a used unit, each
+                                 tracker entry bank included, must rise and
+                                 fall at least twice, and each round is an
+                                 enable window.
+``test-err-rsp``                 A wrong route-table entry on four sockets. Under
+                                 quiesce, the table of socket 0 (its own copy and
+                                 the copies at its neighbors) sends destination
+                                 2 to the local port, so socket 1's RdShared of
+                                 a line homed at socket 2 ends at socket 0.
+                                 Socket 0 must log code 4 with the line at the
+                                 home tracker, raise the interrupt, send one
+                                 ErrRsp and pass nothing on to socket 2. Socket 1
+                                 must complete the request with ``REQ_ERROR``
+                                 within 3,000 cycles and log nothing. The reset
+                                 tables then go back under quiesce, and the line
+                                 is read and random sharing runs with no ErrRsp
+                                 and no error logged.
+``test-quiesce-init``            The quiesce of the failed-link procedure at
+                                 plane init on four sockets: quiesce on every
+                                 instance right after reset, a poll of each
+                                 until it reads quiesced, then every route table
+                                 of every instance written with its reset value
+                                 while each status is read again. Quiesced must
+                                 hold until the release and no write may be
+                                 refused.
+``test-snoop-shared``            ``SNP_S`` at the socket port. Socket 1 reads a
+                                 line homed at socket 0 and takes it in M with
+                                 an Upgrade that no core follows with a write,
+                                 so its copy stays clean. The home's next
+                                 SnpShared, for socket 2's read or for a local
+                                 read at the home, is answered ``SNP_S``. The
+                                 bridge must send SnpRsp with ``SHARED`` and no
+                                 data, and the home must read memory once for
+                                 socket 2 or end the consult with
+                                 ``CONSULT_DONE``. A later write by socket 3
+                                 must send socket 1 a SnpInv. Six lines, the two
+                                 readers in turn.
+``test-command-crc``             Bit errors on link commands in a plane of two
+                                 sockets. After a random burst the first three
+                                 ``STBY_REQ`` and the first three ``STBY_ACK``
+                                 flits are hit, and after every link sleeps, a
+                                 read wakes the link and the first three
+                                 ``AWAKE`` flits are hit. Every link must sleep
+                                 within 1,000 cycles of the last transaction,
+                                 the read must complete, each receiver must
+                                 count exactly the hits that reached it in
+                                 ``LINKk_CRC_ERR``, and no link may replay,
+                                 retrain, go down or log an error (DR6).
+``test-retrain``                 A retrain in traffic on four sockets, with the
+                                 replay limit at 4. From 3,000 cycles into a
+                                 random run every payload flit of socket 0 on
+                                 link 0 is hit until the link starts to
+                                 retrain. The sender must retrain after at
+                                 least 4 replays and within the bound of its
+                                 replay timers, the partner must answer
+                                 ``INIT_ACK`` and send no ``INIT``, and the
+                                 first payload flit after the retrain must be
+                                 the oldest unacknowledged one. The run must
+                                 finish with nothing lost, no link down and no
+                                 error logged.
+===============================  ==================================================
 
 The plane tests above inject bit errors into the PHY model's cable after
 the sending link has put the flit there, so the harness's copy of each flit
@@ -525,22 +587,24 @@ counter once more at the end.
 Runs outside ``make test``
 --------------------------
 
-=====================  =========================================================
-Target                 What it runs
-=====================  =========================================================
-``run-halo``,          The customer's four harness command lines exactly as
-``run-halo-no-push``,  written (``run-customer`` runs all four).
+========================  =========================================================
+Target                    What it runs
+========================  =========================================================
+``run-halo``,             The customer's four harness command lines exactly as
+``run-halo-no-push``,     written (``run-customer`` runs all four).
 ``run-fail-link``,
 ``run-idle-power``
-``run-ber-long``       A long run at a bit error rate of 1e-6 in which every
-                       link replays many times, with errors forced on the
-                       second flit of data packets and counted in the report.
-``probe-dr11``,        DR11 on four and eight sockets in the probe build of
-``probe-dr11-8``       the harness, which makes a few internal signals public
-                       and prints why each link slot was idle, the time the
-                       reads spend in each part of their path, and the
-                       directory's issue stalls (see "Throughput workload").
-=====================  =========================================================
+``run-ber-long``          A long run at a bit error rate of 1e-6 in which every
+                          link replays many times, with errors forced on the
+                          second flit of data packets and counted in the report.
+``run-idle-power-armed``  The run of ``test-idle-armed-power-short`` on eight
+                          sockets after the default burst of 200 steps.
+``probe-dr11``,           DR11 on four and eight sockets in the probe build of
+``probe-dr11-8``          the harness, which makes a few internal signals public
+                          and prints why each link slot was idle, the time the
+                          reads spend in each part of their path, and the
+                          directory's issue stalls (see "Throughput workload").
+========================  =========================================================
 
 
 Formal proofs
@@ -771,18 +835,24 @@ push-buffer hit. The reference model then checks:
 * A push-buffer hit completes with ``GRANT_S`` and the pushed data. RdOwn
   and Upgrade always reach the home, and an Upgrade that took a pushed copy
   completes with ``GRANT_M``.
-* PushAck clears ``KEPT`` when the consumer's own RdOwn, Upgrade or
-  WriteBack of the line was outstanding, and sets it when the consumer's own
-  RdShared was waiting at the home. ``PUSHED`` and ``PUSH_USED`` in a snoop
-  answer match what the consumer was pushed and read. The consumer's own
-  RdOwn, Upgrade or WriteBack takes the line out of the push buffer when
-  the requester tracker allocates it, so a SnpInv that the tracker took on
-  ``msg_rt_snp`` no later than that allocation on ``sp_rt_req`` may still
-  answer with ``PUSHED``, however late its answer leaves. It is then checked
-  against the copy as it was, and its unread copy is counted once. The
-  harness reads both transfers at the tracker's ports through the symbol
-  table. A netlist build cannot, and there an answer within 16 cycles of
-  the ``s_req`` transfer is let through instead.
+* PushAck clears ``KEPT`` when the consumer's own RdOwn, Upgrade or WriteBack
+  of the line was outstanding, and sets it when the consumer's own RdShared
+  was waiting at the home. ``LATE`` is set only with ``KEPT``. It must be set
+  when the push served a RdShared that had already left for the home, which
+  the harness sees as the read completing before the PushAck, and must be
+  clear when no read was served by the push. A read served from the pushed
+  copy without leaving, before the PushAck, may go either way, because the
+  harness cannot tell whether the tracker had taken it before the PushData.
+  The report prints the count of PushAcks with ``LATE``. ``PUSHED`` and
+  ``PUSH_USED`` in a snoop answer match what the consumer was pushed and read.
+  The consumer's own RdOwn, Upgrade or WriteBack takes the line out of the
+  push buffer when the requester tracker allocates it, so a SnpInv that the
+  tracker took on ``msg_rt_snp`` no later than that allocation on
+  ``sp_rt_req`` may still answer with ``PUSHED``, however late its answer
+  leaves. It is then checked against the copy as it was, and its unread copy
+  is counted once. The harness reads both transfers at the tracker's ports
+  through the symbol table. A netlist build cannot, and there an answer within
+  16 cycles of the ``s_req`` transfer is let through instead.
 
 In every cycle the presence vector of every line with a holder is read from
 the directory's RAM models through Verilator's symbol table and decoded as
@@ -840,6 +910,16 @@ Option            Default  Reason
                            of about 200 cycles each at PHY latency 24 and
                            memory latency 100.
 ================  =======  =====================================================
+
+The hit figure counts the neighbor reads of halo lines that the socket
+models saw served by the push buffer. ``PUSH_USED`` is printed beside it but
+not used, because it also counts pushes that served a read already sent to
+the home. Every halo run with push on and at most 32 halo lines at each home
+checks that at least 70% of its halo reads from step 3 on hit the push
+buffer. The predictor first reaches the threshold in the fourth step (index
+3), because a new entry starts at confidence 0 and the first read by the
+consumer only names it last reader. The quiet halo starts its check at step
+6. The overflowing halo has no hit target.
 
 A halo run, a run of migratory sharing and a run of random sharing end only
 once no home holds an armed push or a push that its home tracker has taken and
@@ -973,16 +1053,17 @@ Push figures
 
 These are the specification's push targets. Each make target runs the
 customer's command with push and again with ``--no-push``
-(``--against-no-push``), prints both reports and a target table, and fails
-on a missed target. They take minutes and stay outside ``make test``, which
-runs ``test-push-halo-short`` and ``test-push-share-short`` instead. The
-results are in the README, section "Results".
+(``--against-no-push``), prints both reports and a target table, and fails on
+a missed target. They take minutes and stay outside ``make test``, which runs
+``test-push-halo-short`` and ``test-push-share-short`` instead. The results
+are in the README, section "Results". Its halo hit figure of 98.5% was
+measured with ``PUSH_USED`` and must be measured again.
 
 =============================================  ============  ===========================
 Figure                                         Target        Make target
 =============================================  ============  ===========================
 Halo neighbor reads that hit the push buffer   at least 70%  ``test-push-halo``
-(``PUSH_USED`` over halo reads)
+at the sockets (``PUSH_USED`` beside them)
 Mean latency of those reads against            at least 40%  ``test-push-halo``
 ``--no-push``                                  lower
 Link flits per step against ``--no-push``      no rise       ``test-push-halo``

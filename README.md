@@ -103,7 +103,7 @@ Each figure was measured with the make target named, on the design of this relea
 | Socket request to first link flit | 6 cycles or fewer | 6 cycles, met | `make test-latency` |
 | Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | 95.3% to 95.4%, no Retry or CreditGrant flits, met | `make test-dr11` |
 | The same, 8 sockets | at least 85% | 94.4% to 94.7%, no Retry or CreditGrant flits, met | `make test-dr11-8` |
-| Halo reads that hit the push buffer | at least 70% | 98.5% (37,824 of 38,400), met | `make test-push-halo` |
+| Halo reads that hit the push buffer | at least 70% | 98.5% (37,824 of 38,400) by `PUSH_USED`, met, to be measured again by the hits at the sockets | `make test-push-halo` |
 | Halo read latency against `--no-push` | at least 40% lower | 94.7% lower (12.4 against 235.4 cycles), met | `make test-push-halo` |
 | Halo link flits per step against `--no-push` | no rise | 961.0 against 1,150.1 payload flits, met | `make test-push-halo` |
 | Quiet halo reads that hit the push buffer, 8 sockets | at least 70% | 65.9% (`PUSH_USED` 25,320 of 38,400), missed | `make test-push-halo-quiet` |

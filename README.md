@@ -161,7 +161,8 @@ Beside the seed 7 of CI, `make test SEED=11` passed all 73 tests on builds witho
 - The transaction bound of the specification is a budget that leaves out waits for a full directory set, so `test-r3` uses its own bound of 60,000 cycles.
 - The home tracker's data pick still refuses a line in about 28% of cycles for bank writes and empty picks, which is the next limit if more throughput is wanted.
 - The home tracker bench failed at seed 3 on the previous version and passes now, but the cause was not found, so it may only have moved.
-- A failing unit bench cannot be accepted from `dv/known_failures.txt`, because the test phase accepts only a `glc_harness: FAIL` line.
+- A failing run with more errors than a bench prints (the first 20 to 40, 20 for the plane harness) cannot be accepted as a known failure, because the errors that were not printed could come from another check (`test-pm` with mutant M38 counts 33,898 errors and prints 30).
+- `test-link-cut` passes when the harness fails in the specified way, so an entry of `dv/known_failures.txt` whose pattern matches its expected link-down errors would accept it if it failed only for a missing line.
 - `glc_top.v` and `glc_ht.v` are longer than 600 lines, almost all of it port lists and connections.
 
 ## Continuous integration
@@ -173,4 +174,31 @@ CI runs `bash .ci/run` on a clean clone, which installs the packages and runs `m
 | 2 | c60c2df | 9.6 | 1.1 | 19.4 | 53.7 | 0.1 | 5.6 | 47.2 | 73.1 |
 | 8 | 4ff14af | 6.0 | 0.8 | 5.7 | 13.7 | 0.1 | 1.9 | 13.8 | 19.6 |
 
-The phases overlap, so the total is less than their sum. The 2-core total is within two minutes of its limit. `make sva-sim`, `make model`, synthesis, layout, the equivalence checks and the gate-level runs stay outside CI, because each takes from several minutes to hours.
+The phases overlap, so the total is less than their sum. The table predates the shared build folder and runtime objects of the mutant rows and the single CRC mask call described below, and whole runs with them are still to be made on a quiet machine. Measured one phase at a time with two jobs on a copy of the tree, with an empty compiler cache and home folder and a load average of about 11 on 8 cores, `make ci-prebuild` took 1,944 s of CPU time (2,104 s in the 2-core run of the table), `make ci-mutants` 1,868 s (2,035 s), of which the 53 rows took 1,801 s (lint 296 s, build 1,449 s, test 56 s), and `make lint` 128 s (189 s). Every phase passed, and the test phase was not run again. The link rows now cost 12 to 20 s each, against 87 and 88 s before, and the costliest rows are those whose mutant changes the model header: the two home tracker rows at the layout size (145 and 146 s of build) and M24, M14, M45, M46, M62 and M63 (65 to 130 s). The 2-core run is bound by CPU, so its wall time is close to half of the phases' CPU time (8,705 s took 4,387 s in the table's run). With the test phase at its 4,229 s and the formal, elab and coverage phases at their 148 s, the phases measured here give 8,317 s, or about 4,190 s (70 minutes) on 2 cores, and the single-build figures give a saving of 600 to 900 s, for 7,800 to 8,100 s of CPU time, or 65 to 68 minutes. With the shorter `test-plane8` (about 77 s less) and the four header rows at -O0 (about 30 s less, 16 s of it measured in pairs), the estimate falls to 7,690 to 7,990 s of CPU time, or 64.7 to 67.2 minutes on 2 cores. Neither estimate is a measured run, and the new plane tests add to the test phase. `make sva-sim`, `make model`, synthesis, layout, the equivalence checks and the gate-level runs stay outside CI, because each takes from several minutes to hours.
+
+A failing test fails the test phase unless `dv/known_failures.txt` lists it and it failed the way its entry says. Any target of `make test` can be listed, a plane test, a unit bench test or a two-size unit test of which one half fails. An entry gives the target, an extended regular expression and the reason:
+
+```
+test-regs | ^ERROR cycle [0-9]+: read 0x054 = 0x00000000, expected 0x0000003f$ | reset value of register 0x054
+```
+
+The pattern must match every error line of the failing run and must not match an empty line. Each bench prints its errors and its verdict in its own form:
+
+| Tests | Error line | Verdict line |
+|---|---|---|
+| plane tests | `ERROR cycle N: ...` | `glc_harness: FAIL ... errors=N` |
+| plane tests against `--no-push` | a row of the targets table marked `MISSED` | `glc_harness: targets missed, ...` |
+| `test-ht`, `test-link`, `test-msg`, `test-pm`, `test-push`, `test-ram`, `test-regs`, `test-rtr` | `ERROR ...` | `FAIL: N errors`, `FAIL: N failures` or `FAIL after C cycles, N errors` |
+| `test-ht-smoke` | `MISMATCH at cycle N: ...` | `seed S, C cycles, ..., N mismatches` |
+| `test-rt-smoke`, `test-sp-smoke` | `cycle N: ...` | `FAIL: N mismatches` |
+| `test-rt-push` | `case name, cycle N: ...` | `FAIL: N mismatches` |
+
+The test runner takes the failure only when the failing verdicts count exactly as many errors as the log prints and every plane harness run that started has printed its verdict. A crash or abort, a Verilator or assertion error, a make error (a testbench that does not build, for example), an error line that reports a time-out or watchdog, push targets that could not be measured, or an unexpected `glc_harness:` message fails the phase whatever the pattern says. A listed test that passes is reported, so that its entry can be removed. No test is listed today.
+
+The mutant rows build with coverage counters in the same folder below their copy of the tree as the shared builds (`build/coverage`), because the compiler cache keys a file on its paths relative to the tree, so a row recompiles only the files that its mutant changed, or every file after the model header when the mutant changes the header. Measured one row at a time with the cache of the shared build, the home tracker smoke row of M13 (one changed file) built in 28 s of CPU time with one of its 63 compiles missing, against 78 s with 28 missing in a separate folder. The Verilator runtime objects of the coverage builds are compiled at -O1 without the bench's own flags (`dv/vl_runtime.mk`), so all 18 models share one compile, which saves about 230 s from an empty cache. The link's CRC-32 computes the masks of its 32 output bits in one constant function call, which took the Verilator lint at the layout size from 62 s to 37 s and `make lint` from 189 s to 128 s of CPU time. These figures come from single builds and rows.
+
+`test-plane8` runs 30 random steps instead of 60. Run alone with counters at seed 7 on a busy machine, it took 211 s of CPU time against 342 s, so its weight in `dv/test_times.txt` falls from 201 to 124. It passes every check of the harness, and its largest transaction age is 1,322 cycles against the bound of 19,095 (1,259 in the 60-step run). It misses two of the points and bins that the 60-step run hit (the `if` branch of `rtl/link/glc_link_stby.v` line 110 and the bin `r1.snoop_meets_own_writeback`), and `test-r1` at seed 7 hits both, so the suite keeps every point and bin.
+
+The mutant rows of M45, M46, M62 and M63, whose mutants change the model header of the push engine and router benches, build at -O0 (`dv/mutants/header_rows.txt`). Measured one row at a time after a build of the unmutated benches into an empty cache, M45 built in 55 s of CPU time against 61 s at the bench's levels and M62 in 59 s against 69 s, and M46 and M63 built in 50 s and 57 s. All four tests still kill at their first error in under a second. The home tracker rows at the layout size stay at the bench's levels, because M15 built in 148 s at -O0 against 145 s and M64 in 115 s against 146 s with its test taking 17 s against 4 s.
+
+The fail-link8 tests keep their 1,200 steps of all-to-all reads. At 600 steps `test-fail-link8-d0` hit the same points and bins and still filled the detour's buffers, in 54 s of CPU time against 94 s, but the shared part was full for 3 cycles at each end against 11 and 16, and at 300 steps it peaked at 107 of 112 places and failed its fill check, so a change in timing could lose the fill at 600. `test-test-mode`, `test-dr12` and `test-push-halo-shift-short` were not shortened, because the first runs a fixed idle sequence after a five-step burst and the other two compare a figure against a cap or a derived bound that a shorter run would leave further away.

@@ -1786,23 +1786,31 @@ instance's 128 have passed, and sleeps a handshake of about two PHY latencies
 later. The other gates close 16 cycles after their unit went idle.
 
 Quiesce stops ``s_req`` and ``s_snp`` at the SP and keeps serving remote
-requests and snoops. It reaches the SP and the push engine as
-``pm_quiesce``, and the push engine drops every armed push and holds push
-issue until release, so that no push starts traffic during a table change.
+requests and snoops. It reaches the SP and the push engine as ``pm_quiesce``,
+in the cycle after ``CTRL.QUIESCE`` is set, and the push engine drops every
+armed push and holds push issue until release, so that no push starts traffic
+during a table change. The SP takes ``pm_quiesce`` into the register behind
+``s_req_ready`` and ``s_snp_ready``, so it can still accept a request and a
+consult in the first cycle of ``pm_quiesce`` and accepts neither from the
+second cycle on. The power manager therefore looks at the idle outputs only
+from that second cycle on, when such a request is already in the SP.
 ``pm_quiesced`` is set once the SP, both trackers, the message layer, the
-router, every enabled link and the push engine are idle. From then on the
-links are not watched, and the flag stays set until quiesce is released or
-one of the other units goes busy, which only a message still in flight toward
-the instance can cause. Link init, acks, credits and standby commands carry
-no messages, so the flag may rise while the links still train after reset,
-and a broken link does not hold it low until its init fails. Firmware sets
-quiesce on every instance of the plane before it polls any of them. Route
-tables can be written only while quiesced.
+router, every enabled link and the push engine are idle, at the earliest three
+cycles after ``CTRL.QUIESCE`` is set. After the release, ``pm_quiesced`` falls
+in the next cycle and the readies can rise one cycle later. From then on the
+links are not watched, and the flag stays set until quiesce is released or one
+of the other units goes busy, which only a message still in flight toward the
+instance can cause. Link init, acks, credits and standby commands carry no
+messages, so the flag may rise while the links still train after reset, and a
+broken link does not hold it low until its init fails. Firmware sets quiesce
+on every instance of the plane before it polls any of them. Route tables can
+be written only while quiesced.
 
-The registers ``UNITn_EN`` count the cycles in which enable ``n`` is high,
-``LINKn_STANDBY`` the cycles in which link ``n`` reports standby, and
-``PM_STATUS`` shows the registered idle bits, instance idle, links in standby
-and the gates that are closed.
+The registers ``UNITn_EN`` count the cycles in which enable ``n`` is high (for
+a tracker bank, the cycles in which the bank enable and its tracker's enable
+were both high in the cycle before), ``LINKn_STANDBY`` the cycles in which
+link ``n`` reports standby, and ``PM_STATUS`` shows the registered idle bits,
+instance idle, links in standby and the gates that are closed.
 
 A bound checker (``glc_pm_gate_sva``) asserts, from its own list of every
 valid and done strobe that enters each unit, that no transfer reaches a unit

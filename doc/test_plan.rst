@@ -95,18 +95,21 @@ Target              What it covers
                     traffic.
 ``test-pm``         Power manager against a cycle model of its clock enables,
                     hold counters, instance idle timer, standby allow and
-                    quiesce, under random idle, arrival and standby inputs
-                    and random settings, with reset in work and arrivals in
-                    the first cycle after it. The tracker bank enables are
-                    counted only under their tracker's gate, in light spells
-                    (bank 0), heavy spells (every bank) and idle spells
-                    (none). Half of the quiet spells keep a line armed in the
-                    push engine, and in half of those a push falls due. The
-                    instance must go idle with a line armed, the push
-                    engine's gate must stay open while one is, and a due
-                    push must end the idle. A quiet spell of 70,000 cycles
-                    with both idle times at 0xFFFF holds the idle and link
-                    quiet counts at their top value.
+                    quiesce, under random idle, arrival and standby inputs and
+                    random settings, with reset in work and arrivals in the
+                    first cycle after it. Gating is turned off and on again
+                    with the register block's timing, and every gate must stay
+                    open from the cycle after each write for the hold time.
+                    The tracker bank enables are counted a cycle late and only
+                    under their tracker's gate, in light spells (bank 0),
+                    heavy spells (every bank) and idle spells (none). Half of
+                    the quiet spells keep a line armed in the push engine, and
+                    in half of those a push falls due. The instance must go
+                    idle with a line armed, the push engine's gate must stay
+                    open while one is, and a due push must end the idle. A
+                    quiet spell of 70,000 cycles with both idle times at
+                    0xFFFF holds the idle and link quiet counts at their top
+                    value.
 ``test-push``       Push engine against a cycle model of its slots: arming,
                     re-arm, kill, expiry order with a full table and the
                     request held, delay adaptation at both bounds, a late kill
@@ -577,12 +580,13 @@ after. The specification lets the enable stay high one cycle after the last
 entry is freed and while an allocation is on its way, and the 8 cycles are the
 harness's bound for the requester tracker's wait at its input. A counter
 without an enable must read 0. Every counter read is checked against the count
-up to two cycles before the read's setup cycle, as the register description
-gives it. An enable window reads every counter of every instance at its start
-and at its end, and the rise of each counter must equal the cycles in which
-its enable was seen high between the two reads. ``test-idle-power-short`` and
-the four power tests above use enable windows, and every run checks each
-counter once more at the end.
+up to two cycles before the read's setup cycle, and a bank counter against the
+count up to three cycles before it, as the register description gives it. An
+enable window reads every counter of every instance at its start and at its
+end, and the rise of each counter must equal the cycles in which its enable
+was seen high between the two reads. ``test-idle-power-short`` and the four
+power tests above use enable windows, and every run checks each counter once
+more at the end.
 
 Runs outside ``make test``
 --------------------------

@@ -53,7 +53,10 @@ a socket, 4, 4 and a pool of 24.
 
 Every event counter is 32 bits, counts up from 0 and wraps. Events reach
 the counters through one register, so a read sees an event from two cycles
-later at the earliest. ``CTRL.CNT_CLEAR`` clears all of them at once.
+later at the earliest. The tracker bank enables (``UNIT9_EN`` to
+``UNIT16_EN``) pass one more register in the power manager, so a read sees
+a bank's cycle from three cycles later at the earliest. ``CTRL.CNT_CLEAR``
+clears all of them at once.
 
 The error log keeps the first error report until ``ERR_INFO.VALID`` is
 cleared. A report that arrives while the log is valid, or together with

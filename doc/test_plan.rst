@@ -279,24 +279,30 @@ Target                           What it covers
                                  way to the home, over 8 steps on four
                                  sockets. Socket 0's cores write four trained
                                  lines of their own, and consumer 3, two hops
-                                 away, reads them 790 cycles after the writes.
+                                 away, reads them 990 cycles after the writes.
                                  The training runs with the push delay fixed
-                                 at 800 cycles, so that its last reads kill
+                                 at 1,000 cycles, so that its last reads kill
                                  the armed pushes late and leave the
-                                 consumer's delay at 800, and
+                                 consumer's delay at 1,000, and
                                  ``PUSH_DELAY_MIN`` then drops to 64 with
-                                 ``PUSH_DELAY_STEP`` at 64. In the first step
-                                 at least one read must be served by its
-                                 PushData (the case is not reached otherwise),
-                                 and every PushAck of such a push must carry
-                                 ``LATE``. Each served read makes the home
-                                 shorten the consumer's delay by the step, so
-                                 the pushes of the last step must reach the
-                                 consumer at least one step earlier after the
-                                 writes than those of the first, and every
-                                 read of the last step must hit the push
-                                 buffer. Every read must return the latest
-                                 data.
+                                 ``PUSH_DELAY_STEP`` at 64. A push cannot
+                                 leave before the write that armed it has
+                                 invalidated the consumer's copy, which with
+                                 the consumer's links asleep brings PushData
+                                 to the consumer 710 to 790 cycles after the
+                                 writes even at the minimum delay, so the
+                                 reads come about 200 cycles after that. In
+                                 the first step at least one read must be
+                                 served by its PushData (the case is not
+                                 reached otherwise), and every PushAck of such
+                                 a push must carry ``LATE``. Each served read
+                                 makes the home shorten the consumer's delay
+                                 by the step, so the pushes of the last step
+                                 must reach the consumer at least one step
+                                 earlier after the writes than those of the
+                                 first, and every read of the last step must
+                                 hit the push buffer. Every read must return
+                                 the latest data.
 ``test-push-reown``              A remote producer writes again while the answer
                                  to the push's SnpShared is on the link.
 ``test-push-backinv``            Back-invalidation of an armed line in a full

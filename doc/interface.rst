@@ -357,14 +357,13 @@ Tag                Chosen by    Range             Free for reuse when
 =================  ===========  ================  ==============================
 
 An ``s_req`` tag is the index of a requester tracker entry, so the socket must
-keep every tag of its outstanding requests distinct and inside the range.
-The tracker's entries are clocked in banks by the tag's top two bits, so a
-socket that hands out its lowest free tag keeps the upper banks gated under
-light load. Any order of tags is correct. A
-tag in use or out of range is a protocol violation of the socket and its
-outcome is not defined. The same holds for a consult tag in use. Data beats
-are told apart by kind first, so an ``RD`` beat and a ``MEM_WR`` beat may carry
-the same tag value.
+keep every tag of its outstanding requests distinct and inside the range. The
+tracker's entries are clocked in banks by the tag's top two bits, so a socket
+that hands out its lowest free tag keeps the upper banks gated under light
+load. Any order of tags is correct. A tag in use or out of range is a protocol
+violation of the socket and its outcome is not defined. The same holds for a
+consult tag in use. Data beats are told apart by kind first, so an ``RD`` beat
+and a ``MEM_WR`` beat may carry the same tag value.
 
 Transaction rules
 -----------------
@@ -560,14 +559,19 @@ Retry and CreditGrant
    home reserves it for one owed source, chosen round-robin among the sources
    with a count above zero, sends that source CreditGrant and lowers its
    count. Each CreditGrant makes the requester resend its oldest retried
-   request, which then allocates. The socket sees only a longer wait.
-   A request never gets Retry while an entry is held for its source. In the
-   cycle or two in which a held entry is not yet offered to the allocation
-   stage, the request waits at the home instead. Consults are never retried.
-   They are held back on ``s_snp`` instead, and the home socket's own reserve
-   serves only its consults, so it is never handed out with CreditGrant. A consult that finds no room takes part in
-   the round-robin of freed entries as the home socket's turn, and the entry
-   is held for it without a message.
+   request. The held entry goes to the next request of that source that the
+   home takes, whatever its line. This is normally the resend, which then
+   allocates. If the home takes another request of the same source first (one
+   that was already on its way when the Retry was decided), that request takes
+   the entry, and the resend gets Retry again and is owed a new CreditGrant.
+   The socket sees only a longer wait. A request never gets Retry while an
+   entry is held for its source. In the cycle or two in which a held entry is
+   not yet offered to the allocation stage, the request waits at the home
+   instead. Consults are never retried. They are held back on ``s_snp``
+   instead, and the home socket's own reserve serves only its consults, so it
+   is never handed out with CreditGrant. A consult that finds no room takes
+   part in the round-robin of freed entries as the home socket's turn, and the
+   entry is held for it without a message.
 
 A full directory set
    A request whose directory set has every way held by an active home tracker
@@ -1224,6 +1228,8 @@ Performance targets
 ===================
 
 These are the specification's figures, measured by the harness at 360 MHz.
+The measured results, each with the make target that measured it, are in the
+README, section "Results".
 
 * A pass-through hop takes 4 cycles or fewer from ``phy_rx_flit`` to
   ``phy_tx_flit``, uncontended.
@@ -1235,22 +1241,22 @@ These are the specification's figures, measured by the harness at 360 MHz.
   hit the push buffer, their mean latency drops by at least 40% against a run
   without push, and link flits per step do not rise. On random-share, unread
   pushes stay below 2% of remote reads and link flits stay within 3% of a run
-  without push. These push figures have not been measured yet.
-* Within 1,000 cycles of the last transaction every link is in standby and
-  the clock-enable duty is below 5%. The last transaction is the last cycle
-  in which a socket port of the plane transfers anything or a link carries
-  a payload flit. A push that leaves after the plane went quiet is
-  therefore a transaction, because its PushData is a payload flit, while a
-  push that its home cancels at the directory re-read moves nothing and is
-  not. A link is in standby while both of its ends drive
-  ``phy_sleep`` high and both PHYs are asleep. The duty of one clock enable
-  is the fraction of cycles in which it is high, over the 1,000 cycles that
-  start 1,000 cycles after the last transaction. An instance's duty is the
-  mean over its counted enables: the home tracker, requester tracker,
-  directory, message layer and router (``UNIT0_EN`` to ``UNIT4_EN``) and the
-  links below the dimension strap (``UNIT5_EN`` to ``UNIT7_EN``). The target
-  holds for every instance of the plane. The tracker entry bank enables
+  without push.
+* Within 1,000 cycles of the last transaction every link is in standby and the
+  clock-enable duty is below 5%. The last transaction is the last cycle in
+  which a socket port of the plane transfers anything or a link carries a
+  payload flit. A push that leaves after the plane went quiet is therefore a
+  transaction, because its PushData is a payload flit, while a push that its
+  home cancels at the directory re-read moves nothing and is not. A link is in
+  standby while both of its ends drive ``phy_sleep`` high and both PHYs are
+  asleep. The duty of one clock enable is the fraction of cycles in which it
+  is high, over the 1,000 cycles that start 1,000 cycles after the last
+  transaction. An instance's duty is the mean over its counted enables: the
+  home tracker, requester tracker, directory, message layer and router
+  (``UNIT0_EN`` to ``UNIT4_EN``), the links below the dimension strap
+  (``UNIT5_EN`` to ``UNIT7_EN``) and the push engine (``UNIT8_EN``). The
+  target holds for every instance of the plane. The tracker entry bank enables
   (``UNIT9_EN`` to ``UNIT16_EN``) are not part of the duty, because each runs
-  only under its tracker's enable. They are defined in section "Tracker
-  entry banks" of the Bridge microarchitecture, with the signals that a
-  testbench may read.
+  only under its tracker's enable. They are defined in section "Tracker entry
+  banks" of the Bridge microarchitecture, with the signals that a testbench
+  may read.

@@ -494,3 +494,86 @@ engine").
        to the bucket.
      - ``test-push-halo-quiet``, whose hit target is missed (README,
        section "Known issues").
+
+Sleeping push engine and late pushes
+------------------------------------
+
+These rows come from working cases through the planned changes to the push
+engine, before their RTL was written: the engine gated while lines are only
+armed with ``UNIT8_EN`` counted in the idle duty, the SERVED_LATE report of
+a push that served its consumer's own read, and the throttle moved from the
+arm to the issue. The plan then had a due push that the throttle refused
+wait in its slot, and S1, S3 and S4 follow from that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A home at the throttle's limit holds a consumer's due push past its
+       deadline. The consumer's read reaches the home first, the home kills
+       the slot with a late mark, and the delay drops by a step although it
+       was right. Four such pushes in a step take a trained delay of 1,850
+       cycles to 1,594, below the distance after which the quiet halo
+       rewrites its first lines, so the next step pushes wrong lines.
+     - high
+     - The throttle no longer holds a due push. At the issue decision it is
+       loaded or dropped, and a dropped push makes no report. A late kill of
+       a slot that has already fallen due leaves the delay alone. A push
+       that waited for the home tracker (not for the throttle) and comes
+       back LATE or SERVED_LATE still takes a step, as LATE did before.
+     - ``test-push``, the late kill of a due slot and the throttle drop at
+       the issue decision.
+   * - S2
+     - A kill, re-arm or quiesce drop reaches a slot in the cycle after its
+       deadline compare matched, so either a freed slot becomes due or a
+       re-armed push leaves at once with its new consumer.
+     - medium
+     - The events win. A match makes its slot due only if the slot is not
+       freed or re-armed in that cycle. Checkers assert that a due slot is
+       valid and that a slot armed in a cycle is not due in the next.
+     - ``test-push``, a kill, a re-arm and a quiesce each in the cycle after
+       the compare with the gate closed before the deadline.
+   * - S3
+     - A push held by the throttle after the last remote read of a run is
+       never released, because nothing lowers the bucket any more, so a
+       random-sharing run that waits for every push to settle ends on its
+       time-out.
+     - medium
+     - Gone with the fix of S1. Every due push is loaded or dropped in the
+       first cycle in which the issue register is free.
+     - ``test-dr12``, run to its end.
+   * - S4
+     - With ``UNIT8_EN`` counted, every held deadline opens the engine's
+       gate for its own cycle and the 16-cycle hold. Twenty-seven held
+       deadlines in an idle window cost 459 enable cycles against the 450
+       that 5% of nine enables allows.
+     - medium
+     - No deadline is held (S1), and the engine's hold is one cycle whatever
+       ``PM_CFG.HOLD`` says, because ``push_busy`` covers every longer tail.
+       A deadline then costs about 5 enable cycles.
+     - ``test-pm``, ``test-idle-armed-power-short`` and
+       ``run-idle-power-armed``.
+   * - S5
+     - A push that the home cancels at its directory re-read restarts no
+       idle window but opens the engine, the home tracker and the
+       directory. With ``UNIT8_EN`` counted and the 16-cycle hold, six such
+       pushes in one window reach 5.1% duty.
+     - medium
+     - The one-cycle hold of S4. A cancelled push now costs about 54 enable
+       cycles (home tracker 26, directory 21, engine 7), so about eight fit
+       in a window, as before the engine's enable was counted.
+     - ``test-idle-armed-read``, ``test-idle-power-short``.
+   * - S6
+     - SERVED_LATE was planned to store the minimum delay when the step is
+       larger than the delay, while LATE stores the clamp of zero. After
+       firmware lowers ``PUSH_DELAY_MIN`` the two would read differently.
+     - low
+     - LATE and SERVED_LATE share one datapath and store the same value.
+     - ``test-push``, both reports with the step above the delay and then a
+       lower minimum.

@@ -102,3 +102,57 @@ model-pipe-no-issue-hold:
 
 model-pipe-no-drop:
 	$(call model_run,glc_pipe_no_drop,$(MODEL_DIR)/glc_pipe.m,$(MODEL_PIPE_EDIT) -e 's/^  DropDemotedIssue: true;/  DropDemotedIssue: false;/',off)
+
+# The poison model with one failed link. Socket poison, the failure and the
+# requesters' writes meet in the first run, pushes meet socket poison in the
+# second, and pushes meet a viral home in the third, whose producer is the
+# home's own core. None of them is part of the model target yet.
+MODEL_POISON_EDIT := -e 's/^  LocalOn: true;/  LocalOn: false;/' \
+  -e 's/^  PushOn: true;/  PushOn: false;/' -e 's/^  VictimOn: true;/  VictimOn: false;/'
+MODEL_POISON_PUSH_EDIT := -e 's/^  FailOn: true;/  FailOn: false;/' \
+  -e 's/^  LocalOn: true;/  LocalOn: false;/'
+MODEL_POISON_VIRAL_PUSH_EDIT := -e 's/^  RemoteWriteOn: true;/  RemoteWriteOn: false;/' \
+  -e 's/^  VictimOn: true;/  VictimOn: false;/' -e 's/^  PoisonOn: true;/  PoisonOn: false;/' \
+  -e 's/^  AfterFailure: 1;/  AfterFailure: 0;/'
+
+MODEL_POISON_EXTRA := model-poison-no-downgrade model-poison-no-push-drop \
+  model-poison-no-quiet-grant model-poison-no-timeout-poison model-poison-no-viral-answer \
+  model-poison-no-owner-request model-poison-no-viral-upgrade
+
+.PHONY: model-poison model-poison-push model-poison-viral-push model-poison-extra \
+  $(MODEL_POISON_EXTRA)
+
+model-poison:
+	$(call model_run,glc_poison,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_EDIT),stuck)
+
+model-poison-push:
+	$(call model_run,glc_poison_push,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_PUSH_EDIT),stuck)
+
+model-poison-viral-push:
+	$(call model_run,glc_poison_viral_push,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_VIRAL_PUSH_EDIT),stuck)
+
+# Each containment fix switched off in the run that holds its case. All are
+# expected to fail.
+model-poison-extra:
+	-@for target in $(MODEL_POISON_EXTRA); do $(MAKE) --no-print-directory $$target; done
+
+model-poison-no-downgrade:
+	$(call model_run,glc_poison_no_downgrade,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_PUSH_EDIT) -e 's/^  FixPoisonedDowngrade: true;/  FixPoisonedDowngrade: false;/',stuck)
+
+model-poison-no-push-drop:
+	$(call model_run,glc_poison_no_push_drop,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_VIRAL_PUSH_EDIT) -e 's/^  FixDropPoisonedPush: true;/  FixDropPoisonedPush: false;/',stuck)
+
+model-poison-no-quiet-grant:
+	$(call model_run,glc_poison_no_quiet_grant,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_EDIT) -e 's/^  FixQuietAfterGrant: true;/  FixQuietAfterGrant: false;/',stuck)
+
+model-poison-no-timeout-poison:
+	$(call model_run,glc_poison_no_timeout_poison,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_EDIT) -e 's/^  FixTimeoutPoisonsOwner: true;/  FixTimeoutPoisonsOwner: false;/',stuck)
+
+model-poison-no-viral-answer:
+	$(call model_run,glc_poison_no_viral_answer,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_EDIT) -e 's/^  FixViralAnswerPoisons: true;/  FixViralAnswerPoisons: false;/',stuck)
+
+model-poison-no-owner-request:
+	$(call model_run,glc_poison_no_owner_request,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_EDIT) -e 's/^  FixOwnerRequestPoisons: true;/  FixOwnerRequestPoisons: false;/',stuck)
+
+model-poison-no-viral-upgrade:
+	$(call model_run,glc_poison_no_viral_upgrade,$(MODEL_DIR)/glc_poison.m,$(MODEL_POISON_EDIT) -e 's/^  FixViralUpgradeData: true;/  FixViralUpgradeData: false;/',stuck)

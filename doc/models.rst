@@ -398,3 +398,58 @@ Terms of the same-set stall
    one-bank run fails on a bank read and written in one cycle, while the
    other two pass. Without the D2 same-set term all three pass, because one
    set lies in one bank.
+
+Poison and containment model
+============================
+
+The third model (``dv/model/glc_poison.m``) is a copy of the message model
+with data poison and containment added ahead of their RTL. It carries a
+poison bit on every copy of the line, lets a socket's M copy go bad at any
+time, and lets one link fail once, losing at most one message in flight.
+After the failure the entries of both trackers can time out. A timeout makes
+its instance viral. A viral instance poisons every data beat it sends, marks
+its snoop answers ``VIRAL`` and stops pushing. A timed-out RT entry ends with
+``REQ_ERROR``, and a timed-out HT entry that has not answered sends ErrRsp,
+poisons memory and clears the owner when an owner snoop is unanswered, and
+is retired. The model checks that every request completes (as a deadlock
+check), that every copy at a socket holds the last written value or is
+poisoned, and that memory does too unless the newest data is elsewhere.
+Single writer and the presence vector are checked only until the failure,
+because containment does not keep the caches coherent across a failed link.
+Its targets are outside ``make model``.
+
+====================================  ==================================  =============================  ==========  ===========
+Run                                   Keeps                               Leaves out                     States      Verifier
+====================================  ==================================  =============================  ==========  ===========
+``make model-poison``                 failure, socket poison, remote      pushes, back-invalidations,    1,016,492   126 s
+                                      reads and writes                    consults
+``make model-poison-push``            socket poison, pushes,              failure, consults              552,176     67 s
+                                      back-invalidations, remote writes
+``make model-poison-viral-push``      failure, pushes, consults           remote writes,                 1,154,752   211 s
+                                                                          back-invalidations, socket
+                                                                          poison
+====================================  ==================================  =============================  ==========  ===========
+
+The runs were made one at a time on two threads at a load average of 24 to
+29. Every run has one line and three sockets, loses no Retry or CreditGrant,
+times out only the head entry of a line, and lets a socket start at most one
+new transaction after the failure. ``make model-poison-extra`` switches off
+one rule at a time, and each run fails: the poisoned downgrade of a push,
+the drop of a poisoned PushData, the silence of an entry that has already
+sent its grant, the poisoned write of a timed-out owner snoop, and the
+poisoned line after a viral owner's answer without data each break the
+memory or copy check. Link credits and replay buffers are not in the model,
+so the down link's discard of routed flits needs a router or plane test.
+
+Two further rules are needed for the checks to pass, and the model has them
+on. A request from the recorded owner itself, after its WriteBack was lost
+and its RT entry timed out, would read stale memory unmarked, so the home
+serves it as poisoned. An Upgrade from a socket still in the vector after a
+lost snoop answer would get CompUpgrade with no copy, so a viral home answers
+every Upgrade with DataM. Each fails its run when switched off
+(``make model-poison-no-owner-request``, ``make
+model-poison-no-viral-upgrade``). The model also leaves open what happens to
+the snoops and grants of a timed-out HT entry that are still in flight. It
+times an entry out only once what the entry waits for is lost, and with late
+messages switched on in the first run's cut it found no error (1,682,886
+states, 221 s), but no target runs that case.

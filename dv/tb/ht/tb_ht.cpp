@@ -1799,6 +1799,10 @@ static void step() {
   top->clk = 1;
   top->eval();
 
+  // A message taken from the message layer waits a cycle in its queue
+  if (!in_reset && (f.in[0] || f.in[1] || f.in[2]))
+    CHECK(!top->ht_idle, "ht_idle high while a message from the message layer waits in its queue");
+
   // The strobes of the last cycle are now seen by the tracker
   std::vector<std::function<void()>> pending;
   pending.swap(after_done);

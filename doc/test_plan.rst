@@ -1549,6 +1549,46 @@ With these checks the three rows ran together at seed 7
 (``MUTANT_IDS="M54 M55 M57" make mutants``), beside the equivalence
 proofs, and all three were killed.
 
+The release moved the lines of M05, M07, M08, M13, M17 to M19, M30, M36 to
+M40, M42, M50, M51, M53, M56 and M59 without changing their text, and their
+rows now name the new lines. It rewrote the lines of M41, M43, M46, M54 and
+M64, which leave the runs with the rows whose lines had gone before. The
+runner reports each of them as gone.
+
+The next draw took ten rows, M66 to M75, from the lines that the release
+added or changed, listed in ``lines_release.tsv`` and drawn with the key
+``glc-release``. The design lint refuses M74, whose generate loop counts
+down, so it leaves the runs. The others ran with ``MUTANT_IDS`` at seed 7
+and ``MUTANT_COVERAGE=1``, and so did every row whose line had moved.
+
+===  ===================================  ===================  =================================
+Row  Line                                 Test                 Result
+===  ===================================  ===================  =================================
+M66  Kill of an armed line                ``mutant-push``      killed (drop count of a kill)
+M67  Ready of the consult queue           ``mutant-ht-pnr``    killed (consults never finish)
+M68  RT write-back group toward the SP    ``mutant-rt-smoke``  killed (write-back data)
+M69  HT idle                              ``mutant-ht-pnr``    killed (HT idle check)
+M70  Deadline of an armed line            ``mutant-push``      killed (push wake)
+M71  Consult waiting for a freed line     ``mutant-ht-pnr``    killed (Upgrade never finishes)
+M72  Age order of the router arbiter      ``mutant-rtr-full``  killed (grant assertion)
+M73  Learned push delay                   ``mutant-push``      killed (push wake)
+M74  Router request generate loop         ``test-rtr``         does not build
+M75  Throttle drop count                  ``mutant-push``      killed (push dropped)
+===  ===================================  ===================  =================================
+
+M67, M69 and M71 survived ``mutant-ht-smoke``. M67 and M71 were then
+killed by the layout-size home tracker bench, which their rows now name.
+M72 was killed by the full-size half of ``test-rtr`` and runs that half
+alone. M69 lets ``ht_idle`` rise while a message from the message layer
+waits in an input queue, which the architecture specification forbids
+(section "Home tracker"). The home tracker bench now checks that
+``ht_idle`` is low in the cycle after the tracker takes such a message,
+and M69 fails that check in cycle 21 at seed 7.
+
+Every moved row kept its verdict except M30, whose proof still holds. Its
+mutant now fails the router input's assertion that at most one arrival is
+registered, in the first cycle after reset, so ``mutant-rtr-full`` kills it.
+
 Planned
 -------
 

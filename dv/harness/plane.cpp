@@ -419,7 +419,7 @@ void Plane::tick() {
       bool on = (enables >> u) & 1;
       if (inReset) enSeen_[i][u] = 0;
       else enSeen_[i][u] += (counted >> u) & 1;
-      if (!inReset) enTotal_[i][u] += on;
+      if (!inReset) enTotal_[i][u] += (counted >> u) & 1;
       if (inWindow) enWindow_[i][u] += on;
     }
     // CTRL.CNT_CLEAR restarts the counters from the cycle after its setup cycle

@@ -102,7 +102,7 @@ module glc_push (
   reg late_kill_valid_reg;
   reg [KW-1:0] late_kill_reader_reg;
 
-  wire [`GLC_NSOCK*TW-1:0] arm_delays;
+  wire [TW-1:0] deadline_new;
   wire [PW-1:0] valid_count;
   wire taken;
   wire throttle_block;
@@ -164,6 +164,7 @@ module glc_push (
       .taken              (taken),
       .taken_reader       (issue_reader_reg),
       .now                (now_reg),
+      .arm_reader         (arm_reader_reg),
       .late_kill_valid    (late_kill_valid_reg),
       .late_kill_reader   (late_kill_reader_reg),
       .armed_count        (valid_count),
@@ -173,7 +174,7 @@ module glc_push (
       .cfg_push_delay_step(cfg_push_delay_step),
       .cfg_throttle_cap   (cfg_throttle_cap),
       .cfg_throttle_leak  (cfg_throttle_leak),
-      .arm_delays         (arm_delays),
+      .arm_deadline       (deadline_new),
       .throttle_block     (throttle_block),
       .bucket             (bucket),
       .committed          (committed),
@@ -219,7 +220,6 @@ module glc_push (
   wire [S-1:0] arm_new = arm_slot & {S{!drop_all}};
   wire [S-1:0] kill = kill_slot & {S{!drop_all}};
   wire arm_lost = arm_take && !arm_match && !(|free_slots);
-  wire [TW-1:0] deadline_new = now_reg + arm_delays[arm_reader_reg*TW+:TW];
 
   // Oldest due slot, from registered state only
   wire [ S-1:0] oldest;

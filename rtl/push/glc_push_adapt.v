@@ -24,6 +24,7 @@ module glc_push_adapt (
     input                       taken,
     input [    `GLC_SOCK_W-1:0] taken_reader,
     input [`GLC_PUSH_DELAY_W-1:0] now,
+    input [    `GLC_SOCK_W-1:0] arm_reader,
     input                       late_kill_valid,
     input [    `GLC_SOCK_W-1:0] late_kill_reader,
     input [  `GLC_PUSH_SLOT_W+1:0] armed_count,
@@ -35,7 +36,7 @@ module glc_push_adapt (
     input [                  7:0] cfg_throttle_cap,
     input [                  7:0] cfg_throttle_leak,
 
-    output [`GLC_NSOCK*`GLC_PUSH_DELAY_W-1:0] arm_delays,
+    output [`GLC_PUSH_DELAY_W-1:0] arm_deadline,
     output                                    throttle_block,
     output [          `GLC_PUSH_BUCKET_W-1:0] bucket,
     output [        `GLC_PUSH_BUCKET_W+1:0] committed,
@@ -95,13 +96,23 @@ module glc_push_adapt (
     end
   endgenerate
 
-  // A zero delay would be missed by the deadline compare, so it acts as one
-  generate
-    for (c = 0; c < NSOCK; c = c + 1) begin : g_arm
-      wire [DW-1:0] delay = delay_read[c*DW+:DW];
-      assign arm_delays[c*DW+:DW] = (delay == {DW{1'b0}}) ? {{(DW - 1) {1'b0}}, 1'b1} : delay;
-    end
-  endgenerate
+  // Deadline of an arm, the count plus the arming consumer's delay as read.
+  // A zero delay would be missed by the deadline compare, so it acts as one.
+  // The count is added to each bound and to the stored delay beside the
+  // clamp compares, which then only pick a sum.
+  localparam [DW-1:0] ONE = {{(DW - 1) {1'b0}}, 1'b1};
+  wire [DW-1:0] arm_stored = delay_reg[arm_reader*DW+:DW];
+  wire arm_over = arm_stored > bound_max_reg;
+  wire arm_under = arm_stored < bound_min_reg;
+  wire arm_to_min = arm_over ? crossed_reg : arm_under;
+  wire [DW-1:0] arm_min = (bound_min_reg == {DW{1'b0}}) ? ONE : bound_min_reg;
+  wire [DW-1:0] arm_max = (bound_max_reg == {DW{1'b0}}) ? ONE : bound_max_reg;
+  wire [DW-1:0] at_min = now + arm_min;
+  wire [DW-1:0] at_max = now + arm_max;
+  wire [DW-1:0] at_one = now + ONE;
+  wire [DW-1:0] at_stored = now + arm_stored;
+  wire stored_zero = arm_stored == {DW{1'b0}};
+  assign arm_deadline = arm_to_min ? at_min : arm_over ? at_max : stored_zero ? at_one : at_stored;
 
   // Report decode
   wire rpt_longer = rpt_valid && ((rpt_kind == `GLC_PUSH_RPT_UNUSED) ||
@@ -156,8 +167,13 @@ module glc_push_adapt (
         end
       end
 
+      // The stamp loads while the issue register offers a push to a closed
+      // record, taken or not, so that the late take decode only sets the
+      // open flag. The load in the cycle of the take is the one that stays.
+      wire offered = issue_valid && (taken_reader == SOCK) && !open_reg[c];
+
       always @(posedge gated_clk) begin
-        if (opens) armed_at_reg[c*DW+:DW] <= now - delay_read[c*DW+:DW];
+        if (offered) armed_at_reg[c*DW+:DW] <= now - delay_read[c*DW+:DW];
       end
     end
   endgenerate

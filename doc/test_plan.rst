@@ -1398,3 +1398,32 @@ plane test when its feature lands.
 * Push: a push to a consumer with its own Upgrade outstanding (R4 covers
   RdOwn and WriteBack), and model fix c.
 
+
+Known failures
+--------------
+
+A test listed in ``dv/known_failures.txt`` as ``target | pattern | reason``
+may fail in CI only the way its entry says. The pattern is an extended
+regular expression that must match every error line of the run and must
+not match an empty line. The error and verdict lines of each bench are:
+
+==========================================  ====================================  ==============================================
+Tests                                       Error line                            Verdict line
+==========================================  ====================================  ==============================================
+plane tests                                 ``ERROR cycle N: ...``                ``glc_harness: FAIL ... errors=N``
+plane tests against ``--no-push``           a target row marked ``MISSED``        ``glc_harness: targets missed, ...``
+``test-ht``, ``test-link``, ``test-msg``,   ``ERROR ...``                         ``FAIL: N errors``, ``FAIL: N failures`` or
+``test-pm``, ``test-push``, ``test-ram``,                                         ``FAIL after C cycles, N errors``
+``test-regs``, ``test-rtr``
+``test-ht-smoke``                           ``MISMATCH at cycle N: ...``          ``seed S, C cycles, ..., N mismatches``
+``test-rt-smoke``, ``test-sp-smoke``        ``cycle N: ...``                      ``FAIL: N mismatches``
+``test-rt-push``                            ``case name, cycle N: ...``           ``FAIL: N mismatches``
+==========================================  ====================================  ==============================================
+
+The failure is taken only when the failing verdicts count exactly as many
+errors as the log prints and every plane harness run that started has
+printed its verdict. A crash or abort, a Verilator or assertion error, a
+make error, an error line that reports a time-out or watchdog, push targets
+that could not be measured, or an unexpected ``glc_harness:`` message fails
+the phase whatever the pattern says. A listed test that passes is reported,
+so that its entry can be removed.

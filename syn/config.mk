@@ -96,18 +96,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold repair
 # Repair aims 20 ps past zero hold slack, because the estimates that it works
-# on differ from the extracted wires of sign-off by a few picoseconds.
-# With this margin, 69 of the router's outputs missed hold at BC by up to
-# 14 ps after detailed routing, some 40 ps below the estimate after global
-# routing, so the router's repair aims further past zero. The requester
-# tracker missed hold at BC by 39 ps with 20 ps and gets 80 ps. The home
-# tracker missed by 129 ps, and with 160 ps its hold buffers congested
-# global routing, because that margin had the repair pad 53,596 ends, most
-# of them between registers. The socket port missed by 5 ps on one output
-# with 20 ps, 25 ps below its estimate after global routing, and gets the
-# router's margin.
+# on differ from the extracted wires of sign-off by a few picoseconds. With
+# this margin, 69 of the router's outputs missed hold at BC by up to 14 ps
+# after detailed routing, some 40 ps below the estimate after global routing,
+# so the router's repair aimed 50 ps past zero. In a later layout with 50 ps,
+# two of its outputs driven straight from a register (rtr_link_flit[507] and
+# rtr_idle) missed hold at BC by 9.9 ps and 1.6 ps. The estimate after global
+# routing had every end at +50 ps, so these outputs lost up to 60 ps to
+# sign-off, and the router now gets 80 ps. The requester tracker missed hold
+# at BC by 39 ps with 20 ps and gets 80 ps. The home tracker missed by 129 ps,
+# and with 160 ps its hold buffers congested global routing, because that
+# margin had the repair pad 53,596 ends, most of them between registers. The
+# socket port missed by 5 ps on one output with 20 ps, 25 ps below its
+# estimate after global routing, and gets 50 ps, the router's margin at the
+# time.
 glc_hold_margin = 20
-glc_hold_margin_rtr = 50
+glc_hold_margin_rtr = 80
 glc_hold_margin_sp = 50
 glc_hold_margin_rt = 80
 export HOLD_SLACK_MARGIN = $(or $(glc_hold_margin_$(GLC_UNIT)),$(glc_hold_margin))

@@ -109,10 +109,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # margin had the repair pad 53,596 ends, most of them between registers. The
 # socket port missed by 5 ps on one output with 20 ps, 25 ps below its
 # estimate after global routing, and gets 50 ps, the router's margin at the
-# time.
+# time. The message layer missed by 0.3 ps with 20 ps on one output driven
+# straight from a register (msg_rt_dat_addr[1]), at least 28 ps below its
+# estimate after global routing, which had every end at +28.2 ps or more, and
+# gets 50 ps as the socket port does.
 glc_hold_margin = 20
 glc_hold_margin_rtr = 80
 glc_hold_margin_sp = 50
+glc_hold_margin_msg = 50
 glc_hold_margin_rt = 80
 export HOLD_SLACK_MARGIN = $(or $(glc_hold_margin_$(GLC_UNIT)),$(glc_hold_margin))
 

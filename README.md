@@ -93,13 +93,13 @@ them at the top level. Software reads register map version 2 in
 hang. The release is not yet signed off. Its last changes (the registered
 directory issue drop, the push engine gated while lines are armed, the late
 push report, the throttle at the deadline and the registered unit inputs
-and outputs) were measured in synthesis, in layout and in the short tests of
-`make test`, but these figures have not yet been measured on this RTL:
+and outputs) were measured in synthesis, in the layout of every unit and in
+the short tests of `make test`, but these figures have not yet been
+measured on this RTL:
 
 - the 200-step quiet halo (`make test-push-halo-quiet`), whose hit rate was
   65.9% against 70% on the previous RTL;
 - the customer's halo (`make test-push-halo`, `make run-customer`);
-- the layout of `glc_push` after its last timing change;
 - CI on 2 cores, estimated at 64.7 to 67.2 minutes against 65.
 
 ## Results
@@ -127,7 +127,7 @@ RTL when it is not this release's.
 | Setup slack at 360 MHz, full size, slow corner | no negative slack | +60.7 ps worst, 0 total, estimate of the routed result +7 ps, met | `make synth` |
 | Setup slack per unit, full size | no negative slack, positive estimate | every unit met, the thinnest `glc_msg` at +39.8 ps and the estimate of `glc_ht` at +2 ps | `make synth-units` |
 | Paths from an input port to an output port without a register | only those a handshake needs | 25 pairs in six units, each listed with its reason in `syn/README.rst` | `make synth-units` |
-| Layout per unit: every net routed, no DRC, no negative setup or hold slack at WC and BC | as stated | met by all ten units, `glc_push` before its last timing change; worst WC setup +205.0 ps (`glc_msg`), worst BC hold +7.7 ps (`glc_regs`) | `make pnr-UNIT`, `make pnr-summary` |
+| Layout per unit: every net routed, no DRC, no negative setup or hold slack at WC and BC | as stated | met by all ten units; worst WC setup +205.0 ps (`glc_msg`), worst BC hold +7.7 ps (`glc_regs`) | `make pnr-UNIT`, `make pnr-summary` |
 | Routed netlist equal to the RTL | proved | proved for all ten units, the trackers module by module | `make equiv-routed-UNIT` |
 | Layout-size netlist from unknown state | plane and latency tests pass, control outputs known after reset | all three pass at seed 1, met | `make gate-reset`, `make gate-latency`, `make gate-plane` |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | 75 rows; every row that builds is killed, proved equivalent (M16, M37) or waived (M21, M27) | `make mutants` |
@@ -140,7 +140,6 @@ RTL when it is not this release's.
 
 - The 200-step quiet halo, the customer's halo and the customer's four lines were not run on this RTL, because the machine was fully loaded by layout and CI runs.
 - `run-idle-power-armed` stopped on a harness check of the bank enable counters, which the power manager now counts a cycle late; the harness was fixed, and the run was not repeated.
-- `glc_push` is laid out only from the RTL before its arm stamp change.
 - The estimate of the routed result is thin in `glc_ht` (+2 ps), `glc_msg` (+5 ps) and `glc_rt` (+9 ps), and synthesis runs of close RTL move by tens of picoseconds.
 - A push that waited for the home tracker and comes back LATE or SERVED_LATE still shortens its consumer's delay, because the report does not say that the push waited.
 - A socket's newer requests can take the entry that the home tracker holds for its retried request, because the held entry goes to the source's next request, so the transaction bound's retry term assumes more than the design guarantees.

@@ -130,7 +130,7 @@ RTL when it is not this release's.
 | Layout per unit: every net routed, no DRC, no negative setup or hold slack at WC and BC | as stated | met by all ten units; worst WC setup +205.0 ps (`glc_msg`), worst BC hold +7.7 ps (`glc_regs`) | `make pnr-UNIT`, `make pnr-summary` |
 | Routed netlist equal to the RTL | proved | proved for all ten units, the trackers module by module | `make equiv-routed-UNIT` |
 | Layout-size netlist from unknown state | plane and latency tests pass, control outputs known after reset | all three pass at seed 1, met | `make gate-reset`, `make gate-latency`, `make gate-plane` |
-| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | 75 rows; every row that builds is killed, proved equivalent (M16, M37) or waived (M21, M27) | `make mutants` |
+| One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | 75 rows: 51 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 20 out of the table (line gone or refused by the design lint), met | `make mutants` |
 | Line and branch coverage per unit, functional bins | at least 90%, every bin | see the CI run below | `make coverage` |
 | Proofs of the key properties | every proof passes | 13 proofs and 8 cover tasks pass | `make formal` |
 | Directory pipeline model | no error, liveness included, within 300 s a run | no error in three runs, 7 to 40 s of verifier time | `make model-pipe`, `-one-bank`, `-one-set` |

@@ -104,15 +104,15 @@ measured on this RTL:
 
 ## Results
 
-Each figure was measured with the make target named. The row says on which
-RTL when it is not this release's.
+Each figure was measured with the make target named, at seed 7 unless the
+row says otherwise. The row says on which RTL when it is not this release's.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Pass-through hop, link in to link out | 4 cycles or fewer | 4 cycles, met | `make test-latency` |
 | Socket request to first link flit | 6 cycles or fewer | 6 cycles, met | `make test-latency` |
-| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | 95.3% to 95.4%, met | `make test-dr11` |
-| The same, 8 sockets | at least 85% | 94.4% to 94.7% on the previous RTL; passes in CI | `make test-dr11-8` |
+| Busy flit slots per link direction, all-to-all one-hop reads, 4 sockets | at least 85% | 95.3% to 95.4%, no Retry or CreditGrant flits, met | `make test-dr11` |
+| The same, 8 sockets | at least 85% | 94.4% to 94.7%, met | `make test-dr11-8` |
 | Halo reads that hit the push buffer, 8 sockets | at least 70% | 98.5% on the previous RTL, counted by `PUSH_USED`; not measured on this RTL | `make test-push-halo` |
 | Halo read latency and link flits against `--no-push` | 40% lower, no rise | 94.7% lower, 961.0 against 1,150.1 flits a step, on the previous RTL | `make test-push-halo` |
 | Quiet halo reads that hit the push buffer, 8 sockets | at least 70% | 65.9% on the previous RTL, missed; not measured on this RTL | `make test-push-halo-quiet` |

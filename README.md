@@ -104,8 +104,8 @@ measured on this RTL:
 
 ## Results
 
-Each figure was measured with the make target named, at seed 7 unless the
-row says otherwise. The row says on which RTL when it is not this release's.
+Each figure was measured with the make target named, at seed 7, except the
+random-share rows (seed 3) and the idle and gate-level rows (seed 1). The row says on which RTL when it is not this release's.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|

@@ -100,7 +100,8 @@ measured on this RTL:
 - the 200-step quiet halo (`make test-push-halo-quiet`), whose hit rate was
   65.9% against 70% on the previous RTL;
 - the customer's halo (`make test-push-halo`, `make run-customer`);
-- CI on 2 cores, estimated at 64.7 to 67.2 minutes against 65.
+- CI on 2 cores, likely above its 65 minutes, since the 8-core run spent
+  10,926 s of CPU time (about 91 minutes on 2 cores).
 
 ## Results
 
@@ -131,7 +132,7 @@ random-share rows (seed 3) and the idle and gate-level rows (seed 1). The row sa
 | Routed netlist equal to the RTL | proved | proved for all ten units, the trackers module by module | `make equiv-routed-UNIT` |
 | Layout-size netlist from unknown state | plane and latency tests pass, control outputs known after reset | all three pass at seed 1, met | `make gate-reset`, `make gate-latency`, `make gate-plane` |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | 75 rows: 51 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 20 out of the table (line gone or refused by the design lint), met | `make mutants` |
-| Line and branch coverage per unit, functional bins | at least 90%, every bin | see the CI run below | `make coverage` |
+| Line and branch coverage per unit, functional bins | at least 90%, every bin | every unit at 97.9% of lines and 98.1% of branches or more, 88 of 88 bins over the 75 tests, met | `make coverage` |
 | Proofs of the key properties | every proof passes | 13 proofs and 8 cover tasks pass | `make formal` |
 | Directory pipeline model | no error, liveness included, within 300 s a run | no error in three runs, 7 to 40 s of verifier time | `make model-pipe`, `-one-bank`, `-one-set` |
 | Message protocol model | no error, within 300 s a run | no error in four runs on the previous RTL's protocol, which this release does not change | `make model` |
@@ -175,14 +176,23 @@ the coverage report, the proofs and the mutant rows. Each keeps its log in
 `build/logs/ci-PHASE.log`, and a failing phase fails the run. CI must end
 within 30 minutes on 8 cores and within 65 minutes on 2.
 
-The last whole runs on an idle machine were of the previous RTL: 19.6
-minutes on 8 cores and 73.1 minutes on 2 (`taskset -c 0,1`). Since then the
+On a clean clone of this release with an empty home folder, on 8 cores of
+a machine that was idle but for the run's first minutes, `bash .ci/run`
+took 23.5 minutes: lint 3.0, elab 0.8, prebuild 5.7, test 17.8, formal 2.4
+and mutants 14.9 minutes, with 10,926 s of CPU time over the phases. Its
+test phase passed all 75 tests and its mutant phase killed 51 rows. Its
+coverage phase failed on waivers of the CRC's constant functions that no
+longer matched a line, and passed with the mended waivers when run again
+over the same data. The last whole run on 2 cores was of the previous RTL,
+73.1 minutes (`taskset -c 0,1`). Since then the
 mutant rows share the compiler cache of the shared builds, the Verilator
 runtime objects are compiled once, the CRC masks come from one constant
 function call, `test-plane8` runs 30 steps instead of 60 with the same
 coverage, and four rows build at -O0. Measured phase by phase on a loaded
-machine this gives an estimate of 64.7 to 67.2 minutes on 2 cores, which
-has not been confirmed by a whole run.
+machine this gave an estimate of 64.7 to 67.2 minutes on 2 cores, which
+has not been confirmed by a whole run. The run above spent more CPU time
+than that estimate assumed (test 5,956 s, mutants 2,237 s), so the 2-core
+target of 65 minutes is likely missed.
 
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and every error line of its run matches the entry's pattern. Any test can

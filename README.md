@@ -101,7 +101,8 @@ measured on this RTL:
   65.9% against 70% on the previous RTL;
 - the customer's halo (`make test-push-halo`, `make run-customer`);
 - CI on 2 cores, likely above its 65 minutes, since the 8-core run spent
-  10,926 s of CPU time (about 91 minutes on 2 cores).
+  10,926 s of CPU time, roughly 87 minutes on 2 cores at the ratio of the
+  previous release's two runs.
 
 ## Results
 
@@ -191,8 +192,10 @@ function call, `test-plane8` runs 30 steps instead of 60 with the same
 coverage, and four rows build at -O0. Measured phase by phase on a loaded
 machine this gave an estimate of 64.7 to 67.2 minutes on 2 cores, which
 has not been confirmed by a whole run. The run above spent more CPU time
-than that estimate assumed (test 5,956 s, mutants 2,237 s), so the 2-core
-target of 65 minutes is likely missed.
+than that estimate assumed (test 5,956 s against 4,132 s in the previous
+release's 8-core run, mutants 2,237 s), so the 2-core target of 65 minutes
+is likely missed. Why the test phase needs 44% more CPU time than before
+was not found.
 
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and every error line of its run matches the entry's pattern. Any test can

@@ -572,6 +572,15 @@ struct Bench {
     return in;
   }
 
+  // A kill from the home tracker, with ready low as in a plain Inputs
+  Inputs kill(uint64_t addr, bool late = false) {
+    Inputs in;
+    in.kill = true;
+    in.kill_late = late;
+    in.kill_addr = addr;
+    return in;
+  }
+
   // Cycles from an arm to the offer of its push, with ready high, or -1 if
   // none comes within the limit. The optional step runs after the arm's
   // cycle, and its cycles count.
@@ -658,9 +667,7 @@ void directed(Bench& b) {
   b.tick(b.arm(0x401, 1, 2));
   b.idle(10);
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_addr = 0x400;
+    Inputs k = b.kill(0x400);
     k.ready = true;
     b.tick(k);
   }
@@ -682,10 +689,7 @@ void directed(Bench& b) {
   b.tick(b.arm(0x410, 1, 3));
   b.idle(5);
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_late = true;
-    k.kill_addr = 0x410;
+    Inputs k = b.kill(0x410, true);
     b.tick(k);
     k.kill_addr = 0x411;
     b.tick(k);
@@ -752,10 +756,7 @@ void directed(Bench& b) {
   b.tick(b.arm(0x723, 1, 6));
   b.idle(10);
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_late = true;
-    k.kill_addr = 0x723;
+    Inputs k = b.kill(0x723, true);
     b.tick(k);
   }
   b.idle(300);
@@ -845,10 +846,7 @@ void directed(Bench& b) {
     b.idle(180, false);
     b.expect(b.model.issue_valid && b.model.issue_addr == 0x7e0 && b.model.slot[1].due,
              "the first push waits in the issue register and the second is due");
-    Inputs k;
-    k.kill = true;
-    k.kill_late = true;
-    k.kill_addr = 0x7e1;
+    Inputs k = b.kill(0x7e1, true);
     b.tick(k);
     b.idle(3, false);
     b.expect(b.model.late_kills == 0, "the late kill of the due slot is not counted as late");
@@ -858,10 +856,7 @@ void directed(Bench& b) {
   b.tick(b.arm(0x7e4, 1, 3));
   b.idle(10);
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_late = true;
-    k.kill_addr = 0x7e4;
+    Inputs k = b.kill(0x7e4, true);
     b.tick(k);
   }
   b.idle(3);
@@ -1114,9 +1109,7 @@ void directed(Bench& b) {
   {
     // The drop is reported in the next cycle, which keeps the gate open
     // one cycle longer
-    Inputs in;
-    in.kill = true;
-    in.kill_addr = 0x901;
+    Inputs in = b.kill(0x901);
     uint64_t drops = b.drops_seen;
     const std::vector<bool> kill_opened = {false, true, true, true, true, false};
     b.expect(enables(in, 5) == kill_opened, "a kill opens the gate until its drop is counted");
@@ -1161,9 +1154,7 @@ void directed(Bench& b) {
     uint64_t at = armed_at_cycle(0x910);
     idle_until(at + 3001);
     b.expect(!b.enabled, "the gate is closed in the cycle of the compare");
-    Inputs k;
-    k.kill = true;
-    k.kill_addr = 0x910;
+    Inputs k = b.kill(0x910);
     k.ready = true;
     uint64_t drops = b.drops_seen, issued = b.model.issued;
     b.tick(k);
@@ -1247,9 +1238,7 @@ void directed(Bench& b) {
   b.tick(held(b.report(kUnused, 3)));
   b.idle(100, false);
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_addr = 0xa02;
+    Inputs k = b.kill(0xa02);
     b.tick(k);
   }
   b.idle(100, false);
@@ -1270,9 +1259,7 @@ void directed(Bench& b) {
   b.tick(b.arm(0xc00, 0, 1));
   b.tick(b.arm(0xc01, 0, 2));
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_addr = 0xc01;
+    Inputs k = b.kill(0xc01);
     b.tick(k);
   }
   int offered_at = -1;
@@ -1290,9 +1277,7 @@ void directed(Bench& b) {
   b.tick(b.arm(0xb00, 1, 2));
   b.idle(70, false);
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_addr = 0xb00;
+    Inputs k = b.kill(0xb00);
     b.tick(k);
     Inputs a = b.arm(0xb00, 4, 5);
     a.ready = false;
@@ -1465,9 +1450,7 @@ void directed_gate_and_wrap(Bench& b) {
   }
   b.idle(static_cast<int>(8150 - b.model.cycle));
   {
-    Inputs k;
-    k.kill = true;
-    k.kill_addr = 0xa101;
+    Inputs k = b.kill(0xa101);
     k.ready = true;
     b.tick(k);
   }

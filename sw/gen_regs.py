@@ -28,10 +28,11 @@ Registers
 
 The register block is an APB4 slave with a 12-bit byte address and 32-bit
 data. Every access completes in its first access cycle (PREADY is high),
-and PREADY stays low while ``rst_n`` is asserted. Byte strobes are honoured
-on writes and the protection bits are ignored. An access to an offset that
-is not listed below, or that is not a multiple of four, returns PSLVERR and
-has no effect. Bits that are not part of a field read as 0.
+and PREADY stays low while ``rst_n`` is asserted. A read returns the
+register values of its setup cycle. Byte strobes are honoured on writes and
+the protection bits are ignored. An access to an offset that is not listed
+below, or that is not a multiple of four, returns PSLVERR and has no
+effect. Bits that are not part of a field read as 0.
 
 The access types are:
 
@@ -59,11 +60,15 @@ a bank's cycle from three cycles later at the earliest. ``CTRL.CNT_CLEAR``
 clears all of them at once.
 
 The error log keeps the first error report until ``ERR_INFO.VALID`` is
-cleared. A report that arrives while the log is valid, or together with
-another one, sets ``ERR_INFO.OVERFLOW``. When several units report in one
-cycle the lowest unit number is logged. Every report also sets its bit in
-``IRQ_STATUS``, and ``irq`` is high while any status bit with its enable
-set is high.
+cleared. ``ERR_INFO.UNIT``, ``ERR_INFO.CODE``, ``ERR_ADDR_LO`` and
+``ERR_ADDR_HI`` keep the logged error until the next one is logged, also
+after the clear. A report that arrives while the log is valid, or together
+with another one, sets ``ERR_INFO.OVERFLOW``. When several units report in
+one cycle the lowest unit number is logged. Every report also sets its bit
+in ``IRQ_STATUS``. A report in the access cycle of a write of 1 to one of
+its bits leaves that bit set, and a report that meets the clear of
+``VALID`` is logged as the first error. ``irq`` is high in the cycle after
+any status bit with its enable set is high.
 
 """
 

@@ -129,7 +129,8 @@ PHY ports
 ---------
 
 Each bus is three bits wide, or three flits wide, with link ``k`` in bit
-``k`` or in bits ``[k*384 +: 384]``.
+``k`` or in bits ``[k*384 +: 384]``. Every PHY input, ``phy_awake`` and
+``phy_wake_in`` included, is synchronous to ``clk``.
 
 =====================  ====  =====  ==========================================
 Port                   Dir   Width  Meaning
@@ -142,7 +143,8 @@ Port                   Dir   Width  Meaning
 ``phy_awake``          in    3      The PHY is awake
 ``phy_wake_out``       out   3      Out-of-band wake, to the partner's
                                     ``phy_wake_in``
-``phy_wake_in``        in    3      Out-of-band wake from the partner
+``phy_wake_in``        in    3      Out-of-band wake from the partner,
+                                    brought into ``clk`` by the PHY
 =====================  ====  =====  ==========================================
 
 ``phy_tx_valid`` is high in every cycle in which the link is enabled and not
@@ -397,7 +399,10 @@ to avoid deadlock and to keep ownership single.
    for any ``s_req`` or ``s_snp`` that the socket has outstanding at the
    bridge. This is what keeps a consult from deadlocking against a remote
    request on the same line, where the bridge waits on ``m_req`` for line X
-   while the on-die home waits on a consult for X.
+   while the on-die home waits on a consult for X. Until the bridge accepts
+   a WriteBack on ``s_req``, the socket still holds the line in M and
+   answers a snoop of it with data, because the bridge cannot see a
+   WriteBack that it has not accepted.
 3. The on-die home never consults the bridge about a line while it is serving
    an ``m_req`` for that line.
 4. A line counts as received when its last data beat has been accepted. The
@@ -564,7 +569,9 @@ Retry and CreditGrant
    allocates. If the home takes another request of the same source first (one
    that was already on its way when the Retry was decided), that request takes
    the entry, and the resend gets Retry again and is owed a new CreditGrant.
-   The socket sees only a longer wait. A request never gets Retry while an
+   The socket sees only a longer wait. An entry is held for its source from
+   the cycle in which its CreditGrant leaves the home at the latest, until a
+   request of that source takes it. A request never gets Retry while an
    entry is held for its source. In the cycle or two in which a held entry is
    not yet offered to the allocation stage, the request waits at the home
    instead. Consults are never retried. They are held back on ``s_snp``
@@ -834,7 +841,8 @@ received, and every cumulative credit count starts at 0.
 Training that has not finished within the replay timeout starts again, and
 after as many further tries as the replay limit the link gives up. After
 reset this is an init failure (error 9), and the link stays down until
-firmware acts.
+firmware clears its ``LINK_EN`` bit and sets it again, which trains it once
+more.
 
 Normal operation
 ----------------
@@ -842,7 +850,9 @@ Normal operation
 * In every cycle the transmitter sends a payload flit if the router has one,
   and otherwise an idle flit. Both kinds carry the current ``ACK`` and one
   VC's cumulative credit count, with the VC advancing by one in every flit
-  sent, so a lost flit loses no credit.
+  sent, so a lost flit loses no credit. While ``phy_sleep`` is high the VC
+  may stand still from one flit sent to the next. No credit is lost,
+  because a count that changes in standby wakes the link.
 * Only payload flits take sequence numbers, which count up by one modulo 256,
   and only they take a place in the 128-flit replay buffer. A flit leaves the
   replay buffer when an ``ACK`` at or beyond its sequence number arrives.
@@ -1119,7 +1129,7 @@ Wake
    ``phy_awake`` rises.
 5. A side that is not in standby and sees ``phy_wake_in`` sends ``AWAKE`` in
    every idle flit while ``phy_wake_in`` is high. While it has payload to
-   send, it holds back payload for exactly one idle flit in every 8 cycles,
+   send, it holds back payload for one idle flit once every 8 cycles,
    so the answer cannot be starved and the payload keeps 7 cycles in 8. A
    pending request or ``STBY_ACK`` of its own is cancelled, so it never goes
    to sleep on a handshake that its partner has abandoned.
@@ -1184,7 +1194,8 @@ Code  Case                                  Action
 8     Replay limit reached and the retrain  The link goes down. Fatal, the
       did not restore progress              plane must be reset.
 9     Link init failure after reset         The link stays down until
-                                            firmware acts
+                                            firmware clears its ``LINK_EN``
+                                            bit and sets it again.
 10    PHY dropped ``phy_awake`` while the   The link goes down. Fatal, the
       link was up and ``phy_sleep`` low     plane must be reset.
 none  Directory set with every way held     No error. The request waits.

@@ -328,3 +328,34 @@ TESTS += test-push-snoop-race
 .PHONY: test-push-snoop-race
 test-push-snoop-race: $(HARNESS)
 	$(HARNESS) $(call harness_args,push-snoop-race) --seed $(SEED)
+
+# A PHY that stays awake when its link asks it to sleep, for a wake of the
+# link's own and for the partner's wake; a retrain crossed by a REPLAY, with
+# the errors lasting until one end and until both ends train; tracker
+# timeouts within their window; an unknown request opcode at the home; and
+# test_mode against bursts with idle gaps and tracker timeouts. The two
+# runs of a pair both go even when the first fails.
+FAULT_TESTS := test-phy-stay-awake test-retrain-replay test-ht-timeout test-unknown-opcode test-test-mode-bursts
+TESTS += $(FAULT_TESTS)
+.PHONY: $(FAULT_TESTS)
+
+test-phy-stay-awake: $(HARNESS)
+	$(HARNESS) $(call harness_args,phy-awake-own) --seed $(SEED); own=$$?; \
+	  $(HARNESS) $(call harness_args,phy-awake-partner) --seed $(SEED); partner=$$?; \
+	  test $$own -eq 0 && test $$partner -eq 0
+
+test-retrain-replay: $(HARNESS)
+	$(HARNESS) $(call harness_args,retrain-replay-a) --seed $(SEED); one=$$?; \
+	  $(HARNESS) $(call harness_args,retrain-replay-b) --seed $(SEED); both=$$?; \
+	  test $$one -eq 0 && test $$both -eq 0
+
+test-ht-timeout: $(HARNESS)
+	$(HARNESS) $(call harness_args,ht-timeout) --seed $(SEED)
+
+test-unknown-opcode: $(HARNESS)
+	$(HARNESS) $(call harness_args,unknown-op-3) --seed $(SEED); three=$$?; \
+	  $(HARNESS) $(call harness_args,unknown-op-7) --seed $(SEED); seven=$$?; \
+	  test $$three -eq 0 && test $$seven -eq 0
+
+test-test-mode-bursts: $(HARNESS)
+	$(HARNESS) $(call harness_args,test-mode-bursts) --seed $(SEED)

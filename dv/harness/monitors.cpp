@@ -123,6 +123,13 @@ bool LinkMonitor::sent(const Flit& flit, uint64_t cycle, Errors& errors, const c
   return false;
 }
 
+void LinkMonitor::substitute(const Flit& flit) {
+  if (flit.kind() != kKindPayload) return;
+  for (Flit& sent : inFlight_) {
+    if (sent.seq() == flit.seq()) sent = flit;
+  }
+}
+
 // Returns true when the receiver takes the flit in order
 bool LinkMonitor::received(const Flit& flit, uint64_t cycle, Errors& errors, const char* name) {
   if (flit.kind() != kKindPayload || flit.computeCrc() != flit.crcField()) return false;

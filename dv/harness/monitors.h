@@ -61,6 +61,9 @@ class LinkMonitor {
  public:
   bool sent(const Flit& flit, uint64_t cycle, Errors& errors, const char* name);
   bool received(const Flit& flit, uint64_t cycle, Errors& errors, const char* name);
+  // The cable changed a flit of this direction on purpose, so the receiver
+  // must take the changed flit in its place
+  void substitute(const Flit& flit);
   void reset();
   uint64_t newFlits() const { return newCount_; }
   uint64_t replayed() const { return replayed_; }

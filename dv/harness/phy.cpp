@@ -26,7 +26,14 @@ void PhyLane::push(uint64_t cycle, bool valid, const Flit& flit) {
   Slot& slot = ring_[cycle % ring_.size()];
   slot.valid = valid;
   slot.flit = flit;
-  if (valid && flitErrorRate_ > 0 && rng_.chance(flitErrorRate_)) {
+  if (valid && rewrite_ && rewrite_(slot.flit)) {
+    slot.flit.w[kCrcLsb / 32] = slot.flit.computeCrc();
+    monitor.substitute(slot.flit);
+  }
+  if (valid && burst_) {
+    slot.flit.flip(0);
+    counts.corrupted++;
+  } else if (valid && flitErrorRate_ > 0 && rng_.chance(flitErrorRate_)) {
     slot.flit.flip(static_cast<int>(rng_.below(kFlitBits)));
     counts.corrupted++;
   }
@@ -48,7 +55,7 @@ void PhyEnd::reset() {
 // to wake once the request drops. A request withdrawn before the PHY is
 // down leaves it awake.
 void PhyEnd::step(bool sleepRequest) {
-  if (awake_ == !sleepRequest) {
+  if (awake_ == !sleepRequest || (awake_ && stayAwake_)) {
     timer_ = 0;
     return;
   }

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "common.h"
@@ -27,6 +28,17 @@ class PhyLane {
   bool pop(uint64_t cycle, Flit* flit) const;
   void clear();
 
+  // Error burst: every flit put on the cable from now on, idle or payload,
+  // arrives with a bad CRC until the burst is turned off
+  void burst(bool on) { burst_ = on; }
+  bool bursting() const { return burst_; }
+
+  // A rewrite changes a flit on the cable and gives it a good CRC again, so
+  // the receiver takes the changed flit. It returns true when it changed
+  // the flit, and the monitor then expects the changed flit at the receiver.
+  using Rewrite = std::function<bool(Flit& flit)>;
+  void rewrite(Rewrite rule) { rewrite_ = std::move(rule); }
+
   LinkMonitor monitor;
   LinkCounts counts;
 
@@ -38,16 +50,20 @@ class PhyLane {
   std::vector<Slot> ring_;
   double flitErrorRate_ = 0;
   Rng rng_;
+  bool burst_ = false;
+  Rewrite rewrite_;
 };
 
 // One end of a cable: the PHY's power state as the design sees it. It goes
 // down a few cycles after sleep is asked and comes up the wake latency after
-// the request drops. While down it neither sends nor delivers flits.
+// the request drops. While down it neither sends nor delivers flits. A PHY
+// told to stay awake ignores sleep requests, which the PHY rules allow.
 class PhyEnd {
  public:
   void step(bool sleepRequest);
   bool awake() const { return awake_; }
   void reset();
+  void stayAwake(bool on) { stayAwake_ = on; }
 
   // A flit from the cable reaches the design only while the PHY is awake.
   // Returns false if a good payload flit was lost to a sleeping PHY, which
@@ -56,6 +72,7 @@ class PhyEnd {
 
  private:
   bool awake_ = true;
+  bool stayAwake_ = false;
   int timer_ = 0;
 };
 

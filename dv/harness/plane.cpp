@@ -1174,13 +1174,13 @@ bool Plane::service() {
                   i, (unsigned long long)cycle_, irqStatus, code, unit, (unsigned long long)addr,
                   info & 2 ? " with overflow" : "");
       bool timeout = code == kErrHtTimeout || code == kErrRtTimeout;
-      if (timeout) {
+      bool expected = expectedErrors_.count(std::make_tuple(i, unit, code)) > 0;
+      if (timeout && !expected) {
         errors_.report(cycle_, "socket %d: tracker timeout (error code %d) on line 0x%09llx", i, code,
                        (unsigned long long)addr);
       }
       int link = unit - 3;
       bool linkCode = code == kErrReplayLimit || code == kErrInitFail || code == kErrPhyAsleep;
-      bool expected = expectedErrors_.count(std::make_tuple(i, unit, code)) > 0;
       if (!timeout && !(linkCode && link >= 0 && link < dim_) && !expected) {
         errors_.report(cycle_, "socket %d: unexpected error-log interrupt, code %d unit %d line 0x%09llx", i, code,
                        unit, (unsigned long long)addr);

@@ -260,6 +260,7 @@ class Plane {
   InstanceCounters readCounters(int instance);
   const PushFigures& figures() const { return figures_; }
   PhyLane& lane(int socket, int link) { return lanes_[socket][link]; }
+  PhyEnd& phyEnd(int socket, int link) { return ends_[socket][link]; }
   bool linkUsed(int socket, int link) const;
   double utilization(int socket, int link) const;
 
@@ -309,8 +310,9 @@ class Plane {
   // went down, read over APB. Returns true when a fatal link error was seen.
   bool service();
   // Error-log interrupts that the scenario causes on purpose, by socket, unit
-  // and code. service() fails the run on any other, apart from the tracker
-  // timeouts and link codes that it judges itself.
+  // and code. service() fails the run on any other, apart from the link
+  // codes that it judges itself. A tracker timeout fails the run unless it
+  // is expected here.
   void expectError(int socket, int unit, int code) { expectedErrors_.insert({socket, unit, code}); }
   void clearExpectedErrors() { expectedErrors_.clear(); }
   const std::vector<LinkDownEvent>& linkDowns() const { return linkDowns_; }

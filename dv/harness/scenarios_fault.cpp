@@ -2,6 +2,7 @@
 #include "scenarios_fault.h"
 
 #include <algorithm>
+#include <string>
 #include <vector>
 
 namespace glc {
@@ -46,12 +47,14 @@ class IrqWatch {
     level_.assign(plane.sockets(), false);
     first_.assign(plane.sockets(), 0);
     rises_.assign(plane.sockets(), 0);
+    log_.assign(plane.sockets(), {});
     plane.onSample([this, &plane] {
       for (int i = 0; i < plane.sockets(); ++i) {
         bool irq = plane.top(i).irq;
         if (irq && !level_[i]) {
           ++rises_[i];
           if (!first_[i]) first_[i] = plane.cycle();
+          if (log_[i].size() < kLogged) log_[i].push_back(plane.cycle());
         }
         level_[i] = irq;
       }
@@ -60,10 +63,17 @@ class IrqWatch {
   void arm() { std::fill(first_.begin(), first_.end(), 0); }
   uint64_t first(int i) const { return first_[i]; }
   uint64_t rises(int i) const { return rises_[i]; }
+  std::string risesText(int i) const {
+    std::string text;
+    for (uint64_t cycle : log_[i]) text += " " + std::to_string(cycle);
+    return text;
+  }
 
  private:
+  static constexpr size_t kLogged = 8;
   std::vector<bool> level_;
   std::vector<uint64_t> first_, rises_;
+  std::vector<std::vector<uint64_t>> log_;
 };
 
 // The window in which a tracker timeout must be reported. The specification
@@ -334,11 +344,13 @@ class RetrainReplay : public Scenario {
 };
 
 // Home tracker timeout on two sockets: TRK_TIMEOUT 480, memory answering
-// after 695 cycles, and one RdShared at a time from socket 1 of a line
-// homed at socket 0. Its home entry lives about 840 cycles, so the home must
-// log code 6 and the requester code 7, each within its window. The reads
-// start 1,500 cycles apart, 60 cycles more than three timeout periods, so
-// that eight of them meet every phase of a timer that counts whole periods.
+// after 800 cycles, and one RdShared at a time from socket 1 of a line
+// homed at socket 0. Its home entry lives about 900 cycles, past the
+// window's end of 856 cycles after allocation at full size, so the home
+// must log code 6 and the requester code 7, each within its window. The
+// reads start 1,500 cycles apart, 60 cycles more than three timeout
+// periods, so that eight of them meet every phase of a timer that counts
+// whole periods.
 class HomeTimeout : public Scenario {
  public:
   explicit HomeTimeout(uint64_t seed) : rng_(seed, 45) {}
@@ -398,7 +410,7 @@ class HomeTimeout : public Scenario {
  private:
   enum class Phase { Gap, Read, Done };
   static constexpr int kHome = 0, kReader = 1, kReads = 8;
-  static constexpr int kMemory = 695;
+  static constexpr int kMemory = 800;
   static constexpr uint32_t kTimeout = 480;
   static constexpr uint64_t kSettle = 600, kSpacing = 1500, kAfterFree = 16;
 
@@ -628,8 +640,8 @@ class GatedBursts : public Scenario {
   bool done(Plane&) override { return phase_ == Phase::Done; }
   void finish(Plane& plane) override {
     for (int i = 0; i < plane.sockets(); ++i) {
-      std::printf("gated-bursts: socket %d raised irq %llu times in %d bursts\n", i,
-                  (unsigned long long)irqs_.rises(i), burst_);
+      std::printf("gated-bursts: socket %d raised irq %llu times in %d bursts, first at cycles%s\n", i,
+                  (unsigned long long)irqs_.rises(i), burst_, irqs_.risesText(i).c_str());
       if (!irqs_.rises(i)) {
         plane.errors().report(plane.cycle(), "gated-bursts: socket %d reported no tracker timeout, case not reached", i);
       }

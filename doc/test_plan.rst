@@ -549,26 +549,95 @@ Target                           What it covers
                                  the oldest unacknowledged one. The run must
                                  finish with nothing lost, no link down and no
                                  error logged.
+``test-phy-stay-awake``          A PHY that stays awake when its link raises
+                                 ``phy_sleep``, which the PHY rules allow, on two
+                                 sockets. Once the link of that end has held
+                                 ``phy_sleep`` high for 64 cycles, socket 1 reads a
+                                 line homed at socket 0. In the first run socket
+                                 1's PHY stays awake, so the link wakes for its own
+                                 flit, and in the second socket 0's PHY does, so it
+                                 wakes for ``phy_wake_in``. The read must complete
+                                 with ``GRANT_S`` within the transaction bound.
+``test-retrain-replay``          A retrain crossed by a REPLAY on two sockets, with
+                                 the replay limit at 1 and standby off. Socket 1
+                                 reads a line homed at socket 0, and from its
+                                 request flit on every flit from socket 1 to socket
+                                 0 arrives with a bad CRC. In the first run the
+                                 errors stop when socket 1 starts to train. In the
+                                 second socket 0 also reads a line homed at socket
+                                 1, and the errors last until both ends have
+                                 started to train. The link must come back up with
+                                 no link down and no error logged, nothing may be
+                                 lost and both reads must complete. Every idle flit
+                                 that socket 1 sends from its first ``INIT`` to its
+                                 first payload flit after the retrain must carry
+                                 that flit's ``SEQ``.
+``test-ht-timeout``              Tracker timeouts on two sockets, with
+                                 ``TRK_TIMEOUT`` at 480 and memory answering after
+                                 800 cycles. Eight RdShared of socket 1 to lines
+                                 homed at socket 0 run one at a time, 1,500 cycles
+                                 apart, so that their allocations meet every phase
+                                 of a timer with a period of ``TRK_TIMEOUT``. Each
+                                 home entry lives about 900 cycles. For every read
+                                 the home must log code 6 at the home tracker and
+                                 socket 1 code 7 at the requester tracker, each
+                                 with the line. Each ``irq`` must rise no earlier
+                                 than ``TRK_TIMEOUT`` and no later than 1.25 times
+                                 ``TRK_TIMEOUT`` plus 256 cycles, one scan of the
+                                 entries, after the allocation. The home's
+                                 allocation is taken to lie between the request
+                                 flit's arrival and the ``m_req``, and the
+                                 requester's between the ``s_req`` transfer and the
+                                 request flit.
+``test-unknown-opcode``          An unknown request opcode at the home on two
+                                 sockets, with ``TRK_TIMEOUT`` at 1,500. Socket 1's
+                                 RdShared of a line homed at socket 0 is replaced
+                                 on the link by the same flit with ``OP`` 3, in the
+                                 second run ``OP`` 7, and a good CRC. The home must
+                                 log code 4 at the home tracker with the line, set
+                                 ``HT_ERR`` and raise ``irq``, and it must neither
+                                 issue an ``m_req`` for the line nor send anything
+                                 about it. The request is lost, so socket 1 must
+                                 log code 7 with the line in the window of
+                                 ``test-ht-timeout``. Firmware then resets the
+                                 plane, and a read of the line must complete.
+``test-test-mode-bursts``        ``test_mode`` on two sockets. Six short bursts of
+                                 random sharing are separated by idle gaps of 400
+                                 to 1,200 cycles, so that the units gate off and
+                                 wake, and ``TRK_TIMEOUT`` is 200, so that the
+                                 trackers report timeouts. Firmware clears both
+                                 logs after each burst. The run goes once with
+                                 ``test_mode`` low and once with it high, and every
+                                 port, ``irq`` included, must be equal in every
+                                 cycle. With ``test_mode`` high every clock gate
+                                 must be open, every gate must have had its enable
+                                 low in at least 200 cycles, and each socket must
+                                 raise ``irq``.
 ===============================  ==================================================
 
 The plane tests above inject bit errors into the PHY model's cable after
 the sending link has put the flit there, so the harness's copy of each flit
 as sent is unchanged and the receiver's CRC count is checked against the
 flits that arrived damaged.
+``test-unknown-opcode`` changes a flit in the cable in the same way but
+gives it a good CRC, and the harness then expects the changed flit at the
+receiver.
 
 Every plane test also runs the port checker of the top (ready low and
 nothing offered while in reset) and reports a link that stops sending, with
 the error log of its instance.
 
 When an instance raises ``irq``, the harness reads its error log over APB
-and prints it. A tracker timeout or a link code fails the run as described
-above, and so does any other code unless the scenario causes it on purpose
-at that socket and unit: the refusals of ``test-plane2``, code 4 at the home
-tracker in ``test-err-rsp`` and code 5 at the requester tracker in
-``test-reset-ports``. The log keeps its first report until firmware clears
-it. ``test-plane2`` and ``test-err-rsp`` clear it after their expected
-errors, but ``test-reset-ports`` does not, so a later error on its socket 2
-would show only as the overflow bit.
+and prints it. A link code fails the run as described above, and so does any
+other code, a tracker timeout included, unless the scenario causes it on
+purpose at that socket and unit: the refusals of ``test-plane2``, code 4 at
+the home tracker in ``test-err-rsp`` and ``test-unknown-opcode``, code 5 at
+the requester tracker in ``test-reset-ports``, code 7 in
+``test-unknown-opcode``, and codes 6 and 7 in ``test-ht-timeout`` and
+``test-test-mode-bursts``. The log keeps its first report until firmware
+clears it. ``test-plane2`` and ``test-err-rsp`` clear it after their
+expected errors, but ``test-reset-ports`` does not, so a later error on its
+socket 2 would show only as the overflow bit.
 
 Clock-enable checks
 -------------------

@@ -582,9 +582,10 @@ Target                           What it covers
                                  the home must log code 6 at the home tracker and
                                  socket 1 code 7 at the requester tracker, each
                                  with the line. Each ``irq`` must rise no earlier
-                                 than ``TRK_TIMEOUT`` and no later than 1.25 times
-                                 ``TRK_TIMEOUT`` plus 256 cycles, one scan of the
-                                 entries, after the allocation. The home's
+                                 than ``TRK_TIMEOUT`` after the allocation and no
+                                 later than 1.25 times ``TRK_TIMEOUT`` plus 256
+                                 cycles, one scan of the entries, and 2 cycles for
+                                 the status and ``irq`` registers. The home's
                                  allocation is taken to lie between the request
                                  flit's arrival and the ``m_req``, and the
                                  requester's between the ``s_req`` transfer and the

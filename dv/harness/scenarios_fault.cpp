@@ -77,11 +77,14 @@ class IrqWatch {
 };
 
 // The window in which a tracker timeout must be reported. The specification
-// gives no latest time yet, so we use the rule that the mend is to state: no
-// earlier than TRK_TIMEOUT after allocation, and no later than 1.25 times
-// TRK_TIMEOUT plus one scan of the tracker's entries, a cycle each. The entry is allocated after
-// the first port event given and before the second, so the window is taken
-// from the first for its start and from the second for its end.
+// gives no latest time yet, so we take no earlier than TRK_TIMEOUT after
+// allocation and no later than 1.25 times TRK_TIMEOUT plus one scan of the
+// tracker's entries, a cycle each. The entry is allocated after the first
+// port event given and before the second, so the window starts from the
+// first and ends from the second. The window is checked at the irq pin, so
+// its end moves out by the status register and the irq register.
+constexpr uint64_t kIrqDelay = 2;
+
 struct TimeoutWindow {
   uint64_t earliest = 0, latest = 0;
 };
@@ -89,7 +92,7 @@ struct TimeoutWindow {
 TimeoutWindow timeoutWindow(uint64_t timeout, uint64_t entries, uint64_t allocatedAfter, uint64_t allocatedBefore) {
   TimeoutWindow window;
   window.earliest = allocatedAfter + timeout;
-  window.latest = allocatedBefore + timeout + timeout / 4 + entries;
+  window.latest = allocatedBefore + timeout + timeout / 4 + entries + kIrqDelay;
   return window;
 }
 
@@ -346,7 +349,7 @@ class RetrainReplay : public Scenario {
 // Home tracker timeout on two sockets: TRK_TIMEOUT 480, memory answering
 // after 800 cycles, and one RdShared at a time from socket 1 of a line
 // homed at socket 0. Its home entry lives about 900 cycles, past the
-// window's end of 856 cycles after allocation at full size, so the home
+// window's end of 858 cycles after allocation at full size, so the home
 // must log code 6 and the requester code 7, each within its window. The
 // reads start 1,500 cycles apart, 60 cycles more than three timeout
 // periods, so that eight of them meet every phase of a timer that counts

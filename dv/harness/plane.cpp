@@ -186,6 +186,7 @@ bool Plane::linkUsed(int socket, int link) const {
 void Plane::reset(int cycles) {
   resetLeft_ = cycles;
   resetEdges_ = 0;
+  powerUp_ = cycle_ == 0;
   resetReported_.assign(config_.sockets, false);
   ++resets_;
   coverage_.reset();
@@ -335,6 +336,7 @@ void Plane::tick() {
     t.rst_n = !inReset;
     sockets_[i]->drive(t, cycle_, inReset);
     if (!inReset) drivePokes(i);
+    if (inReset && config_.offerInReset) offerInReset(i);
     if (first && pokes_[i].mReady) {
       t.m_req_ready = t.m_snp_ready = t.m_rsp_ready = t.m_dat0_ready = t.m_dat1_ready = 1;
     }
@@ -367,7 +369,10 @@ void Plane::tick() {
   }
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
-    if (inReset && resetEdges_ >= 1) checkResetOutputs(i);
+    // Before the first edge of the power-up reset the registers hold the
+    // simulator's random initial values, so that cycle is only checked
+    // where the run asks for it
+    if (inReset && (resetEdges_ >= 1 || !powerUp_ || config_.checkPowerUpReset)) checkResetOutputs(i);
     // Enabled cycles, counted like the UNITn_EN counters from the first
     // cycle after reset
     uint64_t raw = 0;
@@ -385,7 +390,8 @@ void Plane::tick() {
         }
       }
     }
-    busyBefore_[i] = probes_.empty() ? 0 : probes_[i].busyBanks();
+    // An entry that is busy in a reset cycle is cleared by its edge
+    busyBefore_[i] = probes_.empty() || inReset ? 0 : probes_[i].busyBanks();
 
     // The bank enables of cycle t-kBankSlack against the busy entries from
     // the cycle before it to this one
@@ -532,21 +538,84 @@ void Plane::noteSent(int i, const Flit& flit) {
   }
 }
 
-// While rst_n is low no port may accept, and nothing may be offered.
-// Reported once per socket and reset.
+// While rst_n is low no port may accept, and nothing may be offered, from
+// the cycle in which rst_n falls. Reported once per socket and reset, with
+// the outputs that are high and the transfers that the edge then makes.
 void Plane::checkResetOutputs(int i) {
   if (resetReported_[i]) return;
   const Vglc_top& t = *tops_[i];
-  int before = errors_.count();
-  if (t.s_req_ready || t.s_snp_ready || t.s_rsp_ready || t.s_dat0_ready || t.s_dat1_ready ||
-      t.s_apb_pready) {
-    errors_.report(cycle_, "socket %d: a ready output is high during reset", i);
+  struct Output {
+    const char* name;
+    bool high;
+    bool offered;  // the other side's valid or ready, so that the edge transfers
+  };
+  const Output readies[] = {
+      {"s_req_ready", static_cast<bool>(t.s_req_ready), static_cast<bool>(t.s_req_valid)},
+      {"s_snp_ready", static_cast<bool>(t.s_snp_ready), static_cast<bool>(t.s_snp_valid)},
+      {"s_rsp_ready", static_cast<bool>(t.s_rsp_ready), static_cast<bool>(t.s_rsp_valid)},
+      {"s_dat0_ready", static_cast<bool>(t.s_dat0_ready), static_cast<bool>(t.s_dat0_valid)},
+      {"s_dat1_ready", static_cast<bool>(t.s_dat1_ready), static_cast<bool>(t.s_dat1_valid)},
+      {"s_apb_pready", static_cast<bool>(t.s_apb_pready), t.s_apb_psel && t.s_apb_penable},
+  };
+  const Output others[] = {
+      {"m_req_valid", static_cast<bool>(t.m_req_valid), static_cast<bool>(t.m_req_ready)},
+      {"m_snp_valid", static_cast<bool>(t.m_snp_valid), static_cast<bool>(t.m_snp_ready)},
+      {"m_rsp_valid", static_cast<bool>(t.m_rsp_valid), static_cast<bool>(t.m_rsp_ready)},
+      {"m_dat0_valid", static_cast<bool>(t.m_dat0_valid), static_cast<bool>(t.m_dat0_ready)},
+      {"m_dat1_valid", static_cast<bool>(t.m_dat1_valid), static_cast<bool>(t.m_dat1_ready)},
+      {"phy_tx_valid", t.phy_tx_valid != 0, false},
+      {"irq", static_cast<bool>(t.irq), false},
+      {"phy_sleep", t.phy_sleep != 0, false},
+      {"phy_wake_out", t.phy_wake_out != 0, false},
+  };
+  std::string high[2], transfers;
+  for (const Output& o : readies) {
+    if (!o.high) continue;
+    high[0] += std::string(" ") + o.name;
+    if (o.offered) transfers += " " + std::string(o.name).substr(0, std::string(o.name).rfind('_'));
   }
-  if (t.m_req_valid || t.m_snp_valid || t.m_rsp_valid || t.m_dat0_valid || t.m_dat1_valid ||
-      t.phy_tx_valid || t.irq || t.phy_sleep || t.phy_wake_out) {
-    errors_.report(cycle_, "socket %d: a valid, irq, sleep or wake output is high during reset", i);
+  for (const Output& o : others) {
+    if (!o.high) continue;
+    high[1] += std::string(" ") + o.name;
+    if (o.offered) transfers += " " + std::string(o.name).substr(0, std::string(o.name).rfind('_'));
   }
-  resetReported_[i] = errors_.count() != before;
+  int cycleInReset = resetEdges_ + 1;
+  auto note = [&](const std::string& text) {
+    char prefix[96];
+    snprintf(prefix, sizeof prefix, "socket %d, reset cycle %d: ", i, cycleInReset);
+    if (powerUp_ && resetEdges_ == 0) {
+      deferred_.push_back("cycle " + std::to_string(cycle_) + ", power-up " + prefix + text);
+    } else {
+      errors_.report(cycle_, "%s%s", prefix, text.c_str());
+    }
+  };
+  if (!high[0].empty()) note("a ready output is high during reset:" + high[0]);
+  if (!high[1].empty()) note("a valid, irq, sleep or wake output is high during reset:" + high[1]);
+  if (!transfers.empty()) note("the edge in reset transfers on" + transfers);
+  resetReported_[i] = !high[0].empty() || !high[1].empty();
+}
+
+// Every s_* channel offered and every m_* channel taken
+void Plane::offerInReset(int i) {
+  Vglc_top& t = *tops_[i];
+  int half = config_.socket.half;
+  t.s_req_valid = 1;
+  t.s_req_op = kSreqRdShared;
+  t.s_req_addr = lineAddress((i + 1) % config_.sockets, 0x7e01, half);
+  t.s_req_tag = 0;
+  t.s_snp_valid = 1;
+  t.s_snp_op = kConsultShared;
+  t.s_snp_addr = lineAddress(i, 0x7e02, half);
+  t.s_snp_tag = 0;
+  t.s_rsp_valid = 1;
+  t.s_rsp_op = kSrspSnpI;
+  t.s_rsp_tag = 0;
+  t.s_dat0_valid = t.s_dat1_valid = 1;
+  t.s_dat0_kind = t.s_dat1_kind = kSdatSnp;
+  t.s_dat0_tag = t.s_dat1_tag = 0;
+  t.s_dat0_beat = t.s_dat1_beat = 0;
+  for (int w = 0; w < 8; ++w) t.s_dat0_data[w] = t.s_dat1_data[w] = 0x7e7e0000u + w;
+  t.m_req_ready = t.m_snp_ready = t.m_rsp_ready = t.m_dat0_ready = t.m_dat1_ready = 1;
 }
 
 void Plane::drivePhy(int i) {

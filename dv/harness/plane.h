@@ -58,6 +58,12 @@ struct PlaneConfig {
   int homeReserve = 4;          // HT_RSV.SOCK as the scenario leaves it
   bool testMode = false;        // the test_mode input of every instance
   int threads = 0;              // host threads for the instances, 0 for the default
+  // In every reset cycle the sockets offer on every s_* channel and take
+  // every m_* channel, so that a port that is not held in reset transfers
+  bool offerInReset = false;
+  // The power-up reset is checked from its first cycle too, with the
+  // findings reported at the end of the run
+  bool checkPowerUpReset = false;
 };
 
 // The transaction bound of the specification's "Failed link" section,
@@ -339,6 +345,7 @@ class Plane {
   void drivePhy(int i);
   void samplePhy(int i, bool inReset);
   void checkResetOutputs(int i);
+  void offerInReset(int i);
   void noteReceived(int i, int k, const Flit& flit);
   void noteSent(int i, const Flit& flit);
   static uint64_t routeFree(const Flit& flit);
@@ -372,6 +379,7 @@ class Plane {
   uint64_t cycle_ = 0;
   int resetLeft_ = 0;
   int resetEdges_ = 0;
+  bool powerUp_ = false;  // the reset that starts before the first clock edge
   std::vector<bool> resetReported_;
   bool measuring_ = false;
   uint64_t retries_ = 0, creditGrants_ = 0, pushesIssued_ = 0, dataSent_ = 0;

@@ -1,5 +1,6 @@
 // Plane-level scenarios: failed and cut links, long error runs, resets
 #include "scenarios_plane.h"
+#include "scenarios_port.h"
 #include "scenarios_power.h"
 
 #include <algorithm>
@@ -559,6 +560,7 @@ std::unique_ptr<Scenario> makePlaneScenario(const RunOptions& options, const Pla
     if (options.scenario == "retrain") return std::unique_ptr<Scenario>(new Retrain(std::move(workload)));
     return std::unique_ptr<Scenario>(new CommandErrors(std::move(workload), options.seed));
   }
+  if (std::unique_ptr<Scenario> port = makePortScenario(options)) return port;
   if (std::unique_ptr<Scenario> power = makePowerScenario(options)) return power;
   std::unique_ptr<Scenario> scenario = makeScenario(options, error);
   if (!scenario) return nullptr;

@@ -14,6 +14,9 @@ constexpr uint64_t kTxnMemory = 3ULL << 40;
 constexpr uint64_t kTxnSnoop = 4ULL << 40;
 
 const char* kChannelNames[kChannels] = {"m_req", "m_snp", "m_rsp", "m_dat0", "m_dat1"};
+const char* kSrspNames[8] = {"SNP_I", "SNP_S", "SNP_I_DATA", "SNP_S_DATA", "MEM_WR_DONE", "MEM_RD_DONE", "op 6",
+                            "op 7"};
+const char* kSdatNames[4] = {"WB", "SNP", "MEM", "kind 3"};
 
 uint64_t hashFields(std::initializer_list<uint64_t> fields) {
   uint64_t h = 0xcbf29ce484222325ULL;
@@ -126,11 +129,13 @@ void Socket::sample(const Pins& top, uint64_t cycle, bool inReset) {
   bool active = false;
 
   // Socket to bridge
+  if (tracePort_) traceTransfers(top, cycle);
   if (!sReq_.empty() && top.s_req_ready) {
     auto it = requests_.find(sReq_.front().tag);
     if (it != requests_.end()) it->second.accepted = cycle;
     ref_.requestAccepted(cycle, config_.id, sReq_.front().tag);
     lastAccepted_ = cycle;
+    if (acceptHook_) acceptHook_(sReq_.front().op, sReq_.front().line, sReq_.front().tag, cycle);
     sReq_.pop_front();
     active = true;
   }
@@ -225,6 +230,29 @@ void Socket::sample(const Pins& top, uint64_t cycle, bool inReset) {
   if (active) stats_.lastActivity = cycle;
 }
 
+template <class Pins>
+void Socket::traceTransfers(const Pins& top, uint64_t cycle) const {
+  std::string text;
+  char part[64];
+  if (!sRsp_.empty() && top.s_rsp_ready) {
+    snprintf(part, sizeof part, " s_rsp %s tag %d", kSrspNames[sRsp_.front().op & 7], sRsp_.front().tag);
+    text += part;
+  }
+  bool datReady[2] = {static_cast<bool>(top.s_dat0_ready), static_cast<bool>(top.s_dat1_ready)};
+  for (int lane = 0; lane < 2; ++lane) {
+    if (sDat_[lane].empty() || !datReady[lane]) continue;
+    const DatLine& line = sDat_[lane].front();
+    snprintf(part, sizeof part, " s_dat%d %s beat %d tag %d", lane, kSdatNames[line.kind & 3], line.beat, line.tag);
+    text += part;
+  }
+  if (!sReq_.empty() && top.s_req_ready) {
+    snprintf(part, sizeof part, " s_req %s tag %d of 0x%09llx", sreqName(sReq_.front().op), sReq_.front().tag,
+             (unsigned long long)sReq_.front().line);
+    text += part;
+  }
+  if (!text.empty()) std::printf("cycle %llu: socket %d took%s\n", (unsigned long long)cycle, config_.id, text.c_str());
+}
+
 template void Socket::drive<Vglc_top>(Vglc_top&, uint64_t, bool);
 template void Socket::drive<BridgePins>(BridgePins&, uint64_t, bool);
 template void Socket::sample<Vglc_top>(const Vglc_top&, uint64_t, bool);
@@ -292,6 +320,8 @@ void Socket::advance(uint64_t cycle) {
   snoops.swap(inSnp_);
   for (const ReqMsg& snp : snoops) onSnoop(snp.op, snp.line, snp.tag, cycle);
 
+  if (!parked_.empty() && cycle >= parkDeadline_) releaseParked(cycle);
+
   while (!timed_.empty() && timed_.begin()->first <= cycle) {
     auto action = std::move(timed_.begin()->second);
     timed_.erase(timed_.begin());
@@ -338,6 +368,8 @@ void Socket::planeReset(uint64_t) {
   snoopTxn_.clear();
   heldMemory_.clear();
   memoryHolds_.clear();
+  parked_.clear();
+  parkCount_ = 0;
   for (auto& watch : watch_) watch.reset();
   for (auto& p : presented_) p.valid = false;
 }
@@ -352,7 +384,7 @@ bool Socket::coresIdle() const {
 bool Socket::quiet() const {
   return coresIdle() && requests_.empty() && consults_.empty() && memWrites_.empty() &&
          timed_.empty() && sReq_.empty() && sSnp_.empty() && sRsp_.empty() && sDat_[0].empty() &&
-         sDat_[1].empty() && heldMemory_.empty();
+         sDat_[1].empty() && heldMemory_.empty() && parked_.empty();
 }
 
 void Socket::holdMemory(uint64_t line, bool on) {
@@ -685,6 +717,7 @@ void Socket::fitRemote(uint64_t cycle) {
 void Socket::sendLine(int kind, int tag, const LineData& data) {
   int lane = sDat_[0].size() <= sDat_[1].size() ? 0 : 1;
   if (sDat_[0].size() == sDat_[1].size()) lane = static_cast<int>(rng_.below(2));
+  if (forceLane_ >= 0) lane = forceLane_;
   DatLine line;
   line.kind = kind;
   line.tag = tag;
@@ -819,7 +852,11 @@ void Socket::requestDone(int tag, const Outstanding& request, uint64_t cycle) {
   bool pushHit = ref_.lastCompletionWasHit();
   stats_.completions[request.rspOp & 7]++;
   orderAccept(line, kTxnRequest | tag, cycle);
-  reqPool_.push_back(tag);
+  if (preferFreed_) {
+    reqPool_.push_front(tag);
+  } else {
+    reqPool_.push_back(tag);
+  }
 
   if (request.op == kSreqRdShared || request.op == kSreqRdOwn) {
     int hops = popcount(static_cast<unsigned>(config_.id ^ homeOf(line)));
@@ -1002,9 +1039,70 @@ void Socket::onSnoop(int op, uint64_t line, int tag, uint64_t cycle) {
   if (agent.state == Mesi::I) resident_.erase(line);
   touched_.insert(line);
   ref_.snoopAnswered(cycle, config_.id, line, rsp);
-  sRsp_.push_back({rsp, tag});
-  if (withData) sendLine(kSdatSnp, tag, makeLine(line, stamp));
+  answerSnoop(rsp, tag, withData, makeLine(line, stamp), cycle);
   stats_.snoops++;
+}
+
+void Socket::answerSnoop(int rsp, int tag, bool withData, const LineData& data, uint64_t cycle) {
+  if (parkCount_ > 0) {
+    if (parked_.empty()) parkDeadline_ = cycle + static_cast<uint64_t>(config_.memLatency);
+    parked_.push_back({rsp, tag, withData, data});
+    if (static_cast<int>(parked_.size()) >= parkCount_) releaseParked(cycle);
+    return;
+  }
+  sRsp_.push_back({rsp, tag});
+  if (withData) sendLine(kSdatSnp, tag, data);
+}
+
+void Socket::parkSnoopAnswers(int count, uint64_t writeBackLine, int requestDelay) {
+  parkCount_ = count;
+  parkWriteBack_ = writeBackLine;
+  parkRequestDelay_ = requestDelay;
+  parked_.clear();
+}
+
+// First one answer with data, then those without, then the rest
+void Socket::releaseParked(uint64_t cycle) {
+  std::vector<ParkedAnswer> order;
+  auto first = std::find_if(parked_.begin(), parked_.end(), [](const ParkedAnswer& a) { return a.withData; });
+  if (first != parked_.end()) order.push_back(*first);
+  for (auto it = parked_.begin(); it != parked_.end(); ++it) {
+    if (!it->withData) order.push_back(*it);
+  }
+  for (auto it = parked_.begin(); it != parked_.end(); ++it) {
+    if (it->withData && it != first) order.push_back(*it);
+  }
+
+  ParkRelease release;
+  release.cycle = cycle;
+  release.answers = static_cast<int>(order.size());
+  forceLane_ = 0;
+  for (const ParkedAnswer& answer : order) {
+    sRsp_.push_back({answer.rsp, answer.tag});
+    if (answer.withData) {
+      sendLine(kSdatSnp, answer.tag, answer.data);
+      ++release.withData;
+    }
+  }
+
+  // The WriteBack's beats queue behind the snoop lines at once, and its
+  // s_req follows after the delay
+  auto agent = agents_.find(parkWriteBack_);
+  bool owned = agent != agents_.end() && agent->second.state == Mesi::M && agent->second.reqTag < 0 &&
+               agent->second.wbTag < 0 && agent->second.waiting.empty() && !reqPool_.empty();
+  if (owned) {
+    writeBack(parkWriteBack_, cycle);
+    ReqMsg request = sReq_.back();
+    release.writeBackTag = request.tag;
+    if (parkRequestDelay_ > 0) {
+      sReq_.pop_back();
+      at(cycle + static_cast<uint64_t>(parkRequestDelay_), [this, request]() { sReq_.push_back(request); });
+    }
+  }
+  forceLane_ = -1;
+  releases_.push_back(release);
+  parked_.clear();
+  parkCount_ = 0;
 }
 
 void Socket::checkTimeouts(uint64_t cycle, uint64_t bound) {
@@ -1045,6 +1143,29 @@ std::string Socket::describeOutstanding() const {
   char text[160];
   snprintf(text, sizeof text, "socket %d: %zu requests, %zu consults, %zu memory writes outstanding",
            config_.id, requests_.size(), consults_.size(), memWrites_.size());
+  return text;
+}
+
+std::string Socket::describePort() const {
+  std::string text = "socket " + std::to_string(config_.id) + ":";
+  char part[96];
+  if (!sReq_.empty()) {
+    snprintf(part, sizeof part, " s_req %s tag %d (%zu queued)", sreqName(sReq_.front().op), sReq_.front().tag,
+             sReq_.size());
+    text += part;
+  }
+  if (!sRsp_.empty()) {
+    snprintf(part, sizeof part, " s_rsp op %d tag %d (%zu queued)", sRsp_.front().op, sRsp_.front().tag, sRsp_.size());
+    text += part;
+  }
+  for (int lane = 0; lane < 2; ++lane) {
+    if (sDat_[lane].empty()) continue;
+    const DatLine& line = sDat_[lane].front();
+    snprintf(part, sizeof part, " s_dat%d kind %d tag %d beat %d (%zu lines queued)", lane, line.kind, line.tag,
+             line.beat, sDat_[lane].size());
+    text += part;
+  }
+  if (text.back() == ':') text += " nothing waiting";
   return text;
 }
 

@@ -84,6 +84,7 @@ class Socket {
   void setMemory(uint64_t line, uint64_t stamp) { memory_[line] = stamp; }
   void checkTimeouts(uint64_t cycle, uint64_t bound);
   std::string describeOutstanding() const;
+  std::string describePort() const;  // what waits at the head of each s_* channel
 
   // Holder queries for the plane checks
   Mesi coreState(int core, uint64_t line) const;
@@ -100,6 +101,28 @@ class Socket {
     bool pushHit;
   };
   void onReadDone(std::function<void(const ReadDone&)> hook) { readHook_ = std::move(hook); }
+  // Every s_req transfer, at the cycle of its edge
+  void onRequestAccepted(std::function<void(int op, uint64_t line, int tag, uint64_t cycle)> hook) {
+    acceptHook_ = std::move(hook);
+  }
+
+  // Directed port patterns. A freed request tag can go to the front of the
+  // pool, so that the next request takes the tag of the one just completed.
+  // Snoop answers can be parked until a number of them are in, or for at
+  // most the memory latency, and then presented together: one answer with
+  // data, the answers without data, the other answers with data, every line
+  // on lane 0, and a WriteBack of a line held in M behind them on s_req and
+  // on lane 0, its s_req a given number of cycles after the answers.
+  void preferFreedTags(bool on) { preferFreed_ = on; }
+  void tracePort(bool on) { tracePort_ = on; }  // print every s_* transfer
+  void parkSnoopAnswers(int count, uint64_t writeBackLine, int requestDelay);
+  struct ParkRelease {
+    uint64_t cycle = 0;
+    int answers = 0;
+    int withData = 0;
+    int writeBackTag = -1;
+  };
+  const std::vector<ParkRelease>& parkReleases() const { return releases_; }
 
   int id() const { return config_.id; }
   int cores() const { return config_.cores; }
@@ -214,6 +237,10 @@ class Socket {
   void requestDone(int tag, const Outstanding& request, uint64_t cycle);
   void consultDone(int tag, const Outstanding& consult, uint64_t cycle);
   void sendLine(int kind, int tag, const LineData& data);
+  void answerSnoop(int rsp, int tag, bool withData, const LineData& data, uint64_t cycle);
+  void releaseParked(uint64_t cycle);
+  template <class Pins>
+  void traceTransfers(const Pins& top, uint64_t cycle) const;
   void at(uint64_t cycle, std::function<void()> action) { timed_.emplace(cycle, std::move(action)); }
 
   // Line order: the bridge must present nothing new about a line while an
@@ -262,6 +289,7 @@ class Socket {
   std::map<int, uint64_t> snoopTxn_;
 
   std::function<void(const ReadDone&)> readHook_;
+  std::function<void(int, uint64_t, int, uint64_t)> acceptHook_;
   SocketStats stats_;
 
   // Directed races: memory answers parked per line, and a cache that gives
@@ -269,6 +297,23 @@ class Socket {
   std::map<uint64_t, std::vector<std::function<void()>>> heldMemory_;
   std::set<uint64_t> memoryHolds_;
   bool wbLeavesCache_ = false;
+
+  // Directed port patterns
+  struct ParkedAnswer {
+    int rsp;
+    int tag;
+    bool withData;
+    LineData data;
+  };
+  bool preferFreed_ = false;
+  bool tracePort_ = false;
+  int forceLane_ = -1;
+  int parkCount_ = 0;
+  int parkRequestDelay_ = 0;
+  uint64_t parkWriteBack_ = 0;
+  uint64_t parkDeadline_ = 0;
+  std::vector<ParkedAnswer> parked_;
+  std::vector<ParkRelease> releases_;
 };
 
 }  // namespace glc

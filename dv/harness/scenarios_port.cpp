@@ -386,6 +386,7 @@ class HomeSplit : public Scenario {
   HomeSplit(std::unique_ptr<Scenario> base, uint64_t seed) : base_(std::move(base)), rng_(seed, 53) {}
   void tune(PlaneConfig& config) override {
     base_->tune(config);
+    config.socket.coreOutstanding = 4;
     config.homeShared = kSharedLeast;
     config.homeReserve = 1;
   }

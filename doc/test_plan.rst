@@ -392,6 +392,60 @@ Target                           What it covers
                                  both ``s_dat`` lanes, every ``m_*`` ready high
                                  and an APB read. The answers must be dropped
                                  and logged as error 5.
+``test-port-deadlock``           Snoop answers and a WriteBack on one lane, on
+                                 two sockets with ``m_*`` taken in 80% of the
+                                 cycles. Socket 1 holds lines A and B in M, C
+                                 in S and W in M, all homed at socket 0, whose
+                                 cores then write A, read B and write C.
+                                 Socket 1 parks the three snoop answers and
+                                 presents them together: ``SNP_I_DATA``,
+                                 ``SNP_I`` and ``SNP_S_DATA`` on ``s_rsp``,
+                                 both snoop lines on lane 0, and a WriteBack
+                                 of W whose beats follow them on lane 0 and
+                                 whose ``s_req`` comes zero to two cycles
+                                 after the answers. In each of six rounds
+                                 every answer and the WriteBack must be
+                                 accepted and every transaction must complete
+                                 within the transaction bound, with memory
+                                 correct.
+``test-push-tag-wb``             A WriteBack on the tag of a push-served read,
+                                 on two sockets, in four rounds. Socket 0
+                                 reads line X of home 1 when the push of X
+                                 takes its copy from the home socket, so that
+                                 the PushData serves the read while it is
+                                 outstanding, and its PushAck must carry
+                                 ``KEPT`` and ``LATE``. Socket 0 hands out
+                                 freed tags first and flushes its M copy of
+                                 line Y as soon as the read has completed, so
+                                 the WriteBack of Y takes the read's tag.
+                                 ``s_req`` must not accept it before the
+                                 home's DataS for that tag has reached the
+                                 bridge, and memory must then hold Y's own
+                                 data. A round whose DataS comes before the
+                                 WriteBack is presented does not count, and
+                                 one round must count.
+``test-reset-first``             Six plane resets of one to eight cycles in
+                                 random traffic on four sockets, the first of
+                                 one cycle and the second of eight, with
+                                 ``rst_n`` falling between two edges. In
+                                 every reset cycle, the power-up reset
+                                 included, the sockets offer on every ``s_*``
+                                 channel and take every ``m_*`` channel, and
+                                 the port check below applies from the first
+                                 cycle. New traffic starts after each reset
+                                 and must finish with every check on.
+``test-ht-split``                ``HT_RSV`` and ``HT_SHARED`` written in
+                                 random sharing on two sockets with the push
+                                 threshold at 0 and four misses in flight a
+                                 core. Every 100 to 260 cycles the instance
+                                 with the most home tracker entries in use,
+                                 at least 4, gets a new value in one of the
+                                 two registers, which keeps the reservations
+                                 of eight sources and the pool within the
+                                 tracker's entries. At least 20 such writes
+                                 and one push are needed. The bound checkers
+                                 built into the harness must stay quiet, and
+                                 every other check of the run must hold.
 ``test-ber-short``               Bit errors at 1e-6 with errors forced on the
                                  second flit of data packets, every link
                                  replaying, the bridge's CRC and payload
@@ -549,60 +603,6 @@ Target                           What it covers
                                  the oldest unacknowledged one. The run must
                                  finish with nothing lost, no link down and no
                                  error logged.
-``test-port-deadlock``           Snoop answers and a WriteBack on one lane, on
-                                 two sockets with ``m_*`` taken in 80% of the
-                                 cycles. Socket 1 holds lines A and B in M, C
-                                 in S and W in M, all homed at socket 0, whose
-                                 cores then write A, read B and write C.
-                                 Socket 1 parks the three snoop answers and
-                                 presents them together: ``SNP_I_DATA``,
-                                 ``SNP_I`` and ``SNP_S_DATA`` on ``s_rsp``,
-                                 both snoop lines on lane 0, and a WriteBack
-                                 of W whose beats follow them on lane 0 and
-                                 whose ``s_req`` comes zero to two cycles
-                                 after the answers. In each of six rounds
-                                 every answer and the WriteBack must be
-                                 accepted and every transaction must complete
-                                 within the transaction bound, with memory
-                                 correct.
-``test-push-tag-wb``             A WriteBack on the tag of a push-served read,
-                                 on two sockets, in four rounds. Socket 0
-                                 reads line X of home 1 when the push of X
-                                 takes its copy from the home socket, so that
-                                 the PushData serves the read while it is
-                                 outstanding, and its PushAck must carry
-                                 ``KEPT`` and ``LATE``. Socket 0 hands out
-                                 freed tags first and flushes its M copy of
-                                 line Y as soon as the read has completed, so
-                                 the WriteBack of Y takes the read's tag.
-                                 ``s_req`` must not accept it before the
-                                 home's DataS for that tag has reached the
-                                 bridge, and memory must then hold Y's own
-                                 data. A round whose DataS comes before the
-                                 WriteBack is presented does not count, and
-                                 one round must count.
-``test-reset-first``             Six plane resets of one to eight cycles in
-                                 random traffic on four sockets, the first of
-                                 one cycle and the second of eight, with
-                                 ``rst_n`` falling between two edges. In
-                                 every reset cycle, the power-up reset
-                                 included, the sockets offer on every ``s_*``
-                                 channel and take every ``m_*`` channel, and
-                                 the port check below applies from the first
-                                 cycle. New traffic starts after each reset
-                                 and must finish with every check on.
-``test-ht-split``                ``HT_RSV`` and ``HT_SHARED`` written in
-                                 random sharing on two sockets with the push
-                                 threshold at 0 and four misses in flight a
-                                 core. Every 100 to 260 cycles the instance
-                                 with the most home tracker entries in use,
-                                 at least 4, gets a new value in one of the
-                                 two registers, which keeps the reservations
-                                 of eight sources and the pool within the
-                                 tracker's entries. At least 20 such writes
-                                 and one push are needed. The bound checkers
-                                 built into the harness must stay quiet, and
-                                 every other check of the run must hold.
 ===============================  ==================================================
 
 The plane tests above inject bit errors into the PHY model's cable after

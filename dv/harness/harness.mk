@@ -247,6 +247,16 @@ TESTS += test-reset-ports
 test-reset-ports: $(HARNESS)
 	$(HARNESS) $(call harness_args,reset-ports) --seed $(SEED)
 
+# The socket port against a held snoop answer, a snoop line and a WriteBack
+# on one lane, a WriteBack on the tag of a push-served read, resets of one
+# to eight cycles checked from the cycle in which rst_n falls, and HT_RSV
+# and HT_SHARED rewritten with home tracker entries in use
+PORT_TESTS := test-port-deadlock test-push-tag-wb test-reset-first test-ht-split
+TESTS += $(PORT_TESTS)
+.PHONY: $(PORT_TESTS)
+$(PORT_TESTS): test-%: $(HARNESS)
+	$(HARNESS) $(call harness_args,$*) --seed $(SEED)
+
 # Bit errors at 1e-6 with forced errors on the second flit of data packets;
 # the long run stays outside make test
 TESTS += test-ber-short
@@ -328,13 +338,3 @@ TESTS += test-push-snoop-race
 .PHONY: test-push-snoop-race
 test-push-snoop-race: $(HARNESS)
 	$(HARNESS) $(call harness_args,push-snoop-race) --seed $(SEED)
-
-# The socket port against a held snoop answer, a snoop line and a WriteBack
-# on one lane, a WriteBack on the tag of a push-served read, resets of one
-# to eight cycles checked from the cycle in which rst_n falls, and HT_RSV
-# and HT_SHARED rewritten with home tracker entries in use
-PORT_TESTS := test-port-deadlock test-push-tag-wb test-reset-first test-ht-split
-TESTS += $(PORT_TESTS)
-.PHONY: $(PORT_TESTS)
-$(PORT_TESTS): test-%: $(HARNESS)
-	$(HARNESS) $(call harness_args,$*) --seed $(SEED)

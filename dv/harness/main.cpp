@@ -31,8 +31,7 @@ void usage() {
       "           model-fix-a model-fix-b model-pipeline push-read-race push-late push-reown\n"
       "           push-backinv push-full dr8 dr12 dr13 r2-push r4 armed-idle armed-read-idle\n"
       "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n"
-      "           err-rsp snoop-shared command-crc retrain push-snoop-race\n"
-      "           port-deadlock push-tag-wb reset-first ht-split\n");
+      "           err-rsp snoop-shared command-crc retrain push-snoop-race\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {

@@ -1,7 +1,7 @@
 // Plane-level scenarios: failed and cut links, long error runs, resets
 #include "scenarios_plane.h"
-#include "scenarios_port.h"
 #include "scenarios_power.h"
+#include "scenarios_port.h"
 
 #include <algorithm>
 
@@ -560,8 +560,8 @@ std::unique_ptr<Scenario> makePlaneScenario(const RunOptions& options, const Pla
     if (options.scenario == "retrain") return std::unique_ptr<Scenario>(new Retrain(std::move(workload)));
     return std::unique_ptr<Scenario>(new CommandErrors(std::move(workload), options.seed));
   }
-  if (std::unique_ptr<Scenario> port = makePortScenario(options)) return port;
   if (std::unique_ptr<Scenario> power = makePowerScenario(options)) return power;
+  if (std::unique_ptr<Scenario> port = makePortScenario(options)) return port;
   std::unique_ptr<Scenario> scenario = makeScenario(options, error);
   if (!scenario) return nullptr;
   if (plane.cutLink >= 0 || plane.expectFill || plane.minReplays || plane.minDataSecond) {

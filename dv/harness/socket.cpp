@@ -1155,14 +1155,15 @@ std::string Socket::describePort() const {
     text += part;
   }
   if (!sRsp_.empty()) {
-    snprintf(part, sizeof part, " s_rsp op %d tag %d (%zu queued)", sRsp_.front().op, sRsp_.front().tag, sRsp_.size());
+    snprintf(part, sizeof part, " s_rsp %s tag %d (%zu queued)", kSrspNames[sRsp_.front().op & 7], sRsp_.front().tag,
+             sRsp_.size());
     text += part;
   }
   for (int lane = 0; lane < 2; ++lane) {
     if (sDat_[lane].empty()) continue;
     const DatLine& line = sDat_[lane].front();
-    snprintf(part, sizeof part, " s_dat%d kind %d tag %d beat %d (%zu lines queued)", lane, line.kind, line.tag,
-             line.beat, sDat_[lane].size());
+    snprintf(part, sizeof part, " s_dat%d %s tag %d beat %d (%zu lines queued)", lane, kSdatNames[line.kind & 3],
+             line.tag, line.beat, sDat_[lane].size());
     text += part;
   }
   if (text.back() == ':') text += " nothing waiting";

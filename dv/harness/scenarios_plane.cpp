@@ -2,6 +2,7 @@
 #include "scenarios_plane.h"
 #include "scenarios_fault.h"
 #include "scenarios_power.h"
+#include "scenarios_port.h"
 
 #include <algorithm>
 
@@ -562,6 +563,7 @@ std::unique_ptr<Scenario> makePlaneScenario(const RunOptions& options, const Pla
   }
   if (std::unique_ptr<Scenario> fault = makeFaultScenario(options)) return fault;
   if (std::unique_ptr<Scenario> power = makePowerScenario(options)) return power;
+  if (std::unique_ptr<Scenario> port = makePortScenario(options)) return port;
   std::unique_ptr<Scenario> scenario = makeScenario(options, error);
   if (!scenario) return nullptr;
   if (plane.cutLink >= 0 || plane.expectFill || plane.minReplays || plane.minDataSecond) {

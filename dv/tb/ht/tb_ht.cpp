@@ -2350,6 +2350,70 @@ static void phase_grant_before_retry() {
   set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
 }
 
+// HT_RSV and HT_SHARED can be written at any time. One socket's requests
+// fill its reserve and the pool, and the split is then lowered under them, so
+// its next request gets Retry. Once the old entries have freed, the lowered
+// split binds exactly. Random traffic with consults and pushes follows, with
+// the split rewritten every few hundred cycles.
+static void phase_split_change(uint64_t cycles) {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  knobs.mem_min = knobs.mem_max = 400;
+  set_config(2, 1, 2, 2);
+  run(10);
+  int a = other(0);
+  for (int i = 0; i < 4; i++) issue(a, REQ_RD_SHARED, make_addr(home_id, 0x540 + i, 100 + i), 1);
+  run(60);
+  CHECK(stats.retries == 0, "split change: %llu Retries for 4 requests against a reserve of 2 and a pool of 2",
+        (unsigned long long)stats.retries);
+  CHECK(!top->ht_idle, "split change: home tracker idle with 4 requests open");
+  set_config(1, 1, 2, 0);
+  run(5);
+  issue(a, REQ_RD_SHARED, make_addr(home_id, 0x544, 104), 1);
+  run(60);
+  CHECK(stats.retries == 1, "split change: %llu Retries for a request over a reserve lowered to 1 and no pool",
+        (unsigned long long)stats.retries);
+  drain("split lowered under open requests", 8000);
+  uint64_t before = stats.retries;
+  for (int i = 0; i < 3; i++) issue(a, REQ_RD_SHARED, make_addr(home_id, 0x548 + i, 108 + i), 1);
+  drain("requests after the split was lowered", 8000);
+  CHECK(stats.retries - before == 2, "split change: %llu Retries for 3 requests against a reserve of 1 and no pool",
+        (unsigned long long)(stats.retries - before));
+  end_checks("split lowered under open requests");
+
+  knobs = Knobs();
+  knobs.traffic = true;
+  knobs.sources = remote_ids();
+  knobs.arm_pushes = true;
+  knobs.arm_delay_min = 20;
+  knobs.arm_delay_max = 300;
+  knobs.stray_push_percent = 2;
+  knobs.req_percent = 8;
+  knobs.consult_percent = 4;
+  knobs.max_out = 4;
+  int count = pick(4, 12);
+  for (int i = 0; i < count; i++) knobs.lines.push_back(random_line(home_id));
+  int writes = 0, busy_writes = 0;
+  for (uint64_t done = 0; done < cycles;) {
+    uint64_t span = pick(50, 400);
+    run(span);
+    done += span;
+    // Every reserve stays at one or more, so consults and back-invalidations always find an entry in the end
+    set_config(pick(1, 4), pick(1, 3), pick(1, 3), pick(0, 6));
+    writes++;
+    if (!top->ht_idle) busy_writes++;
+  }
+  knobs.traffic = false;
+  knobs.arm_pushes = false;
+  drain("split changes under random traffic");
+  CHECK(busy_writes > 0, "split change: none of %d split writes met an open entry", writes);
+  end_checks("split changes under random traffic");
+  std::printf("split changes: %d writes, %d with the home tracker busy\n", writes, busy_writes);
+  print_stats("split changes", start);
+  set_config(kRsvSock, kRsvPush, kRsvEvict, kShared);
+}
+
 // Phase 2: random traffic on a few lines with a tiny shared pool
 static int random_lines = 0, random_sources = 0, random_consults = 4;
 
@@ -2935,6 +2999,8 @@ int main(int argc, char **argv) {
     phase_full_pool_writeback();
     rng.seed(seed * 1000 + 13);
     phase_grant_before_retry();
+    rng.seed(seed * 1000 + 14);
+    phase_split_change(length / 2);
   }
   if (phases & 32) {
     rng.seed(seed * 1000 + 7);

@@ -1,5 +1,5 @@
-// Home tracker pool proof: reserve and shared counts within their sizes,
-// and the counts of owed CreditGrants
+// Home tracker pool proof: reserve and shared counts under a split that can
+// change in any cycle, and the counts of owed CreditGrants
 
 `include "glc_defines.vh"
 
@@ -41,13 +41,18 @@ module glc_ht_pool_fv (
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) m_reset_first : assume (!rst_n);
 
-  // The split and the reset one cycle back
+  // The split one and two cycles back, the reset one cycle back and the
+  // counts one cycle back
   reg [20:0] split_reg;
+  reg [20:0] split_older_reg;
   reg rst_n_last_reg;
+  reg [CNT_W-1:0] shared_last_reg;
   wire [20:0] split = {cfg_ht_rsv_sock, cfg_ht_rsv_push, cfg_ht_rsv_evict, cfg_ht_shared};
   always @(posedge clk) begin
     rst_n_last_reg <= rst_n;
     split_reg <= split;
+    split_older_reg <= split_reg;
+    shared_last_reg <= shared_used;
   end
 
   // Entries taken and not released, per source and in the pool
@@ -58,22 +63,38 @@ module glc_ht_pool_fv (
   generate
     for (g = 0; g < NSRC; g = g + 1) begin : g_src
       reg [CNT_W-1:0] taken_reg;
-      wire [3:0] reserve = (g == `GLC_SRC_PUSH) ? cfg_ht_rsv_push :
-          (g == `GLC_SRC_EVICT) ? cfg_ht_rsv_evict : cfg_ht_rsv_sock;
+      reg [CNT_W-1:0] used_last_reg;
+      localparam RESERVE_LSB = (g == `GLC_SRC_PUSH) ? 13 : (g == `GLC_SRC_EVICT) ? 9 : 17;
+      wire [3:0] reserve_last = split_reg[RESERVE_LSB+:4];
+      wire [3:0] reserve_older = split_older_reg[RESERVE_LSB+:4];
       always @(posedge clk) begin
         if (!rst_n) taken_reg <= '0;
         else taken_reg <= taken_reg + (take_valid && !take_shared && take_src == g) -
             (release_valid && !release_shared && release_src == g);
       end
+      always @(posedge clk) used_last_reg <= used[g*CNT_W+:CNT_W];
       assign taken[g*CNT_W+:CNT_W] = taken_reg;
 
+      // A room flag compares with the split of the cycle before, and a count
+      // that rises took its entry against the split two cycles back
       a_used_track :
       assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] == taken_reg);
       a_room_track :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !rst_n_last_reg || reserve_room[g] == (used[g*CNT_W+:CNT_W] < reserve));
+          !rst_n_last_reg || reserve_room[g] == (used[g*CNT_W+:CNT_W] < reserve_last));
       a_reserve_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] <= reserve);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          used[g*CNT_W+:CNT_W] <= used_last_reg || used[g*CNT_W+:CNT_W] <= reserve_older);
+
+      // A count that was above a lowered reserve and is back within it
+      if (g == 0) begin : g_cover
+        always @(posedge clk) begin
+          if (rst_n) begin
+            c_reserve_regained : cover (rst_n_last_reg && used_last_reg > reserve_older &&
+                used[CNT_W-1:0] <= reserve_last && reserve_last == reserve_older);
+          end
+        end
+      end
     end
 
     for (g = 0; g < NSOCK; g = g + 1) begin : g_sock
@@ -105,14 +126,13 @@ module glc_ht_pool_fv (
     else shared_taken_reg <= shared_taken_reg + (take_valid && take_shared) - (release_valid && release_shared);
   end
 
-  // Interface rules: the split holds still, the allocation takes only where
-  // there is room, an entry is released once after its take, a socket never
-  // has more Retries owed than its requester tracker has entries, and a
-  // grant goes to the picked socket, never to the home socket's turn. An
-  // entry is taken only while one is free.
+  // Interface rules: the allocation takes only where there is room, an entry
+  // is released once after its take, a socket never has more Retries owed
+  // than its requester tracker has entries, and a grant goes to the picked
+  // socket, never to the home socket's turn. An entry is taken only while
+  // one is free. The split is free to change in any cycle.
   always @(posedge clk) begin
     if (rst_n) begin
-      m_split_stable : assume (!started || split == split_reg);
       m_entry_free : assume (!take_valid || in_use < ENTRIES);
       m_take_room : assume (!take_valid || (take_shared ? can_share : take_src < NSRC && reserve_room[take_src]));
       m_release_taken : assume (!release_valid ||
@@ -129,9 +149,10 @@ module glc_ht_pool_fv (
   a_shared_track :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used == shared_taken_reg);
   a_share_track :
-  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_last_reg || can_share == (shared_used < cfg_ht_shared));
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_last_reg || can_share == (shared_used < split_reg[8:0]));
   a_shared_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) shared_used <= cfg_ht_shared);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shared_used <= shared_last_reg || shared_used <= split_older_reg[8:0]);
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_onehot & (grant_onehot - 1'b1)) == '0 && (grant_onehot & ~owed_any) == '0);
@@ -143,6 +164,8 @@ module glc_ht_pool_fv (
       c_reserve_full : cover (used[CNT_W-1:0] == cfg_ht_rsv_sock && cfg_ht_rsv_sock != 0);
       c_shared_full : cover (shared_used == cfg_ht_shared && cfg_ht_shared != 0);
       c_grant : cover (grant_fire);
+      c_shared_regained : cover (rst_n_last_reg && shared_last_reg > split_older_reg[8:0] &&
+          shared_used <= split_reg[8:0] && split_reg[8:0] == split_older_reg[8:0]);
     end
   end
 

@@ -36,11 +36,30 @@ module glc_ht_pool_sva (
   localparam CNT_W = `GLC_HT_IDX_W + 1;
   localparam SUM_W = CNT_W + 4;
 
-  function automatic [3:0] reserve_of(input int src);
-    if (src == `GLC_SRC_PUSH) return cfg_ht_rsv_push;
-    if (src == `GLC_SRC_EVICT) return cfg_ht_rsv_evict;
-    return cfg_ht_rsv_sock;
+  // Reserve of a source in a packed split {SOCK, PUSH, EVICT, SHARED}
+  localparam SPLIT_W = 21;
+  function automatic [3:0] reserve_in(input [SPLIT_W-1:0] split_value, input int src);
+    if (src == `GLC_SRC_PUSH) return split_value[16:13];
+    if (src == `GLC_SRC_EVICT) return split_value[12:9];
+    return split_value[20:17];
   endfunction
+
+  // The split one and two cycles back, and the counts one cycle back. The
+  // room flags compare with the split of the cycle before, and a count
+  // includes the take of the cycle before.
+  wire [SPLIT_W-1:0] split = {cfg_ht_rsv_sock, cfg_ht_rsv_push, cfg_ht_rsv_evict, cfg_ht_shared};
+  logic rst_n_last_reg;
+  logic [SPLIT_W-1:0] split_last_reg;
+  logic [SPLIT_W-1:0] split_older_reg;
+  logic [CNT_W-1:0] used_last_reg[NSRC];
+  logic [CNT_W-1:0] shared_last_reg;
+  always_ff @(posedge clk) begin
+    rst_n_last_reg <= rst_n;
+    split_last_reg <= split;
+    split_older_reg <= split_last_reg;
+    for (int s = 0; s < NSRC; s++) used_last_reg[s] <= used[s*CNT_W+:CNT_W];
+    shared_last_reg <= shared_used;
+  end
 
   // Entries taken and not released, and Retries not yet granted
   logic [CNT_W-1:0] taken_reg[NSRC];
@@ -69,15 +88,11 @@ module glc_ht_pool_sva (
     end
   end
 
-  // The split changes only while no entry is in use, the allocation takes only
-  // a free entry where there is room, an entry is released once after its
-  // take, a socket has at most its requester tracker's entries waiting for
-  // a CreditGrant, and a grant goes to the picked socket, never to the home
-  // socket's turn
-  m_split_stable :
-  assume property (@(posedge clk) disable iff (!rst_n) in_use != '0 |-> $stable(
-      {cfg_ht_rsv_sock, cfg_ht_rsv_push, cfg_ht_rsv_evict, cfg_ht_shared}
-  ));
+  // The allocation takes only a free entry where there is room, an entry is
+  // released once after its take, a socket has at most its requester
+  // tracker's entries waiting for a CreditGrant, and a grant goes to the
+  // picked socket, never to the home socket's turn. The split may change in
+  // any cycle.
   m_entry_free :
   assume property (@(posedge clk) disable iff (!rst_n) take_valid |-> in_use < SUM_W'(`GLC_HT_ENTRIES));
   m_take_room :
@@ -93,17 +108,25 @@ module glc_ht_pool_sva (
   assume property (@(posedge clk) disable iff (!rst_n)
       grant_fire |-> turn_fire && any_owed && grant_sock != home_sock);
 
-  // Counts follow the takes, releases, Retries and grants, within the split
+  // Counts follow the takes, releases, Retries and grants. The room flags
+  // follow the counts against the split of the cycle before. A count rises
+  // only to within the split that its take was decided against, so a count
+  // left above a lowered split never rises and is within it again once
+  // enough of its entries have freed.
   genvar g;
   generate
     for (g = 0; g < NSRC; g = g + 1) begin : g_src
       a_used_track :
       assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] == taken_reg[g]);
       a_reserve_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) used[g*CNT_W+:CNT_W] <= CNT_W'(reserve_of(g)));
+      assert property (@(posedge clk) disable iff (!rst_n)
+          used[g*CNT_W+:CNT_W] > used_last_reg[g] |-> used[g*CNT_W+:CNT_W] <= CNT_W'(reserve_in(split_older_reg, g)));
       a_room_track :
       assert property (@(posedge clk) disable iff (!rst_n)
-          $past(rst_n) && $stable(reserve_of(g)) |-> reserve_room[g] == (used[g*CNT_W+:CNT_W] < CNT_W'(reserve_of(g))));
+          rst_n_last_reg |-> reserve_room[g] == (used[g*CNT_W+:CNT_W] < CNT_W'(reserve_in(split_last_reg, g))));
+      c_reserve_over :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          used[g*CNT_W+:CNT_W] > CNT_W'(reserve_in(split_last_reg, g)));
     end
     for (g = 0; g < NSOCK; g = g + 1) begin : g_sock
       a_owed_track :
@@ -121,9 +144,10 @@ module glc_ht_pool_sva (
   assert property (@(posedge clk) disable iff (!rst_n) shared_used == shared_taken_reg);
   a_share_track :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $stable(cfg_ht_shared) |-> can_share == ({1'b0, shared_used} < {1'b0, cfg_ht_shared}));
+      rst_n_last_reg |-> can_share == ({1'b0, shared_used} < {1'b0, split_last_reg[8:0]}));
   a_shared_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, shared_used} <= {1'b0, cfg_ht_shared});
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shared_used > shared_last_reg |-> {1'b0, shared_used} <= {1'b0, split_older_reg[8:0]});
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_onehot) && (grant_onehot & ~owed_any) == '0);
   a_grant_given :
@@ -131,6 +155,8 @@ module glc_ht_pool_sva (
 
   c_grant :
   cover property (@(posedge clk) disable iff (!rst_n) grant_fire);
+  c_shared_over :
+  cover property (@(posedge clk) disable iff (!rst_n) {1'b0, shared_used} > {1'b0, split_last_reg[8:0]});
 
 endmodule
 

@@ -280,6 +280,13 @@ entry returns to its pool's count in the cycle after the pick. The pool
 counters take the allocations, Retries and grants of a cycle through
 registers, and the room flags and owed counts add the ones still in flight.
 
+HT_RSV and HT_SHARED can be written at any time, also while entries are in
+use. Every entry returns to the reserve or pool that it was taken from, so a
+write moves no entry. The room flags compare the counts with the split of the
+cycle before, so a take decided in the cycle of a write still sees the old
+split. A count that a write leaves above its new size only falls, and its
+reserve or the pool takes new entries again once enough of them have freed.
+
 Per-line order
 ~~~~~~~~~~~~~~
 

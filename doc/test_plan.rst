@@ -73,7 +73,13 @@ Target              What it covers
                     demotion race in which a new head is demoted while its
                     directory picker holds it and the issue register is free,
                     which must also see a demoted head loaded into the issue
-                    register in its demotion cycle, and reset in traffic. A
+                    register in its demotion cycle, and reset in traffic.
+                    The entry split is also written while entries are in
+                    use. Lowered under one socket's open requests, it must
+                    give that socket's next request Retry and bind exactly
+                    once they have freed, and random traffic with consults
+                    and pushes runs with the split rewritten every 50 to 400
+                    cycles. A
                     push kill must follow a back-invalidation, an unarmed
                     grant, a hit WriteBack or a hit RdShared of its line, and
                     only the last may be late. The bench does not track the
@@ -723,10 +729,14 @@ Proof                      Properties                                      Form 
                            closed only after two stall cycles, bank
                            enables under their tracker's gate, every gate
                            open in reset
-``ht_pool:prove``          Reserve, pool and owed counts equal to the      k-induction  Proved      39 s
-                           takes, releases, Retries and grants, within     2
-                           their sizes, room flags equal to the counts,
-                           one grant among the owed sockets
+``ht_pool:prove``          Reserve, pool and owed counts equal to the      k-induction  Proved      17 s
+                           takes, releases, Retries and grants, room       2
+                           flags equal to the counts against the split of
+                           the cycle before, a reserve or pool count
+                           rising only to within the split that its take
+                           saw, owed counts within the requester
+                           tracker's entries, one grant among the owed
+                           sockets, with the split free in every cycle
 ``regs:prove``             PREADY low in reset and high in every access    k-induction  Proved      55 s
                            out of reset, PSLVERR only in an access, for a  3
                            misaligned offset and for a route-table write
@@ -753,7 +763,9 @@ Cover task             Covers                                               Dept
                        limit with slots armed and a push in the tracker
 ``pm:cover``           A gate shut with gating on, an arrival at an idle    12     3 s
                        tracker
-``ht_pool:cover``      A full reserve, a full pool, a CreditGrant           12     18 s
+``ht_pool:cover``      A full reserve, a full pool, a CreditGrant, a        12     15 s
+                       reserve count and a pool count back within a
+                       lowered split
 ``regs:cover``         A route-table write refused, a write taken, an       8      57 s
                        access right out of reset
 =====================  ===================================================  =====  =======
@@ -761,7 +773,9 @@ Cover task             Covers                                               Dept
 The times are from ``make formal FORMAL_JOBS=2`` on two cores of a machine
 that other jobs kept at a load average of 28 to 65 on its 8 cores, so they
 are longer than on idle cores. Those of ``push:bucket`` and ``push:cover``
-come from a later run of the push tasks alone. Most of each register task's
+come from a later run of the push tasks alone, and those of ``ht_pool:prove``
+and ``ht_pool:cover`` from a run of the pool tasks alone at a load average of
+about 12. Most of each register task's
 time is Yosys reading the register block.
 
 A proof at a reduced size says nothing of a fault that shows only past the
@@ -800,9 +814,6 @@ Router            ``m_credit_rule``           A flit arrives only while fewer th
                                               ``GLC_BUF_FLITS`` flits of the port
                                               wait for their credit.
 Router            ``m_grant_req``             An output grants only a request.
-HT pool           ``m_split_stable``          The reservation split holds still
-                                              (in simulation: changes only while
-                                              no entry is in use).
 HT pool           ``m_entry_free``            An entry is taken only while one of
                                               the ``GLC_HT_ENTRIES`` is free.
 HT pool           ``m_take_room``             A take uses its source's reserve

@@ -124,9 +124,11 @@ module glc_ht_pool_sva (
       a_room_track :
       assert property (@(posedge clk) disable iff (!rst_n)
           rst_n_last_reg |-> reserve_room[g] == (used[g*CNT_W+:CNT_W] < CNT_W'(reserve_in(split_last_reg, g))));
-      c_reserve_over :
+      c_reserve_regained :
       cover property (@(posedge clk) disable iff (!rst_n)
-          used[g*CNT_W+:CNT_W] > CNT_W'(reserve_in(split_last_reg, g)));
+          rst_n_last_reg && used_last_reg[g] > CNT_W'(reserve_in(split_older_reg, g)) &&
+          used[g*CNT_W+:CNT_W] <= CNT_W'(reserve_in(split_last_reg, g)) &&
+          reserve_in(split_last_reg, g) == reserve_in(split_older_reg, g));
     end
     for (g = 0; g < NSOCK; g = g + 1) begin : g_sock
       a_owed_track :
@@ -155,8 +157,10 @@ module glc_ht_pool_sva (
 
   c_grant :
   cover property (@(posedge clk) disable iff (!rst_n) grant_fire);
-  c_shared_over :
-  cover property (@(posedge clk) disable iff (!rst_n) {1'b0, shared_used} > {1'b0, split_last_reg[8:0]});
+  c_shared_regained :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last_reg && {1'b0, shared_last_reg} > {1'b0, split_older_reg[8:0]} &&
+      {1'b0, shared_used} <= {1'b0, split_last_reg[8:0]} && split_last_reg[8:0] == split_older_reg[8:0]);
 
 endmodule
 

@@ -241,9 +241,10 @@ struct Sender {
     inject = 0;
   }
 
+  // The second flit of a started packet already holds its place
   int shared_use() const {
     int s = 0;
-    for (int v = 0; v < kNumVc; v++) s += std::max(0, occ[v] - kVcReserve);
+    for (int v = 0; v < kNumVc; v++) s += std::max(0, occ[v] + static_cast<int>(second_due[v]) - kVcReserve);
     return s;
   }
   bool may_start(int v, int n) const {

@@ -1028,10 +1028,13 @@ state on ``phy_awake``. The PHY must follow these rules:
 * ``phy_wake_out`` reaches the partner's ``phy_wake_in`` after the cable
   latency, whether the PHYs are awake or not.
 
-The link keeps ``phy_sleep`` high until it has seen ``phy_awake`` low, so a
-PHY that finishes a sleep late is never taken for a failed one. If
-``phy_awake`` falls while the link is up and ``phy_sleep`` is low, after it
-has been high since the last sleep, the link goes down with error 10.
+The link keeps ``phy_sleep`` high for the whole of standby, however late its
+PHY goes down, and lowers it only to wake, whether the PHY has gone down or
+not. A PHY that goes down at the edge at which ``phy_sleep`` falls has kept
+the rules, so ``phy_awake`` may read low in the first cycle with
+``phy_sleep`` low. If ``phy_awake`` falls while the link is up and
+``phy_sleep`` was low in the cycle before the fall, the link goes down with
+error 10.
 
 Owing
 ~~~~~
@@ -1092,7 +1095,9 @@ Entering standby
    flit, because its partner's PHY has gone to sleep. If its own request
    crossed its partner's, it also enters standby on a ``STBY_ACK``.
 5. In standby the link raises ``phy_sleep``. It sends idle flits without a
-   standby command until its PHY goes down.
+   standby command until its PHY goes down. If the PHY stays awake, the
+   flits go on, and an agreeing partner, which still receives them, waits
+   at step 4 with its own PHY awake until one side wakes the link.
 
 The power manager can forbid standby on a link. A link that is not allowed
 standby neither requests it nor agrees to it (it answers ``STBY_NAK``).
@@ -1107,24 +1112,25 @@ Wake
 
 1. A side that comes to owe something while in standby, or while its request
    or its ``STBY_ACK`` is pending, wakes the link. It starts a wake, lowers
-   ``phy_sleep`` once ``phy_awake`` has fallen, and waits for ``phy_awake``.
+   ``phy_sleep`` at once, and waits until ``phy_awake`` is high in a cycle
+   with ``phy_sleep`` low.
 2. It then raises ``phy_wake_out`` and sends idle flits. It holds
    ``phy_wake_out`` until a good ``AWAKE`` with its ``XNUM`` in ``XECHO``
    reaches its pins while ``phy_wake_out`` is high. No other flit counts as
    proof that the partner is awake, because idle and standby flits from
    before may still be in flight.
 3. Only then does it lower ``phy_wake_out`` and send payload flits.
-4. A side in standby that sees ``phy_wake_in`` lowers ``phy_sleep`` once
-   ``phy_awake`` has fallen, and returns to normal operation when
-   ``phy_awake`` rises.
+4. A side in standby that sees ``phy_wake_in`` lowers ``phy_sleep`` at once,
+   and returns to normal operation once ``phy_awake`` is high in a cycle with
+   ``phy_sleep`` low.
 5. A side that is not in standby and sees ``phy_wake_in`` sends ``AWAKE`` in
    every idle flit while ``phy_wake_in`` is high. While it has payload to
    send, it holds back payload for exactly one idle flit in every 8 cycles,
    so the answer cannot be starved and the payload keeps 7 cycles in 8. A
    pending request or ``STBY_ACK`` of its own is cancelled, so it never goes
    to sleep on a handshake that its partner has abandoned.
-6. A side in standby whose PHY has not yet gone down does not answer a wake.
-   It answers once it is awake again.
+6. A side in standby does not answer a wake. It answers once it has lowered
+   ``phy_sleep`` (step 4), so no ``AWAKE`` leaves a PHY that is going down.
 
 Both sides may wake at once. Each raises its wake pin and each answers the
 other's, and each resumes on the other's ``AWAKE``.

@@ -2,13 +2,13 @@
 prove
 cover
 
-# The proof runs at the layout size and closes by k-induction at depth 6.
+# The proof runs at the layout size and closes by k-induction at depth 8.
 # The covers run with an 8-flit replay buffer (the formal size set), so
 # that a full buffer is reached in 14 cycles.
 
 [options]
 prove: mode prove
-prove: depth 6
+prove: depth 8
 cover: mode cover
 cover: depth 16
 timeout 600

@@ -1,5 +1,6 @@
-// Link layer proof: replay window, replay pointer, holding queue and credit
-// counts, in the single-expression form that the proof reads
+// Link layer proof: replay window, replay pointer, holding queue, credit
+// counts and standby states, in the single-expression form that the proof
+// reads
 
 `include "glc_defines.vh"
 
@@ -24,7 +25,9 @@ module glc_link_fv (
     input [`GLC_RFLIT_W-1:0] link_rtr_flit,
     input rtr_link_free_valid,
     input [`GLC_VC_W-1:0] rtr_link_free_vc,
-    input [`GLC_NVC*`GLC_CRD_W-1:0] crd_count_reg
+    input [`GLC_NVC*`GLC_CRD_W-1:0] crd_count_reg,
+    input phy_sleep,
+    input state_train
 );
 
   localparam SEQ_W = `GLC_SEQ_W;
@@ -124,6 +127,10 @@ module glc_link_fv (
     end
   endgenerate
 
+  // A sleeping link is up, or went down in this cycle
+  a_sleep_not_train :
+  assert property (@(posedge clk) disable iff (!active) !(phy_sleep && state_train));
+
   // Covers
   always @(posedge clk) begin
     if (active) begin
@@ -157,5 +164,48 @@ bind glc_link glc_link_fv u_link_fv (
     .link_rtr_flit    (link_rtr_flit),
     .rtr_link_free_valid(rtr_link_free_valid),
     .rtr_link_free_vc (rtr_link_free_vc),
-    .crd_count_reg    (crd_count_reg)
+    .crd_count_reg    (crd_count_reg),
+    .phy_sleep        (phy_sleep),
+    .state_train      (state_train)
+);
+
+// Standby controller: sleep follows the state, wake only in a wake, and
+// the sleep of the cycle before never stands beside normal operation
+module glc_link_stby_fv (
+    input clk,
+    input rst_n,
+    input link_clear,
+    input link_up,
+    input [2:0] state_reg,
+    input sleep_reg,
+    input sleep_seen_reg,
+    input wake_out_reg,
+    input wake_armed_reg
+);
+
+  localparam [2:0] STBY_RUN = 3'd0;
+  localparam [2:0] STBY_SLEEP = 3'd3;
+  localparam [2:0] STBY_WAKE = 3'd4;
+
+  always @(posedge clk) begin
+    if (rst_n && !link_clear) begin
+      a_sleep_state : assert (sleep_reg == (state_reg == STBY_SLEEP));
+      a_sleep_seen_run : assert (!(sleep_seen_reg && link_up && state_reg == STBY_RUN));
+      a_wake_state : assert (!wake_out_reg || state_reg == STBY_WAKE);
+      a_wake_armed : assert (!(wake_armed_reg && sleep_seen_reg));
+    end
+  end
+
+endmodule
+
+bind glc_link_stby glc_link_stby_fv u_link_stby_fv (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .link_clear    (link_clear),
+    .link_up       (link_up),
+    .state_reg     (state_reg),
+    .sleep_reg     (sleep_reg),
+    .sleep_seen_reg(sleep_seen_reg),
+    .wake_out_reg  (wake_out_reg),
+    .wake_armed_reg(wake_armed_reg)
 );

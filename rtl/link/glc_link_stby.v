@@ -60,7 +60,8 @@ module glc_link_stby (
   reg         wake_out_reg;
   reg         wake_out_next;
   reg         wake_armed_reg;
-  reg         awake_seen_reg;
+  reg         sleep_seen_reg;
+  reg         awake_kept_reg;
   reg         nak_pending_reg;
   reg         nak_pending_next;
   reg         awake_pending_reg;
@@ -89,6 +90,12 @@ module glc_link_stby (
   reg         timer_done_reg;
   wire        timer_done = timer_done_reg;
 
+  // PHY power state
+  // phy_awake arrives registered, so it pairs with the sleep request of the
+  // cycle before. An awake PHY that was not asked to sleep in that cycle
+  // stays awake, and a fall counts as lost only when it follows such a cycle.
+  wire        awake_kept = phy_awake && !sleep_seen_reg;
+
   always @* begin
     state_next = state_reg;
     nak_pending_next = nak_pending_reg && !(stby_cmd_sent && (stby_cmd == `GLC_CMD_STBY_NAK));
@@ -116,18 +123,18 @@ module glc_link_stby (
         else if (owe_any) state_next = STBY_WAKE;
         else if ((rx_ack && requested_reg) || !rx_present) state_next = STBY_SLEEP;
       end
-      // Sleep stays asked until the PHY has gone down, so that a PHY that
-      // finishes a sleep late is never mistaken for a lost one
+      // A wake lowers sleep at once, also while the PHY is still awake,
+      // because a PHY may stay awake when asked to sleep
       STBY_SLEEP: begin
-        if (!phy_awake && owe_any) state_next = STBY_WAKE;
-        else if (!phy_awake && wake_in_reg) state_next = STBY_RISE;
+        if (owe_any) state_next = STBY_WAKE;
+        else if (wake_in_reg) state_next = STBY_RISE;
       end
       STBY_WAKE: begin
         if (wake_armed_reg && rx_awake) state_next = STBY_RUN;
         else if (rx_req) nak_pending_next = 1'b1;
       end
       STBY_RISE: begin
-        if (phy_awake) state_next = STBY_RUN;
+        if (awake_kept) state_next = STBY_RUN;
       end
       default: state_next = STBY_RUN;
     endcase
@@ -159,7 +166,7 @@ module glc_link_stby (
   // idle slot is forced for it every eight cycles so that payload traffic
   // cannot starve the answer.
   always @* begin
-    wake_out_next = (state_next == STBY_WAKE) && (wake_out_reg || phy_awake);
+    wake_out_next = (state_next == STBY_WAKE) && (wake_out_reg || awake_kept);
     awake_pending_next = wake_in_reg && link_up && (state_next != STBY_SLEEP) &&
         (awake_pending_reg || (awake_tick_reg == 3'd0)) &&
         !(stby_cmd_sent && (stby_cmd == `GLC_CMD_AWAKE));
@@ -179,7 +186,6 @@ module glc_link_stby (
       sleep_reg <= 1'b0;
       wake_out_reg <= 1'b0;
       wake_armed_reg <= 1'b0;
-      awake_seen_reg <= 1'b0;
       nak_pending_reg <= 1'b0;
       awake_pending_reg <= 1'b0;
       awake_tick_reg <= 3'd0;
@@ -195,7 +201,6 @@ module glc_link_stby (
       sleep_reg <= sleep_next;
       wake_out_reg <= wake_out_next;
       wake_armed_reg <= wake_out_reg;
-      awake_seen_reg <= !sleep_next && (awake_seen_reg || phy_awake);
       nak_pending_reg <= nak_pending_next;
       awake_pending_reg <= awake_pending_next;
       awake_tick_reg <= wake_in_reg ? awake_tick_reg + 1'b1 : 3'd0;
@@ -203,6 +208,18 @@ module glc_link_stby (
       if (rx_idle) xseen_reg <= rx_exchange[3:0];
       if (state_next == STBY_RUN) requested_reg <= 1'b0;
       else if (state_next == STBY_REQ) requested_reg <= 1'b1;
+    end
+  end
+
+  // The PHY is not reset with the link, so these two follow the pins
+  // through a link clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sleep_seen_reg <= 1'b0;
+      awake_kept_reg <= 1'b0;
+    end else begin
+      sleep_seen_reg <= sleep_reg;
+      awake_kept_reg <= awake_kept;
     end
   end
 
@@ -224,9 +241,7 @@ module glc_link_stby (
   assign stby_settled = settled;
   assign stby_exchange = {xseen_reg, xnum_reg};
 
-  // The PHY may drop awake only while asked to sleep, or before it has come
-  // up again after a sleep
-  assign awake_lost = link_up && !phy_awake && !sleep_reg && awake_seen_reg;
+  assign awake_lost = link_up && !phy_awake && awake_kept_reg;
 
   assign phy_sleep = sleep_reg;
   assign phy_wake_out = wake_out_reg;

@@ -20,6 +20,7 @@ module glc_link_sva (
     input phy_sleep,
     input phy_awake,
     input phy_wake_out,
+    input awake_lost,
     input ev_link_standby,
     input rx_good,
     input [`GLC_CMD_W-1:0] rx_cmd,
@@ -195,14 +196,10 @@ module glc_link_sva (
   ) && $past(
       phy_wake_out, 2
   )));
-  a_sleep_until_down :
-  assert property (@(posedge clk) disable iff (!active) $fell(
-      phy_sleep
-  ) |-> $past(
-      !state_up
-  ) || $past(
-      !phy_awake, 2
-  ));
+  // A fall of phy_awake is a PHY fault only after a cycle without sleep
+  a_awake_lost_fault :
+  assert property (@(posedge clk) disable iff (!active)
+      awake_lost |-> $past(phy_awake, 2) && !$past(phy_awake) && !$past(phy_sleep, 2));
   a_no_wake_asleep :
   assert property (@(posedge clk) disable iff (!active) !(phy_sleep && phy_wake_out));
   a_stby_entry :
@@ -219,6 +216,27 @@ module glc_link_sva (
   assert property (@(posedge clk) disable iff (!active) ev_link_standby |-> unacked == '0);
   a_stby_level :
   assert property (@(posedge clk) disable iff (!active) ev_link_standby == phy_sleep);
+
+endmodule
+
+// Standby controller: sleep is lowered only for a wake or when the link
+// leaves up
+module glc_link_stby_sva (
+    input clk,
+    input rst_n,
+    input link_clear,
+    input link_up,
+    input sleep_reg,
+    input owe_any,
+    input wake_in_reg
+);
+
+  a_sleep_until_wake :
+  assert property (@(posedge clk) disable iff (!rst_n || link_clear) $fell(
+      sleep_reg
+  ) |-> $past(
+      !link_up || owe_any || wake_in_reg
+  ));
 
 endmodule
 
@@ -240,6 +258,7 @@ bind glc_link glc_link_sva u_link_sva (
     .phy_sleep      (phy_sleep),
     .phy_awake      (phy_awake),
     .phy_wake_out   (phy_wake_out),
+    .awake_lost     (awake_lost),
     .ev_link_standby(ev_link_standby),
     .rx_good        (rx_good),
     .rx_cmd         (rx_cmd),
@@ -255,4 +274,14 @@ bind glc_link glc_link_sva u_link_sva (
     .rtr_link_free_valid(rtr_link_free_valid),
     .rtr_link_free_vc(rtr_link_free_vc),
     .crd_count_reg  (crd_count_reg)
+);
+
+bind glc_link_stby glc_link_stby_sva u_link_stby_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .link_clear (link_clear),
+    .link_up    (link_up),
+    .sleep_reg  (sleep_reg),
+    .owe_any    (owe_any),
+    .wake_in_reg(wake_in_reg)
 );

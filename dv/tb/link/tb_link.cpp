@@ -196,13 +196,14 @@ struct PhyEnd {
   int wake_delay = 16;
   bool awake = true;
   bool fault = false;  // drops awake on its own, for the link-down case
+  bool stay_awake = false;  // ignores a request to sleep, as the PHY rules allow
   int timer = 0;
   uint64_t asleep_cycles = 0;
 
   bool out() const { return awake && !fault; }
   void step(bool sleep) {
     if (!awake) asleep_cycles++;
-    if (awake == !sleep) {
+    if (awake == !sleep || (awake && stay_awake)) {
       timer = 0;
       return;
     }
@@ -1613,6 +1614,94 @@ int main(int argc, char** argv) {
     b.quiesce("standby with bit errors", 30000);
     for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down", s);
     phase_done("standby with bit errors");
+  }
+
+  // A PHY that stays awake when asked to sleep. Side a asks for standby, and
+  // either side's PHY stays awake: the link must still leave standby on a
+  // wake of its own and on its partner's, within the wake bound of the
+  // standby phase.
+  {
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    uint64_t wake_max = 0;
+    int waited = 0;
+    for (int round = 0; round < 8; round++) {
+      int stays = round & 1;
+      int waker = (round >> 1) & 1;
+      b.set_latency(random_latency(), random_latency());
+      for (int s = 0; s < 2; s++) b.end[s].wake_delay = 4 + static_cast<int>(rand_below(29));
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before the awake PHY case did not finish");
+      b.end[stays].stay_awake = true;
+      b.traffic(0.5);
+      b.run(300);
+      b.quiesce("PHY stays awake", 30000);
+      uint64_t begin = cycle;
+      while (!b.dut[stays]->phy_sleep && cycle - begin < 2 * b.standby_bound()) b.tick();
+      if (!b.dut[stays]->phy_sleep) {
+        CHECK(false, "side %d never asked its PHY to sleep", stays);
+        b.end[stays].stay_awake = false;
+        continue;
+      }
+      b.run(100 + rand_below(400));
+      CHECK(b.dut[stays]->phy_sleep && b.end[stays].awake, "side %d left standby with no wake", stays);
+      uint64_t taken = b.rcv[1 - waker].epoch_taken;
+      begin = cycle;
+      b.snd[waker].inject = 1;
+      while (b.rcv[1 - waker].epoch_taken == taken && cycle - begin < 4000) b.tick();
+      uint64_t wake = cycle - begin;
+      uint64_t bound = b.end[waker].wake_delay + b.end[1 - waker].wake_delay + 2 * b.phy[waker].latency +
+                       b.phy[1 - waker].latency + 24;
+      CHECK(b.rcv[1 - waker].epoch_taken != taken && wake <= bound,
+            "PHY of side %d awake in standby: a flit offered at side %d reached side %d after %" PRIu64
+            " cycles, bound %" PRIu64,
+            stays, waker, 1 - waker, wake, bound);
+      wake_max = std::max(wake_max, wake);
+      waited++;
+      b.quiesce("PHY stays awake", 30000);
+      b.end[stays].stay_awake = false;
+    }
+    for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down with its PHY awake in standby", s);
+    std::printf("  %d wakes with one PHY awake in standby, slowest %" PRIu64 " cycles\n", waited, wake_max);
+    phase_done("PHY awake in standby");
+  }
+
+  // A PHY that takes 40 cycles to sleep, and a wake of either side at every
+  // offset around its fall. A fall while phy_sleep is high is no PHY fault,
+  // even on the edge at which the link lowers it.
+  {
+    b.set_latency(random_latency(), random_latency());
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    b.end[0].sleep_delay = 40;
+    b.reset_both(3);
+    CHECK(b.wait_up(4000), "training before the slow sleep case did not finish");
+    int went_down = 0;
+    int cancelled = 0;
+    for (int offset = 0; offset < 60; offset++) {
+      int waker = offset & 1;
+      b.traffic(0.5);
+      b.run(100);
+      b.quiesce("slow sleep", 30000);
+      uint64_t begin = cycle;
+      while (!b.dut[0]->phy_sleep && cycle - begin < 2 * b.standby_bound()) b.tick();
+      CHECK(b.dut[0]->phy_sleep, "side a never asked its PHY to sleep");
+      // Side b's wake reaches side a a cable latency and a few cycles after
+      // the flit is offered
+      int lead = waker ? b.phy[1].latency + 6 : 0;
+      b.run(std::max(0, 10 + offset - lead));
+      uint64_t asleep_before = b.end[0].asleep_cycles;
+      b.snd[waker].inject = 1;
+      b.quiesce("slow sleep", 30000);
+      if (b.end[0].asleep_cycles > asleep_before) went_down++;
+      else cancelled++;
+    }
+    b.end[0].sleep_delay = 4;
+    std::printf("  wakes with side a's PHY down %d, before it went down %d\n", went_down, cancelled);
+    CHECK(went_down > 0 && cancelled > 0, "the wakes did not fall on both sides of the PHY's sleep");
+    for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down around a slow sleep", s);
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    phase_done("slow PHY sleep");
   }
 
   std::printf("receive pins to router: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.rx_lat_min,

@@ -876,13 +876,20 @@ Replay is go-back-N.
 Replay limit, retrain and link down
 -----------------------------------
 
-The transmitter counts replays without ``ACK`` progress. The count clears
-whenever ``ACK`` advances, so random bit errors never reach the limit. When a
-replay is due and the count has reached the replay limit, the link retrains.
-It trains again as after reset, but keeps its replay buffer, sequence
-numbers, ``ACK`` and credit counts, so a transient fault loses nothing. The
-partner stays up and only answers the ``INIT`` flits. Once the retrain is
-done, the transmitter replays from its oldest unacknowledged flit.
+The transmitter counts the replays it starts without ``ACK`` progress. The
+count clears whenever ``ACK`` advances, so random bit errors never reach the
+limit. A ``REPLAY`` that asks for flits from the point where the last replay
+started, with no ``ACK`` progress since, has crossed that replay on the
+cable. Such a ``REPLAY`` is dropped and does not count, and if the
+replayed flits were lost as well, the replay timer recovers them.
+
+When a replay is due and the count has reached the replay limit, the link
+retrains. It trains again as after reset, but keeps its replay buffer,
+sequence numbers, ``ACK`` and credit counts, so a transient fault loses
+nothing. The partner stays up and only answers the ``INIT`` flits. Once the
+retrain is done, the transmitter replays from its oldest unacknowledged
+flit, so from the start of the retrain its idle flits, ``INIT`` and
+``INIT_ACK`` among them, carry the sequence number of that flit.
 
 If the retrain does not finish, or the limit is reached again before ``ACK``
 has advanced, error 8 is logged and the link goes down. The link also goes

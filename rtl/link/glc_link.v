@@ -104,6 +104,8 @@ module glc_link (
   reg  [               7:0] replay_count_next;
   reg                       retrained_reg;
   reg                       retrained_next;
+  reg  [         SEQ_W-1:0] replay_base_reg;
+  reg                       replay_base_valid_reg;
   reg  [              15:0] replay_timer_reg;
   reg  [              15:0] replay_timer_next;
 
@@ -330,7 +332,13 @@ module glc_link (
   wire replay_timer_expired = replay_timer_run && (cfg_replay_timeout != 16'd0) &&
       (replay_timer_reg >= cfg_replay_timeout);
   wire replay_request = state_up && rx_good && (rx_cmd == `GLC_CMD_REPLAY);
-  wire replay_trigger = replay_request || replay_timer_expired || train_done;
+
+  // A REPLAY that asks for flits from where the last replay started, with
+  // no ack progress since, crossed that replay on the cable. It is dropped
+  // and not counted, and if the replay was lost as well the replay timer
+  // recovers it.
+  wire replay_repeat = replay_base_valid_reg && (ack_oldest == replay_base_reg);
+  wire replay_trigger = (replay_request && !replay_repeat) || replay_timer_expired || train_done;
 
   // Replay read pointer
   // Reads pause for one cycle while a command is owed, so that the command
@@ -369,12 +377,15 @@ module glc_link (
   end
 
   // Sequence numbers
+  // A retrain ends in a replay from the oldest flit, so idle flits carry
+  // that flit's number from the start of the retrain
   always @* begin
     next_seq_next = send_new ? next_seq_reg + 1'b1 : next_seq_reg;
     sent_seq_next = sent_seq_reg;
     if (send_new) sent_seq_next = next_seq_reg + 1'b1;
     if (send_replay) sent_seq_next = read_seq_reg + 1'b1;
     if (replay_started) sent_seq_next = oldest_reg;
+    if (start_retrain || state_train) sent_seq_next = oldest_upd;
   end
 
   // Holding queue
@@ -611,6 +622,8 @@ module glc_link (
       read_seq_reg <= {SEQ_W{1'b0}};
       replay_count_reg <= 8'd0;
       retrained_reg <= 1'b0;
+      replay_base_reg <= {SEQ_W{1'b0}};
+      replay_base_valid_reg <= 1'b0;
       replay_timer_reg <= 16'd0;
       initack_pending_reg <= 1'b0;
       replay_req_pending_reg <= 1'b0;
@@ -645,6 +658,8 @@ module glc_link (
       read_seq_reg <= read_seq_next;
       replay_count_reg <= replay_count_next;
       retrained_reg <= retrained_next;
+      if (replay_started) replay_base_reg <= oldest_reg;
+      replay_base_valid_reg <= (replay_base_valid_reg || replay_started) && !ack_progress;
       replay_timer_reg <= replay_timer_next;
       initack_pending_reg <= initack_pending_next;
       replay_req_pending_reg <= replay_req_pending_next;

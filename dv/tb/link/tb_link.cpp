@@ -102,6 +102,12 @@ bool crc_good(const Flit& f) {
   return static_cast<uint32_t>(crc) == f[11];
 }
 
+void set_crc(Flit& f) {
+  unsigned char bytes[44];
+  for (int i = 0; i < 44; i++) bytes[i] = static_cast<unsigned char>(f[i / 4] >> (8 * (i % 4)));
+  f[11] = static_cast<uint32_t>(crc32(crc32(0L, Z_NULL, 0), bytes, 44));
+}
+
 // Router flit contents: payload words carry an identity and a checkable pattern
 struct FlitId {
   uint32_t epoch;
@@ -139,6 +145,8 @@ struct Phy {
   int latency = 24;
   double ber = 0.0;
   std::function<bool(const Ctrl&, const Flit&)> force;
+  // Replaces a flit with another one that carries a good CRC
+  std::function<bool(const Ctrl&, Flit&)> rewrite;
   std::deque<std::pair<bool, Flit>> line;
   std::deque<bool> wake;
   uint64_t bits_to_error = UINT64_MAX;
@@ -154,6 +162,7 @@ struct Phy {
   void push(bool valid, Flit f) {
     if (valid) {
       bool hit = false;
+      if (rewrite && rewrite(decode(f), f)) set_crc(f);
       if (force && force(decode(f), f)) {
         int bit = static_cast<int>(rand_below(384));
         f[bit / 32] ^= 1u << (bit % 32);
@@ -424,6 +433,12 @@ struct Bench {
   bool seen_up[2] = {false, false};
   bool rx_synced[2] = {false, false};
   bool was_rst[2] = {false, false};
+  // Idle flits from a side's first INIT of a retrain to its next payload
+  // flit, which must carry that flit's SEQ
+  bool seq_watch = false;
+  bool retrain_open[2] = {false, false};
+  std::vector<int> retrain_idle_seq[2];
+  uint64_t retrain_idle_checked = 0;
   uint64_t bad_rx_cycle[2] = {0, 0};
   uint64_t replay_cmd_cycle[2] = {0, 0};
   uint64_t replayed_tx_cycle[2] = {0, 0};
@@ -500,6 +515,8 @@ struct Bench {
     ack_streak[s] = 0;
     awake_proof[s] = false;
     sleep_prev[s] = wake_prev[s] = false;
+    retrain_open[s] = false;
+    retrain_idle_seq[s].clear();
   }
 
   void drive(int s) {
@@ -626,6 +643,18 @@ struct Bench {
         std::printf("trace %" PRIu64 " side %d sends command %d\n", cycle, s, c.cmd);
       if (c.kind == kKindPayload) {
         if (trace) std::printf("trace %" PRIu64 " side %d sends payload %d\n", cycle, s, c.seq);
+        if (retrain_open[s]) {
+          int oldest = static_cast<int>(acked[s] & 0xff);
+          CHECK(c.seq == oldest, "side %d: first payload flit after a retrain has SEQ %d, oldest unacknowledged %d", s,
+                c.seq, oldest);
+          int wrong = 0;
+          for (int q : retrain_idle_seq[s]) wrong += q != c.seq;
+          CHECK(wrong == 0, "side %d: %d of %zu idle flits of a retrain carry another SEQ than the next payload flit %d",
+                s, wrong, retrain_idle_seq[s].size(), c.seq);
+          retrain_idle_checked += retrain_idle_seq[s].size();
+          retrain_idle_seq[s].clear();
+          retrain_open[s] = false;
+        }
         st.payload_tx++;
         if (!new_seen[s] || c.seq == ((last_new_seq[s] + 1) & 0xff)) {
           if (new_seen[s] || c.seq == 0) {
@@ -653,7 +682,11 @@ struct Bench {
         if (check_held && s == 0 && c.cmd == 0 && held_flit_waits(s)) held_idle++;
         if (count_waiting && s == 0 && payload_waits(s) && (c.cmd == kCmdAwake) == wake_in_forced)
           idle_waiting++;
-        if (c.cmd == kCmdInit && seen_up[s]) init_tx_after_up[s]++;
+        if (c.cmd == kCmdInit && seen_up[s]) {
+          init_tx_after_up[s]++;
+          if (seq_watch) retrain_open[s] = true;
+        }
+        if (retrain_open[s]) retrain_idle_seq[s].push_back(c.seq);
         if (c.cmd == kCmdReplay) replay_cmd_cycle[s] = cycle;
       }
       if (c.kind == kKindPayload || c.cmd == 0) seen_up[s] = true;
@@ -1702,6 +1735,62 @@ int main(int argc, char** argv) {
     for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down around a slow sleep", s);
     b.stby_idle[0] = b.stby_idle[1] = 64;
     phase_done("slow PHY sleep");
+  }
+
+  // Retrain across a REPLAY, with a replay limit of 1 and one flit in
+  // flight. A: every flit from side a is lost until side a trains again.
+  // B: the loss lasts until both sides train, with a flit in flight each
+  // way. C: as A, and side b's first idle flit after side a's replay has
+  // begun asks for replay from where that replay started. The link must
+  // come back up with nothing lost.
+  {
+    const char* names[3] = {"A", "B", "C"};
+    b.stby_idle[0] = b.stby_idle[1] = 0;
+    b.seq_watch = true;
+    uint64_t checked = b.retrain_idle_checked;
+    for (int variant = 0; variant < 3; variant++) {
+      b.set_latency(random_latency(), random_latency());
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before retrain case %s did not finish", names[variant]);
+      b.limit[0] = b.limit[1] = 1;
+      b.traffic(0.5);
+      b.run(400 + rand_below(400));
+      b.quiesce("retrain replay", 30000);
+      int init_before[2] = {b.init_tx_after_up[0], b.init_tx_after_up[1]};
+      auto trained = [&](int s) { return b.init_tx_after_up[s] > init_before[s]; };
+      bool both = variant == 1;
+      b.phy[0].force = [&, both](const Ctrl&, const Flit&) { return both ? !(trained(0) && trained(1)) : !trained(0); };
+      bool rewritten = false;
+      if (variant == 2) {
+        b.phy[1].rewrite = [&](const Ctrl& c, Flit& f) {
+          bool from_oldest = ((c.ack + 1) & 0xff) == static_cast<int>(b.acked[0] & 0xff);
+          if (rewritten || !trained(0) || b.retrain_open[0] || c.kind != kKindIdle || c.cmd != 0 || !from_oldest)
+            return false;
+          f[10] = (f[10] & ~(7u << 2)) | (static_cast<uint32_t>(kCmdReplay) << 2);
+          rewritten = true;
+          return true;
+        };
+      }
+      b.snd[0].inject = 1;
+      if (both) b.snd[1].inject = 1;
+      uint64_t begin = cycle;
+      while (!(trained(0) && (!both || trained(1))) && cycle - begin < 20000) b.tick();
+      CHECK(trained(0) && (!both || trained(1)), "retrain case %s: side a%s did not retrain", names[variant],
+            both ? " or side b" : "");
+      b.drain("retrain replay", 30000);
+      b.phy[0].force = nullptr;
+      b.phy[1].rewrite = nullptr;
+      if (variant == 2) CHECK(rewritten, "retrain case C: no idle flit of side b was turned into REPLAY");
+      for (int s = 0; s < 2; s++)
+        CHECK(!b.dut[s]->ev_link_down, "retrain case %s: side %d went down", names[variant], s);
+      b.limit[0] = b.limit[1] = 4;
+    }
+    b.seq_watch = false;
+    CHECK(b.retrain_idle_checked > checked, "no idle flit of a retrain was checked");
+    std::printf("  idle flits of retrains checked against the next payload flit: %" PRIu64 "\n",
+                b.retrain_idle_checked - checked);
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    phase_done("retrain across REPLAY");
   }
 
   std::printf("receive pins to router: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.rx_lat_min,

@@ -1153,9 +1153,9 @@ lowers ``phy_sleep``, B's PHY is awake about 42 cycles after that, and B's
 ``AWAKE`` reaches A about 26 cycles later, so the flit leaves A about 90
 cycles after it arrived.
 
-Reset ends standby. The link lowers ``phy_sleep`` and ``phy_wake_out`` at
-once and trains as usual once ``phy_awake`` has risen. A link that goes down
-or retrains also leaves standby.
+Reset ends standby. The link holds ``phy_sleep`` and ``phy_wake_out`` low
+from the first cycle of reset and trains as usual once ``phy_awake`` has
+risen. A link that goes down or retrains also leaves standby.
 
 .. include:: registers.rst
 

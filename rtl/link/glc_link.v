@@ -562,8 +562,10 @@ module glc_link (
       !rtr_link_valid && stall_reg && stall_d1_reg && stall_d2_reg && pm_link_en;
 
   // Replay buffer
-  // Its clock runs only in a cycle that writes a new flit or reads one back
-  wire replay_clk_en = send_new || read_en;
+  // Its clock runs only in a cycle that writes a new flit or reads one back.
+  // Nothing is written on an edge that resets the link.
+  wire replay_write = send_new && rst_n;
+  wire replay_clk_en = replay_write || read_en;
   wire replay_clk;
 
   glc_clock_gate u_replay_gate (
@@ -578,7 +580,7 @@ module glc_link (
       .WIDTH(RFLIT_W)
   ) u_replay_ram (
       .clk  (replay_clk),
-      .we   (send_new),
+      .we   (replay_write),
       .waddr(next_seq_reg[IDX_W-1:0]),
       .wdata(new_flit),
       .re   (read_en),
@@ -688,7 +690,7 @@ module glc_link (
     tx_flit_reg <= {tx_crc, tx_ctrl, tx_data};
   end
 
-  assign phy_tx_valid = tx_valid_reg;
+  assign phy_tx_valid = tx_valid_reg && rst_n;
   assign phy_tx_flit = tx_flit_reg;
   assign link_rtr_stall = stall_reg;
 

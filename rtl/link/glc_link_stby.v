@@ -243,8 +243,8 @@ module glc_link_stby (
 
   assign awake_lost = link_up && !phy_awake && awake_kept_reg;
 
-  assign phy_sleep = sleep_reg;
-  assign phy_wake_out = wake_out_reg;
+  assign phy_sleep = sleep_reg && rst_n;
+  assign phy_wake_out = wake_out_reg && rst_n;
   assign ev_link_standby = (state_reg == STBY_SLEEP);
 
 endmodule

@@ -21,6 +21,7 @@ module glc_link_sva (
     input phy_awake,
     input phy_wake_out,
     input awake_lost,
+    input replay_write,
     input ev_link_standby,
     input rx_good,
     input [`GLC_CMD_W-1:0] rx_cmd,
@@ -217,6 +218,12 @@ module glc_link_sva (
   a_stby_level :
   assert property (@(posedge clk) disable iff (!active) ev_link_standby == phy_sleep);
 
+  // Reset, from its first cycle
+  a_reset_outputs :
+  assert property (@(posedge clk) !rst_n |-> !phy_tx_valid && !phy_sleep && !phy_wake_out);
+  a_reset_no_write :
+  assert property (@(posedge clk) !rst_n |-> !replay_write);
+
 endmodule
 
 // Standby controller: sleep is lowered only for a wake or when the link
@@ -259,6 +266,7 @@ bind glc_link glc_link_sva u_link_sva (
     .phy_awake      (phy_awake),
     .phy_wake_out   (phy_wake_out),
     .awake_lost     (awake_lost),
+    .replay_write   (replay_write),
     .ev_link_standby(ev_link_standby),
     .rx_good        (rx_good),
     .rx_cmd         (rx_cmd),

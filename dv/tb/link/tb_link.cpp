@@ -432,7 +432,7 @@ struct Bench {
   int init_tx_after_up[2] = {0, 0};
   bool seen_up[2] = {false, false};
   bool rx_synced[2] = {false, false};
-  bool was_rst[2] = {false, false};
+  uint64_t reset_cycles = 0;
   // Idle flits from a side's first INIT of a retrain to its next payload
   // flit, which must carry that flit's SEQ
   bool seq_watch = false;
@@ -601,10 +601,15 @@ struct Bench {
     bool valid = d.phy_tx_valid;
     Flit f;
     for (int i = 0; i < kFlitWords; i++) f[i] = d.phy_tx_flit[i];
-    // The first reset cycle still shows the last flit before reset
-    if (rst[s] && was_rst[s]) CHECK(!valid, "side %d sends while in reset", s);
-    was_rst[s] = rst[s];
-    if (rst[s]) valid = false;
+    // From the first cycle of reset the link sends nothing and asks its PHY
+    // neither to sleep nor to wake the partner
+    if (rst[s]) {
+      reset_cycles++;
+      CHECK(!valid, "side %d sends while in reset", s);
+      CHECK(!d.phy_sleep, "side %d asks its PHY to sleep while in reset", s);
+      CHECK(!d.phy_wake_out, "side %d raises wake while in reset", s);
+      valid = false;
+    }
     // The link registers phy_awake and its transmit register adds a cycle
     if (valid) CHECK(drove_awake_prev2[s], "side %d sent a flit although its PHY was asleep", s);
     if (valid && !end[s].out()) {
@@ -815,8 +820,8 @@ struct Bench {
     }
     bool sleep_req[2], wake_pin[2];
     for (int s = 0; s < 2; s++) {
-      sleep_req[s] = !rst[s] && dut[s]->phy_sleep;
-      wake_pin[s] = !rst[s] && dut[s]->phy_wake_out;
+      sleep_req[s] = dut[s]->phy_sleep;
+      wake_pin[s] = dut[s]->phy_wake_out;
       dut[s]->clk = 1;
       dut[s]->eval();
     }
@@ -1791,6 +1796,51 @@ int main(int argc, char** argv) {
                 b.retrain_idle_checked - checked);
     b.stby_idle[0] = b.stby_idle[1] = 64;
     phase_done("retrain across REPLAY");
+  }
+
+  // Reset of one to eight cycles from full traffic, from standby and from
+  // the middle of a wake. The reset checks of observe_tx run in every reset
+  // cycle, from the first.
+  {
+    uint64_t cycles_before = b.reset_cycles;
+    int met[3] = {0, 0, 0};
+    for (int round = 0; round < 12; round++) {
+      int kind = round % 3;
+      b.set_latency(random_latency(), random_latency());
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before a reset case did not finish");
+      int s = static_cast<int>(rand_below(2));
+      if (kind == 0) {
+        b.traffic(1.0);
+        b.run(200 + rand_below(400));
+        uint64_t begin = cycle;
+        while (!b.dut[s]->ev_link_tx_payload && cycle - begin < 1000) b.tick();
+        met[kind] += b.dut[0]->phy_tx_valid && b.dut[1]->phy_tx_valid && b.dut[s]->ev_link_tx_payload;
+      } else {
+        b.traffic(0.5);
+        b.run(200);
+        b.quiesce("reset outputs", 30000);
+        b.reach_standby("reset outputs", 2 * b.standby_bound());
+        b.run(rand_below(50));
+        if (kind == 1) {
+          met[kind] += b.dut[0]->phy_sleep && b.dut[1]->phy_sleep;
+        } else {
+          b.snd[s].inject = 1;
+          uint64_t begin = cycle;
+          while (!b.dut[s]->phy_wake_out && cycle - begin < 2000) b.tick();
+          b.run(rand_below(8));
+          met[kind] += b.dut[s]->phy_wake_out;
+        }
+      }
+      b.reset_both(1 + static_cast<int>(rand_below(8)));
+    }
+    CHECK(met[0] > 0 && met[1] > 0 && met[2] > 0,
+          "reset met traffic %d, standby %d and a wake %d times, expected every kind", met[0], met[1], met[2]);
+    std::printf("  resets from traffic %d, standby %d and wake %d, %" PRIu64 " reset cycles checked\n", met[0], met[1],
+                met[2], b.reset_cycles - cycles_before);
+    CHECK(b.wait_up(4000), "training after the reset cases did not finish");
+    b.traffic(0.8);
+    phase_done("reset outputs");
   }
 
   std::printf("receive pins to router: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.rx_lat_min,

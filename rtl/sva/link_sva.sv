@@ -226,8 +226,8 @@ module glc_link_sva (
 
 endmodule
 
-// Standby controller: sleep is lowered only for a wake or when the link
-// leaves up
+// Standby controller: sleep is lowered only for a wake, a reset or when the
+// link leaves up
 module glc_link_stby_sva (
     input clk,
     input rst_n,
@@ -242,7 +242,7 @@ module glc_link_stby_sva (
   assert property (@(posedge clk) disable iff (!rst_n || link_clear) $fell(
       sleep_reg
   ) |-> $past(
-      !link_up || owe_any || wake_in_reg
+      !rst_n || link_clear || !link_up || owe_any || wake_in_reg
   ));
 
 endmodule

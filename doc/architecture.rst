@@ -952,7 +952,11 @@ flit until the expected one arrives, and asks for replay once per gap. The
 transmitter also replays when no ack has advanced for the replay timeout. The
 replay count clears on every ack progress, so only a link that stops making
 progress reaches the limit. It then retrains with its state kept, and goes
-down if that does not help.
+down if that does not help. The link keeps the sequence number at which its
+last replay started until the ack moves, and drops a ``REPLAY`` for that
+number, which crossed the replay on the cable. From the start of a retrain
+the sequence number of its idle flits follows the oldest unacknowledged
+flit, because the retrain ends in a replay from there.
 
 The link raises a registered stall toward the router while it has fewer than
 four free places, while it replays or trains, and while it owes a command, so
@@ -963,7 +967,11 @@ command or training takes the transmitter from the router only when the
 queue can take every flit still on its way.
 
 The link registers ``phy_awake`` on the way in, so it sees the PHY wake and
-fall asleep a cycle late. The receiver checks the CRC as the PHY flit enters
+fall asleep a cycle late. ``glc_link_stby`` keeps ``phy_sleep`` one cycle
+longer to pair with it. A PHY seen awake after a cycle without sleep stays
+awake, so only a fall after such a cycle is a PHY fault (error 10), and only
+such a PHY ends a wake. A PHY that goes down on the edge at which a wake
+lowers ``phy_sleep`` is therefore never taken for a failed one. The receiver checks the CRC as the PHY flit enters
 its receive register and keeps the result in a flop beside the flit, so the
 router's allocation starts from a registered good flag behind only the 8-bit
 sequence compare.
@@ -997,10 +1005,24 @@ because they decide when to wake or must catch what arrives:
 
 The rest of the link (replay buffer, transmit register and CRC, receive
 register and CRC, sequence, replay and training state) can be gated while
-``ev_link_standby`` is high and ``phy_awake`` is low. The PHY takes its wake
-latency to come up after ``ev_link_standby`` falls, and the link neither
-sends nor receives before then, so an enable that follows
-``ev_link_standby`` is early enough.
+``ev_link_standby`` is high, because a link in standby sends nothing, even
+to a PHY that stays awake. The link leaves standby on a wake at once, and
+a PHY that did go down takes its wake latency to come up after
+``ev_link_standby`` falls, so an enable that follows ``ev_link_standby`` is
+early enough.
+
+With ``test_mode`` high the link is clocked where its gate would be shut.
+Besides the probe, the stall history (on a high stall), the registered
+``phy_awake`` and the ``INIT_ACK`` holdoff move only with ``pm_link_en``, so
+the link stays as a stopped one does. A credit free can be the arrival that
+opens the gate of a sleeping link, whose ``phy_awake`` flag may be older than
+the gate's shut time. The free therefore wakes the link a cycle later, from
+the settle count, after the edge it opens has taken the flag again.
+
+``phy_tx_valid``, ``phy_sleep`` and ``phy_wake_out`` are gated with ``rst_n``
+at the outputs, and so is the replay buffer's write, so the link shows the
+reset values from the first cycle of reset and takes nothing on the edge
+that resets it.
 
 Power, quiesce and registers
 ----------------------------

@@ -146,8 +146,8 @@ Port                   Dir   Width  Meaning
 =====================  ====  =====  ==========================================
 
 ``phy_tx_valid`` is high in every cycle in which the link is enabled and not
-down and ``phy_awake`` was high two cycles before, including the cycles of
-link init. The link registers ``phy_awake``, so it may still send an idle
+down, ``phy_sleep`` is low and ``phy_awake`` was high two cycles before,
+including the cycles of link init. The link registers ``phy_awake``, so it may still send an idle
 flit in the cycle after ``phy_awake`` falls, which the PHY drops. The power
 signals are described in section "Standby and wake" below.
 
@@ -1099,12 +1099,10 @@ Entering standby
    ``STBY_NAK`` it returns to normal operation and counts its idle time
    again from zero.
 4. The agreeing side enters standby in the first cycle without a received
-   flit, because its partner's PHY has gone to sleep. If its own request
+   flit, because its partner has entered standby. If its own request
    crossed its partner's, it also enters standby on a ``STBY_ACK``.
-5. In standby the link raises ``phy_sleep``. It sends idle flits without a
-   standby command until its PHY goes down. If the PHY stays awake, the
-   flits go on, and an agreeing partner, which still receives them, waits
-   at step 4 with its own PHY awake until one side wakes the link.
+5. In standby the link raises ``phy_sleep`` and sends nothing, whether its
+   PHY goes down or stays awake.
 
 The power manager can forbid standby on a link. A link that is not allowed
 standby neither requests it nor agrees to it (it answers ``STBY_NAK``).
@@ -1147,7 +1145,7 @@ For example, with a cable latency of 24 cycles each way, a PHY that sleeps
 A sends its first ``STBY_REQ`` 16 flits plus the idle timer after its last
 activity. B's first ``STBY_ACK`` leaves about 27 cycles later, and A raises
 ``phy_sleep`` about 53 cycles after its first request. B sees A's flits stop
-about 30 cycles after that and raises its own ``phy_sleep``. When the router
+about 26 cycles after that and raises its own ``phy_sleep``. When the router
 later hands A a flit, A raises ``phy_wake_out`` about 17 cycles after it
 lowers ``phy_sleep``, B's PHY is awake about 42 cycles after that, and B's
 ``AWAKE`` reaches A about 26 cycles later, so the flit leaves A about 90

@@ -170,6 +170,7 @@ module glc_link (
   wire                      stby_run;
   wire                      stby_run_next;
   wire                      stby_probe_next;
+  wire                      stby_sleep_next;
   wire                      stby_settled;
   wire                      awake_lost;
   wire                      stby_cmd_sent;
@@ -204,7 +205,10 @@ module glc_link (
   wire state_up = (state_reg == STATE_UP);
   wire state_train = (state_reg == STATE_TRAIN);
   wire tx_ready = state_up || state_train;
-  wire tx_on = tx_ready && awake_reg;
+  // Nothing is sent in standby, even to a PHY that stays awake, so that a
+  // link whose clock is gated in standby has nothing left to do
+  wire tx_awake = awake_reg && !stby_sleep_next;
+  wire tx_on = tx_ready && tx_awake;
 
 
   // Ack from the partner
@@ -252,7 +256,7 @@ module glc_link (
   wire idle_ready = tx_ready && !replay_ready && !new_ready;
   wire send_replay = replay_ready && awake_reg;
   wire send_new = new_ready && awake_reg;
-  wire send_idle = idle_ready && awake_reg;
+  wire send_idle = idle_ready && tx_awake;
   wire [RFLIT_W-1:0] new_flit = (hold_count_reg != 2'd0) ? hold0_reg : rtr_link_flit;
 
   wire initack_sent = send_idle && initack_pending_reg;
@@ -262,7 +266,8 @@ module glc_link (
   // Commands owed
   // A retraining partner sends init in every flit. While up we answer at
   // most once per half replay timeout, so that the answers cannot starve
-  // our own traffic and replays.
+  // our own traffic and replays. The holdoff counts only the edges that
+  // the link's gate passes, for the same outcome with test_mode high.
   wire init_seen = rx_good && (rx_cmd == `GLC_CMD_INIT);
   wire initack_due = state_train || (state_up && (initack_holdoff_reg == 16'd0));
 
@@ -272,7 +277,8 @@ module glc_link (
     replay_req_pending_next = (replay_req_pending_reg && !replay_req_sent) || rx_gap;
 
     if (initack_sent) initack_holdoff_next = {1'b0, cfg_replay_timeout[15:1]};
-    else if (initack_holdoff_reg != 16'd0) initack_holdoff_next = initack_holdoff_reg - 1'b1;
+    else if ((initack_holdoff_reg != 16'd0) && pm_link_en)
+      initack_holdoff_next = initack_holdoff_reg - 1'b1;
     else initack_holdoff_next = initack_holdoff_reg;
   end
 
@@ -543,6 +549,7 @@ module glc_link (
       .stby_run            (stby_run),
       .stby_run_next       (stby_run_next),
       .stby_probe_next     (stby_probe_next),
+      .stby_sleep_next     (stby_sleep_next),
       .awake_lost          (awake_lost),
       .phy_sleep           (phy_sleep),
       .phy_wake_out        (phy_wake_out),
@@ -588,11 +595,13 @@ module glc_link (
       .rdata(replay_rdata)
   );
 
-  // The PHY's flag is seen a cycle late, so it reaches no more than a register
+  // The PHY's flag is seen a cycle late, so it reaches no more than a register.
+  // It is taken only on an edge that the link's gate passes, as the probe
+  // is, so that test_mode leaves the flag of a gated standby unchanged.
   always @(posedge clk) begin
     if (!rst_n) begin
       awake_reg <= 1'b0;
-    end else begin
+    end else if (pm_link_en) begin
       awake_reg <= phy_awake;
     end
   end
@@ -604,6 +613,11 @@ module glc_link (
   wire link_idle_next = (unacked == {SEQ_W{1'b0}}) && (hold_count_reg == 2'd0) &&
       !replay_active_reg && !replay_pending_reg && !initack_pending_reg &&
       !replay_req_pending_reg && !rtr_link_valid && !link_rtr_valid && !rtr_link_free_valid;
+
+  // The stall history moves on every low stall, and on a high one only on an
+  // edge that the link's gate passes. A gate shuts only on a high stall, so
+  // with test_mode high the history then stays as a stopped link's does.
+  wire stall_shift = pm_link_en || !stall_reg;
 
   // Control state
   always @(posedge clk) begin
@@ -668,8 +682,10 @@ module glc_link (
       initack_holdoff_reg <= initack_holdoff_next;
       hold_count_reg <= hold_count_next;
       stall_reg <= stall_next;
-      stall_d1_reg <= stall_reg;
-      stall_d2_reg <= stall_d1_reg;
+      if (stall_shift) begin
+        stall_d1_reg <= stall_reg;
+        stall_d2_reg <= stall_d1_reg;
+      end
       crd_count_reg <= crd_count_next;
       if (tx_on) crd_vc_reg <= crd_vc_reg + 1'b1;
       tx_valid_reg <= tx_on;

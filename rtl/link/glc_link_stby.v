@@ -31,6 +31,7 @@ module glc_link_stby (
     output wire                  stby_run,
     output wire                  stby_run_next,
     output wire                  stby_probe_next,
+    output wire                  stby_sleep_next,
     output wire                  awake_lost,
     output wire                  phy_sleep,
     output wire                  phy_wake_out,
@@ -81,7 +82,8 @@ module glc_link_stby (
 
   // Owing nothing also needs every ack and credit count sent twice since it
   // last changed, so that the loss of one flit cannot strand a credit
-  wire        settled = (settle_reg == SETTLE_FLITS) && !counts_changed;
+  wire        settle_full = (settle_reg == SETTLE_FLITS);
+  wire        settled = settle_full && !counts_changed;
   wire        owe_any = owe || !settled;
   wire        may_agree = pm_link_stby_allow && !owe_any && !wake_in_reg;
   // The compare with the setting is made on the timer's next value and kept
@@ -124,9 +126,12 @@ module glc_link_stby (
         else if ((rx_ack && requested_reg) || !rx_present) state_next = STBY_SLEEP;
       end
       // A wake lowers sleep at once, also while the PHY is still awake,
-      // because a PHY may stay awake when asked to sleep
+      // because a PHY may stay awake when asked to sleep. A credit free
+      // wakes a cycle late, from the settle count, because the free can be
+      // what opens the link's gate, and the PHY flag of the edge before may
+      // be older than the gate's shut time.
       STBY_SLEEP: begin
-        if (owe_any) state_next = STBY_WAKE;
+        if (owe || !settle_full) state_next = STBY_WAKE;
         else if (wake_in_reg) state_next = STBY_RISE;
       end
       STBY_WAKE: begin
@@ -238,6 +243,7 @@ module glc_link_stby (
   assign stby_run = (state_reg == STBY_RUN);
   assign stby_run_next = (state_next == STBY_RUN);
   assign stby_probe_next = (state_next == STBY_REQ) || (state_next == STBY_ACKED) || sleep_next;
+  assign stby_sleep_next = sleep_next;
   assign stby_settled = settled;
   assign stby_exchange = {xseen_reg, xnum_reg};
 

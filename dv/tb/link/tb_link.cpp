@@ -433,6 +433,20 @@ struct Bench {
   bool seen_up[2] = {false, false};
   bool rx_synced[2] = {false, false};
   uint64_t reset_cycles = 0;
+  // Side a's clock gate as the power manager runs it, and a copy of side a
+  // with test_mode high and the same inputs, whose outputs must match in
+  // every cycle
+  bool gate_a = false;
+  int gate_hold = 2;
+  bool gate_en = true;
+  bool gate_busy_reg = true;
+  int gate_timer = 0;
+  bool gate_stall_prev = true;
+  std::unique_ptr<Vglc_link> twin;
+  bool twin_synced = false;
+  uint64_t gated_cycles = 0;
+  uint64_t twin_cycles = 0;
+  uint64_t twin_diffs = 0;
   // Idle flits from a side's first INIT of a retrain to its next payload
   // flit, which must carry that flit's SEQ
   bool seq_watch = false;
@@ -491,6 +505,7 @@ struct Bench {
       tx_time[s].resize(256);
       phy[s].set_latency(24);
     }
+    twin = std::make_unique<Vglc_link>(ctx, "a_test_mode");
     for (int s = 0; s < 2; s++) reset_models(s);
   }
 
@@ -554,6 +569,76 @@ struct Bench {
     if (fv >= 0) frees_given[s][fv] = (frees_given[s][fv] + 1) & 0xff;
     d.rtr_link_free_valid = fv >= 0;
     d.rtr_link_free_vc = fv >= 0 ? fv : 0;
+    if (s == 0 && gate_a) {
+      bool arrive = d.rtr_link_valid || d.rtr_link_free_valid || d.phy_rx_valid || d.phy_wake_in;
+      bool unsettled = !(d.link_rtr_stall && gate_stall_prev);
+      gate_en = rst[0] || gate_busy_reg || arrive || gate_timer > 0 || unsettled;
+      d.pm_link_en = gate_en;
+      gated_cycles += !gate_en;
+    }
+  }
+
+  // The twin takes side a's inputs with test_mode high
+  void drive_twin() {
+    Vglc_link& d = *dut[0];
+    Vglc_link& t = *twin;
+    t.clk = 0;
+    t.rst_n = d.rst_n;
+    t.test_mode = 1;
+    t.pm_link_en = d.pm_link_en;
+    t.cfg_link_en = d.cfg_link_en;
+    t.cfg_link_failed = d.cfg_link_failed;
+    t.cfg_replay_timeout = d.cfg_replay_timeout;
+    t.cfg_replay_limit = d.cfg_replay_limit;
+    t.cfg_stby_idle = d.cfg_stby_idle;
+    t.pm_link_stby_allow = d.pm_link_stby_allow;
+    t.phy_awake = d.phy_awake;
+    t.phy_wake_in = d.phy_wake_in;
+    t.phy_rx_valid = d.phy_rx_valid;
+    for (int i = 0; i < kFlitWords; i++) t.phy_rx_flit[i] = d.phy_rx_flit[i];
+    t.rtr_link_valid = d.rtr_link_valid;
+    for (int i = 0; i < kRouterWords; i++) t.rtr_link_flit[i] = d.rtr_link_flit[i];
+    t.rtr_link_free_valid = d.rtr_link_free_valid;
+    t.rtr_link_free_vc = d.rtr_link_free_vc;
+    t.eval();
+  }
+
+  // Data outputs count only beside their valid
+  void compare_twin() {
+    const Vglc_link& d = *dut[0];
+    const Vglc_link& t = *twin;
+    std::string diff;
+    auto bit = [&](const char* name, uint64_t a, uint64_t b) {
+      if (a != b) diff += std::string(" ") + name;
+    };
+    bit("phy_tx_valid", d.phy_tx_valid, t.phy_tx_valid);
+    for (int i = 0; i < kFlitWords; i++) bit(i ? "" : "phy_tx_flit", d.phy_tx_flit[i], t.phy_tx_flit[i]);
+    bit("phy_sleep", d.phy_sleep, t.phy_sleep);
+    bit("phy_wake_out", d.phy_wake_out, t.phy_wake_out);
+    bit("link_rtr_stall", d.link_rtr_stall, t.link_rtr_stall);
+    bit("link_rtr_valid", d.link_rtr_valid, t.link_rtr_valid);
+    if (d.link_rtr_valid)
+      for (int i = 0; i < kRouterWords; i++) bit(i ? "" : "link_rtr_flit", d.link_rtr_flit[i], t.link_rtr_flit[i]);
+    bit("link_rtr_crd_valid", d.link_rtr_crd_valid, t.link_rtr_crd_valid);
+    if (d.link_rtr_crd_valid) {
+      bit("link_rtr_crd_vc", d.link_rtr_crd_vc, t.link_rtr_crd_vc);
+      bit("link_rtr_crd_num", d.link_rtr_crd_num, t.link_rtr_crd_num);
+    }
+    bit("ev_link_tx_payload", d.ev_link_tx_payload, t.ev_link_tx_payload);
+    bit("ev_link_tx_idle", d.ev_link_tx_idle, t.ev_link_tx_idle);
+    bit("ev_link_rx_payload", d.ev_link_rx_payload, t.ev_link_rx_payload);
+    bit("ev_link_crc_err", d.ev_link_crc_err, t.ev_link_crc_err);
+    bit("ev_link_replay", d.ev_link_replay, t.ev_link_replay);
+    bit("ev_link_standby", d.ev_link_standby, t.ev_link_standby);
+    bit("ev_link_down", d.ev_link_down, t.ev_link_down);
+    bit("link_err_valid", d.link_err_valid, t.link_err_valid);
+    if (d.link_err_valid) bit("link_err_code", d.link_err_code, t.link_err_code);
+    bit("link_idle", d.link_idle, t.link_idle);
+    twin_cycles++;
+    if (!diff.empty()) {
+      twin_diffs++;
+      CHECK(false, "side a with test_mode high differs in%s (gate %s)", diff.c_str(), gate_en ? "open" : "shut");
+    }
   }
 
   // What reached side s's PHY pins this cycle
@@ -798,6 +883,10 @@ struct Bench {
       drive(s);
       dut[s]->eval();
     }
+    if (gate_a) {
+      drive_twin();
+      if (twin_synced) compare_twin();
+    }
     for (int s = 0; s < 2; s++) {
       observe_router(s);
       observe_rx(s);
@@ -818,11 +907,22 @@ struct Bench {
       stall_seen_prev[s] = stall_seen[s];
       stall_seen[s] = stall_now;
     }
+    if (gate_a) {
+      // The power manager's busy, hold and stall registers
+      bool arrive = dut[0]->rtr_link_valid || dut[0]->rtr_link_free_valid || dut[0]->phy_rx_valid ||
+                    dut[0]->phy_wake_in;
+      bool busy = !dut[0]->ev_link_standby || snd[0].busy() || !rcv[0].frees.empty();
+      gate_timer = (gate_busy_reg || arrive) ? gate_hold + 1 : std::max(0, gate_timer - 1);
+      gate_busy_reg = busy;
+      gate_stall_prev = dut[0]->link_rtr_stall;
+      twin->clk = 1;
+      twin->eval();
+    }
     bool sleep_req[2], wake_pin[2];
     for (int s = 0; s < 2; s++) {
       sleep_req[s] = dut[s]->phy_sleep;
       wake_pin[s] = dut[s]->phy_wake_out;
-      dut[s]->clk = 1;
+      dut[s]->clk = s != 0 || gate_en;
       dut[s]->eval();
     }
     for (int s = 0; s < 2; s++) {
@@ -895,6 +995,7 @@ struct Bench {
     run(cycles);
     rst[0] = rst[1] = false;
     for (int s = 0; s < 2; s++) crc_ev[s] = bad_in[s] = 0;
+    twin_synced = gate_a;
   }
 
   void set_latency(int ab, int ba) {
@@ -1843,6 +1944,75 @@ int main(int argc, char** argv) {
     phase_done("reset outputs");
   }
 
+  // Side a behind a clock gate run as the power manager runs it, beside a
+  // copy with test_mode high: bursts, standby with a PHY that sleeps at once,
+  // late or never, and wakes from either side
+  {
+    b.gate_a = true;
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    uint64_t gated_before = b.gated_cycles;
+    for (int round = 0; round < 24; round++) {
+      const int delays[3] = {4, 12, 40};
+      b.end[0].sleep_delay = delays[round % 3];
+      b.end[0].stay_awake = round % 4 == 3;
+      // Side a's router frees late, so that frees reach it in standby
+      b.rcv[0].max_delay = round % 6 >= 4 ? 2000 : 8;
+      b.set_latency(random_latency(), random_latency());
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before a gated round did not finish");
+      b.traffic(0.5);
+      b.run(200 + rand_below(400));
+      b.snd[0].stop_new = b.snd[1].stop_new = true;
+      uint64_t begin = cycle;
+      while (!(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep) && cycle - begin < 4 * b.standby_bound()) b.tick();
+      CHECK(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep, "gated round %d: the link did not reach standby", round);
+      b.run(100 + rand_below(1500));
+      b.snd[rand_below(2)].inject = 1 + static_cast<int>(rand_below(2));
+      b.quiesce("gated standby", 30000);
+      b.end[0].stay_awake = false;
+    }
+    b.rcv[0].max_delay = 8;
+
+    // A credit free that reaches side a in a gated standby after its PHY
+    // went down, so that the free opens the gate
+    int late_frees = 0;
+    for (int round = 0; round < 4; round++) {
+      b.set_latency(8, 8);
+      b.end[0].sleep_delay = 60;
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before the late free did not finish");
+      b.traffic(0.5);
+      b.run(300);
+      b.quiesce("late free", 30000);
+      uint64_t taken = b.rcv[0].epoch_taken;
+      b.snd[1].inject = 1;
+      uint64_t begin = cycle;
+      while (b.rcv[0].epoch_taken == taken && cycle - begin < 2000) b.tick();
+      std::multimap<uint64_t, int> held;
+      held.swap(b.rcv[0].frees);
+      begin = cycle;
+      while (!(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep && !b.gate_en && !b.end[0].awake) &&
+             cycle - begin < 4 * b.standby_bound())
+        b.tick();
+      b.run(20 + rand_below(100));
+      if (!b.gate_en && !b.end[0].awake && !held.empty()) late_frees++;
+      for (const auto& entry : held) b.rcv[0].frees.emplace(cycle, entry.second);
+      b.quiesce("late free", 30000);
+    }
+    CHECK(late_frees > 0, "no free reached side a with its gate shut and its PHY down");
+    b.end[0].sleep_delay = 4;
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    b.gate_a = false;
+    b.twin_synced = false;
+    b.gate_en = true;
+    std::printf("  %" PRIu64 " cycles compared, %" PRIu64 " with the gate shut, %" PRIu64
+                " differed, %d frees with the gate shut\n",
+                b.twin_cycles, b.gated_cycles - gated_before, b.twin_diffs, late_frees);
+    CHECK(b.gated_cycles > gated_before, "the gate of side a never shut");
+    phase_done("gated clock, test mode");
+  }
+
   std::printf("receive pins to router: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.rx_lat_min,
               clean.rx_lat_max, clean.rx_lat_n ? double(clean.rx_lat_sum) / clean.rx_lat_n : 0.0);
   std::printf("router to transmit pins: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.tx_lat_min,
@@ -1864,5 +2034,6 @@ int main(int argc, char** argv) {
   std::printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
   glc::writeCoverage(ctx.get());
   for (int s = 0; s < 2; s++) b.dut[s]->final();
+  b.twin->final();
   return failures ? 1 : 0;
 }

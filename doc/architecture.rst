@@ -971,10 +971,11 @@ fall asleep a cycle late. ``glc_link_stby`` keeps ``phy_sleep`` one cycle
 longer to pair with it. A PHY seen awake after a cycle without sleep stays
 awake, so only a fall after such a cycle is a PHY fault (error 10), and only
 such a PHY ends a wake. A PHY that goes down on the edge at which a wake
-lowers ``phy_sleep`` is therefore never taken for a failed one. The receiver checks the CRC as the PHY flit enters
-its receive register and keeps the result in a flop beside the flit, so the
-router's allocation starts from a registered good flag behind only the 8-bit
-sequence compare.
+lowers ``phy_sleep`` is therefore never taken for a failed one.
+
+The receiver checks the CRC as the PHY flit enters its receive register and
+keeps the result in a flop beside the flit, so the router's allocation
+starts from a registered good flag behind only the 8-bit sequence compare.
 
 Standby and wake are run by ``glc_link_stby``, one per link, with the
 handshake of the Bridge interface specification, section "Standby and wake".
@@ -1009,15 +1010,17 @@ register and CRC, sequence, replay and training state) can be gated while
 to a PHY that stays awake. The link leaves standby on a wake at once, and
 a PHY that did go down takes its wake latency to come up after
 ``ev_link_standby`` falls, so an enable that follows ``ev_link_standby`` is
-early enough.
+early enough. A credit free wakes a sleeping link one cycle later than the
+other causes, from the settle count. The free can be the arrival that opens
+the gate, and in that cycle the registered ``phy_awake`` may still hold its
+value from before the PHY went down.
 
 With ``test_mode`` high the link is clocked where its gate would be shut.
 Besides the probe, the stall history (on a high stall), the registered
 ``phy_awake`` and the ``INIT_ACK`` holdoff move only with ``pm_link_en``, so
-the link stays as a stopped one does. A credit free can be the arrival that
-opens the gate of a sleeping link, whose ``phy_awake`` flag may be older than
-the gate's shut time. The free therefore wakes the link a cycle later, from
-the settle count, after the edge it opens has taken the flag again.
+the link stays as a stopped one does. The receive register and the fields
+taken from it still follow the PHY's flit bus on those edges, and they are
+read only beside a valid that is low there.
 
 ``phy_tx_valid``, ``phy_sleep`` and ``phy_wake_out`` are gated with ``rst_n``
 at the outputs, and so is the replay buffer's write, so the link shows the

@@ -148,8 +148,8 @@ Port                   Dir   Width  Meaning
 =====================  ====  =====  ==========================================
 
 ``phy_tx_valid`` is high in every cycle in which the link is enabled and not
-down and ``phy_awake`` was high two cycles before, including the cycles of
-link init. The link registers ``phy_awake``, so it may still send an idle
+down, ``phy_sleep`` is low and ``phy_awake`` was high two cycles before,
+including the cycles of link init. The link registers ``phy_awake``, so it may still send an idle
 flit in the cycle after ``phy_awake`` falls, which the PHY drops. The power
 signals are described in section "Standby and wake" below.
 
@@ -886,13 +886,20 @@ Replay is go-back-N.
 Replay limit, retrain and link down
 -----------------------------------
 
-The transmitter counts replays without ``ACK`` progress. The count clears
-whenever ``ACK`` advances, so random bit errors never reach the limit. When a
-replay is due and the count has reached the replay limit, the link retrains.
-It trains again as after reset, but keeps its replay buffer, sequence
-numbers, ``ACK`` and credit counts, so a transient fault loses nothing. The
-partner stays up and only answers the ``INIT`` flits. Once the retrain is
-done, the transmitter replays from its oldest unacknowledged flit.
+The transmitter counts the replays it starts without ``ACK`` progress. The
+count clears whenever ``ACK`` advances, so random bit errors never reach the
+limit. A ``REPLAY`` that asks for flits from the point where the last replay
+started, with no ``ACK`` progress since, has crossed that replay on the
+cable. Such a ``REPLAY`` is dropped and does not count, and if the
+replayed flits were lost as well, the replay timer recovers them.
+
+When a replay is due and the count has reached the replay limit, the link
+retrains. It trains again as after reset, but keeps its replay buffer,
+sequence numbers, ``ACK`` and credit counts, so a transient fault loses
+nothing. The partner stays up and only answers the ``INIT`` flits. Once the
+retrain is done, the transmitter replays from its oldest unacknowledged
+flit, so from the start of the retrain its idle flits, ``INIT`` and
+``INIT_ACK`` among them, carry the sequence number of that flit.
 
 If the retrain does not finish, or the limit is reached again before ``ACK``
 has advanced, error 8 is logged and the link goes down. The link also goes
@@ -1038,10 +1045,13 @@ state on ``phy_awake``. The PHY must follow these rules:
 * ``phy_wake_out`` reaches the partner's ``phy_wake_in`` after the cable
   latency, whether the PHYs are awake or not.
 
-The link keeps ``phy_sleep`` high until it has seen ``phy_awake`` low, so a
-PHY that finishes a sleep late is never taken for a failed one. If
-``phy_awake`` falls while the link is up and ``phy_sleep`` is low, after it
-has been high since the last sleep, the link goes down with error 10.
+The link keeps ``phy_sleep`` high for the whole of standby, however late its
+PHY goes down, and lowers it only to wake, whether the PHY has gone down or
+not. A PHY that goes down at the edge at which ``phy_sleep`` falls has kept
+the rules, so ``phy_awake`` may read low in the first cycle with
+``phy_sleep`` low. If ``phy_awake`` falls while the link is up and
+``phy_sleep`` was low in the cycle before the fall, the link goes down with
+error 10.
 
 Owing
 ~~~~~
@@ -1099,10 +1109,10 @@ Entering standby
    ``STBY_NAK`` it returns to normal operation and counts its idle time
    again from zero.
 4. The agreeing side enters standby in the first cycle without a received
-   flit, because its partner's PHY has gone to sleep. If its own request
+   flit, because its partner has entered standby. If its own request
    crossed its partner's, it also enters standby on a ``STBY_ACK``.
-5. In standby the link raises ``phy_sleep``. It sends idle flits without a
-   standby command until its PHY goes down.
+5. In standby the link raises ``phy_sleep`` and sends nothing, whether its
+   PHY goes down or stays awake.
 
 The power manager can forbid standby on a link. A link that is not allowed
 standby neither requests it nor agrees to it (it answers ``STBY_NAK``).
@@ -1117,24 +1127,25 @@ Wake
 
 1. A side that comes to owe something while in standby, or while its request
    or its ``STBY_ACK`` is pending, wakes the link. It starts a wake, lowers
-   ``phy_sleep`` once ``phy_awake`` has fallen, and waits for ``phy_awake``.
+   ``phy_sleep`` at once, and waits until ``phy_awake`` is high in a cycle
+   with ``phy_sleep`` low.
 2. It then raises ``phy_wake_out`` and sends idle flits. It holds
    ``phy_wake_out`` until a good ``AWAKE`` with its ``XNUM`` in ``XECHO``
    reaches its pins while ``phy_wake_out`` is high. No other flit counts as
    proof that the partner is awake, because idle and standby flits from
    before may still be in flight.
 3. Only then does it lower ``phy_wake_out`` and send payload flits.
-4. A side in standby that sees ``phy_wake_in`` lowers ``phy_sleep`` once
-   ``phy_awake`` has fallen, and returns to normal operation when
-   ``phy_awake`` rises.
+4. A side in standby that sees ``phy_wake_in`` lowers ``phy_sleep`` at once,
+   and returns to normal operation once ``phy_awake`` is high in a cycle with
+   ``phy_sleep`` low.
 5. A side that is not in standby and sees ``phy_wake_in`` sends ``AWAKE`` in
    every idle flit while ``phy_wake_in`` is high. While it has payload to
    send, it holds back payload for one idle flit once every 8 cycles,
    so the answer cannot be starved and the payload keeps 7 cycles in 8. A
    pending request or ``STBY_ACK`` of its own is cancelled, so it never goes
    to sleep on a handshake that its partner has abandoned.
-6. A side in standby whose PHY has not yet gone down does not answer a wake.
-   It answers once it is awake again.
+6. A side in standby does not answer a wake. It answers once it has lowered
+   ``phy_sleep`` (step 4), so no ``AWAKE`` leaves a PHY that is going down.
 
 Both sides may wake at once. Each raises its wake pin and each answers the
 other's, and each resumes on the other's ``AWAKE``.
@@ -1144,15 +1155,15 @@ For example, with a cable latency of 24 cycles each way, a PHY that sleeps
 A sends its first ``STBY_REQ`` 16 flits plus the idle timer after its last
 activity. B's first ``STBY_ACK`` leaves about 27 cycles later, and A raises
 ``phy_sleep`` about 53 cycles after its first request. B sees A's flits stop
-about 30 cycles after that and raises its own ``phy_sleep``. When the router
+about 26 cycles after that and raises its own ``phy_sleep``. When the router
 later hands A a flit, A raises ``phy_wake_out`` about 17 cycles after it
 lowers ``phy_sleep``, B's PHY is awake about 42 cycles after that, and B's
 ``AWAKE`` reaches A about 26 cycles later, so the flit leaves A about 90
 cycles after it arrived.
 
-Reset ends standby. The link lowers ``phy_sleep`` and ``phy_wake_out`` at
-once and trains as usual once ``phy_awake`` has risen. A link that goes down
-or retrains also leaves standby.
+Reset ends standby. The link holds ``phy_sleep`` and ``phy_wake_out`` low
+from the first cycle of reset and trains as usual once ``phy_awake`` has
+risen. A link that goes down or retrains also leaves standby.
 
 .. include:: registers.rst
 

@@ -102,6 +102,12 @@ bool crc_good(const Flit& f) {
   return static_cast<uint32_t>(crc) == f[11];
 }
 
+void set_crc(Flit& f) {
+  unsigned char bytes[44];
+  for (int i = 0; i < 44; i++) bytes[i] = static_cast<unsigned char>(f[i / 4] >> (8 * (i % 4)));
+  f[11] = static_cast<uint32_t>(crc32(crc32(0L, Z_NULL, 0), bytes, 44));
+}
+
 // Router flit contents: payload words carry an identity and a checkable pattern
 struct FlitId {
   uint32_t epoch;
@@ -139,6 +145,8 @@ struct Phy {
   int latency = 24;
   double ber = 0.0;
   std::function<bool(const Ctrl&, const Flit&)> force;
+  // Replaces a flit with another one that carries a good CRC
+  std::function<bool(const Ctrl&, Flit&)> rewrite;
   std::deque<std::pair<bool, Flit>> line;
   std::deque<bool> wake;
   uint64_t bits_to_error = UINT64_MAX;
@@ -154,6 +162,7 @@ struct Phy {
   void push(bool valid, Flit f) {
     if (valid) {
       bool hit = false;
+      if (rewrite && rewrite(decode(f), f)) set_crc(f);
       if (force && force(decode(f), f)) {
         int bit = static_cast<int>(rand_below(384));
         f[bit / 32] ^= 1u << (bit % 32);
@@ -196,13 +205,14 @@ struct PhyEnd {
   int wake_delay = 16;
   bool awake = true;
   bool fault = false;  // drops awake on its own, for the link-down case
+  bool stay_awake = false;  // ignores a request to sleep, as the PHY rules allow
   int timer = 0;
   uint64_t asleep_cycles = 0;
 
   bool out() const { return awake && !fault; }
   void step(bool sleep) {
     if (!awake) asleep_cycles++;
-    if (awake == !sleep) {
+    if (awake == !sleep || (awake && stay_awake)) {
       timer = 0;
       return;
     }
@@ -241,9 +251,10 @@ struct Sender {
     inject = 0;
   }
 
+  // The second flit of a started packet already holds its place
   int shared_use() const {
     int s = 0;
-    for (int v = 0; v < kNumVc; v++) s += std::max(0, occ[v] - kVcReserve);
+    for (int v = 0; v < kNumVc; v++) s += std::max(0, occ[v] + static_cast<int>(second_due[v]) - kVcReserve);
     return s;
   }
   bool may_start(int v, int n) const {
@@ -421,7 +432,27 @@ struct Bench {
   int init_tx_after_up[2] = {0, 0};
   bool seen_up[2] = {false, false};
   bool rx_synced[2] = {false, false};
-  bool was_rst[2] = {false, false};
+  uint64_t reset_cycles = 0;
+  // Side a's clock gate as the power manager runs it, and a copy of side a
+  // with test_mode high and the same inputs, whose outputs must match in
+  // every cycle
+  bool gate_a = false;
+  int gate_hold = 2;
+  bool gate_en = true;
+  bool gate_busy_reg = true;
+  int gate_timer = 0;
+  bool gate_stall_prev = true;
+  std::unique_ptr<Vglc_link> twin;
+  bool twin_synced = false;
+  uint64_t gated_cycles = 0;
+  uint64_t twin_cycles = 0;
+  uint64_t twin_diffs = 0;
+  // Idle flits from a side's first INIT of a retrain to its next payload
+  // flit, which must carry that flit's SEQ
+  bool seq_watch = false;
+  bool retrain_open[2] = {false, false};
+  std::vector<int> retrain_idle_seq[2];
+  uint64_t retrain_idle_checked = 0;
   uint64_t bad_rx_cycle[2] = {0, 0};
   uint64_t replay_cmd_cycle[2] = {0, 0};
   uint64_t replayed_tx_cycle[2] = {0, 0};
@@ -474,6 +505,7 @@ struct Bench {
       tx_time[s].resize(256);
       phy[s].set_latency(24);
     }
+    twin = std::make_unique<Vglc_link>(ctx, "a_test_mode");
     for (int s = 0; s < 2; s++) reset_models(s);
   }
 
@@ -498,6 +530,8 @@ struct Bench {
     ack_streak[s] = 0;
     awake_proof[s] = false;
     sleep_prev[s] = wake_prev[s] = false;
+    retrain_open[s] = false;
+    retrain_idle_seq[s].clear();
   }
 
   void drive(int s) {
@@ -535,6 +569,76 @@ struct Bench {
     if (fv >= 0) frees_given[s][fv] = (frees_given[s][fv] + 1) & 0xff;
     d.rtr_link_free_valid = fv >= 0;
     d.rtr_link_free_vc = fv >= 0 ? fv : 0;
+    if (s == 0 && gate_a) {
+      bool arrive = d.rtr_link_valid || d.rtr_link_free_valid || d.phy_rx_valid || d.phy_wake_in;
+      bool unsettled = !(d.link_rtr_stall && gate_stall_prev);
+      gate_en = rst[0] || gate_busy_reg || arrive || gate_timer > 0 || unsettled;
+      d.pm_link_en = gate_en;
+      gated_cycles += !gate_en;
+    }
+  }
+
+  // The twin takes side a's inputs with test_mode high
+  void drive_twin() {
+    Vglc_link& d = *dut[0];
+    Vglc_link& t = *twin;
+    t.clk = 0;
+    t.rst_n = d.rst_n;
+    t.test_mode = 1;
+    t.pm_link_en = d.pm_link_en;
+    t.cfg_link_en = d.cfg_link_en;
+    t.cfg_link_failed = d.cfg_link_failed;
+    t.cfg_replay_timeout = d.cfg_replay_timeout;
+    t.cfg_replay_limit = d.cfg_replay_limit;
+    t.cfg_stby_idle = d.cfg_stby_idle;
+    t.pm_link_stby_allow = d.pm_link_stby_allow;
+    t.phy_awake = d.phy_awake;
+    t.phy_wake_in = d.phy_wake_in;
+    t.phy_rx_valid = d.phy_rx_valid;
+    for (int i = 0; i < kFlitWords; i++) t.phy_rx_flit[i] = d.phy_rx_flit[i];
+    t.rtr_link_valid = d.rtr_link_valid;
+    for (int i = 0; i < kRouterWords; i++) t.rtr_link_flit[i] = d.rtr_link_flit[i];
+    t.rtr_link_free_valid = d.rtr_link_free_valid;
+    t.rtr_link_free_vc = d.rtr_link_free_vc;
+    t.eval();
+  }
+
+  // Data outputs count only beside their valid
+  void compare_twin() {
+    const Vglc_link& d = *dut[0];
+    const Vglc_link& t = *twin;
+    std::string diff;
+    auto bit = [&](const char* name, uint64_t a, uint64_t b) {
+      if (a != b) diff += std::string(" ") + name;
+    };
+    bit("phy_tx_valid", d.phy_tx_valid, t.phy_tx_valid);
+    for (int i = 0; i < kFlitWords; i++) bit(i ? "" : "phy_tx_flit", d.phy_tx_flit[i], t.phy_tx_flit[i]);
+    bit("phy_sleep", d.phy_sleep, t.phy_sleep);
+    bit("phy_wake_out", d.phy_wake_out, t.phy_wake_out);
+    bit("link_rtr_stall", d.link_rtr_stall, t.link_rtr_stall);
+    bit("link_rtr_valid", d.link_rtr_valid, t.link_rtr_valid);
+    if (d.link_rtr_valid)
+      for (int i = 0; i < kRouterWords; i++) bit(i ? "" : "link_rtr_flit", d.link_rtr_flit[i], t.link_rtr_flit[i]);
+    bit("link_rtr_crd_valid", d.link_rtr_crd_valid, t.link_rtr_crd_valid);
+    if (d.link_rtr_crd_valid) {
+      bit("link_rtr_crd_vc", d.link_rtr_crd_vc, t.link_rtr_crd_vc);
+      bit("link_rtr_crd_num", d.link_rtr_crd_num, t.link_rtr_crd_num);
+    }
+    bit("ev_link_tx_payload", d.ev_link_tx_payload, t.ev_link_tx_payload);
+    bit("ev_link_tx_idle", d.ev_link_tx_idle, t.ev_link_tx_idle);
+    bit("ev_link_rx_payload", d.ev_link_rx_payload, t.ev_link_rx_payload);
+    bit("ev_link_crc_err", d.ev_link_crc_err, t.ev_link_crc_err);
+    bit("ev_link_replay", d.ev_link_replay, t.ev_link_replay);
+    bit("ev_link_standby", d.ev_link_standby, t.ev_link_standby);
+    bit("ev_link_down", d.ev_link_down, t.ev_link_down);
+    bit("link_err_valid", d.link_err_valid, t.link_err_valid);
+    if (d.link_err_valid) bit("link_err_code", d.link_err_code, t.link_err_code);
+    bit("link_idle", d.link_idle, t.link_idle);
+    twin_cycles++;
+    if (!diff.empty()) {
+      twin_diffs++;
+      CHECK(false, "side a with test_mode high differs in%s (gate %s)", diff.c_str(), gate_en ? "open" : "shut");
+    }
   }
 
   // What reached side s's PHY pins this cycle
@@ -582,10 +686,15 @@ struct Bench {
     bool valid = d.phy_tx_valid;
     Flit f;
     for (int i = 0; i < kFlitWords; i++) f[i] = d.phy_tx_flit[i];
-    // The first reset cycle still shows the last flit before reset
-    if (rst[s] && was_rst[s]) CHECK(!valid, "side %d sends while in reset", s);
-    was_rst[s] = rst[s];
-    if (rst[s]) valid = false;
+    // From the first cycle of reset the link sends nothing and asks its PHY
+    // neither to sleep nor to wake the partner
+    if (rst[s]) {
+      reset_cycles++;
+      CHECK(!valid, "side %d sends while in reset", s);
+      CHECK(!d.phy_sleep, "side %d asks its PHY to sleep while in reset", s);
+      CHECK(!d.phy_wake_out, "side %d raises wake while in reset", s);
+      valid = false;
+    }
     // The link registers phy_awake and its transmit register adds a cycle
     if (valid) CHECK(drove_awake_prev2[s], "side %d sent a flit although its PHY was asleep", s);
     if (valid && !end[s].out()) {
@@ -624,6 +733,18 @@ struct Bench {
         std::printf("trace %" PRIu64 " side %d sends command %d\n", cycle, s, c.cmd);
       if (c.kind == kKindPayload) {
         if (trace) std::printf("trace %" PRIu64 " side %d sends payload %d\n", cycle, s, c.seq);
+        if (retrain_open[s]) {
+          int oldest = static_cast<int>(acked[s] & 0xff);
+          CHECK(c.seq == oldest, "side %d: first payload flit after a retrain has SEQ %d, oldest unacknowledged %d", s,
+                c.seq, oldest);
+          int wrong = 0;
+          for (int q : retrain_idle_seq[s]) wrong += q != c.seq;
+          CHECK(wrong == 0, "side %d: %d of %zu idle flits of a retrain carry another SEQ than the next payload flit %d",
+                s, wrong, retrain_idle_seq[s].size(), c.seq);
+          retrain_idle_checked += retrain_idle_seq[s].size();
+          retrain_idle_seq[s].clear();
+          retrain_open[s] = false;
+        }
         st.payload_tx++;
         if (!new_seen[s] || c.seq == ((last_new_seq[s] + 1) & 0xff)) {
           if (new_seen[s] || c.seq == 0) {
@@ -651,7 +772,11 @@ struct Bench {
         if (check_held && s == 0 && c.cmd == 0 && held_flit_waits(s)) held_idle++;
         if (count_waiting && s == 0 && payload_waits(s) && (c.cmd == kCmdAwake) == wake_in_forced)
           idle_waiting++;
-        if (c.cmd == kCmdInit && seen_up[s]) init_tx_after_up[s]++;
+        if (c.cmd == kCmdInit && seen_up[s]) {
+          init_tx_after_up[s]++;
+          if (seq_watch) retrain_open[s] = true;
+        }
+        if (retrain_open[s]) retrain_idle_seq[s].push_back(c.seq);
         if (c.cmd == kCmdReplay) replay_cmd_cycle[s] = cycle;
       }
       if (c.kind == kKindPayload || c.cmd == 0) seen_up[s] = true;
@@ -758,6 +883,10 @@ struct Bench {
       drive(s);
       dut[s]->eval();
     }
+    if (gate_a) {
+      drive_twin();
+      if (twin_synced) compare_twin();
+    }
     for (int s = 0; s < 2; s++) {
       observe_router(s);
       observe_rx(s);
@@ -778,11 +907,22 @@ struct Bench {
       stall_seen_prev[s] = stall_seen[s];
       stall_seen[s] = stall_now;
     }
+    if (gate_a) {
+      // The power manager's busy, hold and stall registers
+      bool arrive = dut[0]->rtr_link_valid || dut[0]->rtr_link_free_valid || dut[0]->phy_rx_valid ||
+                    dut[0]->phy_wake_in;
+      bool busy = !dut[0]->ev_link_standby || snd[0].busy() || !rcv[0].frees.empty();
+      gate_timer = (gate_busy_reg || arrive) ? gate_hold + 1 : std::max(0, gate_timer - 1);
+      gate_busy_reg = busy;
+      gate_stall_prev = dut[0]->link_rtr_stall;
+      twin->clk = 1;
+      twin->eval();
+    }
     bool sleep_req[2], wake_pin[2];
     for (int s = 0; s < 2; s++) {
-      sleep_req[s] = !rst[s] && dut[s]->phy_sleep;
-      wake_pin[s] = !rst[s] && dut[s]->phy_wake_out;
-      dut[s]->clk = 1;
+      sleep_req[s] = dut[s]->phy_sleep;
+      wake_pin[s] = dut[s]->phy_wake_out;
+      dut[s]->clk = s != 0 || gate_en;
       dut[s]->eval();
     }
     for (int s = 0; s < 2; s++) {
@@ -855,6 +995,7 @@ struct Bench {
     run(cycles);
     rst[0] = rst[1] = false;
     for (int s = 0; s < 2; s++) crc_ev[s] = bad_in[s] = 0;
+    twin_synced = gate_a;
   }
 
   void set_latency(int ab, int ba) {
@@ -1614,6 +1755,264 @@ int main(int argc, char** argv) {
     phase_done("standby with bit errors");
   }
 
+  // A PHY that stays awake when asked to sleep. Side a asks for standby, and
+  // either side's PHY stays awake: the link must still leave standby on a
+  // wake of its own and on its partner's, within the wake bound of the
+  // standby phase.
+  {
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    uint64_t wake_max = 0;
+    int waited = 0;
+    for (int round = 0; round < 8; round++) {
+      int stays = round & 1;
+      int waker = (round >> 1) & 1;
+      b.set_latency(random_latency(), random_latency());
+      for (int s = 0; s < 2; s++) b.end[s].wake_delay = 4 + static_cast<int>(rand_below(29));
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before the awake PHY case did not finish");
+      b.end[stays].stay_awake = true;
+      b.traffic(0.5);
+      b.run(300);
+      b.quiesce("PHY stays awake", 30000);
+      uint64_t begin = cycle;
+      while (!b.dut[stays]->phy_sleep && cycle - begin < 2 * b.standby_bound()) b.tick();
+      if (!b.dut[stays]->phy_sleep) {
+        CHECK(false, "side %d never asked its PHY to sleep", stays);
+        b.end[stays].stay_awake = false;
+        continue;
+      }
+      b.run(100 + rand_below(400));
+      CHECK(b.dut[stays]->phy_sleep && b.end[stays].awake, "side %d left standby with no wake", stays);
+      uint64_t taken = b.rcv[1 - waker].epoch_taken;
+      begin = cycle;
+      b.snd[waker].inject = 1;
+      while (b.rcv[1 - waker].epoch_taken == taken && cycle - begin < 4000) b.tick();
+      uint64_t wake = cycle - begin;
+      uint64_t bound = b.end[waker].wake_delay + b.end[1 - waker].wake_delay + 2 * b.phy[waker].latency +
+                       b.phy[1 - waker].latency + 24;
+      CHECK(b.rcv[1 - waker].epoch_taken != taken && wake <= bound,
+            "PHY of side %d awake in standby: a flit offered at side %d reached side %d after %" PRIu64
+            " cycles, bound %" PRIu64,
+            stays, waker, 1 - waker, wake, bound);
+      wake_max = std::max(wake_max, wake);
+      waited++;
+      b.quiesce("PHY stays awake", 30000);
+      b.end[stays].stay_awake = false;
+    }
+    for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down with its PHY awake in standby", s);
+    std::printf("  %d wakes with one PHY awake in standby, slowest %" PRIu64 " cycles\n", waited, wake_max);
+    phase_done("PHY awake in standby");
+  }
+
+  // A PHY that takes 40 cycles to sleep, and a wake of either side at every
+  // offset around its fall. A fall while phy_sleep is high is no PHY fault,
+  // even on the edge at which the link lowers it.
+  {
+    b.set_latency(random_latency(), random_latency());
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    b.end[0].sleep_delay = 40;
+    b.reset_both(3);
+    CHECK(b.wait_up(4000), "training before the slow sleep case did not finish");
+    int went_down = 0;
+    int cancelled = 0;
+    for (int offset = 0; offset < 60; offset++) {
+      int waker = offset & 1;
+      b.traffic(0.5);
+      b.run(100);
+      b.quiesce("slow sleep", 30000);
+      uint64_t begin = cycle;
+      while (!b.dut[0]->phy_sleep && cycle - begin < 2 * b.standby_bound()) b.tick();
+      CHECK(b.dut[0]->phy_sleep, "side a never asked its PHY to sleep");
+      // Side b's wake reaches side a a cable latency and a few cycles after
+      // the flit is offered
+      int lead = waker ? b.phy[1].latency + 6 : 0;
+      b.run(std::max(0, 10 + offset - lead));
+      uint64_t asleep_before = b.end[0].asleep_cycles;
+      b.snd[waker].inject = 1;
+      b.quiesce("slow sleep", 30000);
+      if (b.end[0].asleep_cycles > asleep_before) went_down++;
+      else cancelled++;
+    }
+    b.end[0].sleep_delay = 4;
+    std::printf("  wakes with side a's PHY down %d, before it went down %d\n", went_down, cancelled);
+    CHECK(went_down > 0 && cancelled > 0, "the wakes did not fall on both sides of the PHY's sleep");
+    for (int s = 0; s < 2; s++) CHECK(!b.dut[s]->ev_link_down, "side %d went down around a slow sleep", s);
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    phase_done("slow PHY sleep");
+  }
+
+  // Retrain across a REPLAY, with a replay limit of 1 and one flit in
+  // flight. A: every flit from side a is lost until side a trains again.
+  // B: the loss lasts until both sides train, with a flit in flight each
+  // way. C: as A, and side b's first idle flit after side a's replay has
+  // begun asks for replay from where that replay started. The link must
+  // come back up with nothing lost.
+  {
+    const char* names[3] = {"A", "B", "C"};
+    b.stby_idle[0] = b.stby_idle[1] = 0;
+    b.seq_watch = true;
+    uint64_t checked = b.retrain_idle_checked;
+    for (int variant = 0; variant < 3; variant++) {
+      b.set_latency(random_latency(), random_latency());
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before retrain case %s did not finish", names[variant]);
+      b.limit[0] = b.limit[1] = 1;
+      b.traffic(0.5);
+      b.run(400 + rand_below(400));
+      b.quiesce("retrain replay", 30000);
+      int init_before[2] = {b.init_tx_after_up[0], b.init_tx_after_up[1]};
+      auto trained = [&](int s) { return b.init_tx_after_up[s] > init_before[s]; };
+      bool both = variant == 1;
+      b.phy[0].force = [&, both](const Ctrl&, const Flit&) { return both ? !(trained(0) && trained(1)) : !trained(0); };
+      bool rewritten = false;
+      if (variant == 2) {
+        b.phy[1].rewrite = [&](const Ctrl& c, Flit& f) {
+          bool from_oldest = ((c.ack + 1) & 0xff) == static_cast<int>(b.acked[0] & 0xff);
+          if (rewritten || !trained(0) || b.retrain_open[0] || c.kind != kKindIdle || c.cmd != 0 || !from_oldest)
+            return false;
+          f[10] = (f[10] & ~(7u << 2)) | (static_cast<uint32_t>(kCmdReplay) << 2);
+          rewritten = true;
+          return true;
+        };
+      }
+      b.snd[0].inject = 1;
+      if (both) b.snd[1].inject = 1;
+      uint64_t begin = cycle;
+      while (!(trained(0) && (!both || trained(1))) && cycle - begin < 20000) b.tick();
+      CHECK(trained(0) && (!both || trained(1)), "retrain case %s: side a%s did not retrain", names[variant],
+            both ? " or side b" : "");
+      b.drain("retrain replay", 30000);
+      b.phy[0].force = nullptr;
+      b.phy[1].rewrite = nullptr;
+      if (variant == 2) CHECK(rewritten, "retrain case C: no idle flit of side b was turned into REPLAY");
+      for (int s = 0; s < 2; s++)
+        CHECK(!b.dut[s]->ev_link_down, "retrain case %s: side %d went down", names[variant], s);
+      b.limit[0] = b.limit[1] = 4;
+    }
+    b.seq_watch = false;
+    CHECK(b.retrain_idle_checked > checked, "no idle flit of a retrain was checked");
+    std::printf("  idle flits of retrains checked against the next payload flit: %" PRIu64 "\n",
+                b.retrain_idle_checked - checked);
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    phase_done("retrain across REPLAY");
+  }
+
+  // Reset of one to eight cycles from full traffic, from standby and from
+  // the middle of a wake. The reset checks of observe_tx run in every reset
+  // cycle, from the first.
+  {
+    uint64_t cycles_before = b.reset_cycles;
+    int met[3] = {0, 0, 0};
+    for (int round = 0; round < 12; round++) {
+      int kind = round % 3;
+      b.set_latency(random_latency(), random_latency());
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before a reset case did not finish");
+      int s = static_cast<int>(rand_below(2));
+      if (kind == 0) {
+        b.traffic(1.0);
+        b.run(200 + rand_below(400));
+        uint64_t begin = cycle;
+        while (!b.dut[s]->ev_link_tx_payload && cycle - begin < 1000) b.tick();
+        met[kind] += b.dut[0]->phy_tx_valid && b.dut[1]->phy_tx_valid && b.dut[s]->ev_link_tx_payload;
+      } else {
+        b.traffic(0.5);
+        b.run(200);
+        b.quiesce("reset outputs", 30000);
+        b.reach_standby("reset outputs", 2 * b.standby_bound());
+        b.run(rand_below(50));
+        if (kind == 1) {
+          met[kind] += b.dut[0]->phy_sleep && b.dut[1]->phy_sleep;
+        } else {
+          b.snd[s].inject = 1;
+          uint64_t begin = cycle;
+          while (!b.dut[s]->phy_wake_out && cycle - begin < 2000) b.tick();
+          b.run(rand_below(8));
+          met[kind] += b.dut[s]->phy_wake_out;
+        }
+      }
+      b.reset_both(1 + static_cast<int>(rand_below(8)));
+    }
+    CHECK(met[0] > 0 && met[1] > 0 && met[2] > 0,
+          "reset met traffic %d, standby %d and a wake %d times, expected every kind", met[0], met[1], met[2]);
+    std::printf("  resets from traffic %d, standby %d and wake %d, %" PRIu64 " reset cycles checked\n", met[0], met[1],
+                met[2], b.reset_cycles - cycles_before);
+    CHECK(b.wait_up(4000), "training after the reset cases did not finish");
+    b.traffic(0.8);
+    phase_done("reset outputs");
+  }
+
+  // Side a behind a clock gate run as the power manager runs it, beside a
+  // copy with test_mode high: bursts, standby with a PHY that sleeps at once,
+  // late or never, and wakes from either side
+  {
+    b.gate_a = true;
+    b.stby_idle[0] = 32;
+    b.stby_idle[1] = 400;
+    uint64_t gated_before = b.gated_cycles;
+    for (int round = 0; round < 24; round++) {
+      const int delays[3] = {4, 12, 40};
+      b.end[0].sleep_delay = delays[round % 3];
+      b.end[0].stay_awake = round % 4 == 3;
+      // Side a's router frees late, so that frees reach it in standby
+      b.rcv[0].max_delay = round % 6 >= 4 ? 2000 : 8;
+      b.set_latency(random_latency(), random_latency());
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before a gated round did not finish");
+      b.traffic(0.5);
+      b.run(200 + rand_below(400));
+      b.snd[0].stop_new = b.snd[1].stop_new = true;
+      uint64_t begin = cycle;
+      while (!(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep) && cycle - begin < 4 * b.standby_bound()) b.tick();
+      CHECK(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep, "gated round %d: the link did not reach standby", round);
+      b.run(100 + rand_below(1500));
+      b.snd[rand_below(2)].inject = 1 + static_cast<int>(rand_below(2));
+      b.quiesce("gated standby", 30000);
+      b.end[0].stay_awake = false;
+    }
+    b.rcv[0].max_delay = 8;
+
+    // A credit free that reaches side a in a gated standby after its PHY
+    // went down, so that the free opens the gate
+    int late_frees = 0;
+    for (int round = 0; round < 4; round++) {
+      b.set_latency(8, 8);
+      b.end[0].sleep_delay = 60;
+      b.reset_both(3);
+      CHECK(b.wait_up(4000), "training before the late free did not finish");
+      b.traffic(0.5);
+      b.run(300);
+      b.quiesce("late free", 30000);
+      uint64_t taken = b.rcv[0].epoch_taken;
+      b.snd[1].inject = 1;
+      uint64_t begin = cycle;
+      while (b.rcv[0].epoch_taken == taken && cycle - begin < 2000) b.tick();
+      std::multimap<uint64_t, int> held;
+      held.swap(b.rcv[0].frees);
+      begin = cycle;
+      while (!(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep && !b.gate_en && !b.end[0].awake) &&
+             cycle - begin < 4 * b.standby_bound())
+        b.tick();
+      b.run(20 + rand_below(100));
+      if (!b.gate_en && !b.end[0].awake && !held.empty()) late_frees++;
+      for (const auto& entry : held) b.rcv[0].frees.emplace(cycle, entry.second);
+      b.quiesce("late free", 30000);
+    }
+    CHECK(late_frees > 0, "no free reached side a with its gate shut and its PHY down");
+    b.end[0].sleep_delay = 4;
+    b.stby_idle[0] = b.stby_idle[1] = 64;
+    b.gate_a = false;
+    b.twin_synced = false;
+    b.gate_en = true;
+    std::printf("  %" PRIu64 " cycles compared, %" PRIu64 " with the gate shut, %" PRIu64
+                " differed, %d frees with the gate shut\n",
+                b.twin_cycles, b.gated_cycles - gated_before, b.twin_diffs, late_frees);
+    CHECK(b.gated_cycles > gated_before, "the gate of side a never shut");
+    phase_done("gated clock, test mode");
+  }
+
   std::printf("receive pins to router: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.rx_lat_min,
               clean.rx_lat_max, clean.rx_lat_n ? double(clean.rx_lat_sum) / clean.rx_lat_n : 0.0);
   std::printf("router to transmit pins: min %" PRIu64 " max %" PRIu64 " mean %.2f cycles\n", clean.tx_lat_min,
@@ -1635,5 +2034,6 @@ int main(int argc, char** argv) {
   std::printf("%s: %d failures\n", failures ? "FAIL" : "PASS", failures);
   glc::writeCoverage(ctx.get());
   for (int s = 0; s < 2; s++) b.dut[s]->final();
+  b.twin->final();
   return failures ? 1 : 0;
 }

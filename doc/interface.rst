@@ -149,9 +149,10 @@ Port                   Dir   Width  Meaning
 
 ``phy_tx_valid`` is high in every cycle in which the link is enabled and not
 down, ``phy_sleep`` is low and ``phy_awake`` was high two cycles before,
-including the cycles of link init. The link registers ``phy_awake``, so it may still send an idle
-flit in the cycle after ``phy_awake`` falls, which the PHY drops. The power
-signals are described in section "Standby and wake" below.
+including the cycles of link init. The link registers ``phy_awake``, so it
+may still send an idle flit in the cycle after ``phy_awake`` falls, which
+the PHY drops. The power signals are described in section "Standby and
+wake" below.
 
 Registers and interrupt
 -----------------------
@@ -850,9 +851,8 @@ Normal operation
 * In every cycle the transmitter sends a payload flit if the router has one,
   and otherwise an idle flit. Both kinds carry the current ``ACK`` and one
   VC's cumulative credit count, with the VC advancing by one in every flit
-  sent, so a lost flit loses no credit. While ``phy_sleep`` is high the VC
-  may stand still from one flit sent to the next. No credit is lost,
-  because a count that changes in standby wakes the link.
+  sent, so a lost flit loses no credit. No flit is sent while ``phy_sleep``
+  is high, and a count that changes in standby wakes the link.
 * Only payload flits take sequence numbers, which count up by one modulo 256,
   and only they take a place in the 128-flit replay buffer. A flit leaves the
   replay buffer when an ``ACK`` at or beyond its sequence number arrives.

@@ -589,6 +589,6 @@ module glc_regs (
   assign cfg_pm_idle = pm_idle_reg;
   assign cfg_pm_link_idle = pm_link_idle_reg;
   assign cfg_write = write_reg;
-  assign irq = irq_reg;
+  assign irq = irq_reg && rst_n;
 
 endmodule

@@ -248,6 +248,7 @@ static void cycle(bool reset, const Pending *effect) {
   // irq is registered from the status, which is registered from the reports
   if (!reset) CHECK(top->irq == irq_pipe[1], "irq %d, expected %d", top->irq, irq_pipe[1]);
   if (reset) CHECK(!top->s_apb_pready, "PREADY high in reset");
+  if (reset) CHECK(!top->irq, "irq high in reset");
 
   top->clk = 1;
   top->eval();
@@ -545,10 +546,20 @@ int main(int argc, char **argv) {
     apb(false, GLC_REG_ERR_ADDR_HI, 0, 0, false);
   }
 
-  // Reset in the middle of traffic, then the reset values again
+  // Reset in the middle of traffic, then the reset values again. The reset
+  // starts with irq high, which must fall in the first cycle of reset.
+  apb(true, GLC_REG_IRQ_ENABLE, 0x3f, 15, false);
   events_on = true;
   errors_rate = 5;
   idle_cycles(20);
+  forced_errors = 0x01;
+  idle_cycles(3);
+  CHECK(top->irq, "irq low before the reset in traffic");
+  reset_phase(1);
+  idle_cycles(2);
+  forced_errors = 0x01;
+  idle_cycles(3);
+  CHECK(top->irq, "irq low before the reset in traffic");
   reset_phase(3);
   events_on = false;
   errors_rate = 0;

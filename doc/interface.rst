@@ -1209,7 +1209,10 @@ Reset
 ``rst_n`` resets the whole instance. While it is low every ready output
 (``s_req_ready``, ``s_snp_ready``, ``s_rsp_ready``, ``s_dat0_ready``,
 ``s_dat1_ready``) and ``s_apb_pready`` are low, every valid output and
-``irq`` are low, and ``phy_sleep`` and ``phy_wake_out`` are low.
+``irq`` are low, and ``phy_sleep`` and ``phy_wake_out`` are low. This holds
+from the first cycle in which ``rst_n`` is low, before a clock edge has seen
+it, and for a reset of a single cycle, so no transfer takes place at the edge
+that resets the instance.
 
 In the first cycle after reset every port follows the normal rules. A request
 accepted before its link is up waits until the link is up. The directory

@@ -22,24 +22,57 @@ module glc_top_reset_sva (
     input                  irq
 );
 
-  // Reset is synchronous, so the outputs are checked from the second cycle
-  // of reset on, once a clock edge has seen rst_n low
-  reg reset_edge_reg;
-  initial reset_edge_reg = 1'b0;
-  always @(posedge clk) reset_edge_reg <= !rst_n;
+  // A concurrent assertion samples its inputs just before the edge, so the
+  // edge after rst_n falls checks the outputs of the first reset cycle. The
+  // outputs must be low there without help from the edge that resets them.
 
-  wire in_reset = reset_edge_reg && !rst_n;
+  // Readies
+  a_req_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_req_ready);
 
-  a_ready_low_in_reset :
-  assert property (@(posedge clk) in_reset |->
-      !s_req_ready && !s_snp_ready && !s_rsp_ready && !s_dat0_ready && !s_dat1_ready && !s_apb_pready);
+  a_snp_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_snp_ready);
 
-  a_valid_low_in_reset :
-  assert property (@(posedge clk) in_reset |->
-      !m_req_valid && !m_snp_valid && !m_rsp_valid && !m_dat0_valid && !m_dat1_valid && !irq);
+  a_rsp_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_rsp_ready);
 
-  a_phy_quiet_in_reset :
-  assert property (@(posedge clk) in_reset |-> phy_tx_valid == 0 && phy_sleep == 0 && phy_wake_out == 0);
+  a_dat0_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_dat0_ready);
+
+  a_dat1_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_dat1_ready);
+
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+
+  // Valids and irq
+  a_req_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_req_valid);
+
+  a_snp_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_snp_valid);
+
+  a_rsp_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_rsp_valid);
+
+  a_dat0_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_dat0_valid);
+
+  a_dat1_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_dat1_valid);
+
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+  // PHY
+  a_tx_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> phy_tx_valid == 0);
+
+  a_sleep_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> phy_sleep == 0);
+
+  a_wake_out_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> phy_wake_out == 0);
 
 endmodule
 

@@ -7,6 +7,7 @@ module glc_gate_reset_tb;
 
   localparam NL = `GLC_NLINK;
   localparam RESET_CYCLES = 16;
+  localparam SHORT_RESET_CYCLES = 1;
   localparam IDLE_CYCLES = 600;
   localparam TAIL_CYCLES = 200;
   localparam APB_TIMEOUT = 16;
@@ -145,11 +146,7 @@ module glc_gate_reset_tb;
     reported = reported + 1;
   endtask
 
-  // One cycle: the outputs are judged just before the inputs change at the
-  // falling edge, so every path from the last rising edge has settled
-  task automatic step(input in_reset_check);
-    @(negedge clk);
-    cycle = cycle + 1;
+  task automatic judge(input in_reset_check);
     checked = checked + 1;
     if (^control === 1'bx) begin
       errors = errors + 1;
@@ -158,6 +155,22 @@ module glc_gate_reset_tb;
       errors = errors + 1;
       report_control("high in reset");
     end
+  endtask
+
+  // One cycle: the outputs are judged just before the inputs change at the
+  // falling edge, so every path from the last rising edge has settled
+  task automatic step(input in_reset_check);
+    @(negedge clk);
+    cycle = cycle + 1;
+    judge(in_reset_check);
+  endtask
+
+  // The first cycle of a reset has seen no edge with rst_n low, so its
+  // outputs are judged 1 ns after rst_n falls and before the next rising edge
+  task automatic enter_reset;
+    rst_n = 1'b0;
+    #1;
+    judge(1'b1);
   endtask
 
   // Random known values on the payload inputs, so only the state is unknown
@@ -217,6 +230,31 @@ module glc_gate_reset_tb;
     s_apb_penable = 1'b0;
   endtask
 
+  // One s_req, held until it is taken. The ready is sampled 1 ns before
+  // the rising edge, as PREADY is.
+  task automatic socket_request(input [`GLC_SREQ_OP_W-1:0] op, input [`GLC_LADDR_W-1:0] addr,
+                                input [`GLC_TAG_W-1:0] tag);
+    integer wait_cycles;
+    reg taken;
+    s_req_valid = 1'b1;
+    s_req_op = op;
+    s_req_addr = addr;
+    s_req_tag = tag;
+    taken = 1'b0;
+    wait_cycles = 0;
+    while (!taken && wait_cycles < APB_TIMEOUT) begin
+      #1;
+      taken = s_req_ready === 1'b1;
+      step(1'b0);
+      wait_cycles = wait_cycles + 1;
+    end
+    s_req_valid = 1'b0;
+    if (!taken) begin
+      $error("s_req of 0x%09x: not taken in %0d cycles", addr, APB_TIMEOUT);
+      errors = errors + 1;
+    end
+  endtask
+
   reg [31:0] data;
   reg        slverr;
   integer    n;
@@ -224,8 +262,10 @@ module glc_gate_reset_tb;
   initial begin
     scramble_payloads();
 
-    // Reset at the ports: straps stable, rst_n low, nothing offered
-    for (n = 0; n < RESET_CYCLES; n = n + 1) step(n >= 1);
+    // Reset at the ports from time 0: straps stable, rst_n low, nothing
+    // offered. Every state element is still unknown in the first cycle.
+    enter_reset();
+    for (n = 0; n < RESET_CYCLES; n = n + 1) step(1'b1);
     rst_n = 1'b1;
 
     // Idle after reset
@@ -258,8 +298,32 @@ module glc_gate_reset_tb;
 
     for (n = 0; n < TAIL_CYCLES; n = n + 1) step(1'b0);
 
+    // A one-cycle reset that falls between two edges, with irq raised by a
+    // request for the other half (odd line-address parity, code 1)
+    socket_request(`GLC_SREQ_RD_SHARED, 34'h0_0000_0001, 8'd3);
+    for (n = 0; n < 8; n = n + 1) step(1'b0);
+    if (irq !== 1'b1) begin
+      $error("no irq after a request for the other half");
+      errors = errors + 1;
+    end
+    enter_reset();
+    for (n = 0; n < SHORT_RESET_CYCLES; n = n + 1) step(1'b1);
+    rst_n = 1'b1;
+    for (n = 0; n < IDLE_CYCLES; n = n + 1) begin
+      scramble_payloads();
+      step(1'b0);
+    end
+    apb(1'b0, REG_ID, 32'd0, data, slverr);
+    if (slverr !== 1'b0 || ^data === 1'bx) begin
+      $error("ID read after the short reset: PSLVERR %b, data %h", slverr, data);
+      errors = errors + 1;
+    end
+    for (n = 0; n < TAIL_CYCLES; n = n + 1) step(1'b0);
+
     if (errors) $error("gate reset: %0d errors in %0d cycles", errors, checked);
-    else $display("gate reset: every control output known for %0d cycles (%0d in reset)", checked, RESET_CYCLES);
+    else
+      $display("gate reset: every control output known for %0d cycles (%0d and %0d in reset)", checked,
+               RESET_CYCLES, SHORT_RESET_CYCLES);
     $finish;
   end
 

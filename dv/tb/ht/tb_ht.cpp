@@ -392,6 +392,13 @@ static int pushes_open = 0;
 
 static bool in_reset = false;
 
+// Timeout windows, known error lines and the port log of the test-mode
+// phases; the definitions are with those phases
+static bool expected_err_line(uint64_t line);
+static bool timeout_report(uint64_t line);
+static void watch_allocation(int sock, int tag);
+static void log_ports();
+
 // ---------------------------------------------------------------------------
 // Bit helpers
 
@@ -1368,6 +1375,7 @@ static Fired sample() {
 static void process_inbound(const Fired &f) {
   for (int k = 0; k < 2; k++) {
     if (!f.alloc[k]) continue;
+    watch_allocation(f.alloc_src[k] % kSockets, f.alloc_tag[k]);
     Remote &r = remotes[f.alloc_src[k] % kSockets];
     r.accepted.push_back({cycle, f.alloc_tag[k]});
     if (r.accepted.size() > 256) r.accepted.erase(r.accepted.begin(), r.accepted.begin() + 128);
@@ -1687,8 +1695,10 @@ static void process_events(const Fired &f) {
   if (f.dir_wait) stats.dir_waits++;
   if (f.err) {
     stats.errors_seen++;
-    if (f.err_code == 4 && expected_errs > 0) {
+    if (f.err_code == 4 && expected_err_line(f.err_addr)) {
+    } else if (f.err_code == 4 && expected_errs > 0) {
       expected_errs--;
+    } else if (f.err_code == 6 && timeout_report(f.err_addr)) {
     } else if (f.err_code == 6 && f.err_addr == timeout_line) {
       timeouts_seen++;
     } else {
@@ -1796,6 +1806,7 @@ static void step() {
   drive();
   top->eval();
   Fired f = sample();
+  log_ports();
   top->clk = 1;
   top->eval();
 
@@ -2881,11 +2892,276 @@ static void phase_push_random(uint64_t cycles, bool one_set) {
   print_stats(name, start);
 }
 
+// ---------------------------------------------------------------------------
+// Phase 10: tracker timeout bounds
+
+// Code 4 reports expected at a known line
+static std::multiset<uint64_t> err_lines_expected;
+
+static bool expected_err_line(uint64_t line) {
+  auto it = err_lines_expected.find(line);
+  if (it == err_lines_expected.end()) return false;
+  err_lines_expected.erase(it);
+  return true;
+}
+
+// A watched line's entry, from the first cycle in which it holds the request
+struct TimeoutWatch {
+  bool allocated = false;
+  uint64_t written = 0;
+  std::vector<uint64_t> reports;
+};
+static std::map<uint64_t, TimeoutWatch> timeout_watch;
+static bool timeouts_anywhere = false;
+static uint64_t timeouts_counted = 0;
+
+// Cycles past 1.25 times TRK_TIMEOUT that the specification allows a report
+const uint64_t kTimeoutSlack = 16;
+
+static bool timeout_report(uint64_t line) {
+  auto it = timeout_watch.find(line);
+  if (it != timeout_watch.end()) {
+    it->second.reports.push_back(cycle);
+    return true;
+  }
+  if (timeouts_anywhere) {
+    timeouts_counted++;
+    return true;
+  }
+  return false;
+}
+
+// The allocation stage writes the entry in the cycle after it takes the
+// request, so the entry holds it from the second cycle on
+static void watch_allocation(int sock, int tag) {
+  auto req = remotes[sock].out.find(tag);
+  if (req == remotes[sock].out.end()) return;
+  auto it = timeout_watch.find(req->second.line);
+  if (it == timeout_watch.end() || it->second.allocated) return;
+  it->second.allocated = true;
+  it->second.written = cycle + 2;
+}
+
+static void check_timeout_reports(const char *what, uint64_t line, bool expected, uint64_t timeout) {
+  const TimeoutWatch &w = timeout_watch[line];
+  uint64_t latest = timeout + timeout / 4 + kTimeoutSlack;
+  CHECK(w.allocated, "%s: RdShared of line %09llx never left the input queue", what, (unsigned long long)line);
+  if (!expected) {
+    CHECK(w.reports.empty(), "%s: RdShared of line %09llx finished inside TRK_TIMEOUT %llu, but was reported %zu times",
+          what, (unsigned long long)line, (unsigned long long)timeout, w.reports.size());
+    return;
+  }
+  CHECK(w.reports.size() == 1,
+        "%s: RdShared of line %09llx held its entry past %llu cycles with TRK_TIMEOUT %llu, but was reported %zu times",
+        what, (unsigned long long)line, (unsigned long long)latest, (unsigned long long)timeout, w.reports.size());
+  for (uint64_t report : w.reports) {
+    uint64_t age = report - w.written;
+    CHECK(age >= timeout && age <= latest, "%s: line %09llx reported %llu cycles after its entry was written, not within %llu to %llu",
+          what, (unsigned long long)line, (unsigned long long)age, (unsigned long long)timeout, (unsigned long long)latest);
+  }
+}
+
+static void phase_tracker_timeout() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  knobs.traffic = false;
+  const uint64_t timeout = 480;
+  top->cfg_trk_timeout = timeout;
+  timeout_watch.clear();
+
+  // Reads whose memory answers after 695 cycles, so that every entry lives
+  // longer than the latest report time, started at phases spread over the
+  // timeout
+  knobs.mem_min = knobs.mem_max = 695;
+  std::vector<uint64_t> slow;
+  for (int i = 0; i < 8; i++) {
+    uint64_t line = make_addr(home_id, 0x300 + i, (7 * i + 2) % (1 << kSetBits));
+    slow.push_back(line);
+    timeout_watch[line] = TimeoutWatch();
+    issue(other(i % 3), REQ_RD_SHARED, line, 1);
+    run(61);
+  }
+  wait_quiet("slow reads");
+
+  // Reads that finish well inside the timeout
+  knobs.mem_min = knobs.mem_max = 150;
+  std::vector<uint64_t> quick;
+  for (int i = 0; i < 4; i++) {
+    uint64_t line = make_addr(home_id, 0x380 + i, (7 * i + 3) % (1 << kSetBits));
+    quick.push_back(line);
+    timeout_watch[line] = TimeoutWatch();
+    issue(other(i % 3), REQ_RD_SHARED, line, 1);
+    run(97);
+  }
+  wait_quiet("quick reads");
+
+  for (uint64_t line : slow) check_timeout_reports("slow reads", line, true, timeout);
+  for (uint64_t line : quick) check_timeout_reports("quick reads", line, false, timeout);
+  uint64_t reported = 0;
+  for (auto &entry : timeout_watch) reported += entry.second.reports.size();
+  std::printf("tracker timeout bounds: %llu reports for %zu slow and %zu quick reads\n",
+              (unsigned long long)reported, slow.size(), quick.size());
+  timeout_watch.clear();
+  top->cfg_trk_timeout = 0x100000;
+  end_checks("tracker timeout bounds");
+  print_stats("tracker timeout bounds", start);
+}
+
+// ---------------------------------------------------------------------------
+// Phase 11: REQ messages with an opcode that is no request
+
+static void phase_unknown_request() {
+  uint64_t start = cycle;
+  stats = Stats();
+  knobs = Knobs();
+  knobs.traffic = false;
+  int a = other(0);
+  uint64_t line = make_addr(home_id, 0x3c0, 9);
+
+  // RdShared, RdOwn and Upgrade are 0 to 2, so every other value of the
+  // 3-bit field is unknown on the REQ channel
+  for (int op = 3; op < 8; op++) {
+    Msg msg;
+    msg.op = op;
+    msg.tag = 5 + op;
+    msg.addr = line;
+    err_lines_expected.insert(line);
+    send(CLS_REQ, a, msg, 1);
+    run(60);
+    CHECK(err_lines_expected.empty(), "REQ with opcode %d for line %09llx was dropped without code 4 at its line", op,
+          (unsigned long long)line);
+    err_lines_expected.clear();
+    CHECK(top->ht_idle, "REQ with opcode %d for line %09llx left the tracker busy", op, (unsigned long long)line);
+  }
+
+  // The line still serves a request afterwards
+  issue(a, REQ_RD_SHARED, line);
+  wait_quiet("RdShared after unknown opcodes");
+  CHECK(remote_state(a, line) == S, "RdShared after unknown opcodes left socket %d in %s", a,
+        kStateName[remote_state(a, line)]);
+  end_checks("unknown request opcodes");
+  print_stats("unknown request opcodes", start);
+}
+
+// ---------------------------------------------------------------------------
+// Phase 12: bursts with idle gaps under the unit gate, run with test_mode
+// low, again low, then high, and every output compared cycle by cycle with
+// the first run
+
+const int kPortWords = 64;
+typedef std::array<uint32_t, kPortWords> PortSample;
+static std::vector<PortSample> port_log;
+static size_t port_index = 0;
+static int port_mode = 0;  // 0 off, 1 record, 2 compare
+static int port_run = 0;
+static bool port_mismatch = false;
+static uint64_t gated_cycles = 0;
+
+static void log_ports() {
+  if (in_reset || port_mode == 0) return;
+  if (!top->ht_gate_en) gated_cycles++;
+  PortSample now;
+  for (int i = 0; i < kPortWords; i++) now[i] = top->mon_ports[i];
+  if (port_mode == 1) {
+    port_log.push_back(now);
+    return;
+  }
+  if (port_mismatch) return;
+  if (port_index >= port_log.size()) {
+    CHECK(false, "test-mode run %d is longer than the first run (%zu cycles)", port_run, port_log.size());
+    port_mismatch = true;
+    return;
+  }
+  const PortSample &then = port_log[port_index];
+  if (now != then) {
+    int bit = 0;
+    for (int i = 0; i < kPortWords; i++) {
+      uint32_t diff = now[i] ^ then[i];
+      if (diff) {
+        bit = i * 32 + __builtin_ctz(diff);
+        break;
+      }
+    }
+    CHECK(false, "test-mode run %d (test_mode %d) differs from the first run in its cycle %zu, output bit %d of mon_ports",
+          port_run, int(top->test_mode), port_index, bit);
+    port_mismatch = true;
+  }
+  port_index++;
+}
+
+static void phase_test_mode(int bursts) {
+  uint64_t start = cycle;
+  std::map<uint64_t, uint64_t> memory_start = memory;
+  std::map<uint64_t, uint64_t> latest_start = latest;
+  std::map<uint64_t, State> local_start = local_state;
+  uint64_t stamp_start = next_stamp;
+  port_log.clear();
+
+  for (port_run = 0; port_run < 3; port_run++) {
+    memory = memory_start;
+    latest = latest_start;
+    local_state = local_start;
+    next_stamp = stamp_start;
+    top->test_mode = port_run == 2;
+    top->unit_gate_on = 1;
+    top->unit_hold = 0;
+    top->cfg_trk_timeout = 200;
+    apply_reset(10);
+
+    rng.seed(run_seed * 1000 + 14);
+    stats = Stats();
+    knobs = Knobs();
+    set_config(1, 1, 2, 2);
+    knobs.sources = remote_ids();
+    for (int i = 0; i < 6; i++) knobs.lines.push_back(random_line(home_id));
+    knobs.req_percent = 10;
+    knobs.max_out = 4;
+    timeouts_anywhere = true;
+    timeouts_counted = 0;
+    port_mode = port_run == 0 ? 1 : 2;
+    port_index = 0;
+    port_mismatch = false;
+    gated_cycles = 0;
+    uint64_t run_start = cycle;
+
+    // A CompAck that waits 400 cycles keeps its entry past the timeout
+    for (int b = 0; b < bursts; b++) {
+      knobs.ack_min = 1;
+      knobs.ack_delay = chance(30) ? 400 : 20;
+      knobs.traffic = true;
+      run(pick(20, 150));
+      knobs.traffic = false;
+      drain("test-mode burst");
+      run(pick(1, 80));
+    }
+    port_mode = 0;
+    timeouts_anywhere = false;
+    end_checks("test mode");
+    std::printf("test mode run %d (test_mode %d): %llu cycles, %llu with the unit gate closed, %llu timeout reports\n",
+                port_run, int(top->test_mode), (unsigned long long)(cycle - run_start),
+                (unsigned long long)gated_cycles, (unsigned long long)timeouts_counted);
+    CHECK(gated_cycles > 0 && timeouts_counted > 0,
+          "test mode run %d closed the unit gate in %llu cycles and reported %llu timeouts, so it compares nothing",
+          port_run, (unsigned long long)gated_cycles, (unsigned long long)timeouts_counted);
+    if (port_run > 0 && !port_mismatch)
+      CHECK(port_index == port_log.size(), "test-mode run %d ended after %zu cycles, the first run after %zu", port_run,
+            port_index, port_log.size());
+  }
+
+  port_log.clear();
+  top->test_mode = 0;
+  top->unit_gate_on = 0;
+  top->cfg_trk_timeout = 0x100000;
+  apply_reset(10);
+  print_stats("test mode", start);
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   uint64_t length = 20000;
-  int phases = 511;
+  int phases = 4095;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = run_seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (!std::strncmp(argv[i], "+exhaust=", 9))
@@ -2956,6 +3232,15 @@ int main(int argc, char **argv) {
     rng.seed(seed * 1000 + 11);
     phase_demote_race();
   }
+  if (phases & 512) {
+    rng.seed(seed * 1000 + 15);
+    phase_tracker_timeout();
+  }
+  if (phases & 1024) {
+    rng.seed(seed * 1000 + 16);
+    phase_unknown_request();
+  }
+  if (phases & 2048) phase_test_mode(24);
 
   glc::writeCoverage(Verilated::threadContextp());
   top->final();

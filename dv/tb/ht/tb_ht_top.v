@@ -6,6 +6,12 @@ module tb_ht_top (
     input clk,
     input rst_n,
     input [`GLC_SOCK_W-1:0] strap_socket_id,
+    input test_mode,
+
+    // Unit clock gate as the power manager drives it, open while the gate is off
+    input unit_gate_on,
+    input [3:0] unit_hold,
+    output ht_gate_en,
 
     // Configuration
     input [3:0] cfg_ht_rsv_sock,
@@ -186,7 +192,11 @@ module tb_ht_top (
     output [`GLC_TAG_W-1:0] mon_alloc_req_tag,
     output mon_alloc_wb,
     output [`GLC_SOCK_W-1:0] mon_alloc_wb_src,
-    output [`GLC_TAG_W-1:0] mon_alloc_wb_tag
+    output [`GLC_TAG_W-1:0] mon_alloc_wb_tag,
+
+    // Every output of the tracker in one vector, for the cycle compare of
+    // two runs
+    output [2047:0] mon_ports
 );
 
   // Home tracker to directory
@@ -246,10 +256,41 @@ module tb_ht_top (
     end
   end
 
+  // Unit clock gate
+  // The gate opens for an arrival, while the tracker was busy in the last
+  // cycle and for the hold time after, as in the power manager.
+  wire ht_arrive = sp_ht_con_valid || sp_ht_rsp_valid || |sp_ht_dat_valid || sp_ht_req_done ||
+      sp_ht_rsp_done || |sp_ht_dat_done || msg_ht_req_valid || msg_ht_rsp_valid ||
+      msg_ht_dat_valid || dir_lock_valid || dir_rsp_valid || push_ht_req_valid;
+  reg ht_busy_reg;
+  reg [4:0] ht_hold_reg;
+  wire ht_clk;
+  wire [`GLC_TRK_BANKS-1:0] ht_bank_en;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ht_busy_reg <= 1'b1;
+      ht_hold_reg <= 5'h1f;
+    end else begin
+      ht_busy_reg <= !ht_idle;
+      if (ht_busy_reg || ht_arrive) ht_hold_reg <= {1'b0, unit_hold} + 5'd1;
+      else if (ht_hold_reg != 5'd0) ht_hold_reg <= ht_hold_reg - 5'd1;
+    end
+  end
+
+  assign ht_gate_en = !unit_gate_on || !rst_n || ht_arrive || ht_busy_reg || ht_hold_reg != 5'd0;
+
+  glc_clock_gate u_ht_gate (
+      .clk    (clk),
+      .en     (ht_gate_en),
+      .test_en(test_mode),
+      .gclk   (ht_clk)
+  );
+
   glc_ht u_ht (
-      .clk(clk),
+      .clk(ht_clk),
       .rst_n(rst_n),
-      .test_mode(1'b0),
+      .test_mode(test_mode),
       .strap_socket_id(strap_socket_id),
       .cfg_ht_rsv_sock(cfg_ht_rsv_sock),
       .cfg_ht_rsv_push(cfg_ht_rsv_push),
@@ -387,14 +428,14 @@ module tb_ht_top (
       .ht_err_valid(ht_err_valid),
       .ht_err_code(ht_err_code),
       .ht_err_addr(ht_err_addr),
-      .ht_bank_en(),
+      .ht_bank_en(ht_bank_en),
       .ht_idle(ht_idle)
   );
 
   glc_dir u_dir (
       .clk(clk),
       .rst_n(rst_n),
-      .test_mode(1'b0),
+      .test_mode(test_mode),
       .pm_dir_en(1'b1),
       .strap_socket_id(strap_socket_id),
       .ht_dir_req_valid(dir_req_valid),
@@ -477,5 +518,63 @@ module tb_ht_top (
   assign mon_demote_loaded = u_ht.u_sched.dir_load & |(u_ht.u_sched.dir_drop & u_ht.u_sched.dir_pick_onehot);
   assign mon_rpt_events = u_ht.u_push.event_valid_reg;
   assign mon_rpt_rsp_kind = u_ht.u_push.event_reg[2*`GLC_PUSH_RPT_W+3*`GLC_SOCK_W+:`GLC_PUSH_RPT_W];
+
+  // A payload is compared only while its valid is high, because the
+  // registers behind it are not reset
+  localparam MREQ_W = `GLC_MREQ_OP_W + `GLC_TAG_W + `GLC_LADDR_W;
+  localparam MRSP_W = `GLC_MRSP_OP_W + `GLC_TAG_W + `GLC_LADDR_W;
+  localparam LANE_W = `GLC_MDAT_KIND_W + `GLC_TAG_W + 1 + `GLC_BEAT_W + `GLC_LADDR_W;
+  localparam MSG_W = `GLC_SOCK_W + `GLC_OP_W + `GLC_TAG_W + `GLC_LADDR_W + `GLC_FLAGS_W;
+  localparam DIR_W = 1 + `GLC_DIR_KIND_W + `GLC_LADDR_W + 2 * `GLC_SOCK_W + `GLC_HT_IDX_W + 1;
+  localparam RPT_W = `GLC_PUSH_RPT_W + `GLC_SOCK_W;
+  localparam KILL_W = `GLC_LADDR_W + 1;
+  localparam ERR_W = 4 + `GLC_LADDR_W;
+
+  wire [MREQ_W-1:0] mon_mreq = {ht_sp_req_op, ht_sp_req_tag, ht_sp_req_addr} & {MREQ_W{ht_sp_req_valid}};
+  wire [MRSP_W-1:0] mon_mrsp = {ht_sp_rsp_op, ht_sp_rsp_tag, ht_sp_rsp_addr} & {MRSP_W{ht_sp_rsp_valid}};
+  wire [2*LANE_W-1:0] mon_mdat;
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_mon_lane
+      assign mon_mdat[lane*LANE_W+:LANE_W] = {
+        ht_sp_dat_kind[lane*`GLC_MDAT_KIND_W+:`GLC_MDAT_KIND_W],
+        ht_sp_dat_tag[lane*`GLC_TAG_W+:`GLC_TAG_W],
+        ht_sp_dat_beat[lane],
+        ht_sp_dat_data[lane*`GLC_BEAT_W+:`GLC_BEAT_W],
+        ht_sp_dat_addr[lane*`GLC_LADDR_W+:`GLC_LADDR_W]
+      } & {LANE_W{ht_sp_dat_valid[lane]}};
+    end
+  endgenerate
+  wire [MSG_W-1:0] mon_snp = {
+    ht_msg_snp_dest, ht_msg_snp_op, ht_msg_snp_tag, ht_msg_snp_addr, ht_msg_snp_flags
+  } & {MSG_W{ht_msg_snp_valid}};
+  wire [MSG_W-1:0] mon_rsp = {
+    ht_msg_rsp_dest, ht_msg_rsp_op, ht_msg_rsp_tag, ht_msg_rsp_addr, ht_msg_rsp_flags
+  } & {MSG_W{ht_msg_rsp_valid}};
+  wire [MSG_W+`GLC_LINE_W-1:0] mon_dat = {
+    ht_msg_dat_dest, ht_msg_dat_op, ht_msg_dat_tag, ht_msg_dat_addr, ht_msg_dat_flags, ht_msg_dat_data
+  } & {(MSG_W + `GLC_LINE_W) {ht_msg_dat_valid}};
+  wire [DIR_W-1:0] mon_dir = {
+    dir_req_op, dir_req_kind, dir_req_addr, dir_req_sock, dir_req_writer, dir_req_entry, dir_req_late
+  } & {DIR_W{dir_req_valid}};
+  wire [RPT_W-1:0] mon_rpt = {ht_push_rpt_kind, ht_push_rpt_reader} & {RPT_W{ht_push_rpt_valid}};
+  wire [KILL_W-1:0] mon_kill = {ht_push_kill_addr, ht_push_kill_late} & {KILL_W{ht_push_kill_valid}};
+  wire [ERR_W-1:0] mon_err = {ht_err_code, ht_err_addr} & {ERR_W{ht_err_valid}};
+
+  // The directory reads the lock mask in the cycle after its lock strobe
+  reg mon_lock_read_reg;
+  always @(posedge clk) mon_lock_read_reg <= rst_n && dir_lock_valid;
+  wire [`GLC_DIR_WAYS-1:0] mon_lock = dir_lock_mask & {`GLC_DIR_WAYS{mon_lock_read_reg}};
+
+  assign mon_ports = {
+    sp_ht_con_ready, sp_ht_rsp_ready, sp_ht_dat_ready,
+    ht_sp_req_valid, mon_mreq, ht_sp_rsp_valid, mon_mrsp, ht_sp_dat_valid, mon_mdat,
+    msg_ht_req_ready, msg_ht_rsp_ready, msg_ht_dat_ready,
+    ht_msg_snp_valid, mon_snp, ht_msg_rsp_valid, mon_rsp, ht_msg_dat_valid, mon_dat,
+    dir_req_valid, mon_dir, mon_lock,
+    push_ht_req_ready, ht_push_rpt_valid, mon_rpt, ht_push_kill_valid, mon_kill,
+    ev_ht_retry, ev_ht_remote_read, ev_push_issued, ht_err_valid, mon_err,
+    ht_bank_en, ht_idle
+  };
 
 endmodule

@@ -366,6 +366,7 @@ module glc_ht (
   wire alloc_fire;
   wire retry_fire;
   wire error_fire;
+  wire req_unknown;
   wire use_grant;
   wire take_shared;
   wire [IDX_W-1:0] alloc_entry;
@@ -522,6 +523,7 @@ module glc_ht (
       .alloc_fire(alloc_fire),
       .retry_fire(retry_fire),
       .error_fire(error_fire),
+      .req_unknown(req_unknown),
       .use_grant(use_grant),
       .take_shared(take_shared),
       .alloc_entry(alloc_entry),
@@ -800,6 +802,8 @@ module glc_ht (
       .lane_bad(lane_bad),
       .msg_ht_dat_addr(net_dat_addr),
       .error_fire(error_fire),
+      .req_unknown(req_unknown),
+      .msg_ht_req_addr(net_req_addr),
       .retry_fire(retry_fire),
       .sel_addr(sel_addr),
       .remote_read(remote_read),

@@ -71,6 +71,7 @@ module glc_ht_alloc (
     output alloc_fire,
     output retry_fire,
     output error_fire,
+    output req_unknown,
     output use_grant,
     output take_shared,
     output [`GLC_HT_IDX_W-1:0] alloc_entry,
@@ -511,8 +512,8 @@ module glc_ht_alloc (
   assign alloc_head = !any_match || sel_vic;
 
   // Inputs
-  assign msg_ht_req_ready = sel_req && (alloc_fire || retry_fire || error_fire) ||
-      msg_ht_req_valid && !req_op_ok;
+  assign msg_ht_req_ready = sel_req && (alloc_fire || retry_fire || error_fire) || req_unknown;
+  assign req_unknown = msg_ht_req_valid && !req_op_ok;
   assign con_ready = sel_con && alloc_fire;
   assign push_ready = sel_push && alloc_fire;
   assign wb_taken = sel_wb && (alloc_fire || retry_fire || error_fire);

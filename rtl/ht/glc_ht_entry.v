@@ -112,6 +112,7 @@ module glc_ht_entry (
   localparam KIND_W = `GLC_DIR_KIND_W;
   localparam WAY_W = `GLC_DIR_WAY_W;
   localparam [KIND_W-1:0] KIND_BACK_INV = 3'd7;
+  localparam [2:0] AGE_OLD = 3'd5;
 
   reg valid_reg;
   reg head_reg;
@@ -153,7 +154,7 @@ module glc_ht_entry (
   reg upd_clear_reg;
   reg upd_up_reg;
   reg upd_down_reg;
-  reg [1:0] age_reg;
+  reg [2:0] age_reg;
   reg err_done_reg;
 
   // Kind decode
@@ -211,7 +212,7 @@ module glc_ht_entry (
       upd_clear_reg <= 1'b0;
       upd_up_reg <= 1'b0;
       upd_down_reg <= 1'b0;
-      age_reg <= 2'd0;
+      age_reg <= 3'd0;
       err_done_reg <= 1'b0;
     end else if (alloc) begin
       valid_reg <= 1'b1;
@@ -251,7 +252,7 @@ module glc_ht_entry (
       upd_clear_reg <= 1'b0;
       upd_up_reg <= 1'b0;
       upd_down_reg <= 1'b0;
-      age_reg <= 2'd0;
+      age_reg <= 3'd0;
       err_done_reg <= 1'b0;
     end else begin
       if (free) valid_reg <= 1'b0;
@@ -429,7 +430,7 @@ module glc_ht_entry (
       if (ack) ack_wait_reg <= 1'b0;
 
       // Timeout, reported once
-      if (age_tick && age_reg != 2'd3) age_reg <= age_reg + 2'd1;
+      if (age_tick && valid_reg && age_reg != AGE_OLD) age_reg <= age_reg + 3'd1;
       if (err_sent) err_done_reg <= 1'b1;
     end
   end
@@ -480,6 +481,6 @@ module glc_ht_entry (
       !spdat_todo_reg && !spdat_wait_reg && !dat_todo_reg && !rsp_todo_reg && !con_todo_reg &&
       !con_wait_reg && !ack_wait_reg && !upd_todo && (!is_write_back || data_valid_reg);
 
-  assign err_todo = valid_reg && age_reg == 2'd2 && !err_done_reg;
+  assign err_todo = valid_reg && age_reg == AGE_OLD && !err_done_reg;
 
 endmodule

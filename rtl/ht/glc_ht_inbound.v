@@ -44,6 +44,8 @@ module glc_ht_inbound (
     input [1:0] lane_bad,
     input [`GLC_LADDR_W-1:0] msg_ht_dat_addr,
     input error_fire,
+    input req_unknown,
+    input [`GLC_LADDR_W-1:0] msg_ht_req_addr,
     input retry_fire,
     input [`GLC_LADDR_W-1:0] sel_addr,
     input remote_read,
@@ -126,7 +128,8 @@ module glc_ht_inbound (
   assign con_done_take   = sp_ht_rsp_done && con_done_ok;
 
   // Errors
-  wire err_inbound = rsp_bad || dat_bad || sp_rsp_bad || |lane_bad || done_bad || error_fire;
+  wire err_inbound = rsp_bad || dat_bad || sp_rsp_bad || |lane_bad || done_bad || error_fire ||
+      req_unknown;
   wire err_pick_valid;
   wire [N-1:0] err_grant;
   wire [IDX_W-1:0] err_pick;
@@ -177,29 +180,14 @@ module glc_ht_inbound (
   assign err_sent_valid = err_sent_valid_reg;
   assign err_sent_entry = err_sent_entry_reg;
 
-  // Entries age by one every timeout period and report at the second step,
-  // so a report comes between one and two periods after allocation
-  reg [23:0] tick_count_reg;
-  reg age_tick_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tick_count_reg <= 24'd0;
-      age_tick_reg   <= 1'b0;
-    end else begin
-      age_tick_reg <= 1'b0;
-      if (cfg_trk_timeout == 24'd0) begin
-        tick_count_reg <= 24'd0;
-      end else if (tick_count_reg + 24'd1 >= cfg_trk_timeout) begin
-        tick_count_reg <= 24'd0;
-        age_tick_reg   <= 1'b1;
-      end else begin
-        tick_count_reg <= tick_count_reg + 24'd1;
-      end
-    end
-  end
-
-  assign age_tick = age_tick_reg;
+  // Entry age tick
+  glc_trk_tick u_tick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .busy           (|e_valid),
+      .cfg_trk_timeout(cfg_trk_timeout),
+      .tick           (age_tick)
+  );
 
   reg err_valid_reg;
   reg [3:0] err_code_reg;
@@ -234,23 +222,28 @@ module glc_ht_inbound (
   // is applied after the registers. The log sees the same address in the
   // same cycle as before.
   reg err_fire_reg;
+  reg err_req_reg;
   reg err_dat_reg;
   reg err_zero_reg;
   reg [LADDR_W-1:0] err_sel_addr_reg;
+  reg [LADDR_W-1:0] err_req_addr_reg;
   reg [LADDR_W-1:0] err_dat_addr_reg;
   reg [LADDR_W-1:0] err_pick_addr_reg;
 
   always @(posedge clk) begin
     err_fire_reg <= error_fire;
+    err_req_reg <= req_unknown;
     err_dat_reg <= dat_bad;
     err_zero_reg <= sp_rsp_bad || |lane_bad || done_bad;
     err_sel_addr_reg <= sel_addr;
+    err_req_addr_reg <= msg_ht_req_addr;
     err_dat_addr_reg <= msg_ht_dat_addr;
     err_pick_addr_reg <= e_addr[err_pick*LADDR_W+:LADDR_W];
   end
 
   wire [LADDR_W-1:0] err_addr = err_fire_reg ? err_sel_addr_reg :
-      err_dat_reg ? err_dat_addr_reg : err_zero_reg ? {LADDR_W{1'b0}} : err_pick_addr_reg;
+      err_req_reg ? err_req_addr_reg : err_dat_reg ? err_dat_addr_reg :
+      err_zero_reg ? {LADDR_W{1'b0}} : err_pick_addr_reg;
 
   assign ht_err_valid = err_valid_reg;
   assign ht_err_code = err_code_reg;

@@ -119,7 +119,7 @@ module glc_ht_lbuf (
       line_rd_data_valid_reg <= 1'b0;
       beat_rd_data_valid_reg <= 1'b0;
     end else begin
-      msg_first_reg <= !msg_first_reg;
+      if (msg_stage_valid_reg) msg_first_reg <= !msg_first_reg;
       msg_stage_valid_reg <= msg_wr_valid && msg_wr_ready || msg_stage_valid_reg && !msg_go;
       lane_stage_valid_reg[0] <= lane_wr_valid[0] && lane_wr_ready[0] ||
           lane_stage_valid_reg[0] && !lane0_go;

@@ -1,8 +1,9 @@
 // Entry age in coarse ticks and a scan that reports each old entry once.
-// A tick comes every (cfg_trk_timeout / 4) + 1 cycles and an entry is old at
-// its fifth tick, so it is reported no earlier than cfg_trk_timeout cycles
-// after allocation and no later than 1.25 times that plus a few cycles and
-// one full scan of the entries.
+// An entry is old at the fifth tick of glc_trk_tick, so it is reported no
+// earlier than cfg_trk_timeout cycles after allocation and no later than
+// 1.25 times that plus a few cycles and one full scan of the entries. The
+// tick and the scan move only while an entry is busy, so that an edge that
+// test_mode adds changes nothing.
 `include "glc_defines.vh"
 
 module glc_rt_timeout (
@@ -24,7 +25,6 @@ module glc_rt_timeout (
   localparam BANKS = `GLC_TRK_BANKS;
   localparam BANK_N = N / BANKS;
 
-  reg [23:0] tick_count_reg;
   reg [W-1:0] scan_reg;
   wire [3*N-1:0] age;
   reg [N-1:0] reported_reg;
@@ -32,15 +32,16 @@ module glc_rt_timeout (
   reg [W-1:0] report_index_reg;
 
   wire enabled = cfg_trk_timeout != 24'd0;
-  wire tick = enabled && (tick_count_reg >= {2'b00, cfg_trk_timeout[23:2]});
+  wire busy = |active;
+  wire tick;
 
-  always @(posedge clk) begin
-    if (!rst_n || !enabled || tick) begin
-      tick_count_reg <= 24'd0;
-    end else begin
-      tick_count_reg <= tick_count_reg + 24'd1;
-    end
-  end
+  glc_trk_tick u_tick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .busy           (busy),
+      .cfg_trk_timeout(cfg_trk_timeout),
+      .tick           (tick)
+  );
 
   // Ages, clocked with their entries. An idle entry's age is held at zero,
   // which its bank's clock allows because the bank runs for a cycle after
@@ -81,7 +82,7 @@ module glc_rt_timeout (
       reported_reg <= {N{1'b0}};
       report_valid_reg <= 1'b0;
     end else begin
-      if (!scan_hit || scan_take) begin
+      if (busy && (!scan_hit || scan_take)) begin
         scan_reg <= scan_reg + 1'b1;
       end
       if (scan_take) begin

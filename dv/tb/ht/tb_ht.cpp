@@ -2998,10 +2998,17 @@ static void phase_tracker_timeout() {
 
   for (uint64_t line : slow) check_timeout_reports("slow reads", line, true, timeout);
   for (uint64_t line : quick) check_timeout_reports("quick reads", line, false, timeout);
-  uint64_t reported = 0;
-  for (auto &entry : timeout_watch) reported += entry.second.reports.size();
-  std::printf("tracker timeout bounds: %llu reports for %zu slow and %zu quick reads\n",
-              (unsigned long long)reported, slow.size(), quick.size());
+  uint64_t reported = 0, youngest = ~0ull, oldest = 0;
+  for (auto &entry : timeout_watch) {
+    for (uint64_t report : entry.second.reports) {
+      reported++;
+      youngest = std::min(youngest, report - entry.second.written);
+      oldest = std::max(oldest, report - entry.second.written);
+    }
+  }
+  std::printf("tracker timeout bounds: %llu reports for %zu slow and %zu quick reads, %llu to %llu cycles after the write\n",
+              (unsigned long long)reported, slow.size(), quick.size(), (unsigned long long)youngest,
+              (unsigned long long)oldest);
   timeout_watch.clear();
   top->cfg_trk_timeout = 0x100000;
   end_checks("tracker timeout bounds");
@@ -3240,7 +3247,7 @@ int main(int argc, char **argv) {
     rng.seed(seed * 1000 + 16);
     phase_unknown_request();
   }
-  if (phases & 2048) phase_test_mode(24);
+  if (phases & 2048) phase_test_mode(48);
 
   glc::writeCoverage(Verilated::threadContextp());
   top->final();

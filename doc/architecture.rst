@@ -318,7 +318,14 @@ writes memory through ``m_req``.
 ``ev_ht_remote_read`` pulses once for every DataS, that is for every RdShared
 served. DataM, CompUpgrade and PushData do not count. An entry older than the
 tracker timeout is logged and raises the interrupt, but it is not freed,
-because freeing it could hand out a line that is still in use.
+because freeing it could hand out a line that is still in use. Both trackers
+age their entries with ``glc_trk_tick``, which ticks once in every
+``TRK_TIMEOUT / 4 + 1`` cycles in which the tracker holds an entry, and an
+entry is old at its fifth tick. The short tick keeps the report close to the
+timeout with a 3-bit age. The HT offers its old entries to the error picker,
+and the RT finds them with a scan of its entries. A REQ message whose
+opcode is none of RdShared, RdOwn and Upgrade is dropped at the allocation
+stage and logged with code 4, like every other message that the HT drops.
 
 Each line buffer (HT and RT) is four banks, each two 64 by 256 single-port
 macros (one per beat), because a buffer sees 1.28 accesses a cycle at full
@@ -1755,16 +1762,18 @@ directory bank gates and the gates of the line buffers, the push buffer, the
 router input buffers and the replay buffers. It reaches nothing else, so the
 enables, the ``UNITn_EN`` counters and ``PM_STATUS`` are the same as with the
 input low. The ports must be the same cycle for cycle as well, so no register
-may rely on its gate to hold. A gated unit is idle and has no arrival, so most
-registers keep their value on an extra edge, a gated RAM sees its own enables
-low, and a tracker entry that is not busy is rewritten in full when it is
-allocated. The push engine's cycle count, input registers and deadline
-compares run on the free clock, so they are the same either way. Two registers
-would move and be read later, so they take their unit's enable: the link's
-standby probe waits for ``pm_link_en``, and the directory's victim LFSR steps
-only with ``pm_dir_en``. The tracker timeouts' tick counters and the requester
-tracker's timeout scan still move on an extra edge, so with ``TRK_TIMEOUT``
-set an entry timeout can be reported in another cycle with the input high.
+may rely on its gate to hold, and no register of a gated unit may change on
+an edge on which the unit has no work. A gated unit is idle and has no
+arrival, so most registers keep their value on an extra edge, a gated RAM
+sees its own enables low, and a tracker entry that is not busy is rewritten
+in full when it is allocated. The push engine's cycle count, input registers
+and deadline compares run on the free clock, so they are the same either
+way. Registers that would otherwise move take a condition of work: the
+link's standby probe waits for ``pm_link_en``, the directory's victim LFSR
+steps only with ``pm_dir_en``, the tracker timeouts' tick counters, entry
+ages and the RT's timeout scan move only while the tracker holds an entry,
+and the HT line buffer's write priority (``msg_first_reg``) alternates only
+while a message write is staged.
 
 The instance is idle once the SP, RT, HT, directory, message layer, router
 and every enabled link have reported idle, and the push engine has had no
@@ -1848,7 +1857,7 @@ is addressed to a busy entry: a directory response, a message, response or
 data write for it, a send or acceptance strobe, a queue link, promotion or
 free. An event that names an idle entry is dropped before the entries, and
 logged where the error table says so. The HT's timeout tick reaches every
-entry, but only a busy entry's age is ever read, and allocation clears it.
+entry, but only a busy entry's age advances, and allocation clears it.
 So a bank enable only has to cover the bank's busy cycles and its
 allocations.
 

@@ -934,7 +934,8 @@ A request or consult completes within a bound ``B`` of being presented on
 the socket port, in a plane with or without a failed link, provided that the
 sockets keep the socket rules and answer ``m_snp`` and ``m_req`` within the
 memory latency. Firmware sets ``TRK_TIMEOUT`` to the bound, so that a tracker
-entry that outlives it is logged with code 6 or 7. The bound is a budget
+entry is logged with code 6 or 7 only when its transaction outlives the bound
+(see `Tracker timeouts`_ for when). The bound is a budget
 built from the figures below. It is not a proof, and it is loose where the
 load is light.
 
@@ -1202,6 +1203,22 @@ any source for the sent request that its ``TAG`` names, as long as its
 push has already served (see `Push at the consumer`_) has had its
 ``GRANT_S``, so the requester logs an ErrRsp to it with code 5 instead, sends
 no CompAck and frees the tag.
+
+Tracker timeouts
+----------------
+
+The HT logs code 6 and the RT code 7 for an entry that has been held for
+longer than ``TRK_TIMEOUT`` cycles, once for each entry, with the entry's
+line address. Counted from the cycle in which the entry was allocated, the
+report comes no earlier than ``TRK_TIMEOUT`` cycles and no later than 1.25
+times ``TRK_TIMEOUT`` plus 16 cycles. The RT finds its old entries with a
+scan that visits one entry a cycle, so its report can take one more cycle
+for every RT entry (256, or 64 at the layout size). Every other error that
+the same tracker logs in the meantime delays the report by one cycle.
+Because no entry is logged before it is ``TRK_TIMEOUT`` cycles old, an entry
+whose transaction keeps the `Transaction bound`_ is never logged when
+firmware sets ``TRK_TIMEOUT`` to that bound. ``TRK_TIMEOUT`` = 0 turns both
+timeouts off.
 
 Reset
 =====

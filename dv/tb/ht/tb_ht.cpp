@@ -3116,13 +3116,25 @@ static void phase_test_mode(int bursts) {
     top->cfg_trk_timeout = 200;
     apply_reset(10);
 
+    // Random lines and an overfilled set, with pushes, so that back-invalidations,
+    // push reports and kills meet the idle gaps too
     rng.seed(run_seed * 1000 + 14);
     stats = Stats();
     knobs = Knobs();
-    set_config(1, 1, 2, 2);
+    set_config(2, 2, 2, 4);
+    top->cfg_push_thresh = 0;
     knobs.sources = remote_ids();
     for (int i = 0; i < 6; i++) knobs.lines.push_back(random_line(home_id));
+    uint64_t set = rng() & ((1ull << kSetBits) - 1);
+    for (int i = 0; i < 3 * kWays; i++) knobs.lines.push_back(make_addr(home_id, 0xb00 + 5 * i, set));
+    knobs.arm_pushes = true;
+    knobs.arm_delay_min = 20;
+    knobs.arm_delay_max = 300;
+    knobs.push_keep_percent = 75;
+    knobs.push_use_percent = 40;
+    knobs.push_ack_delay = 40;
     knobs.req_percent = 10;
+    knobs.consult_percent = 4;
     knobs.max_out = 4;
     timeouts_anywhere = true;
     timeouts_counted = 0;
@@ -3137,8 +3149,10 @@ static void phase_test_mode(int bursts) {
       knobs.ack_min = 1;
       knobs.ack_delay = chance(30) ? 400 : 20;
       knobs.traffic = true;
+      knobs.arm_pushes = true;
       run(pick(20, 150));
       knobs.traffic = false;
+      knobs.arm_pushes = false;
       drain("test-mode burst");
       run(pick(1, 80));
     }
@@ -3160,6 +3174,7 @@ static void phase_test_mode(int bursts) {
   top->test_mode = 0;
   top->unit_gate_on = 0;
   top->cfg_trk_timeout = 0x100000;
+  top->cfg_push_thresh = 3;
   apply_reset(10);
   print_stats("test mode", start);
 }

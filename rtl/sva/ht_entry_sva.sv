@@ -21,8 +21,13 @@ module glc_ht_entry_sva (
     input [`GLC_DIR_KIND_W-1:0] upd_issue_kind,
     input dir_rsp,
     input dir_rsp_cancel,
-    input done
+    input done,
+    input [2:0] age_reg,
+    input err_sent,
+    input err_done_reg
 );
+
+  localparam [2:0] AGE_OLD = 3'd5;
 
   // No consult result before the last snoop response
   a_consult_after_snoops :
@@ -43,6 +48,12 @@ module glc_ht_entry_sva (
   // picker keep its registered pick without checking it again
   a_done_kept :
   assert property (@(posedge clk) disable iff (!rst_n) done && !free |=> done);
+
+  // The age stops at the report value, and an entry is reported once
+  a_age_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) age_reg <= AGE_OLD);
+  a_timeout_once :
+  assert property (@(posedge clk) disable iff (!rst_n) err_sent && valid_reg |-> !err_done_reg);
 
   // Push lifecycle
   logic push_sent;
@@ -100,5 +111,8 @@ bind glc_ht_entry glc_ht_entry_sva u_ht_entry_sva (
     .upd_issue_kind(upd_issue_kind),
     .dir_rsp(dir_rsp),
     .dir_rsp_cancel(dir_rsp_cancel),
-    .done(done)
+    .done(done),
+    .age_reg(age_reg),
+    .err_sent(err_sent),
+    .err_done_reg(err_done_reg)
 );

@@ -36,7 +36,8 @@ module glc_ht_track_sva (
     input line_rd_data_valid,
     input dat_fifo_in_ready,
     input beat_rd_data_valid,
-    input beat_fifo_in_ready
+    input beat_fifo_in_ready,
+    input age_tick
 );
 
   localparam CNT_W = `GLC_HT_IDX_W + 1;
@@ -126,6 +127,11 @@ module glc_ht_track_sva (
   a_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_rd_data_valid |-> beat_fifo_in_ready);
 
+  // The timeout tick follows a cycle in which an entry was valid, so an edge
+  // that only test_mode delivers never moves it
+  a_tick_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) age_tick |-> $past(|e_valid));
+
 endmodule
 
 bind glc_ht glc_ht_track_sva u_ht_track_sva (
@@ -162,5 +168,6 @@ bind glc_ht glc_ht_track_sva u_ht_track_sva (
     .line_rd_data_valid(line_rd_data_valid),
     .dat_fifo_in_ready(dat_fifo_in_ready),
     .beat_rd_data_valid(beat_rd_data_valid),
-    .beat_fifo_in_ready(beat_fifo_in_ready)
+    .beat_fifo_in_ready(beat_fifo_in_ready),
+    .age_tick(age_tick)
 );

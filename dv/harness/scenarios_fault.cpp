@@ -76,23 +76,26 @@ class IrqWatch {
   std::vector<std::vector<uint64_t>> log_;
 };
 
-// The window in which a tracker timeout must be reported. The specification
-// gives no latest time yet, so we take no earlier than TRK_TIMEOUT after
-// allocation and no later than 1.25 times TRK_TIMEOUT plus one scan of the
-// tracker's entries, a cycle each. The entry is allocated after the first
-// port event given and before the second, so the window starts from the
-// first and ends from the second. The window is checked at the irq pin, so
-// its end moves out by the status register and the irq register.
+// The window in which a tracker timeout must be reported, from the
+// specification's "Tracker timeouts": no earlier than TRK_TIMEOUT after
+// allocation and no later than 1.25 times TRK_TIMEOUT plus 16 cycles, and
+// for the requester tracker one more cycle for each of its entries, which
+// its scan visits one a cycle. No other error is logged in these runs. The
+// entry is allocated after the first port event given and before the
+// second, so the window starts from the first and ends from the second. The
+// window is checked at the irq pin, so its end moves out by the status
+// register and the irq register.
 constexpr uint64_t kIrqDelay = 2;
+constexpr uint64_t kReportSlack = 16;
 
 struct TimeoutWindow {
   uint64_t earliest = 0, latest = 0;
 };
 
-TimeoutWindow timeoutWindow(uint64_t timeout, uint64_t entries, uint64_t allocatedAfter, uint64_t allocatedBefore) {
+TimeoutWindow timeoutWindow(uint64_t timeout, uint64_t scan, uint64_t allocatedAfter, uint64_t allocatedBefore) {
   TimeoutWindow window;
   window.earliest = allocatedAfter + timeout;
-  window.latest = allocatedBefore + timeout + timeout / 4 + entries + kIrqDelay;
+  window.latest = allocatedBefore + timeout + timeout / 4 + kReportSlack + scan + kIrqDelay;
   return window;
 }
 
@@ -347,13 +350,12 @@ class RetrainReplay : public Scenario {
 };
 
 // Home tracker timeout on two sockets: TRK_TIMEOUT 480, memory answering
-// after 800 cycles, and one RdShared at a time from socket 1 of a line
-// homed at socket 0. Its home entry lives about 900 cycles, past the
-// window's end of 858 cycles after allocation at full size, so the home
-// must log code 6 and the requester code 7, each within its window. The
-// reads start 1,500 cycles apart, 60 cycles more than three timeout
-// periods, so that eight of them meet every phase of a timer that counts
-// whole periods.
+// after 695 cycles, and one RdShared at a time from socket 1 of a line
+// homed at socket 0. Its home entry lives about 838 cycles, past the home
+// window's end of 616 cycles after allocation, so the home must log code 6
+// and the requester code 7, each within its window. The reads start 1,500
+// cycles apart, 60 cycles more than three timeout periods, so that eight of
+// them meet every phase of a timer that counts whole periods.
 class HomeTimeout : public Scenario {
  public:
   explicit HomeTimeout(uint64_t seed) : rng_(seed, 45) {}
@@ -413,7 +415,7 @@ class HomeTimeout : public Scenario {
  private:
   enum class Phase { Gap, Read, Done };
   static constexpr int kHome = 0, kReader = 1, kReads = 8;
-  static constexpr int kMemory = 800;
+  static constexpr int kMemory = 695;
   static constexpr uint32_t kTimeout = 480;
   static constexpr uint64_t kSettle = 600, kSpacing = 1500, kAfterFree = 16;
 
@@ -450,7 +452,7 @@ class HomeTimeout : public Scenario {
                             "reached", read_, (unsigned long long)(compAckAt_ - arrivedAt_));
     }
     judgeTimeout(plane, "ht-timeout", kHome, kUnitHt, kErrHtTimeout, line_, homeIrq, home,
-                 timeoutWindow(kTimeout, kHtEntries, arrivedAt_, memoryAt_));
+                 timeoutWindow(kTimeout, 0, arrivedAt_, memoryAt_));
     judgeTimeout(plane, "ht-timeout", kReader, kUnitRt, kErrRtTimeout, line_, readerIrq, reader,
                  timeoutWindow(kTimeout, kRtEntries, acceptedAt_, sentAt_));
   }

@@ -118,6 +118,7 @@ module glc_rt (
     output wire ev_push_used,
     output wire ev_push_unread,
 
+    output wire [`GLC_RT_ENTRIES-1:0] rt_tag_busy,
     output wire [`GLC_TRK_BANKS-1:0] rt_bank_en,
     output wire                      rt_idle
 );
@@ -189,6 +190,9 @@ module glc_rt (
   wire [A-1:0] ack_wait_addr;
 
   wire [N-1:0] active;
+  wire [N-1:0] slot_busy;
+  wire [N-1:0] entry_served;
+  wire grant_write;
   wire [N-1:0] freeing;
   wire [N-1:0] has_next;
   wire [N-1:0] send_req;
@@ -354,6 +358,8 @@ module glc_rt (
       .release1_valid(release1_valid),
       .release1_slot(release1_slot),
       .active(active),
+      .slot_busy(slot_busy),
+      .entry_served(entry_served),
       .freeing(freeing),
       .has_next(has_next),
       .send_req(send_req),
@@ -460,7 +466,9 @@ module glc_rt (
       .rsp_aux(rsp_aux),
       .credit_take(credit_take),
       .credit_index(credit_index),
+      .entry_served(entry_served),
       .grant_valid(grant_in),
+      .grant_write(grant_write),
       .grant_index(dat_index),
       .grant_shared(grant_shared),
       .grant_aux(grant_aux),
@@ -523,6 +531,7 @@ module glc_rt (
   wire [1:0] lane_is_snp;
   wire [1:0] snp_beat_ready;
   wire [1:0] beat_wr_ok;
+  wire [1:0] lane_slot_free;
   wire [2*BANKS-1:0] lane_wb_bank;
 
   genvar lane;
@@ -561,8 +570,14 @@ module glc_rt (
       assign lane_is_wb[lane] = kind == `GLC_SDAT_WB;
       assign lane_is_snp[lane] = kind == `GLC_SDAT_SNP;
 
+      // A WriteBack beat waits while its tag's line slot is still in use.
+      // That slot frees without any home answer and without this lane, at
+      // the latest when the last completion on the tag has been accepted and
+      // its CompAck sent, so the wait is short and cannot close a loop.
+      assign lane_slot_free[lane] = !slot_busy[tag[W-1:0]];
+
       // Beats of any other kind are dropped
-      assign lane_ready[lane] = lane_is_wb[lane] ? beat_wr_ok[lane] :
+      assign lane_ready[lane] = lane_is_wb[lane] ? (beat_wr_ok[lane] && lane_slot_free[lane]) :
           lane_is_snp[lane] ? snp_beat_ready[lane] : 1'b1;
 
       // Line buffer banks that still wait for a WriteBack beat of this lane
@@ -649,11 +664,11 @@ module glc_rt (
       .clk(clk),
       .rst_n(rst_n),
       .test_mode(test_mode),
-      .line_wr_valid(grant_in || push_serve_slot),
+      .line_wr_valid(grant_write || push_serve_slot),
       .line_wr_index(push_serve_slot ? push_serve_index : dat_index),
       .line_wr_bank(line_bank),
       .line_wr_data(grant_data),
-      .beat_wr_valid(lane_valid & lane_is_wb),
+      .beat_wr_valid(lane_valid & lane_is_wb & lane_slot_free),
       .beat_wr_index({lane_tag[T+:W], lane_tag[0+:W]}),
       .beat_wr_beat(lane_beat),
       .beat_wr_data(lane_data),
@@ -857,6 +872,8 @@ module glc_rt (
       .rt_err_addr(rt_err_addr),
       .idle(errlog_idle)
   );
+
+  assign rt_tag_busy = active;
 
   assign rt_idle = !(|active) && dat_in_idle && snp_idle && home_in_idle && sock_out_idle &&
       linebuf_idle && !rt_msg_req_valid && dat_out_idle && !rt_msg_rsp_valid && errlog_idle &&

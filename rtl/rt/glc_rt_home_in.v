@@ -40,7 +40,9 @@ module glc_rt_home_in (
     output wire                      credit_take,
     output wire [ `GLC_RT_IDX_W-1:0] credit_index,
 
+    input  wire [`GLC_RT_ENTRIES-1:0] entry_served,
     output wire                     grant_valid,
+    output wire                     grant_write,
     output wire [`GLC_RT_IDX_W-1:0] grant_index,
     output wire                     grant_shared,
     output wire [   `GLC_TAG_W-1:0] grant_aux,
@@ -155,6 +157,7 @@ module glc_rt_home_in (
   // it, so that entry is refused here.
   reg dat_in_valid_reg;
   reg dat_in_ok_reg;
+  reg dat_in_write_reg;
   reg dat_in_shared_reg;
   reg dat_in_push_reg;
   reg [T-1:0] dat_in_tag_reg;
@@ -197,6 +200,9 @@ module glc_rt_home_in (
   // cycle, so that the reads' bank check starts from a register of its own
   // and not from the write's select of the RAM inputs
   wire arrive_ok = arrive_sent && !arrive_clash && (arrive_shared || arrive_owned) && !arrive_push;
+  // The socket already has the line of a read served by a push, and its slot
+  // may hold the beats of a WriteBack on the same tag by now
+  wire arrive_write = arrive_ok && !entry_served[arrive_index];
   reg [`GLC_TRK_BANKS-1:0] line_bank_reg;
   integer b;
 
@@ -205,7 +211,7 @@ module glc_rt_home_in (
       line_bank_reg <= {`GLC_TRK_BANKS{1'b0}};
     end else begin
       for (b = 0; b < `GLC_TRK_BANKS; b = b + 1) begin
-        line_bank_reg[b] <= serve_bank[b] || (msg_rt_dat_valid && msg_rt_dat_ready && arrive_ok &&
+        line_bank_reg[b] <= serve_bank[b] || (msg_rt_dat_valid && msg_rt_dat_ready && arrive_write &&
             (arrive_index[`GLC_TRK_BANK_W-1:0] == b[`GLC_TRK_BANK_W-1:0]));
       end
     end
@@ -216,6 +222,7 @@ module glc_rt_home_in (
   always @(posedge clk) begin
     if (msg_rt_dat_valid && msg_rt_dat_ready) begin
       dat_in_ok_reg <= arrive_ok;
+      dat_in_write_reg <= arrive_write;
       dat_in_shared_reg <= arrive_shared;
       dat_in_push_reg <= arrive_push;
       dat_in_tag_reg <= msg_rt_dat_tag;
@@ -228,6 +235,7 @@ module glc_rt_home_in (
   assign grant_ok = dat_in_valid_reg && dat_in_ok_reg;
 
   assign grant_valid = grant_ok;
+  assign grant_write = grant_ok && dat_in_write_reg;
   assign grant_index = dat_index;
   assign grant_shared = dat_in_shared_reg;
   assign grant_aux = dat_in_addr_reg[T-1:0];

@@ -2,8 +2,9 @@
 // tracker's entries for its line: a held WriteBack copy answers it at once,
 // and a grant still on its way to the socket makes it wait. Otherwise it goes
 // to the socket on m_snp, and the socket's answer becomes SnpRsp or, with
-// data, SnpRspData. An answer without data is checked once more, because a
-// WriteBack of the line may have been accepted meanwhile.
+// data, SnpRspData. Its data beats may come before or after the answer. An
+// answer without data is checked once more, because a WriteBack of the line
+// may have been accepted meanwhile.
 `include "glc_defines.vh"
 
 module glc_rt_snoop (
@@ -255,14 +256,17 @@ module glc_rt_snoop (
   assign sp_rt_rsp_ready = 1'b1;
 
   // Snoop data: beat 0 waits in a lane register, and beat 1 completes the line
-  // in a second one, so the line leaves from registers. The next beat 0 of a
-  // lane waits until the line has left.
+  // in a second one, so the line leaves from registers. Both beats are taken
+  // whether or not the slot has its answer yet, and the line leaves once the
+  // answer with data is in. The next beat 0 of a lane waits until the line has
+  // left, which needs only that answer, and the answer path never waits.
   reg [1:0] b0_valid_reg;
   reg [1:0] full_valid_reg;
   reg [SW-1:0] b0_slot_reg[0:1];
   reg [BW-1:0] b0_data_reg[0:1];
   reg [BW-1:0] b1_data_reg[0:1];
   wire [1:0] line_done;
+  wire [1:0] line_void;
   wire [1:0] beat_bad;
   wire [1:0] b0_take;
   wire [1:0] b1_take;
@@ -275,19 +279,23 @@ module glc_rt_snoop (
       wire in_range = tag[T-1:SW] == {(T - SW) {1'b0}};
       wire [2:0] slot_state = state_reg[slot];
       wire open_here = b0_valid_reg[g] && (b0_slot_reg[g] == slot);
-      wire first_ok = in_range && ((slot_state == ST_WAIT) || (slot_state == ST_DATA));
-      wire last_ok = in_range && open_here && (slot_state == ST_DATA);
-      wire last_wait = in_range && open_here && (slot_state == ST_WAIT);
+      wire slot_data = (slot_state == ST_WAIT) || (slot_state == ST_DATA);
+      wire first_ok = in_range && slot_data;
+      wire last_ok = in_range && open_here && slot_data;
       wire is_last = beat_beat[g];
-      wire room = !full_valid_reg[g] || line_done[g];
+      wire [2:0] line_state = state_reg[b0_slot_reg[g]];
+      wire room = !full_valid_reg[g] || line_done[g] || line_void[g];
 
       assign lane_slot[g] = slot;
-      assign line_valid[g] = full_valid_reg[g];
+      // A line whose slot was answered without data is dropped
+      assign line_valid[g] = full_valid_reg[g] && (line_state == ST_DATA);
+      assign line_void[g] = full_valid_reg[g] && (line_state != ST_DATA) && (line_state != ST_WAIT);
       assign line_done[g] = line_valid[g] && line_ready[g];
       assign b0_take[g] = beat_valid[g] && !is_last && first_ok && room;
       assign b1_take[g] = beat_valid[g] && is_last && last_ok;
-      assign beat_bad[g] = beat_valid[g] && (is_last ? (!last_ok && !last_wait) : (!first_ok && room));
-      assign beat_ready[g] = is_last ? (b1_take[g] || beat_bad[g]) : room;
+      assign beat_bad[g] = (beat_valid[g] && (is_last ? !last_ok : (!first_ok && room))) ||
+          line_void[g];
+      assign beat_ready[g] = is_last || room;
 
       wire [SW-1:0] out_slot = b0_slot_reg[g];
       assign line_dest[g*`GLC_SOCK_W+:`GLC_SOCK_W] = home_reg[out_slot];
@@ -305,12 +313,12 @@ module glc_rt_snoop (
         end else begin
           if (b0_take[g]) begin
             b0_valid_reg[g] <= 1'b1;
-          end else if (b1_take[g] || (beat_valid[g] && is_last && beat_bad[g] && open_here)) begin
+          end else if (beat_valid[g] && is_last && open_here) begin
             b0_valid_reg[g] <= 1'b0;
           end
           if (b1_take[g]) begin
             full_valid_reg[g] <= 1'b1;
-          end else if (line_done[g]) begin
+          end else if (line_done[g] || line_void[g]) begin
             full_valid_reg[g] <= 1'b0;
           end
         end
@@ -467,6 +475,9 @@ module glc_rt_snoop (
   reg snp_bad_reg;
   reg rsp_bad_reg;
   reg beat_bad_reg;
+  reg [1:0] void_reg;
+  reg [A-1:0] void0_addr_reg;
+  reg [A-1:0] void1_addr_reg;
   reg [A-1:0] snp_addr_reg;
   reg [A-1:0] rsp_addr_reg;
   reg [A-1:0] lane0_addr_reg;
@@ -476,14 +487,18 @@ module glc_rt_snoop (
     snp_bad_reg <= snp_bad;
     rsp_bad_reg <= rsp_bad;
     beat_bad_reg <= beat_bad[0];
+    void_reg <= line_void;
     snp_addr_reg <= msg_rt_snp_addr;
     rsp_addr_reg <= rsp_in_range ? addr_reg[rsp_slot] : {A{1'b0}};
     lane0_addr_reg <= addr_reg[lane_slot[0]];
+    void0_addr_reg <= addr_reg[b0_slot_reg[0]];
+    void1_addr_reg <= addr_reg[b0_slot_reg[1]];
     lane1_addr_reg <= addr_reg[lane_slot[1]];
   end
 
   assign err_valid = err_valid_reg;
   assign err_addr = snp_bad_reg ? snp_addr_reg : rsp_bad_reg ? rsp_addr_reg :
+      void_reg[0] ? void0_addr_reg : void_reg[1] ? void1_addr_reg :
       beat_bad_reg ? lane0_addr_reg : lane1_addr_reg;
 
   assign idle = (&is_free) && !snp_out_valid_reg && !(|b0_valid_reg) && !(|full_valid_reg) &&

@@ -84,6 +84,8 @@ module glc_rt_table (
     output wire [`GLC_PB_IDX_W-1:0] release1_slot,
 
     output wire [               `GLC_RT_ENTRIES-1:0] active,
+    output wire [               `GLC_RT_ENTRIES-1:0] slot_busy,
+    output wire [               `GLC_RT_ENTRIES-1:0] entry_served,
     output wire [               `GLC_RT_ENTRIES-1:0] freeing,
     output wire [               `GLC_RT_ENTRIES-1:0] has_next,
     output wire [               `GLC_RT_ENTRIES-1:0] send_req,
@@ -239,6 +241,22 @@ module glc_rt_table (
   end
 
   assign active = is_active;
+
+  // A read served by a push keeps its entry until the home has answered, but
+  // its line slot is done once the socket has accepted the push's data, and
+  // the home's data is not written there. A WriteBack on the same tag may then
+  // fill the slot. A WriteBack not yet sent still takes its own beats, which
+  // can trail its allocation. Every other entry holds its slot until it frees.
+  reg [N-1:0] wb_unsent;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      wb_unsent[i] = is_wb[i] &&
+          ((entry_state[3*i+:3] == ST_WAIT) || (entry_state[3*i+:3] == ST_SEND));
+    end
+  end
+
+  assign slot_busy = is_active & ~(served & accepted) & ~wb_unsent;
+  assign entry_served = served;
 
   genvar a;
   generate

@@ -18,6 +18,7 @@ module glc_rt_sva (
     input ack_send,
     input [`GLC_RT_IDX_W-1:0] ack_index,
     input grant_in,
+    input grant_write,
     input [`GLC_RT_IDX_W-1:0] dat_index,
     input upgrade_ok,
     input [`GLC_RT_IDX_W-1:0] rsp_index,
@@ -150,11 +151,15 @@ module glc_rt_sva (
       grant_in && rd_issue |-> dat_index[`GLC_TRK_BANK_W-1:0] != rd_index[`GLC_TRK_BANK_W-1:0]);
 
   // The registered bank of the line write is the bank that the write takes
-  wire line_write = grant_in || push_serve_slot;
+  wire line_write = grant_write || push_serve_slot;
   wire [`GLC_RT_IDX_W-1:0] line_index = push_serve_slot ? push_serve_index : dat_index;
   a_line_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_bank == (line_write ? 4'b0001 << line_index[`GLC_TRK_BANK_W-1:0] : 4'b0000));
+  // The home's data for a read that a push has served is not written, so a
+  // WriteBack's beats on the same tag stay in the slot
+  a_served_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_write |-> !served[dat_index]);
   a_one_line_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_in && push_serve_slot));
 
@@ -199,6 +204,7 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .ack_send(ack_send),
     .ack_index(ack_index),
     .grant_in(grant_in),
+    .grant_write(grant_write),
     .dat_index(dat_index),
     .upgrade_ok(rsp_upgrade),
     .rsp_index(rsp_index),

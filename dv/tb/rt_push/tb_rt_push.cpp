@@ -747,6 +747,121 @@ static void test_push_read_error(Bench &b) {
   }
 }
 
+// A WriteBack on the tag of a read that a push has served. The socket has the
+// read's GRANT_S and both beats, so it may reuse the tag, and sends the
+// WriteBack's beats first. The tag stays in use until the home's DataS, so
+// the request waits, and the WriteBack must leave with its own data and not
+// with the DataS that arrives meanwhile.
+static void test_push_read_writeback(Bench &b) {
+  test_name = "WriteBack on the tag of a served read";
+  b.reset();
+  const int tag = 31;
+  uint64_t read_line = remote_line();
+  uint64_t wb_line = remote_line();
+  while (wb_line == read_line) wb_line = remote_line();
+  Line pushed = random_line();
+  Line own = random_line();
+  b.request(SREQ_RD_SHARED, tag, read_line);
+  b.run_until([&] { return b.find_req(read_line) != nullptr; });
+  b.push(0x33, read_line, pushed);
+  bool served = b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, read_line) != nullptr; });
+  CHECK(served && b.grants.count(tag) && b.grants[tag].beats == 2 && b.grants[tag].data == pushed,
+        "read not served from the push");
+  b.grants.erase(tag);
+
+  // Beats first, the request once the tracker has taken both, as the socket
+  // port passes them on
+  for (int k = 0; k < 2; k++) {
+    Bench::Beat bt = {SDAT_WB, tag, k, {}};
+    for (int i = 0; i < kBeatWords; i++) bt.w[i] = own.w[k * kBeatWords + i];
+    b.sdat[0].push_back(bt);
+  }
+  b.run_until([&] { return b.sdat[0].empty(); }, 200);
+  CHECK(b.sdat[0].empty(), "WriteBack beats not taken while the tag waits for the home");
+  b.request(SREQ_WRITE_BACK, tag, wb_line);
+  b.run(20);
+  CHECK(!b.sreq.empty(), "WriteBack taken before the home answered the read");
+  b.home_dat(OP_DATA_S, tag, 0x34, home_of(read_line), pushed, 2);
+  b.run_until([&] { return b.find_rsp(OP_COMP_ACK, read_line) != nullptr; });
+  const Out *ack = b.find_rsp(OP_COMP_ACK, read_line);
+  CHECK(ack && ack->tag == 0x34, "no CompAck for the DataS");
+  bool sent = b.run_until([&] {
+    for (const Out &o : b.mdat_home)
+      if (o.op == OP_WRITE_BACK && o.addr == wb_line) return true;
+    return false;
+  });
+  CHECK(sent, "WriteBack never left");
+  for (const Out &o : b.mdat_home) {
+    if (o.op != OP_WRITE_BACK || o.addr != wb_line) continue;
+    CHECK(o.data == own, "WriteBack left with %s data", o.data == pushed ? "the read's" : "other");
+    if (ack) CHECK(o.cyc > ack->cyc, "WriteBack left before the read's CompAck");
+  }
+  b.home_rsp(OP_WB_ACK, tag, wb_line, 3);
+  b.run_until([&] { return b.grants.count(tag) && b.grants[tag].op == MRSP_WB_DONE; });
+  CHECK(b.grants.count(tag) && b.grants[tag].op == MRSP_WB_DONE, "no WB_DONE");
+  finish(b);
+}
+
+// Snoop data before the snoop answer, on one lane with a WriteBack's beats
+// behind it. Both snoop beats and the WriteBack's beats are taken while the
+// answer is still held back by the socket, and SnpRspData follows the answer.
+static void test_snoop_beats_first(Bench &b) {
+  test_name = "snoop beats before the answer";
+  b.reset();
+  b.auto_snoop = false;
+  uint64_t l = remote_line();
+  uint64_t wb_line = remote_line();
+  while (wb_line == l) wb_line = remote_line();
+  Line dirty = random_line();
+  Line own = random_line();
+  b.home_snoop(OP_SNP_SHARED, 0x21, l);
+  b.run_until([&] { return !b.msnp.empty(); });
+  CHECK(!b.msnp.empty(), "no m_snp");
+  if (b.msnp.empty()) return;
+  int slot = b.msnp[0].tag;
+  for (int k = 0; k < 2; k++) {
+    Bench::Beat bt = {SDAT_SNP, slot, k, {}};
+    for (int i = 0; i < kBeatWords; i++) bt.w[i] = dirty.w[k * kBeatWords + i];
+    b.sdat[0].push_back(bt);
+  }
+  for (int k = 0; k < 2; k++) {
+    Bench::Beat bt = {SDAT_WB, 12, k, {}};
+    for (int i = 0; i < kBeatWords; i++) bt.w[i] = own.w[k * kBeatWords + i];
+    b.sdat[0].push_back(bt);
+  }
+  b.run(40);
+  CHECK(b.sdat[0].empty(), "%zu beats left on lane 0 without the snoop answer", b.sdat[0].size());
+  CHECK(b.mdat_home.empty(), "snoop data left before its answer");
+  b.request(SREQ_WRITE_BACK, 12, wb_line);
+  b.srsp.push_back({SRSP_SNP_S_DATA, slot});
+  bool answered = b.run_until([&] {
+    for (const Out &o : b.mdat_home)
+      if (o.op == OP_SNP_RSP_DATA && o.addr == l) return true;
+    return false;
+  });
+  CHECK(answered, "no SnpRspData");
+  for (const Out &o : b.mdat_home) {
+    if (o.op == OP_SNP_RSP_DATA && o.addr == l)
+      CHECK(o.data == dirty && o.tag == 0x21 && (o.flags & FLAG_SHARED), "SnpRspData tag %d flags %d", o.tag,
+            o.flags);
+  }
+  b.run_until([&] {
+    for (const Out &o : b.mdat_home)
+      if (o.op == OP_WRITE_BACK && o.addr == wb_line) return true;
+    return false;
+  });
+  bool wb_sent = false;
+  for (const Out &o : b.mdat_home) {
+    if (o.op != OP_WRITE_BACK || o.addr != wb_line) continue;
+    wb_sent = true;
+    CHECK(o.data == own, "WriteBack data");
+  }
+  CHECK(wb_sent, "WriteBack never left");
+  b.home_rsp(OP_WB_ACK, 12, wb_line, 3);
+  b.run_until([&] { return b.grants.count(12) && b.grants[12].op == MRSP_WB_DONE; });
+  finish(b);
+}
+
 // LATE goes with KEPT only on the PushAck of a push that served the socket's
 // own RdShared. Each step sets up the line, pushes it, and compares the
 // PushAck flags with the outcome the consumer table gives for that step.
@@ -1360,6 +1475,8 @@ int main(int argc, char **argv) {
       {"drop with own RdOwn, Upgrade, WriteBack", [&] { test_drop(b); }},
       {"push during own RdShared", [&] { test_push_during_read(b); }},
       {"ErrRsp to a read served by a push", [&] { test_push_read_error(b); }},
+      {"WriteBack on the tag of a served read", [&] { test_push_read_writeback(b); }},
+      {"snoop beats before the answer", [&] { test_snoop_beats_first(b); }},
       {"LATE only on a push that served a read", [&] { test_late_flag(b); }},
       {"hit against SnpInv (DR2)", [&] { test_hit_snoop(b); }},
       {"hit against SnpInv, swept", [&] { test_hit_snoop_race(b); }},

@@ -10,6 +10,8 @@ module glc_sp (
     input wire strap_half,
     input wire pm_quiesce,
 
+    input wire [`GLC_RT_ENTRIES-1:0] rt_tag_busy,
+
     input wire s_req_valid,
     output wire s_req_ready,
     input wire [`GLC_SREQ_OP_W-1:0] s_req_op,
@@ -179,6 +181,20 @@ module glc_sp (
   wire in_idle;
   wire out_idle;
 
+  // Socket-side valids and readies of the outbound side, gated with reset so
+  // that nothing is offered or taken from the first cycle of reset
+  wire m_req_valid_out;
+  wire m_snp_valid_out;
+  wire m_rsp_valid_out;
+  wire m_dat0_valid_out;
+  wire m_dat1_valid_out;
+
+  assign m_req_valid  = rst_n && m_req_valid_out;
+  assign m_snp_valid  = rst_n && m_snp_valid_out;
+  assign m_rsp_valid  = rst_n && m_rsp_valid_out;
+  assign m_dat0_valid = rst_n && m_dat0_valid_out;
+  assign m_dat1_valid = rst_n && m_dat1_valid_out;
+
   glc_sp_inbound u_inbound (
       .clk(clk),
       .rst_n(rst_n),
@@ -186,6 +202,7 @@ module glc_sp (
       .strap_dim(strap_dim),
       .strap_half(strap_half),
       .pm_quiesce(pm_quiesce),
+      .rt_tag_busy(rt_tag_busy),
       .s_req_valid(s_req_valid),
       .s_req_ready(s_req_ready),
       .s_req_op(s_req_op),
@@ -301,28 +318,28 @@ module glc_sp (
       .err_snp_ready(err_snp_ready),
       .err_snp_tag(err_snp_tag),
       .err_snp_addr(err_snp_addr),
-      .m_req_valid(m_req_valid),
-      .m_req_ready(m_req_ready),
+      .m_req_valid(m_req_valid_out),
+      .m_req_ready(rst_n && m_req_ready),
       .m_req_op(m_req_op),
       .m_req_addr(m_req_addr),
       .m_req_tag(m_req_tag),
-      .m_snp_valid(m_snp_valid),
-      .m_snp_ready(m_snp_ready),
+      .m_snp_valid(m_snp_valid_out),
+      .m_snp_ready(rst_n && m_snp_ready),
       .m_snp_op(m_snp_op),
       .m_snp_addr(m_snp_addr),
       .m_snp_tag(m_snp_tag),
-      .m_rsp_valid(m_rsp_valid),
-      .m_rsp_ready(m_rsp_ready),
+      .m_rsp_valid(m_rsp_valid_out),
+      .m_rsp_ready(rst_n && m_rsp_ready),
       .m_rsp_op(m_rsp_op),
       .m_rsp_tag(m_rsp_tag),
-      .m_dat0_valid(m_dat0_valid),
-      .m_dat0_ready(m_dat0_ready),
+      .m_dat0_valid(m_dat0_valid_out),
+      .m_dat0_ready(rst_n && m_dat0_ready),
       .m_dat0_kind(m_dat0_kind),
       .m_dat0_tag(m_dat0_tag),
       .m_dat0_beat(m_dat0_beat),
       .m_dat0_data(m_dat0_data),
-      .m_dat1_valid(m_dat1_valid),
-      .m_dat1_ready(m_dat1_ready),
+      .m_dat1_valid(m_dat1_valid_out),
+      .m_dat1_ready(rst_n && m_dat1_ready),
       .m_dat1_kind(m_dat1_kind),
       .m_dat1_tag(m_dat1_tag),
       .m_dat1_beat(m_dat1_beat),

@@ -4,6 +4,8 @@
 // they arrive, and the WriteBack request itself waits in its skid until both
 // of its beats have gone. The RT therefore never sees a WriteBack without its
 // data, and beats that reach us after the request failed a check are dropped.
+// A snoop answer without data that must let an earlier WriteBack reach the RT
+// first waits in a register of its snoop slot, so the answers behind it go on.
 `include "glc_defines.vh"
 
 module glc_sp_inbound (
@@ -14,6 +16,8 @@ module glc_sp_inbound (
     input wire [ `GLC_DIM_W-1:0] strap_dim,
     input wire                   strap_half,
     input wire                   pm_quiesce,
+
+    input wire [`GLC_RT_ENTRIES-1:0] rt_tag_busy,
 
     input  wire                      s_req_valid,
     output wire                      s_req_ready,
@@ -105,6 +109,8 @@ module glc_sp_inbound (
   localparam BW = `GLC_BEAT_W;
   localparam ENTRIES = `GLC_RT_ENTRIES;
   localparam IDX_W = `GLC_RT_IDX_W;
+  localparam SLOTS = `GLC_SNP_SLOTS;
+  localparam SLOT_W = `GLC_SNP_IDX_W;
 
   localparam [3:0] ERR_NONE = 4'd0;
   localparam [3:0] ERR_REQ_HALF = 4'd1;
@@ -179,15 +185,27 @@ module glc_sp_inbound (
     end
   end
 
-  assign s_req_ready = req_skid_ready && !quiesce_reg;
-  assign s_snp_ready = snp_skid_ready && !quiesce_reg;
+  // A tag whose RT entry is still in use, for example by a read that a push
+  // has served, is refused until the entry frees
+  wire req_tag_free = !rt_tag_busy[s_req_tag[IDX_W-1:0]];
+  wire req_open = !quiesce_reg && req_tag_free;
+
+  // Every ready is low from the first cycle of reset
+  wire rsp_skid_ready;
+  wire [1:0] dat_skid_ready;
+
+  assign s_req_ready  = rst_n && req_skid_ready && req_open;
+  assign s_snp_ready  = rst_n && snp_skid_ready && !quiesce_reg;
+  assign s_rsp_ready  = rst_n && rsp_skid_ready;
+  assign s_dat0_ready = rst_n && dat_skid_ready[0];
+  assign s_dat1_ready = rst_n && dat_skid_ready[1];
 
   glc_sp_skid #(
       .WIDTH(REQ_W)
   ) req_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(s_req_valid && !quiesce_reg),
+      .in_valid(s_req_valid && req_open),
       .in_ready(req_skid_ready),
       .in_data({s_req_op, s_req_addr, s_req_tag, req_code}),
       .out_valid(req_head_valid),
@@ -214,7 +232,7 @@ module glc_sp_inbound (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(s_rsp_valid),
-      .in_ready(s_rsp_ready),
+      .in_ready(rsp_skid_ready),
       .in_data({s_rsp_op, s_rsp_tag}),
       .out_valid(rsp_head_valid),
       .out_ready(rsp_head_ready),
@@ -227,7 +245,7 @@ module glc_sp_inbound (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(s_dat0_valid),
-      .in_ready(s_dat0_ready),
+      .in_ready(dat_skid_ready[0]),
       .in_data({s_dat0_kind, s_dat0_tag, s_dat0_beat, s_dat0_data}),
       .out_valid(dat_head_valid[0]),
       .out_ready(dat_head_ready[0]),
@@ -240,7 +258,7 @@ module glc_sp_inbound (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(s_dat1_valid),
-      .in_ready(s_dat1_ready),
+      .in_ready(dat_skid_ready[1]),
       .in_data({s_dat1_kind, s_dat1_tag, s_dat1_beat, s_dat1_data}),
       .out_valid(dat_head_valid[1]),
       .out_ready(dat_head_ready[1]),
@@ -367,22 +385,114 @@ module glc_sp_inbound (
   wire [T-1:0] rsp_tag = rsp_head[T-1:0];
   wire rsp_to_rt = rsp_op <= `GLC_SRSP_SNP_S_DATA;
   wire rsp_to_ht = (rsp_op == `GLC_SRSP_MEM_WR_DONE) || (rsp_op == `GLC_SRSP_MEM_RD_DONE);
-
-  // A snoop answer without data waits until every WriteBack that the socket
-  // sent before it has reached the RT, so that the RT can still answer the
-  // home from the write-back copy. An opcode outside the table is dropped.
   wire rsp_no_data = (rsp_op == `GLC_SRSP_SNP_I) || (rsp_op == `GLC_SRSP_SNP_S);
-  wire rsp_hold = rsp_no_data && (wb_held_reg != 2'd0);
+  wire [SLOT_W-1:0] rsp_slot = rsp_tag[SLOT_W-1:0];
+  wire rsp_in_range = rsp_tag[T-1:SLOT_W] == {(T - SLOT_W) {1'b0}};
 
-  assign sp_rt_rsp_valid = rsp_head_valid && rsp_to_rt && !rsp_hold;
-  assign sp_rt_rsp_op = rsp_op;
-  assign sp_rt_rsp_tag = rsp_tag;
+  // WriteBacks ahead of each snoop answer without data
+  // A snoop answer without data may reach the RT only after every WriteBack
+  // that the socket sent before it, so that the RT can still answer the home
+  // from the write-back copy. The count of WriteBacks still in the request
+  // skid is taken when the answer is accepted and falls as they leave. An
+  // answer that reaches the head of its skid with a count left waits in its
+  // slot's register instead, so it never holds up the answers behind it.
+  wire s_rsp_fire = s_rsp_valid && s_rsp_ready;
+  wire s_rsp_wait = ((s_rsp_op == `GLC_SRSP_SNP_I) || (s_rsp_op == `GLC_SRSP_SNP_S)) &&
+      (s_rsp_tag[T-1:SLOT_W] == {(T - SLOT_W) {1'b0}});
+  wire [1:0] wb_held_next = wb_held_reg + {1'b0, wb_accept} - {1'b0, wb_leave};
+
+  reg [1:0] wb_ahead_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] park_valid_reg;
+  reg [SLOTS-1:0] park_shared_reg;
+  reg release_valid_reg;
+  reg release_shared_reg;
+  reg [SLOT_W-1:0] release_slot_reg;
+
+  integer n;
+  reg [SLOTS-1:0] wb_ahead_zero;
+  always @(*) begin
+    for (n = 0; n < SLOTS; n = n + 1) begin
+      wb_ahead_zero[n] = wb_ahead_reg[n] == 2'd0;
+    end
+  end
+
+  wire head_rt = rsp_head_valid && rsp_to_rt;
+  wire head_park = head_rt && rsp_no_data && rsp_in_range && !wb_ahead_zero[rsp_slot];
+  wire release_fire = release_valid_reg && sp_rt_rsp_ready;
+  wire head_fire = head_rt && !head_park && !release_valid_reg && sp_rt_rsp_ready;
+
+  always @(posedge clk) begin
+    for (n = 0; n < SLOTS; n = n + 1) begin
+      if (!rst_n) begin
+        wb_ahead_reg[n] <= 2'd0;
+      end else if (s_rsp_fire && s_rsp_wait && (s_rsp_tag[SLOT_W-1:0] == n[SLOT_W-1:0])) begin
+        wb_ahead_reg[n] <= wb_held_next;
+      end else if (wb_leave && (wb_ahead_reg[n] != 2'd0)) begin
+        wb_ahead_reg[n] <= wb_ahead_reg[n] - 2'd1;
+      end
+    end
+  end
+
+  // Parked answers whose WriteBacks have gone, lowest slot first
+  reg [SLOTS-1:0] park_go;
+  reg release_any;
+  reg [SLOT_W-1:0] release_pick;
+  always @(*) begin
+    release_any  = 1'b0;
+    release_pick = {SLOT_W{1'b0}};
+    for (n = SLOTS - 1; n >= 0; n = n - 1) begin
+      park_go[n] = park_valid_reg[n] && wb_ahead_zero[n];
+      if (park_go[n]) begin
+        release_any  = 1'b1;
+        release_pick = n[SLOT_W-1:0];
+      end
+    end
+  end
+
+  wire release_load = release_any && (!release_valid_reg || release_fire);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid_reg <= {SLOTS{1'b0}};
+      release_valid_reg <= 1'b0;
+    end else begin
+      for (n = 0; n < SLOTS; n = n + 1) begin
+        if (head_park && (rsp_slot == n[SLOT_W-1:0])) begin
+          park_valid_reg[n] <= 1'b1;
+        end else if (release_load && (release_pick == n[SLOT_W-1:0])) begin
+          park_valid_reg[n] <= 1'b0;
+        end
+      end
+      if (release_load) begin
+        release_valid_reg <= 1'b1;
+      end else if (release_fire) begin
+        release_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (n = 0; n < SLOTS; n = n + 1) begin
+      if (head_park && (rsp_slot == n[SLOT_W-1:0])) begin
+        park_shared_reg[n] <= rsp_op == `GLC_SRSP_SNP_S;
+      end
+    end
+    if (release_load) begin
+      release_slot_reg   <= release_pick;
+      release_shared_reg <= park_shared_reg[release_pick];
+    end
+  end
+
+  // A released answer goes first, and an opcode outside the table is dropped
+  assign sp_rt_rsp_valid = release_valid_reg || (head_rt && !head_park);
+  assign sp_rt_rsp_op = release_valid_reg ?
+      (release_shared_reg ? `GLC_SRSP_SNP_S : `GLC_SRSP_SNP_I) : rsp_op;
+  assign sp_rt_rsp_tag = release_valid_reg ? {{(T - SLOT_W) {1'b0}}, release_slot_reg} : rsp_tag;
   assign sp_ht_rsp_valid = rsp_head_valid && rsp_to_ht;
   assign sp_ht_rsp_op = rsp_op;
   assign sp_ht_rsp_tag = rsp_tag;
-  assign rsp_head_ready = (sp_rt_rsp_valid && sp_rt_rsp_ready) || (rsp_to_ht && sp_ht_rsp_ready) ||
+  assign rsp_head_ready = head_fire || head_park || (rsp_to_ht && sp_ht_rsp_ready) ||
       (!rsp_to_rt && !rsp_to_ht);
-
 
   wire [1:0] lane_wb_last;
   wire [1:0] lane_drop_last;
@@ -458,6 +568,7 @@ module glc_sp_inbound (
   end
 
   assign in_idle = !req_head_valid && !snp_head_valid && !rsp_head_valid && !(|dat_head_valid) &&
-      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) && !(|wb_drop_reg) && (wb_held_reg == 2'd0);
+      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) && !(|wb_drop_reg) && (wb_held_reg == 2'd0) &&
+      !(|park_valid_reg) && !release_valid_reg;
 
 endmodule

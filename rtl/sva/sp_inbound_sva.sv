@@ -7,6 +7,12 @@ module glc_sp_inbound_sva (
     input rst_n,
     input pm_quiesce,
     input s_req_ready,
+    input [`GLC_TAG_W-1:0] s_req_tag,
+    input [`GLC_RT_ENTRIES-1:0] rt_tag_busy,
+    input sp_rt_rsp_valid,
+    input [`GLC_SRSP_OP_W-1:0] sp_rt_rsp_op,
+    input [`GLC_TAG_W-1:0] sp_rt_rsp_tag,
+    input [`GLC_SNP_SLOTS-1:0] wb_ahead_zero,
     input s_snp_ready,
     input s_rsp_ready,
     input s_dat0_ready,
@@ -34,14 +40,21 @@ module glc_sp_inbound_sva (
   wire [`GLC_SOCK_W-1:0] con_home = sp_ht_con_addr[`GLC_HOME_MSB:`GLC_HOME_LSB];
   wire [3:0] plane_size = 4'd1 << strap_dim;
 
-  // Nothing accepted in reset, from the second reset edge on
-  reg reset_edge_seen;
-  initial reset_edge_seen = 1'b0;
-  always @(posedge clk) reset_edge_seen <= !rst_n;
-
+  // Nothing accepted in reset, from its first cycle on
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n && reset_edge_seen |->
+  assert property (@(posedge clk) !rst_n |->
       !s_req_ready && !s_snp_ready && !s_rsp_ready && !s_dat0_ready && !s_dat1_ready);
+
+  // A request is refused while its tag's RT entry is in use
+  a_busy_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_req_ready |-> !rt_tag_busy[s_req_tag[IDX_W-1:0]]);
+
+  // A snoop answer without data reaches the RT only with no WriteBack ahead
+  a_answer_after_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rt_rsp_valid && (sp_rt_rsp_op == `GLC_SRSP_SNP_I || sp_rt_rsp_op == `GLC_SRSP_SNP_S) &&
+      sp_rt_rsp_tag < `GLC_SNP_SLOTS |-> wb_ahead_zero[sp_rt_rsp_tag[`GLC_SNP_IDX_W-1:0]]);
 
   // Quiesce stops requests and consults from its second cycle on
   a_quiesce :
@@ -91,6 +104,12 @@ bind glc_sp_inbound glc_sp_inbound_sva u_sp_inbound_sva (
     .rst_n(rst_n),
     .pm_quiesce(pm_quiesce),
     .s_req_ready(s_req_ready),
+    .s_req_tag(s_req_tag),
+    .rt_tag_busy(rt_tag_busy),
+    .sp_rt_rsp_valid(sp_rt_rsp_valid),
+    .sp_rt_rsp_op(sp_rt_rsp_op),
+    .sp_rt_rsp_tag(sp_rt_rsp_tag),
+    .wb_ahead_zero(wb_ahead_zero),
     .s_snp_ready(s_snp_ready),
     .s_rsp_ready(s_rsp_ready),
     .s_dat0_ready(s_dat0_ready),

@@ -180,6 +180,7 @@ module glc_top (
   wire [             NL*AW-1:0] link_err_addr;
 
   // Socket port to requester tracker
+  wire [   `GLC_RT_ENTRIES-1:0] rt_tag_busy;
   wire                          sp_rt_req_valid;
   wire                          sp_rt_req_ready;
   wire [    `GLC_SREQ_OP_W-1:0] sp_rt_req_op;
@@ -459,6 +460,7 @@ module glc_top (
       .strap_dim         (strap_dim),
       .strap_half        (strap_half),
       .pm_quiesce        (pm_quiesce),
+      .rt_tag_busy       (rt_tag_busy),
       .s_req_valid       (s_req_valid),
       .s_req_ready       (s_req_ready),
       .s_req_op          (s_req_op),
@@ -688,6 +690,7 @@ module glc_top (
       .rt_err_addr       (rt_err_addr),
       .ev_push_used      (ev_push_used),
       .ev_push_unread    (ev_push_unread),
+      .rt_tag_busy       (rt_tag_busy),
       .rt_bank_en        (rt_bank_en),
       .rt_idle           (rt_idle)
   );

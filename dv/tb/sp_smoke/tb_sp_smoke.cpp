@@ -1,6 +1,7 @@
 // Socket port bring-up bench: random traffic on every channel with random stalls
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -284,6 +285,222 @@ static void skid_order_case(Vglc_sp *top) {
   CHECK(top->sp_idle, "sp_idle low after the skid case");
 }
 
+static void step(Vglc_sp *top) {
+  top->clk = 0;
+  top->eval();
+  top->clk = 1;
+  top->eval();
+  cycle++;
+}
+
+static void idle_inputs(Vglc_sp *top) {
+  top->s_req_valid = top->s_snp_valid = top->s_rsp_valid = 0;
+  top->s_dat0_valid = top->s_dat1_valid = 0;
+  top->rt_sp_rsp_valid = top->rt_sp_snp_valid = top->rt_sp_dat_valid = 0;
+  top->ht_sp_req_valid = top->ht_sp_rsp_valid = top->ht_sp_dat_valid = 0;
+  top->sp_rt_req_ready = top->sp_rt_rsp_ready = top->sp_ht_con_ready = top->sp_ht_rsp_ready = 1;
+  top->sp_rt_dat_ready = top->sp_ht_dat_ready = 3;
+  top->m_req_ready = top->m_snp_ready = top->m_rsp_ready = top->m_dat0_ready = top->m_dat1_ready = 1;
+  top->pm_quiesce = 0;
+  for (int i = 0; i < kRtEntries; i++) set_bits(top->rt_tag_busy.data(), i, 1, 0);
+}
+
+// A snoop answer without data that must wait for an earlier WriteBack holds
+// back neither the socket's later answers nor their beats. The WriteBack's
+// beats are withheld for a while, as the socket may send them late.
+static void held_answer_case(Vglc_sp *top) {
+  idle_inputs(top);
+  uint64_t wb_line = make_line(pick_remote_home(), kHalf);
+  const int wb_tag = 6;
+  struct Answer {
+    int op, tag;
+  };
+  std::deque<Answer> answers = {{SRSP_SNP_I, 1}, {SRSP_SNP_S_DATA, 2}, {SRSP_SNP_I, 3}};
+  bool wb_taken = false, wb_forwarded = false;
+  int answers_seen = 0;
+  uint64_t data_seen_cycle = 0, start = cycle;
+  bool beats_due = false, order_ok = true;
+  int snp_beats_in = 0, wb_beats_in = 0;
+  std::deque<Beat> lane0;
+  std::deque<Beat> wb_beats;
+  make_line_beats(lane0, SDAT_SNP, 2, 0, false, nullptr);
+  make_line_beats(wb_beats, SDAT_WB, wb_tag, wb_line, false, nullptr);
+  std::set<int> seen;
+  for (int n = 0; n < 120; n++) {
+    beats_due = n >= 60;
+    if (beats_due && !wb_beats.empty()) {
+      while (!wb_beats.empty()) {
+        lane0.push_back(wb_beats.front());
+        wb_beats.pop_front();
+      }
+    }
+    top->s_req_valid = !wb_taken;
+    top->s_req_op = SREQ_WRITE_BACK;
+    top->s_req_tag = wb_tag;
+    top->s_req_addr = wb_line;
+    top->s_rsp_valid = wb_taken && !answers.empty();
+    if (!answers.empty()) {
+      top->s_rsp_op = answers.front().op;
+      top->s_rsp_tag = answers.front().tag;
+    }
+    top->s_dat0_valid = wb_taken && !lane0.empty();
+    if (!lane0.empty()) {
+      top->s_dat0_kind = lane0.front().kind;
+      top->s_dat0_tag = lane0.front().tag;
+      top->s_dat0_beat = lane0.front().beat;
+      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane0.front().data[i];
+    }
+    top->clk = 0;
+    top->eval();
+    bool req_fire = top->s_req_valid && top->s_req_ready;
+    bool rsp_fire = top->s_rsp_valid && top->s_rsp_ready;
+    bool dat_fire = top->s_dat0_valid && top->s_dat0_ready;
+    if (top->sp_rt_req_valid && top->sp_rt_req_ready && top->sp_rt_req_tag == wb_tag) wb_forwarded = true;
+    if (top->sp_rt_rsp_valid && top->sp_rt_rsp_ready) {
+      int tag = top->sp_rt_rsp_tag;
+      answers_seen++;
+      seen.insert(tag);
+      if (tag == 2) data_seen_cycle = cycle;
+      // An answer without data reaches the RT only after the WriteBack
+      if (top->sp_rt_rsp_op == SRSP_SNP_I && !wb_forwarded) order_ok = false;
+    }
+    if ((top->sp_rt_dat_valid & top->sp_rt_dat_ready) & 1) {
+      int kind = top->sp_rt_dat_kind & 3;
+      if (kind == SDAT_SNP) snp_beats_in++;
+      if (kind == SDAT_WB) wb_beats_in++;
+    }
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    if (req_fire) wb_taken = true;
+    if (rsp_fire) answers.pop_front();
+    if (dat_fire) lane0.pop_front();
+  }
+  CHECK(seen.count(2) && data_seen_cycle < start + 20,
+        "held answer case: the data answer of tag 2 reached the RT %s", seen.count(2) ? "late" : "never");
+  CHECK(snp_beats_in == 2, "held answer case: %d snoop beats passed before the WriteBack's beats",
+        snp_beats_in);
+  CHECK(wb_forwarded && wb_beats_in == 2, "held answer case: WriteBack forwarded %d with %d beats",
+        wb_forwarded, wb_beats_in);
+  CHECK(answers_seen == 3 && seen.count(1) && seen.count(3), "held answer case: %d answers reached the RT",
+        answers_seen);
+  CHECK(order_ok, "held answer case: an answer without data overtook the WriteBack");
+  idle_inputs(top);
+  for (int n = 0; n < 8; n++) step(top);
+  CHECK(top->sp_idle, "sp_idle low after the held answer case");
+}
+
+// A request whose tag's RT entry is still in use waits on s_req_ready
+static void busy_tag_case(Vglc_sp *top) {
+  idle_inputs(top);
+  const int busy = 31, free_tag = 30;
+  uint64_t line = make_line(pick_remote_home(), kHalf);
+  set_bits(top->rt_tag_busy.data(), busy, 1, 1);
+  int taken_free = 0, taken_busy = 0;
+  for (int n = 0; n < 30; n++) {
+    top->s_req_valid = 1;
+    top->s_req_op = n < 10 ? SREQ_RD_SHARED : SREQ_WRITE_BACK;
+    top->s_req_tag = (n % 2) ? free_tag : busy;
+    top->s_req_addr = line;
+    if (n == 20) set_bits(top->rt_tag_busy.data(), busy, 1, 0);
+    top->clk = 0;
+    top->eval();
+    bool ready = top->s_req_ready;
+    if (n >= 4 && n < 20) {
+      if (n % 2) CHECK(ready, "busy tag case: s_req_ready low for free tag %d", free_tag);
+      else CHECK(!ready, "busy tag case: s_req_ready high for busy tag %d", busy);
+    }
+    if (n >= 24 && !(n % 2)) CHECK(ready, "busy tag case: s_req_ready low after tag %d freed", busy);
+    if (n >= 4) {
+      if (ready && (n % 2)) taken_free++;
+      if (ready && !(n % 2)) taken_busy++;
+    }
+    // Take nothing into the skid, so the readies above are the tag's alone
+    top->s_req_valid = 0;
+    top->eval();
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+  CHECK(taken_free > 0 && taken_busy > 0, "busy tag case: readies free %d busy %d", taken_free, taken_busy);
+  idle_inputs(top);
+  for (int n = 0; n < 4; n++) step(top);
+}
+
+// Every socket ready and every m_* valid is low from the first cycle of reset,
+// whatever is offered on both sides
+static void reset_case(Vglc_sp *top) {
+  idle_inputs(top);
+  uint64_t line = make_line(pick_remote_home(), kHalf);
+  int low_checked = 0;
+  for (int round = 0; round < 4; round++) {
+    int reset_len = 1 + round * 2;
+    // Fill the outbound skids with the socket stalled, so the valids are high
+    top->m_req_ready = top->m_snp_ready = top->m_rsp_ready = top->m_dat0_ready = top->m_dat1_ready = 0;
+    for (int n = 0; n < 12; n++) {
+      top->rt_sp_rsp_valid = 1;
+      top->rt_sp_rsp_op = MRSP_WB_DONE;
+      top->rt_sp_rsp_tag = 40 + round;
+      top->rt_sp_rsp_addr = line;
+      top->rt_sp_snp_valid = 1;
+      top->rt_sp_snp_op = 0;
+      top->rt_sp_snp_tag = 3;
+      top->rt_sp_snp_addr = make_line(pick_remote_home(), kHalf);
+      top->ht_sp_req_valid = 1;
+      top->ht_sp_req_op = 0;
+      top->ht_sp_req_tag = 130;
+      top->ht_sp_req_addr = make_line(kSocket, kHalf);
+      top->rt_sp_dat_valid = 3;
+      top->rt_sp_dat_kind = MDAT_RD | (MDAT_RD << 2);
+      top->rt_sp_dat_tag = 50 | (51 << 8);
+      top->rt_sp_dat_beat = 0;
+      step(top);
+    }
+    top->rt_sp_rsp_valid = top->rt_sp_snp_valid = top->ht_sp_req_valid = top->rt_sp_dat_valid = 0;
+    top->s_req_valid = top->s_snp_valid = top->s_rsp_valid = top->s_dat0_valid = top->s_dat1_valid = 1;
+    top->s_req_op = SREQ_RD_SHARED;
+    top->s_req_tag = 5;
+    top->s_req_addr = line;
+    top->s_snp_op = 0;
+    top->s_snp_tag = 9;
+    top->s_snp_addr = make_line(kSocket, kHalf);
+    top->s_rsp_op = SRSP_MEM_WR_DONE;
+    top->s_rsp_tag = 130;
+    top->s_dat0_kind = top->s_dat1_kind = SDAT_MEM;
+    top->m_req_ready = top->m_snp_ready = top->m_rsp_ready = top->m_dat0_ready = top->m_dat1_ready = 1;
+    top->clk = 0;
+    top->eval();
+    CHECK(top->s_req_ready && top->s_snp_ready && top->s_rsp_ready && top->s_dat0_ready &&
+              top->s_dat1_ready && top->m_req_valid && top->m_snp_valid && top->m_rsp_valid &&
+              top->m_dat0_valid && top->m_dat1_valid,
+          "reset case %d: the port is not offering and taking on every channel before reset "
+          "(readies %d%d%d%d%d, valids %d%d%d%d%d)",
+          round, top->s_req_ready, top->s_snp_ready, top->s_rsp_ready, top->s_dat0_ready,
+          top->s_dat1_ready, top->m_req_valid, top->m_snp_valid, top->m_rsp_valid, top->m_dat0_valid,
+          top->m_dat1_valid);
+    top->rst_n = 0;
+    for (int n = 0; n < reset_len; n++) {
+      top->clk = 0;
+      top->eval();
+      bool readies = top->s_req_ready || top->s_snp_ready || top->s_rsp_ready || top->s_dat0_ready ||
+                     top->s_dat1_ready;
+      bool valids = top->m_req_valid || top->m_snp_valid || top->m_rsp_valid || top->m_dat0_valid ||
+                    top->m_dat1_valid;
+      CHECK(!readies, "reset case %d: a socket ready high in reset cycle %d", round, n);
+      CHECK(!valids, "reset case %d: an m_* valid high in reset cycle %d", round, n);
+      low_checked++;
+      top->clk = 1;
+      top->eval();
+      cycle++;
+    }
+    top->rst_n = 1;
+    idle_inputs(top);
+    for (int n = 0; n < 8; n++) step(top);
+    CHECK(top->sp_idle, "reset case %d: sp_idle low after reset", round);
+  }
+  CHECK(low_checked == 16, "reset case: %d reset cycles checked", low_checked);
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
@@ -308,7 +525,7 @@ int main(int argc, char **argv) {
   std::vector<ErrLog> exp_err_log;
   std::vector<int> wb_beats_seen(kRtEntries, 0);
   long wb_ok_accepted = 0, wb_ok_forwarded = 0;
-  std::deque<long> rsp_wb_mark;
+  std::deque<std::pair<Msg, long>> rsp_wb_mark;
 
   // Tags of the socket
   std::vector<int> req_tag_busy(kRtEntries, 0);
@@ -343,6 +560,7 @@ int main(int argc, char **argv) {
   top->strap_socket_id = kSocket;
   top->strap_dim = kDim;
   top->strap_half = kHalf;
+  for (int i = 0; i < kRtEntries; i++) set_bits(top->rt_tag_busy.data(), i, 1, 0);
   top->rst_n = 0;
   top->clk = 0;
   for (int i = 0; i < 8; i++) {
@@ -766,13 +984,19 @@ int main(int argc, char **argv) {
     }
     if (top->sp_rt_rsp_valid && top->sp_rt_rsp_ready) {
       Msg got = {top->sp_rt_rsp_op, top->sp_rt_rsp_tag, 0};
-      CHECK(!exp_rt_rsp.empty() && got == exp_rt_rsp.front(), "sp_rt_rsp op %d tag %d", got.op, got.tag);
-      if (!exp_rt_rsp.empty()) exp_rt_rsp.pop_front();
-      // An answer without data comes after every WriteBack sent before it
-      if (!rsp_wb_mark.empty()) {
-        if (got.op <= 1)
-          CHECK(wb_ok_forwarded >= rsp_wb_mark.front(), "snoop answer overtook a WriteBack");
-        rsp_wb_mark.pop_front();
+      // An answer without data may wait for the WriteBacks sent before it,
+      // so answers of different snoops can reach the RT in another order
+      auto want = std::find(exp_rt_rsp.begin(), exp_rt_rsp.end(), got);
+      CHECK(want != exp_rt_rsp.end(), "sp_rt_rsp op %d tag %d", got.op, got.tag);
+      if (want != exp_rt_rsp.end()) exp_rt_rsp.erase(want);
+      // An answer without data to a snoop slot comes after every WriteBack
+      // sent before it
+      auto mark = std::find_if(rsp_wb_mark.begin(), rsp_wb_mark.end(),
+                               [&](const std::pair<Msg, long> &m) { return m.first == got; });
+      if (mark != rsp_wb_mark.end()) {
+        if (got.op <= 1 && got.tag < 32)
+          CHECK(wb_ok_forwarded >= mark->second, "snoop answer overtook a WriteBack");
+        rsp_wb_mark.erase(mark);
       }
       counts[2]++;
     }
@@ -879,7 +1103,11 @@ int main(int argc, char **argv) {
       int home = int(addr >> 31) & 7;
       if (parity(addr) == kHalf && home < (1 << kDim) && home != kSocket) wb_ok_accepted++;
     }
-    if (s_rsp_fire && s_rsp_q.front().op <= SRSP_SNP_S_DATA) rsp_wb_mark.push_back(wb_ok_accepted);
+    if (s_rsp_fire && s_rsp_q.front().op <= SRSP_SNP_S_DATA) {
+      Msg taken = s_rsp_q.front();
+      taken.addr = 0;
+      rsp_wb_mark.push_back({taken, wb_ok_accepted});
+    }
     if (s_req_fire) s_req_q.pop_front();
     for (int k = 0; k < 2; k++)
       if (s_dat_fire[k] && s_dat_q[k].front().kind == SDAT_WB) req_tag_busy[s_dat_q[k].front().tag]--;
@@ -920,6 +1148,9 @@ int main(int argc, char **argv) {
   CHECK(exp_err_log.empty(), "%zu error reports missing", exp_err_log.size());
   CHECK(top->sp_idle, "sp_idle low after drain");
   if (!errors) skid_order_case(top);
+  held_answer_case(top);
+  busy_tag_case(top);
+  reset_case(top);
 
   std::printf("sp_smoke seed %llu: %d cycles\n", (unsigned long long)seed, int(cycle));
   std::printf("  inbound: %ld requests, %ld consults, %ld rt rsp, %ld ht rsp, %ld rt beats, %ld ht beats\n",

@@ -255,7 +255,21 @@ module glc_rt_table (
     end
   end
 
-  assign slot_busy = is_active & ~(served & accepted) & ~wb_unsent;
+  // Registered, so the lane readies see a register. A slot that frees shows
+  // busy for one more cycle, and a slot only turns busy by the allocation of
+  // a request that the socket makes with that tag, which brings no beats for
+  // another WriteBack on it.
+  reg [N-1:0] slot_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg <= {N{1'b0}};
+    end else begin
+      slot_busy_reg <= is_active & ~(served & accepted) & ~wb_unsent;
+    end
+  end
+
+  assign slot_busy = slot_busy_reg;
   assign entry_served = served;
 
   genvar a;

@@ -72,7 +72,19 @@ registered ready and the trackers see a registered request. It checks the half
 and the home socket of every ``s_req`` and ``s_snp`` and answers a failed
 check itself with an error completion, logging the code and address. WriteBack
 beats go to the RT as they arrive, and the WriteBack request follows only when
-the RT has taken both beats.
+the RT has taken both beats. ``s_req_ready`` is also low while the RT entry of
+the offered tag is in use (``rt_tag_busy``), which gives the SP its only
+paths from input ports to an output port. Every socket ready and every ``m_*`` valid is
+gated with ``rst_n``, so nothing is taken or offered in a cycle of reset.
+
+A snoop answer without data must reach the RT after every WriteBack that the
+socket sent before it, so that the RT can still answer from the write-back
+copy. The answer takes the number of WriteBacks still in the request skid
+when it is accepted, and that number falls as they pass on. An answer that
+reaches the head of the ``s_rsp`` skid with WriteBacks still ahead waits in a
+register of its snoop slot and is released when they have gone. The skid
+itself never waits, because the WriteBacks ahead may in turn wait for beats
+that sit on a lane behind snoop data whose answer is further back in the skid.
 
 Outbound, each socket channel and data lane ends in a two-entry skid: the
 output register that the socket sees and one spare entry behind it. The merge
@@ -133,6 +145,15 @@ lane's ready is high while the register's second entry is free. The ready
 therefore depends on no field of the offered beat, and a lane still takes one
 beat a cycle. The kind, the snoop slot and the line buffer bank are checked
 on the registered beat, which costs WriteBack and snoop data one cycle.
+A snoop slot takes both beats of its line before or after the socket's
+answer. The line waits in the lane register for an answer with data and is
+dropped, and reported, if the answer has none. A WriteBack beat waits in the
+input register while the line slot of its tag is in use. A read served by a
+push gives its slot up once the socket has accepted the push's data, and the
+home's DataS for it is not written, so that wait never depends on a home.
+Every other slot frees with its entry, which needs only the socket's
+acceptance of the tag's last completion and, after a grant, the CompAck
+toward the home.
 Because the SP sends a WriteBack on once the RT has taken its last beat, that
 beat may still wait in the input register, for example behind a beat that a
 burst of grants keeps out of its line buffer bank. The WriteBack's own read
@@ -1208,7 +1229,9 @@ The two beats of a line arrive back to back on one lane, beat 0 first. The SP
 never splits a line across lanes or interleaves two lines on one lane.
 ``sp_rt_dat_ready`` comes from a register in the RT for each lane and does not
 depend on the lane's valid, kind, tag or beat. Beats of a kind other than
-``WB`` or ``SNP`` are taken and dropped.
+``WB`` or ``SNP`` are taken and dropped. ``rt_tag_busy`` (RT to SP, one bit
+per entry) is high while the entry is active, and the SP refuses an
+``s_req`` whose tag has its bit set.
 
 Outbound, RT and HT to SP. Each carries ``addr`` (the line address) in
 addition to the socket-visible fields, so that the SP can keep socket rule 6.

@@ -419,6 +419,13 @@ another message of that channel. The completion and the data beats of one
 transaction count as one message here, so they may be presented together.
 This wait is bounded by rules 1 and 2.
 
+The ``WB`` beats of a WriteBack may arrive while its ``s_req`` still waits on
+``s_req_ready`` because the tag is in use at the bridge. If the tag is held
+only for a read that a push has served, the bridge takes the beats at once and
+keeps them for the WriteBack. Otherwise a ``WB`` beat whose tag is still in
+use waits on ``s_datK_ready`` until the bridge frees the tag, which depends
+on no home's answer and on no further socket transfer.
+
 Two data lanes
 --------------
 

@@ -211,8 +211,9 @@ module glc_rt_home_in (
       line_bank_reg <= {`GLC_TRK_BANKS{1'b0}};
     end else begin
       for (b = 0; b < `GLC_TRK_BANKS; b = b + 1) begin
-        line_bank_reg[b] <= serve_bank[b] || (msg_rt_dat_valid && msg_rt_dat_ready && arrive_write &&
-            (arrive_index[`GLC_TRK_BANK_W-1:0] == b[`GLC_TRK_BANK_W-1:0]));
+        line_bank_reg[b] <= serve_bank[b] ||
+            (msg_rt_dat_valid && msg_rt_dat_ready && arrive_write &&
+             (arrive_index[`GLC_TRK_BANK_W-1:0] == b[`GLC_TRK_BANK_W-1:0]));
       end
     end
   end

@@ -568,7 +568,7 @@ module glc_sp_inbound (
   end
 
   assign in_idle = !req_head_valid && !snp_head_valid && !rsp_head_valid && !(|dat_head_valid) &&
-      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) && !(|wb_drop_reg) && (wb_held_reg == 2'd0) &&
-      !(|park_valid_reg) && !release_valid_reg;
+      !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) &&
+      !(|wb_drop_reg) && (wb_held_reg == 2'd0) && !(|park_valid_reg) && !release_valid_reg;
 
 endmodule

@@ -58,6 +58,41 @@ Target              What it covers
                     first ``STBY_REQ`` under a grant in every cycle, and every
                     standby probe checked against flits held or on their
                     way.
+                    A side may send no flit and must hold ``phy_sleep`` and
+                    ``phy_wake_out`` low in every reset cycle from the first,
+                    and twelve resets of one to eight cycles start from full
+                    traffic, from standby and in a wake, each kind at least
+                    once. When either side's PHY stays awake as its link asks
+                    it to sleep, the link must keep ``phy_sleep`` high until a
+                    flit is offered, and a flit offered then on either side
+                    must reach the other within both PHYs' wake delays, twice
+                    the cable latency from the waking side, the latency of the
+                    other direction and 24 cycles. A PHY that takes 40 cycles
+                    to sleep meets wakes of either side at 60 offsets around
+                    its fall, some before it and some after, and no side may
+                    go down. With the replay limit at 1 and a flit offered at
+                    side a, every flit from side a arrives with a bad CRC
+                    until side a trains again, until both sides train with a
+                    flit in flight each way, or until side a trains while side
+                    b's first idle flit after side a's replay has begun is
+                    turned into a ``REPLAY`` from where that replay started,
+                    with a good CRC. The link must come back up without going
+                    down and deliver every flit. Every idle flit that a side
+                    sends from its first ``INIT`` of a retrain to its next
+                    payload flit must carry that flit's ``SEQ``, which must be
+                    the oldest unacknowledged one. Last, side a runs behind a
+                    clock gate that the bench drives as the power manager
+                    does, beside a copy of side a with ``test_mode`` high that
+                    takes every clock edge and the same inputs. Every output
+                    of the copy must equal side a's in every cycle, the router
+                    flit, the credit and the error code only beside their
+                    valids. This runs over 24 rounds from a burst to standby
+                    with a PHY that sleeps after 4, 12 or 40 cycles or stays
+                    awake, router frees held back by up to 2,000 cycles in
+                    some rounds and a wake from either side, and over four
+                    rounds in which a credit free reaches side a with its gate
+                    shut and its PHY asleep. The gate must shut, and such a
+                    free must arrive at least once.
 ``test-link-long``  Outside ``make test``: the same with a busy run of
                     1,200,000 cycles at 1e-6 (DR7) and a longer standby run
                     with bit errors.
@@ -91,6 +126,25 @@ Target              What it covers
                     confidence then moving only by the RdShared. ``KEPT``
                     alone gives no report and a PushAck without ``KEPT`` gives
                     DROPPED.
+                    With ``TRK_TIMEOUT`` at 480, eight RdShared whose memory
+                    answers after 695 cycles must each be reported with code 6
+                    exactly once, within the window of the Bridge interface
+                    specification (section "Tracker timeouts") counted from
+                    the cycle in which the entry is written, and four whose
+                    memory answers after 150 cycles must not be reported. REQ
+                    messages with the opcodes 3 to 7, which name no request,
+                    must each log code 4 with their line within 60 cycles and
+                    leave the tracker idle, and a RdShared of the line must
+                    then leave the requester in S. The tracker also runs
+                    behind a unit clock gate driven as the power manager
+                    drives it, in 48 short bursts with idle gaps, with pushes,
+                    an overfilled set, ``TRK_TIMEOUT`` at 200 and CompAcks
+                    held for 400 cycles in some bursts. The bursts run three
+                    times from the same seed, twice with ``test_mode`` low and
+                    once with it high, and every output of the tracker,
+                    payloads only beside their valids, must equal that of the
+                    first run in every cycle. Each run must shut the gate and
+                    report a timeout.
 ``test-msg``        Message layer with its lanes looped back through a router
                     model: every message intact on the right channel, order
                     per class, the credit rule, the one-cycle packing stage.
@@ -99,6 +153,9 @@ Target              What it covers
                     interrupt status, counters, error log, the power status
                     and the write strobe toward the power manager, reset in
                     traffic.
+                    ``PREADY`` and ``irq`` must be low in every reset cycle
+                    from the first, and two resets in traffic, of one cycle
+                    and of three, each begin with ``irq`` high.
 ``test-pm``         Power manager against a cycle model of its clock enables,
                     hold counters, instance idle timer, standby allow and
                     quiesce, under random idle, arrival and standby inputs and
@@ -161,12 +218,42 @@ Target              What it covers
                     The random home model expects ``LATE`` exactly on the
                     pushes that served a read and no ``PUSHED`` in a later
                     snoop answer for them.
+                    A WriteBack on the tag of a read that a push has served
+                    must have its beats taken first, must not be taken itself
+                    in the 20 cycles before the home's DataS for the read
+                    arrives, and must then leave after the read's CompAck with
+                    its own data. Snoop beats offered on lane 0 before their
+                    answer, with a WriteBack's beats behind them, must all be
+                    taken within 40 cycles while the answer is withheld, and
+                    no data may leave before it. SnpRspData with ``SHARED``
+                    and the snoop's data must follow the ``SNP_S_DATA``, and
+                    the WriteBack must leave with its own data.
 ``test-ht-smoke``,  Short directed bring-up benches of the home tracker, the
 ``test-rt-smoke``,  requester tracker and the socket port. The socket port's
 ``test-sp-smoke``   bench checks in every cycle that no socket ready and no
                     tracker valid or ready moves a ready or valid toward a
                     tracker within the cycle, and the line order against a
                     message in the second entry of a skid.
+                    Answers of different snoops may reach the requester
+                    tracker in another order, but an answer without data to a
+                    snoop slot must follow every WriteBack accepted before it.
+                    Three directed cases follow the random traffic. After a
+                    WriteBack is accepted, ``SNP_I``, ``SNP_S_DATA`` and
+                    ``SNP_I`` answers follow on ``s_rsp`` with the snoop line
+                    on lane 0, and the WriteBack's beats are withheld for 60
+                    cycles and then follow on lane 0. The data answer must
+                    reach the requester tracker within 20 cycles, the three
+                    answers, both snoop beats and the WriteBack with its two
+                    beats must all pass, and no answer without data may pass
+                    before the WriteBack. Next, ``s_req`` alternates between a
+                    tag whose requester tracker entry is busy
+                    (``rt_tag_busy``) and a free tag. ``s_req_ready`` must be
+                    low for the busy tag and high for the free one, and high
+                    for the first once its entry frees. Last, four resets of
+                    1, 3, 5 and 7 cycles begin with every socket ready and
+                    ``m_*`` valid high and every channel offered, and from the
+                    first reset cycle no socket ready and no ``m_*`` valid may
+                    be high.
 ==================  ==========================================================
 
 Plane tests
@@ -398,38 +485,43 @@ Target                           What it covers
                                  both ``s_dat`` lanes, every ``m_*`` ready high
                                  and an APB read. The answers must be dropped
                                  and logged as error 5.
-``test-port-deadlock``           Snoop answers and a WriteBack on one lane, on
-                                 two sockets with ``m_*`` taken in 80% of the
-                                 cycles. Socket 1 holds lines A and B in M, C
-                                 in S and W in M, all homed at socket 0, whose
-                                 cores then write A, read B and write C.
-                                 Socket 1 parks the three snoop answers and
-                                 presents them together: ``SNP_I_DATA``,
-                                 ``SNP_I`` and ``SNP_S_DATA`` on ``s_rsp``,
-                                 both snoop lines on lane 0, and a WriteBack
-                                 of W whose beats follow them on lane 0 and
-                                 whose ``s_req`` comes zero to two cycles
-                                 after the answers. In each of six rounds
-                                 every answer and the WriteBack must be
-                                 accepted and every transaction must complete
-                                 within the transaction bound, with memory
-                                 correct.
-``test-push-tag-wb``             A WriteBack on the tag of a push-served read,
-                                 on two sockets, in four rounds. Socket 0
-                                 reads line X of home 1 when the push of X
-                                 takes its copy from the home socket, so that
-                                 the PushData serves the read while it is
-                                 outstanding, and its PushAck must carry
-                                 ``KEPT`` and ``LATE``. Socket 0 hands out
-                                 freed tags first and flushes its M copy of
-                                 line Y as soon as the read has completed, so
-                                 the WriteBack of Y takes the read's tag.
-                                 ``s_req`` must not accept it before the
-                                 home's DataS for that tag has reached the
-                                 bridge, and memory must then hold Y's own
-                                 data. A round whose DataS comes before the
-                                 WriteBack is presented does not count, and
-                                 one round must count.
+``test-port-deadlock``           Snoop answers and a WriteBack on one lane, on two
+                                 sockets with ``m_*`` taken in 80% of the cycles.
+                                 Socket 1 holds lines A and B in M, C in S and W in
+                                 M, all homed at socket 0, whose cores then write
+                                 A, read B and write C. Socket 1 parks the three
+                                 snoop answers until all are in, for at most the
+                                 memory latency, and presents them together on
+                                 ``s_rsp`` in this order: one answer with data,
+                                 ``SNP_I`` and the other answer with data. Both
+                                 snoop lines go on lane 0, and behind them on lane
+                                 0 the beats of a WriteBack of W whose ``s_req``
+                                 comes zero to two cycles after the answers. In
+                                 each of six rounds the answers and the WriteBack
+                                 must be presented and the plane must be quiet
+                                 again within the transaction bound after the
+                                 home's cores start, and at least one round must
+                                 present all three answers and the WriteBack
+                                 together.
+``test-push-tag-wb``             A WriteBack on the tag of a push-served read, on
+                                 two sockets, in four rounds. Four writes of line X
+                                 by its home, socket 1, each read by socket 0,
+                                 train a push of X to socket 0, which holds line Y
+                                 in M and hands out freed tags first. When the next
+                                 push of X takes its copy from the home socket
+                                 (``m_req`` RD_SHARED), socket 0 reads X, 0 to 12
+                                 cycles later by round, so that the PushData serves
+                                 the read while it is outstanding, and the PushAck
+                                 must then carry ``KEPT`` and ``LATE``. Socket 0
+                                 flushes Y as soon as the read has completed, so
+                                 the WriteBack of Y takes the read's tag. ``s_req``
+                                 must not accept it before the home's DataS for
+                                 that tag has reached the bridge, and memory must
+                                 hold Y's latest data after every round. A round
+                                 counts only when the push served the read, the
+                                 WriteBack took the read's tag and the DataS came
+                                 after the read completed, and at least one round
+                                 must count.
 ``test-reset-first``             Six plane resets of one to eight cycles in
                                  random traffic on four sockets, the first of
                                  one cycle and the second of eight, with
@@ -633,23 +725,29 @@ Target                           What it covers
                                  first payload flit after the retrain must carry
                                  that flit's ``SEQ``.
 ``test-ht-timeout``              Tracker timeouts on two sockets, with
-                                 ``TRK_TIMEOUT`` at 480 and memory answering after
-                                 800 cycles. Eight RdShared of socket 1 to lines
-                                 homed at socket 0 run one at a time, 1,500 cycles
-                                 apart, so that their allocations meet every phase
-                                 of a timer with a period of ``TRK_TIMEOUT``. Each
-                                 home entry lives about 900 cycles. For every read
-                                 the home must log code 6 at the home tracker and
+                                 ``TRK_TIMEOUT`` at 480, standby off and memory
+                                 answering after 695 cycles. Eight RdShared of
+                                 socket 1 to lines homed at socket 0 run one at a
+                                 time, 1,500 cycles apart, 60 cycles more than
+                                 three timeout periods, so that their allocations
+                                 meet every phase of a timer that counts whole
+                                 periods. Each home entry lives about 838 cycles,
+                                 from the request flit's arrival to the CompAck's,
+                                 and a read whose entry lives no longer than
+                                 ``TRK_TIMEOUT`` fails the run. For every read the
+                                 home must log code 6 at the home tracker and
                                  socket 1 code 7 at the requester tracker, each
-                                 with the line. Each ``irq`` must rise no earlier
-                                 than ``TRK_TIMEOUT`` after the allocation and no
-                                 later than 1.25 times ``TRK_TIMEOUT`` plus 256
-                                 cycles, one scan of the entries, and 2 cycles for
-                                 the status and ``irq`` registers. The home's
+                                 with the line, and each ``irq`` must rise within
+                                 its tracker's window of the Bridge interface
+                                 specification (section "Tracker timeouts"), which
+                                 at the pin ends 2 cycles later because of the
+                                 status and ``irq`` registers. The home's
                                  allocation is taken to lie between the request
                                  flit's arrival and the ``m_req``, and the
                                  requester's between the ``s_req`` transfer and the
-                                 request flit.
+                                 request flit, so each window opens from the first
+                                 and closes from the second. Firmware clears both
+                                 logs after each read.
 ``test-unknown-opcode``          An unknown request opcode at the home on two
                                  sockets, with ``TRK_TIMEOUT`` at 1,500. Socket 1's
                                  RdShared of a line homed at socket 0 is replaced
@@ -659,9 +757,10 @@ Target                           What it covers
                                  ``HT_ERR`` and raise ``irq``, and it must neither
                                  issue an ``m_req`` for the line nor send anything
                                  about it. The request is lost, so socket 1 must
-                                 log code 7 with the line in the window of
-                                 ``test-ht-timeout``. Firmware then resets the
-                                 plane, and a read of the line must complete.
+                                 log code 7 with the line within the requester's
+                                 window of ``test-ht-timeout``. Firmware then
+                                 resets the plane, and a read of the line must
+                                 complete.
 ``test-test-mode-bursts``        ``test_mode`` on two sockets. Six short bursts of
                                  random sharing are separated by idle gaps of 400
                                  to 1,200 cycles, so that the units gate off and
@@ -670,10 +769,10 @@ Target                           What it covers
                                  logs after each burst. The run goes once with
                                  ``test_mode`` low and once with it high, and every
                                  port, ``irq`` included, must be equal in every
-                                 cycle. With ``test_mode`` high every clock gate
-                                 must be open, every gate must have had its enable
-                                 low in at least 200 cycles, and each socket must
-                                 raise ``irq``.
+                                 cycle outside reset. With ``test_mode`` high every
+                                 clock gate must be open, every gate must have had
+                                 its enable low in at least 200 cycles, and each
+                                 socket must raise ``irq`` in both runs.
 ===============================  ==================================================
 
 The plane tests above inject bit errors into the PHY model's cable after
@@ -693,6 +792,22 @@ are high and the transfers that the edge then makes. Until the first edge
 of the power-up reset the registers hold the simulator's random initial
 values, so that cycle is checked only in ``test-reset-first``, which
 reports what it finds there at the end of the run.
+
+The top's bound reset checker (``glc_top_reset_sva``) asserts that the same
+outputs are low, one assertion each, at every clock edge with ``rst_n`` low.
+An assertion samples just before the edge, so the first reset cycle is checked
+too. The checker runs in every build of the plane harness, the one on the
+layout-size netlist included. Outside ``make test``, ``make gate-reset`` runs
+the layout-size netlist of one instance from unknown state. Every control
+output (the socket readies and valids, ``phy_tx_valid``, ``phy_sleep``,
+``phy_wake_out``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``) must be
+known in every cycle and low in every reset cycle. The first cycle of a reset
+is judged 1 ns after ``rst_n`` goes low and every other cycle at its falling
+edge, before the inputs change. The run starts with a reset of 16 cycles from
+time 0, idles for 600 cycles with random payload inputs and makes four
+register accesses. A request for the other half then raises ``irq``, a reset
+of one cycle follows with ``rst_n`` falling between two edges, and after 600
+idle cycles an ID read must answer without PSLVERR.
 
 When an instance raises ``irq``, the harness reads its error log over APB
 and prints it. A link code fails the run as described above, and so does any

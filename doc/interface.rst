@@ -1243,7 +1243,8 @@ report comes no earlier than ``TRK_TIMEOUT`` cycles and no later than 1.25
 times ``TRK_TIMEOUT`` plus 16 cycles. The RT finds its old entries with a
 scan that visits one entry a cycle, so its report can take one more cycle
 for every RT entry (256, or 64 at the layout size). Every other error that
-the same tracker logs in the meantime delays the report by one cycle.
+the same tracker logs in the meantime delays the report by one cycle. An
+entry that frees before its report is due may free without one.
 Because no entry is logged before it is ``TRK_TIMEOUT`` cycles old, an entry
 whose transaction keeps the `Transaction bound`_ is never logged when
 firmware sets ``TRK_TIMEOUT`` to that bound. ``TRK_TIMEOUT`` = 0 turns both

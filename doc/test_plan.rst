@@ -734,10 +734,14 @@ Target                           What it covers
                                  periods. Each home entry lives about 838 cycles,
                                  from the request flit's arrival to the CompAck's,
                                  and a read whose entry lives no longer than
-                                 ``TRK_TIMEOUT`` fails the run. For every read the
-                                 home must log code 6 at the home tracker and
-                                 socket 1 code 7 at the requester tracker, each
-                                 with the line, and each ``irq`` must rise within
+                                 ``TRK_TIMEOUT`` fails the run. Every home entry
+                                 outlives its window, so for every read the home
+                                 must log code 6 at the home tracker, with the
+                                 line. Socket 1 must log code 7 at the requester
+                                 tracker for every read whose entry is held past
+                                 its window, that is whose last completion beat
+                                 reaches the socket after it, and may log it for
+                                 the others. Each ``irq`` must rise within
                                  its tracker's window of the Bridge interface
                                  specification (section "Tracker timeouts"), which
                                  at the pin ends 2 cycles later because of the

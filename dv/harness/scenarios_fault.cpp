@@ -100,11 +100,19 @@ TimeoutWindow timeoutWindow(uint64_t timeout, uint64_t scan, uint64_t allocatedA
 }
 
 // One tracker timeout report against its window: the interrupt's rise and
-// the log's code, unit and line
+// the log's code, unit and line. The entry is held at least until
+// heldUntil. A report is owed only when that is past the window's end,
+// because an entry that frees inside the window may free before its report
+// is due.
 void judgeTimeout(Plane& plane, const char* who, int socket, int unit, int code, uint64_t line,
-                  uint64_t irqAt, const ErrorLog& log, TimeoutWindow window) {
+                  uint64_t irqAt, const ErrorLog& log, TimeoutWindow window, uint64_t heldUntil) {
   Errors& errors = plane.errors();
   const char* tracker = unit == kUnitHt ? "home" : "requester";
+  if (!irqAt && heldUntil <= window.latest) {
+    std::printf("%s: socket %d freed the %s tracker entry of line 0x%09llx by cycle %llu, inside its window, "
+                "with no report\n", who, socket, tracker, (unsigned long long)line, (unsigned long long)heldUntil);
+    return;
+  }
   if (!irqAt) {
     errors.report(plane.cycle(), "%s: socket %d raised no interrupt for the %s tracker timeout of line 0x%09llx, "
                   "due from cycle %llu to %llu (ERR_INFO 0x%03x)", who, socket, tracker, (unsigned long long)line,
@@ -379,6 +387,9 @@ class HomeTimeout : public Scenario {
       if (!acceptedAt_ && reader.s_req_valid && reader.s_req_ready && reader.s_req_addr == line_) {
         acceptedAt_ = plane.cycle();
       }
+      bool delivered = (reader.m_rsp_valid && reader.m_rsp_ready) || (reader.m_dat0_valid && reader.m_dat0_ready) ||
+                       (reader.m_dat1_valid && reader.m_dat1_ready);
+      if (acceptedAt_ && delivered) deliveredAt_ = plane.cycle();
     });
     // The CompAck names the home's entry, not the line, and the read is the
     // only transaction in the plane
@@ -400,7 +411,7 @@ class HomeTimeout : public Scenario {
     if (phase_ == Phase::Gap && now >= first_ + read_ * kSpacing) {
       startRead(plane);
     } else if (phase_ == Phase::Read && plane.socket(kReader).coresIdle() && plane.quiet() && compAckAt_ &&
-               now > compAckAt_ + kAfterFree) {
+               now > compAckAt_ + kAfterFree && now > windowsEnd()) {
       judge(plane);
       for (int i = 0; i < plane.sockets(); ++i) clearLog(plane, i);
       phase_ = ++read_ < kReads ? Phase::Gap : Phase::Done;
@@ -422,7 +433,7 @@ class HomeTimeout : public Scenario {
   void startRead(Plane& plane) {
     line_ = lineAddress(kHome, 0x7300 + read_, plane.config().socket.half);
     seedLine(plane, line_, rng_);
-    memoryAt_ = acceptedAt_ = sentAt_ = arrivedAt_ = compAckAt_ = 0;
+    memoryAt_ = acceptedAt_ = sentAt_ = arrivedAt_ = compAckAt_ = deliveredAt_ = 0;
     irqs_.arm();
     reading_ = true;
     issuedAt_ = plane.cycle();
@@ -452,9 +463,16 @@ class HomeTimeout : public Scenario {
                             "reached", read_, (unsigned long long)(compAckAt_ - arrivedAt_));
     }
     judgeTimeout(plane, "ht-timeout", kHome, kUnitHt, kErrHtTimeout, line_, homeIrq, home,
-                 timeoutWindow(kTimeout, 0, arrivedAt_, memoryAt_));
+                 timeoutWindow(kTimeout, 0, arrivedAt_, memoryAt_), compAckAt_);
     judgeTimeout(plane, "ht-timeout", kReader, kUnitRt, kErrRtTimeout, line_, readerIrq, reader,
-                 timeoutWindow(kTimeout, kRtEntries, acceptedAt_, sentAt_));
+                 timeoutWindow(kTimeout, kRtEntries, acceptedAt_, sentAt_), deliveredAt_);
+  }
+
+  // The later end of the two windows, once both entries have been seen
+  uint64_t windowsEnd() const {
+    if (!memoryAt_ || !sentAt_) return ~0ull;
+    return std::max(timeoutWindow(kTimeout, 0, arrivedAt_, memoryAt_).latest,
+                    timeoutWindow(kTimeout, kRtEntries, acceptedAt_, sentAt_).latest);
   }
 
   Rng rng_;
@@ -463,7 +481,7 @@ class HomeTimeout : public Scenario {
   int read_ = 0;
   bool reading_ = false;
   uint64_t line_ = 0, first_ = 0, issuedAt_ = 0;
-  uint64_t memoryAt_ = 0, acceptedAt_ = 0, sentAt_ = 0, arrivedAt_ = 0, compAckAt_ = 0;
+  uint64_t memoryAt_ = 0, acceptedAt_ = 0, sentAt_ = 0, arrivedAt_ = 0, compAckAt_ = 0, deliveredAt_ = 0;
 };
 
 // An unknown request opcode at the home. Socket 1's RdShared of a line
@@ -589,7 +607,7 @@ class UnknownOpcode : public Scenario {
     if (memoryReads_) errors.report(plane.cycle(), "unknown-op: the home read memory for the dropped request");
     if (answers_) errors.report(plane.cycle(), "unknown-op: the home sent %d messages about the dropped request", answers_);
     judgeTimeout(plane, "unknown-op", kReader, kUnitRt, kErrRtTimeout, line_, irqs_.first(kReader), reader,
-                 timeoutWindow(kTimeout, kRtEntries, acceptedAt_, sentAt_));
+                 timeoutWindow(kTimeout, kRtEntries, acceptedAt_, sentAt_), ~0ull);
   }
 
   int op_;

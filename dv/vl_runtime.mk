@@ -6,3 +6,8 @@
 # objects instead of a compile per bench, size and level.
 $(VK_GLOBAL_OBJS): override VM_USER_CFLAGS :=
 $(VK_GLOBAL_OBJS): override OPT_GLOBAL := -O1
+
+# The bench's own sources build at USER_OPT when the build gives one
+ifdef USER_OPT
+$(VK_USER_OBJS): override OPT_FAST := $(USER_OPT)
+endif

@@ -11,13 +11,15 @@ HARNESS_CFLAGS := -std=c++17
 
 # The model and the harness build at -O2, which runs a plane faster for
 # about a fifth more compile time than -O1. Code that runs once at
-# construction stays at -O1. The coverage builds stay at -O1, because their
-# generated functions are slow to compile. Their construction code, which
+# construction stays at -O1. In the coverage builds the model's generated
+# code builds at -Os, which ran the plane tests 7 to 15% faster than -O1 and
+# 8% faster than -O2, for about two fifths more compile time than -O1. The
+# harness's own sources stay at -O1 there. The construction code, which
 # registers every coverage point, builds at -O0, where it compiles several
 # times faster and still runs only once.
 HARNESS_OPT := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 ifeq ($(COVERAGE),1)
-HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+HARNESS_OPT := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O1 USER_OPT=-O1
 endif
 
 # The harness steps its instances on several host threads. make test runs a

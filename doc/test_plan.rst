@@ -794,8 +794,9 @@ requires every ready output and ``s_apb_pready``, every valid output,
 ``rst_n`` low, from the cycle in which it falls, and names the outputs that
 are high and the transfers that the edge then makes. Until the first edge
 of the power-up reset the registers hold the simulator's random initial
-values, so that cycle is checked only in ``test-reset-first``, which
-reports what it finds there at the end of the run.
+values, and the outputs must be low there too. What the checker finds in
+that cycle is reported at the end of the run, so that it does not hide the
+run's own errors.
 
 The top's bound reset checker (``glc_top_reset_sva``) asserts that the same
 outputs are low, one assertion each, at every clock edge with ``rst_n`` low.

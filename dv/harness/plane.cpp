@@ -370,9 +370,10 @@ void Plane::tick() {
   for (int i = 0; i < config_.sockets; ++i) {
     Vglc_top& t = *tops_[i];
     // Before the first edge of the power-up reset the registers hold the
-    // simulator's random initial values, so that cycle is only checked
-    // where the run asks for it
-    if (inReset && (resetEdges_ >= 1 || !powerUp_ || config_.checkPowerUpReset)) checkResetOutputs(i);
+    // simulator's random initial values, and the outputs must be low all the
+    // same. Findings of that cycle are reported at the end of the run, so
+    // that they do not hide the run's own.
+    if (inReset) checkResetOutputs(i);
     // Enabled cycles, counted like the UNITn_EN counters from the first
     // cycle after reset
     uint64_t raw = 0;

@@ -61,9 +61,6 @@ struct PlaneConfig {
   // In every reset cycle the sockets offer on every s_* channel and take
   // every m_* channel, so that a port that is not held in reset transfers
   bool offerInReset = false;
-  // The power-up reset is checked from its first cycle too, with the
-  // findings reported at the end of the run
-  bool checkPowerUpReset = false;
 };
 
 // The transaction bound of the specification's "Failed link" section,

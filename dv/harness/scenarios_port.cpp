@@ -335,7 +335,6 @@ class ResetFirstCycle : public Scenario {
   explicit ResetFirstCycle(const RunOptions& options) : rng_(options.seed, 47) {}
   void tune(PlaneConfig& config) override {
     config.offerInReset = true;
-    config.checkPowerUpReset = true;
   }
   void begin(Plane& plane) override {
     randomTraffic(plane, rng_, kOpsPerCore, 3, 40);

@@ -57,7 +57,12 @@ Target              What it covers
                     registers the stall as the router does. Replays and the
                     first ``STBY_REQ`` under a grant in every cycle, and every
                     standby probe checked against flits held or on their
-                    way.
+                    way. In the opening traffic, under the second-flit
+                    errors and around the full replay buffer, neither side
+                    may send an idle flit without a command while a flit
+                    that the router handed over in an earlier cycle waits
+                    and a replay place is free, counted from two cycles
+                    after the ack reaches the pins.
                     A side may send no flit and must hold ``phy_sleep`` and
                     ``phy_wake_out`` low in every reset cycle from the first,
                     and twelve resets of one to eight cycles start from full
@@ -1588,10 +1593,10 @@ unit test table maps the push buffer's file to it.
 Some rows needed a check of their own to be killed, and those checks stay in
 the benches:
 
-* The full replay buffer phase of ``test-link`` counts idle flits sent with
-  a free replay place, which the Bridge interface specification forbids
-  (section "Normal operation"). M56 sends them only at seed 1, so
-  ``test-link`` runs the layout-size bench once more at seed 1.
+* ``test-link`` counts idle flits sent without a command while a flit from
+  the router is due and a replay place is free, which the Bridge interface
+  specification forbids (section "Normal operation"). M56 sends them in the
+  second-flit error phase at both sizes.
 * A phase of ``test-link`` holds side a's wake pin high for 1,600 cycles
   under full load and counts the ``AWAKE`` flits sent while a payload flit
   waits. It expects one in 8 (section "Wake", item 5), plus at most twice the

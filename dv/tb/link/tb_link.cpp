@@ -405,10 +405,11 @@ struct Bench {
   bool measure = true;
   bool trace = false;
   bool errors_expected = false;
-  // Counts idle flits that side 0 sends without a command while it holds a
-  // flit from the router and its replay buffer has a free place
+  // Counts idle flits that a side sends without a command while a flit from
+  // the router is due and its replay buffer has a free place
   bool check_held = false;
   uint64_t held_idle = 0;
+  uint64_t held_checked = 0;
   // Counts the idle flits that side 0 sends while a payload flit waits, and
   // can hold its wake pin high
   bool count_waiting = false;
@@ -769,7 +770,10 @@ struct Bench {
         }
       } else {
         st.idle_tx++;
-        if (check_held && s == 0 && c.cmd == 0 && held_flit_waits(s)) held_idle++;
+        if (check_held && c.cmd == 0) {
+          held_checked++;
+          if (held_flit_waits(s)) held_idle++;
+        }
         if (count_waiting && s == 0 && payload_waits(s) && (c.cmd == kCmdAwake) == wake_in_forced)
           idle_waiting++;
         if (c.cmd == kCmdInit && seen_up[s]) {
@@ -785,13 +789,17 @@ struct Bench {
     phy[s].push(valid, f);
   }
 
-  // Acks are taken from the acks seen at the pins five cycles before the
-  // send decision, to cover the receive registers of the link
+  // The transmit register is the link's only stage for a new flit, so a flit
+  // handed over in an earlier cycle is due. An ack frees its places for the
+  // send decision two cycles after it reaches the pins, through the receive
+  // register and the ack update of the ack round trip, and the decision is
+  // the cycle before the pins.
   bool held_flit_waits(int s) const {
     if (acked_past[s].size() < 6 || cycle < last_replay[s] + 400) return false;
-    if (new_seq[s] - acked_past[s].front() >= static_cast<uint64_t>(kBufFlits)) return false;
+    uint64_t acked_then = acked_past[s][acked_past[s].size() - 3];
+    if (new_seq[s] - acked_then >= static_cast<uint64_t>(kBufFlits)) return false;
     for (const auto& entry : offered[s])
-      if (entry.second + 2 <= cycle) return true;
+      if (entry.second < cycle) return true;
     return false;
   }
 
@@ -1099,11 +1107,15 @@ int main(int argc, char** argv) {
   b.set_latency(random_latency(), random_latency());
   b.reset_both(4);
   CHECK(b.wait_up(4000), "initial training did not finish");
+  b.check_held = true;
   b.run(20000);
+  b.check_held = false;
   b.drain("basic", 20000);
   b.check_crc_events("basic");
   int clean_ab = b.phy[0].latency;
   int clean_ba = b.phy[1].latency;
+  std::printf("  idle flits sent past a due flit: %" PRIu64 " of %" PRIu64 "\n", b.held_idle, b.held_checked);
+  CHECK(b.held_idle == 0, "%" PRIu64 " idle flits were sent while a flit was due and had a free place", b.held_idle);
   phase_done("basic traffic");
   Stats clean = b.st;
   b.measure = false;
@@ -1115,10 +1127,20 @@ int main(int argc, char** argv) {
     if (hit) second_hits++;
     return hit;
   };
+  // Side b owes nothing but its replay requests, and sends its flits
+  // without delay after each
+  uint64_t held_before = b.held_idle;
+  uint64_t checked_before = b.held_checked;
+  b.check_held = true;
   b.run(15000);
+  b.check_held = false;
   b.drain("second flit", 20000);
   b.phy[0].force = nullptr;
   CHECK(second_hits > 0, "no second flit was hit");
+  std::printf("  idle flits sent past a due flit: %" PRIu64 " of %" PRIu64 "\n", b.held_idle - held_before,
+              b.held_checked - checked_before);
+  CHECK(b.held_idle == held_before, "%" PRIu64 " idle flits were sent while a flit was due and had a free place",
+        b.held_idle - held_before);
   phase_done("second flit errors");
 
   // Errors on idle flits, which carry acks and credits
@@ -1279,9 +1301,9 @@ int main(int argc, char** argv) {
   b.drain("full replay buffer", 30000);
   b.check_held = false;
   CHECK(b.st.full_cycles > full_before, "the replay buffer never filled");
-  std::printf("  cycles with a full replay buffer: %" PRIu64 ", idle flits sent past a held flit: %" PRIu64 "\n",
+  std::printf("  cycles with a full replay buffer: %" PRIu64 ", idle flits sent past a due flit: %" PRIu64 "\n",
               b.st.full_cycles - full_before, b.held_idle);
-  CHECK(b.held_idle == 0, "side a sent %" PRIu64 " idle flits while it held a flit and had a free place",
+  CHECK(b.held_idle == 0, "%" PRIu64 " idle flits were sent while a flit was due and had a free place",
         b.held_idle);
   b.snd[0].load = 0.8;
   b.rcv[1].max_delay = 8;

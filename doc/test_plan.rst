@@ -97,7 +97,9 @@ Target              What it covers
                     some rounds and a wake from either side, and over four
                     rounds in which a credit free reaches side a with its gate
                     shut and its PHY asleep. The gate must shut, and such a
-                    free must arrive at least once.
+                    free must arrive at least once. Each of the 24 rounds must
+                    reach standby within twice the entry bound, counted from
+                    the last free, credit, ack or flit still pending.
 ``test-link-long``  Outside ``make test``: the same with a busy run of
                     1,200,000 cycles at 1e-6 (DR7) and a longer standby run
                     with bit errors.

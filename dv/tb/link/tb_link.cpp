@@ -1974,6 +1974,7 @@ int main(int argc, char** argv) {
     b.stby_idle[0] = 32;
     b.stby_idle[1] = 400;
     uint64_t gated_before = b.gated_cycles;
+    uint64_t slowest_entry = 0;
     for (int round = 0; round < 24; round++) {
       const int delays[3] = {4, 12, 40};
       b.end[0].sleep_delay = delays[round % 3];
@@ -1986,9 +1987,20 @@ int main(int argc, char** argv) {
       b.traffic(0.5);
       b.run(200 + rand_below(400));
       b.snd[0].stop_new = b.snd[1].stop_new = true;
+
+      // The standby bound counts from the last activity, and side a's router
+      // can free its last place up to 2,000 cycles after the traffic stops
       uint64_t begin = cycle;
-      while (!(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep) && cycle - begin < 4 * b.standby_bound()) b.tick();
-      CHECK(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep, "gated round %d: the link did not reach standby", round);
+      uint64_t last_busy = cycle;
+      while (!(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep) && cycle - last_busy <= 2 * b.standby_bound() &&
+             cycle - begin < 30000) {
+        if (!b.drained()) last_busy = cycle;
+        b.tick();
+      }
+      CHECK(b.dut[0]->phy_sleep && b.dut[1]->phy_sleep,
+            "gated round %d: the link did not reach standby %" PRIu64 " cycles after its last activity", round,
+            cycle - last_busy);
+      slowest_entry = std::max(slowest_entry, cycle - last_busy);
       b.run(100 + rand_below(1500));
       b.snd[rand_below(2)].inject = 1 + static_cast<int>(rand_below(2));
       b.quiesce("gated standby", 30000);
@@ -2031,6 +2043,7 @@ int main(int argc, char** argv) {
     std::printf("  %" PRIu64 " cycles compared, %" PRIu64 " with the gate shut, %" PRIu64
                 " differed, %d frees with the gate shut\n",
                 b.twin_cycles, b.gated_cycles - gated_before, b.twin_diffs, late_frees);
+    std::printf("  slowest standby entry %" PRIu64 " cycles after the last activity\n", slowest_entry);
     CHECK(b.gated_cycles > gated_before, "the gate of side a never shut");
     phase_done("gated clock, test mode");
   }

@@ -15,25 +15,6 @@ constexpr int kErrUnexpectedHome = 4;
 
 int command(const Flit& flit) { return static_cast<int>(flit.bits(kCtrlLsb + 2, 3)); }
 
-struct ErrorLog {
-  uint32_t info = 0, irqStatus = 0;
-  uint64_t addr = 0;
-  bool irq = false;
-  bool valid() const { return info & 1; }
-  int code() const { return (info >> 8) & 0xf; }
-  int unit() const { return (info >> 4) & 7; }
-};
-
-ErrorLog readLog(Plane& plane, int i) {
-  ErrorLog log;
-  log.info = plane.apb(i, false, kRegErrInfo, 0).data;
-  log.irqStatus = plane.apb(i, false, kRegIrqStatus, 0).data;
-  log.addr = plane.apb(i, false, kRegErrAddrLo, 0).data |
-             (static_cast<uint64_t>(plane.apb(i, false, kRegErrAddrHi, 0).data & 3) << 32);
-  log.irq = plane.top(i).irq;
-  return log;
-}
-
 // Firmware clears the log and every interrupt status bit
 void clearLog(Plane& plane, int i) {
   plane.apb(i, true, kRegErrInfo, 3);

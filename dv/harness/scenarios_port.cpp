@@ -14,28 +14,6 @@ void access(Plane& plane, int socket, int core, OpKind kind, uint64_t line, int 
   plane.socket(socket).enqueue(core, CoreOp{kind, line, delay});
 }
 
-// Random reads, writes and flushes by every core on new lines of every home
-void randomTraffic(Plane& plane, Rng& rng, int opsPerCore, int linesPerHome, int maxDelay) {
-  std::vector<uint64_t> lines;
-  int half = plane.config().socket.half;
-  for (int home = 0; home < plane.sockets(); ++home) {
-    for (int j = 0; j < linesPerHome; ++j) {
-      uint64_t line = lineAddress(home, 0x20000 + rng.below(1 << 20), half);
-      seedLine(plane, line, rng);
-      lines.push_back(line);
-    }
-  }
-  for (int s = 0; s < plane.sockets(); ++s) {
-    for (int c = 0; c < plane.socket(s).cores(); ++c) {
-      for (int n = 0; n < opsPerCore; ++n) {
-        uint64_t pick = rng.below(100);
-        OpKind kind = pick < 50 ? OpKind::Read : pick < 85 ? OpKind::Write : OpKind::Flush;
-        access(plane, s, c, kind, lines[rng.below(lines.size())], static_cast<int>(rng.below(maxDelay)));
-      }
-    }
-  }
-}
-
 // Steps that run one after another, each once the plane is quiet
 class Steps : public Scenario {
  public:
@@ -337,13 +315,13 @@ class ResetFirstCycle : public Scenario {
     config.offerInReset = true;
   }
   void begin(Plane& plane) override {
-    randomTraffic(plane, rng_, kOpsPerCore, 3, 40);
+    randomShare(plane, rng_, kOpsPerCore, 3, 40, 0x20000);
     resetAt_ = plane.cycle() + 400 + rng_.below(600);
   }
   void tick(Plane& plane) override {
     if (resets_ >= kResets || plane.cycle() < resetAt_) return;
     if (plane.quiet()) {
-      randomTraffic(plane, rng_, kOpsPerCore, 3, 40);
+      randomShare(plane, rng_, kOpsPerCore, 3, 40, 0x20000);
       resetAt_ = plane.cycle() + 100 + rng_.below(200);
       return;
     }
@@ -353,7 +331,7 @@ class ResetFirstCycle : public Scenario {
     plane.reset(length);
     plane.run(length);
     ++resets_;
-    randomTraffic(plane, rng_, kOpsPerCore, 3, 40);
+    randomShare(plane, rng_, kOpsPerCore, 3, 40, 0x20000);
     resetAt_ = plane.cycle() + 400 + rng_.below(600);
   }
   bool done(Plane& plane) override { return resets_ >= kResets && coresIdle(plane); }

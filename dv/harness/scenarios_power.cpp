@@ -80,28 +80,6 @@ void printWindow(Plane& plane, const std::vector<Plane::EnableCounts>& counts,
   }
 }
 
-// Random reads, writes and flushes on a few lines of every home
-void randomShare(Plane& plane, Rng& rng, int opsPerCore, int linesPerHome, int maxDelay) {
-  std::vector<uint64_t> lines;
-  int half = plane.config().socket.half;
-  for (int home = 0; home < plane.sockets(); ++home) {
-    for (int j = 0; j < linesPerHome; ++j) {
-      uint64_t line = lineAddress(home, 0x6000 + rng.below(1 << 20), half);
-      seedLine(plane, line, rng);
-      lines.push_back(line);
-    }
-  }
-  for (int s = 0; s < plane.sockets(); ++s) {
-    for (int c = 0; c < plane.socket(s).cores(); ++c) {
-      for (int n = 0; n < opsPerCore; ++n) {
-        uint64_t pick = rng.below(100);
-        OpKind kind = pick < 50 ? OpKind::Read : pick < 85 ? OpKind::Write : OpKind::Flush;
-        plane.socket(s).enqueue(c, CoreOp{kind, lines[rng.below(lines.size())], static_cast<int>(rng.below(maxDelay))});
-      }
-    }
-  }
-}
-
 // A raw RdShared of a line at the farthest home and a ConsultShared of an own
 // line on every socket, presented in the next cycle
 void firstRequests(Plane& plane, Rng& rng, uint64_t index) {

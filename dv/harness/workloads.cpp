@@ -18,6 +18,37 @@ void seedLine(Plane& plane, uint64_t line, Rng& rng) {
   plane.ref().setMemory(line, stamp);
 }
 
+void randomShare(Plane& plane, Rng& rng, int opsPerCore, int linesPerHome, int maxDelay, uint64_t firstIndex) {
+  std::vector<uint64_t> lines;
+  int half = plane.config().socket.half;
+  for (int home = 0; home < plane.sockets(); ++home) {
+    for (int j = 0; j < linesPerHome; ++j) {
+      uint64_t line = lineAddress(home, firstIndex + rng.below(1 << 20), half);
+      seedLine(plane, line, rng);
+      lines.push_back(line);
+    }
+  }
+  for (int s = 0; s < plane.sockets(); ++s) {
+    for (int c = 0; c < plane.socket(s).cores(); ++c) {
+      for (int n = 0; n < opsPerCore; ++n) {
+        uint64_t pick = rng.below(100);
+        OpKind kind = pick < 50 ? OpKind::Read : pick < 85 ? OpKind::Write : OpKind::Flush;
+        plane.socket(s).enqueue(c, CoreOp{kind, lines[rng.below(lines.size())], static_cast<int>(rng.below(maxDelay))});
+      }
+    }
+  }
+}
+
+ErrorLog readLog(Plane& plane, int i) {
+  ErrorLog log;
+  log.info = plane.apb(i, false, kRegErrInfo, 0).data;
+  log.irqStatus = plane.apb(i, false, kRegIrqStatus, 0).data;
+  log.addr = plane.apb(i, false, kRegErrAddrLo, 0).data |
+             (static_cast<uint64_t>(plane.apb(i, false, kRegErrAddrHi, 0).data & 3) << 32);
+  log.irq = plane.top(i).irq;
+  return log;
+}
+
 bool coresIdle(Plane& plane) {
   for (int i = 0; i < plane.sockets(); ++i) {
     if (!plane.socket(i).coresIdle()) return false;
@@ -2395,24 +2426,6 @@ bool writeTable(Plane& p, int owner, uint32_t word) {
   write(owner, kRegRouteOwn);
   for (int k = 0; k < p.dimension(); ++k) write(owner ^ (1 << k), kRegRouteOwn + 8 + 8 * k);
   return good;
-}
-
-struct ErrorLog {
-  uint32_t info = 0, irqStatus = 0;
-  uint64_t addr = 0;
-  bool irq = false;
-  bool valid() const { return info & 1; }
-  int code() const { return (info >> 8) & 0xf; }
-  int unit() const { return (info >> 4) & 7; }
-};
-
-ErrorLog readLog(Plane& p, int i) {
-  ErrorLog log;
-  log.info = p.apb(i, false, kRegErrInfo, 0).data;
-  log.irqStatus = p.apb(i, false, kRegIrqStatus, 0).data;
-  log.addr = p.apb(i, false, kRegErrAddrLo, 0).data | (static_cast<uint64_t>(p.apb(i, false, kRegErrAddrHi, 0).data & 3) << 32);
-  log.irq = p.top(i).irq;
-  return log;
 }
 
 // ErrRsp after a wrong route-table entry. Under quiesce, the table of

@@ -39,6 +39,23 @@ struct RunOptions {
 // Seeds a line's memory at its home and in the reference model
 void seedLine(Plane& plane, uint64_t line, Rng& rng);
 
+// Random reads, writes and flushes by every core on a few new lines of
+// every home, the line indices drawn from firstIndex on
+void randomShare(Plane& plane, Rng& rng, int opsPerCore, int linesPerHome, int maxDelay,
+                 uint64_t firstIndex = 0x6000);
+
+// The error log registers of one instance, read over APB, and its irq pin
+struct ErrorLog {
+  uint32_t info = 0, irqStatus = 0;
+  uint64_t addr = 0;
+  bool irq = false;
+  bool valid() const { return info & 1; }
+  int code() const { return (info >> 8) & 0xf; }
+  int unit() const { return (info >> 4) & 7; }
+};
+
+ErrorLog readLog(Plane& plane, int i);
+
 // No core of any socket has work left
 bool coresIdle(Plane& plane);
 

@@ -1424,9 +1424,9 @@ function that registers the coverage points of a model is split into pieces
 (``--output-split-cfuncs 500``), because in one piece it had not compiled
 after half an hour for the home tracker's testbench.
 
-In ``bash .ci/run`` at seed 7 every unit reached 97.8% or more of its lines
-and 98.1% or more of its branches (the design 99.4% and 99.2%, with 42
-waived locations), and all 88 functional bins were hit over the 73 tests of
+In ``bash .ci/run`` at seed 7 every unit reached 97.9% or more of its lines
+and 98.2% or more of its branches (the design 99.6% and 99.5%, with 43
+waived locations), and all 88 functional bins were hit over the 84 tests of
 ``make test``.
 
 Lines and branches

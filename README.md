@@ -132,7 +132,7 @@ says on which RTL when it is not this release's.
 | Pushes never read and extra flits, wrong-guess workloads | at most the derived bounds | every short form within its bounds in `make test` | `make test-push-halo-shift-short`, `-skip-short`, `make test-push-migratory-short` |
 | Last transaction to every link in standby, 8 sockets | 1,000 cycles or fewer | 368 cycles, met | `make run-idle-power` |
 | Clock-enable duty when idle, `UNIT8_EN` counted | below 5% | 0.00% on every instance, met | `make run-idle-power` |
-| The same with lines armed at the start of the idle window | 1,000 cycles, below 5% | 333 cycles and 0.00% in the first window on the previous RTL; the run then failed on a harness counter check that was fixed afterwards, and was not run again | `make run-idle-power-armed` |
+| The same with lines armed at the start of the idle window | 1,000 cycles, below 5% | 333 and 368 cycles, 0.00% in both windows, met | `make run-idle-power-armed` |
 | Setup slack at 360 MHz, full size, slow corner | no negative slack | +41.4 ps worst, 0 total, estimate of the routed result +2 ps, met | `make synth` |
 | Setup slack per unit, full size | no negative slack, positive estimate | every unit met; the thinnest estimates are `glc_link` at +0.001 ps and `glc_msg` at +5 ps | `make synth-units` |
 | Paths from an input port to an output port without a register | only those a handshake or the specification needs | 27 pairs in seven units, each listed with its reason in `syn/README.rst` | `make synth-units` |
@@ -148,7 +148,6 @@ says on which RTL when it is not this release's.
 ## Known issues
 
 - The customer's four lines (`make run-customer`) were run on this RTL while a 2-core CI run and the 200-step quiet halo shared the machine, so their times (13.9, 22.5, 1.2 and 3.6 minutes) do not measure the 20-minute limit, which is for an idle machine. On the previous RTL, idle, they took 8.0, 7.1, 0.8 and 1.5 minutes. `make test-push-share` and `make test-push-share-failed` against `--no-push` were not run on this RTL.
-- `run-idle-power-armed` stopped on the previous RTL on a harness check of the bank enable counters, which the power manager counts a cycle late; the harness was fixed, and the run was not repeated.
 - The estimate of the routed result is thin at full size: +2 ps for the whole top (`make synth`), on the path from a home tracker entry's valid bit into the scheduler's consult address register. Synthesis runs of close RTL move by tens of picoseconds.
 - CI on 2 cores misses its 65 minutes: a whole run took 92.1 minutes (Continuous integration). The test phase spent 6,048 s of CPU, and `test-ht` alone 452 s in the 8-core run.
 - A push-served read gives up its line-buffer slot once the socket has taken the push's data, and the home's later DataS for it is dropped, so the beats of a WriteBack that reuses the tag enter the slot while the read's entry is still active (its `s_req` waits on `s_req_ready` until the entry frees). Beats that waited for the entry to free could deadlock, because they would hold up snoop lines on their lane.

@@ -14,22 +14,12 @@ void access(Plane& plane, int socket, int core, OpKind kind, uint64_t line, int 
   plane.socket(socket).enqueue(core, CoreOp{kind, line, delay});
 }
 
-// Steps that run one after another, each once the plane is quiet
-class Steps : public Scenario {
+// A script that ends when its steps say so, or at once on stop()
+class Steps : public Script {
  public:
-  void tick(Plane& plane) override {
-    react(plane);
-    if (next_ < steps_.size() && plane.cycle() >= waitUntil_ && plane.quiet()) steps_[next_++](plane);
-  }
   bool done(Plane&) override { return next_ >= steps_.size() && finished_; }
 
  protected:
-  using Step = std::function<void(Plane&)>;
-  virtual void react(Plane&) {}
-  void add(Step step) { steps_.push_back(std::move(step)); }
-  void pause(uint64_t cycles) {
-    add([this, cycles](Plane& plane) { waitUntil_ = plane.cycle() + cycles; });
-  }
   void stop() {
     next_ = steps_.size();
     finished_ = true;
@@ -38,9 +28,6 @@ class Steps : public Scenario {
     add([this](Plane&) { finished_ = true; });
   }
 
-  std::vector<Step> steps_;
-  size_t next_ = 0;
-  uint64_t waitUntil_ = 0;
   bool finished_ = false;
 };
 

@@ -1147,29 +1147,6 @@ class AllToAll : public Scenario {
   RunOptions options_;
 };
 
-// Steps that run one after another, each once the plane is quiet
-class Script : public Scenario {
- public:
-  void tick(Plane& plane) override {
-    react(plane);
-    bool settled = settled_ ? settled_(plane) : plane.quiet();
-    if (next_ < steps_.size() && plane.cycle() >= waitUntil_ && settled) steps_[next_++](plane);
-  }
-  bool done(Plane& plane) override { return next_ >= steps_.size() && plane.cycle() >= waitUntil_; }
-
- protected:
-  using Step = std::function<void(Plane&)>;
-  virtual void react(Plane&) {}
-  void add(Step step) { steps_.push_back(std::move(step)); }
-  void pause(uint64_t cycles) {
-    add([this, cycles](Plane& plane) { waitUntil_ = plane.cycle() + cycles; });
-  }
-  std::vector<Step> steps_;
-  size_t next_ = 0;
-  uint64_t waitUntil_ = 0;
-  std::function<bool(Plane&)> settled_;  // when to start the next step, quiet if empty
-};
-
 // The refused requests of plane2 in the socket port's log: the first
 // refusal of each socket with the others as overflow. Firmware then clears
 // both logs, so that any later error raises the interrupt again.

@@ -1,8 +1,10 @@
 // Workloads and directed scenarios that drive a plane
 #pragma once
 
+#include <functional>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "plane.h"
 
@@ -84,6 +86,29 @@ class Scenario {
   virtual bool done(Plane&) = 0;
   virtual void finish(Plane&) {}
   virtual void figures(RunFigures&) const {}
+};
+
+// Steps that run one after another, each once the plane is quiet
+class Script : public Scenario {
+ public:
+  void tick(Plane& plane) override {
+    react(plane);
+    bool settled = settled_ ? settled_(plane) : plane.quiet();
+    if (next_ < steps_.size() && plane.cycle() >= waitUntil_ && settled) steps_[next_++](plane);
+  }
+  bool done(Plane& plane) override { return next_ >= steps_.size() && plane.cycle() >= waitUntil_; }
+
+ protected:
+  using Step = std::function<void(Plane&)>;
+  virtual void react(Plane&) {}
+  void add(Step step) { steps_.push_back(std::move(step)); }
+  void pause(uint64_t cycles) {
+    add([this, cycles](Plane& plane) { waitUntil_ = plane.cycle() + cycles; });
+  }
+  std::vector<Step> steps_;
+  size_t next_ = 0;
+  uint64_t waitUntil_ = 0;
+  std::function<bool(Plane&)> settled_;  // when to start the next step, quiet if empty
 };
 
 std::unique_ptr<Scenario> makeScenario(const RunOptions& options, std::string* error);

@@ -35,6 +35,7 @@ module glc_rt_sva (
     input [`GLC_RT_IDX_W-1:0] rd_index,
     input alloc_valid,
     input alloc_local,
+    input push_valid,
     input push_serve,
     input push_serve_slot,
     input [`GLC_TRK_BANKS-1:0] line_bank,
@@ -145,14 +146,17 @@ module glc_rt_sva (
       {rt_msg_req_op, rt_msg_req_tag, rt_msg_req_addr}
   ));
 
+  // The line write of the cycle: a grant's data, or a served push. The home's
+  // data for a read that a push has served is granted and not written.
+  wire line_write = grant_write || push_serve_slot;
+  wire [`GLC_RT_IDX_W-1:0] line_index = push_serve_slot ? push_serve_index : dat_index;
+
   // A line buffer read never shares its bank with the line write of the cycle
   a_read_write_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_in && rd_issue |-> dat_index[`GLC_TRK_BANK_W-1:0] != rd_index[`GLC_TRK_BANK_W-1:0]);
+      line_write && rd_issue |-> line_index[`GLC_TRK_BANK_W-1:0] != rd_index[`GLC_TRK_BANK_W-1:0]);
 
   // The registered bank of the line write is the bank that the write takes
-  wire line_write = grant_write || push_serve_slot;
-  wire [`GLC_RT_IDX_W-1:0] line_index = push_serve_slot ? push_serve_index : dat_index;
   a_line_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_bank == (line_write ? 4'b0001 << line_index[`GLC_TRK_BANK_W-1:0] : 4'b0000));
@@ -160,8 +164,10 @@ module glc_rt_sva (
   // WriteBack's beats on the same tag stay in the slot
   a_served_no_write :
   assert property (@(posedge clk) disable iff (!rst_n) grant_write |-> !served[dat_index]);
-  a_one_line_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(grant_in && push_serve_slot));
+  // Intake pauses while a push is compared, so no grant meets the push's
+  // decision and the line buffer takes one line write a cycle
+  a_push_decide_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !grant_in);
 
   // A WriteBack beat that the socket port counts as delivered may still wait
   // in a data input register or the line buffer's stage. No WriteBack or
@@ -221,6 +227,7 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .rd_index(rd_index),
     .alloc_valid(alloc_valid),
     .alloc_local(alloc_local),
+    .push_valid(push_valid),
     .push_serve(push_serve),
     .push_serve_slot(push_serve_slot),
     .line_bank(line_bank),

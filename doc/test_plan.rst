@@ -229,7 +229,14 @@ Target              What it covers
                     must have its beats taken first, must not be taken itself
                     in the 20 cycles before the home's DataS for the read
                     arrives, and must then leave after the read's CompAck with
-                    its own data. Snoop beats offered on lane 0 before their
+                    its own data. The home's DataS for a read that a push has
+                    served is offered 1 to 8 cycles after the DataS of a second
+                    read whose line buffer slot is in the same bank, so that in
+                    one step it is taken in the cycle in which that bank is
+                    read for the second read's grant data. Both reads must
+                    complete once, the served one with the push's data and the
+                    other with its own, each with its CompAck and with nothing
+                    else sent. Snoop beats offered on lane 0 before their
                     answer, with a WriteBack's beats behind them, must all be
                     taken within 40 cycles while the answer is withheld, and
                     no data may leave before it. SnpRspData with ``SHARED``

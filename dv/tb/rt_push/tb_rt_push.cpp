@@ -802,6 +802,60 @@ static void test_push_read_writeback(Bench &b) {
   finish(b);
 }
 
+// The home's DataS for a read that a push has served is taken but not
+// written, so its slot's bank stays free for a read. A second read whose slot
+// shares that bank gets its DataS first, and the served read's DataS follows
+// 1 to 8 cycles later, so that in one step it is taken in the cycle in which
+// the line buffer is read for the second read's grant data. Each read must
+// end once, with the push's data and its own data respectively, and get its
+// CompAck, and nothing else may be sent.
+static void test_served_grant_bank(Bench &b) {
+  test_name = "served DataS beside a read of its bank";
+  const int served_tag = 24, other_tag = 8;
+  for (int offset = 1; offset <= 8; offset++) {
+    b.reset();
+    uint64_t served_line = remote_line();
+    uint64_t other_line = remote_line();
+    while (other_line == served_line) other_line = remote_line();
+    Line pushed = random_line();
+    Line own = random_line();
+    b.request(SREQ_RD_SHARED, served_tag, served_line);
+    b.request(SREQ_RD_SHARED, other_tag, other_line);
+    b.run_until([&] { return b.find_req(served_line) && b.find_req(other_line); });
+    b.push(0x33, served_line, pushed);
+    b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, served_line) != nullptr; });
+    const Out *a = b.find_rsp(OP_PUSH_ACK, served_line);
+    CHECK(a && a->tag == 0x33 && a->flags == (FLAG_KEPT | FLAG_LATE), "PushAck flags %d at offset %d",
+          a ? a->flags : -1, offset);
+
+    b.home_dat(OP_DATA_S, other_tag, 0x40, home_of(other_line), own);
+    b.home_dat(OP_DATA_S, served_tag, 0x41, home_of(served_line), pushed, offset);
+    bool acked = b.run_until(
+        [&] { return b.find_rsp(OP_COMP_ACK, served_line) && b.find_rsp(OP_COMP_ACK, other_line); }, 200);
+    CHECK(acked, "CompAcks missing at offset %d", offset);
+    b.run(20);
+
+    // Socket side
+    CHECK(b.grants.count(served_tag) && b.grants[served_tag].op == MRSP_GRANT_S &&
+              b.grants[served_tag].beats == 2 && b.grants[served_tag].data == pushed,
+          "served read not completed once with the push data at offset %d", offset);
+    CHECK(b.grants.count(other_tag) && b.grants[other_tag].op == MRSP_GRANT_S &&
+              b.grants[other_tag].beats == 2 && b.grants[other_tag].data == own,
+          "second read not completed once with its own data at offset %d", offset);
+    CHECK(b.done_tags.size() == 2, "%zu completions for two reads at offset %d", b.done_tags.size(), offset);
+
+    // Home side
+    const Out *served_ack = b.find_rsp(OP_COMP_ACK, served_line);
+    const Out *other_ack = b.find_rsp(OP_COMP_ACK, other_line);
+    CHECK(served_ack && served_ack->tag == 0x41 && other_ack && other_ack->tag == 0x40,
+          "CompAck tags at offset %d", offset);
+    CHECK(b.mrsp_home.size() == 3 && b.mreq.size() == 2 && b.mdat_home.empty() && b.msnp.empty(),
+          "%zu responses, %zu requests, %zu data messages and %zu snoops at offset %d", b.mrsp_home.size(),
+          b.mreq.size(), b.mdat_home.size(), b.msnp.size(), offset);
+    finish(b);
+  }
+}
+
 // Snoop data before the snoop answer, on one lane with a WriteBack's beats
 // behind it. Both snoop beats and the WriteBack's beats are taken while the
 // answer is still held back by the socket, and SnpRspData follows the answer.
@@ -1476,6 +1530,7 @@ int main(int argc, char **argv) {
       {"push during own RdShared", [&] { test_push_during_read(b); }},
       {"ErrRsp to a read served by a push", [&] { test_push_read_error(b); }},
       {"WriteBack on the tag of a served read", [&] { test_push_read_writeback(b); }},
+      {"served DataS beside a read of its bank", [&] { test_served_grant_bank(b); }},
       {"snoop beats before the answer", [&] { test_snoop_beats_first(b); }},
       {"LATE only on a push that served a read", [&] { test_late_flag(b); }},
       {"hit against SnpInv (DR2)", [&] { test_hit_snoop(b); }},

@@ -146,8 +146,10 @@ module glc_rt_sva (
       {rt_msg_req_op, rt_msg_req_tag, rt_msg_req_addr}
   ));
 
-  // The line write of the cycle: a grant's data, or a served push. The home's
-  // data for a read that a push has served is granted and not written.
+  // The line write of the cycle is a grant's data or a push decided as a
+  // serve. Such a push writes its slot even when the entry leaves its open
+  // read in the compare cycle and the serve turns into a drop. The home's data
+  // for a read that a push has served is granted and not written.
   wire line_write = grant_write || push_serve_slot;
   wire [`GLC_RT_IDX_W-1:0] line_index = push_serve_slot ? push_serve_index : dat_index;
 

@@ -89,8 +89,9 @@ The tests are listed in `doc/test_plan.rst` and the tests that fail today in `dv
 
 Release 1.0 builds every unit and feature of the specification and tests
 them at the top level. Software reads register map version 2 in
-`ID.VERSION` (`ID` reads 0x474C4302). No test shows data corruption or a
-hang.
+`ID.VERSION` (`ID` reads 0x474C4302). No test of `make test` shows data
+corruption or a hang. A random run of the requester tracker push bench
+outside it found a coherence fault, which stands in the known issues.
 
 This version repairs nine faults seen at the ports of the previous one: a
 deadlock of the socket port between held snoop answers, snoop lines and a
@@ -102,11 +103,14 @@ cycle of reset; home tracker timeouts that were never reported; an unknown
 request opcode dropped without an error; registers that moved on clock
 edges of a gated unit with `test_mode` high; and pool checkers that fired
 on a legal write of the home tracker split. Each has a plane test and a
-unit bench case that fail on the previous RTL. The RTL of commit 36503bd
-is that of this release. Its synthesis at full size, the layout of the five
-changed units, their routed equivalence and the gate-level runs were made
-on that RTL, and the other five units' layouts are of earlier commits whose
-RTL of those units is the same.
+unit bench case that fail on the previous RTL. The synthesis at full size,
+the layout of the five changed units, their routed equivalence and the
+gate-level runs were made on the RTL of commit 36503bd, and the other five
+units' layouts are of earlier commits whose RTL of those units is the same.
+This release differs from commit 36503bd only in the requester tracker's
+bound checker (`rtl/sva/rt_sva.sv`), which is not part of the synthesized
+netlist. No layout took an ECO or a metal change, so the tree holds no ECO
+scripts.
 
 ## Results
 
@@ -153,6 +157,8 @@ says on which RTL when it is not this release's.
 - A push-served read gives up its line-buffer slot once the socket has taken the push's data, and the home's later DataS for it is dropped, so the beats of a WriteBack that reuses the tag enter the slot while the read's entry is still active (its `s_req` waits on `s_req_ready` until the entry frees). Beats that waited for the entry to free could deadlock, because they would hold up snoop lines on their lane.
 - While a replay is due but has not started, idle flits carry the sequence number of the next new flit rather than the oldest unacknowledged one. A receiver that sees the gap asks for a REPLAY of the same flits, which does not count toward the replay limit.
 - The socket-port deadlock and the pool checker faults are reproduced at full size only, by directed tests, because the plane harness builds only at full size. Random sharing on four sockets at full size, with the sockets taking `m_*` in 80% of the cycles, did not wedge on the previous RTL at seeds 1 to 6.
+- An Upgrade that the socket sends after the requester tracker has checked a SnpInv for its line, and before the socket takes that SnpInv, leaves as Upgrade and not as RdOwn. When the home's DataS for an earlier read of the line that a push served is ordered after the SnpInv, the home lists the socket as a sharer again and answers the Upgrade with CompUpgrade, so the socket gets `UPGRADE_DONE` for a line it no longer holds (interface, "Transactions") and a later WriteBack can overwrite the remote write. The push bench at commit a03ed66 shows it at seed 18 (`--seed=18`); at this release the bench's stream is shifted, seeds 1 to 80 pass, and no plane run with eager push settings reached it.
+- The requester tracker push bench counts a read that completes from the push buffer while a PushAck for its line is still owed as served by the push, and then expects `LATE`, which the specification gives only for a read that was outstanding when the push was decided (interface, "Push at the consumer"). The push bench at commit a03ed66 fails so at seed 5.
 - A push that waited for the home tracker and comes back LATE or SERVED_LATE still shortens its consumer's delay, because the report does not say that the push waited.
 - A socket's newer requests can take the entry that the home tracker holds for its retried request, because the held entry goes to the source's next request, so the transaction bound's retry term assumes more than the design guarantees.
 - `glc_pm` keeps a path from `push_idle` to `pm_unit_en[8]` without a register, through the push gate's quiesce term.

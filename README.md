@@ -117,8 +117,8 @@ scripts.
 Each figure was measured with the make target named, at seed 7, except the
 random-share rows (seed 3) and the idle and gate-level rows (seed 1). The
 figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from the CI run of commit f7e11fc, whose RTL is this release's. A row
-says on which RTL when it is not this release's.
+come from the CI run of commit 278fe23, whose RTL and tests are this
+release's. A row says on which RTL when it is not this release's.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -153,7 +153,7 @@ says on which RTL when it is not this release's.
 
 - The customer's four lines (`make run-customer`) were run on this RTL while a 2-core CI run and the 200-step quiet halo shared the machine, so their times (13.9, 22.5, 1.2 and 3.6 minutes) do not measure the 20-minute limit, which is for an idle machine. On the previous RTL, idle, they took 8.0, 7.1, 0.8 and 1.5 minutes. `make test-push-share` and `make test-push-share-failed` against `--no-push` were not run on this RTL.
 - The estimate of the routed result is thin at full size: +2 ps for the whole top (`make synth`), on the path from a home tracker entry's valid bit into the scheduler's consult address register. Synthesis runs of close RTL move by tens of picoseconds.
-- CI on 2 cores misses its 65 minutes: a whole run took 92.1 minutes (Continuous integration). The test phase spent 6,048 s of CPU, and `test-ht` alone 452 s in the 8-core run.
+- CI on 2 cores misses its 65 minutes: a whole run took 70.6 minutes (Continuous integration). The test phase spent 4,839 s of CPU, and `test-ht` alone 381 s in the 8-core run.
 - A push-served read gives up its line-buffer slot once the socket has taken the push's data, and the home's later DataS for it is dropped, so the beats of a WriteBack that reuses the tag enter the slot while the read's entry is still active (its `s_req` waits on `s_req_ready` until the entry frees). Beats that waited for the entry to free could deadlock, because they would hold up snoop lines on their lane.
 - While a replay is due but has not started, idle flits carry the sequence number of the next new flit rather than the oldest unacknowledged one. A receiver that sees the gap asks for a REPLAY of the same flits, which does not count toward the replay limit.
 - The socket-port deadlock and the pool checker faults are reproduced at full size only, by directed tests, because the plane harness builds only at full size. Random sharing on four sockets at full size, with the sockets taking `m_*` in 80% of the cycles, did not wedge on the previous RTL at seeds 1 to 6.
@@ -164,7 +164,7 @@ says on which RTL when it is not this release's.
 - `glc_pm` keeps a path from `push_idle` to `pm_unit_en[8]` without a register, through the push gate's quiesce term.
 - `test-push-late` reads 200 cycles past the earliest arrival of a push, so a change in link wake time or PHY latency can move its reads onto that arrival.
 - `test-test-mode-push` runs outside `make test` (210 s of CPU) and prints the push gate's state with lines armed instead of checking it, because the gate may close while lines are only armed.
-- `test-ht` spent 452 s of CPU in the CI run, four times the previous figure. Its new `test_mode` runs take about a third of its full-size half, and where the rest of the rise comes from was not measured.
+- `test-ht` spent 381 s of CPU in the 8-core CI run, over three times its figure before the `test_mode` runs were added. Its new `test_mode` runs take about a third of its full-size half, and where the rest of the rise comes from was not measured.
 - The layout is made unit by unit, because the whole top at the layout size did not route in two attempts, and hold repair adds many buffers at the fast corner because the port budgets keep 440 ps of clock latency.
 - `glc_rt_table` is proved only inside its unit's equivalence job, because its registers run on four gated bank clocks.
 - The synthesized layout-size netlists of `glc_rt`, `glc_ht` and the whole top were left undecided by the equivalence checker after 1,500 s on an earlier RTL and were not checked again.
@@ -193,21 +193,16 @@ the coverage report, the proofs and the mutant rows. Each keeps its log in
 `build/logs/ci-PHASE.log`, and a failing phase fails the run. CI must end
 within 30 minutes on 8 cores and within 65 minutes on 2.
 
-On a clean clone of commit f7e11fc, whose RTL is this release's, with an
-empty home folder on an otherwise idle machine, `bash .ci/run` took 25.7
-minutes on 8 cores: lint 4.0, elab 1.0, prebuild 6.6, test 19.0, formal 2.9
-and mutants 16.2 minutes, with 10,973 s of CPU time over the phases. Every
-phase passed but the mutants, where M56 survived a change of the link
-testbench's traffic. A new link testbench check now kills it. On 2 cores
-(`taskset -c 0,1`, the other six cores busy with long harness runs) a clean
-clone of commit f078c25, which has that check, took 92.1 minutes: lint
-6.1, elab 1.3, prebuild 21.5, test 70.5, formal 6.9 and mutants 47.6
-minutes, with 10,977 s of CPU time. Every phase passed: 84 tests, every
-unit at 97.9% of lines and 98.2% of branches or more, 88 of 88 bins, 21
-proofs, and 51 mutant rows killed. The 2-core run misses the target of 65
-minutes. The later commits change the link testbench's standby bound, the
-sharing of two harness helpers and documents, and their tests were run
-alone.
+On a clean clone of commit 278fe23 with an empty home folder on an
+otherwise idle machine, `bash .ci/run` took 19.0 minutes on 8 cores and
+70.6 minutes on 2 (`taskset -c 0,1`). The phases overlap, and their wall
+times were, on 8 and on 2 cores: lint 3.2 and 3.8, elab 0.7 and 0.9,
+prebuild 4.4 and 16.1, test 14.5 and 54.4, formal 2.0 and 4.6, and mutants
+11.5 and 32.9 minutes, with 8,928 and 8,447 s of CPU time over the phases.
+Both runs passed every phase: 84 tests, every unit at 97.9% of lines and
+98.2% of branches or more, 88 of 88 bins, 21 proofs, and 51 mutant rows
+killed, 2 proved equivalent and 2 waived. The 2-core run misses the target
+of 65 minutes.
 
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and every error line of its run matches the entry's pattern. Any test can

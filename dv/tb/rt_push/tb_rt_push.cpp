@@ -454,6 +454,12 @@ static uint64_t remote_line() {
   return make_line(home);
 }
 
+static uint64_t remote_line_besides(uint64_t taken) {
+  uint64_t line;
+  do line = remote_line(); while (line == taken);
+  return line;
+}
+
 // Push a line and check that it is kept
 static void push_kept(Bench &b, int htag, uint64_t addr, const Line &d) {
   b.push(htag, addr, d);
@@ -757,8 +763,7 @@ static void test_push_read_writeback(Bench &b) {
   b.reset();
   const int tag = 31;
   uint64_t read_line = remote_line();
-  uint64_t wb_line = remote_line();
-  while (wb_line == read_line) wb_line = remote_line();
+  uint64_t wb_line = remote_line_besides(read_line);
   Line pushed = random_line();
   Line own = random_line();
   b.request(SREQ_RD_SHARED, tag, read_line);
@@ -815,8 +820,7 @@ static void test_served_grant_bank(Bench &b) {
   for (int offset = 1; offset <= 8; offset++) {
     b.reset();
     uint64_t served_line = remote_line();
-    uint64_t other_line = remote_line();
-    while (other_line == served_line) other_line = remote_line();
+    uint64_t other_line = remote_line_besides(served_line);
     Line pushed = random_line();
     Line own = random_line();
     b.request(SREQ_RD_SHARED, served_tag, served_line);
@@ -864,8 +868,7 @@ static void test_snoop_beats_first(Bench &b) {
   b.reset();
   b.auto_snoop = false;
   uint64_t l = remote_line();
-  uint64_t wb_line = remote_line();
-  while (wb_line == l) wb_line = remote_line();
+  uint64_t wb_line = remote_line_besides(l);
   Line dirty = random_line();
   Line own = random_line();
   b.home_snoop(OP_SNP_SHARED, 0x21, l);

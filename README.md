@@ -117,8 +117,9 @@ scripts.
 Each figure was measured with the make target named, at seed 7, except the
 random-share rows (seed 3) and the idle and gate-level rows (seed 1). The
 figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from the CI run of commit 278fe23, whose RTL and tests are this
-release's. A row says on which RTL when it is not this release's.
+come from the CI run of commit 278fe23. The later commits change only
+documents and a push bench helper that draws the same random stream. A row
+says on which RTL when it is not this release's.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|

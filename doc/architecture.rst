@@ -77,14 +77,16 @@ the offered tag is in use (``rt_tag_busy``), which gives the SP its only
 paths from input ports to an output port. Every socket ready and every ``m_*`` valid is
 gated with ``rst_n``, so nothing is taken or offered in a cycle of reset.
 
-A snoop answer without data must reach the RT after every WriteBack that the
-socket sent before it, so that the RT can still answer from the write-back
-copy. The answer takes the number of WriteBacks still in the request skid
-when it is accepted, and that number falls as they pass on. An answer that
-reaches the head of the ``s_rsp`` skid with WriteBacks still ahead waits in a
-register of its snoop slot and is released when they have gone. The skid
-itself never waits, because the WriteBacks ahead may in turn wait for beats
-that sit on a lane behind snoop data whose answer is further back in the skid.
+A snoop answer without data must reach the RT after every request that the
+socket sent before it, so that the RT can still answer from the copy of a
+WriteBack and send as RdOwn an Upgrade whose copy the snoop took. The answer
+takes the number of requests still in the request skid when it is accepted,
+a request accepted in the same cycle included, and that number falls as they
+pass on. An answer that reaches the head of the ``s_rsp`` skid with requests
+still ahead waits in a register of its snoop slot and is released when they
+have gone. The skid itself never waits, because a WriteBack ahead may in turn
+wait for beats that sit on a lane behind snoop data whose answer is further
+back in the skid.
 
 Outbound, each socket channel and data lane ends in a two-entry skid: the
 output register that the socket sees and one spare entry behind it. The merge
@@ -135,8 +137,14 @@ races need care:
   that copy and does not snoop the socket, and it does the same when the
   socket answers without data because it wrote the line back meanwhile.
   WriteBack data stays in the RT until WbAck for this reason.
-* An Upgrade not yet sent when a SnpInv for its line is handled is sent as
-  RdOwn, because the socket no longer has the copy it meant to upgrade.
+* An Upgrade whose copy a SnpInv takes. A SnpInv is open from its arrival in
+  a snoop slot until the socket's answer reaches the RT, or until its check
+  answers it without the socket, and the SP passes an answer without data on
+  only after every request that the socket sent before it. An Upgrade allocated while a
+  SnpInv of its line is open is sent as RdOwn, and so is one still unsent
+  when the SnpInv is checked, because the socket no longer has the copy it
+  meant to upgrade. Such an Upgrade does not take a pushed line of the
+  buffer but drops it, like an RdOwn.
 * The RT keeps retried requests in age order and resends the oldest one on
   every CreditGrant, so every Retry is matched by one resend.
 

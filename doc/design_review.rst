@@ -150,7 +150,8 @@ in the first plan and R1 to R5 in the plan as changed by them.
      - After a push has served a read, an Upgrade waiting on the line is
        granted without data although the socket's copy is no longer valid.
      - high
-     - An Upgrade not yet sent when a SnpInv of its line is handled goes out
+     - An Upgrade not yet sent when a SnpInv of its line is checked, or sent
+       by the socket between the SnpInv's arrival and its answer, goes out
        as RdOwn. An Upgrade that reaches the home without its requester in
        the vector gets DataM. A push to a consumer with its own Upgrade
        outstanding is dropped.

@@ -560,10 +560,22 @@ A snoop against a write-back
    ``WB_DONE`` as usual.
 
 An Upgrade whose copy was invalidated
-   An Upgrade that has not yet been sent to the home when a SnpInv of its line
-   is handled is sent as RdOwn. An Upgrade that reaches the home while its
-   requester is not in the presence vector gets DataM. In both cases the
-   socket sees ``GRANT_M`` with two ``RD`` beats instead of ``UPGRADE_DONE``.
+   A socket that holds a line in S may send an Upgrade of it while a SnpInv of
+   the line is on its way to it, still inside the bridge or offered on
+   ``m_snp``. Once the socket takes the SnpInv its copy is gone, so the
+   Upgrade must bring data. The bridge checks a SnpInv against its own
+   requests a cycle or more after the SnpInv arrives. It sends as RdOwn every
+   Upgrade of the line that it has not yet sent to the home at that check,
+   and every Upgrade of the line that the socket sends from the SnpInv's
+   arrival until the socket answers it. An Upgrade that reaches the home
+   while its requester is not in the presence vector gets DataM. In both
+   cases the socket sees ``GRANT_M`` with two ``RD`` beats of the line's
+   newest data instead of ``UPGRADE_DONE``.
+   For example, socket 1 holds X in S after a read that a push served, and
+   the home's SnpInv of X for a local write waits on ``m_snp`` while socket 1
+   sends ``UPGRADE`` of X and then takes the SnpInv. The Upgrade leaves as
+   RdOwn, and its ``GRANT_M`` carries the local write, although the home's
+   later DataS for the served read lists socket 1 as a sharer again.
 
 Retry and CreditGrant
    A remote request that finds neither a reserved entry of its source nor a

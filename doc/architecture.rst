@@ -86,7 +86,10 @@ pass on. An answer that reaches the head of the ``s_rsp`` skid with requests
 still ahead waits in a register of its snoop slot and is released when they
 have gone. The skid itself never waits, because a WriteBack ahead may in turn
 wait for beats that sit on a lane behind snoop data whose answer is further
-back in the skid.
+back in the skid. An Upgrade that is offered on ``s_req`` but not taken in
+the cycle in which the socket takes a SnpInv of its line from ``m_snp`` is
+marked, and enters the request skid as RdOwn when it is taken, because it
+may wait for its tag until long after the answer.
 
 Outbound, each socket channel and data lane ends in a two-entry skid: the
 output register that the socket sees and one spare entry behind it. The merge

@@ -564,11 +564,15 @@ An Upgrade whose copy was invalidated
    the line is on its way to it, still inside the bridge or offered on
    ``m_snp``. Once the socket takes the SnpInv its copy is gone, so the
    Upgrade must bring data. The bridge checks a SnpInv against its own
-   requests a cycle or more after the SnpInv arrives. It sends as RdOwn every
-   Upgrade of the line that it has not yet sent to the home at that check,
-   and every Upgrade of the line that the socket sends from the SnpInv's
-   arrival until the socket answers it. An Upgrade that reaches the home
-   while its requester is not in the presence vector gets DataM. In both
+   requests a cycle or more after the SnpInv arrives, and it sends an
+   Upgrade of the line as RdOwn in three cases: it has not yet sent the
+   Upgrade to the home at that check, it takes the Upgrade on ``s_req``
+   between the SnpInv's arrival and the socket's answer, or the Upgrade was
+   already offered on ``s_req`` and not taken in the cycle in which the
+   socket took the SnpInv. The last case covers an Upgrade that waits on
+   ``s_req_ready`` for its tag until after the answer. An Upgrade that
+   reaches the home while its requester is not in the presence vector gets
+   DataM. In both
    cases the socket sees ``GRANT_M`` with two ``RD`` beats of the line's
    newest data instead of ``UPGRADE_DONE``.
    For example, socket 1 holds X in S after a read that a push served, and

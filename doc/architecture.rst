@@ -140,14 +140,19 @@ races need care:
   that copy and does not snoop the socket, and it does the same when the
   socket answers without data because it wrote the line back meanwhile.
   WriteBack data stays in the RT until WbAck for this reason.
-* An Upgrade whose copy a SnpInv takes. A SnpInv is open from its arrival in
-  a snoop slot until the socket's answer reaches the RT, or until its check
-  answers it without the socket, and the SP passes an answer without data on
-  only after every request that the socket sent before it. An Upgrade allocated while a
-  SnpInv of its line is open is sent as RdOwn, and so is one still unsent
-  when the SnpInv is checked, because the socket no longer has the copy it
-  meant to upgrade. Such an Upgrade does not take a pushed line of the
-  buffer but drops it, like an RdOwn.
+* An Upgrade whose copy a SnpInv takes. A SnpInv is open from the cycle
+  after it enters a snoop slot until the socket's answer reaches the RT, or
+  until its check answers it without the socket, and the SP passes an answer
+  without data on only after every request that the socket sent before it.
+  An Upgrade allocated while a SnpInv of its line is open is sent as RdOwn,
+  and so is one still unsent when the SnpInv is checked, because the socket
+  no longer has the copy it meant to upgrade. Such an Upgrade does not take
+  a pushed line of the buffer but drops it, like an RdOwn. An Upgrade
+  allocated in the cycle in which the SnpInv enters its slot counts as
+  allocated before it. If it leaves for the home before the check, the home
+  answers it with DataM, because the SnpInv's transaction has taken the
+  socket out of the presence vector and no other request of the socket on
+  the line can list it again.
 * The RT keeps retried requests in age order and resends the oldest one on
   every CreditGrant, so every Retry is matched by one resend.
 

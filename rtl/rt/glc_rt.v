@@ -180,6 +180,9 @@ module glc_rt (
   wire snp_match_hit_wb;
   wire [W-1:0] snp_match_wb_index;
   wire snp_match_busy;
+  wire [`GLC_SNP_SLOTS-1:0] slot_at_socket;
+  wire [`GLC_SNP_SLOTS-1:0] slot_inv_open;
+  wire [`GLC_SNP_SLOTS*A-1:0] slot_addr;
   wire rsp_out_load;
   wire [W-1:0] rsp_out_index;
   wire dlv_issue;
@@ -401,6 +404,8 @@ module glc_rt (
       .entry_addr(entry_addr),
       .snp_match_inv(snp_match_inv),
       .snp_match_addr(snp_match_addr),
+      .slot_inv_open(slot_inv_open),
+      .slot_addr(slot_addr),
       .ack_wait_valid(ack_wait_valid),
       .ack_wait_addr(ack_wait_addr),
       .pb_hit(pb_hit),
@@ -507,8 +512,6 @@ module glc_rt (
   wire [T-1:0] snp_reply_tag;
   wire [A-1:0] snp_reply_addr;
   wire [FW-1:0] snp_reply_flags;
-  wire [`GLC_SNP_SLOTS-1:0] slot_at_socket;
-  wire [`GLC_SNP_SLOTS*A-1:0] slot_addr;
   wire snp_err_valid;
   wire [A-1:0] snp_err_addr;
   wire snp_idle;
@@ -646,6 +649,7 @@ module glc_rt (
       .reply_addr(snp_reply_addr),
       .reply_flags(snp_reply_flags),
       .slot_at_socket(slot_at_socket),
+      .slot_inv_open(slot_inv_open),
       .slot_addr(slot_addr),
       .err_valid(snp_err_valid),
       .err_addr(snp_err_addr),

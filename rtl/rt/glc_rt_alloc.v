@@ -1,8 +1,9 @@
 // Socket requests into the entry table, and the request register toward the
-// homes. A new request is compared against every active entry in the cycle it
-// arrives. A request whose line is free goes straight into the request
-// register when no queued request wants it, and otherwise waits for the
-// round-robin pick over the entries ready to send.
+// homes. A new request is compared against every active entry and every open
+// SnpInv in the cycle it arrives, and an Upgrade that meets an open SnpInv of
+// its line is sent as RdOwn. A request whose line is free goes straight into
+// the request register when no queued request wants it, and otherwise waits
+// for the round-robin pick over the entries ready to send.
 `include "glc_defines.vh"
 
 module glc_rt_alloc (
@@ -27,6 +28,9 @@ module glc_rt_alloc (
 
     input wire                    snp_match_inv,
     input wire [`GLC_LADDR_W-1:0] snp_match_addr,
+
+    input wire [             `GLC_SNP_SLOTS-1:0] slot_inv_open,
+    input wire [`GLC_SNP_SLOTS*`GLC_LADDR_W-1:0] slot_addr,
 
     input wire                    ack_wait_valid,
     input wire [`GLC_LADDR_W-1:0] ack_wait_addr,
@@ -67,6 +71,7 @@ module glc_rt_alloc (
   localparam OW = `GLC_SREQ_OP_W;
   localparam HW = `GLC_SOCK_W;
   localparam FW = `GLC_FLAGS_W;
+  localparam S = `GLC_SNP_SLOTS;
 
   localparam [2:0] ST_WAIT = 3'd1;
   localparam [2:0] ST_SEND = 3'd2;
@@ -94,31 +99,33 @@ module glc_rt_alloc (
 
   wire link = alloc && (|tail);
 
-  // Push buffer hit. A SnpInv handled for the line in this cycle wins, so
-  // the socket never installs a line that the snoop has just invalidated.
+  // Open SnpInv of the line. The socket's copy is gone once it takes the
+  // SnpInv, so an Upgrade sent before that goes as RdOwn.
+  reg inv_open;
+  integer s;
+  always @(*) begin
+    inv_open = 1'b0;
+    for (s = 0; s < S; s = s + 1) begin
+      if (slot_inv_open[s] && (slot_addr[A*s+:A] == sp_rt_req_addr)) begin
+        inv_open = 1'b1;
+      end
+    end
+  end
+
+  // Push buffer hit. A read in the cycle in which a SnpInv of its line is
+  // checked goes to the home, so the socket never installs a line that the
+  // snoop has just invalidated. An Upgrade with a SnpInv of its line open
+  // drops the line like an RdOwn.
   wire req_is_read = sp_rt_req_op == `GLC_SREQ_RD_SHARED;
   wire req_is_upgrade = sp_rt_req_op == `GLC_SREQ_UPGRADE;
   wire snp_inv_line = snp_match_inv && (snp_match_addr == sp_rt_req_addr);
-  wire pb_use = alloc && pb_hit && !snp_inv_line && !(|line_hit);
-  wire hit_local = pb_use && req_is_read;
-  wire hit_take = pb_use && req_is_upgrade;
+  wire pb_use = alloc && pb_hit && !(|line_hit);
+  wire hit_local = pb_use && req_is_read && !snp_inv_line;
+  wire hit_take = pb_use && req_is_upgrade && !inv_open;
   wire hit_kill = alloc && pb_hit && !req_is_read && !hit_take;
   // An Upgrade queued behind its line cannot take the line, so it asks for data
   wire hit_convert = req_is_upgrade && pb_hit && (|line_hit);
-
-  // An Upgrade that meets the handling of a SnpInv for its line goes as RdOwn
-  reg req_convert_reg;
-  wire snp_inv_here = snp_match_inv && (snp_match_addr == sp_rt_req_addr) &&
-      (sp_rt_req_op == `GLC_SREQ_UPGRADE);
-  wire req_convert = (sp_rt_req_op == `GLC_SREQ_UPGRADE) && (req_convert_reg || snp_inv_here);
-
-  always @(posedge clk) begin
-    if (!rst_n || alloc) begin
-      req_convert_reg <= 1'b0;
-    end else if (sp_rt_req_valid && snp_inv_here) begin
-      req_convert_reg <= 1'b1;
-    end
-  end
+  wire req_convert = req_is_upgrade && inv_open;
 
   // Request register, with a second entry behind it so that its ready is a
   // register of our own
@@ -174,7 +181,7 @@ module glc_rt_alloc (
   endgenerate
 
   wire [OW-1:0] send_op = entry_op[OW*send_index+:OW];
-  // The SnpInv handled in the cycle of the send converts it too
+  // The SnpInv checked in the cycle of the send converts it too
   wire send_convert = convert[send_index] ||
       (snp_match_inv && (snp_match_addr == send_addr) && (send_op == `GLC_SREQ_UPGRADE));
   wire [`GLC_OP_W-1:0] send_link_op = send_convert ? `GLC_OP_RD_OWN : {1'b0, send_op};

@@ -68,6 +68,7 @@ module glc_rt_snoop (
     output wire [`GLC_FLAGS_W-1:0] reply_flags,
 
     output wire [             `GLC_SNP_SLOTS-1:0] slot_at_socket,
+    output wire [             `GLC_SNP_SLOTS-1:0] slot_inv_open,
     output wire [`GLC_SNP_SLOTS*`GLC_LADDR_W-1:0] slot_addr,
 
     output wire                    err_valid,
@@ -113,6 +114,7 @@ module glc_rt_snoop (
   reg [S-1:0] is_read;
   reg [S-1:0] is_reply;
   reg [S-1:0] is_socket;
+  reg [S-1:0] is_inv_open;
   integer i;
   always @(*) begin
     for (i = 0; i < S; i = i + 1) begin
@@ -123,10 +125,16 @@ module glc_rt_snoop (
       is_reply[i] = state_reg[i] == ST_REPLY;
       is_socket[i] = (state_reg[i] == ST_SEND) || (state_reg[i] == ST_WAIT) ||
           (state_reg[i] == ST_DATA);
+      // The socket may still send an Upgrade of the line until it takes the
+      // SnpInv, so the SnpInv stays open from its intake until the socket's
+      // answer is in, or until its check answers it here
+      is_inv_open[i] = inv_reg[i] && ((state_reg[i] == ST_MATCH) || (state_reg[i] == ST_SEND) ||
+          (state_reg[i] == ST_WAIT));
     end
   end
 
   assign slot_at_socket = is_socket;
+  assign slot_inv_open = is_inv_open;
   genvar g;
   generate
     for (g = 0; g < S; g = g + 1) begin : g_slot_addr

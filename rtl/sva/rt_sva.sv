@@ -13,6 +13,7 @@ module glc_rt_sva (
     input bypass,
     input [`GLC_RT_IDX_W-1:0] req_index,
     input [`GLC_LADDR_W-1:0] sp_rt_req_addr,
+    input [`GLC_SREQ_OP_W-1:0] sp_rt_req_op,
     input wb_issue,
     input [`GLC_RT_IDX_W-1:0] wb_index,
     input ack_send,
@@ -35,6 +36,10 @@ module glc_rt_sva (
     input [`GLC_RT_IDX_W-1:0] rd_index,
     input alloc_valid,
     input alloc_local,
+    input pb_take,
+    input [2:0] snp_state[`GLC_SNP_SLOTS],
+    input [`GLC_SNP_SLOTS-1:0] snp_inv,
+    input [`GLC_SNP_SLOTS*`GLC_LADDR_W-1:0] snp_addr,
     input push_valid,
     input push_serve,
     input push_serve_slot,
@@ -63,6 +68,11 @@ module glc_rt_sva (
   localparam [2:0] ST_RETRY = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
   localparam [2:0] ST_ACK = 3'd6;
+
+  // Snoop slot states, as in the snoop unit
+  localparam [2:0] SNP_MATCH = 3'd1;
+  localparam [2:0] SNP_SEND = 3'd2;
+  localparam [2:0] SNP_WAIT = 3'd3;
 
   function automatic bit line_taken(input [`GLC_LADDR_W-1:0] addr, input [W-1:0] self);
     line_taken = 1'b0;
@@ -190,6 +200,40 @@ module glc_rt_sva (
       rd_index
   ));
 
+  // A SnpInv is open from its intake until the socket's answer is in, or until
+  // its check answers it without the socket. An Upgrade that the socket sends
+  // meanwhile has lost its copy once the socket takes the SnpInv.
+  function automatic bit inv_open(input [A-1:0] addr);
+    inv_open = 1'b0;
+    for (int s = 0; s < `GLC_SNP_SLOTS; s++) begin
+      if (snp_inv[s] && snp_addr[A*s+:A] == addr &&
+          (snp_state[s] == SNP_MATCH || snp_state[s] == SNP_SEND || snp_state[s] == SNP_WAIT)) begin
+        inv_open = 1'b1;
+      end
+    end
+  endfunction
+
+  wire upgrade_open = alloc_valid && sp_rt_req_op == `GLC_SREQ_UPGRADE && inv_open(sp_rt_req_addr);
+
+  // Entries allocated as such an Upgrade
+  reg [N-1:0] upgrade_lost;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      upgrade_lost <= '0;
+    end else if (alloc_valid) begin
+      upgrade_lost[req_index] <= upgrade_open;
+    end
+  end
+
+  // Such an Upgrade goes to the home as RdOwn, resends included
+  a_open_inv_upgrade_rd_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_msg_req_valid && upgrade_lost[rt_msg_req_tag[W-1:0]] |-> rt_msg_req_op == `GLC_OP_RD_OWN);
+
+  // and drops a pushed line instead of taking it
+  a_open_inv_upgrade_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) upgrade_open |-> !pb_take);
+
   // A beat held at the input keeps the tracker busy
   a_dat_in_busy :
   assert property (@(posedge clk) disable iff (!rst_n) |lane_valid |-> !rt_idle);
@@ -207,6 +251,7 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .bypass(bypass),
     .req_index(alloc_index),
     .sp_rt_req_addr(sp_rt_req_addr),
+    .sp_rt_req_op(sp_rt_req_op),
     .wb_issue(wb_issue),
     .wb_index(wb_index),
     .ack_send(ack_send),
@@ -229,6 +274,10 @@ bind glc_rt glc_rt_sva u_rt_sva (
     .rd_index(rd_index),
     .alloc_valid(alloc_valid),
     .alloc_local(alloc_local),
+    .pb_take(pb_take),
+    .snp_state(u_snoop.state_reg),
+    .snp_inv(u_snoop.inv_reg),
+    .snp_addr(slot_addr),
     .push_valid(push_valid),
     .push_serve(push_serve),
     .push_serve_slot(push_serve_slot),

@@ -207,7 +207,9 @@ Request         Line has no RT entry                      Line has an RT entry
 ``UPGRADE``     Sent as Upgrade, taking the slot.         Sent as RdOwn, and
                 CompUpgrade completes with ``GRANT_M``    the slot is
                 and the pushed data, DataM with its own   invalidated
-                data
+                data. With a SnpInv of the line open it
+                is sent as RdOwn, and the slot is
+                invalidated
 ``RD_OWN``      Slot invalidated, sent as usual           The same
 ``WRITE_BACK``  Slot invalidated, sent as usual           The same
 ==============  ========================================  ======================
@@ -216,11 +218,11 @@ A read served from the buffer is an ordinary RT entry to the socket. It owns
 its line until the socket has accepted the completion and both beats, so a
 later request for the line queues behind it and a SnpInv waits in its snoop
 slot. A pinned slot is never reused, and the pin is released when the entry
-that holds it frees. A hit is not taken in the cycle in which a SnpInv for
-the same line is handled, so the socket never installs a line that the snoop
-has just invalidated. The pin, used mark and invalidation that follow from a
-hit reach the slot flags a cycle after the allocation, and until then wait in
-pending registers that every compare and the victim choice read.
+that holds it frees. A read does not use a hit in the cycle in which a
+SnpInv of its line is checked, so the socket never installs a line that the
+snoop has just invalidated. The pin, used mark and invalidation that follow
+from a hit reach the slot flags a cycle after the allocation, and until then
+wait in pending registers that every compare and the victim choice read.
 
 PushData names the home's entry, not an RT entry, so its line is compared
 against the RT entries and the slots in the cycle after arrival, and the push

@@ -242,6 +242,24 @@ Target              What it covers
                     no data may leave before it. SnpRspData with ``SHARED``
                     and the snoop's data must follow the ``SNP_S_DATA``, and
                     the WriteBack must leave with its own data.
+                    An Upgrade of a line whose SnpInv is open is offered in
+                    every cycle from the SnpInv's transfer to the transfer of
+                    the socket's ``SNP_I``. The socket port holds the snoops
+                    back for 4 cycles, the socket takes each 2 cycles after
+                    its transfer and answers 4 cycles later, and the SnpInv
+                    waits behind 0 to 4 SnpInvs of other shared lines. The
+                    socket holds the line in S after a read that a push
+                    served, whose DataS then follows the SnpInv and is only
+                    acknowledged, or after a plain read. The Upgrade must
+                    leave as RdOwn, and DataM must reach the socket as
+                    ``GRANT_M`` with its data, with nothing else sent. The
+                    same sweep on an unread pushed line, whose SnpInv the
+                    tracker may answer alone, needs RdOwn from an Upgrade
+                    taken with the SnpInv or while the socket has it, and no
+                    Upgrade may take the pushed line. The random run checks
+                    every Upgrade that is taken while a SnpInv of its line is
+                    open in the same way, and the bench raises
+                    ``sp_rt_snp_done`` a cycle after the socket takes a snoop.
 ``test-ht-smoke``,  Short directed bring-up benches of the home tracker, the
 ``test-rt-smoke``,  requester tracker and the socket port. The socket port's
 ``test-sp-smoke``   bench checks in every cycle that no socket ready and no

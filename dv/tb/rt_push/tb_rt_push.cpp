@@ -43,15 +43,14 @@ static std::mt19937_64 rng;
 static int errors = 0;
 
 static const char *test_name = "";
+static int case_first_error = 0;  // errors before the running case, for the random run's stop
 
 #define CHECK(cond, ...)                                          \
   do {                                                            \
     if (!(cond)) {                                                \
-      if (errors < 30) {                                          \
-        std::printf("%s, cycle %llu: ", test_name, (unsigned long long)b.cyc); \
-        std::printf(__VA_ARGS__);                                 \
-        std::printf("\n");                                        \
-      }                                                           \
+      std::printf("%s, cycle %llu: ", test_name, (unsigned long long)b.cyc); \
+      std::printf(__VA_ARGS__);                                   \
+      std::printf("\n");                                          \
       errors++;                                                   \
       stop_at_max_errors(errors);                                 \
     }                                                             \
@@ -133,6 +132,9 @@ struct Bench {
   bool mdat_hold = false;  // m_dat ready low
   bool mreq_hold = false;  // ready low on requests toward the homes
   bool auto_snoop = true;  // the socket answers m_snp by itself
+  bool snp_hold = false;   // ready low on snoops toward the socket
+  int snp_take_delay = 0;  // cycles from the snoop's transfer to the socket's take
+  std::deque<std::pair<uint64_t, int>> snp_done_due;  // cycle of the take strobe, slot
   std::function<int(int op, uint64_t addr)> snoop_answer;
 
   std::map<int, SockGrant> grants;  // by s_req tag, cleared when the socket lets the tag go
@@ -146,6 +148,31 @@ struct Bench {
   bool err_expected = false;
   std::function<void(const Out &)> on_home_rsp, on_home_dat, on_home_req, on_snoop;
   std::function<void(int tag)> on_grant_done;
+  // Transfers into the tracker, seen in the cycle in which they happen
+  std::function<void(const Req &)> on_req_taken;
+  std::function<void(int op, int slot)> on_answer_taken;
+  std::function<void(const Msg &)> on_home_snoop_taken;
+  bool check_conversion = false;
+
+  // The conversion rule at the ports: an Upgrade taken while a SnpInv of
+  // its line is open must leave as RdOwn. A SnpInv that goes to the socket
+  // is open from its transfer until the socket's answer is taken. One that
+  // the tracker answers alone closes at its check, which the ports do not
+  // show, so only an Upgrade taken with the SnpInv itself counts for it.
+  struct InvWindow {
+    uint64_t arrived = 0;
+    int home_tag = 0;
+    bool to_socket = false;
+    std::vector<std::pair<int, uint64_t>> upgrades;  // tag, cycle taken
+  };
+  std::map<uint64_t, InvWindow> inv_open;           // by line
+  std::map<int, uint64_t> slot_line;                // snoop slot to line
+  std::map<int, int> tag_origin;                    // socket op of each tag taken
+  std::map<int, int> tag_sent_op;                   // opcode that left for each tag
+  struct MustConvert {
+    uint64_t line, arrived, taken;
+  };
+  std::map<int, MustConvert> tag_must_convert;
 
   Bench() { top = new Vglc_rt; }
   ~Bench() {
@@ -176,6 +203,14 @@ struct Bench {
     mdat_hold = false;
     mreq_hold = false;
     auto_snoop = true;
+    snp_hold = false;
+    snp_take_delay = 0;
+    snp_done_due.clear();
+    inv_open.clear();
+    slot_line.clear();
+    tag_origin.clear();
+    tag_sent_op.clear();
+    tag_must_convert.clear();
     err_seen.clear();
     err_expected = false;
     top->strap_socket_id = kSocket;
@@ -263,14 +298,17 @@ struct Bench {
 
     top->rt_sp_rsp_ready = !chance(stall);
     top->rt_sp_dat_ready = mdat_hold ? 0 : ((chance(stall) ? 0 : 1) | (chance(stall) ? 0 : 2));
-    top->rt_sp_snp_ready = !chance(stall);
+    const bool snp_ready = !chance(stall);
+    top->rt_sp_snp_ready = snp_hold ? 0 : snp_ready;
     top->sp_rt_rsp_done = rsp_done_tag >= 0;
     top->sp_rt_rsp_done_tag = rsp_done_tag < 0 ? 0 : rsp_done_tag;
     top->sp_rt_dat_done = (dat_done_tag[0] >= 0) | ((dat_done_tag[1] >= 0) << 1);
     top->sp_rt_dat_done_tag =
         (dat_done_tag[0] < 0 ? 0 : dat_done_tag[0]) | ((dat_done_tag[1] < 0 ? 0 : dat_done_tag[1]) << 8);
-    top->sp_rt_snp_done = 0;
-    top->sp_rt_snp_done_tag = 0;
+    const bool snp_done = !snp_done_due.empty() && snp_done_due.front().first <= cyc;
+    top->sp_rt_snp_done = snp_done;
+    top->sp_rt_snp_done_tag = snp_done ? snp_done_due.front().second : 0;
+    if (snp_done) snp_done_due.pop_front();
 
     top->rt_msg_req_ready = mreq_hold ? 0 : !chance(stall);
     top->rt_msg_rsp_ready = !chance(stall);
@@ -324,6 +362,35 @@ struct Bench {
     bool hr_fire = hr && top->msg_rt_rsp_ready;
     bool hd_fire = hd && top->msg_rt_dat_ready;
     if (log_dat) dat_log.push_back({hd ? hd->op : -1, hd_fire});
+    if (snp_fire) {
+      if (sn->op == OP_SNP_INV) {
+        InvWindow w;
+        w.arrived = cyc;
+        w.home_tag = sn->tag;
+        inv_open[sn->addr] = w;
+      }
+      if (on_home_snoop_taken) on_home_snoop_taken(*sn);
+    }
+    if (req_fire) {
+      const Req &r = sreq.front();
+      tag_origin[r.tag] = r.op;
+      tag_sent_op.erase(r.tag);
+      tag_must_convert.erase(r.tag);
+      if (r.op == SREQ_UPGRADE && inv_open.count(r.addr)) inv_open[r.addr].upgrades.push_back({r.tag, cyc});
+      if (on_req_taken) on_req_taken(r);
+    }
+    if (srsp_fire) {
+      int slot = srsp.front().second;
+      if (slot_line.count(slot)) {
+        uint64_t l = slot_line[slot];
+        slot_line.erase(slot);
+        if (inv_open.count(l) && inv_open[l].to_socket) {
+          for (auto &u : inv_open[l].upgrades) must_convert(u.first, {l, inv_open[l].arrived, u.second});
+          inv_open.erase(l);
+        }
+      }
+      if (on_answer_taken) on_answer_taken(srsp.front().first, slot);
+    }
 
     std::vector<int> finished;
     if (top->rt_sp_rsp_valid && top->rt_sp_rsp_ready) {
@@ -356,6 +423,9 @@ struct Bench {
     if (top->rt_sp_snp_valid && top->rt_sp_snp_ready) {
       Out o = {int(top->rt_sp_snp_op), int(top->rt_sp_snp_tag), 0, 0, top->rt_sp_snp_addr, Line(), cyc};
       msnp.push_back(o);
+      snp_done_due.push_back({cyc + 1 + snp_take_delay, o.tag});
+      slot_line[o.tag] = o.addr;
+      if (o.op == MSNP_INV && inv_open.count(o.addr)) inv_open[o.addr].to_socket = true;
       if (on_snoop) on_snoop(o);
       if (auto_snoop) {
         int ans = snoop_answer ? snoop_answer(o.op, o.addr) : (o.op == MSNP_INV ? SRSP_SNP_I : SRSP_SNP_S);
@@ -366,12 +436,17 @@ struct Bench {
       Out o = {int(top->rt_msg_req_op), int(top->rt_msg_req_tag), int(top->rt_msg_req_dest), 0,
                top->rt_msg_req_addr, Line(), cyc};
       mreq.push_back(o);
+      if (tag_origin.count(o.tag) && tag_origin[o.tag] == SREQ_UPGRADE && !tag_sent_op.count(o.tag)) {
+        tag_sent_op[o.tag] = o.op;
+        if (tag_must_convert.count(o.tag)) check_converted(o.tag);
+      }
       if (on_home_req) on_home_req(o);
     }
     if (top->rt_msg_rsp_valid && top->rt_msg_rsp_ready) {
       Out o = {int(top->rt_msg_rsp_op), int(top->rt_msg_rsp_tag), int(top->rt_msg_rsp_dest),
                int(top->rt_msg_rsp_flags), top->rt_msg_rsp_addr, Line(), cyc};
       mrsp_home.push_back(o);
+      if (o.op == OP_SNP_RSP) answered_alone(o);
       if (on_home_rsp) on_home_rsp(o);
     }
     if (top->rt_msg_dat_valid && top->rt_msg_dat_ready) {
@@ -379,6 +454,7 @@ struct Bench {
                int(top->rt_msg_dat_flags), top->rt_msg_dat_addr, Line(), cyc};
       for (int i = 0; i < kLineWords; i++) o.data.w[i] = top->rt_msg_dat_data[i];
       mdat_home.push_back(o);
+      if (o.op == OP_SNP_RSP_DATA) answered_alone(o);
       if (on_home_dat) on_home_dat(o);
     }
     if (top->rt_err_valid && err_expected) {
@@ -407,6 +483,31 @@ struct Bench {
       if (on_grant_done) on_grant_done(t);
     }
     cyc++;
+  }
+
+  void must_convert(int tag, const MustConvert &m) {
+    if (!check_conversion) return;
+    tag_must_convert[tag] = m;
+    if (tag_sent_op.count(tag)) check_converted(tag);
+  }
+  void check_converted(int tag) {
+    auto m = tag_must_convert[tag];
+    tag_must_convert.erase(tag);
+    if (tag_sent_op[tag] == OP_RD_OWN) return;
+    std::printf("%s, cycle %llu: Upgrade tag %d of line %llx, taken at cycle %llu while the SnpInv that arrived "
+                "at cycle %llu was open, left as %s instead of RdOwn\n",
+                test_name, (unsigned long long)cyc, tag, (unsigned long long)m.line, (unsigned long long)m.taken,
+                (unsigned long long)m.arrived, tag_sent_op[tag] == OP_UPGRADE ? "Upgrade" : "another request");
+    errors++;
+    stop_at_max_errors(errors);
+  }
+  // A snoop answer that the tracker gives without the socket
+  void answered_alone(const Out &o) {
+    auto it = inv_open.find(o.addr);
+    if (it == inv_open.end() || it->second.to_socket || it->second.home_tag != o.tag) return;
+    for (auto &u : it->second.upgrades)
+      if (u.second == it->second.arrived) must_convert(u.first, {o.addr, it->second.arrived, u.second});
+    inv_open.erase(it);
   }
 
   void run(int n) {
@@ -1186,6 +1287,235 @@ static void test_full(Bench &b) {
   finish(b);
 }
 
+// An Upgrade that the socket sends while a SnpInv of its line is open must
+// leave as RdOwn and complete with GRANT_M and the data of DataM. The line is
+// held in S after a read that a push served, after a plain read, or is an
+// unread pushed line in the buffer. The SnpInv of the line waits behind 0 to
+// 4 SnpInvs of other shared lines, the socket port holds the snoops back for
+// a few cycles, and the socket takes each one 2 cycles after its transfer
+// and answers SNP_I 4 cycles later. The Upgrade is offered in every cycle
+// from the SnpInv's transfer to the close of the SnpInv (the transfer of the
+// socket's answer, or for an unread push the SnpRsp).
+enum UpgradeLine { kServedRead, kSharedLine, kUnreadPush };
+
+struct WindowRun {
+  int64_t offset = -1;  // Upgrade taken this many cycles after the SnpInv
+  int64_t window = -1;  // SnpInv open this many cycles after its transfer
+  bool converted = false;
+};
+
+static WindowRun upgrade_window_run(Bench &b, UpgradeLine kind, int ahead, int offset) {
+  WindowRun run;
+  b.reset();
+  b.auto_snoop = false;
+  b.snp_take_delay = 2;
+  const int read_tag = 60, upgrade_tag = 61, push_tag = 0x70, read_aux = 0x71, upgrade_aux = 0x72;
+  const int snoop_tag = 0x90, hold = 4, answer_lag = 4;
+  uint64_t x = remote_line();
+  std::vector<uint64_t> others;
+  while (int(others.size()) < ahead) {
+    uint64_t l = remote_line_besides(x);
+    bool fresh = true;
+    for (uint64_t o : others) fresh = fresh && o != l;
+    if (fresh) others.push_back(l);
+  }
+  Line pushed = random_line(), stale = random_line(), written = random_line();
+
+  // The socket holds X in S, or the buffer holds an unread push of X
+  if (kind == kServedRead) {
+    b.request(SREQ_RD_SHARED, read_tag, x);
+    b.run_until([&] { return b.find_req(x) != nullptr; });
+    b.push(push_tag, x, pushed);
+    b.run_until([&] { return b.find_rsp(OP_PUSH_ACK, x) != nullptr; });
+    const Out *a = b.find_rsp(OP_PUSH_ACK, x);
+    CHECK(a && a->flags == (FLAG_KEPT | FLAG_LATE), "PushAck flags %d, push did not serve the read",
+          a ? a->flags : -1);
+    CHECK(b.grants.count(read_tag) && b.grants[read_tag].op == MRSP_GRANT_S && b.grants[read_tag].beats == 2 &&
+              b.grants[read_tag].data == pushed,
+          "read not served from the push");
+  } else if (kind == kSharedLine) {
+    b.request(SREQ_RD_SHARED, read_tag, x);
+    b.run_until([&] { return b.find_req(x) != nullptr; });
+    b.home_dat(OP_DATA_S, read_tag, read_aux, home_of(x), stale, 2);
+    b.run_until([&] { return b.find_rsp(OP_COMP_ACK, x) != nullptr; });
+    CHECK(b.grants.count(read_tag) && b.grants[read_tag].op == MRSP_GRANT_S && b.grants[read_tag].data == stale,
+          "read of X not completed");
+  } else {
+    push_kept(b, push_tag, x, pushed);
+  }
+  b.run(10);
+
+  // Snoops, then the Upgrade at its offset
+  uint64_t presented = 0, snoop_in = 0, upgrade_in = 0, answer_in = 0, closed = 0;
+  int x_slot = -1;
+  b.on_home_snoop_taken = [&](const Msg &m) {
+    if (m.addr == x) snoop_in = b.cyc;
+  };
+  b.on_req_taken = [&](const Bench::Req &r) {
+    if (r.tag == upgrade_tag) upgrade_in = b.cyc;
+  };
+  b.on_snoop = [&](const Out &o) {
+    if (o.addr == x) x_slot = o.tag;
+    b.snoop_due.push_back({b.cyc + b.snp_take_delay + answer_lag, {o.tag, SRSP_SNP_I}});
+  };
+  b.on_answer_taken = [&](int, int slot) {
+    if (slot == x_slot) answer_in = b.cyc;
+  };
+  b.snp_hold = true;
+  for (int i = 0; i < ahead; i++) b.home_snoop(OP_SNP_INV, 0x80 + i, others[i]);
+  b.home_snoop(OP_SNP_INV, snoop_tag, x);
+  auto x_answered = [&]() -> const Out * {
+    for (const Out &o : b.mrsp_home)
+      if (o.op == OP_SNP_RSP && o.tag == snoop_tag) return &o;
+    return nullptr;
+  };
+  bool offered = false;
+  for (int c = 0; c < 600; c++) {
+    if (!presented && !b.hsnp.empty() && b.hsnp.front().addr == x) presented = b.cyc;
+    if (presented && !offered && b.cyc == presented + offset) {
+      b.request(SREQ_UPGRADE, upgrade_tag, x);
+      offered = true;
+    }
+    if (presented && b.cyc >= presented + hold) b.snp_hold = false;
+    if (upgrade_in && x_answered()) break;
+    b.tick();
+  }
+  const Out *x_rsp = x_answered();
+  CHECK(snoop_in && upgrade_in && x_rsp, "SnpInv of X taken %d, Upgrade taken %d, SnpRsp %d at offset %d",
+        snoop_in > 0, upgrade_in > 0, x_rsp != nullptr, offset);
+  if (!snoop_in || !upgrade_in || !x_rsp) return run;
+  if (kind != kUnreadPush) CHECK(x_slot >= 0, "SnpInv of X never reached the socket at offset %d", offset);
+  closed = x_slot >= 0 ? answer_in : x_rsp->cyc;
+  CHECK(closed >= snoop_in, "SnpInv of X closed before its transfer");
+  run.offset = int64_t(upgrade_in) - int64_t(snoop_in);
+  run.window = int64_t(closed) - int64_t(snoop_in);
+  CHECK(run.offset >= 0 && run.offset <= run.window,
+        "Upgrade taken %lld cycles after the SnpInv of X, outside its open window of %lld cycles",
+        (long long)run.offset, (long long)run.window);
+
+  // The home's DataS for the served read, ordered after the SnpInv
+  if (kind == kServedRead) {
+    b.home_dat(OP_DATA_S, read_tag, read_aux, home_of(x), stale, 3);
+    bool acked = b.run_until([&] { return b.find_rsp(OP_COMP_ACK, x) != nullptr; }, 300);
+    CHECK(acked, "no CompAck for the DataS of the served read");
+  }
+
+  // The Upgrade toward the home
+  const Out *sent = nullptr;
+  b.run_until([&] {
+    for (const Out &o : b.mreq)
+      if (o.tag == upgrade_tag) sent = &o;
+    return sent != nullptr;
+  }, 300);
+  CHECK(sent, "Upgrade never left the tracker");
+  if (!sent) return run;
+  int sent_op = sent->op;
+  run.converted = sent_op == OP_RD_OWN;
+  // A SnpInv of an unread push that the tracker answers alone closes at its
+  // check, which the ports do not show, so only an Upgrade taken with it
+  // counts for that SnpInv
+  const bool must_convert = kind != kUnreadPush || x_slot >= 0 || run.offset == 0;
+  CHECK(!must_convert || sent_op == OP_RD_OWN,
+        "Upgrade taken %lld cycles after the SnpInv of X (open for %lld) left as %s, RdOwn expected",
+        (long long)run.offset, (long long)run.window, sent_op == OP_UPGRADE ? "Upgrade" : "other");
+  CHECK(sent_op == OP_RD_OWN || sent_op == OP_UPGRADE, "Upgrade left as op %d", sent_op);
+
+  // A home that lists the socket again after the served read's DataS
+  // answers an Upgrade with CompUpgrade, and otherwise with DataM
+  if (sent_op == OP_UPGRADE && kind == kServedRead)
+    b.comp_upgrade(upgrade_tag, upgrade_aux, home_of(x), 4);
+  else
+    b.home_dat(OP_DATA_M, upgrade_tag, upgrade_aux, home_of(x), written, 4);
+  bool completed = b.run_until([&] {
+    if (!b.grants.count(upgrade_tag) || b.grants[upgrade_tag].op < 0) return false;
+    return b.grants[upgrade_tag].op != MRSP_GRANT_M || b.grants[upgrade_tag].beats == 2;
+  }, 300);
+  CHECK(completed, "Upgrade not completed at the socket");
+  b.run(30);
+
+  // Socket side
+  if (completed) {
+    const SockGrant &g = b.grants[upgrade_tag];
+    CHECK(g.op == MRSP_GRANT_M && g.beats == 2 && g.data == written,
+          "socket got %s with %d beats%s for the Upgrade taken %lld cycles after the SnpInv, GRANT_M with "
+          "the data of DataM expected",
+          g.op == MRSP_UPGRADE_DONE ? "UPGRADE_DONE" : g.op == MRSP_GRANT_M ? "GRANT_M" : "another completion",
+          g.beats, g.beats == 2 && g.data == pushed ? " of the pushed line" : "", (long long)run.offset);
+  }
+  int reads_done = 0, upgrades_done = 0;
+  for (auto &t : b.done_tags) {
+    reads_done += t.first == read_tag;
+    upgrades_done += t.first == upgrade_tag;
+  }
+  const int reads_expected = kind == kUnreadPush ? 0 : 1;
+  CHECK(reads_done == reads_expected && upgrades_done == 1 && int(b.done_tags.size()) == reads_expected + 1,
+        "%zu completions at the socket (%d of the read, %d of the Upgrade)", b.done_tags.size(), reads_done,
+        upgrades_done);
+  if (reads_expected) CHECK(b.grants[read_tag].beats == 2, "read delivered with %d beats", b.grants[read_tag].beats);
+
+  // Home side
+  const Out *upgrade_ack = nullptr;
+  for (const Out &o : b.mrsp_home)
+    if (o.op == OP_COMP_ACK && o.tag == upgrade_aux) upgrade_ack = &o;
+  CHECK(upgrade_ack != nullptr, "no CompAck for the Upgrade's answer");
+  for (int i = 0; i < ahead; i++) {
+    const Out *r = b.find_rsp(OP_SNP_RSP, others[i]);
+    CHECK(r && r->flags == 0 && b.count_snoops(others[i]) == 1, "SnpInv of a line ahead: flags %d, %d snoops",
+          r ? r->flags : -1, b.count_snoops(others[i]));
+  }
+  if (kind == kUnreadPush) {
+    CHECK(!(x_rsp->flags & (FLAG_SHARED | FLAG_PUSH_USED)), "SnpRsp of X flags %d", x_rsp->flags);
+    // An Upgrade sent as such was allocated after the check, which found the
+    // unread line still in the buffer
+    if (sent_op == OP_UPGRADE) CHECK(x_rsp->flags == FLAG_PUSHED, "SnpRsp of X flags %d", x_rsp->flags);
+    CHECK(b.count_snoops(x) <= 1, "X snooped %d times", b.count_snoops(x));
+  } else {
+    CHECK(x_rsp->flags == 0, "SnpRsp of X flags %d, 0 expected", x_rsp->flags);
+    CHECK(b.count_snoops(x) == 1, "X snooped %d times at the socket", b.count_snoops(x));
+  }
+  const size_t reqs = kind == kUnreadPush ? 1 : 2;
+  const size_t rsps = size_t(ahead) + (kind == kServedRead ? 4 : 3);
+  CHECK(b.mreq.size() == reqs && b.mrsp_home.size() == rsps && b.mdat_home.empty(),
+        "%zu requests, %zu responses and %zu data messages toward the homes, %zu, %zu and 0 expected",
+        b.mreq.size(), b.mrsp_home.size(), b.mdat_home.size(), reqs, rsps);
+  const long used = kind == kServedRead ? 1 : 0, unread = kind == kUnreadPush ? 1 : 0;
+  CHECK(b.ev_used == used && b.ev_unread == unread, "push counts used %ld unread %ld, %ld and %ld expected",
+        b.ev_used, b.ev_unread, used, unread);
+  finish(b);
+  b.on_home_snoop_taken = nullptr;
+  b.on_req_taken = nullptr;
+  b.on_answer_taken = nullptr;
+  b.on_snoop = nullptr;
+  return run;
+}
+
+static void test_upgrade_open_snpinv(Bench &b, UpgradeLine kind) {
+  static const char *names[] = {"Upgrade beside an open SnpInv after a served read",
+                                "Upgrade beside an open SnpInv of a shared line",
+                                "Upgrade of an unread push beside an open SnpInv"};
+  test_name = names[kind];
+  for (int ahead = 0; ahead <= 4; ahead++) {
+    std::set<int64_t> covered;
+    int runs = 0, converted = 0;
+    int64_t window = -1;
+    for (int offset = 0; offset <= 80; offset++) {
+      WindowRun run = upgrade_window_run(b, kind, ahead, offset);
+      if (run.window < 0) break;
+      runs++;
+      converted += run.converted;
+      covered.insert(run.offset);
+      window = run.window;
+      if (offset >= run.window) break;
+    }
+    int64_t missing = 0;
+    for (int64_t k = 0; k <= window; k++) missing += !covered.count(k);
+    CHECK(window >= 0 && missing == 0, "%lld offsets of the %lld-cycle window with %d SnpInvs ahead not covered",
+          (long long)missing, (long long)window, ahead);
+    std::printf("  %d SnpInvs ahead: window of %lld cycles, %d Upgrades, %d left as RdOwn\n", ahead,
+                (long long)window, runs, converted);
+  }
+}
+
 // Random push traffic: a home model that serialises each line, a socket that
 // caches lines, and the rule that a socket's shared copy always matches the
 // home's value
@@ -1202,6 +1532,7 @@ static void test_random(Bench &b, int cycles, int line_count, int push_percent) 
   test_name = line_count > kPushLines ? "random push traffic, many lines" : "random push traffic";
   b.reset();
   b.stall = 15;
+  b.check_conversion = true;
   std::vector<uint64_t> lines;
   std::map<uint64_t, HomeLine> home;
   while (lines.size() < size_t(line_count)) {
@@ -1481,7 +1812,7 @@ static void test_random(Bench &b, int cycles, int line_count, int push_percent) 
         CHECK(cache_data[l] == home[l].value, "socket holds a stale copy of line %llx", (unsigned long long)l);
         if (cache_data[l] != home[l].value) cache[l] = I;
       }
-    if (errors >= 30) break;
+    if (errors - case_first_error >= 30) break;
   }
   // Drain, then invalidate every line so that no push is left in the buffer
   b.stall = 0;
@@ -1508,6 +1839,7 @@ static void test_random(Bench &b, int cycles, int line_count, int push_percent) 
   b.on_snoop = nullptr;
   b.on_grant_done = nullptr;
   b.snoop_answer = nullptr;
+  b.check_conversion = false;
 }
 
 int main(int argc, char **argv) {
@@ -1544,9 +1876,13 @@ int main(int argc, char **argv) {
       {"data intake rate", [&] { test_data_rate(b); }},
       {"random push traffic", [&] { test_random(b, cycles, 12, 3); }},
       {"random push traffic, many lines", [&] { test_random(b, cycles, 96, 30); }},
+      {"Upgrade beside a SnpInv, served read", [&] { test_upgrade_open_snpinv(b, kServedRead); }},
+      {"Upgrade beside a SnpInv, shared line", [&] { test_upgrade_open_snpinv(b, kSharedLine); }},
+      {"Upgrade beside a SnpInv, unread push", [&] { test_upgrade_open_snpinv(b, kUnreadPush); }},
   };
   for (Case &c : cases) {
     int before = errors;
+    case_first_error = errors;
     c.run();
     std::printf("%-42s %s\n", c.name, errors == before ? "pass" : "FAIL");
   }

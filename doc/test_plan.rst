@@ -250,16 +250,28 @@ Target              What it covers
                     waits behind 0 to 4 SnpInvs of other shared lines. The
                     socket holds the line in S after a read that a push
                     served, whose DataS then follows the SnpInv and is only
-                    acknowledged, or after a plain read. The Upgrade must
-                    leave as RdOwn, and DataM must reach the socket as
-                    ``GRANT_M`` with its data, with nothing else sent. The
-                    same sweep on an unread pushed line, whose SnpInv the
-                    tracker may answer alone, needs RdOwn from an Upgrade
-                    taken with the SnpInv or while the socket has it, and no
-                    Upgrade may take the pushed line. The random run checks
-                    every Upgrade that is taken while a SnpInv of its line is
-                    open in the same way, and the bench raises
-                    ``sp_rt_snp_done`` a cycle after the socket takes a snoop.
+                    acknowledged, or after a plain read. An Upgrade taken
+                    after the SnpInv's transfer must leave as RdOwn, and
+                    DataM must reach the socket as ``GRANT_M`` with its
+                    data, with nothing else sent. One taken in the cycle of
+                    the transfer counts as taken before the SnpInv. It must
+                    leave as RdOwn after the served read, behind which it
+                    waits until the SnpInv has closed, and may leave as
+                    either after the plain read. The same sweep on an
+                    unread pushed line, whose SnpInv the tracker may answer
+                    alone, needs RdOwn from a later Upgrade only when the
+                    SnpInv goes to the socket, and no later Upgrade may take
+                    the pushed line. In the cycle of the transfer the Upgrade
+                    either takes the line, and CompUpgrade brings
+                    ``GRANT_M`` with the pushed data, one used push and a
+                    SnpRsp without ``PUSHED``, or leaves as RdOwn and drops
+                    the line unread. The random run checks every Upgrade
+                    taken while a SnpInv of its line is open in the same
+                    way. It holds one taken in the cycle of the transfer to
+                    RdOwn only when an earlier own request of the line still
+                    waits for the home's answer as the SnpInv closes. The
+                    bench raises ``sp_rt_snp_done`` a cycle after the socket
+                    takes a snoop.
 ``test-ht-smoke``,  Short directed bring-up benches of the home tracker, the
 ``test-rt-smoke``,  requester tracker and the socket port. The socket port's
 ``test-sp-smoke``   bench checks in every cycle that no socket ready and no

@@ -156,9 +156,15 @@ struct Bench {
 
   // The conversion rule at the ports: an Upgrade taken while a SnpInv of
   // its line is open must leave as RdOwn. A SnpInv that goes to the socket
-  // is open from its transfer until the socket's answer is taken. One that
-  // the tracker answers alone closes at its check, which the ports do not
-  // show, so only an Upgrade taken with the SnpInv itself counts for it.
+  // is open from the cycle after its transfer until the socket's answer is
+  // taken. One that the tracker answers alone closes at its check, which
+  // the ports do not show, so no later Upgrade is held to it.
+  //
+  // An Upgrade taken in the SnpInv's own cycle counts as taken before it
+  // and needs RdOwn only if it is still unsent at the check. The ports show
+  // that only while an earlier own request of the line still waits for its
+  // home's answer when the SnpInv closes, because the Upgrade is parked
+  // behind that request until then.
   struct InvWindow {
     uint64_t arrived = 0;
     int home_tag = 0;
@@ -169,8 +175,16 @@ struct Bench {
   std::map<int, uint64_t> slot_line;                // snoop slot to line
   std::map<int, int> tag_origin;                    // socket op of each tag taken
   std::map<int, int> tag_sent_op;                   // opcode that left for each tag
+  // An own request holds its line at least until the socket has taken its
+  // completion and, once sent, until the home's last answer
+  struct OpenReq {
+    uint64_t line, taken;
+    bool sent, answered, accepted;
+  };
+  std::map<int, OpenReq> tag_open;
   struct MustConvert {
     uint64_t line, arrived, taken;
+    int behind;  // own request that the Upgrade was parked behind, or -1
   };
   std::map<int, MustConvert> tag_must_convert;
 
@@ -210,6 +224,7 @@ struct Bench {
     slot_line.clear();
     tag_origin.clear();
     tag_sent_op.clear();
+    tag_open.clear();
     tag_must_convert.clear();
     err_seen.clear();
     err_expected = false;
@@ -376,6 +391,7 @@ struct Bench {
       tag_origin[r.tag] = r.op;
       tag_sent_op.erase(r.tag);
       tag_must_convert.erase(r.tag);
+      tag_open[r.tag] = {r.addr, cyc, false, false, false};
       if (r.op == SREQ_UPGRADE && inv_open.count(r.addr)) inv_open[r.addr].upgrades.push_back({r.tag, cyc});
       if (on_req_taken) on_req_taken(r);
     }
@@ -385,7 +401,7 @@ struct Bench {
         uint64_t l = slot_line[slot];
         slot_line.erase(slot);
         if (inv_open.count(l) && inv_open[l].to_socket) {
-          for (auto &u : inv_open[l].upgrades) must_convert(u.first, {l, inv_open[l].arrived, u.second});
+          for (auto &u : inv_open[l].upgrades) close_upgrade(l, inv_open[l], u);
           inv_open.erase(l);
         }
       }
@@ -436,6 +452,7 @@ struct Bench {
       Out o = {int(top->rt_msg_req_op), int(top->rt_msg_req_tag), int(top->rt_msg_req_dest), 0,
                top->rt_msg_req_addr, Line(), cyc};
       mreq.push_back(o);
+      if (tag_open.count(o.tag)) tag_open[o.tag].sent = true;
       if (tag_origin.count(o.tag) && tag_origin[o.tag] == SREQ_UPGRADE && !tag_sent_op.count(o.tag)) {
         tag_sent_op[o.tag] = o.op;
         if (tag_must_convert.count(o.tag)) check_converted(o.tag);
@@ -457,6 +474,10 @@ struct Bench {
       if (o.op == OP_SNP_RSP_DATA) answered_alone(o);
       if (on_home_dat) on_home_dat(o);
     }
+    // The home's last answer to a request, after the SnpInvs that close in this cycle
+    if (hr_fire && (hr->op == OP_COMP_UPGRADE || hr->op == OP_WB_ACK || hr->op == OP_ERR_RSP))
+      request_ended(hr->tag, false);
+    if (hd_fire && (hd->op == OP_DATA_S || hd->op == OP_DATA_M)) request_ended(hd->tag, false);
     if (top->rt_err_valid && err_expected) {
       err_seen.push_back({int(top->rt_err_code), uint64_t(top->rt_err_addr)});
     } else if (top->rt_err_valid) {
@@ -479,6 +500,7 @@ struct Bench {
     if (hr_fire) hrsp.pop_front();
     if (hd_fire) hdat.pop_front();
     for (int t : finished) {
+      request_ended(t, true);
       done_tags.push_back({t, grants[t].op});
       if (on_grant_done) on_grant_done(t);
     }
@@ -494,10 +516,17 @@ struct Bench {
     auto m = tag_must_convert[tag];
     tag_must_convert.erase(tag);
     if (tag_sent_op[tag] == OP_RD_OWN) return;
-    std::printf("%s, cycle %llu: Upgrade tag %d of line %llx, taken at cycle %llu while the SnpInv that arrived "
-                "at cycle %llu was open, left as %s instead of RdOwn\n",
-                test_name, (unsigned long long)cyc, tag, (unsigned long long)m.line, (unsigned long long)m.taken,
-                (unsigned long long)m.arrived, tag_sent_op[tag] == OP_UPGRADE ? "Upgrade" : "another request");
+    const char *sent = tag_sent_op[tag] == OP_UPGRADE ? "Upgrade" : "another request";
+    if (m.behind >= 0)
+      std::printf("%s, cycle %llu: Upgrade tag %d of line %llx, taken with the SnpInv at cycle %llu behind the "
+                  "open request tag %d, left as %s instead of RdOwn\n",
+                  test_name, (unsigned long long)cyc, tag, (unsigned long long)m.line, (unsigned long long)m.taken,
+                  m.behind, sent);
+    else
+      std::printf("%s, cycle %llu: Upgrade tag %d of line %llx, taken at cycle %llu while the SnpInv that arrived "
+                  "at cycle %llu was open, left as %s instead of RdOwn\n",
+                  test_name, (unsigned long long)cyc, tag, (unsigned long long)m.line, (unsigned long long)m.taken,
+                  (unsigned long long)m.arrived, sent);
     errors++;
     stop_at_max_errors(errors);
   }
@@ -506,8 +535,26 @@ struct Bench {
     auto it = inv_open.find(o.addr);
     if (it == inv_open.end() || it->second.to_socket || it->second.home_tag != o.tag) return;
     for (auto &u : it->second.upgrades)
-      if (u.second == it->second.arrived) must_convert(u.first, {o.addr, it->second.arrived, u.second});
+      if (u.second == it->second.arrived) close_upgrade(o.addr, it->second, u);
     inv_open.erase(it);
+  }
+  void request_ended(int tag, bool at_socket) {
+    auto it = tag_open.find(tag);
+    if (it == tag_open.end()) return;
+    if (at_socket)
+      it->second.accepted = true;
+    else
+      it->second.answered = true;
+    if (it->second.accepted && (!it->second.sent || it->second.answered)) tag_open.erase(it);
+  }
+  void close_upgrade(uint64_t line, const InvWindow &w, const std::pair<int, uint64_t> &upgrade) {
+    int behind = -1;
+    if (upgrade.second == w.arrived) {
+      for (auto &t : tag_open)
+        if (t.first != upgrade.first && t.second.line == line && t.second.taken < upgrade.second) behind = t.first;
+      if (behind < 0) return;
+    }
+    must_convert(upgrade.first, {line, w.arrived, upgrade.second, behind});
   }
 
   void run(int n) {
@@ -1296,6 +1343,14 @@ static void test_full(Bench &b) {
 // and answers SNP_I 4 cycles later. The Upgrade is offered in every cycle
 // from the SnpInv's transfer to the close of the SnpInv (the transfer of the
 // socket's answer, or for an unread push the SnpRsp).
+//
+// An Upgrade taken in the SnpInv's own cycle counts as taken before it, so
+// it needs RdOwn only if it is still unsent at the check. After a served
+// read it is, because it waits behind the read until the home's DataS, which
+// comes after the SnpInv has closed. After a plain read either opcode may
+// leave. On an unread push it either takes the line as an ordinary Upgrade
+// hit, and CompUpgrade completes it with the pushed data, or leaves as RdOwn
+// and drops the line.
 enum UpgradeLine { kServedRead, kSharedLine, kUnreadPush };
 
 struct WindowRun {
@@ -1412,17 +1467,19 @@ static WindowRun upgrade_window_run(Bench &b, UpgradeLine kind, int ahead, int o
   int sent_op = sent->op;
   run.converted = sent_op == OP_RD_OWN;
   // A SnpInv of an unread push that the tracker answers alone closes at its
-  // check, which the ports do not show, so only an Upgrade taken with it
-  // counts for that SnpInv
-  const bool must_convert = kind != kUnreadPush || x_slot >= 0 || run.offset == 0;
+  // check, which the ports do not show, so no later Upgrade is held to it
+  const bool with_snoop = run.offset == 0;
+  const bool must_convert = with_snoop ? kind == kServedRead : (kind != kUnreadPush || x_slot >= 0);
   CHECK(!must_convert || sent_op == OP_RD_OWN,
         "Upgrade taken %lld cycles after the SnpInv of X (open for %lld) left as %s, RdOwn expected",
         (long long)run.offset, (long long)run.window, sent_op == OP_UPGRADE ? "Upgrade" : "other");
   CHECK(sent_op == OP_RD_OWN || sent_op == OP_UPGRADE, "Upgrade left as op %d", sent_op);
+  const bool take = kind == kUnreadPush && with_snoop && sent_op == OP_UPGRADE;
 
   // A home that lists the socket again after the served read's DataS
-  // answers an Upgrade with CompUpgrade, and otherwise with DataM
-  if (sent_op == OP_UPGRADE && kind == kServedRead)
+  // answers an Upgrade with CompUpgrade, and otherwise with DataM. An
+  // Upgrade hit gets CompUpgrade too.
+  if (sent_op == OP_UPGRADE && (kind == kServedRead || take))
     b.comp_upgrade(upgrade_tag, upgrade_aux, home_of(x), 4);
   else
     b.home_dat(OP_DATA_M, upgrade_tag, upgrade_aux, home_of(x), written, 4);
@@ -1436,11 +1493,13 @@ static WindowRun upgrade_window_run(Bench &b, UpgradeLine kind, int ahead, int o
   // Socket side
   if (completed) {
     const SockGrant &g = b.grants[upgrade_tag];
-    CHECK(g.op == MRSP_GRANT_M && g.beats == 2 && g.data == written,
+    const Line &expected = take ? pushed : written;
+    CHECK(g.op == MRSP_GRANT_M && g.beats == 2 && g.data == expected,
           "socket got %s with %d beats%s for the Upgrade taken %lld cycles after the SnpInv, GRANT_M with "
-          "the data of DataM expected",
+          "the data of %s expected",
           g.op == MRSP_UPGRADE_DONE ? "UPGRADE_DONE" : g.op == MRSP_GRANT_M ? "GRANT_M" : "another completion",
-          g.beats, g.beats == 2 && g.data == pushed ? " of the pushed line" : "", (long long)run.offset);
+          g.beats, g.beats == 2 && g.data == pushed ? " of the pushed line" : "", (long long)run.offset,
+          take ? "the pushed line" : "DataM");
   }
   int reads_done = 0, upgrades_done = 0;
   for (auto &t : b.done_tags) {
@@ -1465,9 +1524,13 @@ static WindowRun upgrade_window_run(Bench &b, UpgradeLine kind, int ahead, int o
   }
   if (kind == kUnreadPush) {
     CHECK(!(x_rsp->flags & (FLAG_SHARED | FLAG_PUSH_USED)), "SnpRsp of X flags %d", x_rsp->flags);
-    // An Upgrade sent as such was allocated after the check, which found the
-    // unread line still in the buffer
-    if (sent_op == OP_UPGRADE) CHECK(x_rsp->flags == FLAG_PUSHED, "SnpRsp of X flags %d", x_rsp->flags);
+    // An Upgrade hit takes the line out of the buffer before the check. Any
+    // later Upgrade sent as such was allocated after the check, which found
+    // the unread line still there.
+    if (take)
+      CHECK(x_rsp->flags == 0, "SnpRsp of X flags %d after the Upgrade took the line", x_rsp->flags);
+    else if (sent_op == OP_UPGRADE)
+      CHECK(x_rsp->flags == FLAG_PUSHED, "SnpRsp of X flags %d", x_rsp->flags);
     CHECK(b.count_snoops(x) <= 1, "X snooped %d times", b.count_snoops(x));
   } else {
     CHECK(x_rsp->flags == 0, "SnpRsp of X flags %d, 0 expected", x_rsp->flags);
@@ -1478,7 +1541,7 @@ static WindowRun upgrade_window_run(Bench &b, UpgradeLine kind, int ahead, int o
   CHECK(b.mreq.size() == reqs && b.mrsp_home.size() == rsps && b.mdat_home.empty(),
         "%zu requests, %zu responses and %zu data messages toward the homes, %zu, %zu and 0 expected",
         b.mreq.size(), b.mrsp_home.size(), b.mdat_home.size(), reqs, rsps);
-  const long used = kind == kServedRead ? 1 : 0, unread = kind == kUnreadPush ? 1 : 0;
+  const long used = kind == kServedRead || take ? 1 : 0, unread = kind == kUnreadPush && !take ? 1 : 0;
   CHECK(b.ev_used == used && b.ev_unread == unread, "push counts used %ld unread %ld, %ld and %ld expected",
         b.ev_used, b.ev_unread, used, unread);
   finish(b);

@@ -4,8 +4,9 @@ Protocol models
 
 Two Murphi models check the coherence protocol beside the RTL. The message
 model (``dv/model/glc_msg.m``) runs the cross-socket protocol at the message
-level with three sockets, in three runs of one line that each leave out one
-part and one run of two lines of one home that share its tracker. The
+level, in four runs of one line and one run of two lines of one home that
+share its tracker. Three of the one-line runs have three sockets and each
+leaves out one part, and the fourth has every part with one requester. The
 pipeline model (``dv/model/glc_pipe.m``) runs the home tracker's allocation
 stage and the directory pipeline cycle by cycle, in three runs of reduced
 size. ``make model`` generates the verifiers with rumur, compiles them with
@@ -58,6 +59,10 @@ RT                     At most one transaction per line, retried requests kept
                        each CreditGrant, write-back copy held until WbAck,
                        one push-buffer entry per line (hit, drop at any time,
                        Upgrade takes it), and snoops forwarded to the socket.
+                       The one exception to a transaction per line is an
+                       Upgrade that the socket sends after a push has served
+                       its read, which waits until the home's DataS for
+                       that read.
 On-die home            ConsultShared on a local read miss, ConsultOwn on a local
                        ownership request (also from S), silent local eviction
                        with write to memory from M.
@@ -69,7 +74,13 @@ Other line             Only in the two-line run. A second line of the home whose
 
 Fixes a, b and c can be switched off with the constants
 ``FixSnoopFromWriteBack``, ``FixUpgradeToRdOwn`` and
-``FixPushDropOnOwnRequest``, while d and e are always in.
+``FixPushDropOnOwnRequest``, while d and e are always in. Fix b has a second
+constant. ``FixUpgradeToRdOwn`` sends as RdOwn every Upgrade of the line that
+the RT holds unsent when it checks a SnpInv (a retried one, or one waiting
+behind a served read), and ``FixUpgradeWhileSnpInvOpen`` does the same for
+every Upgrade that the socket sends after the check until it answers the
+SnpInv. The model checks a SnpInv in the step in which it reaches the RT, so
+the two together cover the time from its arrival to the socket's answer.
 
 Properties
 ----------
@@ -105,7 +116,8 @@ for the RTL.
    and a consult result are applied to the socket in one step, and ``m_req``
    is served in one step (socket rules 2, 4 and 6). The only split transfer
    is ``m_snp``, which the socket may answer after it has issued other
-   requests on ``s_req``, because that is where the write-back race lives.
+   requests on ``s_req``, because that is where the races of a WriteBack and
+   of an Upgrade with a snoop live.
 3. The bridge sends no grant, CompUpgrade or PushData toward a socket while a
    snoop for that line is unanswered there.
 4. A remote M copy is always dirty, so every snoop of an M holder returns
@@ -137,12 +149,14 @@ symmetry, so the model hands a freed entry to any owed source, which covers
 every order the round robin can produce. Fairness between owed sources is not
 checked.
 
-One line with every part in (2,707,820 states) took 245 s of the 300 s limit
-at a load average of 23 on eight cores and ran out of time at 38 to 45, so
-one line is checked in three runs, each over its whole state
-space, and each leaves out one part that another run keeps. ``RemoteWriteOn``
-switches off the requesters' RdOwn and Upgrade, and with them their M copies
-and WriteBacks, and ``PushOn`` switches off pushes.
+One line with every part in has 3,311,568 states, and its search took 126 s
+on two threads at a load average of 2 to 6. An earlier version of the model
+with 2,707,820 states took 245 s at a load average of 23 on eight cores and
+ran out of time at 38 to 45, so one line is checked in four runs, each over
+its whole state space, and each leaves out one part that another run keeps.
+``RemoteWriteOn`` switches off the requesters' RdOwn and Upgrade, and with
+them their M copies and WriteBacks, ``PushOn`` switches off pushes, and
+``NumSockets`` of 2 leaves the home with one requester.
 
 ==================================  ===============================  ==============================
 Run                                 Leaves out                       Kept by
@@ -155,15 +169,18 @@ Run                                 Leaves out                       Kept by
                                     cache                            ``model-msg-consults``
 ``make model-msg-consults``         Pushes                           ``model-msg``,
                                     (``PushOn`` false)               ``model-msg-remote-writers``
+``make model-msg-one-requester``    The second requester, so every   ``model-msg``,
+                                    push comes from the home's own   ``model-msg-remote-writers``,
+                                    cores and no remote copy is      ``model-msg-consults``
+                                    snooped for another requester
 ==================================  ===============================  ==============================
 
-Every two of the four parts (remote writes, consults, pushes and
-back-invalidations) meet in at least one run, and back-invalidations are in
-all three. No run has a push, a consult and a remote write on the line at
-once, for example a push from the home's own core that meets a requester's
-RdOwn while the home's local cache holds the line. The fix c case has that
-shape, and the run without consults finds the same fault with a remote
-producer.
+All four parts (remote writes, consults, pushes and back-invalidations) meet
+in the one-requester run, and every two of them meet in at least one run
+with two requesters. Back-invalidations are in all four runs. No run has a
+push, a consult and a remote write with two requesters, for example a push
+from the home's own core to one requester that meets the other requester's
+RdOwn while the home's local cache holds the line.
 
 ``make model-msg-two-lines`` keeps only what two lines of one home share: the
 tracker's pool and reserves, the Retry and CreditGrant path and the order of
@@ -280,47 +297,48 @@ at a time, added to copies of the three runs, holds in all of them.
 Results
 =======
 
-=============================  ==================================  =========  ========  =======  ==========================================
-Run                            Target                              States     Verifier  Target   Result
-=============================  ==================================  =========  ========  =======  ==========================================
-One line, requesters read      ``make model-msg``                  237,108    10 s      40 s     No error
+=============================  ======================================  =========  ========  =======  ==========================================
+Run                            Target                                  States     Verifier  Target   Result
+=============================  ======================================  =========  ========  =======  ==========================================
+One line, requesters read      ``make model-msg``                      237,108    8 s       27 s     No error
 only
-One line, no consults          ``make model-msg-remote-writers``   268,720    10 s      41 s     No error
-One line, no pushes            ``make model-msg-consults``         148,968    6 s       42 s     No error
-Two lines                      ``make model-msg-two-lines``        831,492    32 s      61 s     No error
-Pipeline, three requests       ``make model-pipe``                 217,881    21 s      31 s     No error, liveness holds
-Pipeline, three requests,      ``make model-pipe-one-bank``        199,257    40 s      47 s     No error, liveness holds
+One line, no consults          ``make model-msg-remote-writers``       304,424    10 s      29 s     No error
+One line, no pushes            ``make model-msg-consults``             156,068    5 s       29 s     No error
+One line, one requester        ``make model-msg-one-requester``        38,064     1 s       22 s     No error
+Two lines                      ``make model-msg-two-lines``            833,652    27 s      48 s     No error
+Pipeline, three requests       ``make model-pipe``                     217,881    13 s      18 s     No error, liveness holds
+Pipeline, three requests,      ``make model-pipe-one-bank``            199,257    25 s      29 s     No error, liveness holds
 one bank
-Pipeline, one set              ``make model-pipe-one-set``         73,149     7 s       17 s     No error, liveness holds
-=============================  ==================================  =========  ========  =======  ==========================================
+Pipeline, one set              ``make model-pipe-one-set``             73,149     3 s       8 s      No error, liveness holds
+=============================  ======================================  =========  ========  =======  ==========================================
 
-Each row was run once, one at a time, on two threads. Other work kept the
-machine's load average (over one minute) between 4.0 and 8.8 on eight cores
-for the message rows, and between 11.6 and 12.1 for the pipeline rows. The
-verifier column is the verifier's own time, to which the five-minute limit
-applies, and the target column adds generating and compiling the verifier. The
-whole of ``make model`` took 391 s at a load average of 12 to 17.
+The rows come from one run of ``make model`` on two threads, which took
+210 s in all while other work kept the machine's load average (over one
+minute) between 2.1 and 3.9 on eight cores. The verifier column is the
+verifier's own time, to which the five-minute limit applies, and the target
+column adds generating and compiling the verifier.
 
 ``make model-extra`` runs the model with a fix or a victim rule switched off,
 to show that the check still finds the fault. Fix a is switched off in the run
-without pushes, fixes b and c in the run without consults, and the victim
-rules (``HoldLookupIssue`` and ``DropDemotedIssue``) in the three-request run
-with two banks. The failing runs stop at the first error, and their state
-counts vary with thread timing. The fix rows come from one run of ``make
-model-extra`` (125 s in all), and the two pipeline rows from runs of their own
-targets after the pipeline rows above (12 s and 11 s). Copies of the pipeline
-model at full size fail on the same two checks, after 157,963 and 1,344,043
-states on two threads.
+without pushes, fixes b and c in the run without consults, fix b's check part
+alone (``FixUpgradeWhileSnpInvOpen`` false) in the one-requester run without
+back-invalidations, and the victim rules (``HoldLookupIssue`` and
+``DropDemotedIssue``) in the three-request run with two banks. The failing
+runs stop at the first error, and their state counts vary with thread timing.
+The rows come from one run of ``make model-extra`` (107 s in all). Copies of
+the pipeline model at full size fail on the same two checks, after 157,963
+and 1,344,043 states on two threads.
 
-=============================  ==================================  =========  ===========================================================================
-Switched off                   Target                              States     Result
-=============================  ==================================  =========  ===========================================================================
-Fix a                          ``make model-no-fix-a``             17,434     "Every copy holds the last written value" fails
-Fix b                          ``make model-no-fix-b``             237,364    No error, 9 s
-Fix c                          ``make model-no-fix-c``             18,172     "One writer or many readers" fails
-Issue hold                     ``make model-pipe-no-issue-hold``   5,487      "Victim line has a head that has looked up" fails
-Late drop                      ``make model-pipe-no-drop``         69,625     "Lookup decides while the line's old holders are not invalidated" fails
-=============================  ==================================  =========  ===========================================================================
+=============================  ======================================  =========  ===========================================================================
+Switched off                   Target                                  States     Result
+=============================  ======================================  =========  ===========================================================================
+Fix a                          ``make model-no-fix-a``                 17,934     "Every copy holds the last written value" fails
+Fix b                          ``make model-no-fix-b``                 196,822    Error "CompUpgrade with no valid copy at the socket"
+Fix b after its check          ``make model-fix-b-check-only``         24,853     Error "CompUpgrade with no valid copy at the socket"
+Fix c                          ``make model-no-fix-c``                 18,907     "One writer or many readers" fails
+Issue hold                     ``make model-pipe-no-issue-hold``       61,867     "Victim line has a head that has looked up" fails
+Late drop                      ``make model-pipe-no-drop``             75,886     "Lookup decides while the line's old holders are not invalidated" fails
+=============================  ======================================  =========  ===========================================================================
 
 ``LockAtIssue`` switched off takes the lock when the operation enters the
 issue register instead of when it issues. No make target runs that variant.
@@ -328,7 +346,7 @@ issue register instead of when it issues. No make target runs that variant.
 Counterexamples
 ===============
 
-The faults below are driven from the socket ports by ``test-model-fix-a``,
+Most of the faults below are driven from the socket ports by ``test-model-fix-a``,
 ``test-model-fix-b`` and ``test-model-pipeline``. The push case of fix c is
 covered by ``test-r4`` for RdOwn and WriteBack, and its Upgrade case is
 planned (Test plan, "Planned").
@@ -345,13 +363,23 @@ Fix a off (write-back against snoop)
    written data.
 
 Fix b off (Upgrade after SnpInv)
-   The model finds no failure. A retried Upgrade resent after a SnpInv
-   reaches a home where the requester is no longer in the vector, so fix e
-   answers it with DataM, and a push cannot put the requester back meanwhile
-   because fix c drops it. Fix b still saves the RT from relying on the home,
-   and its test checks that it is built: an Upgrade gets Retry, a SnpInv for
-   the line is handled, then the CreditGrant arrives, and the RT must send
-   RdOwn.
+   Socket 1 sends RdShared. The home's own core takes the line with
+   ConsultOwn, which arms a push to socket 1, and the push serves socket 1's
+   read while its RdShared is still on the way to the home. A second local
+   write sends SnpInv to socket 1, and before socket 1 answers it, the socket
+   sends an Upgrade, which waits in the RT behind the served read. The socket
+   then answers the SnpInv and loses its copy. After the consult the home
+   serves the RdShared with DataS, which lists socket 1 in the vector again,
+   so fix e does not apply. The RT drops the DataS and sends the Upgrade,
+   and the home answers CompUpgrade to a socket that holds no copy. With the
+   check part of fix b alone (``make model-fix-b-check-only``) the model
+   fails on exactly this sequence, because the SnpInv was checked before the
+   Upgrade came in. With fix b off as a whole, an Upgrade that already waits
+   behind the served read when the SnpInv arrives stays an Upgrade too, and
+   the run without consults fails with a back-invalidation in place of the
+   consult. ``test-model-fix-b`` drives only the retried Upgrade of the check
+   part. It gets Retry, a SnpInv for the line is handled, then the
+   CreditGrant arrives, and the RT must send RdOwn.
 
 Fix c off (push during own request)
    The other requester W takes the line with RdOwn, which arms a push to R,

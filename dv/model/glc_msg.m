@@ -23,6 +23,7 @@ const
   -- settled fixes, switched off one at a time by the failure runs
   FixSnoopFromWriteBack: true;
   FixUpgradeToRdOwn: true;
+  FixUpgradeWhileSnpInvOpen: true;
   FixPushDropOnOwnRequest: true;
 
 type
@@ -73,6 +74,7 @@ type
     retried: boolean;
     convert: boolean;
     pushServed: boolean;
+    upgradeQueued: boolean;
     upgradeHasData: boolean;
     upgradeData: Value;
     writeBackData: Value;
@@ -677,7 +679,29 @@ begin
   endswitch;
 end;
 
+procedure StartUpgrade(s: Socket; line: Line; convert: boolean);
+begin
+  ClearRt(s, line);
+  rt[s][line].retried := false;
+  if convert then
+    rt[s][line].kind := RtRdOwn;
+    rt[s][line].pushValid := false;
+    undefine rt[s][line].pushData;
+  else
+    rt[s][line].kind := RtUpgrade;
+    rt[s][line].convert := false;
+    rt[s][line].upgradeHasData := rt[s][line].pushValid;
+    if rt[s][line].pushValid then
+      rt[s][line].upgradeData := rt[s][line].pushData;
+      rt[s][line].pushValid := false;
+      undefine rt[s][line].pushData;
+    endif;
+  endif;
+  SendRequest(s, line);
+end;
+
 procedure RequesterReceive(msg: Message; keep: boolean);
+var convert: boolean;
 var s: Socket;
 var line: Line;
 var h: Socket;
@@ -694,7 +718,12 @@ begin
       Deliver(s, line, CacheS, msg.data);
     endif;
     SendCtl(CompAck, s, h, line, false);
-    ClearRt(s, line);
+    if rt[s][line].upgradeQueued then
+      convert := rt[s][line].convert;
+      StartUpgrade(s, line, convert);
+    else
+      ClearRt(s, line);
+    endif;
 
   case DataM:
     if rt[s][line].kind != RtRdOwn & rt[s][line].kind != RtUpgrade then
@@ -740,7 +769,9 @@ begin
     if msg.mtype = SnpInv then
       rt[s][line].pushValid := false;
       undefine rt[s][line].pushData;
-      if FixUpgradeToRdOwn & rt[s][line].kind = RtUpgrade & rt[s][line].retried then
+      if FixUpgradeToRdOwn
+         & ((rt[s][line].kind = RtUpgrade & rt[s][line].retried)
+            | (rt[s][line].kind = RtRdShared & rt[s][line].upgradeQueued)) then
         rt[s][line].convert := true;
       endif;
       rt[s][line].snoop := SnoopInv;
@@ -754,7 +785,8 @@ begin
     endif;
     if FixPushDropOnOwnRequest
        & (rt[s][line].kind = RtRdOwn | rt[s][line].kind = RtUpgrade
-          | rt[s][line].kind = RtWriteBack) then
+          | rt[s][line].kind = RtWriteBack
+          | (rt[s][line].kind = RtRdShared & rt[s][line].upgradeQueued)) then
       SendCtl(PushAck, s, h, line, false);
     elsif rt[s][line].kind = RtRdShared & !rt[s][line].pushServed then
       -- serve the socket's own read from the push
@@ -1023,6 +1055,7 @@ ruleset s: Socket; line: Line do
       rt[s][line].kind := RtRdShared;
       rt[s][line].retried := false;
       rt[s][line].pushServed := false;
+      rt[s][line].upgradeQueued := false;
       SendRequest(s, line);
     endif;
   end;
@@ -1044,16 +1077,19 @@ ruleset s: Socket; line: Line do
     IsRemote(s, line) & cache[s][line].state = CacheS & rt[s][line].kind = RtNone
   ==>
   begin
-    rt[s][line].kind := RtUpgrade;
-    rt[s][line].retried := false;
-    rt[s][line].convert := false;
-    rt[s][line].upgradeHasData := rt[s][line].pushValid;
-    if rt[s][line].pushValid then
-      rt[s][line].upgradeData := rt[s][line].pushData;
-      rt[s][line].pushValid := false;
-      undefine rt[s][line].pushData;
-    endif;
-    SendRequest(s, line);
+    StartUpgrade(s, line, FixUpgradeWhileSnpInvOpen & rt[s][line].snoop = SnoopInv);
+  end;
+
+  -- The socket holds the line from a read that a push served, and the
+  -- Upgrade waits in the RT until the home's DataS for that read.
+  rule "socket upgrade behind a served read"
+    RemoteWriteOn & !draining &
+    IsRemote(s, line) & cache[s][line].state = CacheS & rt[s][line].kind = RtRdShared
+    & rt[s][line].pushServed & !rt[s][line].upgradeQueued
+  ==>
+  begin
+    rt[s][line].upgradeQueued := true;
+    rt[s][line].convert := FixUpgradeWhileSnpInvOpen & rt[s][line].snoop = SnoopInv;
   end;
 
   rule "socket write-back"

@@ -21,7 +21,9 @@ define model_run
 	grep -E "states, .* rules fired" $(MODEL_BUILD)/$(1).log || true; \
 	if [ $$status -eq 124 ]; then echo "$(1): FAIL, out of time after $(or $(6),$(MODEL_TIMEOUT)) s"; exit 1; fi; \
 	if [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_BUILD)/$(1).log; then \
-	  grep -E "failed|Assertion|deadlock" $(MODEL_BUILD)/$(1).log | head -3; \
+	  message=$$(grep -A2 "error trace for the error" $(MODEL_BUILD)/$(1).log | sed -n 3p); \
+	  if [ -n "$$message" ]; then echo "$$message"; \
+	  else grep -E "failed|Assertion|deadlock" $(MODEL_BUILD)/$(1).log | head -3; fi; \
 	  echo "$(1): FAIL, see $(MODEL_BUILD)/$(1).log"; exit 1; fi; \
 	echo "$(1): pass"
 endef
@@ -29,12 +31,14 @@ endef
 # Every message run covers its whole state space. One line does not fit
 # the time limit in one run on a loaded machine, so it is split by what each
 # run leaves out: the first has the requesters read only, the second has no
-# consults and the third no pushes. The two-line run adds a second line of
-# the same home that shares the tracker's entries and Retry path, and leaves
-# out the pushes, back-invalidations and consults of the first line.
+# consults, the third no pushes and the fourth only one requester. The
+# two-line run adds a second line of the same home that shares the tracker's
+# entries and Retry path, and leaves out the pushes, back-invalidations and
+# consults of the first line.
 MODEL_MSG_EDIT := -e 's/^  RemoteWriteOn: true;/  RemoteWriteOn: false;/'
 MODEL_REMOTE_WRITERS_EDIT := -e 's/^  LocalOn: true;/  LocalOn: false;/'
 MODEL_CONSULTS_EDIT := -e 's/^  PushOn: true;/  PushOn: false;/'
+MODEL_ONE_REQUESTER_EDIT := -e 's/^  NumSockets: 3;/  NumSockets: 2;/'
 MODEL_TWO_LINES_EDIT := -e 's/^  OtherLine: false;/  OtherLine: true;/' \
   -e 's/^  PushOn: true;/  PushOn: false;/' -e 's/^  VictimOn: true;/  VictimOn: false;/' \
   -e 's/^  LocalOn: true;/  LocalOn: false;/'
@@ -47,11 +51,12 @@ MODEL_PIPE_ONE_BANK_EDIT := $(MODEL_PIPE_EDIT) -e 's/^  NumBanks: 2;/  NumBanks:
 MODEL_PIPE_ONE_SET_EDIT := -e 's/^  NumSets: 2;/  NumSets: 1;/' \
   -e 's/^  NumBanks: 2;/  NumBanks: 1;/'
 
-.PHONY: model model-msg model-msg-remote-writers model-msg-consults model-msg-two-lines
+.PHONY: model model-msg model-msg-remote-writers model-msg-consults model-msg-one-requester
+.PHONY: model-msg-two-lines
 .PHONY: model-pipe model-pipe-one-bank model-pipe-one-set model-extra $(MODEL_EXTRA)
 
-model: model-msg model-msg-remote-writers model-msg-consults model-msg-two-lines model-pipe \
-  model-pipe-one-bank model-pipe-one-set
+model: model-msg model-msg-remote-writers model-msg-consults model-msg-one-requester \
+  model-msg-two-lines model-pipe model-pipe-one-bank model-pipe-one-set
 
 model-msg:
 	$(call model_run,glc_msg,$(MODEL_DIR)/glc_msg.m,$(MODEL_MSG_EDIT),stuck)
@@ -61,6 +66,9 @@ model-msg-remote-writers:
 
 model-msg-consults:
 	$(call model_run,glc_msg_consults,$(MODEL_DIR)/glc_msg.m,$(MODEL_CONSULTS_EDIT),stuck)
+
+model-msg-one-requester:
+	$(call model_run,glc_msg_one_requester,$(MODEL_DIR)/glc_msg.m,$(MODEL_ONE_REQUESTER_EDIT),stuck)
 
 model-msg-two-lines:
 	$(call model_run,glc_msg_two_lines,$(MODEL_DIR)/glc_msg.m,$(MODEL_TWO_LINES_EDIT),stuck)
@@ -76,14 +84,17 @@ model-pipe-one-set:
 
 # Each settled fix switched off in turn, in the message run that holds its
 # case, and the tracker's two victim rules switched off in the two-bank
-# pipeline run. All but fix b are expected to fail, and none is part of the
-# model target.
-MODEL_EXTRA := model-no-fix-a model-no-fix-b model-no-fix-c model-pipe-no-issue-hold \
-  model-pipe-no-drop
+# pipeline run. Fix b is also run with its check part alone, in the
+# one-requester run without back-invalidations, so that only a consult can
+# send the SnpInv. All are expected to fail, and none is part of the model
+# target.
+MODEL_EXTRA := model-no-fix-a model-no-fix-b model-fix-b-check-only model-no-fix-c \
+  model-pipe-no-issue-hold model-pipe-no-drop
 
 model-extra:
 	-@$(MAKE) --no-print-directory model-no-fix-a
 	-@$(MAKE) --no-print-directory model-no-fix-b
+	-@$(MAKE) --no-print-directory model-fix-b-check-only
 	-@$(MAKE) --no-print-directory model-no-fix-c
 	-@$(MAKE) --no-print-directory model-pipe-no-issue-hold
 	-@$(MAKE) --no-print-directory model-pipe-no-drop
@@ -93,6 +104,9 @@ model-no-fix-a:
 
 model-no-fix-b:
 	$(call model_run,glc_msg_no_fix_b,$(MODEL_DIR)/glc_msg.m,$(MODEL_REMOTE_WRITERS_EDIT) -e 's/^  FixUpgradeToRdOwn: true;/  FixUpgradeToRdOwn: false;/',stuck)
+
+model-fix-b-check-only:
+	$(call model_run,glc_msg_fix_b_check_only,$(MODEL_DIR)/glc_msg.m,$(MODEL_ONE_REQUESTER_EDIT) -e 's/^  VictimOn: true;/  VictimOn: false;/' -e 's/^  FixUpgradeWhileSnpInvOpen: true;/  FixUpgradeWhileSnpInvOpen: false;/',stuck)
 
 model-no-fix-c:
 	$(call model_run,glc_msg_no_fix_c,$(MODEL_DIR)/glc_msg.m,$(MODEL_REMOTE_WRITERS_EDIT) -e 's/^  FixPushDropOnOwnRequest: true;/  FixPushDropOnOwnRequest: false;/',stuck)

@@ -536,6 +536,49 @@ Target                           What it covers
                                  WriteBack took the read's tag and the DataS came
                                  after the read completed, and at least one round
                                  must count.
+``test-upgrade-snoop-race``      An Upgrade sent while the home's SnpInv of its
+                                 line waits for the socket, on two sockets with
+                                 PHY latency 24, memory latency 90 and
+                                 ``PUSH_DELAY_MIN`` and ``PUSH_DELAY_MAX`` at
+                                 107. Socket 0 is the home of line X, and four
+                                 writes of X by it, each read by socket 1, train
+                                 a push of X to socket 1. When the next push
+                                 takes its copy (``m_req`` RD_SHARED), socket 1
+                                 reads X, accepted 70 cycles later, so that the
+                                 PushData serves the read while it waits at the
+                                 home, and socket 0 writes X again, its consult
+                                 accepted 3 cycles after the push's
+                                 ``MEM_RD_DONE``. The home orders the consult
+                                 between the push and the read, so the consult's
+                                 SnpInv of X leaves ahead of the read's DataS.
+                                 Socket 1 holds ``m_snp_ready`` low, has its
+                                 ``UPGRADE`` of X accepted a number of cycles
+                                 after the SnpInv reaches its link, and takes the
+                                 SnpInv 26 cycles after that arrival. The number
+                                 starts at 0 and rises by one a round, each round
+                                 on a new line, until the Upgrade is accepted in
+                                 the cycle of the take. Every Upgrade must leave
+                                 the bridge as RdOwn and complete with
+                                 ``GRANT_M`` and two ``RD`` beats of socket 0's
+                                 newest data. Socket 1 then writes X back and
+                                 socket 0 reads it, and memory must hold socket
+                                 1's write. Each round must have played this
+                                 order, the push serving the read (PushAck with
+                                 ``KEPT`` and ``LATE``), the DataS leaving after
+                                 the SnpInv and the Upgrade accepted in its
+                                 planned cycle, and the sweep must reach the take
+                                 with Upgrades both while the SnpInv was inside
+                                 the bridge and while it was offered on
+                                 ``m_snp``. The case is not reached otherwise.
+``test-upgrade-snoop-queue``     The same with one to four other lines that
+                                 socket 1 holds in S, which socket 0 writes
+                                 together with X, so that their SnpInvs reach
+                                 socket 1 first and X's waits behind them inside
+                                 the bridge. Socket 1 starts taking the SnpInvs
+                                 16 cycles after X's arrival, and every one of
+                                 them must be taken before X's. The Upgrade
+                                 sweeps every cycle from X's arrival to the take
+                                 of its SnpInv once for each count of lines.
 ``test-reset-first``             Six plane resets of one to eight cycles in
                                  random traffic on four sockets, the first of
                                  one cycle and the second of eight, with

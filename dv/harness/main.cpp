@@ -33,7 +33,8 @@ void usage() {
       "           power-light power-light-fanin power-light-2hop wake-burst gated-reset power-toggle\n"
       "           err-rsp snoop-shared command-crc retrain push-snoop-race\n"
       "           phy-awake-own phy-awake-partner retrain-replay-a retrain-replay-b ht-timeout\n"
-      "           unknown-op-3 unknown-op-7 gated-bursts port-deadlock push-tag-wb reset-first ht-split\n");
+      "           unknown-op-3 unknown-op-7 gated-bursts port-deadlock push-tag-wb upgrade-snoop-race\n"
+      "           upgrade-snoop-queue reset-first ht-split\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {

@@ -290,6 +290,425 @@ class PushTagWriteBack : public Steps {
   uint64_t readAt_ = 0, writeBackAt_ = 0, servedAt_ = 0, dataAt_ = 0, racedBefore_ = 0;
 };
 
+// An Upgrade sent while the home's SnpInv of its line is on its way to the
+// socket. Socket 0 is the home of line X, and its writes of X are trained to
+// push X to socket 1. When the next push takes its copy (m_req RD_SHARED),
+// socket 1 reads X so that the PushData serves the read while it waits at the
+// home, and socket 0 writes X again just after the push's MEM_RD_DONE, so
+// that the home orders the consult ahead of the read and its SnpInv ahead of
+// the read's DataS. Socket 1 holds m_snp_ready low, has its UPGRADE of X
+// accepted a given number of cycles after the SnpInv reaches its link, and
+// takes the SnpInv a fixed number of cycles after that arrival. The offset
+// rises by one a round until the Upgrade meets the take. Every such Upgrade
+// must leave as RdOwn and complete with GRANT_M and two RD beats of socket
+// 0's newest data. Socket 1 then writes X back, socket 0 reads it, and
+// memory must hold socket 1's write. In the queued form socket 1 also holds
+// one to four other lines in S, which socket 0 writes together with X, so
+// that their SnpInvs wait ahead of X's inside the bridge. Each count of
+// lines gets its own sweep.
+class UpgradeSnoopRace : public Steps {
+ public:
+  UpgradeSnoopRace(const RunOptions& options, bool queued)
+      : rng_(options.seed, queued ? 61 : 59), queued_(queued),
+        name_(queued ? "upgrade-snoop-queue" : "upgrade-snoop-race"), hold_(queued ? kHoldQueued : kHold),
+        lineCount_(queued ? kRoundsQueued : kRounds), ahead_(queued ? 1 : 0) {}
+
+  void tune(PlaneConfig& config) override {
+    config.socket.memLatency = 90;
+    config.socket.readyLow = 0;
+    config.socket.coreOutstanding = 2;
+  }
+
+  void begin(Plane& plane) override {
+    for (int i = 0; i < plane.sockets(); ++i) {
+      plane.apb(i, true, kRegPushDelayMin, kPushDelay);
+      plane.apb(i, true, kRegPushDelayMax, kPushDelay);
+    }
+    plane.socket(kReader).onRequestAccepted([this](int op, uint64_t line, int tag, uint64_t cycle) {
+      accepted(op, line, tag, cycle);
+    });
+    plane.onSample([this, &plane]() { watchPorts(plane); });
+    plane.onFlit([this, &plane](int socket, int, bool transmit, const Flit& flit) {
+      watchLinks(plane, socket, transmit, flit);
+    });
+
+    // Four writes by the home, each read by socket 1, train the push of every line
+    int half = plane.config().socket.half;
+    for (int n = 0; n < lineCount_; ++n) {
+      lines_.push_back(lineAddress(kHome, (queued_ ? 0x5c00 : 0x5a00) + n, half));
+      seedLine(plane, lines_.back(), rng_);
+    }
+    for (int n = 0; n < 4; ++n) {
+      add([this](Plane& p) {
+        for (size_t j = 0; j < lines_.size(); ++j) access(p, kHome, static_cast<int>(j % 4), OpKind::Write, lines_[j]);
+      });
+      add([this](Plane& p) {
+        for (size_t j = 0; j < lines_.size(); ++j) {
+          access(p, kReader, static_cast<int>(j % 4), OpKind::Read, lines_[j]);
+        }
+      });
+    }
+
+    for (int round = 0; round < lineCount_; ++round) {
+      add([this, round](Plane& p) { prepare(p, round); });
+      add([this, round](Plane& p) { start(p, round); });
+      add([this](Plane& p) { judge(p); });
+      add([this](Plane& p) { access(p, kReader, 1, OpKind::Flush, race_.line); });
+      add([this](Plane& p) { access(p, kHome, 2, OpKind::Read, race_.line); });
+      add([this](Plane& p) { checkMemory(p); });
+    }
+    last();
+  }
+
+  void finish(Plane& plane) override {
+    std::printf("%s: %d rounds, %d with the Upgrade while the SnpInv was inside the bridge and %d while it was "
+                "offered on m_snp\n", name_, rounds_, inside_, offered_);
+    for (const Sweep& sweep : sweeps_) {
+      std::printf("%s: %d SnpInvs ahead, Upgrade accepted 0 to %d cycles after the SnpInv reached socket %d, which "
+                  "took it %d cycles after that\n", name_, sweep.ahead, sweep.last, kReader, sweep.take);
+    }
+    // A run cut short by an earlier error has said why already
+    if (!done_ && plane.errors().count()) {
+      std::printf("%s: the sweep stopped at offset %d after an error\n", name_, offset_);
+      return;
+    }
+    if (!done_) {
+      plane.errors().report(plane.cycle(), "%s: the sweep did not reach the cycle in which socket %d took the SnpInv "
+                            "within %d rounds, case not reached", name_, kReader, lineCount_);
+    }
+    if (!inside_ || !offered_) {
+      plane.errors().report(plane.cycle(), "%s: no Upgrade came while the SnpInv was %s, case not reached", name_,
+                            inside_ ? "offered on m_snp" : "inside the bridge");
+    }
+  }
+
+ private:
+  static constexpr int kHome = 0, kReader = 1;
+  static constexpr uint32_t kPushDelay = 107;
+  // Socket 1 takes the SnpInv this many cycles after it reaches its link
+  static constexpr int kHold = 26, kHoldQueued = 16;
+  static constexpr int kRounds = 32, kRoundsQueued = 84;
+  static constexpr int kMostAhead = 4;
+  // Socket 1's read reaches the home a few cycles after the consult and
+  // still waits there when the PushData reaches socket 1. The consult waits
+  // for the push's MEM_RD_DONE, because the on-die home may not consult about
+  // a line while it serves an m_req for it.
+  static constexpr int kReadAfterPush = 70, kConsultAfterMemory = 3;
+  static constexpr uint64_t kRoundLimit = 20000;
+
+  enum class Phase { kIdle, kWaitPush, kRace };
+
+  struct Race {
+    uint64_t line = 0;
+    int offset = 0;
+    std::vector<uint64_t> ahead;
+    std::vector<uint64_t> aheadArrived, aheadTaken;
+    uint64_t pushAt = 0, memoryDoneAt = 0, consultAt = 0, pushDataAt = 0;
+    int pushTag = -1;
+    int readTag = -1;
+    uint64_t readAt = 0;
+    int ackFlags = 0;
+    bool acked = false;
+    uint64_t snoopSentAt = 0, arrivedAt = 0, offeredAt = 0, takenAt = 0, dataSentAt = 0;
+    int upgradeOp = -1, upgradeTag = -1;
+    uint64_t upgradeAt = 0;
+    int sentOp = -1;
+    uint64_t sentAt = 0;
+    int completion = -1;
+    uint64_t completedAt = 0;
+    int beats = 0;
+    LineData data{};
+    uint64_t newest = 0;
+    bool complete() const {
+      bool wantsData = completion == kGrantS || completion == kGrantM;
+      return completion >= 0 && (!wantsData || beats == 2);
+    }
+  };
+
+  struct Sweep {
+    int ahead = 0;
+    int last = -1;
+    int take = 0;
+  };
+
+  // Socket 1 reads the lines that will wait ahead of X
+  void prepare(Plane& plane, int round) {
+    race_ = Race();
+    race_.line = lines_[round];
+    race_.offset = offset_;
+    if (!queued_) return;
+    int half = plane.config().socket.half;
+    for (int j = 0; j < ahead_; ++j) {
+      uint64_t line = lineAddress(kHome, 0x5e00 + kMostAhead * round + j, half);
+      seedLine(plane, line, rng_);
+      race_.ahead.push_back(line);
+      access(plane, kReader, 2 + j % 2, OpKind::Read, line);
+    }
+    race_.aheadArrived.assign(ahead_, 0);
+    race_.aheadTaken.assign(ahead_, 0);
+  }
+
+  // The home's write arms the push of X
+  void start(Plane& plane, int round) {
+    for (uint64_t line : race_.ahead) {
+      if (plane.socket(kReader).socketState(line) != Mesi::S) {
+        plane.errors().report(plane.cycle(), "%s: round %d: socket %d does not hold line 0x%09llx in S, case not "
+                              "reached", name_, round, kReader, (unsigned long long)line);
+        stop();
+        return;
+      }
+    }
+    phase_ = Phase::kWaitPush;
+    deadline_ = plane.cycle() + kRoundLimit;
+    settled_ = [this](Plane& p) { return (race_.complete() && p.quiet()) || p.cycle() >= deadline_; };
+    access(plane, kHome, 0, OpKind::Write, race_.line);
+  }
+
+  // The push takes its copy: socket 1 holds m_snp and reads X
+  void react(Plane& plane) override {
+    if (phase_ != Phase::kWaitPush) return;
+    const Presented& request = plane.socket(kHome).presented(kChMreq);
+    if (!request.valid || request.line != race_.line || request.op != kMreqRdShared) return;
+    phase_ = Phase::kRace;
+    race_.pushAt = plane.cycle() - 1;
+    race_.pushTag = request.tag;
+    plane.socket(kReader).holdReady(kChMsnp, UINT64_MAX);
+    access(plane, kReader, 0, OpKind::Read, race_.line, kReadAfterPush - 2);
+  }
+
+  void accepted(int op, uint64_t line, int tag, uint64_t cycle) {
+    if (phase_ != Phase::kRace || line != race_.line) return;
+    if (op == kSreqRdShared && race_.readTag < 0) {
+      race_.readTag = tag;
+      race_.readAt = cycle;
+    } else if (op != kSreqRdShared && race_.upgradeTag < 0) {
+      race_.upgradeOp = op;
+      race_.upgradeTag = tag;
+      race_.upgradeAt = cycle;
+    }
+  }
+
+  // Transfers at both sockets' ports, before the clock edge
+  void watchPorts(Plane& plane) {
+    if (phase_ != Phase::kRace) return;
+    uint64_t cycle = plane.cycle();
+    const Vglc_top& home = plane.top(kHome);
+    if (!race_.memoryDoneAt && home.s_rsp_valid && home.s_rsp_ready && home.s_rsp_op == kSrspMemRdDone &&
+        home.s_rsp_tag == race_.pushTag) {
+      race_.memoryDoneAt = cycle;
+      access(plane, kHome, 1, OpKind::Write, race_.line, kConsultAfterMemory - 1);
+      for (size_t j = 0; j < race_.ahead.size(); ++j) {
+        access(plane, kHome, static_cast<int>((2 + j) % 4), OpKind::Write, race_.ahead[j], kConsultAfterMemory - 1);
+      }
+    }
+    if (!race_.consultAt && home.s_snp_valid && home.s_snp_ready && home.s_snp_addr == race_.line) {
+      race_.consultAt = cycle;
+    }
+
+    const Vglc_top& reader = plane.top(kReader);
+    if (reader.m_snp_valid && reader.m_snp_op == kMsnpInv) {
+      uint64_t line = reader.m_snp_addr;
+      if (line == race_.line) {
+        if (!race_.offeredAt) race_.offeredAt = cycle;
+        if (reader.m_snp_ready && !race_.takenAt) race_.takenAt = cycle;
+      }
+      for (size_t j = 0; j < race_.ahead.size(); ++j) {
+        if (line == race_.ahead[j] && reader.m_snp_ready && !race_.aheadTaken[j]) race_.aheadTaken[j] = cycle;
+      }
+    }
+    if (race_.upgradeTag < 0 || race_.complete()) return;
+    if (reader.m_rsp_valid && reader.m_rsp_ready && reader.m_rsp_tag == race_.upgradeTag &&
+        reader.m_rsp_op < kConsultDone) {
+      race_.completion = reader.m_rsp_op;
+      race_.completedAt = cycle;
+    }
+    for (int lane = 0; lane < 2; ++lane) {
+      bool valid = lane ? reader.m_dat1_valid && reader.m_dat1_ready : reader.m_dat0_valid && reader.m_dat0_ready;
+      int kind = lane ? reader.m_dat1_kind : reader.m_dat0_kind;
+      int tag = lane ? reader.m_dat1_tag : reader.m_dat0_tag;
+      if (!valid || kind != kMdatRd || tag != race_.upgradeTag) continue;
+      int beat = lane ? reader.m_dat1_beat : reader.m_dat0_beat;
+      const auto& wide = lane ? reader.m_dat1_data : reader.m_dat0_data;
+      for (int i = 0; i < 4; ++i) {
+        race_.data[beat * 4 + i] = static_cast<uint64_t>(wide[2 * i]) | (static_cast<uint64_t>(wide[2 * i + 1]) << 32);
+      }
+      if (!race_.beats++) race_.newest = plane.ref().latest(race_.line);
+    }
+  }
+
+  // The SnpInv leaving the home places the Upgrade and the take
+  void watchLinks(Plane& plane, int socket, bool transmit, const Flit& flit) {
+    if (phase_ != Phase::kRace || flit.kind() != kKindPayload || flit.pos() != 0) return;
+    uint64_t cycle = plane.cycle();
+    bool snoop = flit.msgClass() == kClassSnp && flit.op() == kOpSnpInv && flit.dest() == kReader;
+    if (transmit && socket == kHome && snoop && flit.addr() == race_.line && !race_.snoopSentAt) {
+      race_.snoopSentAt = cycle;
+      int latency = plane.config().phyLatency;
+      access(plane, kReader, 1, OpKind::Write, race_.line, latency + race_.offset - 1);
+      plane.socket(kReader).holdReady(kChMsnp, cycle + latency + hold_);
+    }
+    if (transmit && socket == kHome && flit.dest() == kReader && flit.msgClass() == kClassDat &&
+        flit.op() == kOpDataS && race_.readTag >= 0 && flit.tag() == race_.readTag && !race_.dataSentAt) {
+      race_.dataSentAt = cycle;
+    }
+    if (!transmit && socket == kReader && snoop) {
+      if (flit.addr() == race_.line && !race_.arrivedAt) race_.arrivedAt = cycle;
+      for (size_t j = 0; j < race_.ahead.size(); ++j) {
+        if (flit.addr() == race_.ahead[j] && !race_.aheadArrived[j]) race_.aheadArrived[j] = cycle;
+      }
+    }
+    if (!transmit && socket == kReader && flit.dest() == kReader && flit.msgClass() == kClassDat &&
+        flit.op() == kOpPushData && flit.addr() == race_.line && !race_.pushDataAt) {
+      race_.pushDataAt = cycle;
+    }
+    if (transmit && socket == kReader && flit.src() == kReader && flit.addr() == race_.line) {
+      if (flit.msgClass() == kClassRsp && flit.op() == kOpPushAck && !race_.acked) {
+        race_.acked = true;
+        race_.ackFlags = flit.flags();
+      }
+      if (flit.msgClass() == kClassReq && race_.upgradeAt && !race_.sentAt) {
+        race_.sentOp = flit.op();
+        race_.sentAt = cycle;
+      }
+    }
+  }
+
+  void judge(Plane& plane) {
+    settled_ = nullptr;
+    phase_ = Phase::kIdle;
+    Race& race = race_;
+    unsigned long long line = race.line;
+    long offset = static_cast<long>(race.upgradeAt) - static_cast<long>(race.arrivedAt);
+    long take = static_cast<long>(race.takenAt) - static_cast<long>(race.arrivedAt);
+    std::printf("%s: line 0x%09llx, offset %d: push m_req %llu, read tag %d accepted %llu, PushData %llu, PushAck "
+                "flags %d, consult %llu; SnpInv left %llu, reached socket %d %llu, offered %llu, taken %llu (%+ld); "
+                "%s tag %d accepted %llu (%+ld), left as %s %llu; DataS left %llu; %s with %d beats %llu\n",
+                name_, line, race.offset, (unsigned long long)race.pushAt, race.readTag,
+                (unsigned long long)race.readAt, (unsigned long long)race.pushDataAt, race.ackFlags,
+                (unsigned long long)race.consultAt, (unsigned long long)race.snoopSentAt, kReader,
+                (unsigned long long)race.arrivedAt, (unsigned long long)race.offeredAt,
+                (unsigned long long)race.takenAt, take, race.upgradeOp >= 0 ? sreqName(race.upgradeOp) : "no request",
+                race.upgradeTag, (unsigned long long)race.upgradeAt, offset,
+                race.sentOp == kOpRdOwn ? "RdOwn" : race.sentOp == kOpUpgrade ? "Upgrade" : "nothing",
+                (unsigned long long)race.sentAt, (unsigned long long)race.dataSentAt,
+                race.completion >= 0 ? mrspName(race.completion) : "no completion", race.beats,
+                (unsigned long long)race.completedAt);
+    for (size_t j = 0; j < race.ahead.size(); ++j) {
+      std::printf("%s: line 0x%09llx ahead of it: SnpInv reached socket %d %llu, taken %llu\n", name_,
+                  (unsigned long long)race.ahead[j], kReader, (unsigned long long)race.aheadArrived[j],
+                  (unsigned long long)race.aheadTaken[j]);
+    }
+    ++rounds_;
+
+    // The sequence must have been played as planned
+    if (!race.pushAt || !race.snoopSentAt || !race.arrivedAt || !race.takenAt || race.upgradeTag < 0) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: %s, case not reached", name_, line,
+                            !race.pushAt ? "no push of the line took its copy from the home"
+                            : !race.snoopSentAt ? "no SnpInv of the line left the home"
+                            : !race.takenAt ? "socket 1 never took the SnpInv"
+                                             : "socket 1 sent no request for the line after its read");
+      stop();
+      return;
+    }
+    if (race.upgradeOp != kSreqUpgrade) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: socket %d sent %s, not UPGRADE, case not reached",
+                            name_, line, kReader, sreqName(race.upgradeOp));
+      stop();
+      return;
+    }
+    if (offset != race.offset) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the Upgrade was accepted %ld cycles after the SnpInv "
+                            "reached socket %d, not %d, case not reached", name_, line, offset, kReader, race.offset);
+    }
+    if (!race.acked || (race.ackFlags & (kFlagKept | kFlagLate)) != (kFlagKept | kFlagLate)) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the push did not serve socket %d's read (PushAck %s), "
+                            "case not reached", name_, line, kReader, race.acked ? "without KEPT and LATE" : "never sent");
+    }
+    if (!race.dataSentAt || race.dataSentAt < race.snoopSentAt) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the home's DataS for the push-served read left at cycle "
+                            "%llu, not after the SnpInv, case not reached", name_, line,
+                            (unsigned long long)race.dataSentAt);
+    }
+    for (size_t j = 0; j < race.ahead.size(); ++j) {
+      if (!race.aheadArrived[j] || race.aheadArrived[j] >= race.arrivedAt || !race.aheadTaken[j] ||
+          race.aheadTaken[j] >= race.takenAt) {
+        plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the SnpInv of line 0x%09llx did not wait ahead of "
+                              "it, case not reached", name_, line, (unsigned long long)race.ahead[j]);
+      }
+    }
+
+    // The outcome of every Upgrade sent before the socket took the SnpInv
+    if (offset > take) {
+      std::printf("%s: line 0x%09llx: the Upgrade came after the take and is not counted\n", name_, line);
+    } else {
+      if (race.upgradeAt < race.offeredAt || !race.offeredAt) {
+        ++inside_;
+      } else {
+        ++offered_;
+      }
+      if (race.sentOp != kOpRdOwn) {
+        plane.errors().report(race.sentAt, "%s: line 0x%09llx: UPGRADE tag %d, accepted %ld cycles after the SnpInv "
+                              "reached socket %d and %ld cycles before the socket took it, left the bridge as %s, not "
+                              "RdOwn", name_, line, race.upgradeTag, offset, kReader, take - offset,
+                              race.sentOp == kOpUpgrade ? "Upgrade" : "nothing");
+      }
+      if (race.completion != kGrantM) {
+        plane.errors().report(race.completedAt, "%s: line 0x%09llx: UPGRADE tag %d, accepted %ld cycles after the "
+                              "SnpInv reached socket %d and %ld cycles before the socket took it, completed with %s, "
+                              "not GRANT_M with two RD beats", name_, line, race.upgradeTag, offset, kReader,
+                              take - offset, race.completion >= 0 ? mrspName(race.completion) : "nothing");
+      } else {
+        uint64_t stamp = 0;
+        bool good = race.beats == 2 && decodeLine(race.line, race.data, &stamp);
+        if (!good || stamp != race.newest || (race.newest >> 56) != kHome + 1) {
+          plane.errors().report(race.completedAt, "%s: line 0x%09llx: GRANT_M for UPGRADE tag %d came with %d beats "
+                                "holding version %016llx, socket %d's newest write is %016llx", name_, line,
+                                race.upgradeTag, race.beats, (unsigned long long)stamp, kHome,
+                                (unsigned long long)race.newest);
+        }
+      }
+    }
+
+    // Next offset, or the next count of lines ahead once the take is reached
+    if (sweeps_.empty() || sweeps_.back().ahead != ahead_) sweeps_.push_back(Sweep{ahead_, -1, 0});
+    sweeps_.back().take = static_cast<int>(take);
+    if (offset <= take) sweeps_.back().last = race.offset;
+    if (race.offset < take) {
+      ++offset_;
+    } else if (queued_ && ahead_ < kMostAhead) {
+      ++ahead_;
+      offset_ = 0;
+    } else {
+      done_ = true;
+    }
+  }
+
+  // Socket 1's write back and socket 0's read of it
+  void checkMemory(Plane& plane) {
+    uint64_t stamp = plane.socket(kHome).memoryStamp(race_.line), latest = plane.ref().latest(race_.line);
+    if (stamp != latest || (stamp >> 56) != kReader + 1) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: memory holds version %016llx after socket %d's "
+                            "write back, the latest write is %016llx and must be socket %d's", name_,
+                            (unsigned long long)race_.line, (unsigned long long)stamp, kReader,
+                            (unsigned long long)latest, kReader);
+    }
+    if (done_) stop();
+  }
+
+  Rng rng_;
+  bool queued_;
+  const char* name_;
+  int hold_, lineCount_;
+  std::vector<uint64_t> lines_;
+  Race race_;
+  Phase phase_ = Phase::kIdle;
+  uint64_t deadline_ = 0;
+  int offset_ = 0, ahead_ = 0;
+  bool done_ = false;
+  int rounds_ = 0, inside_ = 0, offered_ = 0;
+  std::vector<Sweep> sweeps_;
+};
+
 // Resets of one to eight cycles in random traffic, rst_n falling between
 // two edges. In every reset cycle the sockets offer on every s_* channel
 // and take every m_* channel, and the plane's port check applies from the
@@ -440,6 +859,8 @@ std::unique_ptr<Scenario> makePortScenario(const RunOptions& options) {
   const std::string& name = options.scenario;
   if (name == "port-deadlock") return std::unique_ptr<Scenario>(new PortDeadlock(options));
   if (name == "push-tag-wb") return std::unique_ptr<Scenario>(new PushTagWriteBack(options));
+  if (name == "upgrade-snoop-race") return std::unique_ptr<Scenario>(new UpgradeSnoopRace(options, false));
+  if (name == "upgrade-snoop-queue") return std::unique_ptr<Scenario>(new UpgradeSnoopRace(options, true));
   if (name == "reset-first") return std::unique_ptr<Scenario>(new ResetFirstCycle(options));
   if (name == "ht-split") {
     RunOptions base = options;

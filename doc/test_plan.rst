@@ -579,6 +579,22 @@ Target                           What it covers
                                  them must be taken before X's. The Upgrade
                                  sweeps every cycle from X's arrival to the take
                                  of its SnpInv once for each count of lines.
+``test-upgrade-snoop-tag``       The same as ``test-upgrade-snoop-race``, but
+                                 socket 1 sends its ``UPGRADE`` of X with the tag
+                                 of the read that the push served. That tag stays
+                                 in use at the bridge until the home's DataS for
+                                 the read, which comes after the SnpInv, so the
+                                 Upgrade is offered on ``s_req`` and waits there,
+                                 unchanged, until long after the take. The cycle
+                                 in which ``s_req_valid`` rises sweeps from X's
+                                 arrival to the take, after a first round that
+                                 raises it 4 cycles before the arrival. The
+                                 bridge must take the Upgrade only after the
+                                 DataS has reached socket 1, and it must leave as
+                                 RdOwn and complete with ``GRANT_M`` and two
+                                 ``RD`` beats of socket 0's newest data. Each
+                                 round must also have used the read's tag and
+                                 kept the Upgrade offered past the take.
 ``test-reset-first``             Six plane resets of one to eight cycles in
                                  random traffic on four sockets, the first of
                                  one cycle and the second of eight, with

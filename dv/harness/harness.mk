@@ -251,12 +251,12 @@ test-reset-ports: $(HARNESS)
 
 # The socket port against a held snoop answer, a snoop line and a WriteBack
 # on one lane, a WriteBack on the tag of a push-served read, an Upgrade sent
-# while a SnpInv of its line waits for the socket, alone or behind SnpInvs of
-# other lines, resets of one to eight cycles checked from the cycle in which
-# rst_n falls, and HT_RSV and HT_SHARED rewritten with home tracker entries
-# in use
+# while a SnpInv of its line waits for the socket, alone, behind SnpInvs of
+# other lines or on the busy tag of a push-served read, resets of one to
+# eight cycles checked from the cycle in which rst_n falls, and HT_RSV and
+# HT_SHARED rewritten with home tracker entries in use
 PORT_TESTS := test-port-deadlock test-push-tag-wb test-upgrade-snoop-race test-upgrade-snoop-queue \
-  test-reset-first test-ht-split
+  test-upgrade-snoop-tag test-reset-first test-ht-split
 TESTS += $(PORT_TESTS)
 .PHONY: $(PORT_TESTS)
 $(PORT_TESTS): test-%: $(HARNESS)

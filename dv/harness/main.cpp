@@ -34,7 +34,7 @@ void usage() {
       "           err-rsp snoop-shared command-crc retrain push-snoop-race\n"
       "           phy-awake-own phy-awake-partner retrain-replay-a retrain-replay-b ht-timeout\n"
       "           unknown-op-3 unknown-op-7 gated-bursts port-deadlock push-tag-wb upgrade-snoop-race\n"
-      "           upgrade-snoop-queue reset-first ht-split\n");
+      "           upgrade-snoop-queue upgrade-snoop-tag reset-first ht-split\n");
 }
 
 [[noreturn]] void fail(const std::string& message) {

@@ -305,13 +305,21 @@ class PushTagWriteBack : public Steps {
 // memory must hold socket 1's write. In the queued form socket 1 also holds
 // one to four other lines in S, which socket 0 writes together with X, so
 // that their SnpInvs wait ahead of X's inside the bridge. Each count of
-// lines gets its own sweep.
+// lines gets its own sweep. In the tag form the Upgrade takes the tag of the
+// push-served read, which stays busy at the bridge until the home's DataS,
+// so the Upgrade is offered from the given cycle and waits on s_req_ready
+// until long after the take. One round offers it before the SnpInv arrives.
 class UpgradeSnoopRace : public Steps {
  public:
-  UpgradeSnoopRace(const RunOptions& options, bool queued)
-      : rng_(options.seed, queued ? 61 : 59), queued_(queued),
-        name_(queued ? "upgrade-snoop-queue" : "upgrade-snoop-race"), hold_(queued ? kHoldQueued : kHold),
-        lineCount_(queued ? kRoundsQueued : kRounds), ahead_(queued ? 1 : 0) {}
+  enum class Form { kAlone, kQueued, kTag };
+
+  UpgradeSnoopRace(const RunOptions& options, Form form)
+      : rng_(options.seed, form == Form::kQueued ? 61 : form == Form::kTag ? 67 : 59),
+        queued_(form == Form::kQueued), tagged_(form == Form::kTag),
+        name_(form == Form::kQueued ? "upgrade-snoop-queue" : form == Form::kTag ? "upgrade-snoop-tag"
+                                                                                  : "upgrade-snoop-race"),
+        hold_(queued_ ? kHoldQueued : kHold), lineCount_(queued_ ? kRoundsQueued : tagged_ ? kRoundsTag : kRounds),
+        offset_(tagged_ ? -kEarly : 0), ahead_(queued_ ? 1 : 0) {}
 
   void tune(PlaneConfig& config) override {
     config.socket.memLatency = 90;
@@ -327,6 +335,7 @@ class UpgradeSnoopRace : public Steps {
     plane.socket(kReader).onRequestAccepted([this](int op, uint64_t line, int tag, uint64_t cycle) {
       accepted(op, line, tag, cycle);
     });
+    plane.socket(kReader).preferFreedTags(tagged_);
     plane.onSample([this, &plane]() { watchPorts(plane); });
     plane.onFlit([this, &plane](int socket, int, bool transmit, const Flit& flit) {
       watchLinks(plane, socket, transmit, flit);
@@ -335,7 +344,7 @@ class UpgradeSnoopRace : public Steps {
     // Four writes by the home, each read by socket 1, train the push of every line
     int half = plane.config().socket.half;
     for (int n = 0; n < lineCount_; ++n) {
-      lines_.push_back(lineAddress(kHome, (queued_ ? 0x5c00 : 0x5a00) + n, half));
+      lines_.push_back(lineAddress(kHome, (queued_ ? 0x5c00 : tagged_ ? 0x5b00 : 0x5a00) + n, half));
       seedLine(plane, lines_.back(), rng_);
     }
     for (int n = 0; n < 4; ++n) {
@@ -364,8 +373,9 @@ class UpgradeSnoopRace : public Steps {
     std::printf("%s: %d rounds, %d with the Upgrade while the SnpInv was inside the bridge and %d while it was "
                 "offered on m_snp\n", name_, rounds_, inside_, offered_);
     for (const Sweep& sweep : sweeps_) {
-      std::printf("%s: %d SnpInvs ahead, Upgrade accepted 0 to %d cycles after the SnpInv reached socket %d, which "
-                  "took it %d cycles after that\n", name_, sweep.ahead, sweep.last, kReader, sweep.take);
+      std::printf("%s: %d SnpInvs ahead, Upgrade %s %d to %d cycles after the SnpInv reached socket %d, which "
+                  "took it %d cycles after that\n", name_, sweep.ahead, verb(), sweep.first, sweep.last, kReader,
+                  sweep.take);
     }
     // A run cut short by an earlier error has said why already
     if (!done_ && plane.errors().count()) {
@@ -387,7 +397,9 @@ class UpgradeSnoopRace : public Steps {
   static constexpr uint32_t kPushDelay = 107;
   // Socket 1 takes the SnpInv this many cycles after it reaches its link
   static constexpr int kHold = 26, kHoldQueued = 16;
-  static constexpr int kRounds = 32, kRoundsQueued = 84;
+  static constexpr int kRounds = 32, kRoundsQueued = 84, kRoundsTag = 34;
+  // The tag form's first round offers the Upgrade this many cycles before the arrival
+  static constexpr int kEarly = 4;
   static constexpr int kMostAhead = 4;
   // Socket 1's read reaches the home a few cycles after the consult and
   // still waits there when the PushData reaches socket 1. The consult waits
@@ -412,6 +424,9 @@ class UpgradeSnoopRace : public Steps {
     uint64_t snoopSentAt = 0, arrivedAt = 0, offeredAt = 0, takenAt = 0, dataSentAt = 0;
     int upgradeOp = -1, upgradeTag = -1;
     uint64_t upgradeAt = 0;
+    uint64_t raisedAt = 0, dataArrivedAt = 0;
+    int raisedTag = -1;
+    bool withdrawn = false;
     int sentOp = -1;
     uint64_t sentAt = 0;
     int completion = -1;
@@ -427,9 +442,12 @@ class UpgradeSnoopRace : public Steps {
 
   struct Sweep {
     int ahead = 0;
+    int first = 0;
     int last = -1;
     int take = 0;
   };
+
+  const char* verb() const { return tagged_ ? "offered" : "accepted"; }
 
   // Socket 1 reads the lines that will wait ahead of X
   void prepare(Plane& plane, int round) {
@@ -516,6 +534,7 @@ class UpgradeSnoopRace : public Steps {
         if (line == race_.ahead[j] && reader.m_snp_ready && !race_.aheadTaken[j]) race_.aheadTaken[j] = cycle;
       }
     }
+    if (!race_.upgradeAt) watchOffer(reader, cycle);
     if (race_.upgradeTag < 0 || race_.complete()) return;
     if (reader.m_rsp_valid && reader.m_rsp_ready && reader.m_rsp_tag == race_.upgradeTag &&
         reader.m_rsp_op < kConsultDone) {
@@ -536,10 +555,29 @@ class UpgradeSnoopRace : public Steps {
     }
   }
 
+  // The first cycle in which s_req offers the Upgrade, and whether it stays
+  // offered unchanged until the bridge takes it
+  void watchOffer(const Vglc_top& reader, uint64_t cycle) {
+    bool upgrade = reader.s_req_valid && reader.s_req_op == kSreqUpgrade && reader.s_req_addr == race_.line;
+    if (!race_.raisedAt) {
+      if (!upgrade) return;
+      race_.raisedAt = cycle;
+      race_.raisedTag = reader.s_req_tag;
+      return;
+    }
+    if (!upgrade || reader.s_req_tag != race_.raisedTag) race_.withdrawn = true;
+  }
+
   // The SnpInv leaving the home places the Upgrade and the take
   void watchLinks(Plane& plane, int socket, bool transmit, const Flit& flit) {
-    if (phase_ != Phase::kRace || flit.kind() != kKindPayload || flit.pos() != 0) return;
+    if (phase_ != Phase::kRace || flit.kind() != kKindPayload) return;
     uint64_t cycle = plane.cycle();
+    if (!transmit && socket == kReader && flit.dest() == kReader && flit.msgClass() == kClassDat &&
+        flit.op() == kOpDataS && flit.pos() == 1 && race_.readTag >= 0 && flit.tag() == race_.readTag &&
+        flit.computeCrc() == flit.crcField() && !race_.dataArrivedAt) {
+      race_.dataArrivedAt = cycle;
+    }
+    if (flit.pos() != 0) return;
     bool snoop = flit.msgClass() == kClassSnp && flit.op() == kOpSnpInv && flit.dest() == kReader;
     if (transmit && socket == kHome && snoop && flit.addr() == race_.line && !race_.snoopSentAt) {
       race_.snoopSentAt = cycle;
@@ -578,7 +616,8 @@ class UpgradeSnoopRace : public Steps {
     phase_ = Phase::kIdle;
     Race& race = race_;
     unsigned long long line = race.line;
-    long offset = static_cast<long>(race.upgradeAt) - static_cast<long>(race.arrivedAt);
+    uint64_t raised = tagged_ ? race.raisedAt : race.upgradeAt;
+    long offset = static_cast<long>(raised) - static_cast<long>(race.arrivedAt);
     long take = static_cast<long>(race.takenAt) - static_cast<long>(race.arrivedAt);
     std::printf("%s: line 0x%09llx, offset %d: push m_req %llu, read tag %d accepted %llu, PushData %llu, PushAck "
                 "flags %d, consult %llu; SnpInv left %llu, reached socket %d %llu, offered %llu, taken %llu (%+ld); "
@@ -588,11 +627,17 @@ class UpgradeSnoopRace : public Steps {
                 (unsigned long long)race.consultAt, (unsigned long long)race.snoopSentAt, kReader,
                 (unsigned long long)race.arrivedAt, (unsigned long long)race.offeredAt,
                 (unsigned long long)race.takenAt, take, race.upgradeOp >= 0 ? sreqName(race.upgradeOp) : "no request",
-                race.upgradeTag, (unsigned long long)race.upgradeAt, offset,
+                race.upgradeTag, (unsigned long long)race.upgradeAt,
+                static_cast<long>(race.upgradeAt) - static_cast<long>(race.arrivedAt),
                 race.sentOp == kOpRdOwn ? "RdOwn" : race.sentOp == kOpUpgrade ? "Upgrade" : "nothing",
                 (unsigned long long)race.sentAt, (unsigned long long)race.dataSentAt,
                 race.completion >= 0 ? mrspName(race.completion) : "no completion", race.beats,
                 (unsigned long long)race.completedAt);
+    if (tagged_) {
+      std::printf("%s: line 0x%09llx: UPGRADE tag %d offered %llu (%+ld), the read's DataS reached socket %d %llu\n",
+                  name_, line, race.raisedTag, (unsigned long long)race.raisedAt, offset, kReader,
+                  (unsigned long long)race.dataArrivedAt);
+    }
     for (size_t j = 0; j < race.ahead.size(); ++j) {
       std::printf("%s: line 0x%09llx ahead of it: SnpInv reached socket %d %llu, taken %llu\n", name_,
                   (unsigned long long)race.ahead[j], kReader, (unsigned long long)race.aheadArrived[j],
@@ -617,9 +662,11 @@ class UpgradeSnoopRace : public Steps {
       return;
     }
     if (offset != race.offset) {
-      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the Upgrade was accepted %ld cycles after the SnpInv "
-                            "reached socket %d, not %d, case not reached", name_, line, offset, kReader, race.offset);
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the Upgrade was %s %ld cycles after the SnpInv "
+                            "reached socket %d, not %d, case not reached", name_, line, verb(), offset, kReader,
+                            race.offset);
     }
+    if (tagged_) judgeTag(plane, take);
     if (!race.acked || (race.ackFlags & (kFlagKept | kFlagLate)) != (kFlagKept | kFlagLate)) {
       plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the push did not serve socket %d's read (PushAck %s), "
                             "case not reached", name_, line, kReader, race.acked ? "without KEPT and LATE" : "never sent");
@@ -641,21 +688,21 @@ class UpgradeSnoopRace : public Steps {
     if (offset > take) {
       std::printf("%s: line 0x%09llx: the Upgrade came after the take and is not counted\n", name_, line);
     } else {
-      if (race.upgradeAt < race.offeredAt || !race.offeredAt) {
+      if (raised < race.offeredAt || !race.offeredAt) {
         ++inside_;
       } else {
         ++offered_;
       }
       if (race.sentOp != kOpRdOwn) {
-        plane.errors().report(race.sentAt, "%s: line 0x%09llx: UPGRADE tag %d, accepted %ld cycles after the SnpInv "
+        plane.errors().report(race.sentAt, "%s: line 0x%09llx: UPGRADE tag %d, %s %ld cycles after the SnpInv "
                               "reached socket %d and %ld cycles before the socket took it, left the bridge as %s, not "
-                              "RdOwn", name_, line, race.upgradeTag, offset, kReader, take - offset,
+                              "RdOwn", name_, line, race.upgradeTag, verb(), offset, kReader, take - offset,
                               race.sentOp == kOpUpgrade ? "Upgrade" : "nothing");
       }
       if (race.completion != kGrantM) {
-        plane.errors().report(race.completedAt, "%s: line 0x%09llx: UPGRADE tag %d, accepted %ld cycles after the "
+        plane.errors().report(race.completedAt, "%s: line 0x%09llx: UPGRADE tag %d, %s %ld cycles after the "
                               "SnpInv reached socket %d and %ld cycles before the socket took it, completed with %s, "
-                              "not GRANT_M with two RD beats", name_, line, race.upgradeTag, offset, kReader,
+                              "not GRANT_M with two RD beats", name_, line, race.upgradeTag, verb(), offset, kReader,
                               take - offset, race.completion >= 0 ? mrspName(race.completion) : "nothing");
       } else {
         uint64_t stamp = 0;
@@ -670,16 +717,46 @@ class UpgradeSnoopRace : public Steps {
     }
 
     // Next offset, or the next count of lines ahead once the take is reached
-    if (sweeps_.empty() || sweeps_.back().ahead != ahead_) sweeps_.push_back(Sweep{ahead_, -1, 0});
+    if (sweeps_.empty() || sweeps_.back().ahead != ahead_) sweeps_.push_back(Sweep{ahead_, race.offset, -1, 0});
     sweeps_.back().take = static_cast<int>(take);
     if (offset <= take) sweeps_.back().last = race.offset;
     if (race.offset < take) {
-      ++offset_;
+      offset_ = race.offset < 0 ? 0 : race.offset + 1;
     } else if (queued_ && ahead_ < kMostAhead) {
       ++ahead_;
       offset_ = 0;
     } else {
       done_ = true;
+    }
+  }
+
+  // The Upgrade on the served read's tag must have waited on s_req_ready
+  // past the take, and the bridge may take it only once the home's DataS for
+  // the read has arrived
+  void judgeTag(Plane& plane, long take) {
+    const Race& race = race_;
+    unsigned long long line = race.line;
+    if (race.upgradeTag != race.readTag || race.withdrawn) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the Upgrade %s, case not reached", name_, line,
+                            race.withdrawn ? "did not stay offered unchanged until the bridge took it"
+                                           : "did not take the tag of the push-served read");
+    }
+    if (!race.dataArrivedAt) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the home's DataS for the push-served read with tag %d "
+                            "never reached socket %d", name_, line, race.readTag, kReader);
+      return;
+    }
+    if (race.upgradeAt <= race.dataArrivedAt) {
+      plane.errors().report(race.upgradeAt, "%s: line 0x%09llx: s_req accepted UPGRADE tag %d %llu cycles before "
+                            "the home's DataS for the push-served read with that tag arrived (cycle %llu)", name_,
+                            line, race.upgradeTag, (unsigned long long)(race.dataArrivedAt - race.upgradeAt),
+                            (unsigned long long)race.dataArrivedAt);
+    }
+    long acceptedAfter = static_cast<long>(race.upgradeAt) - static_cast<long>(race.arrivedAt);
+    if (acceptedAfter <= take) {
+      plane.errors().report(plane.cycle(), "%s: line 0x%09llx: the Upgrade was accepted %ld cycles after the SnpInv "
+                            "reached socket %d, not after the take at %ld, case not reached", name_, line,
+                            acceptedAfter, kReader, take);
     }
   }
 
@@ -696,14 +773,14 @@ class UpgradeSnoopRace : public Steps {
   }
 
   Rng rng_;
-  bool queued_;
+  bool queued_, tagged_;
   const char* name_;
   int hold_, lineCount_;
   std::vector<uint64_t> lines_;
   Race race_;
   Phase phase_ = Phase::kIdle;
   uint64_t deadline_ = 0;
-  int offset_ = 0, ahead_ = 0;
+  int offset_, ahead_;
   bool done_ = false;
   int rounds_ = 0, inside_ = 0, offered_ = 0;
   std::vector<Sweep> sweeps_;
@@ -853,14 +930,19 @@ class HomeSplit : public Scenario {
   int writes_ = 0, mostBusy_ = 0;
 };
 
+std::unique_ptr<Scenario> upgradeSnoop(const RunOptions& options, UpgradeSnoopRace::Form form) {
+  return std::unique_ptr<Scenario>(new UpgradeSnoopRace(options, form));
+}
+
 }  // namespace
 
 std::unique_ptr<Scenario> makePortScenario(const RunOptions& options) {
   const std::string& name = options.scenario;
   if (name == "port-deadlock") return std::unique_ptr<Scenario>(new PortDeadlock(options));
   if (name == "push-tag-wb") return std::unique_ptr<Scenario>(new PushTagWriteBack(options));
-  if (name == "upgrade-snoop-race") return std::unique_ptr<Scenario>(new UpgradeSnoopRace(options, false));
-  if (name == "upgrade-snoop-queue") return std::unique_ptr<Scenario>(new UpgradeSnoopRace(options, true));
+  if (name == "upgrade-snoop-race") return upgradeSnoop(options, UpgradeSnoopRace::Form::kAlone);
+  if (name == "upgrade-snoop-queue") return upgradeSnoop(options, UpgradeSnoopRace::Form::kQueued);
+  if (name == "upgrade-snoop-tag") return upgradeSnoop(options, UpgradeSnoopRace::Form::kTag);
   if (name == "reset-first") return std::unique_ptr<Scenario>(new ResetFirstCycle(options));
   if (name == "ht-split") {
     RunOptions base = options;

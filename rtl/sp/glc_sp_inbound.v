@@ -4,7 +4,7 @@
 // they arrive, and the WriteBack request itself waits in its skid until both
 // of its beats have gone. The RT therefore never sees a WriteBack without its
 // data, and beats that reach us after the request failed a check are dropped.
-// A snoop answer without data that must let an earlier WriteBack reach the RT
+// A snoop answer without data that must let an earlier request reach the RT
 // first waits in a register of its snoop slot, so the answers behind it go on.
 `include "glc_defines.vh"
 
@@ -295,18 +295,18 @@ module glc_sp_inbound (
   assign sp_rt_req_tag = req_tag;
   assign req_head_ready = req_fwd || req_err_pop;
 
-  // WriteBacks accepted from the socket and not yet passed on
-  reg [1:0] wb_held_reg;
-  wire wb_accept = s_req_valid && s_req_ready && (s_req_op == `GLC_SREQ_WRITE_BACK);
-  wire wb_leave = req_head_ready && req_is_wb;
+  // Requests accepted from the socket and still in the skid
+  reg [1:0] req_held_reg;
+  wire req_accept = s_req_valid && s_req_ready;
+  wire req_leave = req_head_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wb_held_reg <= 2'd0;
-    end else if (wb_accept && !wb_leave) begin
-      wb_held_reg <= wb_held_reg + 2'd1;
-    end else if (!wb_accept && wb_leave) begin
-      wb_held_reg <= wb_held_reg - 2'd1;
+      req_held_reg <= 2'd0;
+    end else if (req_accept && !req_leave) begin
+      req_held_reg <= req_held_reg + 2'd1;
+    end else if (!req_accept && req_leave) begin
+      req_held_reg <= req_held_reg - 2'd1;
     end
   end
 
@@ -389,19 +389,33 @@ module glc_sp_inbound (
   wire [SLOT_W-1:0] rsp_slot = rsp_tag[SLOT_W-1:0];
   wire rsp_in_range = rsp_tag[T-1:SLOT_W] == {(T - SLOT_W) {1'b0}};
 
-  // WriteBacks ahead of each snoop answer without data
-  // A snoop answer without data may reach the RT only after every WriteBack
-  // that the socket sent before it, so that the RT can still answer the home
-  // from the write-back copy. The count of WriteBacks still in the request
-  // skid is taken when the answer is accepted and falls as they leave. An
-  // answer that reaches the head of its skid with a count left waits in its
-  // slot's register instead, so it never holds up the answers behind it.
+  // Requests ahead of each snoop answer without data
+  // A snoop answer without data may reach the RT only after every request
+  // that the socket sent before it. The RT can then still answer the home
+  // from a WriteBack's copy, and it sends as RdOwn an Upgrade whose copy the
+  // snoop took. The answer takes the number of requests in the request skid
+  // when it is accepted, one accepted in the same cycle included, and the
+  // number falls as each leaves for the RT or as an error. An answer that
+  // reaches the head of its skid with a count left waits in its slot's
+  // register instead, so it never holds up the answers behind it.
   wire s_rsp_fire = s_rsp_valid && s_rsp_ready;
   wire s_rsp_wait = ((s_rsp_op == `GLC_SRSP_SNP_I) || (s_rsp_op == `GLC_SRSP_SNP_S)) &&
       (s_rsp_tag[T-1:SLOT_W] == {(T - SLOT_W) {1'b0}});
-  wire [1:0] wb_held_next = wb_held_reg + {1'b0, wb_accept} - {1'b0, wb_leave};
+  wire [1:0] req_ahead_load = req_held_reg + {1'b0, req_accept};
 
-  reg [1:0] wb_ahead_reg[0:SLOTS-1];
+  // The slot counts fall a cycle after a request leaves, which keeps
+  // sp_rt_req_ready off their loads. An answer waits one cycle longer for it.
+  reg req_left_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_left_reg <= 1'b0;
+    end else begin
+      req_left_reg <= req_leave;
+    end
+  end
+
+  reg [1:0] req_ahead_reg[0:SLOTS-1];
   reg [SLOTS-1:0] park_valid_reg;
   reg [SLOTS-1:0] park_shared_reg;
   reg release_valid_reg;
@@ -409,31 +423,31 @@ module glc_sp_inbound (
   reg [SLOT_W-1:0] release_slot_reg;
 
   integer n;
-  reg [SLOTS-1:0] wb_ahead_zero;
+  reg [SLOTS-1:0] req_ahead_zero;
   always @(*) begin
     for (n = 0; n < SLOTS; n = n + 1) begin
-      wb_ahead_zero[n] = wb_ahead_reg[n] == 2'd0;
+      req_ahead_zero[n] = req_ahead_reg[n] == 2'd0;
     end
   end
 
   wire head_rt = rsp_head_valid && rsp_to_rt;
-  wire head_park = head_rt && rsp_no_data && rsp_in_range && !wb_ahead_zero[rsp_slot];
+  wire head_park = head_rt && rsp_no_data && rsp_in_range && !req_ahead_zero[rsp_slot];
   wire release_fire = release_valid_reg && sp_rt_rsp_ready;
   wire head_fire = head_rt && !head_park && !release_valid_reg && sp_rt_rsp_ready;
 
   always @(posedge clk) begin
     for (n = 0; n < SLOTS; n = n + 1) begin
       if (!rst_n) begin
-        wb_ahead_reg[n] <= 2'd0;
+        req_ahead_reg[n] <= 2'd0;
       end else if (s_rsp_fire && s_rsp_wait && (s_rsp_tag[SLOT_W-1:0] == n[SLOT_W-1:0])) begin
-        wb_ahead_reg[n] <= wb_held_next;
-      end else if (wb_leave && (wb_ahead_reg[n] != 2'd0)) begin
-        wb_ahead_reg[n] <= wb_ahead_reg[n] - 2'd1;
+        req_ahead_reg[n] <= req_ahead_load;
+      end else if (req_left_reg && (req_ahead_reg[n] != 2'd0)) begin
+        req_ahead_reg[n] <= req_ahead_reg[n] - 2'd1;
       end
     end
   end
 
-  // Parked answers whose WriteBacks have gone, lowest slot first
+  // Parked answers whose requests have gone, lowest slot first
   reg [SLOTS-1:0] park_go;
   reg release_any;
   reg [SLOT_W-1:0] release_pick;
@@ -441,7 +455,7 @@ module glc_sp_inbound (
     release_any  = 1'b0;
     release_pick = {SLOT_W{1'b0}};
     for (n = SLOTS - 1; n >= 0; n = n - 1) begin
-      park_go[n] = park_valid_reg[n] && wb_ahead_zero[n];
+      park_go[n] = park_valid_reg[n] && req_ahead_zero[n];
       if (park_go[n]) begin
         release_any  = 1'b1;
         release_pick = n[SLOT_W-1:0];
@@ -569,6 +583,6 @@ module glc_sp_inbound (
 
   assign in_idle = !req_head_valid && !snp_head_valid && !rsp_head_valid && !(|dat_head_valid) &&
       !err_req_valid_reg && !err_snp_valid_reg && !sp_err_valid_reg && !(|wb_in_reg) &&
-      !(|wb_drop_reg) && (wb_held_reg == 2'd0) && !(|park_valid_reg) && !release_valid_reg;
+      !(|wb_drop_reg) && (req_held_reg == 2'd0) && !(|park_valid_reg) && !release_valid_reg;
 
 endmodule

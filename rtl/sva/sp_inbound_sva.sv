@@ -6,13 +6,19 @@ module glc_sp_inbound_sva (
     input clk,
     input rst_n,
     input pm_quiesce,
+    input s_req_valid,
     input s_req_ready,
     input [`GLC_TAG_W-1:0] s_req_tag,
+    input req_head_valid,
+    input req_head_ready,
+    input [1:0] req_held_reg,
+    input s_rsp_valid,
+    input [`GLC_SRSP_OP_W-1:0] s_rsp_op,
+    input [`GLC_TAG_W-1:0] s_rsp_tag,
     input [`GLC_RT_ENTRIES-1:0] rt_tag_busy,
     input sp_rt_rsp_valid,
     input [`GLC_SRSP_OP_W-1:0] sp_rt_rsp_op,
     input [`GLC_TAG_W-1:0] sp_rt_rsp_tag,
-    input [`GLC_SNP_SLOTS-1:0] wb_ahead_zero,
     input s_snp_ready,
     input s_rsp_ready,
     input s_dat0_ready,
@@ -50,11 +56,45 @@ module glc_sp_inbound_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_req_ready |-> !rt_tag_busy[s_req_tag[IDX_W-1:0]]);
 
-  // A snoop answer without data reaches the RT only with no WriteBack ahead
-  a_answer_after_wb :
+  // Requests into and out of the request skid, counted from reset
+  logic [31:0] req_in_count;
+  logic [31:0] req_out_count;
+  logic [31:0] answer_mark[`GLC_SNP_SLOTS];
+  wire req_in = s_req_valid && s_req_ready;
+  wire req_out = req_head_valid && req_head_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_in_count  <= '0;
+      req_out_count <= '0;
+    end else begin
+      req_in_count  <= req_in_count + 32'(req_in);
+      req_out_count <= req_out_count + 32'(req_out);
+    end
+  end
+
+  // Each answer without data notes the requests taken up to and with it
+  function automatic logic no_data(input logic [`GLC_SRSP_OP_W-1:0] op,
+                                   input logic [`GLC_TAG_W-1:0] tag);
+    return (op == `GLC_SRSP_SNP_I || op == `GLC_SRSP_SNP_S) && tag < `GLC_SNP_SLOTS;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && s_rsp_valid && s_rsp_ready && no_data(s_rsp_op, s_rsp_tag)) begin
+      answer_mark[s_rsp_tag[`GLC_SNP_IDX_W-1:0]] <= req_in_count + 32'(req_in);
+    end
+  end
+
+  // Such an answer reaches the RT only once every one of them has left the skid
+  a_answer_after_req :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sp_rt_rsp_valid && (sp_rt_rsp_op == `GLC_SRSP_SNP_I || sp_rt_rsp_op == `GLC_SRSP_SNP_S) &&
-      sp_rt_rsp_tag < `GLC_SNP_SLOTS |-> wb_ahead_zero[sp_rt_rsp_tag[`GLC_SNP_IDX_W-1:0]]);
+      sp_rt_rsp_valid && no_data(sp_rt_rsp_op, sp_rt_rsp_tag) |->
+      $signed(req_out_count - answer_mark[sp_rt_rsp_tag[`GLC_SNP_IDX_W-1:0]]) >= 0);
+
+  // The port's count of held requests follows its skid
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_held_reg <= 2'd2 && (req_held_reg != 2'd0) == req_head_valid);
 
   // Quiesce stops requests and consults from its second cycle on
   a_quiesce :
@@ -103,13 +143,19 @@ bind glc_sp_inbound glc_sp_inbound_sva u_sp_inbound_sva (
     .clk(clk),
     .rst_n(rst_n),
     .pm_quiesce(pm_quiesce),
+    .s_req_valid(s_req_valid),
     .s_req_ready(s_req_ready),
     .s_req_tag(s_req_tag),
+    .req_head_valid(req_head_valid),
+    .req_head_ready(req_head_ready),
+    .req_held_reg(req_held_reg),
+    .s_rsp_valid(s_rsp_valid),
+    .s_rsp_op(s_rsp_op),
+    .s_rsp_tag(s_rsp_tag),
     .rt_tag_busy(rt_tag_busy),
     .sp_rt_rsp_valid(sp_rt_rsp_valid),
     .sp_rt_rsp_op(sp_rt_rsp_op),
     .sp_rt_rsp_tag(sp_rt_rsp_tag),
-    .wb_ahead_zero(wb_ahead_zero),
     .s_snp_ready(s_snp_ready),
     .s_rsp_ready(s_rsp_ready),
     .s_dat0_ready(s_dat0_ready),

@@ -305,45 +305,49 @@ static void idle_inputs(Vglc_sp *top) {
   for (int i = 0; i < kRtEntries; i++) set_bits(top->rt_tag_busy.data(), i, 1, 0);
 }
 
-// A snoop answer without data that must wait for an earlier WriteBack holds
-// back neither the socket's later answers nor their beats. The WriteBack's
-// beats are withheld for a while, as the socket may send them late.
-static void held_answer_case(Vglc_sp *top) {
+// A snoop answer without data that must wait for an earlier request holds
+// back neither the socket's later answers nor their beats. A WriteBack's beats
+// are withheld for a while, as the socket may send them late, and any other
+// request waits on the RT's ready.
+static void held_answer_case(Vglc_sp *top, int req_op) {
   idle_inputs(top);
-  uint64_t wb_line = make_line(pick_remote_home(), kHalf);
-  const int wb_tag = 6;
+  const bool is_wb = req_op == SREQ_WRITE_BACK;
+  const char *name = is_wb ? "WriteBack" : "Upgrade";
+  uint64_t req_line = make_line(pick_remote_home(), kHalf);
+  const int req_tag = 6;
   struct Answer {
     int op, tag;
   };
   std::deque<Answer> answers = {{SRSP_SNP_I, 1}, {SRSP_SNP_S_DATA, 2}, {SRSP_SNP_I, 3}};
-  bool wb_taken = false, wb_forwarded = false;
+  bool req_taken = false, req_forwarded = false;
   int answers_seen = 0;
   uint64_t data_seen_cycle = 0, start = cycle;
-  bool beats_due = false, order_ok = true;
+  bool order_ok = true;
   int snp_beats_in = 0, wb_beats_in = 0;
   std::deque<Beat> lane0;
   std::deque<Beat> wb_beats;
   make_line_beats(lane0, SDAT_SNP, 2, 0, false, nullptr);
-  make_line_beats(wb_beats, SDAT_WB, wb_tag, wb_line, false, nullptr);
+  if (is_wb) make_line_beats(wb_beats, SDAT_WB, req_tag, req_line, false, nullptr);
   std::set<int> seen;
   for (int n = 0; n < 120; n++) {
-    beats_due = n >= 60;
-    if (beats_due && !wb_beats.empty()) {
+    bool late = n >= 60;
+    if (late && !wb_beats.empty()) {
       while (!wb_beats.empty()) {
         lane0.push_back(wb_beats.front());
         wb_beats.pop_front();
       }
     }
-    top->s_req_valid = !wb_taken;
-    top->s_req_op = SREQ_WRITE_BACK;
-    top->s_req_tag = wb_tag;
-    top->s_req_addr = wb_line;
-    top->s_rsp_valid = wb_taken && !answers.empty();
+    top->sp_rt_req_ready = is_wb || late;
+    top->s_req_valid = !req_taken;
+    top->s_req_op = req_op;
+    top->s_req_tag = req_tag;
+    top->s_req_addr = req_line;
+    top->s_rsp_valid = req_taken && !answers.empty();
     if (!answers.empty()) {
       top->s_rsp_op = answers.front().op;
       top->s_rsp_tag = answers.front().tag;
     }
-    top->s_dat0_valid = wb_taken && !lane0.empty();
+    top->s_dat0_valid = req_taken && !lane0.empty();
     if (!lane0.empty()) {
       top->s_dat0_kind = lane0.front().kind;
       top->s_dat0_tag = lane0.front().tag;
@@ -355,14 +359,15 @@ static void held_answer_case(Vglc_sp *top) {
     bool req_fire = top->s_req_valid && top->s_req_ready;
     bool rsp_fire = top->s_rsp_valid && top->s_rsp_ready;
     bool dat_fire = top->s_dat0_valid && top->s_dat0_ready;
-    if (top->sp_rt_req_valid && top->sp_rt_req_ready && top->sp_rt_req_tag == wb_tag) wb_forwarded = true;
+    bool forwarded_before = req_forwarded;
+    if (top->sp_rt_req_valid && top->sp_rt_req_ready && top->sp_rt_req_tag == req_tag) req_forwarded = true;
     if (top->sp_rt_rsp_valid && top->sp_rt_rsp_ready) {
       int tag = top->sp_rt_rsp_tag;
       answers_seen++;
       seen.insert(tag);
       if (tag == 2) data_seen_cycle = cycle;
-      // An answer without data reaches the RT only after the WriteBack
-      if (top->sp_rt_rsp_op == SRSP_SNP_I && !wb_forwarded) order_ok = false;
+      // An answer without data reaches the RT only after the request has
+      if (top->sp_rt_rsp_op == SRSP_SNP_I && !forwarded_before) order_ok = false;
     }
     if ((top->sp_rt_dat_valid & top->sp_rt_dat_ready) & 1) {
       int kind = top->sp_rt_dat_kind & 3;
@@ -372,22 +377,22 @@ static void held_answer_case(Vglc_sp *top) {
     top->clk = 1;
     top->eval();
     cycle++;
-    if (req_fire) wb_taken = true;
+    if (req_fire) req_taken = true;
     if (rsp_fire) answers.pop_front();
     if (dat_fire) lane0.pop_front();
   }
   CHECK(seen.count(2) && data_seen_cycle < start + 20,
-        "held answer case: the data answer of tag 2 reached the RT %s", seen.count(2) ? "late" : "never");
-  CHECK(snp_beats_in == 2, "held answer case: %d snoop beats passed before the WriteBack's beats",
-        snp_beats_in);
-  CHECK(wb_forwarded && wb_beats_in == 2, "held answer case: WriteBack forwarded %d with %d beats",
-        wb_forwarded, wb_beats_in);
-  CHECK(answers_seen == 3 && seen.count(1) && seen.count(3), "held answer case: %d answers reached the RT",
+        "held answer case (%s): the data answer of tag 2 reached the RT %s", name,
+        seen.count(2) ? "late" : "never");
+  CHECK(snp_beats_in == 2, "held answer case (%s): %d snoop beats passed before the request", name, snp_beats_in);
+  CHECK(req_forwarded && wb_beats_in == (is_wb ? 2 : 0), "held answer case (%s): request forwarded %d with %d beats",
+        name, req_forwarded, wb_beats_in);
+  CHECK(answers_seen == 3 && seen.count(1) && seen.count(3), "held answer case (%s): %d answers reached the RT", name,
         answers_seen);
-  CHECK(order_ok, "held answer case: an answer without data overtook the WriteBack");
+  CHECK(order_ok, "held answer case (%s): an answer without data overtook the request", name);
   idle_inputs(top);
   for (int n = 0; n < 8; n++) step(top);
-  CHECK(top->sp_idle, "sp_idle low after the held answer case");
+  CHECK(top->sp_idle, "sp_idle low after the held answer case (%s)", name);
 }
 
 // A request whose tag's RT entry is still in use waits on s_req_ready
@@ -524,8 +529,8 @@ int main(int argc, char **argv) {
   std::deque<Msg> exp_err_req, exp_err_snp;
   std::vector<ErrLog> exp_err_log;
   std::vector<int> wb_beats_seen(kRtEntries, 0);
-  long wb_ok_accepted = 0, wb_ok_forwarded = 0;
-  std::deque<std::pair<Msg, long>> rsp_wb_mark;
+  long req_ok_accepted = 0, req_forwarded = 0;
+  std::deque<std::pair<Msg, long>> rsp_req_mark;
 
   // Tags of the socket
   std::vector<int> req_tag_busy(kRtEntries, 0);
@@ -970,8 +975,8 @@ int main(int argc, char **argv) {
       if (got.op == SREQ_WRITE_BACK) {
         CHECK(wb_beats_seen[got.tag] == 2, "WriteBack tag %d before its beats", got.tag);
         wb_beats_seen[got.tag] = 0;
-        wb_ok_forwarded++;
       }
+      req_forwarded++;
       req_tag_busy[got.tag]--;
       counts[0]++;
     }
@@ -984,19 +989,19 @@ int main(int argc, char **argv) {
     }
     if (top->sp_rt_rsp_valid && top->sp_rt_rsp_ready) {
       Msg got = {top->sp_rt_rsp_op, top->sp_rt_rsp_tag, 0};
-      // An answer without data may wait for the WriteBacks sent before it,
+      // An answer without data may wait for the requests sent before it,
       // so answers of different snoops can reach the RT in another order
       auto want = std::find(exp_rt_rsp.begin(), exp_rt_rsp.end(), got);
       CHECK(want != exp_rt_rsp.end(), "sp_rt_rsp op %d tag %d", got.op, got.tag);
       if (want != exp_rt_rsp.end()) exp_rt_rsp.erase(want);
-      // An answer without data to a snoop slot comes after every WriteBack
+      // An answer without data to a snoop slot comes after every request
       // sent before it
-      auto mark = std::find_if(rsp_wb_mark.begin(), rsp_wb_mark.end(),
+      auto mark = std::find_if(rsp_req_mark.begin(), rsp_req_mark.end(),
                                [&](const std::pair<Msg, long> &m) { return m.first == got; });
-      if (mark != rsp_wb_mark.end()) {
+      if (mark != rsp_req_mark.end()) {
         if (got.op <= 1 && got.tag < 32)
-          CHECK(wb_ok_forwarded >= mark->second, "snoop answer overtook a WriteBack");
-        rsp_wb_mark.erase(mark);
+          CHECK(req_forwarded >= mark->second, "snoop answer overtook a request");
+        rsp_req_mark.erase(mark);
       }
       counts[2]++;
     }
@@ -1098,15 +1103,15 @@ int main(int argc, char **argv) {
     top->clk = 1;
     top->eval();
 
-    if (s_req_fire && s_req_q.front().op == SREQ_WRITE_BACK) {
+    if (s_req_fire) {
       uint64_t addr = s_req_q.front().addr;
       int home = int(addr >> 31) & 7;
-      if (parity(addr) == kHalf && home < (1 << kDim) && home != kSocket) wb_ok_accepted++;
+      if (parity(addr) == kHalf && home < (1 << kDim) && home != kSocket) req_ok_accepted++;
     }
     if (s_rsp_fire && s_rsp_q.front().op <= SRSP_SNP_S_DATA) {
       Msg taken = s_rsp_q.front();
       taken.addr = 0;
-      rsp_wb_mark.push_back({taken, wb_ok_accepted});
+      rsp_req_mark.push_back({taken, req_ok_accepted});
     }
     if (s_req_fire) s_req_q.pop_front();
     for (int k = 0; k < 2; k++)
@@ -1148,7 +1153,8 @@ int main(int argc, char **argv) {
   CHECK(exp_err_log.empty(), "%zu error reports missing", exp_err_log.size());
   CHECK(top->sp_idle, "sp_idle low after drain");
   if (!errors) skid_order_case(top);
-  held_answer_case(top);
+  held_answer_case(top, SREQ_WRITE_BACK);
+  held_answer_case(top, SREQ_UPGRADE);
   busy_tag_case(top);
   reset_case(top);
 

@@ -195,6 +195,9 @@ module glc_sp (
   assign m_dat0_valid = rst_n && m_dat0_valid_out;
   assign m_dat1_valid = rst_n && m_dat1_valid_out;
 
+  // SnpInv taken by the socket, for the inbound Upgrade check
+  wire snp_inv_taken = m_snp_valid && m_snp_ready && (m_snp_op == `GLC_MSNP_INV);
+
   glc_sp_inbound u_inbound (
       .clk(clk),
       .rst_n(rst_n),
@@ -203,6 +206,8 @@ module glc_sp (
       .strap_half(strap_half),
       .pm_quiesce(pm_quiesce),
       .rt_tag_busy(rt_tag_busy),
+      .snp_inv_taken(snp_inv_taken),
+      .snp_inv_addr(m_snp_addr),
       .s_req_valid(s_req_valid),
       .s_req_ready(s_req_ready),
       .s_req_op(s_req_op),

@@ -19,6 +19,9 @@ module glc_sp_inbound (
 
     input wire [`GLC_RT_ENTRIES-1:0] rt_tag_busy,
 
+    input wire                    snp_inv_taken,
+    input wire [`GLC_LADDR_W-1:0] snp_inv_addr,
+
     input  wire                      s_req_valid,
     output wire                      s_req_ready,
     input  wire [`GLC_SREQ_OP_W-1:0] s_req_op,
@@ -200,6 +203,25 @@ module glc_sp_inbound (
   assign s_dat0_ready = rst_n && dat_skid_ready[0];
   assign s_dat1_ready = rst_n && dat_skid_ready[1];
 
+  // Upgrade refused across a SnpInv of its line
+  // The socket can take a SnpInv from m_snp while its Upgrade of the line
+  // waits on s_req_ready, for a busy tag or under quiesce. We mark such an
+  // Upgrade and pass it on as RdOwn, because it may be taken long after the
+  // snoop answer, when neither the answer count nor the RT can convert it.
+  reg upgrade_lost_reg;
+  wire upgrade_lost_now = snp_inv_taken && (snp_inv_addr == s_req_addr) &&
+      (s_req_op == `GLC_SREQ_UPGRADE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      upgrade_lost_reg <= 1'b0;
+    end else begin
+      upgrade_lost_reg <= s_req_valid && !s_req_ready && (upgrade_lost_reg || upgrade_lost_now);
+    end
+  end
+
+  wire [`GLC_SREQ_OP_W-1:0] req_in_op = upgrade_lost_reg ? `GLC_SREQ_RD_OWN : s_req_op;
+
   glc_sp_skid #(
       .WIDTH(REQ_W)
   ) req_skid (
@@ -207,7 +229,7 @@ module glc_sp_inbound (
       .rst_n(rst_n),
       .in_valid(s_req_valid && req_open),
       .in_ready(req_skid_ready),
-      .in_data({s_req_op, s_req_addr, s_req_tag, req_code}),
+      .in_data({req_in_op, s_req_addr, s_req_tag, req_code}),
       .out_valid(req_head_valid),
       .out_ready(req_head_ready),
       .out_data(req_head)

@@ -8,7 +8,11 @@ module glc_sp_inbound_sva (
     input pm_quiesce,
     input s_req_valid,
     input s_req_ready,
+    input [`GLC_SREQ_OP_W-1:0] s_req_op,
+    input [`GLC_LADDR_W-1:0] s_req_addr,
     input [`GLC_TAG_W-1:0] s_req_tag,
+    input snp_inv_taken,
+    input [`GLC_LADDR_W-1:0] snp_inv_addr,
     input req_head_valid,
     input req_head_ready,
     input [1:0] req_held_reg,
@@ -91,6 +95,32 @@ module glc_sp_inbound_sva (
       sp_rt_rsp_valid && no_data(sp_rt_rsp_op, sp_rt_rsp_tag) |->
       $signed(req_out_count - answer_mark[sp_rt_rsp_tag[`GLC_SNP_IDX_W-1:0]]) >= 0);
 
+  // Upgrade still offered when the socket takes a SnpInv of its line
+  logic upgrade_crossed;
+  logic [3:0] req_own;
+
+  always @(posedge clk) begin
+    if (!rst_n || req_in || !s_req_valid || $changed({s_req_op, s_req_addr, s_req_tag})) begin
+      upgrade_crossed <= 1'b0;
+    end else if (snp_inv_taken && snp_inv_addr == s_req_addr &&
+                 s_req_op == `GLC_SREQ_UPGRADE) begin
+      upgrade_crossed <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_own <= '0;
+    end else if (req_in) begin
+      req_own[req_in_count[1:0]] <= upgrade_crossed;
+    end
+  end
+
+  // It leaves for the RT as RdOwn
+  a_crossed_upgrade_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rt_req_valid && req_own[req_out_count[1:0]] |-> sp_rt_req_op == `GLC_SREQ_RD_OWN);
+
   // The port's count of held requests follows its skid
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,7 +175,11 @@ bind glc_sp_inbound glc_sp_inbound_sva u_sp_inbound_sva (
     .pm_quiesce(pm_quiesce),
     .s_req_valid(s_req_valid),
     .s_req_ready(s_req_ready),
+    .s_req_op(s_req_op),
+    .s_req_addr(s_req_addr),
     .s_req_tag(s_req_tag),
+    .snp_inv_taken(snp_inv_taken),
+    .snp_inv_addr(snp_inv_addr),
     .req_head_valid(req_head_valid),
     .req_head_ready(req_head_ready),
     .req_held_reg(req_held_reg),

@@ -454,6 +454,9 @@ static void reset_case(Vglc_sp *top) {
       top->rt_sp_dat_kind = MDAT_RD | (MDAT_RD << 2);
       top->rt_sp_dat_tag = 50 | (51 << 8);
       top->rt_sp_dat_beat = 0;
+      // Lines of their own, so that neither lane waits on the other's line
+      set_bits(top->rt_sp_dat_addr.data(), 0, kAddrBits, line ^ (1ull << 20));
+      set_bits(top->rt_sp_dat_addr.data(), kAddrBits, kAddrBits, line ^ (1ull << 21));
       step(top);
     }
     top->rt_sp_rsp_valid = top->rt_sp_snp_valid = top->ht_sp_req_valid = top->rt_sp_dat_valid = 0;

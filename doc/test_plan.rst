@@ -250,8 +250,9 @@ Target              What it covers
                     message in the second entry of a skid.
                     Answers of different snoops may reach the requester
                     tracker in another order, but an answer without data to a
-                    snoop slot must follow every WriteBack accepted before it.
-                    Three directed cases follow the random traffic. After a
+                    snoop slot must reach it in a later cycle than every
+                    request accepted before it or in the same cycle.
+                    Four directed cases follow the random traffic. After a
                     WriteBack is accepted, ``SNP_I``, ``SNP_S_DATA`` and
                     ``SNP_I`` answers follow on ``s_rsp`` with the snoop line
                     on lane 0, and the WriteBack's beats are withheld for 60
@@ -263,11 +264,28 @@ Target              What it covers
                     tag whose requester tracker entry is busy
                     (``rt_tag_busy``) and a free tag. ``s_req_ready`` must be
                     low for the busy tag and high for the free one, and high
-                    for the first once its entry frees. Last, four resets of
+                    for the first once its entry frees. Then four resets of
                     1, 3, 5 and 7 cycles begin with every socket ready and
                     ``m_*`` valid high and every channel offered, and from the
                     first reset cycle no socket ready and no ``m_*`` valid may
                     be high.
+                    Last, ``sp_rt_req_ready`` is held low while the socket
+                    takes an ``m_snp`` snoop and answers it, and raised 0 to
+                    6 cycles after the answer. An
+                    ``UPGRADE``, ``RD_SHARED`` or ``RD_OWN`` is accepted 0 to
+                    3 cycles before a ``SNP_I``, and in further runs two
+                    requests are in the skid. ``SNP_I`` must not be offered
+                    on ``sp_rt_rsp`` until every such request has passed
+                    ``sp_rt_req``. A ``SNP_I_DATA`` is not held back, so with
+                    the request held for 20 cycles the answer and its beats
+                    must pass first. A request accepted after its answer does
+                    not hold it either. There, one request is let through and
+                    the next held for 20 cycles, and the answer must pass in
+                    between. Four answers (``SNP_I``, ``SNP_I_DATA``,
+                    ``SNP_S``, ``SNP_I``) around two requests run with and
+                    without stalls on ``sp_rt_rsp_ready``. Every request and
+                    answer must reach the requester tracker exactly once and
+                    every request in order.
 ==================  ==========================================================
 
 Plane tests

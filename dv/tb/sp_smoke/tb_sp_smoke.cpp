@@ -504,6 +504,268 @@ static void reset_case(Vglc_sp *top) {
   CHECK(low_checked == 16, "reset case: %d reset cycles checked", low_checked);
 }
 
+// Snoop answers behind requests still in the request skid. The requester
+// tracker holds sp_rt_req_ready low while the socket's requests are accepted
+// and its snoop answers follow, and then lets them pass.
+enum { SRSP_SNP_S = 1, SRSP_SNP_I_DATA = 2 };
+const char *const kRequestNames[4] = {"RD_SHARED", "RD_OWN", "UPGRADE", "WRITE_BACK"};
+const char *const kAnswerNames[4] = {"SNP_I", "SNP_S", "SNP_I_DATA", "SNP_S_DATA"};
+
+struct AheadRequest {
+  int op;
+  int at;  // cycle of its acceptance on s_req
+};
+
+struct AheadAnswer {
+  int op;
+  int slot;
+  int at;       // cycle of its acceptance on s_rsp
+  int precede;  // request that it must reach the RT ahead of, or -1
+};
+
+struct AheadRun {
+  std::string name;
+  std::vector<AheadRequest> requests;
+  std::vector<AheadAnswer> answers;
+  int hold;  // cycles after the last answer with sp_rt_req_ready low
+  int pass;  // requests let through before a second hold of 20 cycles, or -1
+  bool rsp_stall;  // sp_rt_rsp_ready low in every other cycle from the release
+};
+
+const int kAheadBase = 12;
+static int ahead_runs = 0, ahead_failed = 0;
+
+static bool run_ahead(Vglc_sp *top, const AheadRun &run) {
+  int errors_before = errors;
+  const char *name = run.name.c_str();
+  idle_inputs(top);
+  size_t req_count = run.requests.size(), ans_count = run.answers.size();
+  std::vector<uint64_t> req_line(req_count), snp_line(ans_count);
+  for (uint64_t &line : snp_line) line = make_line(pick_remote_home(), kHalf);
+  for (size_t j = 0; j < req_count; j++)
+    req_line[j] = j == 0 ? snp_line[0] : make_line(pick_remote_home(), kHalf);
+
+  std::vector<int> req_taken(req_count, -1), req_passed(req_count, -1);
+  std::vector<int> ans_taken(ans_count, -1), ans_passed(ans_count, -1);
+  std::vector<bool> beats_queued(ans_count, false);
+  std::vector<int> beats_passed(ans_count, 0);
+  std::vector<int> snp_taken(ans_count, -1);
+  std::vector<bool> order_reported(ans_count, false);
+  size_t snp_offered = 0, snp_next = 0, req_next = 0, ans_next = 0, req_pass_next = 0;
+  std::deque<Beat> lane_drive, lane_expect;
+  int last_at = 0;
+  for (const AheadAnswer &answer : run.answers) last_at = std::max(last_at, answer.at);
+  int release = last_at + run.hold;
+  int end = release + 60 + (run.pass >= 0 ? 20 : 0);
+
+  for (int n = 0; n < end; n++) {
+    // Snoops from the RT, taken by the socket a cycle before their answers
+    top->rt_sp_snp_valid = snp_offered < ans_count;
+    if (snp_offered < ans_count) {
+      top->rt_sp_snp_op = run.answers[snp_offered].op == SRSP_SNP_S ? 0 : 1;
+      top->rt_sp_snp_tag = run.answers[snp_offered].slot;
+      top->rt_sp_snp_addr = snp_line[snp_offered];
+    }
+    top->m_snp_ready = snp_next < ans_count && n >= run.answers[snp_next].at - 1;
+
+    // Socket requests and answers
+    top->s_req_valid = req_next < req_count && n >= run.requests[req_next].at;
+    if (req_next < req_count) {
+      top->s_req_op = run.requests[req_next].op;
+      top->s_req_tag = 20 + int(req_next);
+      top->s_req_addr = req_line[req_next];
+    }
+    bool answer_due = ans_next < ans_count && n >= run.answers[ans_next].at &&
+                      snp_taken[ans_next] >= 0 && snp_taken[ans_next] < n;
+    top->s_rsp_valid = answer_due;
+    if (ans_next < ans_count) {
+      top->s_rsp_op = run.answers[ans_next].op;
+      top->s_rsp_tag = run.answers[ans_next].slot;
+    }
+    if (answer_due && !beats_queued[ans_next] && run.answers[ans_next].op == SRSP_SNP_I_DATA) {
+      make_line_beats(lane_drive, SDAT_SNP, run.answers[ans_next].slot, 0, false, &lane_expect);
+      beats_queued[ans_next] = true;
+    }
+    top->s_dat0_valid = !lane_drive.empty();
+    if (!lane_drive.empty()) {
+      top->s_dat0_kind = lane_drive.front().kind;
+      top->s_dat0_tag = lane_drive.front().tag;
+      top->s_dat0_beat = lane_drive.front().beat;
+      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane_drive.front().data[i];
+    }
+
+    // The RT's request ready, with an optional second hold after some have passed
+    bool second_hold = run.pass >= 0 && int(req_pass_next) >= run.pass && n < release + 20;
+    top->sp_rt_req_ready = n >= release && !second_hold;
+    top->sp_rt_rsp_ready = !run.rsp_stall || n < release || (n % 2) == 0;
+    top->clk = 0;
+    top->eval();
+
+    // Socket side
+    if (top->rt_sp_snp_valid && top->rt_sp_snp_ready) snp_offered++;
+    if (top->m_snp_valid && top->m_snp_ready) {
+      CHECK(snp_next < ans_count && top->m_snp_tag == run.answers[snp_next].slot &&
+                top->m_snp_addr == snp_line[snp_next],
+            "%s: m_snp tag %d not the snoop due", name, top->m_snp_tag);
+      if (snp_next < ans_count) snp_taken[snp_next++] = n;
+    }
+    if (top->s_req_valid && top->s_req_ready) {
+      CHECK(n == run.requests[req_next].at, "%s: request tag %d accepted in cycle %d, planned for %d", name,
+            20 + int(req_next), n, run.requests[req_next].at);
+      req_taken[req_next++] = n;
+    }
+    if (top->s_rsp_valid && top->s_rsp_ready) {
+      CHECK(n == run.answers[ans_next].at, "%s: answer tag %d accepted in cycle %d, planned for %d", name,
+            run.answers[ans_next].slot, n, run.answers[ans_next].at);
+      ans_taken[ans_next++] = n;
+    }
+    if (top->s_dat0_valid && top->s_dat0_ready) lane_drive.pop_front();
+
+    // Requests toward the RT, in order and once
+    if (top->sp_rt_req_valid && top->sp_rt_req_ready) {
+      int tag = top->sp_rt_req_tag;
+      bool due = req_pass_next < req_count && req_taken[req_pass_next] >= 0;
+      CHECK(due && tag == 20 + int(req_pass_next) && top->sp_rt_req_op == run.requests[req_pass_next].op &&
+                top->sp_rt_req_addr == req_line[req_pass_next],
+            "%s: sp_rt_req op %d tag %d not the request due", name, top->sp_rt_req_op, tag);
+      if (due) req_passed[req_pass_next++] = n;
+    }
+
+    // Answers toward the RT, each after every request accepted up to its own cycle
+    if (top->sp_rt_rsp_valid) {
+      int slot = top->sp_rt_rsp_tag;
+      int i = -1;
+      for (size_t k = 0; k < ans_count; k++)
+        if (run.answers[k].slot == slot && ans_taken[k] >= 0) i = int(k);
+      CHECK(i >= 0 && top->sp_rt_rsp_op == run.answers[i].op, "%s: sp_rt_rsp op %d tag %d not an accepted answer",
+            name, top->sp_rt_rsp_op, slot);
+      if (i >= 0 && run.answers[i].op <= SRSP_SNP_S && !order_reported[i]) {
+        for (size_t j = 0; j < req_count; j++) {
+          if (req_taken[j] < 0 || req_taken[j] > ans_taken[i]) continue;
+          if (req_passed[j] >= 0 && req_passed[j] < n) continue;
+          CHECK(false, "%s: %s tag %d on sp_rt_rsp before %s tag %d, accepted %d cycles before it, passed",
+                name, kAnswerNames[run.answers[i].op], slot, kRequestNames[run.requests[j].op], 20 + int(j),
+                ans_taken[i] - req_taken[j]);
+          order_reported[i] = true;
+          break;
+        }
+      }
+      if (i >= 0 && top->sp_rt_rsp_ready) {
+        CHECK(ans_passed[i] < 0, "%s: answer tag %d reached the RT twice", name, slot);
+        ans_passed[i] = n;
+      }
+    }
+
+    // Snoop beats toward the RT
+    if ((top->sp_rt_dat_valid & top->sp_rt_dat_ready) & 1) {
+      Beat got;
+      got.kind = top->sp_rt_dat_kind & 3;
+      got.tag = top->sp_rt_dat_tag & 0xff;
+      got.beat = top->sp_rt_dat_beat & 1;
+      for (int i = 0; i < kBeatWords; i++) got.data[i] = top->sp_rt_dat_data[i];
+      CHECK(!lane_expect.empty() && lane_expect.front().same(got), "%s: sp_rt_dat0 kind %d tag %d beat %d",
+            name, got.kind, got.tag, got.beat);
+      if (!lane_expect.empty()) lane_expect.pop_front();
+      for (size_t i = 0; i < ans_count; i++)
+        if (run.answers[i].slot == got.tag) beats_passed[i]++;
+    }
+    CHECK(!(top->sp_rt_dat_valid & 2) && !top->sp_ht_con_valid && !top->sp_ht_rsp_valid &&
+              !top->sp_ht_dat_valid && !top->sp_err_valid,
+          "%s: message on a channel that the case does not use", name);
+
+    // An answer not held by a request must be through before that request passes
+    for (size_t i = 0; i < ans_count; i++) {
+      int j = run.answers[i].precede;
+      if (j < 0 || req_passed[j] != n) continue;
+      bool beats_due = run.answers[i].op == SRSP_SNP_I_DATA;
+      CHECK(ans_passed[i] >= 0 && (!beats_due || beats_passed[i] == 2), "%s: %s tag %d held back behind %s tag %d",
+            name, kAnswerNames[run.answers[i].op], run.answers[i].slot, kRequestNames[run.requests[j].op], 20 + j);
+    }
+
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    bool all_passed = req_pass_next == req_count && lane_expect.empty() &&
+                      std::all_of(ans_passed.begin(), ans_passed.end(), [](int c) { return c >= 0; });
+    if (all_passed && n >= release + 4) break;
+  }
+
+  // Everything through exactly once
+  CHECK(req_pass_next == req_count, "%s: %zu of %zu requests reached the RT", name, req_pass_next, req_count);
+  for (size_t i = 0; i < ans_count; i++)
+    CHECK(ans_passed[i] >= 0, "%s: %s tag %d never reached the RT", name, kAnswerNames[run.answers[i].op],
+          run.answers[i].slot);
+  CHECK(lane_expect.empty(), "%s: %zu snoop beats missing", name, lane_expect.size());
+  idle_inputs(top);
+  for (int n = 0; n < 8; n++) {
+    step(top);
+    CHECK(!top->sp_rt_req_valid && !top->sp_rt_rsp_valid && !top->sp_rt_dat_valid,
+          "%s: a message reached the RT after the case", name);
+  }
+  CHECK(top->sp_idle, "%s: sp_idle low after the case", name);
+  return errors == errors_before;
+}
+
+static void request_ahead_case(Vglc_sp *top) {
+  std::vector<AheadRun> runs;
+  const int base = kAheadBase;
+  const int ops[3] = {SREQ_UPGRADE, SREQ_RD_SHARED, SREQ_RD_OWN};
+  auto label = [](const char *what, int ahead, int hold) {
+    return std::string(what) + " " + std::to_string(ahead) + " cycles ahead, hold " + std::to_string(hold);
+  };
+
+  // One request 0 to 3 cycles ahead of SNP_I
+  for (int op : ops)
+    for (int ahead = 0; ahead <= 3; ahead++)
+      for (int hold = 0; hold <= 6; hold++)
+        runs.push_back({label(kRequestNames[op], ahead, hold), {{op, base - ahead}},
+                        {{SRSP_SNP_I, 3, base, -1}}, hold, -1, false});
+
+  // Two requests in the skid
+  const int pairs[4][2] = {{1, 0}, {2, 1}, {3, 0}, {3, 2}};
+  for (int p = 0; p < 4; p++)
+    for (int hold = 0; hold <= 6; hold++) {
+      int first = ops[(p + hold) % 3], second = ops[(p + hold + 1) % 3];
+      std::string name = std::string(kRequestNames[first]) + " and " + kRequestNames[second] + " " +
+                         std::to_string(pairs[p][0]) + " and " + std::to_string(pairs[p][1]) +
+                         " cycles ahead, hold " + std::to_string(hold);
+      runs.push_back({name, {{first, base - pairs[p][0]}, {second, base - pairs[p][1]}},
+                      {{SRSP_SNP_I, 4, base, -1}}, hold, -1, false});
+    }
+
+  // SNP_I_DATA is not held, and with a long hold it passes first
+  for (int ahead = 0; ahead <= 3; ahead++)
+    for (int hold : {0, 1, 2, 3, 4, 5, 6, 20})
+      runs.push_back({label("SNP_I_DATA behind a request", ahead, hold), {{ops[ahead % 3], base - ahead}},
+                      {{SRSP_SNP_I_DATA, 9, base, hold == 20 ? 0 : -1}}, hold, -1, false});
+
+  // A request accepted after the answer does not hold it
+  for (int hold : {0, 3})
+    runs.push_back({label("SNP_I between two requests", 2, hold),
+                    {{SREQ_UPGRADE, base - 2}, {SREQ_RD_OWN, base + 1}},
+                    {{SRSP_SNP_I, 10, base, 1}}, hold, 1, false});
+
+  // Several answers between two requests
+  for (int pass : {-1, 1})
+    for (int stall = 0; stall <= 1; stall++)
+      for (int hold : {0, 1, 2, 3, 4, 5, 6, 20}) {
+        std::string name = "four answers, " + std::string(pass < 0 ? "both requests" : "one request") +
+                           " released, hold " + std::to_string(hold) + (stall ? ", RT answer stalls" : "");
+        runs.push_back({name,
+                        {{SREQ_UPGRADE, base - 1}, {SREQ_RD_OWN, base + 2}},
+                        {{SRSP_SNP_I, 5, base, pass < 0 ? -1 : 1},
+                         {SRSP_SNP_I_DATA, 6, base + 1, hold == 20 ? 0 : pass < 0 ? -1 : 1},
+                         {SRSP_SNP_S, 7, base + 3, -1},
+                         {SRSP_SNP_I, 8, base + 4, -1}},
+                        hold, pass, stall != 0});
+      }
+
+  for (const AheadRun &run : runs) {
+    ahead_runs++;
+    if (!run_ahead(top, run)) ahead_failed++;
+  }
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
@@ -528,7 +790,13 @@ int main(int argc, char **argv) {
   std::vector<ErrLog> exp_err_log;
   std::vector<int> wb_beats_seen(kRtEntries, 0);
   long wb_ok_accepted = 0, wb_ok_forwarded = 0;
-  std::deque<std::pair<Msg, long>> rsp_wb_mark;
+  long req_ok_accepted = 0, req_ok_forwarded = 0;
+  struct AnswerMark {
+    Msg answer;
+    long writebacks;
+    long requests;
+  };
+  std::deque<AnswerMark> rsp_wb_mark;
 
   // Tags of the socket
   std::vector<int> req_tag_busy(kRtEntries, 0);
@@ -966,6 +1234,7 @@ int main(int argc, char **argv) {
               presented[a].key.c_str(), presented[b].key.c_str());
 
     // Inbound channels toward the trackers
+    long req_forwarded_before = req_ok_forwarded;
     if (top->sp_rt_req_valid && top->sp_rt_req_ready) {
       Msg got = {top->sp_rt_req_op, top->sp_rt_req_tag, top->sp_rt_req_addr};
       CHECK(!exp_rt_req.empty() && got == exp_rt_req.front(), "sp_rt_req op %d tag %d", got.op, got.tag);
@@ -975,6 +1244,7 @@ int main(int argc, char **argv) {
         wb_beats_seen[got.tag] = 0;
         wb_ok_forwarded++;
       }
+      req_ok_forwarded++;
       req_tag_busy[got.tag]--;
       counts[0]++;
     }
@@ -992,13 +1262,17 @@ int main(int argc, char **argv) {
       auto want = std::find(exp_rt_rsp.begin(), exp_rt_rsp.end(), got);
       CHECK(want != exp_rt_rsp.end(), "sp_rt_rsp op %d tag %d", got.op, got.tag);
       if (want != exp_rt_rsp.end()) exp_rt_rsp.erase(want);
-      // An answer without data to a snoop slot comes after every WriteBack
-      // sent before it
+      // An answer without data to a snoop slot comes after every request
+      // sent before it, and in a later cycle
       auto mark = std::find_if(rsp_wb_mark.begin(), rsp_wb_mark.end(),
-                               [&](const std::pair<Msg, long> &m) { return m.first == got; });
+                               [&](const AnswerMark &m) { return m.answer == got; });
       if (mark != rsp_wb_mark.end()) {
-        if (got.op <= 1 && got.tag < 32)
-          CHECK(wb_ok_forwarded >= mark->second, "snoop answer overtook a WriteBack");
+        if (got.op <= 1 && got.tag < 32) {
+          CHECK(wb_ok_forwarded >= mark->writebacks, "snoop answer overtook a WriteBack");
+          CHECK(req_forwarded_before >= mark->requests,
+                "snoop answer op %d tag %d reached the RT with %ld earlier requests not yet passed", got.op,
+                got.tag, mark->requests - req_forwarded_before);
+        }
         rsp_wb_mark.erase(mark);
       }
       counts[2]++;
@@ -1106,10 +1380,15 @@ int main(int argc, char **argv) {
       int home = int(addr >> 31) & 7;
       if (parity(addr) == kHalf && home < (1 << kDim) && home != kSocket) wb_ok_accepted++;
     }
+    if (s_req_fire) {
+      uint64_t addr = s_req_q.front().addr;
+      int home = int(addr >> 31) & 7;
+      if (parity(addr) == kHalf && home < (1 << kDim) && home != kSocket) req_ok_accepted++;
+    }
     if (s_rsp_fire && s_rsp_q.front().op <= SRSP_SNP_S_DATA) {
       Msg taken = s_rsp_q.front();
       taken.addr = 0;
-      rsp_wb_mark.push_back({taken, wb_ok_accepted});
+      rsp_wb_mark.push_back({taken, wb_ok_accepted, req_ok_accepted});
     }
     if (s_req_fire) s_req_q.pop_front();
     for (int k = 0; k < 2; k++)
@@ -1154,6 +1433,7 @@ int main(int argc, char **argv) {
   held_answer_case(top);
   busy_tag_case(top);
   reset_case(top);
+  request_ahead_case(top);
 
   std::printf("sp_smoke seed %llu: %d cycles\n", (unsigned long long)seed, int(cycle));
   std::printf("  inbound: %ld requests, %ld consults, %ld rt rsp, %ld ht rsp, %ld rt beats, %ld ht beats\n",
@@ -1162,6 +1442,7 @@ int main(int argc, char **argv) {
               counts[7], counts[8], counts[9], counts[10], counts[6]);
   std::printf("  %ld cycles with the tracker-side readies and valids probed\n", registered_probes);
   std::printf("  %ld requests and consults taken in the first cycle of quiesce\n", quiesce_first_taken);
+  std::printf("  %d snoop answer runs behind held requests, %d of them failed\n", ahead_runs, ahead_failed);
   glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;

@@ -86,7 +86,10 @@ pass on. An answer that reaches the head of the ``s_rsp`` skid with requests
 still ahead waits in a register of its snoop slot and is released when they
 have gone. The skid itself never waits, because a WriteBack ahead may in turn
 wait for beats that sit on a lane behind snoop data whose answer is further
-back in the skid.
+back in the skid. An Upgrade that is offered on ``s_req`` but not taken in
+the cycle in which the socket takes a SnpInv of its line from ``m_snp`` is
+marked, and enters the request skid as RdOwn when it is taken, because it
+may wait for its tag until long after the answer.
 
 Outbound, each socket channel and data lane ends in a two-entry skid: the
 output register that the socket sees and one spare entry behind it. The merge
@@ -137,14 +140,19 @@ races need care:
   that copy and does not snoop the socket, and it does the same when the
   socket answers without data because it wrote the line back meanwhile.
   WriteBack data stays in the RT until WbAck for this reason.
-* An Upgrade whose copy a SnpInv takes. A SnpInv is open from its arrival in
-  a snoop slot until the socket's answer reaches the RT, or until its check
-  answers it without the socket, and the SP passes an answer without data on
-  only after every request that the socket sent before it. An Upgrade allocated while a
-  SnpInv of its line is open is sent as RdOwn, and so is one still unsent
-  when the SnpInv is checked, because the socket no longer has the copy it
-  meant to upgrade. Such an Upgrade does not take a pushed line of the
-  buffer but drops it, like an RdOwn.
+* An Upgrade whose copy a SnpInv takes. A SnpInv is open from the cycle
+  after it enters a snoop slot until the socket's answer reaches the RT, or
+  until its check answers it without the socket, and the SP passes an answer
+  without data on only after every request that the socket sent before it.
+  An Upgrade allocated while a SnpInv of its line is open is sent as RdOwn,
+  and so is one still unsent when the SnpInv is checked, because the socket
+  no longer has the copy it meant to upgrade. Such an Upgrade does not take
+  a pushed line of the buffer but drops it, like an RdOwn. An Upgrade
+  allocated in the cycle in which the SnpInv enters its slot counts as
+  allocated before it. If it leaves for the home before the check, the home
+  answers it with DataM, because the SnpInv's transaction has taken the
+  socket out of the presence vector and no other request of the socket on
+  the line can list it again.
 * The RT keeps retried requests in age order and resends the oldest one on
   every CreditGrant, so every Retry is matched by one resend.
 

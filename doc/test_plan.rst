@@ -252,7 +252,7 @@ Target              What it covers
                     tracker in another order, but an answer without data to a
                     snoop slot must reach it in a later cycle than every
                     request accepted before it or in the same cycle.
-                    Four directed cases follow the random traffic. After a
+                    Five directed cases follow the random traffic. After a
                     WriteBack is accepted, ``SNP_I``, ``SNP_S_DATA`` and
                     ``SNP_I`` answers follow on ``s_rsp`` with the snoop line
                     on lane 0, and the WriteBack's beats are withheld for 60
@@ -269,9 +269,9 @@ Target              What it covers
                     ``m_*`` valid high and every channel offered, and from the
                     first reset cycle no socket ready and no ``m_*`` valid may
                     be high.
-                    Last, ``sp_rt_req_ready`` is held low while the socket
-                    takes an ``m_snp`` snoop and answers it, and raised 0 to
-                    6 cycles after the answer. An
+                    After that, ``sp_rt_req_ready`` is held low while the
+                    socket takes an ``m_snp`` snoop and answers it, and
+                    raised 0 to 6 cycles after the answer. An
                     ``UPGRADE``, ``RD_SHARED`` or ``RD_OWN`` is accepted 0 to
                     3 cycles before a ``SNP_I``, and in further runs two
                     requests are in the skid. ``SNP_I`` must not be offered
@@ -286,6 +286,20 @@ Target              What it covers
                     without stalls on ``sp_rt_rsp_ready``. Every request and
                     answer must reach the requester tracker exactly once and
                     every request in order.
+                    Last, a case plans the socket's take of a SnpInv of
+                    line X on ``m_snp`` for a fixed cycle and offers an
+                    ``UPGRADE`` of X 0 to 4 cycles before it, held off on
+                    ``s_req_ready`` by a busy tag or by quiesce until 0 to 6
+                    cycles after the ``SNP_I`` that follows the take. The
+                    Upgrade must reach ``sp_rt_req`` as ``RD_OWN`` with its
+                    own tag and line. Over the same sweep the op must be kept
+                    when the SnpInv is of another line, when the snoop is a
+                    SnpShared answered ``SNP_S``, and for a ``RD_SHARED`` or
+                    ``WRITE_BACK`` of X, whose two beats must pass first. An
+                    ``UPGRADE`` taken in the cycle of the take, or first
+                    offered 1 to 5 cycles after it, must also stay
+                    ``UPGRADE``. Every request must be taken in the cycle in
+                    which its tag frees, or in the cycle after quiesce ends.
 ==================  ==========================================================
 
 Plane tests

@@ -766,6 +766,181 @@ static void request_ahead_case(Vglc_sp *top) {
   }
 }
 
+// An Upgrade still offered on s_req when the socket takes a SnpInv of its
+// line enters the skid as RdOwn. The take is planned for a fixed cycle, and
+// the Upgrade is held off by a busy tag or by quiesce until after the answer.
+enum { HOLD_BUSY_AFTER_ANSWER, HOLD_QUIESCE_AFTER_ANSWER, HOLD_BUSY_UNTIL_TAKE };
+const char *const kHoldNames[3] = {"busy tag", "quiesce", "busy tag until the take"};
+
+struct MarkRun {
+  std::string name;
+  int req_op;
+  int snp_op;  // 0 SnpShared, 1 SnpInv
+  bool other_line;
+  int hold;
+  int raise;  // cycle of the request's first offer, relative to the take
+  int after;  // cycles of the hold after the answer
+  int expect_op;
+};
+
+const int kMarkTake = 16;
+const int kMarkAnswer = kMarkTake + 1;
+const int kMarkTag = 45;
+const int kMarkSlot = 12;
+static int mark_runs = 0, mark_failed = 0;
+
+static bool run_mark(Vglc_sp *top, const MarkRun &run) {
+  int errors_before = errors;
+  const char *name = run.name.c_str();
+  idle_inputs(top);
+  uint64_t line = make_line(pick_remote_home(), kHalf);
+  uint64_t snp_line = line;
+  while (snp_line == line) snp_line = make_line(pick_remote_home(), kHalf);
+  if (!run.other_line) snp_line = line;
+  int raise = kMarkTake + run.raise;
+  int free_at = run.hold == HOLD_BUSY_UNTIL_TAKE ? kMarkTake : kMarkAnswer + run.after;
+  int expect_taken = std::max(raise, run.hold == HOLD_QUIESCE_AFTER_ANSWER ? free_at + 1 : free_at);
+  bool is_wb = run.req_op == SREQ_WRITE_BACK;
+  int answer_op = run.snp_op ? SRSP_SNP_I : SRSP_SNP_S;
+
+  std::deque<Beat> lane_drive;
+  if (is_wb) make_line_beats(lane_drive, SDAT_WB, kMarkTag, line, false, nullptr);
+  bool snp_offered = false;
+  int snp_taken = -1, req_taken = -1, ans_taken = -1;
+  int req_passed = 0, ans_passed = 0, wb_beats_passed = 0;
+  bool offered_at_take = false;
+
+  for (int n = 0; n < 80; n++) {
+    bool held = n < free_at;
+    set_bits(top->rt_tag_busy.data(), kMarkTag, 1, run.hold != HOLD_QUIESCE_AFTER_ANSWER && held);
+    top->pm_quiesce = run.hold == HOLD_QUIESCE_AFTER_ANSWER && held;
+
+    // The snoop waits on m_snp until the planned take
+    top->rt_sp_snp_valid = n >= 2 && !snp_offered;
+    top->rt_sp_snp_op = run.snp_op;
+    top->rt_sp_snp_tag = kMarkSlot;
+    top->rt_sp_snp_addr = snp_line;
+    top->m_snp_ready = n >= kMarkTake && snp_taken < 0;
+
+    top->s_req_valid = n >= raise && req_taken < 0;
+    top->s_req_op = run.req_op;
+    top->s_req_tag = kMarkTag;
+    top->s_req_addr = line;
+    top->s_rsp_valid = n >= kMarkAnswer && snp_taken >= 0 && ans_taken < 0;
+    top->s_rsp_op = answer_op;
+    top->s_rsp_tag = kMarkSlot;
+    top->s_dat0_valid = n >= raise && !lane_drive.empty();
+    if (!lane_drive.empty()) {
+      top->s_dat0_kind = lane_drive.front().kind;
+      top->s_dat0_tag = lane_drive.front().tag;
+      top->s_dat0_beat = lane_drive.front().beat;
+      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane_drive.front().data[i];
+    }
+    top->clk = 0;
+    top->eval();
+
+    // Socket side
+    if (top->rt_sp_snp_valid && top->rt_sp_snp_ready) snp_offered = true;
+    if (top->m_snp_valid && top->m_snp_ready) {
+      CHECK(top->m_snp_op == unsigned(run.snp_op) && top->m_snp_tag == kMarkSlot && top->m_snp_addr == snp_line,
+            "%s: m_snp op %d tag %d not the snoop offered", name, top->m_snp_op, top->m_snp_tag);
+      snp_taken = n;
+      offered_at_take = top->s_req_valid && !top->s_req_ready;
+    }
+    if (n == kMarkTake)
+      CHECK(snp_taken == n, "%s: the snoop is not on m_snp in cycle %d of the case", name, n);
+    bool req_fire = top->s_req_valid && top->s_req_ready;
+    if (req_fire) {
+      CHECK(n == expect_taken, "%s: %s taken in cycle %d, due in %d", name, kRequestNames[run.req_op], n,
+            expect_taken);
+      req_taken = n;
+    }
+    if (top->s_rsp_valid && top->s_rsp_ready) ans_taken = n;
+    if (top->s_dat0_valid && top->s_dat0_ready) lane_drive.pop_front();
+
+    // Toward the RT
+    if (top->sp_rt_req_valid && top->sp_rt_req_ready) {
+      CHECK(top->sp_rt_req_op == unsigned(run.expect_op) && top->sp_rt_req_tag == kMarkTag &&
+                top->sp_rt_req_addr == line,
+            "%s: sp_rt_req op %s tag %d line %llx, expected %s tag %d line %llx", name,
+            kRequestNames[top->sp_rt_req_op & 3], top->sp_rt_req_tag, (unsigned long long)top->sp_rt_req_addr,
+            kRequestNames[run.expect_op], kMarkTag, (unsigned long long)line);
+      if (is_wb) CHECK(wb_beats_passed == 2, "%s: WriteBack before its beats", name);
+      req_passed++;
+    }
+    if (top->sp_rt_rsp_valid && top->sp_rt_rsp_ready) {
+      CHECK(top->sp_rt_rsp_op == unsigned(answer_op) && top->sp_rt_rsp_tag == kMarkSlot,
+            "%s: sp_rt_rsp op %d tag %d not the answer", name, top->sp_rt_rsp_op, top->sp_rt_rsp_tag);
+      ans_passed++;
+    }
+    if ((top->sp_rt_dat_valid & top->sp_rt_dat_ready) & 1) wb_beats_passed++;
+    CHECK(!(top->sp_rt_dat_valid & 2) && !top->sp_ht_con_valid && !top->sp_ht_rsp_valid &&
+              !top->sp_ht_dat_valid && !top->sp_err_valid,
+          "%s: message on a channel that the case does not use", name);
+
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+
+  // The case ran as planned, and everything passed once
+  CHECK(ans_taken == kMarkAnswer, "%s: answer taken in cycle %d, planned for %d", name, ans_taken, kMarkAnswer);
+  bool want_offered = run.raise <= 0 && run.hold != HOLD_BUSY_UNTIL_TAKE;
+  CHECK(offered_at_take == want_offered, "%s: request %s at the take", name,
+        offered_at_take ? "offered and waiting" : "not waiting");
+  CHECK(req_passed == 1 && ans_passed == 1 && wb_beats_passed == (is_wb ? 2 : 0),
+        "%s: %d requests, %d answers and %d beats reached the RT", name, req_passed, ans_passed, wb_beats_passed);
+  idle_inputs(top);
+  for (int n = 0; n < 8; n++) step(top);
+  CHECK(top->sp_idle, "%s: sp_idle low after the case", name);
+  return errors == errors_before;
+}
+
+static void marked_upgrade_case(Vglc_sp *top) {
+  std::vector<MarkRun> runs;
+  auto label = [](const char *what, int hold, int raise, int after) {
+    std::string when = raise <= 0 ? std::to_string(-raise) + " cycles before" : std::to_string(raise) + " cycles after";
+    std::string name = std::string(what) + ", " + kHoldNames[hold] + ", raised " + when + " the take";
+    if (hold != HOLD_BUSY_UNTIL_TAKE) name += ", held " + std::to_string(after) + " after the answer";
+    return name;
+  };
+
+  for (int pre = 0; pre <= 4; pre++)
+    for (int after = 0; after <= 6; after++) {
+      // Waiting Upgrade of the snooped line
+      for (int hold : {HOLD_BUSY_AFTER_ANSWER, HOLD_QUIESCE_AFTER_ANSWER})
+        runs.push_back({label("UPGRADE under SnpInv", hold, -pre, after), SREQ_UPGRADE, 1, false, hold, -pre, after,
+                        SREQ_RD_OWN});
+
+      // Another line, a SnpShared, or another request
+      runs.push_back({label("UPGRADE under SnpInv of another line", HOLD_BUSY_AFTER_ANSWER, -pre, after), SREQ_UPGRADE,
+                      1, true, HOLD_BUSY_AFTER_ANSWER, -pre, after, SREQ_UPGRADE});
+      runs.push_back({label("UPGRADE under SnpShared", HOLD_BUSY_AFTER_ANSWER, -pre, after), SREQ_UPGRADE, 0, false,
+                      HOLD_BUSY_AFTER_ANSWER, -pre, after, SREQ_UPGRADE});
+      for (int op : {SREQ_RD_SHARED, SREQ_WRITE_BACK})
+        runs.push_back({label((std::string(kRequestNames[op]) + " under SnpInv").c_str(), HOLD_BUSY_AFTER_ANSWER,
+                              -pre, after),
+                        op, 1, false, HOLD_BUSY_AFTER_ANSWER, -pre, after, op});
+
+      // Raised only after the take
+      runs.push_back({label("UPGRADE under SnpInv", HOLD_BUSY_AFTER_ANSWER, pre + 1, after), SREQ_UPGRADE, 1, false,
+                      HOLD_BUSY_AFTER_ANSWER, pre + 1, after, SREQ_UPGRADE});
+    }
+
+  // Taken in the cycle of the take, so it passes as it came and the RT converts it
+  for (int pre = 0; pre <= 4; pre++)
+    runs.push_back({label("UPGRADE under SnpInv", HOLD_BUSY_UNTIL_TAKE, -pre, 0), SREQ_UPGRADE, 1, false,
+                    HOLD_BUSY_UNTIL_TAKE, -pre, 0, SREQ_UPGRADE});
+
+  // Name a few failed runs, as their mismatches may come after the printed ones
+  for (const MarkRun &run : runs) {
+    mark_runs++;
+    if (run_mark(top, run)) continue;
+    if (mark_failed < 4) std::printf("failed: %s\n", run.name.c_str());
+    mark_failed++;
+  }
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
@@ -1434,6 +1609,7 @@ int main(int argc, char **argv) {
   busy_tag_case(top);
   reset_case(top);
   request_ahead_case(top);
+  marked_upgrade_case(top);
 
   std::printf("sp_smoke seed %llu: %d cycles\n", (unsigned long long)seed, int(cycle));
   std::printf("  inbound: %ld requests, %ld consults, %ld rt rsp, %ld ht rsp, %ld rt beats, %ld ht beats\n",
@@ -1443,6 +1619,7 @@ int main(int argc, char **argv) {
   std::printf("  %ld cycles with the tracker-side readies and valids probed\n", registered_probes);
   std::printf("  %ld requests and consults taken in the first cycle of quiesce\n", quiesce_first_taken);
   std::printf("  %d snoop answer runs behind held requests, %d of them failed\n", ahead_runs, ahead_failed);
+  std::printf("  %d requests waiting across a snoop take, %d of them failed\n", mark_runs, mark_failed);
   glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;

@@ -459,6 +459,9 @@ static void reset_case(Vglc_sp *top) {
       top->rt_sp_dat_kind = MDAT_RD | (MDAT_RD << 2);
       top->rt_sp_dat_tag = 50 | (51 << 8);
       top->rt_sp_dat_beat = 0;
+      // Lines of their own, so that neither lane waits on the other's line
+      set_bits(top->rt_sp_dat_addr.data(), 0, kAddrBits, line ^ (1ull << 20));
+      set_bits(top->rt_sp_dat_addr.data(), kAddrBits, kAddrBits, line ^ (1ull << 21));
       step(top);
     }
     top->rt_sp_rsp_valid = top->rt_sp_snp_valid = top->ht_sp_req_valid = top->rt_sp_dat_valid = 0;
@@ -504,6 +507,443 @@ static void reset_case(Vglc_sp *top) {
     CHECK(top->sp_idle, "reset case %d: sp_idle low after reset", round);
   }
   CHECK(low_checked == 16, "reset case: %d reset cycles checked", low_checked);
+}
+
+// Snoop answers behind requests still in the request skid. The requester
+// tracker holds sp_rt_req_ready low while the socket's requests are accepted
+// and its snoop answers follow, and then lets them pass.
+enum { SRSP_SNP_S = 1, SRSP_SNP_I_DATA = 2 };
+const char *const kRequestNames[4] = {"RD_SHARED", "RD_OWN", "UPGRADE", "WRITE_BACK"};
+const char *const kAnswerNames[4] = {"SNP_I", "SNP_S", "SNP_I_DATA", "SNP_S_DATA"};
+
+struct AheadRequest {
+  int op;
+  int at;  // cycle of its acceptance on s_req
+};
+
+struct AheadAnswer {
+  int op;
+  int slot;
+  int at;       // cycle of its acceptance on s_rsp
+  int precede;  // request that it must reach the RT ahead of, or -1
+};
+
+struct AheadRun {
+  std::string name;
+  std::vector<AheadRequest> requests;
+  std::vector<AheadAnswer> answers;
+  int hold;  // cycles after the last answer with sp_rt_req_ready low
+  int pass;  // requests let through before a second hold of 20 cycles, or -1
+  bool rsp_stall;  // sp_rt_rsp_ready low in every other cycle from the release
+};
+
+const int kAheadBase = 12;
+static int ahead_runs = 0, ahead_failed = 0;
+
+static bool run_ahead(Vglc_sp *top, const AheadRun &run) {
+  int errors_before = errors;
+  const char *name = run.name.c_str();
+  idle_inputs(top);
+  size_t req_count = run.requests.size(), ans_count = run.answers.size();
+  std::vector<uint64_t> req_line(req_count), snp_line(ans_count);
+  for (uint64_t &line : snp_line) line = make_line(pick_remote_home(), kHalf);
+  for (size_t j = 0; j < req_count; j++)
+    req_line[j] = j == 0 ? snp_line[0] : make_line(pick_remote_home(), kHalf);
+
+  std::vector<int> req_taken(req_count, -1), req_passed(req_count, -1);
+  std::vector<int> ans_taken(ans_count, -1), ans_passed(ans_count, -1);
+  std::vector<bool> beats_queued(ans_count, false);
+  std::vector<int> beats_passed(ans_count, 0);
+  std::vector<int> snp_taken(ans_count, -1);
+  std::vector<bool> order_reported(ans_count, false);
+  size_t snp_offered = 0, snp_next = 0, req_next = 0, ans_next = 0, req_pass_next = 0;
+  std::deque<Beat> lane_drive, lane_expect;
+  int last_at = 0;
+  for (const AheadAnswer &answer : run.answers) last_at = std::max(last_at, answer.at);
+  int release = last_at + run.hold;
+  int end = release + 60 + (run.pass >= 0 ? 20 : 0);
+
+  for (int n = 0; n < end; n++) {
+    // Snoops from the RT, taken by the socket a cycle before their answers
+    top->rt_sp_snp_valid = snp_offered < ans_count;
+    if (snp_offered < ans_count) {
+      top->rt_sp_snp_op = run.answers[snp_offered].op == SRSP_SNP_S ? 0 : 1;
+      top->rt_sp_snp_tag = run.answers[snp_offered].slot;
+      top->rt_sp_snp_addr = snp_line[snp_offered];
+    }
+    top->m_snp_ready = snp_next < ans_count && n >= run.answers[snp_next].at - 1;
+
+    // Socket requests and answers
+    top->s_req_valid = req_next < req_count && n >= run.requests[req_next].at;
+    if (req_next < req_count) {
+      top->s_req_op = run.requests[req_next].op;
+      top->s_req_tag = 20 + int(req_next);
+      top->s_req_addr = req_line[req_next];
+    }
+    bool answer_due = ans_next < ans_count && n >= run.answers[ans_next].at &&
+                      snp_taken[ans_next] >= 0 && snp_taken[ans_next] < n;
+    top->s_rsp_valid = answer_due;
+    if (ans_next < ans_count) {
+      top->s_rsp_op = run.answers[ans_next].op;
+      top->s_rsp_tag = run.answers[ans_next].slot;
+    }
+    if (answer_due && !beats_queued[ans_next] && run.answers[ans_next].op == SRSP_SNP_I_DATA) {
+      make_line_beats(lane_drive, SDAT_SNP, run.answers[ans_next].slot, 0, false, &lane_expect);
+      beats_queued[ans_next] = true;
+    }
+    top->s_dat0_valid = !lane_drive.empty();
+    if (!lane_drive.empty()) {
+      top->s_dat0_kind = lane_drive.front().kind;
+      top->s_dat0_tag = lane_drive.front().tag;
+      top->s_dat0_beat = lane_drive.front().beat;
+      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane_drive.front().data[i];
+    }
+
+    // The RT's request ready, with an optional second hold after some have passed
+    bool second_hold = run.pass >= 0 && int(req_pass_next) >= run.pass && n < release + 20;
+    top->sp_rt_req_ready = n >= release && !second_hold;
+    top->sp_rt_rsp_ready = !run.rsp_stall || n < release || (n % 2) == 0;
+    top->clk = 0;
+    top->eval();
+
+    // Socket side
+    if (top->rt_sp_snp_valid && top->rt_sp_snp_ready) snp_offered++;
+    if (top->m_snp_valid && top->m_snp_ready) {
+      CHECK(snp_next < ans_count && top->m_snp_tag == run.answers[snp_next].slot &&
+                top->m_snp_addr == snp_line[snp_next],
+            "%s: m_snp tag %d not the snoop due", name, top->m_snp_tag);
+      if (snp_next < ans_count) snp_taken[snp_next++] = n;
+    }
+    if (top->s_req_valid && top->s_req_ready) {
+      CHECK(n == run.requests[req_next].at, "%s: request tag %d accepted in cycle %d, planned for %d", name,
+            20 + int(req_next), n, run.requests[req_next].at);
+      req_taken[req_next++] = n;
+    }
+    if (top->s_rsp_valid && top->s_rsp_ready) {
+      CHECK(n == run.answers[ans_next].at, "%s: answer tag %d accepted in cycle %d, planned for %d", name,
+            run.answers[ans_next].slot, n, run.answers[ans_next].at);
+      ans_taken[ans_next++] = n;
+    }
+    if (top->s_dat0_valid && top->s_dat0_ready) lane_drive.pop_front();
+
+    // Requests toward the RT, in order and once
+    if (top->sp_rt_req_valid && top->sp_rt_req_ready) {
+      int tag = top->sp_rt_req_tag;
+      bool due = req_pass_next < req_count && req_taken[req_pass_next] >= 0;
+      CHECK(due && tag == 20 + int(req_pass_next) && top->sp_rt_req_op == run.requests[req_pass_next].op &&
+                top->sp_rt_req_addr == req_line[req_pass_next],
+            "%s: sp_rt_req op %d tag %d not the request due", name, top->sp_rt_req_op, tag);
+      if (due) req_passed[req_pass_next++] = n;
+    }
+
+    // Answers toward the RT, each after every request accepted up to its own cycle
+    if (top->sp_rt_rsp_valid) {
+      int slot = top->sp_rt_rsp_tag;
+      int i = -1;
+      for (size_t k = 0; k < ans_count; k++)
+        if (run.answers[k].slot == slot && ans_taken[k] >= 0) i = int(k);
+      CHECK(i >= 0 && top->sp_rt_rsp_op == run.answers[i].op, "%s: sp_rt_rsp op %d tag %d not an accepted answer",
+            name, top->sp_rt_rsp_op, slot);
+      if (i >= 0 && run.answers[i].op <= SRSP_SNP_S && !order_reported[i]) {
+        for (size_t j = 0; j < req_count; j++) {
+          if (req_taken[j] < 0 || req_taken[j] > ans_taken[i]) continue;
+          if (req_passed[j] >= 0 && req_passed[j] < n) continue;
+          CHECK(false, "%s: %s tag %d on sp_rt_rsp before %s tag %d, accepted %d cycles before it, passed",
+                name, kAnswerNames[run.answers[i].op], slot, kRequestNames[run.requests[j].op], 20 + int(j),
+                ans_taken[i] - req_taken[j]);
+          order_reported[i] = true;
+          break;
+        }
+      }
+      if (i >= 0 && top->sp_rt_rsp_ready) {
+        CHECK(ans_passed[i] < 0, "%s: answer tag %d reached the RT twice", name, slot);
+        ans_passed[i] = n;
+      }
+    }
+
+    // Snoop beats toward the RT
+    if ((top->sp_rt_dat_valid & top->sp_rt_dat_ready) & 1) {
+      Beat got;
+      got.kind = top->sp_rt_dat_kind & 3;
+      got.tag = top->sp_rt_dat_tag & 0xff;
+      got.beat = top->sp_rt_dat_beat & 1;
+      for (int i = 0; i < kBeatWords; i++) got.data[i] = top->sp_rt_dat_data[i];
+      CHECK(!lane_expect.empty() && lane_expect.front().same(got), "%s: sp_rt_dat0 kind %d tag %d beat %d",
+            name, got.kind, got.tag, got.beat);
+      if (!lane_expect.empty()) lane_expect.pop_front();
+      for (size_t i = 0; i < ans_count; i++)
+        if (run.answers[i].slot == got.tag) beats_passed[i]++;
+    }
+    CHECK(!(top->sp_rt_dat_valid & 2) && !top->sp_ht_con_valid && !top->sp_ht_rsp_valid &&
+              !top->sp_ht_dat_valid && !top->sp_err_valid,
+          "%s: message on a channel that the case does not use", name);
+
+    // An answer not held by a request must be through before that request passes
+    for (size_t i = 0; i < ans_count; i++) {
+      int j = run.answers[i].precede;
+      if (j < 0 || req_passed[j] != n) continue;
+      bool beats_due = run.answers[i].op == SRSP_SNP_I_DATA;
+      CHECK(ans_passed[i] >= 0 && (!beats_due || beats_passed[i] == 2), "%s: %s tag %d held back behind %s tag %d",
+            name, kAnswerNames[run.answers[i].op], run.answers[i].slot, kRequestNames[run.requests[j].op], 20 + j);
+    }
+
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    bool all_passed = req_pass_next == req_count && lane_expect.empty() &&
+                      std::all_of(ans_passed.begin(), ans_passed.end(), [](int c) { return c >= 0; });
+    if (all_passed && n >= release + 4) break;
+  }
+
+  // Everything through exactly once
+  CHECK(req_pass_next == req_count, "%s: %zu of %zu requests reached the RT", name, req_pass_next, req_count);
+  for (size_t i = 0; i < ans_count; i++)
+    CHECK(ans_passed[i] >= 0, "%s: %s tag %d never reached the RT", name, kAnswerNames[run.answers[i].op],
+          run.answers[i].slot);
+  CHECK(lane_expect.empty(), "%s: %zu snoop beats missing", name, lane_expect.size());
+  idle_inputs(top);
+  for (int n = 0; n < 8; n++) {
+    step(top);
+    CHECK(!top->sp_rt_req_valid && !top->sp_rt_rsp_valid && !top->sp_rt_dat_valid,
+          "%s: a message reached the RT after the case", name);
+  }
+  CHECK(top->sp_idle, "%s: sp_idle low after the case", name);
+  return errors == errors_before;
+}
+
+static void request_ahead_case(Vglc_sp *top) {
+  std::vector<AheadRun> runs;
+  const int base = kAheadBase;
+  const int ops[3] = {SREQ_UPGRADE, SREQ_RD_SHARED, SREQ_RD_OWN};
+  auto label = [](const char *what, int ahead, int hold) {
+    return std::string(what) + " " + std::to_string(ahead) + " cycles ahead, hold " + std::to_string(hold);
+  };
+
+  // One request 0 to 3 cycles ahead of SNP_I
+  for (int op : ops)
+    for (int ahead = 0; ahead <= 3; ahead++)
+      for (int hold = 0; hold <= 6; hold++)
+        runs.push_back({label(kRequestNames[op], ahead, hold), {{op, base - ahead}},
+                        {{SRSP_SNP_I, 3, base, -1}}, hold, -1, false});
+
+  // Two requests in the skid
+  const int pairs[4][2] = {{1, 0}, {2, 1}, {3, 0}, {3, 2}};
+  for (int p = 0; p < 4; p++)
+    for (int hold = 0; hold <= 6; hold++) {
+      int first = ops[(p + hold) % 3], second = ops[(p + hold + 1) % 3];
+      std::string name = std::string(kRequestNames[first]) + " and " + kRequestNames[second] + " " +
+                         std::to_string(pairs[p][0]) + " and " + std::to_string(pairs[p][1]) +
+                         " cycles ahead, hold " + std::to_string(hold);
+      runs.push_back({name, {{first, base - pairs[p][0]}, {second, base - pairs[p][1]}},
+                      {{SRSP_SNP_I, 4, base, -1}}, hold, -1, false});
+    }
+
+  // SNP_I_DATA is not held, and with a long hold it passes first
+  for (int ahead = 0; ahead <= 3; ahead++)
+    for (int hold : {0, 1, 2, 3, 4, 5, 6, 20})
+      runs.push_back({label("SNP_I_DATA behind a request", ahead, hold), {{ops[ahead % 3], base - ahead}},
+                      {{SRSP_SNP_I_DATA, 9, base, hold == 20 ? 0 : -1}}, hold, -1, false});
+
+  // A request accepted after the answer does not hold it
+  for (int hold : {0, 3})
+    runs.push_back({label("SNP_I between two requests", 2, hold),
+                    {{SREQ_UPGRADE, base - 2}, {SREQ_RD_OWN, base + 1}},
+                    {{SRSP_SNP_I, 10, base, 1}}, hold, 1, false});
+
+  // Several answers between two requests
+  for (int pass : {-1, 1})
+    for (int stall = 0; stall <= 1; stall++)
+      for (int hold : {0, 1, 2, 3, 4, 5, 6, 20}) {
+        std::string name = "four answers, " + std::string(pass < 0 ? "both requests" : "one request") +
+                           " released, hold " + std::to_string(hold) + (stall ? ", RT answer stalls" : "");
+        runs.push_back({name,
+                        {{SREQ_UPGRADE, base - 1}, {SREQ_RD_OWN, base + 2}},
+                        {{SRSP_SNP_I, 5, base, pass < 0 ? -1 : 1},
+                         {SRSP_SNP_I_DATA, 6, base + 1, hold == 20 ? 0 : pass < 0 ? -1 : 1},
+                         {SRSP_SNP_S, 7, base + 3, -1},
+                         {SRSP_SNP_I, 8, base + 4, -1}},
+                        hold, pass, stall != 0});
+      }
+
+  for (const AheadRun &run : runs) {
+    ahead_runs++;
+    if (!run_ahead(top, run)) ahead_failed++;
+  }
+}
+
+// An Upgrade still offered on s_req when the socket takes a SnpInv of its
+// line enters the skid as RdOwn. The take is planned for a fixed cycle, and
+// the Upgrade is held off by a busy tag or by quiesce until after the answer.
+enum { HOLD_BUSY_AFTER_ANSWER, HOLD_QUIESCE_AFTER_ANSWER, HOLD_BUSY_UNTIL_TAKE };
+const char *const kHoldNames[3] = {"busy tag", "quiesce", "busy tag until the take"};
+
+struct MarkRun {
+  std::string name;
+  int req_op;
+  int snp_op;  // 0 SnpShared, 1 SnpInv
+  bool other_line;
+  int hold;
+  int raise;  // cycle of the request's first offer, relative to the take
+  int after;  // cycles of the hold after the answer
+  int expect_op;
+};
+
+const int kMarkTake = 16;
+const int kMarkAnswer = kMarkTake + 1;
+const int kMarkTag = 45;
+const int kMarkSlot = 12;
+static int mark_runs = 0, mark_failed = 0;
+
+static bool run_mark(Vglc_sp *top, const MarkRun &run) {
+  int errors_before = errors;
+  const char *name = run.name.c_str();
+  idle_inputs(top);
+  uint64_t line = make_line(pick_remote_home(), kHalf);
+  uint64_t snp_line = line;
+  while (snp_line == line) snp_line = make_line(pick_remote_home(), kHalf);
+  if (!run.other_line) snp_line = line;
+  int raise = kMarkTake + run.raise;
+  int free_at = run.hold == HOLD_BUSY_UNTIL_TAKE ? kMarkTake : kMarkAnswer + run.after;
+  int expect_taken = std::max(raise, run.hold == HOLD_QUIESCE_AFTER_ANSWER ? free_at + 1 : free_at);
+  bool is_wb = run.req_op == SREQ_WRITE_BACK;
+  int answer_op = run.snp_op ? SRSP_SNP_I : SRSP_SNP_S;
+
+  std::deque<Beat> lane_drive;
+  if (is_wb) make_line_beats(lane_drive, SDAT_WB, kMarkTag, line, false, nullptr);
+  bool snp_offered = false;
+  int snp_taken = -1, req_taken = -1, ans_taken = -1;
+  int req_passed = 0, ans_passed = 0, wb_beats_passed = 0;
+  bool offered_at_take = false;
+
+  for (int n = 0; n < 80; n++) {
+    bool held = n < free_at;
+    set_bits(top->rt_tag_busy.data(), kMarkTag, 1, run.hold != HOLD_QUIESCE_AFTER_ANSWER && held);
+    top->pm_quiesce = run.hold == HOLD_QUIESCE_AFTER_ANSWER && held;
+
+    // The snoop waits on m_snp until the planned take
+    top->rt_sp_snp_valid = n >= 2 && !snp_offered;
+    top->rt_sp_snp_op = run.snp_op;
+    top->rt_sp_snp_tag = kMarkSlot;
+    top->rt_sp_snp_addr = snp_line;
+    top->m_snp_ready = n >= kMarkTake && snp_taken < 0;
+
+    top->s_req_valid = n >= raise && req_taken < 0;
+    top->s_req_op = run.req_op;
+    top->s_req_tag = kMarkTag;
+    top->s_req_addr = line;
+    top->s_rsp_valid = n >= kMarkAnswer && snp_taken >= 0 && ans_taken < 0;
+    top->s_rsp_op = answer_op;
+    top->s_rsp_tag = kMarkSlot;
+    top->s_dat0_valid = n >= raise && !lane_drive.empty();
+    if (!lane_drive.empty()) {
+      top->s_dat0_kind = lane_drive.front().kind;
+      top->s_dat0_tag = lane_drive.front().tag;
+      top->s_dat0_beat = lane_drive.front().beat;
+      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane_drive.front().data[i];
+    }
+    top->clk = 0;
+    top->eval();
+
+    // Socket side
+    if (top->rt_sp_snp_valid && top->rt_sp_snp_ready) snp_offered = true;
+    if (top->m_snp_valid && top->m_snp_ready) {
+      CHECK(top->m_snp_op == unsigned(run.snp_op) && top->m_snp_tag == kMarkSlot && top->m_snp_addr == snp_line,
+            "%s: m_snp op %d tag %d not the snoop offered", name, top->m_snp_op, top->m_snp_tag);
+      snp_taken = n;
+      offered_at_take = top->s_req_valid && !top->s_req_ready;
+    }
+    if (n == kMarkTake)
+      CHECK(snp_taken == n, "%s: the snoop is not on m_snp in cycle %d of the case", name, n);
+    bool req_fire = top->s_req_valid && top->s_req_ready;
+    if (req_fire) {
+      CHECK(n == expect_taken, "%s: %s taken in cycle %d, due in %d", name, kRequestNames[run.req_op], n,
+            expect_taken);
+      req_taken = n;
+    }
+    if (top->s_rsp_valid && top->s_rsp_ready) ans_taken = n;
+    if (top->s_dat0_valid && top->s_dat0_ready) lane_drive.pop_front();
+
+    // Toward the RT
+    if (top->sp_rt_req_valid && top->sp_rt_req_ready) {
+      CHECK(top->sp_rt_req_op == unsigned(run.expect_op) && top->sp_rt_req_tag == kMarkTag &&
+                top->sp_rt_req_addr == line,
+            "%s: sp_rt_req op %s tag %d line %llx, expected %s tag %d line %llx", name,
+            kRequestNames[top->sp_rt_req_op & 3], top->sp_rt_req_tag, (unsigned long long)top->sp_rt_req_addr,
+            kRequestNames[run.expect_op], kMarkTag, (unsigned long long)line);
+      if (is_wb) CHECK(wb_beats_passed == 2, "%s: WriteBack before its beats", name);
+      req_passed++;
+    }
+    if (top->sp_rt_rsp_valid && top->sp_rt_rsp_ready) {
+      CHECK(top->sp_rt_rsp_op == unsigned(answer_op) && top->sp_rt_rsp_tag == kMarkSlot,
+            "%s: sp_rt_rsp op %d tag %d not the answer", name, top->sp_rt_rsp_op, top->sp_rt_rsp_tag);
+      ans_passed++;
+    }
+    if ((top->sp_rt_dat_valid & top->sp_rt_dat_ready) & 1) wb_beats_passed++;
+    CHECK(!(top->sp_rt_dat_valid & 2) && !top->sp_ht_con_valid && !top->sp_ht_rsp_valid &&
+              !top->sp_ht_dat_valid && !top->sp_err_valid,
+          "%s: message on a channel that the case does not use", name);
+
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+
+  // The case ran as planned, and everything passed once
+  CHECK(ans_taken == kMarkAnswer, "%s: answer taken in cycle %d, planned for %d", name, ans_taken, kMarkAnswer);
+  bool want_offered = run.raise <= 0 && run.hold != HOLD_BUSY_UNTIL_TAKE;
+  CHECK(offered_at_take == want_offered, "%s: request %s at the take", name,
+        offered_at_take ? "offered and waiting" : "not waiting");
+  CHECK(req_passed == 1 && ans_passed == 1 && wb_beats_passed == (is_wb ? 2 : 0),
+        "%s: %d requests, %d answers and %d beats reached the RT", name, req_passed, ans_passed, wb_beats_passed);
+  idle_inputs(top);
+  for (int n = 0; n < 8; n++) step(top);
+  CHECK(top->sp_idle, "%s: sp_idle low after the case", name);
+  return errors == errors_before;
+}
+
+static void marked_upgrade_case(Vglc_sp *top) {
+  std::vector<MarkRun> runs;
+  auto label = [](const char *what, int hold, int raise, int after) {
+    std::string when = raise <= 0 ? std::to_string(-raise) + " cycles before" : std::to_string(raise) + " cycles after";
+    std::string name = std::string(what) + ", " + kHoldNames[hold] + ", raised " + when + " the take";
+    if (hold != HOLD_BUSY_UNTIL_TAKE) name += ", held " + std::to_string(after) + " after the answer";
+    return name;
+  };
+
+  for (int pre = 0; pre <= 4; pre++)
+    for (int after = 0; after <= 6; after++) {
+      // Waiting Upgrade of the snooped line
+      for (int hold : {HOLD_BUSY_AFTER_ANSWER, HOLD_QUIESCE_AFTER_ANSWER})
+        runs.push_back({label("UPGRADE under SnpInv", hold, -pre, after), SREQ_UPGRADE, 1, false, hold, -pre, after,
+                        SREQ_RD_OWN});
+
+      // Another line, a SnpShared, or another request
+      runs.push_back({label("UPGRADE under SnpInv of another line", HOLD_BUSY_AFTER_ANSWER, -pre, after), SREQ_UPGRADE,
+                      1, true, HOLD_BUSY_AFTER_ANSWER, -pre, after, SREQ_UPGRADE});
+      runs.push_back({label("UPGRADE under SnpShared", HOLD_BUSY_AFTER_ANSWER, -pre, after), SREQ_UPGRADE, 0, false,
+                      HOLD_BUSY_AFTER_ANSWER, -pre, after, SREQ_UPGRADE});
+      for (int op : {SREQ_RD_SHARED, SREQ_WRITE_BACK})
+        runs.push_back({label((std::string(kRequestNames[op]) + " under SnpInv").c_str(), HOLD_BUSY_AFTER_ANSWER,
+                              -pre, after),
+                        op, 1, false, HOLD_BUSY_AFTER_ANSWER, -pre, after, op});
+
+      // Raised only after the take
+      runs.push_back({label("UPGRADE under SnpInv", HOLD_BUSY_AFTER_ANSWER, pre + 1, after), SREQ_UPGRADE, 1, false,
+                      HOLD_BUSY_AFTER_ANSWER, pre + 1, after, SREQ_UPGRADE});
+    }
+
+  // Taken in the cycle of the take, so it passes as it came and the RT converts it
+  for (int pre = 0; pre <= 4; pre++)
+    runs.push_back({label("UPGRADE under SnpInv", HOLD_BUSY_UNTIL_TAKE, -pre, 0), SREQ_UPGRADE, 1, false,
+                    HOLD_BUSY_UNTIL_TAKE, -pre, 0, SREQ_UPGRADE});
+
+  // Name a few failed runs, as their mismatches may come after the printed ones
+  for (const MarkRun &run : runs) {
+    mark_runs++;
+    if (run_mark(top, run)) continue;
+    if (mark_failed < 4) std::printf("failed: %s\n", run.name.c_str());
+    mark_failed++;
+  }
 }
 
 int main(int argc, char **argv) {
@@ -968,6 +1408,7 @@ int main(int argc, char **argv) {
               presented[a].key.c_str(), presented[b].key.c_str());
 
     // Inbound channels toward the trackers
+    long req_forwarded_before = req_forwarded;
     if (top->sp_rt_req_valid && top->sp_rt_req_ready) {
       Msg got = {top->sp_rt_req_op, top->sp_rt_req_tag, top->sp_rt_req_addr};
       CHECK(!exp_rt_req.empty() && got == exp_rt_req.front(), "sp_rt_req op %d tag %d", got.op, got.tag);
@@ -1000,7 +1441,12 @@ int main(int argc, char **argv) {
                                [&](const std::pair<Msg, long> &m) { return m.first == got; });
       if (mark != rsp_req_mark.end()) {
         if (got.op <= 1 && got.tag < 32)
+        {
           CHECK(req_forwarded >= mark->second, "snoop answer overtook a request");
+          CHECK(req_forwarded_before >= mark->second,
+                "snoop answer op %d tag %d reached the RT with %ld earlier requests not yet passed", got.op,
+                got.tag, mark->second - req_forwarded_before);
+        }
         rsp_req_mark.erase(mark);
       }
       counts[2]++;
@@ -1157,6 +1603,8 @@ int main(int argc, char **argv) {
   held_answer_case(top, SREQ_UPGRADE);
   busy_tag_case(top);
   reset_case(top);
+  request_ahead_case(top);
+  marked_upgrade_case(top);
 
   std::printf("sp_smoke seed %llu: %d cycles\n", (unsigned long long)seed, int(cycle));
   std::printf("  inbound: %ld requests, %ld consults, %ld rt rsp, %ld ht rsp, %ld rt beats, %ld ht beats\n",
@@ -1165,6 +1613,8 @@ int main(int argc, char **argv) {
               counts[7], counts[8], counts[9], counts[10], counts[6]);
   std::printf("  %ld cycles with the tracker-side readies and valids probed\n", registered_probes);
   std::printf("  %ld requests and consults taken in the first cycle of quiesce\n", quiesce_first_taken);
+  std::printf("  %d snoop answer runs behind held requests, %d of them failed\n", ahead_runs, ahead_failed);
+  std::printf("  %d requests waiting across a snoop take, %d of them failed\n", mark_runs, mark_failed);
   glc::writeCoverage(Verilated::threadContextp());
   top->final();
   delete top;

@@ -150,14 +150,17 @@ in the first plan and R1 to R5 in the plan as changed by them.
      - After a push has served a read, an Upgrade waiting on the line is
        granted without data although the socket's copy is no longer valid.
      - high
-     - An Upgrade not yet sent when a SnpInv of its line is checked, or sent
-       by the socket between the SnpInv's arrival and its answer, goes out
-       as RdOwn. An Upgrade that reaches the home without its requester in
+     - An Upgrade not yet sent when a SnpInv of its line is checked, taken
+       between the SnpInv's arrival and the socket's answer, or still
+       offered on ``s_req`` when the socket takes the SnpInv, goes out as
+       RdOwn. An Upgrade that reaches the home without its requester in
        the vector gets DataM. A push to a consumer with its own Upgrade
        outstanding is dropped.
      - ``test-r2-upgrade`` (Upgrades crossing a SnpInv) and
        ``test-model-fix-b`` (a retried Upgrade must be resent as RdOwn).
-       ``test-r2-push`` for the push sequence.
+       ``test-r2-push`` for the push sequence, and
+       ``test-upgrade-snoop-race``, ``-queue`` and ``-tag`` for an Upgrade
+       sent or offered while the SnpInv is on its way to the socket.
    * - R3
      - A directory entry whose vector is empty is chosen as victim while its
        line is being pushed, so the push's sharer is never recorded.

@@ -116,6 +116,8 @@ module glc_link (
   reg                       replay_req_pending_next;
   reg  [              15:0] initack_holdoff_reg;
   reg  [              15:0] initack_holdoff_next;
+  reg  [              15:0] initack_holdoff_less_reg;
+  reg  [              15:0] initack_holdoff_less_next;
 
   // Holding queue and stall
   reg  [       RFLIT_W-1:0] hold0_reg;
@@ -276,10 +278,19 @@ module glc_link (
     if (init_seen && initack_due) initack_pending_next = 1'b1;
     replay_req_pending_next = (replay_req_pending_reg && !replay_req_sent) || rx_gap;
 
-    if (initack_sent) initack_holdoff_next = {1'b0, cfg_replay_timeout[15:1]};
-    else if ((initack_holdoff_reg != 16'd0) && pm_link_en)
-      initack_holdoff_next = initack_holdoff_reg - 1'b1;
-    else initack_holdoff_next = initack_holdoff_reg;
+    // The gate enable arrives late from a PHY valid. The count minus one is
+    // kept in a register of its own, so that the enable only picks between
+    // register values and never enters a decrement's carry. Its step is
+    // taken from the count, not from itself, for the same reason.
+    initack_holdoff_next = initack_holdoff_reg;
+    initack_holdoff_less_next = initack_holdoff_less_reg;
+    if (initack_sent) begin
+      initack_holdoff_next = {1'b0, cfg_replay_timeout[15:1]};
+      initack_holdoff_less_next = {1'b0, cfg_replay_timeout[15:1]} - 1'b1;
+    end else if ((initack_holdoff_reg != 16'd0) && pm_link_en) begin
+      initack_holdoff_next = initack_holdoff_less_reg;
+      initack_holdoff_less_next = initack_holdoff_reg - 16'd2;
+    end
   end
 
   // Training, replay limit and link down
@@ -644,6 +655,7 @@ module glc_link (
       initack_pending_reg <= 1'b0;
       replay_req_pending_reg <= 1'b0;
       initack_holdoff_reg <= 16'd0;
+      initack_holdoff_less_reg <= 16'hffff;
       hold_count_reg <= 2'd0;
       stall_reg <= 1'b1;
       stall_d1_reg <= 1'b1;
@@ -680,6 +692,7 @@ module glc_link (
       initack_pending_reg <= initack_pending_next;
       replay_req_pending_reg <= replay_req_pending_next;
       initack_holdoff_reg <= initack_holdoff_next;
+      initack_holdoff_less_reg <= initack_holdoff_less_next;
       hold_count_reg <= hold_count_next;
       stall_reg <= stall_next;
       if (stall_shift) begin

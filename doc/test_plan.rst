@@ -1750,8 +1750,9 @@ M40, M42, M50, M51, M53, M56 and M59 without changing their text, and their
 rows now name the new lines. It rewrote the lines of M41, M43, M46, M54 and
 M64, which leave the runs with the rows whose lines had gone before. The
 runner reports each of them as gone. The conversion of an Upgrade across an
-open SnpInv later moved the lines of M08, M11, M20 and M55 without changing
-their text, and their rows name the new lines too.
+open SnpInv later moved the lines of M08, M11, M20 and M55, and the link's
+registered hold-off count minus one those of M05, M19, M36 and M56, without
+changing their text, and their rows name the new lines too.
 
 The next draw took ten rows, M66 to M75, from the lines that the release
 added or changed, listed in ``lines_release.tsv`` and drawn with the key

@@ -90,10 +90,12 @@ The tests are listed in `doc/test_plan.rst` and the tests that fail today in `dv
 Release 1.0 builds every unit and feature of the specification and tests
 them at the top level. Software reads register map version 2 in
 `ID.VERSION` (`ID` reads 0x474C4302). No test of `make test` shows data
-corruption or a hang. A random run of the requester tracker push bench
-outside it found a coherence fault, which stands in the known issues.
+corruption or a hang.
 
-This version repairs nine faults seen at the ports of the previous one: a
+This version repairs ten faults seen at the ports of the previous one: an
+Upgrade that the socket sent while a SnpInv of its line was on its way to
+it, inside the bridge or offered on `m_snp`, which completed with
+`UPGRADE_DONE` for a lost copy after a read that a push had served; a
 deadlock of the socket port between held snoop answers, snoop lines and a
 WriteBack on one data lane; a WriteBack on the tag of a push-served read
 that took that read's late data; a link that could not leave standby while
@@ -103,14 +105,16 @@ cycle of reset; home tracker timeouts that were never reported; an unknown
 request opcode dropped without an error; registers that moved on clock
 edges of a gated unit with `test_mode` high; and pool checkers that fired
 on a legal write of the home tracker split. Each has a plane test and a
-unit bench case that fail on the previous RTL. The synthesis at full size,
-the layout of the five changed units, their routed equivalence and the
-gate-level runs were made on the RTL of commit 36503bd, and the other five
-units' layouts are of earlier commits whose RTL of those units is the same.
-This release differs from commit 36503bd only in the requester tracker's
-bound checker (`rtl/sva/rt_sva.sv`), which is not part of the synthesized
-netlist. No layout took an ECO or a metal change, so the tree holds no ECO
-scripts.
+unit bench case that fail on the previous RTL. The link's INIT_ACK hold-off
+count also keeps its value minus one in a register, which gives the same
+count in every cycle and keeps the late gate enable off its carry. The
+synthesis at full size, the top's wiring proof and the gate-level runs were
+made on the RTL of commit 0e5f88e, which is this release's. The three units
+that it changes, `glc_sp`, `glc_rt` and `glc_link`, were laid out and their
+routed netlists proved from commits c2214d9, e5506a8 and 043b723, whose RTL
+of those units is this release's, and the other seven units' layouts are of
+earlier commits whose RTL of those units is the same. No layout took an ECO
+or a metal change, so the tree holds no ECO scripts.
 
 ## Results
 
@@ -138,27 +142,26 @@ says on which RTL when it is not this release's.
 | Last transaction to every link in standby, 8 sockets | 1,000 cycles or fewer | 368 cycles, met | `make run-idle-power` |
 | Clock-enable duty when idle, `UNIT8_EN` counted | below 5% | 0.00% on every instance, met | `make run-idle-power` |
 | The same with lines armed at the start of the idle window | 1,000 cycles, below 5% | 333 and 368 cycles, 0.00% in both windows, met | `make run-idle-power-armed` |
-| Setup slack at 360 MHz, full size, slow corner | no negative slack | +41.4 ps worst, 0 total, estimate of the routed result +2 ps, met | `make synth` |
-| Setup slack per unit, full size | no negative slack, positive estimate | every unit met; the thinnest estimates are `glc_link` at +0.001 ps and `glc_msg` at +5 ps | `make synth-units` |
+| Setup slack at 360 MHz, full size, slow corner | no negative slack | +139.0 ps worst, 0 total, estimate of the routed result +23 ps, met | `make synth` |
+| Setup slack per unit, full size | no negative slack, positive estimate | every unit met; the thinnest estimates are `glc_msg` at +5 ps, `glc_link` at +7 ps and `glc_rt` at +9 ps | `make synth-units` |
 | Paths from an input port to an output port without a register | only those a handshake or the specification needs | 27 pairs in seven units, each listed with its reason in `syn/README.rst` | `make synth-units` |
-| Layout per unit: every net routed, no DRC, no negative setup or hold slack at WC and BC | as stated | met by all ten units; worst WC setup +205.0 ps (`glc_msg`), worst BC hold +3.5 ps (`glc_link`) | `make pnr-UNIT`, `make pnr-summary` |
+| Layout per unit: every net routed, no DRC, no negative setup or hold slack at WC and BC | as stated | met by all ten units; worst WC setup +205.0 ps (`glc_msg`), worst BC hold +6.7 ps (`glc_link`) | `make pnr-UNIT`, `make pnr-summary` |
 | Routed netlist equal to the RTL | proved | proved for all ten units, the trackers module by module, and the top's wiring | `make equiv-routed-UNIT`, `make equiv-top-wiring` |
 | Layout-size netlist from unknown state | plane and latency tests pass, control outputs known after reset and low in reset | all three pass at seed 1, met | `make gate-reset`, `make gate-latency`, `make gate-plane` |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | 75 rows: 51 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 20 out of the table (line gone or refused by the design lint), met | `make mutants` |
 | Line and branch coverage per unit, functional bins | at least 90%, every bin | every unit at 97.9% of lines and 98.2% of branches or more, 88 of 88 bins over the 84 tests, met | `make coverage` |
 | Proofs of the key properties | every proof passes | 13 proofs and 8 cover tasks pass | `make formal` |
 | Directory pipeline model | no error, liveness included, within 300 s a run | no error in three runs, 7 to 40 s of verifier time | `make model-pipe`, `-one-bank`, `-one-set` |
-| Message protocol model | no error, within 300 s a run | no error in four runs; the models leave out the link layer, which this release changes | `make model` |
+| Message protocol model | no error, within 300 s a run | no error in five runs, 1 to 27 s of verifier time; the models leave out the link layer, which this release changes | `make model` |
 
 ## Known issues
 
 - The customer's four lines (`make run-customer`) were run on this RTL while a 2-core CI run and the 200-step quiet halo shared the machine, so their times (13.9, 22.5, 1.2 and 3.6 minutes) do not measure the 20-minute limit, which is for an idle machine. On the previous RTL, idle, they took 8.0, 7.1, 0.8 and 1.5 minutes. `make test-push-share` and `make test-push-share-failed` against `--no-push` were not run on this RTL.
-- The estimate of the routed result is thin at full size: +2 ps for the whole top (`make synth`), on the path from a home tracker entry's valid bit into the scheduler's consult address register. Synthesis runs of close RTL move by tens of picoseconds.
+- The estimate of the routed result is thin at full size: +23 ps for the whole top (`make synth`), on the path from the read pointer of the home tracker's request queue into its allocation stage. Synthesis runs of close RTL move by tens of picoseconds, as the link's hold-off count did before this release.
 - CI on 2 cores misses its 65 minutes: a whole run took 70.6 minutes (Continuous integration). The test phase spent 4,839 s of CPU, and `test-ht` alone 381 s in the 8-core run.
 - A push-served read gives up its line-buffer slot once the socket has taken the push's data, and the home's later DataS for it is dropped, so the beats of a WriteBack that reuses the tag enter the slot while the read's entry is still active (its `s_req` waits on `s_req_ready` until the entry frees). Beats that waited for the entry to free could deadlock, because they would hold up snoop lines on their lane.
 - While a replay is due but has not started, idle flits carry the sequence number of the next new flit rather than the oldest unacknowledged one. A receiver that sees the gap asks for a REPLAY of the same flits, which does not count toward the replay limit.
 - The socket-port deadlock and the pool checker faults are reproduced at full size only, by directed tests, because the plane harness builds only at full size. Random sharing on four sockets at full size, with the sockets taking `m_*` in 80% of the cycles, did not wedge on the previous RTL at seeds 1 to 6.
-- An Upgrade that the socket sends after the requester tracker has checked a SnpInv for its line, and before the socket takes that SnpInv, leaves as Upgrade and not as RdOwn. When the home's DataS for an earlier read of the line that a push served is ordered after the SnpInv, the home lists the socket as a sharer again and answers the Upgrade with CompUpgrade, so the socket gets `UPGRADE_DONE` for a line it no longer holds (interface, "Transactions") and a later WriteBack can overwrite the remote write. The push bench at commit a03ed66 shows it at seed 18 (`--seed=18`); at this release the bench's stream is shifted, seeds 1 to 80 pass, and no plane run with eager push settings reached it.
 - The requester tracker push bench counts a read that completes from the push buffer while a PushAck for its line is still owed as served by the push, and then expects `LATE`, which the specification gives only for a read that was outstanding when the push was decided (interface, "Push at the consumer"). The push bench at commit a03ed66 fails so at seed 5.
 - A push that waited for the home tracker and comes back LATE or SERVED_LATE still shortens its consumer's delay, because the report does not say that the push waited.
 - A socket's newer requests can take the entry that the home tracker holds for its retried request, because the held entry goes to the source's next request, so the transaction bound's retry term assumes more than the design guarantees.

@@ -178,6 +178,8 @@ says on which RTL when it is not this release's.
 - One poll of each instance does not prove that a plane quiesced under traffic has drained, because a CompAck can still be in the routers.
 - The push, router and tracker pool proofs run at reduced sizes, so a fault that shows only at full size is left to the simulation checkers.
 - No message model run has a push, a consult and a remote write on one line at once, and no pipeline model run has four requests over both sets, because those runs do not finish within five minutes. No model covers the link layer's replay, retrain and standby rules.
+- The message model sends a socket's Upgrade in one step, so it has no Upgrade that waits on `s_req_ready` across the socket's take of a SnpInv. That case is checked by the socket port bench and `test-upgrade-snoop-tag` only.
+- The push bench requires RdOwn for an Upgrade taken in the cycle in which a SnpInv of its line enters its slot only when the ports show it queued behind another request of the line. In the random runs at seeds 1, 2, 3 and 7 no such Upgrade occurred, so that branch of the check has not run.
 - The message model's socket write rule also writes E copies while draining, because of the precedence of its guard; the poison model's copy has the parentheses and gives the same state count.
 - The poison and containment model passes only with two rules that the plan lacks (a request from a recorded owner served as poisoned, and DataM for every Upgrade at a viral home), and leaves open the late messages of a timed-out home tracker entry.
 - The design lint warns about registers clocked through the clock-gate wrapper, which it reads as a black box.

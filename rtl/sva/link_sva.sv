@@ -36,7 +36,9 @@ module glc_link_sva (
     input [`GLC_RFLIT_W-1:0] link_rtr_flit,
     input rtr_link_free_valid,
     input [`GLC_VC_W-1:0] rtr_link_free_vc,
-    input [`GLC_NVC*`GLC_CRD_W-1:0] crd_count_reg
+    input [`GLC_NVC*`GLC_CRD_W-1:0] crd_count_reg,
+    input [15:0] initack_holdoff_reg,
+    input [15:0] initack_holdoff_less_reg
 );
 
   localparam SEQ_W = `GLC_SEQ_W;
@@ -224,6 +226,11 @@ module glc_link_sva (
   a_reset_no_write :
   assert property (@(posedge clk) !rst_n |-> !replay_write);
 
+  // The hold-off copy stays one below the INIT_ACK hold-off count
+  a_holdoff_less :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      initack_holdoff_less_reg == initack_holdoff_reg - 16'd1);
+
 endmodule
 
 // Standby controller: sleep is lowered only for a wake, a reset or when the
@@ -281,7 +288,9 @@ bind glc_link glc_link_sva u_link_sva (
     .link_rtr_flit  (link_rtr_flit),
     .rtr_link_free_valid(rtr_link_free_valid),
     .rtr_link_free_vc(rtr_link_free_vc),
-    .crd_count_reg  (crd_count_reg)
+    .crd_count_reg  (crd_count_reg),
+    .initack_holdoff_reg(initack_holdoff_reg),
+    .initack_holdoff_less_reg(initack_holdoff_less_reg)
 );
 
 bind glc_link_stby glc_link_stby_sva u_link_stby_sva (

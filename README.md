@@ -121,9 +121,8 @@ or a metal change, so the tree holds no ECO scripts.
 Each figure was measured with the make target named, at seed 7, except the
 random-share rows (seed 3) and the idle and gate-level rows (seed 1). The
 figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from the CI run of commit 278fe23. The later commits change only
-documents and a push bench helper that draws the same random stream. A row
-says on which RTL when it is not this release's.
+come from the CI run of commit 4fe20a7, and the later commits change only
+documents. A row says on which RTL when it is not this release's.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -136,9 +135,10 @@ says on which RTL when it is not this release's.
 | Quiet halo reads that hit the push buffer, 8 sockets | at least 70% | 98.2% (37,712 of 38,400 hits at the sockets, every read from step 6 on), met | `make test-push-halo-quiet` |
 | Quiet halo latency and link flits against `--no-push` | 40% lower, no rise | 94.4% lower (13.2 against 235.4 cycles), 964.4 against 1,150.1 flits a step, met | `make test-push-halo-quiet` |
 | Quiet halo on 4 sockets, reads from step 6 that hit | at least 70% | 384 of 384, met | `make test-push-halo-quiet-short` |
-| Random-share unread pushes | below 2% of remote reads | 0.34% of 591 remote reads with the failed link, met; no push issued without it (595 remote reads) on the previous RTL | `make run-fail-link`, `make test-push-share` |
-| Random-share link flits against `--no-push` | within 3% | +0.00%; -0.52% with the failed link, met, on the previous RTL | the same |
+| Random-share unread pushes | below 2% of remote reads | 0.17% of 592 remote reads with the failed link, met; no push issued without it (606 remote reads) | `make run-fail-link`, `make test-push-share` |
+| Random-share link flits against `--no-push` | within 3% | +0.00%; +0.12% with the failed link, met | `make test-push-share`, `make test-push-share-failed` |
 | Pushes never read and extra flits, wrong-guess workloads | at most the derived bounds | every short form within its bounds in `make test` | `make test-push-halo-shift-short`, `-skip-short`, `make test-push-migratory-short` |
+| Time of each customer line, 8 cores | 20 minutes or less on an idle machine | 5.5, 8.8, 0.7 and 1.7 minutes, one at a time on three cores while a 2-core CI run and other harness runs shared the machine, met | `make run-customer` |
 | Last transaction to every link in standby, 8 sockets | 1,000 cycles or fewer | 368 cycles, met | `make run-idle-power` |
 | Clock-enable duty when idle, `UNIT8_EN` counted | below 5% | 0.00% on every instance, met | `make run-idle-power` |
 | The same with lines armed at the start of the idle window | 1,000 cycles, below 5% | 333 and 368 cycles, 0.00% in both windows, met | `make run-idle-power-armed` |
@@ -149,16 +149,14 @@ says on which RTL when it is not this release's.
 | Routed netlist equal to the RTL | proved | proved for all ten units, the trackers module by module, and the top's wiring | `make equiv-routed-UNIT`, `make equiv-top-wiring` |
 | Layout-size netlist from unknown state | plane and latency tests pass, control outputs known after reset and low in reset | all three pass at seed 1, met | `make gate-reset`, `make gate-latency`, `make gate-plane` |
 | One-line RTL faults | every one killed, proved equivalent, or one of at most two waived | 75 rows: 51 killed, 2 proved equivalent (M16, M37), 2 waived (M21, M27), 20 out of the table (line gone or refused by the design lint), met | `make mutants` |
-| Line and branch coverage per unit, functional bins | at least 90%, every bin | every unit at 97.9% of lines and 98.2% of branches or more, 88 of 88 bins over the 84 tests, met | `make coverage` |
+| Line and branch coverage per unit, functional bins | at least 90%, every bin | every unit at 98.0% of lines and 98.2% of branches or more, 88 of 88 bins over the 87 tests, met | `make coverage` |
 | Proofs of the key properties | every proof passes | 13 proofs and 8 cover tasks pass | `make formal` |
 | Directory pipeline model | no error, liveness included, within 300 s a run | no error in three runs, 7 to 40 s of verifier time | `make model-pipe`, `-one-bank`, `-one-set` |
 | Message protocol model | no error, within 300 s a run | no error in five runs, 1 to 27 s of verifier time; the models leave out the link layer, which this release changes | `make model` |
 
 ## Known issues
 
-- The customer's four lines (`make run-customer`) were run on this RTL while a 2-core CI run and the 200-step quiet halo shared the machine, so their times (13.9, 22.5, 1.2 and 3.6 minutes) do not measure the 20-minute limit, which is for an idle machine. On the previous RTL, idle, they took 8.0, 7.1, 0.8 and 1.5 minutes. `make test-push-share` and `make test-push-share-failed` against `--no-push` were not run on this RTL.
 - The estimate of the routed result is thin at full size: +23 ps for the whole top (`make synth`), on the path from the read pointer of the home tracker's request queue into its allocation stage. Synthesis runs of close RTL move by tens of picoseconds, as the link's hold-off count did before this release.
-- CI on 2 cores misses its 65 minutes: a whole run took 70.6 minutes (Continuous integration). The test phase spent 4,839 s of CPU, and `test-ht` alone 381 s in the 8-core run.
 - A push-served read gives up its line-buffer slot once the socket has taken the push's data, and the home's later DataS for it is dropped, so the beats of a WriteBack that reuses the tag enter the slot while the read's entry is still active (its `s_req` waits on `s_req_ready` until the entry frees). Beats that waited for the entry to free could deadlock, because they would hold up snoop lines on their lane.
 - While a replay is due but has not started, idle flits carry the sequence number of the next new flit rather than the oldest unacknowledged one. A receiver that sees the gap asks for a REPLAY of the same flits, which does not count toward the replay limit.
 - The socket-port deadlock and the pool checker faults are reproduced at full size only, by directed tests, because the plane harness builds only at full size. Random sharing on four sockets at full size, with the sockets taking `m_*` in 80% of the cycles, did not wedge on the previous RTL at seeds 1 to 6.
@@ -168,7 +166,8 @@ says on which RTL when it is not this release's.
 - `glc_pm` keeps a path from `push_idle` to `pm_unit_en[8]` without a register, through the push gate's quiesce term.
 - `test-push-late` reads 200 cycles past the earliest arrival of a push, so a change in link wake time or PHY latency can move its reads onto that arrival.
 - `test-test-mode-push` runs outside `make test` (210 s of CPU) and prints the push gate's state with lines armed instead of checking it, because the gate may close while lines are only armed.
-- `test-ht` spent 381 s of CPU in the 8-core CI run, over three times its figure before the `test_mode` runs were added. Its new `test_mode` runs take about a third of its full-size half, and where the rest of the rise comes from was not measured.
+- The 2-core CI time depends on the machine. The run of this release took 40.7 minutes, while the previous release took 70.6 minutes on a slower machine, over the 65-minute limit (Continuous integration).
+- `test-ht` spent 188 s of CPU in the 8-core CI run of this release and 381 s on the slower machine of the previous one, over three times its figure before the `test_mode` runs were added. Its `test_mode` runs take about a third of its full-size half, and where the rest of the rise comes from was not measured.
 - The layout is made unit by unit, because the whole top at the layout size did not route in two attempts, and hold repair adds many buffers at the fast corner because the port budgets keep 440 ps of clock latency.
 - `glc_rt_table` is proved only inside its unit's equivalence job, because its registers run on four gated bank clocks.
 - The synthesized layout-size netlists of `glc_rt`, `glc_ht` and the whole top were left undecided by the equivalence checker after 1,500 s on an earlier RTL and were not checked again.
@@ -199,16 +198,18 @@ the coverage report, the proofs and the mutant rows. Each keeps its log in
 `build/logs/ci-PHASE.log`, and a failing phase fails the run. CI must end
 within 30 minutes on 8 cores and within 65 minutes on 2.
 
-On a clean clone of commit 278fe23 with an empty home folder on an
-otherwise idle machine, `bash .ci/run` took 19.0 minutes on 8 cores and
-70.6 minutes on 2 (`taskset -c 0,1`). The phases overlap, and their wall
-times were, on 8 and on 2 cores: lint 3.2 and 3.8, elab 0.7 and 0.9,
-prebuild 4.4 and 16.1, test 14.5 and 54.4, formal 2.0 and 4.6, and mutants
-11.5 and 32.9 minutes, with 8,928 and 8,447 s of CPU time over the phases.
-Both runs passed every phase: 84 tests, every unit at 97.9% of lines and
-98.2% of branches or more, 88 of 88 bins, 21 proofs, and 51 mutant rows
-killed, 2 proved equivalent and 2 waived. The 2-core run misses the target
-of 65 minutes.
+On a clean clone of commit 4fe20a7 with an empty home folder, `bash
+.ci/run` took 12.2 minutes on 8 cores of an otherwise idle machine and 40.7
+minutes on 2 (`taskset -c 0,1`), while harness runs used the other six
+cores. The phases overlap, and their wall times were, on 8
+and on 2 cores: lint 2.0 and 2.7, elab 0.4 and 0.6, prebuild 2.9 and 9.6,
+test 9.2 and 30.9, formal 1.3 and 2.6, and mutants 8.2 and 25.2 minutes,
+with 5,686 and 4,857 s of CPU time over the phases. Both runs passed every
+phase: 87 tests, every unit at 98.0% of lines and 98.2% of branches or
+more, 88 of 88 bins, 21 proofs, and 51 mutant rows killed, 2 proved
+equivalent and 2 waived. The machine was faster than the one of the
+earlier figures, on which the 2-core run of the previous release took 70.6
+minutes.
 
 A failing test fails the test phase unless `dv/known_failures.txt` lists it
 and every error line of its run matches the entry's pattern. Any test can

@@ -293,6 +293,17 @@ static void step(Vglc_sp *top) {
   cycle++;
 }
 
+// The head of a beat queue on s_dat0, held while the lane is not ready
+static void drive_lane0(Vglc_sp *top, const std::deque<Beat> &queue, bool enable) {
+  top->s_dat0_valid = enable && !queue.empty();
+  if (queue.empty()) return;
+  const Beat &b = queue.front();
+  top->s_dat0_kind = b.kind;
+  top->s_dat0_tag = b.tag;
+  top->s_dat0_beat = b.beat;
+  for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = b.data[i];
+}
+
 static void idle_inputs(Vglc_sp *top) {
   top->s_req_valid = top->s_snp_valid = top->s_rsp_valid = 0;
   top->s_dat0_valid = top->s_dat1_valid = 0;
@@ -347,13 +358,7 @@ static void held_answer_case(Vglc_sp *top, int req_op) {
       top->s_rsp_op = answers.front().op;
       top->s_rsp_tag = answers.front().tag;
     }
-    top->s_dat0_valid = req_taken && !lane0.empty();
-    if (!lane0.empty()) {
-      top->s_dat0_kind = lane0.front().kind;
-      top->s_dat0_tag = lane0.front().tag;
-      top->s_dat0_beat = lane0.front().beat;
-      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane0.front().data[i];
-    }
+    drive_lane0(top, lane0, req_taken);
     top->clk = 0;
     top->eval();
     bool req_fire = top->s_req_valid && top->s_req_ready;
@@ -591,13 +596,7 @@ static bool run_ahead(Vglc_sp *top, const AheadRun &run) {
       make_line_beats(lane_drive, SDAT_SNP, run.answers[ans_next].slot, 0, false, &lane_expect);
       beats_queued[ans_next] = true;
     }
-    top->s_dat0_valid = !lane_drive.empty();
-    if (!lane_drive.empty()) {
-      top->s_dat0_kind = lane_drive.front().kind;
-      top->s_dat0_tag = lane_drive.front().tag;
-      top->s_dat0_beat = lane_drive.front().beat;
-      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane_drive.front().data[i];
-    }
+    drive_lane0(top, lane_drive, true);
 
     // The RT's request ready, with an optional second hold after some have passed
     bool second_hold = run.pass >= 0 && int(req_pass_next) >= run.pass && n < release + 20;
@@ -834,13 +833,7 @@ static bool run_mark(Vglc_sp *top, const MarkRun &run) {
     top->s_rsp_valid = n >= kMarkAnswer && snp_taken >= 0 && ans_taken < 0;
     top->s_rsp_op = answer_op;
     top->s_rsp_tag = kMarkSlot;
-    top->s_dat0_valid = n >= raise && !lane_drive.empty();
-    if (!lane_drive.empty()) {
-      top->s_dat0_kind = lane_drive.front().kind;
-      top->s_dat0_tag = lane_drive.front().tag;
-      top->s_dat0_beat = lane_drive.front().beat;
-      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = lane_drive.front().data[i];
-    }
+    drive_lane0(top, lane_drive, n >= raise);
     top->clk = 0;
     top->eval();
 
@@ -1202,14 +1195,7 @@ int main(int argc, char **argv) {
       top->s_rsp_op = s_rsp_q.front().op;
       top->s_rsp_tag = s_rsp_q.front().tag;
     }
-    top->s_dat0_valid = !s_dat_q[0].empty();
-    if (!s_dat_q[0].empty()) {
-      const Beat &b = s_dat_q[0].front();
-      top->s_dat0_kind = b.kind;
-      top->s_dat0_tag = b.tag;
-      top->s_dat0_beat = b.beat;
-      for (int i = 0; i < kBeatWords; i++) top->s_dat0_data[i] = b.data[i];
-    }
+    drive_lane0(top, s_dat_q[0], true);
     top->s_dat1_valid = !s_dat_q[1].empty();
     if (!s_dat_q[1].empty()) {
       const Beat &b = s_dat_q[1].front();
